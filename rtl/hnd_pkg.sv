@@ -1,0 +1,427 @@
+// Shared widths, types and register offsets of Hunedoara-SCL
+package hnd_pkg;
+
+  // Build options (defaults of hnd_top)
+  localparam int unsigned DefaultNumEngines = 2;
+  localparam bit DefaultFastNodes = 1'b1;
+  localparam bit DefaultEarlyTerm = 1'b1;
+
+  // Code sizes
+  localparam int unsigned NMax = 512;
+  localparam int unsigned NMaxLog = $clog2(NMax);
+  localparam int unsigned NMinLog = 5;
+  localparam int unsigned ListSize = 8;
+  localparam int unsigned SlotW = $clog2(ListSize);
+  localparam int unsigned KMax = 164;
+  localparam int unsigned AMin = 12;
+  localparam int unsigned AMax = 140;
+  localparam int unsigned CrcLen = 24;
+  localparam int unsigned RntiW = 16;
+  localparam int unsigned FastNodeMax = 32;
+
+  // Number formats
+  localparam int unsigned LlrInW = 6;
+  localparam int unsigned LlrW = 8;
+  localparam int signed LlrMax = 127;
+  localparam int unsigned PmW = 12;
+  localparam int unsigned PmMax = 4095;
+  localparam int unsigned NormSumW = 16;
+  localparam int unsigned CycleW = 16;
+
+  // Soft-bit stream and CCE store
+  localparam int unsigned Lanes = 16;
+  localparam int unsigned StreamW = Lanes * LlrInW;
+  localparam int unsigned CceLlrs = 108;
+  localparam int unsigned CceBeats = 7;
+  localparam int unsigned CcesPerHalf = 256;
+  localparam int unsigned CceW = $clog2(CcesPerHalf);
+  localparam int unsigned BeatW = 3;
+  localparam int unsigned StoreAddrW = CceW + BeatW;
+  localparam int unsigned StoreWords = 1 << StoreAddrW;
+
+  // Slot configuration
+  localparam int unsigned NumCarriers = 4;
+  localparam int unsigned CarrierW = $clog2(NumCarriers);
+  localparam int unsigned NumRntis = 8;
+  localparam int unsigned RntiIdxW = $clog2(NumRntis);
+  localparam int unsigned NumSizes = 4;
+  localparam int unsigned TableDepth = 64;
+  localparam int unsigned EntryW = $clog2(TableDepth);
+  localparam int unsigned TableCountW = $clog2(TableDepth + 1);
+  localparam int unsigned CceCountW = $clog2(CcesPerHalf + 1);
+  localparam int unsigned SizeW = 8;
+  localparam int unsigned KW = 8;
+  localparam int unsigned EW = 11;
+  localparam int unsigned SlotNumW = 16;
+
+  // Scheduler
+  localparam int unsigned NumJobs = 64;
+  localparam int unsigned JobW = $clog2(NumJobs);
+  localparam int unsigned MaxInFlight = 16;
+  localparam int unsigned NumPrios = 4;
+  localparam int unsigned NumAls = 5;
+  localparam int unsigned ClosedSlotDepth = 4;
+
+  // Code descriptor cache
+  localparam int unsigned CodeCacheDepth = 8;
+
+  // Channel buffer load, 16 LLRs a word
+  localparam int unsigned ChWords = NMax / Lanes;
+  localparam int unsigned ChWordW = $clog2(ChWords);
+  localparam int unsigned ChBufs = 2;
+
+  // System bus and rings
+  localparam int unsigned AxiAddrW = 40;
+  localparam int unsigned AxiDataW = 128;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxiMaxOutstanding = 4;
+  localparam int unsigned RingIdxW = 16;
+  localparam int unsigned RingSizeLogW = 4;
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned DescBeats = 4;
+  localparam int unsigned StatBytes = 16;
+
+  // APB
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+
+  // Block identification
+  localparam logic [31:0] BlockId = 32'h484E_0100;
+
+  // ------------------------------------------------------------------
+  // Enumerations
+  // ------------------------------------------------------------------
+
+  // Aggregation level codes as written in a table entry
+  typedef enum logic [2:0] {
+    Al1  = 3'd0,
+    Al2  = 3'd1,
+    Al4  = 3'd2,
+    Al8  = 3'd3,
+    Al16 = 3'd4
+  } al_e;
+
+  // Rate-matching mode
+  typedef enum logic [1:0] {
+    ModeRepeat  = 2'd0,
+    ModePuncture = 2'd1,
+    ModeShorten = 2'd2
+  } rm_mode_e;
+
+  // Entry and job outcome, as written in a status record
+  typedef enum logic [1:0] {
+    OutNotDetected = 2'd0,
+    OutDetected    = 2'd1,
+    OutEarlyTerm   = 2'd2,
+    OutDropped     = 2'd3
+  } outcome_e;
+
+  // Engine result beat kinds
+  typedef enum logic {
+    ResMatch = 1'b0,
+    ResDone  = 1'b1
+  } res_kind_e;
+
+  // Engine-to-CRC event kinds
+  typedef enum logic [1:0] {
+    EvtStart = 2'd0,
+    EvtFork  = 2'd1,
+    EvtBits  = 2'd2,
+    EvtEnd   = 2'd3
+  } crc_evt_e;
+
+  // Status channel kinds from the scheduler to the result writer
+  typedef enum logic {
+    StatRecord  = 1'b0,
+    StatSlotEnd = 1'b1
+  } stat_kind_e;
+
+  // ------------------------------------------------------------------
+  // Slot configuration
+  // ------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [1:0]          prio;
+    logic [NumSizes-1:0] size_mask;
+    logic [CarrierW-1:0] carrier;
+    logic [2:0]          al;
+    logic [CceW-1:0]     first_cce;
+  } entry_t;
+
+  typedef struct packed {
+    logic [NumRntis-1:0][RntiW-1:0] rnti;
+    logic [NumRntis-1:0]            rnti_valid;
+    logic [NumSizes-1:0][SizeW-1:0] size_a;
+    logic [CceW-1:0]                cce_base;
+    logic [CceCountW-1:0]           cce_count;
+  } carrier_t;
+
+  typedef struct packed {
+    logic [TableCountW-1:0]     count;
+    carrier_t [NumCarriers-1:0] carrier;
+    entry_t [TableDepth-1:0]    entry;
+  } bank_t;
+
+  // Control registers seen by the datapath
+  typedef struct packed {
+    logic                    enable;
+    logic                    et_enable;
+    logic [PmW-1:0]          margin_thresh;
+    logic [15:0]             mstop_thresh;
+    logic [AxiAddrW-1:0]     desc_base;
+    logic [RingSizeLogW-1:0] desc_size_log;
+    logic [RingIdxW-1:0]     desc_rd_idx;
+    logic [AxiAddrW-1:0]     stat_base;
+    logic [RingSizeLogW-1:0] stat_size_log;
+    logic [RingIdxW-1:0]     stat_rd_idx;
+  } ctrl_t;
+
+  // ------------------------------------------------------------------
+  // Job flow: scheduler -> code -> rate recovery -> engine -> result
+  // ------------------------------------------------------------------
+
+  // One distinct decode, as dispatched by the scheduler
+  typedef struct packed {
+    logic [JobW-1:0]                job;
+    logic [SlotNumW-1:0]            slot;
+    logic [EntryW-1:0]              entry;
+    logic [CarrierW-1:0]            carrier;
+    logic [CceW-1:0]                first_cce;
+    logic [CceW-1:0]                store_cce;
+    logic [2:0]                     al;
+    logic [SizeW-1:0]               a;
+    logic [KW-1:0]                  k;
+    logic [EW-1:0]                  e;
+    logic [NumRntis-1:0][RntiW-1:0] rnti;
+    logic [NumRntis-1:0]            rnti_valid;
+  } job_t;
+
+  // A job with its code built; info_mask[i] set when u_i carries an information bit
+  typedef struct packed {
+    job_t               job;
+    logic [3:0]         n_log;
+    rm_mode_e           mode;
+    logic [NMax-1:0]    info_mask;
+  } code_job_t;
+
+  // One write of 16 LLRs into an engine's channel buffer
+  typedef struct packed {
+    logic                                buffer;
+    logic [ChWordW-1:0]                  word;
+    logic [Lanes-1:0][LlrW-1:0]          llr;
+  } chbuf_wr_t;
+
+  // Result beats from an engine; match beats precede the one done beat
+  typedef struct packed {
+    job_t               job;
+    res_kind_e          kind;
+    logic               early;
+    logic [RntiIdxW-1:0] rnti_idx;
+    logic [RntiW-1:0]   rnti;
+    logic [PmW-1:0]     metric;
+    logic [PmW-1:0]     margin;
+    logic [SlotW-1:0]   path;
+    logic [AMax-1:0]    payload;
+    logic [CycleW-1:0]  cycles;
+  } eng_res_t;
+
+  // Retire of one job into the scheduler
+  typedef struct packed {
+    logic [JobW-1:0] job;
+    outcome_e        outcome;
+    logic            lost_desc;
+  } retire_t;
+
+  // ------------------------------------------------------------------
+  // Engine to CRC event stream
+  // ------------------------------------------------------------------
+
+  // EvtStart: k, a, rnti and rnti_valid are valid; every slot but 0 is inactive.
+  // EvtFork: new slot s takes the state of parent[s] and applies bit[s] as its next
+  //          information bit; slots with active[s] clear are dropped.
+  // EvtBits: every active slot applies count information bits, bits[s][0] first.
+  // EvtEnd:  the final check runs on the active, unmarked slots; metric[s] are final.
+  typedef struct packed {
+    crc_evt_e                              kind;
+    logic [ListSize-1:0][SlotW-1:0]        parent;
+    logic [ListSize-1:0]                   active;
+    logic [ListSize-1:0][ListSize-1:0]     bits;
+    logic [3:0]                            count;
+    logic [ListSize-1:0][PmW-1:0]          metric;
+    logic [KW-1:0]                         k;
+    logic [SizeW-1:0]                      a;
+    logic [NumRntis-1:0][RntiW-1:0]        rnti;
+    logic [NumRntis-1:0]                   rnti_valid;
+  } crc_evt_t;
+
+  // Final check of one job: one entry per RNTI index, reported once per RNTI value
+  typedef struct packed {
+    logic [NumRntis-1:0]                   match;
+    logic [NumRntis-1:0][SlotW-1:0]        path;
+    logic [NumRntis-1:0][PmW-1:0]          metric;
+    logic [NumRntis-1:0][PmW-1:0]          margin;
+    logic [NumRntis-1:0][AMax-1:0]         payload;
+  } crc_final_t;
+
+  // ------------------------------------------------------------------
+  // Status records and descriptors
+  // ------------------------------------------------------------------
+
+  // Invalid-entry reasons
+  typedef struct packed {
+    logic cce_range;
+    logic k_above_e;
+    logic size_range;
+    logic empty_mask;
+    logic bad_al;
+  } invalid_t;
+
+  // 16-byte status record, bit 0 is the first bit in memory
+  typedef struct packed {
+    logic [31:0]         word3_reserved;
+    logic [26:0]         word2_reserved;
+    invalid_t            reason;
+    logic [1:0]          prio;
+    logic [1:0]          carrier;
+    logic                word1_reserved;
+    logic [2:0]          al;
+    logic [CceW-1:0]     first_cce;
+    logic [NumSizes-1:0] size_dropped;
+    logic [NumSizes-1:0] size_early;
+    logic [NumSizes-1:0] size_detected;
+    logic [NumSizes-1:0] size_mask;
+    logic [1:0]          word0_reserved;
+    logic                not_walked;
+    logic                lost_desc;
+    logic                missing_cce;
+    logic                invalid;
+    outcome_e            outcome;
+    logic [1:0]          entry_reserved;
+    logic [EntryW-1:0]   entry;
+    logic [SlotNumW-1:0] slot;
+  } stat_rec_t;
+
+  // Scheduler to result writer; a slot-end token follows the last record of every slot
+  typedef struct packed {
+    stat_kind_e          kind;
+    stat_rec_t           rec;
+  } stat_req_t;
+
+  // Descriptor beat 0
+  typedef struct packed {
+    logic [9:0]          reserved_118;
+    logic [JobW-1:0]     job;
+    logic [3:0]          reserved_108;
+    logic [PmW-1:0]      margin;
+    logic [3:0]          reserved_92;
+    logic [PmW-1:0]      metric;
+    logic [RntiW-1:0]    rnti;
+    logic [12:0]         reserved_51;
+    logic [RntiIdxW-1:0] rnti_idx;
+    logic [SizeW-1:0]    a;
+    logic [4:0]          reserved_35;
+    logic [2:0]          al;
+    logic [CceW-1:0]     first_cce;
+    logic [1:0]          carrier;
+    logic [EntryW-1:0]   entry;
+    logic [SlotNumW-1:0] slot;
+  } desc_beat0_t;
+
+  // Descriptor beat 3
+  typedef struct packed {
+    logic [106:0]        reserved_21;
+    logic                et_enabled;
+    logic                early_build;
+    logic [SlotW-1:0]    path;
+    logic [CycleW-1:0]   cycles;
+  } desc_beat3_t;
+
+  // Per-slot counters, latched when a slot's end token is handed to the result writer
+  typedef struct packed {
+    logic [SlotNumW-1:0] slot;
+    logic [15:0]         jobs_decoded;
+    logic [15:0]         entries_merged;
+    logic [15:0]         detected;
+    logic [15:0]         early_term;
+    logic [15:0]         dropped;
+    logic [15:0]         invalid;
+    logic [15:0]         missing_cce;
+  } slot_stats_t;
+
+  // ------------------------------------------------------------------
+  // Interrupt causes
+  // ------------------------------------------------------------------
+
+  localparam int unsigned IrqW = 6;
+  localparam int unsigned IrqSlotDone = 0;
+  localparam int unsigned IrqDescWritten = 1;
+  localparam int unsigned IrqRingOverflow = 2;
+  localparam int unsigned IrqBusError = 3;
+  localparam int unsigned IrqStreamError = 4;
+  localparam int unsigned IrqOverrun = 5;
+
+  // ------------------------------------------------------------------
+  // Register offsets (bytes)
+  // ------------------------------------------------------------------
+
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegBuild = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegCommit = 12'h00C;
+  localparam logic [ApbAddrW-1:0] RegTableCount = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegMarginThresh = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegMstopThresh = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h01C;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegIrqPending = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegSlotCount = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegBusErrStatus = 12'h02C;
+
+  localparam logic [ApbAddrW-1:0] RegDescBaseLo = 12'h030;
+  localparam logic [ApbAddrW-1:0] RegDescBaseHi = 12'h034;
+  localparam logic [ApbAddrW-1:0] RegDescSizeLog = 12'h038;
+  localparam logic [ApbAddrW-1:0] RegDescWrIdx = 12'h03C;
+  localparam logic [ApbAddrW-1:0] RegDescRdIdx = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegStatBaseLo = 12'h050;
+  localparam logic [ApbAddrW-1:0] RegStatBaseHi = 12'h054;
+  localparam logic [ApbAddrW-1:0] RegStatSizeLog = 12'h058;
+  localparam logic [ApbAddrW-1:0] RegStatWrIdx = 12'h05C;
+  localparam logic [ApbAddrW-1:0] RegStatRdIdx = 12'h060;
+
+  localparam logic [ApbAddrW-1:0] RegCntSlot = 12'h080;
+  localparam logic [ApbAddrW-1:0] RegCntJobs = 12'h084;
+  localparam logic [ApbAddrW-1:0] RegCntMerged = 12'h088;
+  localparam logic [ApbAddrW-1:0] RegCntDetected = 12'h08C;
+  localparam logic [ApbAddrW-1:0] RegCntEarly = 12'h090;
+  localparam logic [ApbAddrW-1:0] RegCntDropped = 12'h094;
+  localparam logic [ApbAddrW-1:0] RegCntInvalid = 12'h098;
+  localparam logic [ApbAddrW-1:0] RegCntMissing = 12'h09C;
+
+  localparam logic [ApbAddrW-1:0] RegErrFraming = 12'h0A0;
+  localparam logic [ApbAddrW-1:0] RegErrStrobe = 12'h0A4;
+  localparam logic [ApbAddrW-1:0] RegErrDescOvf = 12'h0A8;
+  localparam logic [ApbAddrW-1:0] RegErrStatOvf = 12'h0AC;
+  localparam logic [ApbAddrW-1:0] RegErrBus = 12'h0B0;
+  localparam logic [ApbAddrW-1:0] RegErrSlotLost = 12'h0B4;
+
+  localparam logic [ApbAddrW-1:0] RegEntryBase = 12'h100;
+  localparam logic [ApbAddrW-1:0] RegCarrierBase = 12'h200;
+  localparam int unsigned CarrierStride = 'h40;
+  localparam logic [ApbAddrW-1:0] CarRnti0 = 12'h000;
+  localparam logic [ApbAddrW-1:0] CarRntiValid = 12'h020;
+  localparam logic [ApbAddrW-1:0] CarSizes = 12'h024;
+  localparam logic [ApbAddrW-1:0] CarCceBase = 12'h028;
+  localparam logic [ApbAddrW-1:0] CarCceCount = 12'h02C;
+
+  // Aggregation level in CCEs for a valid code
+  function automatic logic [4:0] al_cces(logic [2:0] al);
+    return 5'd1 << al;
+  endfunction
+
+  // E for a valid aggregation level code
+  function automatic logic [EW-1:0] al_e_bits(logic [2:0] al);
+    return EW'(CceLlrs) << al;
+  endfunction
+
+endpackage
