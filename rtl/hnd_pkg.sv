@@ -237,10 +237,11 @@ package hnd_pkg;
   // Engine to CRC event stream
   // ------------------------------------------------------------------
 
-  // EvtStart: k, a, rnti and rnti_valid are valid; every slot but 0 is inactive.
-  // EvtFork: new slot s takes the state of parent[s] and applies bit[s] as its next
-  //          information bit; slots with active[s] clear are dropped.
-  // EvtBits: every active slot applies count information bits, bits[s][0] first.
+  // EvtStart: k, a, rnti and rnti_valid are valid; slot 0 alone is active.
+  // EvtFork: new slot s takes the state of parent[s]; with count = 1 it then applies
+  //          bits[s][0] as its next information bit, with count = 0 no bit. Slots with
+  //          active[s] clear are dropped.
+  // EvtBits: every active slot applies count (1 to 8) information bits, bits[s][0] first.
   // EvtEnd:  the final check runs on the active, unmarked slots; metric[s] are final.
   typedef struct packed {
     crc_evt_e                              kind;

@@ -1,0 +1,271 @@
+Hunedoara-SCL Decoder
+=====================
+
+This document defines the decoding algorithm of Hunedoara-SCL bit for bit. A model
+written from it gives the same decisions, metrics, payloads, matches and margins as
+the RTL in every build. Where a rule below names a build option, it applies only to
+builds with that option. The soft-bit stream, registers and records are defined in
+the interface specification (Hunedoara-SCL Interface).
+
+A job is one (CCE set, payload size) pair. It is described by the carrier, the
+aggregation level AL, the store address of its first CCE and the payload size A. We
+use K = A + 24 for the code's information length and E = 108 x AL for its rate-matched
+length.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Range
+   * - Input LLR (stream)
+     - 6-bit two's complement
+     - -31 to 31 (the code -32 is read as -31)
+   * - Engine LLR
+     - 8-bit two's complement
+     - -127 to 127
+   * - Path metric
+     - 12-bit unsigned
+     - 0 to 4095, saturating
+   * - Normalization sum
+     - 16-bit unsigned
+     - 0 to 65535, saturating
+
+A positive LLR favours bit 0. The hard decision of an LLR x is h(x) = 1 when x < 0,
+else 0. The cost of deciding bit u against x is c(x, u) = \|x\| when u differs from
+h(x), else 0. In particular a zero LLR costs nothing either way.
+
+``sat(v)`` clips v to -127..127, and ``satpm(v)`` clips v to 0..4095.
+
+Code construction
+-----------------
+
+The mother code length N = 2^n follows TS 38.212 section 5.3.1.2 with n_max = 9 and
+n_min = 5:
+
+* n1 = ceil(log2 E) - 1 when E <= (9/8) x 2^(ceil(log2 E) - 1) and 16K < 9E, else
+  n1 = ceil(log2 E)
+* n2 = ceil(log2 (8K))
+* n = max(min(n1, n2, 9), 5)
+
+The rate-matching mode is repetition when E >= N, puncturing when 16K <= 7E, and
+shortening otherwise. Every ratio test is evaluated as a cross-multiplied integer
+compare, so no rounding is involved. For the DCI grid, AL1 gives N = 128, AL2 gives
+N = 256 and AL4 to AL16 give N = 512. AL1 punctures for K <= 47 and shortens above,
+AL2 punctures for K <= 94, AL4 always punctures, and AL8 and AL16 repeat.
+
+The sub-block interleaver of TS 38.212 section 5.4.1.1 maps output position m to
+J(m) = P(floor(32m / N)) x (N / 32) + (m mod N/32), with P the 32-entry pattern of
+Table 5.4.1.1-1.
+
+The frozen set follows TS 38.212 section 5.3.1.2 for DCI (no parity-check bits). A
+set of pre-frozen positions is built first:
+
+* puncturing: J(m) for every m < N - E, and also the positions 0 to
+  ceil(3N/4 - E/2) - 1 when E >= 3N/4, or 0 to ceil(9N/16 - E/4) - 1 otherwise;
+* shortening: J(m) for every m >= E;
+* repetition: none.
+
+The reliability sequence Q of Table 5.3.1.2-1 is then read from its most reliable end
+(index 1023 downwards). Entries at or above N and pre-frozen entries are skipped, and
+the first K remaining entries are the information positions. For AL4 with K = 36 the
+low range alone freezes positions 0 to 167. The info mask has bit i set when u_i
+carries information.
+
+Rate recovery
+-------------
+
+The received sequence e[0..E-1] is the candidate's CCEs in order: e[108i + j] is LLR j
+of the candidate's CCE i. Each input LLR is sign-extended to 8 bits. The recovered
+sequence y[0..N-1] is:
+
+* repetition: y starts at zero and, for k = 0, 1, ..., E-1 in that order,
+  y[k mod N] = sat(y[k mod N] + e[k]);
+* puncturing: y[m] = 0 for m < N - E and y[m] = e[m - (N - E)] otherwise;
+* shortening: y[m] = e[m] for m < E and y[m] = +127 otherwise.
+
+The channel LLRs of the decoder are ch[J(m)] = y[m] for m = 0..N-1, so ch is in natural
+codeword order. With DCI inputs the repetition sum never exceeds 4 x 31 = 124, so
+saturation is only reachable with a non-DCI (K, E) pair.
+
+Decoding tree
+-------------
+
+The decoder walks the polar code tree of depth n in successive-cancellation order. A
+node at stage s covers 2^s consecutive bit positions and receives one LLR vector
+alpha of length 2^s per active path. The root gets ch. A node that is split computes
+its left child's LLRs, decodes the left child, computes its right child's LLRs from the
+left child's partial sums, decodes the right child, and combines:
+
+* left: alpha_L[i] = f(alpha[i], alpha[i + h]) with h = 2^(s-1)
+* right: alpha_R[i] = g(alpha[i], alpha[i + h], beta_L[i])
+* combine: beta[i] = beta_L[i] xor beta_R[i] and beta[i + h] = beta_R[i]
+
+with f(a, b) = sgn(a) sgn(b) min(\|a\|, \|b\|), where sgn(x) = -1 for x < 0 and +1
+otherwise, and g(a, b, u) = sat(b + a) for u = 0 and sat(b - a) for u = 1. Partial sums
+beta are kept per path. Paths share nothing but the channel LLRs, and every path
+computes its own alpha and beta.
+
+Node classes
+------------
+
+In the plain build every node splits down to single bit positions (leaves). The fast
+build classifies each node top-down from the info mask before it is split, taking the
+first class that fits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Info mask of the node
+     - Sizes
+   * - Rate-0
+     - no information position
+     - 2 to N/2
+   * - Rate-1
+     - every position information
+     - 2 to 32
+   * - REP
+     - only the last position information
+     - 2 to 32
+   * - SPC
+     - only the first position frozen
+     - 4 to 32
+
+Any other node splits, and a node of size 1 is a leaf. The maximum fast-node size 32
+is the package constant FastNodeMax.
+
+Path list and forks
+-------------------
+
+The list holds up to L = 8 paths in physical slots 0 to 7. A decode starts with one
+active path in slot 0 with metric 0, and the normalization sum at 0.
+
+A fork gives every active slot s two candidates, numbered 2s + b for the bit value b
+of the forked position, with metric satpm(PM_s + cost_s(b)). The candidates are
+ranked by metric and then by candidate number, and candidates of inactive slots rank
+after every active candidate. The first eight active candidates survive (all of them
+when there are eight or fewer). Survivors are placed into slots as follows:
+
+1. A slot with both candidates surviving keeps its bit-0 candidate in place.
+2. A slot with one surviving candidate keeps that candidate in place.
+3. A slot with none becomes free, as do the slots that were inactive.
+4. The bit-1 candidates of slots with both surviving are taken in ascending order of
+   their parent slot and placed into the free slots in ascending order.
+
+A path placed into a new slot inherits its parent's partial sums, LLRs, CRC state and
+decisions. After every fork the list is normalized.
+
+Normalization subtracts the smallest metric of the active paths from every active
+path's metric and adds that amount to the normalization sum (saturating). So the best
+path always has metric 0 after a normalization, and the normalization sum is the best
+path's unnormalized metric.
+
+Leaves (plain build, and leaves of the fast build)
+--------------------------------------------------
+
+At a leaf with LLR x per path:
+
+* a frozen position sets u = 0, adds c(x, 0) to each path's metric (satpm), and is
+  followed by a normalization;
+* an information position forks with cost_s(b) = c(x_s, b).
+
+Fast nodes
+----------
+
+Each fast node is decided from its own alpha per path. Its codeword-side decisions
+beta are converted to the node's bits u by the polar transform of its size (u = beta
+G, which is its own inverse), and u gives the information bits.
+
+Rate-0
+   beta = 0. Each path's metric grows by the sum over i of c(alpha[i], 0), then
+   satpm, and the list is normalized.
+
+REP
+   One fork on the node's information bit b with cost_s(b) = sum over i of
+   c(alpha_s[i], b). beta is b at every position.
+
+Rate-1
+   Each path starts from its hard decisions beta[i] = h(alpha[i]). Its positions are
+   ordered by (\|alpha[i]\|, i) ascending into q_0, q_1, and so on, and the node forks
+   on q_0 to q_(T-1) with T = min(L - 1, size). Fork t forks on position q_t of each
+   path with cost_s(b) = c(alpha_s[q_t], b), and sets beta[q_t] = b. Each path uses
+   its own order, and a path that was placed into a new slot keeps its parent's order.
+
+SPC
+   Each path starts from its hard decisions. When their parity is odd, beta[q_0] is
+   flipped and \|alpha[q_0]\| is added to the metric (satpm). The node then forks on
+   q_1 to q_(T-1) with T = min(L, size). At fork t the candidate that keeps beta[q_t]
+   costs 0, and the candidate that flips it also flips beta[q_0], so parity is kept.
+   It costs \|alpha[q_t]\| + \|alpha[q_0]\| when beta[q_0] currently equals
+   h(alpha[q_0]), and \|alpha[q_t]\| - \|alpha[q_0]\| otherwise. The candidate's bit b
+   is the value of beta[q_t] it carries. The list is normalized after every fork, and
+   also after the parity step when T = 1.
+
+CRC and payload
+---------------
+
+Information bit k in decode order (ascending u index) is bit c[Pi_K(k)] of the
+code's input c[0..K-1], where Pi_K is the input interleaver of TS 38.212 section
+5.3.1.1 for K (the 164-entry pattern of Table 5.3.1.1-1 with entries below 164 - K
+removed and 164 - K subtracted from the rest). c[0..A-1] is the payload a and
+c[A..K-1] the 24 CRC bits, whose last 16 are scrambled with the RNTI.
+
+Each path keeps a 24-bit syndrome S, an 8-bit RNTI mask M and a failed mark. With
+col[d] = x^d mod g(x) for the CRC24C generator g, a decided bit of value 1 at input
+position p adds col[K - 1 - p] to S (exclusive or), and the bit is written into the
+payload when p < A. The 24 leading ones of the DCI CRC are folded into the start
+value S_0 = col[K] xor col[K+1] xor ... xor col[K+23]. M starts as the carrier's RNTI
+valid mask. A transmitted codeword with RNTI r ends with S = r (the RNTI in bits 15 to
+0, bits 23 to 16 zero).
+
+In the early-termination build with early termination enabled, each CRC bit is checked
+as it is applied. For CRC bit j (input position p = A + j) the syndrome bit d = 23 - j
+is final at that point, because the input interleaver places every CRC bit after all
+payload bits it depends on. When j < 8 and S[d] = 1 the path is marked failed. When
+j >= 8 every RNTI r in M with bit d of r different from S[d] is removed from M, and an
+empty M marks the path failed. A path placed into a new slot inherits the mark. Marks
+never change metrics, ranking or survivors, so the list is the same with early
+termination on and off.
+
+Bits reach the CRC state in decode order. A leaf or REP fork applies its bit with the
+fork. A Rate-1 or SPC node applies its information bits in ascending u order after
+its last fork, on the slots as they stand then.
+
+Early termination
+-----------------
+
+With early termination built in and enabled, a decode ends as terminated early:
+
+* when every active path is marked failed, checked after each CRC bit; or
+* by the metric stop, when after a normalization the normalization sum exceeds
+  T_job = (MSTOP_THRESH x mean) / 16, where mean = (sum over i of \|ch[i]\|) / N,
+  both divisions rounding down (N is a power of two, so both are shifts).
+
+A decode that ends early reports no match. With early termination off, by build or by
+its control bit, only the final check applies.
+
+Final check
+-----------
+
+At the end of the code tree every active path that is not marked failed is checked
+against the carrier's RNTIs. RNTI index r matches path s when r is valid, no lower
+valid index holds the same RNTI value, and S_s equals the RNTI value. For every
+matching index the winner is the matching path with the lowest metric, and the lowest
+slot among equal metrics. Its margin is the lowest metric among all other active
+paths, marked or not, minus the winner's metric, or 4095 when the winner is the only
+active path. A match is reported with the RNTI index and value, the winner's metric,
+margin, slot and payload a, in ascending RNTI index order.
+
+The result writer drops a match whose margin is below MARGIN_THRESH.
+
+Threshold reset values
+----------------------
+
+The reset values of MARGIN_THRESH and MSTOP_THRESH, and the form of the metric stop
+above, are to be fixed from the model's accuracy, false-alarm and early-termination
+runs. Until then MARGIN_THRESH resets to 0 (no match is dropped) and MSTOP_THRESH to
+65535.
