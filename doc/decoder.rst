@@ -202,8 +202,8 @@ SPC
    costs 0, and the candidate that flips it also flips beta[q_0], so parity is kept.
    It costs \|alpha[q_t]\| + \|alpha[q_0]\| when beta[q_0] currently equals
    h(alpha[q_0]), and \|alpha[q_t]\| - \|alpha[q_0]\| otherwise. The candidate's bit b
-   is the value of beta[q_t] it carries. The list is normalized after every fork, and
-   also after the parity step when T = 1.
+   is the value of beta[q_t] it carries. The parity step needs no normalization of
+   its own, because the first fork follows it.
 
 CRC and payload
 ---------------
