@@ -1,0 +1,69 @@
+// Flop FIFO for the result writer queues, head read straight from the flops
+
+// The assertion macros sample the reset synchronously in disable iff, which is fine.
+// verilator lint_off SYNCASYNCNET
+module hnd_result_fifo #(
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 2,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountW = $clog2(Depth + 1)
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             push_i,
+    input  logic [Width-1:0] data_i,
+    input  logic             pop_i,
+    output logic [Width-1:0] head_o,
+    output logic             empty_o,
+    output logic             full_o
+);
+
+  `include "hnd_assert.svh"
+
+  if ((Depth < 2) || ((Depth & (Depth - 1)) != 0)) begin : gen_bad_depth
+    $error("hnd_result_fifo: depth must be a power of two of at least 2");
+  end
+
+  logic [Width-1:0] mem_q[Depth];
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [CountW-1:0] count_q;
+
+  // Storage
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      mem_q[wr_ptr_q] <= data_i;
+    end
+  end
+
+  // Pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push_i) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (pop_i) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      if (push_i && !pop_i) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop_i && !push_i) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  assign head_o  = mem_q[rd_ptr_q];
+  assign empty_o = (count_q == '0);
+  assign full_o  = (count_q == CountW'(Depth));
+
+  // Checks
+  `HND_ASSERT(a_no_overflow, push_i |-> !full_o)
+  `HND_ASSERT(a_no_underflow, pop_i |-> !empty_o)
+  `HND_ASSERT(a_count_range, count_q <= CountW'(Depth))
+
+endmodule
