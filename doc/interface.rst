@@ -1,0 +1,1207 @@
+Hunedoara-SCL Interface
+=======================
+
+Hunedoara-SCL blind-decodes the PDCCH candidates of up to four NR component
+carriers. During a slot the demodulator streams that slot's soft bits into the
+block, and software writes the slot's candidate table into a shadow
+configuration bank. The slot strobe at the end of the slot hands both to the
+decode side. The block decodes every distinct (CCE set, payload size) of the
+table once, tests each decode against the carrier's RNTIs, and writes a result
+descriptor for every match and one status record for every table entry into two
+rings in system memory. It raises one interrupt.
+
+This document gives everything that is seen at the ports and registers of
+``hnd_top``. The decoding algorithm, the path metric, the reliability margin and
+the metric stop are given in the decoder specification (Hunedoara-SCL Decoder).
+
+Ports
+-----
+
+Everything runs on ``clk_i``. Every input is sampled on the rising edge of
+``clk_i`` and every output changes only after that edge. The AXI4-Stream, APB4
+and AXI4 ports follow their protocols, so only what the block adds to them is
+given here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and use
+   * - ``clk_i``
+     - in
+     - 1
+     - The one clock, 333 MHz.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active low. Asserted asynchronously, released on the second rising edge
+       of ``clk_i`` after it goes high.
+   * - ``s_axis_tvalid_i``
+     - in
+     - 1
+     - Soft-bit stream, AXI4-Stream slave.
+   * - ``s_axis_tready_o``
+     - out
+     - 1
+     - Driven from a flop. High outside reset and outside slot turns.
+   * - ``s_axis_tdata_i``
+     - in
+     - 96
+     - 16 lanes of 6-bit LLRs, lane j in bits [6j+5:6j].
+   * - ``s_axis_tuser_i``
+     - in
+     - 8
+     - CCE address in the store (0 to 255), held for a whole packet.
+   * - ``s_axis_tlast_i``
+     - in
+     - 1
+     - Set on the last beat (beat 6) of a packet.
+   * - ``slot_strobe_i``
+     - in
+     - 1
+     - One-cycle pulse from the frame timer, synchronous to ``clk_i``.
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1 each
+     - APB4 slave control.
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - Byte address. Bits [1:0] are ignored.
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - Write data.
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - Byte-lane write strobes. A lane with its strobe low is not written.
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Ignored.
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - Read data, valid in the access phase of a read.
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - Low in reset, then 1 in every cycle (no wait states).
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - Set in the access phase of a failed access.
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1 each
+     - AXI4 write address handshake.
+   * - ``m_axi_awid_o``
+     - out
+     - 4
+     - Always 0.
+   * - ``m_axi_awaddr_o``
+     - out
+     - 40
+     - Burst address, aligned to the record size.
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - 3 for a descriptor, 0 for a status record.
+   * - ``m_axi_awsize_o``
+     - out
+     - 3
+     - Always 4 (16 bytes).
+   * - ``m_axi_awburst_o``
+     - out
+     - 2
+     - Always 1 (INCR).
+   * - ``m_axi_awcache_o``
+     - out
+     - 4
+     - Always 4'b0011 (bufferable, modifiable).
+   * - ``m_axi_awprot_o``
+     - out
+     - 3
+     - Always 0.
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1 each
+     - AXI4 write data handshake.
+   * - ``m_axi_wdata_o``
+     - out
+     - 128
+     - One 16-byte beat. Byte b of the beat is bits [8b+7:8b].
+   * - ``m_axi_wstrb_o``
+     - out
+     - 16
+     - Always all ones.
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+     - Set on the last beat of each burst.
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1 each
+     - Write response handshake. ``m_axi_bready_o`` is low in reset and 1
+       after it.
+   * - ``m_axi_bid_i``
+     - in
+     - 4
+     - Ignored (one ID is used).
+   * - ``m_axi_bresp_i``
+     - in
+     - 2
+     - OKAY and EXOKAY are success, SLVERR and DECERR are errors.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level, active high, driven from a flop (see Interrupt).
+
+``hnd_top`` has three parameters, ``NumEngines`` (1 or 2, default 2),
+``FastNodes`` (default 1) and ``EarlyTerm`` (default 1). They change the
+decode rate and whether early termination exists, and the BUILD register reports
+them. Nothing else at the ports depends on them.
+
+Operation in brief
+------------------
+
+The block works in slots. A slot turn starts at each slot strobe while
+``CTRL.ENABLE`` is set. SLOT_COUNT counts the turns since reset, and the soft bits
+received before turn k are decoded as slot k, with the table that was committed
+by turn k. Every record and descriptor of that slot carries slot number k. The
+decode of slot k runs while slot k+1 streams in, and whatever of slot k is still
+pending at turn k+1 is dropped with overrun status.
+
+For example, with six turns behind it, the block collects the soft bits of
+slot 7 while software writes the slot 7 table into the shadow bank and sets
+COMMIT. The strobe at the end of slot 7 starts turn 7. The shadow bank is copied
+into the active bank, the half of the CCE store that holds slot 7 goes to the
+decode side, and the stream continues into the other half. The scheduler walks
+the slot 7 table, decodes its jobs, and the status records of entries 0 to
+count-1 and any descriptors go out to the rings. ``IRQ_PENDING.SLOT_DONE`` is set
+once the last slot 7 record is acknowledged. A slot 7 job that has not been
+handed off by turn 8 is dropped with overrun status.
+
+Soft-bit stream
+---------------
+
+Packets
+~~~~~~~
+
+A CCE carries 108 LLRs and arrives as one packet of exactly seven beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 20 38
+
+   * - Beat
+     - Lanes used
+     - LLRs
+     - TLAST
+   * - 0 to 5
+     - 0 to 15
+     - 16b to 16b+15 (beat b)
+     - 0
+   * - 6
+     - 0 to 11 (12 to 15 ignored)
+     - 96 to 107
+     - 1
+
+TUSER names the store address of the CCE and must stay the same for all seven
+beats. Each lane is a 6-bit two's complement LLR. A positive value favours bit 0,
+and the value -32 is read as -31, so the range is symmetric.
+
+The soft bits of a slot go into the ingest half of the CCE store, which has one
+valid bit per address. The valid bit of address c is cleared when the first beat
+of a packet for c is written and set at its TLAST if the packet had no framing
+error. A second packet for the same address in one slot overwrites the first, so
+the last packet decides the stored LLRs and the valid bit. All valid bits of a
+half are cleared when that half is handed back to the ingest side at a turn.
+
+The block does not relate TUSER to carriers. Software gives each carrier a region
+of the store (CCE_BASE and CCE_COUNT), and an entry that names CCE f of carrier c
+reads store address CCE_BASE(c) + f onward. The demodulator must use the same
+addresses.
+
+Framing errors
+~~~~~~~~~~~~~~
+
+Each bad packet is counted once in ERR_FRAMING and sets
+``IRQ_PENDING.STREAM_ERROR``, and its CCE stays invalid. The stream then
+resynchronizes as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Error
+     - Resynchronization
+   * - TLAST on a beat before beat 6
+     - The packet ends at that beat, and the next beat starts a new packet.
+   * - No TLAST on beat 6
+     - Beats are dropped up to and including the next beat with TLAST.
+   * - TUSER changes inside a packet
+     - Beats are dropped from the changed beat up to and including the next
+       beat with TLAST.
+
+A CCE that is part-way in when its half is sealed at a turn is also a framing
+error (see Slot turn).
+
+Backpressure
+~~~~~~~~~~~~
+
+``s_axis_tready_o`` is high except in reset and during a slot turn, so the stream
+can run at one beat a cycle. A turn holds it low for at most 16 cycles. Note
+that the stream is accepted also while ``CTRL.ENABLE`` is clear. The first turn
+after ENABLE is set seals everything received into the ingest half since reset
+or since its last swap.
+
+Soft-bit contract
+~~~~~~~~~~~~~~~~~
+
+The block reads soft bits by store address only, and it neither descrambles nor
+reorders them. A candidate of aggregation level L whose CCEs are store
+addresses s to s+L-1 takes its rate-matched bit e (0 <= e < 108L) from LLR
+(e mod 108) of address s + floor(e/108). Every candidate that covers an address
+reads the same 108 LLRs.
+
+So the demodulator must deliver each candidate's LLRs descrambled and in CCE
+order, which means that LLR i of the CCE at position p of a candidate is the LLR
+of that candidate's rate-matched bit 108p + i after descrambling. This holds
+without further work only when every candidate that shares a CCE wants the same
+LLRs from it. NR does not guarantee that:
+
+- The PDCCH scrambling sequence restarts at the first bit of each candidate
+  (TS 38.211, section 7.3.2.3). A CCE at position 1 of an AL2 candidate and the
+  same CCE as an AL1 candidate need different descrambling, and so do
+  candidates with different scrambling identities.
+- With an interleaved CORESET the REGs of a CCE are spread over the CORESET, and
+  with a multi-symbol CORESET a candidate is mapped frequency first across all
+  its CCEs in each symbol, so its bits do not run CCE by CCE. The demodulator
+  must gather and reorder them per candidate.
+
+The block does not check the contract. Where one copy per address cannot serve
+every candidate, software can give candidates separate copies, because the first
+CCE of an entry is an index into the carrier's store region and need not be the
+NR CCE index. The 256 addresses of a half then limit the number of copies.
+
+Registers
+---------
+
+Access rules
+~~~~~~~~~~~~
+
+Every access takes the two APB cycles (setup and access) and completes without
+wait states. A write takes effect at the end of its access cycle, so any part of
+the block that samples a register in that cycle still sees the old value. A read
+returns the value in its access cycle. Reserved bits read as 0 and ignore writes.
+
+``apb_pslverr_o`` is set for an access to an unmapped address (a read returns 0)
+and for a write to a read-only register (the write is ignored). The access types
+are:
+
+- RO: read only.
+- RW: read and write.
+- W1C: writing 1 clears the bit, writing 0 has no effect.
+- W1S: writing 1 sets the bit, writing 0 has no effect.
+
+Map
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 20 8 14 45
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x484E0100
+     - Block identification.
+   * - 0x004
+     - BUILD
+     - RO
+     - 0x00000932
+     - Build options (default build shown).
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x00000002
+     - Block enable and early-termination enable.
+   * - 0x00C
+     - COMMIT
+     - W1S
+     - 0
+     - [0] commit pending.
+   * - 0x010
+     - TABLE_COUNT
+     - RW
+     - 0
+     - [6:0] number of table entries (shadow bank).
+   * - 0x014
+     - MARGIN_THRESH
+     - RW
+     - see text
+     - [11:0] reliability-margin threshold.
+   * - 0x018
+     - MSTOP_THRESH
+     - RW
+     - see text
+     - [15:0] metric-stop threshold.
+   * - 0x01C
+     - STATUS
+     - RO
+     - 0
+     - Turn, walk and job state.
+   * - 0x020
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [5:0] interrupt enables.
+   * - 0x024
+     - IRQ_PENDING
+     - W1C
+     - 0
+     - [5:0] pending interrupt causes.
+   * - 0x028
+     - SLOT_COUNT
+     - RO
+     - 0
+     - [15:0] turns since reset, wraps at 65,536.
+   * - 0x02C
+     - BUS_ERR_STATUS
+     - W1C
+     - 0
+     - [0] sticky bus error.
+   * - 0x030
+     - DESC_BASE_LO
+     - RW
+     - 0
+     - [31:0] descriptor ring base, address bits 31:0.
+   * - 0x034
+     - DESC_BASE_HI
+     - RW
+     - 0
+     - [7:0] descriptor ring base, address bits 39:32.
+   * - 0x038
+     - DESC_SIZE_LOG
+     - RW
+     - 0
+     - [3:0] ring size is 2^SIZE_LOG records.
+   * - 0x03C
+     - DESC_WR_IDX
+     - RO
+     - 0
+     - [15:0] hardware write index.
+   * - 0x040
+     - DESC_RD_IDX
+     - RW
+     - 0
+     - [15:0] software read index.
+   * - 0x050 to 0x060
+     - STAT_BASE_LO, STAT_BASE_HI, STAT_SIZE_LOG, STAT_WR_IDX, STAT_RD_IDX
+     - as above
+     - 0
+     - Status ring, laid out like the descriptor ring registers.
+   * - 0x080
+     - CNT_SLOT
+     - RO
+     - 0
+     - [15:0] slot number of the latched counters.
+   * - 0x084
+     - CNT_JOBS
+     - RO
+     - 0
+     - [15:0] jobs retired with an outcome other than dropped.
+   * - 0x088
+     - CNT_MERGED
+     - RO
+     - 0
+     - [15:0] walk requests that hit an existing job.
+   * - 0x08C
+     - CNT_DETECTED
+     - RO
+     - 0
+     - [15:0] records with outcome detected.
+   * - 0x090
+     - CNT_EARLY
+     - RO
+     - 0
+     - [15:0] records with outcome terminated early.
+   * - 0x094
+     - CNT_DROPPED
+     - RO
+     - 0
+     - [15:0] records with outcome dropped.
+   * - 0x098
+     - CNT_INVALID
+     - RO
+     - 0
+     - [15:0] records with the invalid flag.
+   * - 0x09C
+     - CNT_MISSING
+     - RO
+     - 0
+     - [15:0] records with the missing-CCE flag.
+   * - 0x0A0
+     - ERR_FRAMING
+     - RO
+     - 0
+     - [31:0] bad stream packets.
+   * - 0x0A4
+     - ERR_STROBE
+     - RO
+     - 0
+     - [31:0] strobes ignored during a turn.
+   * - 0x0A8
+     - ERR_DESC_OVF
+     - RO
+     - 0
+     - [31:0] descriptors dropped at a full ring.
+   * - 0x0AC
+     - ERR_STAT_OVF
+     - RO
+     - 0
+     - [31:0] status records dropped at a full ring.
+   * - 0x0B0
+     - ERR_BUS
+     - RO
+     - 0
+     - [31:0] error write responses.
+   * - 0x0B4
+     - ERR_SLOT_LOST
+     - RO
+     - 0
+     - [31:0] slots lost at a full waiting-slot queue.
+   * - 0x100 + 4i
+     - ENTRY[i], i = 0 to 63
+     - RW
+     - 0
+     - Table entry i (shadow bank).
+   * - 0x200 + 0x40c
+     - carrier c, c = 0 to 3
+     - RW
+     - 0
+     - Carrier record c (shadow bank), see below.
+
+All other offsets are unmapped, including 0x044 to 0x04C, 0x064 to 0x07C,
+0x0B8 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record and everything
+from 0x300 up.
+
+The reset values of MARGIN_THRESH and MSTOP_THRESH are given in the decoder
+specification, together with the meaning of the margin and of the metric stop.
+MARGIN_THRESH, MSTOP_THRESH and CTRL are live registers and are not banked.
+
+The error counters count from reset, saturate at 2^32 - 1 and are cleared only
+by reset.
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Register
+     - Bits
+     - Field
+   * - BUILD
+     - [1:0]
+     - ``NumEngines`` (1 or 2).
+   * -
+     - [4]
+     - ``FastNodes``.
+   * -
+     - [5]
+     - ``EarlyTerm``.
+   * -
+     - [11:8]
+     - log2(N_MAX), 9 in every shipped build.
+   * - CTRL
+     - [0]
+     - ENABLE, reset 0. While clear, slot strobes are ignored and not counted.
+   * -
+     - [1]
+     - ET_ENABLE, reset 1. Enables early termination in a build that has it.
+       In a build without it the bit reads back as written and has no effect.
+   * - STATUS
+     - [0]
+     - TURN, a slot turn is in progress.
+   * -
+     - [1]
+     - WALKING, the scheduler is walking a table.
+   * -
+     - [2]
+     - IN_FLIGHT, at least one job is dispatched and not yet retired.
+   * -
+     - [3]
+     - INGEST_HALF, the store half that receives the stream (0 after reset).
+   * - ENTRY[i]
+     - [7:0]
+     - FIRST_CCE, first CCE inside the carrier's store region.
+   * -
+     - [10:8]
+     - AL, aggregation level code (0 to 4 for AL1 to AL16).
+   * -
+     - [13:12]
+     - CARRIER.
+   * -
+     - [19:16]
+     - SIZE_MASK, bit p selects payload size Ap of the carrier.
+   * -
+     - [25:24]
+     - PRIO, search-space priority, 0 is the most urgent.
+
+A carrier record holds the following registers, at offsets from 0x200 + 0x40c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00 + 4j
+     - RNTI[j], j = 0 to 7
+     - [15:0] RNTI value.
+   * - 0x20
+     - RNTI_VALID
+     - [7:0] bit j enables RNTI[j].
+   * - 0x24
+     - SIZES
+     - A0 in [7:0], A1 in [15:8], A2 in [23:16], A3 in [31:24], payload
+       sizes in bits.
+   * - 0x28
+     - CCE_BASE
+     - [7:0] first store address of the carrier's region.
+   * - 0x2C
+     - CCE_COUNT
+     - [8:0] number of CCEs in the region (0 to 256).
+
+A write that would store more than 64 in TABLE_COUNT stores 64, and one that
+would store more than 256 in CCE_COUNT stores 256 (after the byte-lane merge).
+Entry and size fields are stored as written, and the walk checks them.
+
+Configuration banks
+~~~~~~~~~~~~~~~~~~~
+
+The table (TABLE_COUNT and ENTRY), the carrier records and their RNTIs form a
+configuration bank. Software writes and reads the shadow bank only. The scheduler
+reads the active bank, which software cannot see.
+
+Writing 1 to COMMIT sets the commit pending bit. The bit is sampled in the strobe
+cycle of each turn. If it is set, the whole shadow bank is copied into the active
+bank at the end of that cycle and the pending bit clears. The shadow keeps its
+contents, so software rewrites only what changes from slot to slot (for example
+the table, with the RNTIs written once). A turn with no commit pending keeps the
+active bank, so the same table is walked again for the new slot.
+
+An APB write whose access cycle is the strobe cycle lands in the shadow after the
+copy, so it belongs to the next commit. A COMMIT write in the strobe cycle sets
+the pending bit for the next turn. This holds also when a commit was already
+pending, in which case the copy is made and the bit is set again.
+
+A walk latches the four carrier records of the active bank when it starts, and
+every job carries its carrier's RNTIs from then on. A later commit therefore
+never changes what a job or a result of an older slot uses, and records written
+for entries that were never walked do not read the bank at all.
+
+Slot turn
+---------
+
+Cycle by cycle
+~~~~~~~~~~~~~~
+
+A turn starts in cycle T when ``slot_strobe_i`` is high, ENABLE is set and no
+turn is in progress. S is the swap cycle, with T+3 <= S <= T+16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Events
+   * - T
+     - A beat accepted in T belongs to the ending slot, and a good TLAST in T
+       makes its CCE valid in the sealed half. The commit bit is sampled and the
+       bank is copied at the end of T. SLOT_COUNT increments and reads k from
+       T+1. The walk, if one is running, still reads the old active bank in T.
+   * - T+1
+     - TREADY is low. STATUS.TURN reads 1. The scheduler aborts every job of
+       the decoding slot that is dispatched and not handed off (see below),
+       unless none is in flight.
+   * - T+2 to S
+     - Rate recovery finishes its store reads. TREADY stays low.
+   * - S
+     - The halves swap. The released half goes to the ingest side with all its
+       valid bits cleared, and the sealed half goes to the decode side.
+   * - S+1
+     - TREADY may rise, STATUS.TURN reads 0, STATUS.INGEST_HALF has toggled, and
+       a strobe can start the next turn.
+
+A strobe from T+1 up to and including S is ignored, counted in ERR_STROBE and
+sets ``IRQ_PENDING.STREAM_ERROR``. A strobe held high for two cycles is thus one
+turn and one strobe error. A strobe while ENABLE is clear does nothing.
+
+The stream beats of a CCE that was part-way in at T are dropped after the swap
+up to its TLAST and counted as one framing error, and that CCE is invalid in the
+sealed half.
+
+Abort cut point
+~~~~~~~~~~~~~~~
+
+The one cut point is the handoff of an engine's result to the result writer. A
+job whose engine offers its first result beat in the abort cycle (T+1) or
+earlier is handed off, so all its result beats are delivered and its descriptors
+are written as usual. Every other job of the decoding slot, whether queued,
+dispatched, in code construction, in rate recovery or decoding, is dropped and
+retired once with outcome dropped. A retire of a handed-off job in the abort
+cycle is applied normally. So a handoff in the abort cycle wins over the abort,
+and every dispatched job is retired exactly once.
+
+Seen from the rings, every job of the ending slot is either reported in full
+(all its descriptors and its outcome) or dropped with no descriptor. Jobs of
+slot k+1 are dispatched only after every job of slot k has retired.
+
+Waiting slots
+~~~~~~~~~~~~~
+
+The scheduler holds one decoding slot, which is being walked, is decoding or is
+still handing its records to the result writer, and a queue of up to four waiting
+slots. Each turn pushes the new slot into the queue. A slot becomes the decoding
+slot once every record and the end of the previous slot have been handed to the
+result writer and the swap of its turn has happened.
+
+A turn also changes the slots already there:
+
+- If the decoding slot is still being walked, the walk finishes in drop mode.
+  An entry that the walk had started reading by cycle T is finished from its
+  latched fields, and every job created so far is dropped without dispatch. The
+  entries after it get records without reading the bank (see Not-walked
+  records).
+- If the decoding slot has finished its walk, its jobs are dropped at the cut
+  point above, and its records follow the entry outcome rules.
+- Every waiting slot that has not started its walk is closed. It gets a
+  not-walked record for each of its entries 0 to count-1 when its turn to
+  decode comes.
+- If the queue already holds four slots, the new slot is lost. It gets no record
+  and no slot end, ERR_SLOT_LOST counts it and ``IRQ_PENDING.OVERRUN`` is set.
+
+So only the newest slot is ever walked, and only while no strobe has come since
+its own turn, which is why the active bank always holds its table.
+
+For example, if the bus stalls during slot 1's records, turns 2 to 5 fill the
+queue (slots 2 to 4 closed, slot 5 waiting) and turn 6 loses slot 6 while
+closing slot 5. Once the bus recovers, slot 1 completes and slots 2 to 5 get
+not-walked records for their entries. Slot 7 and later are lost while the
+queue stays full. A slot that is lost leaves a gap in the slot numbers of the
+records.
+
+Table walk
+----------
+
+Validation
+~~~~~~~~~~
+
+The walk reads the entries of the active bank in table order and issues one
+request a cycle for each selected size of each entry. An entry is invalid if any
+of the following holds, and its record sets every reason that applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reason
+     - Condition
+   * - bad_al
+     - AL code above 4.
+   * - empty_mask
+     - SIZE_MASK is 0.
+   * - size_range
+     - A selected size A is below 12 or above 140.
+   * - k_above_e
+     - A selected size has K = A + 24 above E = 108 x 2^AL.
+   * - cce_range
+     - FIRST_CCE + 2^AL is above the carrier's CCE_COUNT, or CCE_BASE +
+       FIRST_CCE + 2^AL is above 256.
+
+k_above_e and cce_range are checked only for an AL code of 4 or less. For
+example an AL1 entry with A = 85 is invalid (K = 109 > 108). An invalid entry
+creates no job.
+
+A valid entry whose CCE set contains an address with a clear valid bit in the
+decode half is missing a CCE. It creates no job, so stale soft bits are never
+decoded.
+
+Jobs
+~~~~
+
+A job is one decode of a key {carrier, first CCE, AL, A}. A request whose key
+matches an existing job of the slot is merged into it and counted in
+CNT_MERGED, and other requests create a job. Two entries that name the same CCE
+set and size, or two size positions of one entry with equal sizes, therefore
+share one job. The slot has room for 64 jobs. A request that finds the job table
+full gets outcome dropped for its size position and sets
+``IRQ_PENDING.OVERRUN``.
+
+Each entry keeps, per size position, the index of its job and a pending bit. A
+retire clears every pending bit that holds the retired job index, including
+both positions of an entry with two equal sizes. The record of an entry is
+issued once no pending bit of it is left and every earlier entry's record has
+been issued, so records leave in table order whatever order the engines finish
+in.
+
+A job takes the lowest PRIO of all entries that name it. Jobs are dispatched in
+this order: PRIO 0 first, then the larger AL first (AL16 down to AL1), then the
+order in which the walk created them. At most 16 jobs are in flight. Dispatch of
+a slot starts after its walk.
+
+Entry outcome
+~~~~~~~~~~~~~
+
+A job's outcome is detected if at least one of its descriptors passed the
+margin threshold (written, or lost at a full ring), otherwise terminated early
+if the engine ended it early, otherwise not detected. An aborted job, and a
+request that found the job table full, count as dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry
+     - Record
+   * - invalid
+     - outcome not detected, invalid = 1, reason bits set.
+   * - missing a CCE
+     - outcome not detected, missing_cce = 1.
+   * - any job detected
+     - outcome detected.
+   * - else any job dropped
+     - outcome dropped.
+   * - else every job terminated early
+     - outcome terminated early.
+   * - otherwise
+     - outcome not detected.
+
+The bits size_detected, size_early and size_dropped give each selected size
+position's own job outcome, and lost_desc is set if any of the entry's jobs lost
+a descriptor at a full ring. An entry that the walk reached in a slot whose
+walk was cut by a strobe has every job dropped, so its outcome is dropped
+unless it is invalid or missing a CCE.
+
+Not-walked records
+~~~~~~~~~~~~~~~~~~
+
+An entry of a closed slot, and an entry after the cut of a drop-mode walk, gets a
+record with slot, entry, outcome dropped and not_walked = 1. Every other field is
+0. These records never read the bank.
+
+Slot end
+~~~~~~~~
+
+Every slot that is not lost gets exactly count records, in table order, and then
+a slot end, also when count is 0. The per-slot counters are latched when the
+slot end is handed to the result writer, also for an empty or closed slot. The
+slot is done when its slot end is reached and every record of it has its write
+response or was dropped at a full ring. That raises ``IRQ_PENDING.SLOT_DONE``
+once per slot, in slot order.
+
+Results
+-------
+
+Rings
+~~~~~
+
+Descriptors and status records go to two rings. Each ring has a base, a size of
+2^SIZE_LOG records, a hardware write index WR_IDX and a software read index
+RD_IDX, both 16 bits and counted modulo 2^16. Record WR_IDX is written at base +
+(WR_IDX mod 2^SIZE_LOG) x record size, with 64 bytes for a descriptor and 16
+bytes for a status record. The base bits below the record size are ignored, so
+a burst never crosses a 4 KB boundary.
+
+Just before it issues a record, the writer compares the indices. The ring is
+full when (WR_IDX - RD_IDX) mod 2^16 >= 2^SIZE_LOG. A record that meets a full
+ring is dropped, never waits, is counted in ERR_DESC_OVF or ERR_STAT_OVF, and
+sets ``IRQ_PENDING.RING_OVERFLOW``. Otherwise WR_IDX increments at the record's
+AW handshake. Software consumes records and then writes RD_IDX. An RD_IDX
+outside WR_IDX - 2^SIZE_LOG to WR_IDX makes the ring look full.
+
+A descriptor is one INCR burst of four beats, and a status record is one beat.
+At most four bursts are outstanding (AW issued, B not yet received), and their
+W beats follow the AW order. An error response sets ``BUS_ERR_STATUS``, counts
+in ERR_BUS and sets ``IRQ_PENDING.BUS_ERROR``, and the record still counts as
+written. WR_IDX is never rolled back.
+
+Within a ring, records are written in index order. Between the rings the order
+is free, except that a status record is never issued before the write responses
+of every descriptor of its entry's jobs.
+
+Result descriptor
+~~~~~~~~~~~~~~~~~
+
+A descriptor reports one RNTI match of one job whose margin is at least
+MARGIN_THRESH. A match below the threshold is dropped without count. A job
+gives at most one descriptor per distinct valid RNTI value. When two valid RNTI
+indices hold the same value, the lower index is reported. The descriptors of a
+job are written in increasing RNTI index.
+
+Beat b of a descriptor is bytes 16b to 16b+15, and beat bit j is bit (j mod 32)
+of 32-bit word 4b + floor(j/32). Reserved bits are written as 0.
+
+.. list-table:: Beat 0
+   :header-rows: 1
+   :widths: 14 18 18 50
+
+   * - Beat bits
+     - Word, bits
+     - Field
+     - Contents
+   * - [15:0]
+     - 0, [15:0]
+     - slot
+     - Slot number.
+   * - [21:16]
+     - 0, [21:16]
+     - entry
+     - Lowest table index that names the job.
+   * - [23:22]
+     - 0, [23:22]
+     - carrier
+     - Carrier.
+   * - [31:24]
+     - 0, [31:24]
+     - first_cce
+     - FIRST_CCE of the entries that name the job.
+   * - [34:32]
+     - 1, [2:0]
+     - al
+     - AL code.
+   * - [39:35]
+     - 1, [7:3]
+     - reserved
+     -
+   * - [47:40]
+     - 1, [15:8]
+     - a
+     - Payload size A in bits.
+   * - [50:48]
+     - 1, [18:16]
+     - rnti_idx
+     - Index of the matching RNTI.
+   * - [63:51]
+     - 1, [31:19]
+     - reserved
+     -
+   * - [79:64]
+     - 2, [15:0]
+     - rnti
+     - RNTI value.
+   * - [91:80]
+     - 2, [27:16]
+     - metric
+     - Path metric of the reported path.
+   * - [95:92]
+     - 2, [31:28]
+     - reserved
+     -
+   * - [107:96]
+     - 3, [11:0]
+     - margin
+     - Reliability margin.
+   * - [111:108]
+     - 3, [15:12]
+     - reserved
+     -
+   * - [117:112]
+     - 3, [21:16]
+     - job
+     - Job index (0 to 63) inside the slot.
+   * - [127:118]
+     - 3, [31:22]
+     - reserved
+     -
+
+Beats 1 and 2 hold the payload a_0 to a_(A-1), where a_0 is the first payload
+bit (the first bit of the first DCI field). Bit a_i is placed at beat 1 bit
+127-i for i < 128 and at beat 2 bit 255-i for i >= 128. All other bits of the
+two beats are 0. In words, word 7 holds a_0 to a_31 from bit 31 down, word 6
+holds a_32 to a_63, and so on, and word 11 bits [31:20] hold a_128 to a_139.
+For example, a 40-bit payload fills word 7 and bits [31:24] of word 6, and
+words 4, 5 and 8 to 11 are 0.
+
+.. list-table:: Beat 3
+   :header-rows: 1
+   :widths: 14 18 18 50
+
+   * - Beat bits
+     - Word, bits
+     - Field
+     - Contents
+   * - [15:0]
+     - 12, [15:0]
+     - cycles
+     - Engine cycles spent on the job, from its first decode cycle to its first
+       result beat, saturating at 65,535.
+   * - [18:16]
+     - 12, [18:16]
+     - path
+     - List slot of the reported path.
+   * - [19]
+     - 12, [19]
+     - early_build
+     - The build has early termination (``EarlyTerm``).
+   * - [20]
+     - 12, [20]
+     - et_enabled
+     - CTRL.ET_ENABLE as the writer saw it when it built the descriptor.
+   * - [127:21]
+     - 12 [31:21] to 15
+     - reserved
+     -
+
+The metric, the margin and the list slot are defined in the decoder
+specification.
+
+Status record
+~~~~~~~~~~~~~
+
+A status record is one beat. Bit j is bit (j mod 32) of word floor(j/32), and
+reserved bits are written as 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 18 50
+
+   * - Bits
+     - Word, bits
+     - Field
+     - Contents
+   * - [15:0]
+     - 0, [15:0]
+     - slot
+     - Slot number.
+   * - [21:16]
+     - 0, [21:16]
+     - entry
+     - Table index.
+   * - [23:22]
+     - 0, [23:22]
+     - reserved
+     -
+   * - [25:24]
+     - 0, [25:24]
+     - outcome
+     - 0 not detected, 1 detected, 2 terminated early, 3 dropped.
+   * - [26]
+     - 0, [26]
+     - invalid
+     - The entry failed validation.
+   * - [27]
+     - 0, [27]
+     - missing_cce
+     - A CCE of the entry was not received.
+   * - [28]
+     - 0, [28]
+     - lost_desc
+     - A descriptor of one of its jobs was dropped at a full ring.
+   * - [29]
+     - 0, [29]
+     - not_walked
+     - The entry was never walked.
+   * - [31:30]
+     - 0, [31:30]
+     - reserved
+     -
+   * - [35:32]
+     - 1, [3:0]
+     - size_mask
+     - SIZE_MASK of the entry.
+   * - [39:36]
+     - 1, [7:4]
+     - size_detected
+     - Per size position, its job was detected.
+   * - [43:40]
+     - 1, [11:8]
+     - size_early
+     - Per size position, its job terminated early.
+   * - [47:44]
+     - 1, [15:12]
+     - size_dropped
+     - Per size position, its job was dropped.
+   * - [55:48]
+     - 1, [23:16]
+     - first_cce
+     - FIRST_CCE of the entry.
+   * - [58:56]
+     - 1, [26:24]
+     - al
+     - AL code of the entry.
+   * - [59]
+     - 1, [27]
+     - reserved
+     -
+   * - [61:60]
+     - 1, [29:28]
+     - carrier
+     - CARRIER of the entry.
+   * - [63:62]
+     - 1, [31:30]
+     - prio
+     - PRIO of the entry.
+   * - [64]
+     - 2, [0]
+     - bad_al
+     - Invalid reason.
+   * - [65]
+     - 2, [1]
+     - empty_mask
+     - Invalid reason.
+   * - [66]
+     - 2, [2]
+     - size_range
+     - Invalid reason.
+   * - [67]
+     - 2, [3]
+     - k_above_e
+     - Invalid reason.
+   * - [68]
+     - 2, [4]
+     - cce_range
+     - Invalid reason.
+   * - [127:69]
+     - 2 [31:5] and 3
+     - reserved
+     -
+
+The entry fields are copied from the entry as walked. A not-walked record
+has all of them 0.
+
+Interrupt
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - SLOT_DONE
+     - A slot is done (see Slot end).
+   * - 1
+     - DESC_WRITTEN
+     - A descriptor gets its write response, OKAY or error.
+   * - 2
+     - RING_OVERFLOW
+     - A record is dropped at a full ring.
+   * - 3
+     - BUS_ERROR
+     - A write response is SLVERR or DECERR.
+   * - 4
+     - STREAM_ERROR
+     - A framing error or a strobe error is counted.
+   * - 5
+     - OVERRUN
+     - A job or an entry gets outcome dropped, or a slot is lost.
+
+A pending bit is set by its cause whether or not it is enabled, within four
+cycles of the event. ``irq_o`` is high in the cycle after any bit of
+IRQ_PENDING & IRQ_ENABLE is 1, and low in the cycle after none is. Each pending
+bit can stand for many events, so software finds the details in the rings and
+the counters.
+
+Counters
+--------
+
+The per-slot counters CNT_SLOT to CNT_MISSING are latched together, in one cycle,
+when a slot end is handed to the result writer. They count the records and jobs
+of the slot named in CNT_SLOT. An empty slot latches its number and zeros, and a
+closed slot latches its count in CNT_DROPPED and zeros elsewhere. Because the
+next slot can latch between two reads, software reads CNT_SLOT before and after
+the others and reads again if it changed.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - APB write of a bank register in the strobe cycle
+     - Lands in the shadow after the copy, belongs to the next commit.
+   * - COMMIT write in the strobe cycle
+     - The pending bit is sampled first, then set again for the next turn.
+   * - APB write of CTRL, a threshold or a ring register in the cycle a unit
+       samples it
+     - The unit sees the old value, the new one from the next cycle.
+   * - Two entries, or two sizes of one entry, naming one job
+     - One decode. Each names the job in its own pending bit, one retire clears
+       them all, and the descriptor names the lowest entry.
+   * - Retire and abort in the same cycle
+     - The retire is applied normally and the job is not dropped.
+   * - Engine handoff and abort in the same cycle
+     - The handoff wins, and the job is reported in full.
+   * - Strobe during a turn
+     - Ignored and counted as a strobe error.
+   * - Strobe during a walk
+     - The walk finishes in drop mode.
+   * - Strobe before a slot's walk starts
+     - The slot is closed and gets not-walked records.
+   * - Strobe with four slots waiting
+     - The new slot is lost.
+   * - Commit while an older slot decodes
+     - No effect on the older slot, whose jobs carry their own carrier data.
+   * - Two packets for one CCE address in one slot
+     - The last packet decides the LLRs and the valid bit.
+   * - Descriptor and status rings written from one master
+     - Order between the rings is free, but no status record goes before the
+       write responses of its jobs' descriptors.
+   * - Event and W1C of the same pending bit in one cycle
+     - The bit stays set.
+   * - Bus error and W1C of BUS_ERR_STATUS in one cycle
+     - The bit stays set.
+   * - RD_IDX write in the cycle the writer checks the ring
+     - The check uses the old RD_IDX.
+   * - Ring base or size written while records are in flight
+     - Each record uses the values seen when it is issued. Software changes
+       them only while ENABLE is clear and no slot is pending.
+   * - ET_ENABLE or MSTOP_THRESH written during a decode
+     - A decode uses the values seen at its start.
+   * - MARGIN_THRESH written while results are pending
+     - A match uses the value seen when the writer takes it.
+   * - ENABLE cleared while a slot decodes
+     - The slot completes normally, and later strobes are ignored.
+
+Reset
+-----
+
+There is one clock domain and one reset. ``rst_ni`` is asserted asynchronously
+and released through a two-flop synchronizer, so the block leaves reset on the
+second rising edge of ``clk_i`` after ``rst_ni`` rises. No port accepts a
+transfer while the block is in reset: ``s_axis_tready_o``, ``apb_pready_o``,
+``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o`` and ``irq_o`` are
+all 0, and ``slot_strobe_i`` is ignored. An APB access held across reset
+completes in the first access cycle after it.
+
+After reset, half 0 belongs to the ingest side and half 1 to the decode side,
+both valid maps are clear, both banks are empty (count 0, every carrier field
+0), no slot is waiting, the ring indices and all counters are 0, and every
+register holds its reset value. The CCE store contents are not cleared, but no
+address is valid.
+
+A reset in mid-traffic abandons whatever is in progress. The stream restarts at
+beat 0 of a packet, so the tail of a packet cut by reset is one framing error. A
+write burst cut by reset is left unfinished on the bus, and its write response
+would be unexpected, so the block must be reset together with its AXI4
+interconnect path, or only while no burst is outstanding.
