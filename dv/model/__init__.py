@@ -1,0 +1,1 @@
+"""Transaction-level reference model of Hunedoara-SCL."""

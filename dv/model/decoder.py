@@ -1,0 +1,432 @@
+"""Bit-exact list decoder with CRC state, early termination and the engine's CRC events."""
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .tables import CRC_LEN, crc_columns, interleaver
+
+LIST_SIZE = 8
+LLR_MAX = 127
+PM_MAX = 4095
+NORM_MAX = 65535
+FAST_NODE_MAX = 32
+NUM_RNTIS = 8
+
+# Node classes
+LEAF = "leaf"
+RATE0 = "rate0"
+RATE1 = "rate1"
+REP = "rep"
+SPC = "spc"
+SPLIT = "split"
+
+
+@dataclass
+class DecodeJob:
+    n_log: int
+    k: int
+    a: int
+    info_mask: tuple
+    ch: np.ndarray
+    rnti: tuple = (0,) * NUM_RNTIS
+    rnti_valid: int = 0
+    et_enable: bool = False
+    mstop_thresh: int = 0xFFFF
+    fast: bool = False
+
+
+@dataclass
+class Match:
+    rnti_idx: int
+    rnti: int
+    metric: int
+    margin: int
+    path: int
+    payload: int
+
+
+@dataclass
+class Event:
+    kind: str
+    count: int = 0
+    active: int = 0
+    parent: tuple = (0,) * LIST_SIZE
+    bits: tuple = (0,) * LIST_SIZE
+    metric: tuple = (0,) * LIST_SIZE
+
+
+@dataclass
+class DecodeResult:
+    early: bool
+    early_cause: str
+    matches: list
+    active: int
+    metrics: tuple
+    normsum: int
+    marks: int
+    all_failed: bool
+    events: list
+    syndromes: tuple
+    payloads: tuple
+    tie16: bool = False
+    forks: int = 0
+    steps: int = 0
+    steps_total: int = 0
+    final: dict = field(default_factory=dict)
+
+
+class _Stop(Exception):
+    pass
+
+
+def satpm(value):
+    return min(max(int(value), 0), PM_MAX)
+
+
+def hard(x):
+    return (np.asarray(x) < 0).astype(np.int64)
+
+
+def cost(x, u):
+    """c(x, u) elementwise."""
+    x = np.asarray(x)
+    return np.where(hard(x) != u, np.abs(x), 0)
+
+
+def f_node(a, b):
+    sign = np.where((a < 0) ^ (b < 0), -1, 1)
+    return sign * np.minimum(np.abs(a), np.abs(b))
+
+
+def g_node(a, b, u):
+    return np.clip(np.where(u == 0, b + a, b - a), -LLR_MAX, LLR_MAX)
+
+
+def polar_transform(bits):
+    """x = u G for G the size-fold Kronecker power of [[1, 0], [1, 1]] (its own inverse)."""
+    out = np.array(bits, dtype=np.int64) & 1
+    size = out.shape[-1]
+    half = 1
+    while half < size:
+        view = out.reshape(out.shape[:-1] + (size // (2 * half), 2, half))
+        view[..., 0, :] ^= view[..., 1, :]
+        half *= 2
+    return out
+
+
+def classify(mask, fast, n):
+    size = len(mask)
+    if size == 1:
+        return LEAF
+    if not fast:
+        return SPLIT
+    info = sum(mask)
+    if info == 0:
+        return RATE0 if size <= n // 2 else SPLIT
+    if size <= FAST_NODE_MAX:
+        if info == size:
+            return RATE1
+        if info == 1 and mask[-1]:
+            return REP
+        if size >= 4 and info == size - 1 and not mask[0]:
+            return SPC
+    return SPLIT
+
+
+class Decoder:
+    """One decode of one job. Slots are the rows 0..7 of every per-path array."""
+
+    def __init__(self, job: DecodeJob, record_events=True):
+        self.job = job
+        self.n = 1 << job.n_log
+        self.mask = tuple(bool(b) for b in job.info_mask)
+        assert len(self.mask) == self.n and sum(self.mask) == job.k
+        self.record_events = record_events
+        self.events = []
+
+        self.active = np.zeros(LIST_SIZE, dtype=bool)
+        self.active[0] = True
+        self.pm = np.zeros(LIST_SIZE, dtype=np.int64)
+        self.normsum = 0
+
+        ch = np.asarray(job.ch, dtype=np.int64)
+        self.alpha = [np.zeros((LIST_SIZE, 1 << s), dtype=np.int64) for s in range(job.n_log + 1)]
+        self.alpha[job.n_log][:] = ch
+        self.beta_left = [np.zeros((LIST_SIZE, 1 << max(s - 1, 0)), dtype=np.int64)
+                          for s in range(job.n_log + 1)]
+        mean = int(np.abs(ch).sum()) >> job.n_log
+        self.mstop_limit = (job.mstop_thresh * mean) >> 4
+
+        # CRC state per slot
+        k = job.k
+        cols = crc_columns()
+        self.cols = cols
+        self.pi = interleaver(k)
+        start = 0
+        for d in range(k, k + CRC_LEN):
+            start ^= cols[d]
+        self.syn = [start] * LIST_SIZE
+        self.rmask = [job.rnti_valid & 0xFF] * LIST_SIZE
+        self.failed = [False] * LIST_SIZE
+        self.payload = [0] * LIST_SIZE
+        self.bit_index = 0
+
+        self.tie16 = False
+        self.forks = 0
+        self.steps = 0
+        self.early_cause = ""
+        self.all_failed = False
+
+    # list operations
+
+    def _permute(self, parent):
+        idx = np.asarray(parent)
+        for s in range(len(self.alpha)):
+            self.alpha[s] = self.alpha[s][idx]
+            self.beta_left[s] = self.beta_left[s][idx]
+        self.syn = [self.syn[p] for p in parent]
+        self.rmask = [self.rmask[p] for p in parent]
+        self.failed = [self.failed[p] for p in parent]
+        self.payload = [self.payload[p] for p in parent]
+
+    def _normalize(self):
+        low = int(self.pm[self.active].min())
+        self.pm[self.active] -= low
+        self.normsum = min(NORM_MAX, self.normsum + low)
+        self.steps += 1
+        if self.job.et_enable and self.normsum > self.mstop_limit:
+            self.early_cause = "metric"
+            raise _Stop()
+
+    def _fork(self, cost0, cost1):
+        """Rank the 2L candidates, place survivors, normalize. Returns (parent, bits)."""
+        cands = []
+        for s in range(LIST_SIZE):
+            for b, c in ((0, cost0[s]), (1, cost1[s])):
+                metric = satpm(self.pm[s] + c) if self.active[s] else 0
+                cands.append((0 if self.active[s] else 1, metric, 2 * s + b))
+        if self.active.all():
+            if len({c[1] for c in cands}) == 1:
+                self.tie16 = True
+        cands.sort()
+        n_act = int(self.active.sum())
+        survivors = cands[: min(LIST_SIZE, 2 * n_act)]
+        keep = {c[2]: c[1] for c in survivors}
+
+        parent = [0] * LIST_SIZE
+        bits = [0] * LIST_SIZE
+        metric = [0] * LIST_SIZE
+        new_active = [False] * LIST_SIZE
+        movers = []
+        for s in range(LIST_SIZE):
+            if not self.active[s]:
+                continue
+            has0, has1 = (2 * s) in keep, (2 * s + 1) in keep
+            if has0 or has1:
+                b = 0 if has0 else 1
+                parent[s], bits[s], metric[s], new_active[s] = s, b, keep[2 * s + b], True
+            if has0 and has1:
+                movers.append(s)
+        free = [s for s in range(LIST_SIZE) if not new_active[s]]
+        for s, slot in zip(movers, free):
+            parent[slot], bits[slot], metric[slot], new_active[slot] = s, 1, keep[2 * s + 1], True
+
+        self._permute(parent)
+        self.active = np.array(new_active)
+        self.pm = np.array(metric, dtype=np.int64)
+        self.forks += 1
+        return parent, bits
+
+    def _apply_bit(self, slot, bit):
+        p = self.pi[self.bit_index]
+        k, a = self.job.k, self.job.a
+        if bit:
+            self.syn[slot] ^= self.cols[k - 1 - p]
+            if p < a:
+                self.payload[slot] |= 1 << p
+        if self.job.et_enable and p >= a:
+            j = p - a
+            d = CRC_LEN - 1 - j
+            sbit = (self.syn[slot] >> d) & 1
+            if j < 8:
+                if sbit:
+                    self.failed[slot] = True
+            else:
+                for r in range(NUM_RNTIS):
+                    if (self.rmask[slot] >> r) & 1 and ((self.job.rnti[r] >> d) & 1) != sbit:
+                        self.rmask[slot] &= ~(1 << r)
+                if self.rmask[slot] == 0:
+                    self.failed[slot] = True
+
+    def _check_failed(self):
+        act = [s for s in range(LIST_SIZE) if self.active[s]]
+        self.all_failed = all(self.failed[s] for s in act)
+        if self.job.et_enable and self.all_failed:
+            self.early_cause = "crc"
+            raise _Stop()
+
+    def _active_byte(self):
+        return sum(1 << s for s in range(LIST_SIZE) if self.active[s])
+
+    def _fork_event(self, parent, bits, count):
+        """Forks with count 1 apply one information bit to every new slot."""
+        if count:
+            for s in range(LIST_SIZE):
+                if self.active[s]:
+                    self._apply_bit(s, bits[s])
+            self.bit_index += 1
+        if self.record_events:
+            act = self._active_byte()
+            self.events.append(Event("FORK", count, act,
+                                     tuple(parent[s] if self.active[s] else 0 for s in range(LIST_SIZE)),
+                                     tuple(bits[s] if (count and self.active[s]) else 0
+                                           for s in range(LIST_SIZE))))
+        self._check_failed()
+
+    def _bits_events(self, ubits, positions):
+        """Information bits of a Rate-1 or SPC node, in ascending u order, 8 to an event."""
+        for start in range(0, len(positions), 8):
+            chunk = positions[start:start + 8]
+            words = [0] * LIST_SIZE
+            for t, pos in enumerate(chunk):
+                for s in range(LIST_SIZE):
+                    if self.active[s]:
+                        b = int(ubits[s, pos])
+                        self._apply_bit(s, b)
+                        words[s] |= b << t
+                self.bit_index += 1
+            if self.record_events:
+                self.events.append(Event("BITS", len(chunk), self._active_byte(), bits=tuple(
+                    words[s] if self.active[s] else 0 for s in range(LIST_SIZE))))
+            self._check_failed()
+
+    # tree walk
+
+    def _node(self, s, start):
+        size = 1 << s
+        mask = self.mask[start:start + size]
+        kind = classify(mask, self.job.fast, self.n)
+        alpha = self.alpha[s]
+        if kind == LEAF:
+            x = alpha[:, 0]
+            if not mask[0]:
+                for slot in range(LIST_SIZE):
+                    if self.active[slot]:
+                        self.pm[slot] = satpm(self.pm[slot] + cost(x[slot], 0))
+                self._normalize()
+                return np.zeros((LIST_SIZE, 1), dtype=np.int64)
+            parent, bits = self._fork(cost(x, 0), cost(x, 1))
+            self._normalize()
+            self._fork_event(parent, bits, 1)
+            return np.array(bits, dtype=np.int64).reshape(LIST_SIZE, 1)
+        if kind == RATE0:
+            add = cost(alpha, 0).sum(axis=1)
+            for slot in range(LIST_SIZE):
+                if self.active[slot]:
+                    self.pm[slot] = satpm(self.pm[slot] + add[slot])
+            self._normalize()
+            return np.zeros((LIST_SIZE, size), dtype=np.int64)
+        if kind == REP:
+            parent, bits = self._fork(cost(alpha, 0).sum(axis=1), cost(alpha, 1).sum(axis=1))
+            self._normalize()
+            self._fork_event(parent, bits, 1)
+            return np.repeat(np.array(bits, dtype=np.int64).reshape(LIST_SIZE, 1), size, axis=1)
+        if kind in (RATE1, SPC):
+            return self._rate1_spc(s, start, kind)
+
+        half = size // 2
+        self.alpha[s - 1] = f_node(alpha[:, :half], alpha[:, half:])
+        self.beta_left[s] = self._node(s - 1, start)
+        alpha = self.alpha[s]
+        self.alpha[s - 1] = g_node(alpha[:, :half], alpha[:, half:], self.beta_left[s])
+        right = self._node(s - 1, start + half)
+        left = self.beta_left[s]
+        return np.concatenate([left ^ right, right], axis=1)
+
+    def _rate1_spc(self, s, start, kind):
+        size = 1 << s
+        alpha = self.alpha[s]
+        mag = np.abs(alpha)
+        beta = hard(alpha)
+        idx = np.arange(size)
+        order = np.array([np.lexsort((idx, mag[slot])) for slot in range(LIST_SIZE)])
+        rows = np.arange(LIST_SIZE)
+        if kind == RATE1:
+            for t in range(min(LIST_SIZE - 1, size)):
+                x = alpha[rows, order[:, t]]
+                parent, bits = self._fork(cost(x, 0), cost(x, 1))
+                beta, order = beta[parent], order[parent]
+                alpha = self.alpha[s]
+                beta[rows, order[:, t]] = bits
+                self._normalize()
+                self._fork_event(parent, bits, 0)
+            info = list(range(size))
+        else:
+            q0 = order[:, 0]
+            odd = beta.sum(axis=1) & 1
+            for slot in range(LIST_SIZE):
+                if self.active[slot] and odd[slot]:
+                    beta[slot, q0[slot]] ^= 1
+                    self.pm[slot] = satpm(self.pm[slot] + mag[slot, q0[slot]])
+            for t in range(1, min(LIST_SIZE, size)):
+                q0 = order[:, 0]
+                qt = order[:, t]
+                keep_bit = beta[rows, qt]
+                at_hard = beta[rows, q0] == hard(alpha[rows, q0])
+                mag = np.abs(alpha)
+                flip_cost = np.where(at_hard, mag[rows, qt] + mag[rows, q0], mag[rows, qt] - mag[rows, q0])
+                cost0 = np.where(keep_bit == 0, 0, flip_cost)
+                cost1 = np.where(keep_bit == 1, 0, flip_cost)
+                parent, bits = self._fork(cost0, cost1)
+                beta, order = beta[parent], order[parent]
+                alpha = self.alpha[s]
+                q0 = order[:, 0]
+                qt = order[:, t]
+                flipped = beta[rows, qt] != np.asarray(bits)
+                beta[rows, qt] = bits
+                beta[rows, q0] ^= flipped.astype(np.int64)
+                self._normalize()
+                self._fork_event(parent, bits, 0)
+            info = list(range(1, size))
+        ubits = polar_transform(beta)
+        self._bits_events(ubits, info)
+        return beta
+
+    def run(self):
+        early = False
+        try:
+            self._node(self.job.n_log, 0)
+        except _Stop:
+            early = True
+        return self._result(early)
+
+    def _result(self, early):
+        act = [s for s in range(LIST_SIZE) if self.active[s]]
+        metrics = tuple(int(self.pm[s]) if self.active[s] else 0 for s in range(LIST_SIZE))
+        marks = sum(1 << s for s in act if self.failed[s])
+        matches = []
+        if not early:
+            if self.record_events:
+                self.events.append(Event("END", active=self._active_byte(), metric=metrics))
+            job = self.job
+            for r in range(NUM_RNTIS):
+                if not (job.rnti_valid >> r) & 1:
+                    continue
+                value = job.rnti[r] & 0xFFFF
+                if any((job.rnti_valid >> q) & 1 and job.rnti[q] == job.rnti[r] for q in range(r)):
+                    continue
+                passing = [s for s in act if not self.failed[s] and self.syn[s] == value]
+                if not passing:
+                    continue
+                win = min(passing, key=lambda s: (metrics[s], s))
+                others = [metrics[s] for s in act if s != win]
+                margin = max(0, min(others) - metrics[win]) if others else PM_MAX
+                matches.append(Match(r, value, metrics[win], margin, win, self.payload[win]))
+        self.steps_total = self.steps
+        return DecodeResult(early, self.early_cause, matches, self._active_byte(), metrics, self.normsum,
+                            marks, self.all_failed, self.events, tuple(self.syn), tuple(self.payload),
+                            self.tie16, self.forks, self.steps)
+
+
+def decode(job: DecodeJob, record_events=True):
+    return Decoder(job, record_events).run()

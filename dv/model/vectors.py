@@ -1,0 +1,56 @@
+"""Writers for the engine and CRC vector files."""
+from .decoder import NUM_RNTIS
+
+PAYLOAD_DIGITS = 35
+
+
+def hex_payload(value):
+    return f"{value:0{PAYLOAD_DIGITS}x}"
+
+
+def job_rntis(job):
+    return " ".join(f"{r & 0xFFFF:04x}" for r in job.rnti)
+
+
+def engine_block(job, res):
+    n = 1 << job.n_log
+    mask = sum(1 << i for i, b in enumerate(job.info_mask) if b)
+    lines = [
+        f"JOB {job.n_log} {job.k} {job.a} {job.rnti_valid:02x} {job_rntis(job)} "
+        f"{int(job.et_enable)} {job.mstop_thresh:04x} {int(job.fast)}",
+        f"MASK {mask:0{n // 4}x}",
+        "CH " + " ".join(f"{int(v) & 0xFF:02x}" for v in job.ch),
+        f"RES {int(res.early)} {len(res.matches)}",
+    ]
+    for m in res.matches:
+        lines.append(f"MATCH {m.rnti_idx} {m.rnti:04x} {m.metric} {m.margin} {m.path} {hex_payload(m.payload)}")
+    lines.append(f"LIST {res.active:02x} " + " ".join(str(v) for v in res.metrics) + f" {res.normsum}")
+    lines.append("END")
+    return lines
+
+
+def crc_block(job, res):
+    lines = [f"JOB {job.k} {job.a} {job.rnti_valid:02x} {job_rntis(job)} {int(job.et_enable)}"]
+    for ev in res.events:
+        if ev.kind == "FORK":
+            bits = sum(b << s for s, b in enumerate(ev.bits))
+            lines.append(f"FORK {ev.count} {ev.active:02x} " + " ".join(str(p) for p in ev.parent) + f" {bits:02x}")
+        elif ev.kind == "BITS":
+            lines.append(f"BITS {ev.count} {ev.active:02x} " + " ".join(f"{w:02x}" for w in ev.bits))
+        elif ev.kind == "END":
+            lines.append(f"ENDEVT {ev.active:02x} " + " ".join(str(v) for v in ev.metric))
+    lines.append(f"FAILED {res.marks:02x} {int(res.all_failed)}")
+    if not res.early:
+        by_index = {m.rnti_idx: m for m in res.matches}
+        match = sum(1 << r for r in by_index)
+        fields = []
+        for r in range(NUM_RNTIS):
+            m = by_index.get(r)
+            if m is None:
+                fields.append("0 0 0 0")
+            else:
+                fields.append(f"{m.path} {m.metric} {m.margin} {hex_payload(m.payload)}")
+        lines.append(f"FINAL {match:02x} " + " ".join(fields))
+    lines.append("END")
+    return lines
+
