@@ -88,6 +88,39 @@ def plain_jobs(seed, et=False, fast=False, mstop=0xFFFF):
     return jobs
 
 
+def et_jobs(seed, fast=False):
+    rng = np.random.default_rng(seed)
+    jobs = []
+    opts = dict(et=True, fast=fast)
+
+    # noiseless, one size per aggregation level
+    for al, k in ((1, 36), (1, 95), (2, 47), (2, 164), (4, 48), (8, 100), (16, 164)):
+        jobs.append(make_job(rng, k, AL_E[al], valid=int(rng.integers(1, 256)) | 1, **opts))
+
+    # moderate SNR
+    for al, k, esn0 in ((1, 36, -0.5), (2, 94, -1.5), (4, 36, -6.0), (8, 164, -5.0), (4, 100, -4.0)):
+        jobs.append(make_job(rng, k, AL_E[al], kind="noisy", esn0=esn0, tx_index=int(rng.integers(0, 8)),
+                             **opts))
+
+    # noise only, mostly ending with every path failed
+    for al, k in ((1, 36), (1, 60), (2, 48), (2, 164), (4, 94), (4, 36), (8, 164), (16, 36), (16, 100)):
+        jobs.append(make_job(rng, k, AL_E[al], kind="noise", esn0=0.0, **opts))
+
+    # fewer RNTIs, duplicates, and no RNTI at all
+    jobs.append(make_job(rng, 40, AL_E[2], kind="noise", esn0=0.0, valid=0x01, **opts))
+    jobs.append(make_job(rng, 36, AL_E[4], rnti=rnti_set(rng, True), tx_index=7, valid=0xA5, **opts))
+    jobs.append(make_job(rng, 36, AL_E[1], kind="noise", esn0=0.0, valid=0x00, **opts))
+    jobs.append(make_job(rng, 30, 32, kind="noise", esn0=0.0, **opts))
+    jobs.append(make_job(rng, 36, AL_E[4], kind="zero", **opts))
+
+    # metric stop armed with a low threshold
+    for al, k, kind, mstop in ((1, 36, "noise", 0x0100), (4, 94, "noise", 0x0100), (8, 164, "noise", 0x0200),
+                               (2, 48, "clean", 0x0010), (4, 36, "noisy", 0x0080), (16, 36, "noise", 0x0000)):
+        jobs.append(make_job(rng, k, AL_E[al], kind=kind, esn0=-4.0 if kind == "noisy" else 0.0, mstop=mstop,
+                             **opts))
+    return jobs
+
+
 def write(path, blocks, title):
     with open(path, "w") as out:
         out.write(f"{HEADER} ({title})\n")
@@ -117,12 +150,30 @@ def main():
     crc = [crc_block(j, r) for j, r in zip(jobs, results)]
     write(out / "crc_plain.txt", crc[::2], "early termination off")
 
+    report("engine_plain", results)
+
+    jobs = et_jobs(seed=2)
+    blocks, results = engine_set(jobs)
+    write(out / "engine_et.txt", blocks, "plain build, early termination on")
+    crc = [crc_block(j, r) for j, r in zip(jobs, results) if r.early_cause != "metric" and j.mstop_thresh == 0xFFFF]
+    write(out / "crc_et.txt", crc, "early termination on, metric stop off")
+    report("engine_et", results)
+
+    jobs = plain_jobs(seed=3, fast=True)[::2] + et_jobs(seed=4, fast=True)[::2]
+    blocks, results = engine_set(jobs)
+    write(out / "engine_fast.txt", blocks, "fast-node build")
+    report("engine_fast", results)
+
+
+def report(name, results):
     summary = {
-        "jobs": len(jobs),
+        "jobs": len(results),
         "matched": sum(1 for r in results if r.matches),
+        "early_crc": sum(1 for r in results if r.early_cause == "crc"),
+        "early_metric": sum(1 for r in results if r.early_cause == "metric"),
         "tie16": sum(1 for r in results if r.tie16),
     }
-    print("engine_plain:", summary)
+    print(f"{name}:", summary)
 
 
 if __name__ == "__main__":
