@@ -146,8 +146,8 @@ given here.
    * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
      - in, out
      - 1 each
-     - Write response handshake. ``m_axi_bready_o`` is low in reset and 1
-       after it.
+     - Write response handshake. ``m_axi_bready_o`` is low in reset and
+       high whenever the block waits for a write response.
    * - ``m_axi_bid_i``
      - in
      - 4
@@ -827,11 +827,12 @@ RD_IDX, both 16 bits and counted modulo 2^16. Record WR_IDX is written at base +
 bytes for a status record. The base bits below the record size are ignored, so
 a burst never crosses a 4 KB boundary.
 
-Just before it issues a record, the writer compares the indices. The ring is
-full when (WR_IDX - RD_IDX) mod 2^16 >= 2^SIZE_LOG. A record that meets a full
-ring is dropped, never waits, is counted in ERR_DESC_OVF or ERR_STAT_OVF, and
-sets ``IRQ_PENDING.RING_OVERFLOW``. Otherwise WR_IDX increments at the record's
-AW handshake. Software consumes records and then writes RD_IDX. An RD_IDX
+The writer checks each record for room when it takes the record from its
+queue. With W the ring's WR_IDX plus the records taken earlier whose AW has not
+been accepted yet, the ring is full when (W - RD_IDX) mod 2^16 >= 2^SIZE_LOG. A
+record that meets a full ring is dropped, never waits, is counted in
+ERR_DESC_OVF or ERR_STAT_OVF, and sets ``IRQ_PENDING.RING_OVERFLOW``. Otherwise
+WR_IDX increments at the record's AW handshake. Software consumes records and then writes RD_IDX. An RD_IDX
 outside WR_IDX - 2^SIZE_LOG to WR_IDX makes the ring look full.
 
 A descriptor is one INCR burst of four beats, and a status record is one beat.
@@ -1174,7 +1175,7 @@ Requests that meet
    * - RD_IDX write in the cycle the writer checks the ring
      - The check uses the old RD_IDX.
    * - Ring base or size written while records are in flight
-     - Each record uses the values seen when it is issued. Software changes
+     - A record in flight can use the old or the new values. Software changes
        them only while ENABLE is clear and no slot is pending.
    * - ET_ENABLE or MSTOP_THRESH written during a decode
      - A decode uses the values seen at its start.

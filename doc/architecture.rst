@@ -1,0 +1,404 @@
+Hunedoara-SCL Architecture
+==========================
+
+Hunedoara-SCL decodes each slot's PDCCH candidates during the following slot. The
+soft bits of slot k stream into one half of a ping-pong CCE store while the other
+half, with slot k-1, is read by the decode side. At the strobe that ends slot k
+the halves swap, the scheduler turns the slot k table into a list of distinct
+decode jobs, each job gets its code built and its rate recovered, two CRC-aided
+SCL engines with list size 8 decode the jobs, and the result writer puts
+descriptors and status records into rings in system memory. Everything runs on
+one 333 MHz clock with one reset, so there is no clock-domain crossing.
+
+What the block does at its ports is given in the interface specification
+(Hunedoara-SCL Interface), and the decoding algorithm in the decoder
+specification (Hunedoara-SCL Decoder). Here we explain how the work is split
+between the units and why the budgets hold.
+
+Block diagram
+-------------
+
+::
+
+                  +------------+      +-----------------------+
+   s_axis ------->| hnd_ingest |----->| CCE store, 2 halves   |
+                  +------------+      +-----------------------+
+                     ^     |                     |
+        turn_start,  |     | valid map           | decode-half reads
+        swap         |     v                     v
+                  +-----------+ job  +----------+ cjob +-------------+
+   slot_strobe -->| hnd_sched |----->| hnd_code |----->| hnd_ratercv |
+                  +-----------+      +----------+      +-------------+
+                     ^   |   ^                                |
+       active bank   |   |   | retire                         | channel-buffer
+                     |   |   |                                v loads
+   apb ---->+---------+  |   |                     +---------------------+
+   irq_o <--| hnd_csr |  |   |                     | hnd_scl (1 or 2)    |
+            +---------+  |   |                     |   hnd_pmsort        |
+                 ^       |   |                     |   hnd_pathmem       |
+                 |       v   |                     |   hnd_crc           |
+                 |    +------------+    results    +---------------------+
+                 +----| hnd_result |<----------------------+
+            events    +------------+
+                            |
+                            v
+                          m_axi (descriptors, status records)
+
+The scheduler sends status records down to ``hnd_result`` and gets retires back
+from it, and it also sees which engine results have been offered. Its abort
+pulse goes to ``hnd_code``, ``hnd_ratercv`` and the engines. ``hnd_csr`` holds
+the registers and both configuration banks, drives the active bank and the
+control fields to the other units and collects their events.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Unit
+     - Job
+     - Main state
+   * - ``hnd_ingest``
+     - Writes stream beats into the ingest half at {TUSER, beat}, keeps a valid
+       bit per CCE, checks framing, seals the half at a turn start and swaps the
+       halves on the swap pulse.
+     - CCE store, two valid maps
+   * - ``hnd_sched``
+     - Runs the slot turn and the waiting-slot queue, walks and validates the
+       table, merges duplicate requests, orders jobs into buckets, dispatches
+       up to 16 jobs, aborts at a turn and issues status records in table
+       order.
+     - Job table with key compare, bucket lists, per-entry pending state,
+       waiting-slot queue
+   * - ``hnd_code``
+     - Derives N and the rate-matching mode for (K, E), scans the reliability
+       ROM into an info mask and caches code descriptors.
+     - Descriptor cache
+   * - ``hnd_ratercv``
+     - Reads a job's CCEs, undoes repetition, puncturing or shortening,
+       sub-block deinterleaves and loads a free channel buffer of an engine.
+     - Combine buffer
+   * - ``hnd_scl``
+     - Fast-SSCL list decoder, L = 8, with 64 f/g PEs and Rate-0, Rate-1, REP
+       and SPC nodes. One instance per engine.
+     - Channel buffers, LLR and partial-sum memories
+   * - ``hnd_pmsort``
+     - Picks the best 8 of 16 candidates with the fixed tie rule in three
+       pipeline stages. One per engine.
+     - Pipeline registers
+   * - ``hnd_pathmem``
+     - Per-path pointer tables that give lazy copy of the LLR and partial-sum
+       memories. One per engine.
+     - Pointer tables
+   * - ``hnd_crc``
+     - Per-path CRC24C syndromes through the input interleaver, early
+       termination checks, the final check of 8 RNTIs on 8 paths and payload
+       extraction. One per engine.
+     - Syndromes, RNTI masks, payloads
+   * - ``hnd_result``
+     - Applies the margin threshold, writes descriptors and status records over
+       AXI4, keeps the ring indices and retires jobs after their write
+       responses.
+     - Command queue, burst tracker
+   * - ``hnd_csr``
+     - APB4 registers, shadow and active banks with copy on commit, interrupt
+       and counters.
+     - Banks, counters
+
+Every RAM sits behind ``hnd_ram_1p`` or ``hnd_ram_1r1w`` and the reset
+synchronizer behind ``hnd_rst_sync``. Types, widths, record layouts and register
+offsets come from ``hnd_pkg``.
+
+Job flow
+--------
+
+A slot's work goes through the units as follows. Take an entry on carrier 0 with
+AL4 at first CCE 8 and sizes 40 and 60 selected. The walk issues two requests,
+{0, 8, AL4, 40} and {0, 8, AL4, 60}. Each is looked up in the 64-job table by a
+parallel compare. If another entry already named the same key, the request
+merges into that job, otherwise it allocates a new one. After the walk one pass
+over the job table puts each job into one of 20 bucket lists (4 priorities x 5
+aggregation levels), and dispatch takes the head of the first non-empty bucket.
+So no part of the ordering is a search.
+
+``hnd_code`` finds N = 512 and puncturing for both jobs (E = 432), builds the
+info masks or finds them in its cache, and passes each job on. ``hnd_ratercv``
+reads store addresses CCE_BASE + 8 to CCE_BASE + 11, seven words each, and loads
+the recovered LLRs into a free channel buffer of the engine with more free
+buffers (engine 0 on a tie). The engine decodes and offers zero or more match
+beats and one done beat. ``hnd_result`` writes a descriptor for every match at
+or above the margin threshold and, once the write responses are in, retires the
+job. The retire clears the pending bits of every entry that names the job, and
+the status record of the oldest entry leaves as soon as it has none left.
+
+Internal handshakes
+-------------------
+
+All handshakes are valid/ready, and the payload is stable while valid is high
+and ready is low, unless stated otherwise. Each carries its concurrent
+assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - From, to
+     - Signals
+     - Use
+   * - sched to code
+     - ``job_valid``, ``job_ready``, ``job`` (``job_t``)
+     - One dispatched job, with its slot, lowest entry, key, K, E and the
+       carrier's RNTIs as latched at walk start.
+   * - code to ratercv
+     - ``cjob_valid``, ``cjob_ready``, ``cjob`` (``code_job_t``)
+     - The job with n, the mode and the info mask.
+   * - ratercv to ingest
+     - ``store_rd_en``, ``store_rd_addr``, ``store_rd_data``
+     - Reads of the decode half, data one cycle after the address, no ready.
+   * - ingest to sched
+     - ``dec_valid``
+     - The valid map of the decode half, for the missing-CCE check.
+   * - engine to ratercv
+     - ``free_bufs``, ``load_buf``
+     - The number of free channel buffers and the one to load next.
+   * - ratercv to engine
+     - ``chbuf_wr_valid``, ``chbuf_wr``, then ``load_done`` with ``load_buf``
+       and ``load_job``
+     - Channel-buffer writes, 16 LLRs a cycle, with no ready because they go
+       only to a free buffer. ``load_done`` hands the buffer and the job over.
+   * - engine to result
+     - ``res_valid``, ``res_ready``, ``res`` (``eng_res_t``)
+     - Match beats and one done beat per job, contiguous per engine.
+   * - engine to sched
+     - ``res_valid``, ``res_job``
+     - Lets the scheduler see which jobs have been handed off, for the cut point.
+   * - result to sched
+     - ``retire_valid``, ``retire`` (``retire_t``)
+     - One retire per job with its outcome and lost-descriptor flag. No ready,
+       the scheduler always takes it.
+   * - sched to result
+     - ``stat_valid``, ``stat_ready``, ``stat`` (``stat_req_t``)
+     - Status records in table order, then the slot end.
+   * - sched to ingest and csr
+     - ``turn_start``
+     - Combinational in the strobe cycle. Seals the ingest half and samples the
+       commit bit.
+   * - sched to ingest
+     - ``swap``
+     - One-cycle pulse that swaps the halves.
+   * - sched to code, ratercv, engines
+     - ``abort``
+     - One-cycle pulse in the cycle after the turn start.
+   * - ratercv to sched
+     - ``rcv_idle``
+     - No store read is in progress, so the halves may swap.
+   * - csr to all
+     - ``ctrl`` (``ctrl_t``), ``bank`` (``bank_t``)
+     - Live control fields and the active bank.
+
+Inside each engine, ``hnd_scl`` sends ``hnd_crc`` one ordered stream of events
+(``crc_evt_t``). A start, node bits, fork survivor maps and an end are applied
+strictly in order, so the CRC state is exact however far ``hnd_crc`` lags, and
+the engine waits for it only at the end of a decode or when its queue is full.
+
+The turn itself is a short sequence. The scheduler raises ``turn_start`` in the
+strobe cycle T, pulses ``abort`` in T+1 if anything is in flight, and pulses
+``swap`` once ``rcv_idle`` is high and at least two cycles have passed since
+T+1. A turn takes at most 16 cycles. We keep one cut point for the abort, the
+engine-to-result handshake, because a result that has been offered may already
+have descriptors on the bus. Everything upstream of it can be dropped without a
+trace, and the scheduler retires those jobs itself through the one retire path.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Memory
+     - Size
+     - Built as
+   * - CCE store
+     - 2 halves x 2,048 words x 96 bits (256 CCEs of 8 words, word 7 unused),
+       196,608 bits a half
+     - ``hnd_ram_1p``, on ASAP7 three fakeram7_2048x39 macros a half
+   * - Valid maps
+     - 2 x 256 bits
+     - Flops
+   * - Configuration banks
+     - 2 x 1,963 bits (count 7, 4 carriers x 185, 64 entries x 19)
+     - Flops
+   * - Job table and entry state
+     - 64 jobs with a 21-bit key, 64 entries x 4 size positions of job index
+       and pending bit, about 6 kbit in all
+     - Flops
+   * - Code descriptor cache
+     - 8 x 545 bits (n, E, K, A, mode, 512-bit info mask)
+     - Flops
+   * - Combine buffer
+     - 512 x 8 bits
+     - Flops
+   * - Channel buffers
+     - 2 per engine x 512 x 8 bits
+     - Flops
+   * - LLR memory
+     - 8 paths x 511 x 8 bits per engine
+     - Flops
+   * - Partial sums, pointers, CRC state
+     - about 6 kbit per engine
+     - Flops
+   * - ROMs
+     - reliability 1,024 x 10, input interleaver 164 x 8, sub-block pattern
+       32 x 5, CRC24C columns
+     - Case tables generated from the standard's tables, with their generator
+
+Each half of the store is written by one side and read by the other, never both,
+so one-port macros without a write mask are enough. Keeping the word address as
+{CCE, beat} wastes word 7 of every CCE but needs no address arithmetic on the
+stream side. The LLR memory is by far the largest block of flops, about 32,700
+bits per engine, so an engine holds some 47,000 flops and the full default build
+about 100,000.
+
+Cycle budgets
+-------------
+
+A 125 us slot at 333 MHz is 41,625 cycles, and the target is 41,600. The
+throughput case is 64 decodes of N = 512 with early termination off, on the
+default build with two engines. We count from the strobe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - Step
+     - Cycles
+     - Basis
+   * - Slot turn
+     - 16
+     - At most, including the rate-recovery drain. The previous slot's records
+       are long gone in this case, so the walk starts at once.
+   * - Walk
+     - 256
+     - 64 entries x 4 sizes, one request a cycle.
+   * - Bucket pass
+     - 64
+     - One job a cycle.
+   * - First code miss
+     - 140
+     - 1,024 ROM entries at 8 a cycle is 128, plus set-up.
+   * - First load (AL16)
+     - 174
+     - 7 x 16 + 512/16 + 30.
+   * - Engine 0 starts
+     - 650
+     - Sum of the above.
+   * - Engine 1 starts
+     - 824
+     - One load later.
+   * - 32 decodes on engine 1
+     - 25,600
+     - 32 x 800.
+   * - Last records
+     - about 100
+     - Up to 64 one-beat records after the last retire.
+   * - Total
+     - about 26,550
+     - 64% of the slot, some 15,000 cycles to spare.
+
+Rate recovery takes 7 x AL + N/16 + 30 cycles for a job: seven store reads per
+CCE, N/16 channel-buffer writes and about 30 cycles of pipeline and set-up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - AL
+     - N
+     - Load cycles
+   * - 1
+     - 128
+     - 7 + 8 + 30 = 45
+   * - 2
+     - 256
+     - 14 + 16 + 30 = 60
+   * - 4
+     - 512
+     - 28 + 32 + 30 = 90
+   * - 8
+     - 512
+     - 56 + 32 + 30 = 118
+   * - 16
+     - 512
+     - 112 + 32 + 30 = 174
+
+Two engines at 800 cycles a decode need one load every 400 cycles. Code
+construction of the next job overlaps the current load, so even a cache miss on
+every job (140 cycles) next to the longest load (174 cycles) keeps well inside
+that. Each engine has two channel buffers, so the next job is loaded while the
+current one decodes and an engine never waits for its input after the first
+load.
+
+The engine's own budget of 800 cycles for N = 512 is the tightest. For K = 164
+we estimate about 245 cycles of f/g traversal, about 125 forks at one per 4
+cycles (one per 3 inside Rate-1 and SPC nodes), some 380 cycles, and about 80
+cycles of node overhead, some 720 in all. This estimate is checked on the model
+before the engine RTL is fixed. Early termination must bring noise-only decodes
+to 40% of a full decode on average, which is 320 cycles at 800.
+
+The budgets hold for the default build only. A one-engine build needs 64 x 800 =
+51,200 cycles for the throughput case, so about 51 decodes of N = 512 fit in a
+slot and the rest are dropped at the strobe. Without fast nodes every node
+splits down to single bits, and the f/g work alone for N = 512 with 8 PEs per
+path is about 1,300 cycles. With the forks a decode then takes roughly 2,000
+cycles, and about 40 decodes of N = 512 fit in a slot with two engines.
+
+None of these figures has been measured yet. The throughput test measures the
+slot total and the per-decode cycles (beat 3 of each descriptor carries them).
+
+Build options
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Option
+     - Default
+     - Effect
+   * - ``NumEngines``
+     - 2
+     - Number of ``hnd_scl`` instances, 1 or 2. A parameter of ``hnd_top``.
+   * - ``FastNodes``
+     - 1
+     - Rate-0, Rate-1, REP and SPC nodes. Without them every node splits. A
+       parameter of ``hnd_top``.
+   * - ``EarlyTerm``
+     - 1
+     - Distributed-CRC checks and the metric stop. Without them only the final
+       check runs. A parameter of ``hnd_top``.
+   * - ``NMax``
+     - 512
+     - Sizes every engine memory. A package constant, changed only for layout.
+
+Each option leaves its logic out entirely, and the BUILD register reports all
+four. The shipped builds are the default and the three builds that each leave
+out one option (one engine, no fast nodes, no early termination). Every shipped
+build is linted, elaborated and tested. Because forks and metrics are the same
+with early termination on and off, the same vectors give the same descriptors in
+both, except for decodes that the metric stop ends.
+
+Layout plan
+-----------
+
+The full default build, some 100,000 flops, is far past the 40,000 cells that
+the layout flow takes as one block, so we split the work. ``make synth`` synthesizes and times the full
+default build. ``make pnr`` lays out the units that stand alone at full size
+(``hnd_ingest`` with its macros, ``hnd_sched``, ``hnd_code``, ``hnd_ratercv``,
+``hnd_result`` and ``hnd_csr``) and the engine with N_MAX reduced in one place
+(for example N_MAX = 128, which cuts the LLR memory to 8 x 127 x 8 bits). All
+layouts use one configuration and one SDC at 333 MHz, and the README names the
+reduced size. The reduced engine decodes only codes up to N_MAX, so it is a
+layout vehicle and not a shipped build.
