@@ -1,0 +1,3 @@
+rtl/hnd_pkg.sv
+rtl/hnd_pmsort.sv
+dv/unit/pmsort/tb_pmsort.sv
