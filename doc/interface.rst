@@ -159,7 +159,7 @@ given here.
    * - ``irq_o``
      - out
      - 1
-     - Level, active high, driven from a flop (see Interrupt).
+     - Level, active high, decoded from register bits (see Interrupt).
 
 ``hnd_top`` has three parameters, ``NumEngines`` (1 or 2, default 2),
 ``FastNodes`` (default 1) and ``EarlyTerm`` (default 1). They change the
@@ -170,9 +170,9 @@ Operation in brief
 ------------------
 
 The block works in slots. A slot turn starts at each slot strobe while
-``CTRL.ENABLE`` is set. SLOT_COUNT counts the turns since reset, and the soft bits
-received before turn k are decoded as slot k, with the table that was committed
-by turn k. Every record and descriptor of that slot carries slot number k. The
+``CTRL.ENABLE`` is set. SLOT_COUNT counts the turns since reset. The soft bits received
+after the swap of turn k-1 (or after reset) and up to the strobe of turn k are
+decoded as slot k, with the table that was committed by turn k. Every record and descriptor of that slot carries slot number k. The
 decode of slot k runs while slot k+1 streams in, and whatever of slot k is still
 pending at turn k+1 is dropped with overrun status.
 
@@ -298,7 +298,9 @@ Access rules
 Every access takes the two APB cycles (setup and access) and completes without
 wait states. A write takes effect at the end of its access cycle, so any part of
 the block that samples a register in that cycle still sees the old value. A read
-returns the value in its access cycle. Reserved bits read as 0 and ignore writes.
+returns the register contents as they stand in its setup cycle, so a change in
+the access cycle itself shows only in the next read. Reserved bits read as 0 and
+ignore writes.
 
 ``apb_pslverr_o`` is set for an access to an unmapped address (a read returns 0)
 and for a write to a read-only register (the write is ignored). The access types
@@ -822,9 +824,9 @@ Rings
 
 Descriptors and status records go to two rings. Each ring has a base, a size of
 2^SIZE_LOG records, a hardware write index WR_IDX and a software read index
-RD_IDX, both 16 bits and counted modulo 2^16. Record WR_IDX is written at base +
-(WR_IDX mod 2^SIZE_LOG) x record size, with 64 bytes for a descriptor and 16
-bytes for a status record. The base bits below the record size are ignored, so
+RD_IDX, both 16 bits and counted modulo 2^16. The record with index i is written
+at base + (i mod 2^SIZE_LOG) x record size, with 64 bytes for a descriptor and
+16 bytes for a status record. The base bits below the record size are ignored, so
 a burst never crosses a 4 KB boundary.
 
 The writer checks each record for room when it takes the record from its
@@ -832,8 +834,9 @@ queue. With W the ring's WR_IDX plus the records taken earlier whose AW has not
 been accepted yet, the ring is full when (W - RD_IDX) mod 2^16 >= 2^SIZE_LOG. A
 record that meets a full ring is dropped, never waits, is counted in
 ERR_DESC_OVF or ERR_STAT_OVF, and sets ``IRQ_PENDING.RING_OVERFLOW``. Otherwise
-WR_IDX increments at the record's AW handshake. Software consumes records and then writes RD_IDX. An RD_IDX
-outside WR_IDX - 2^SIZE_LOG to WR_IDX makes the ring look full.
+WR_IDX increments at the record's AW handshake. Software consumes records and
+then writes RD_IDX. An RD_IDX outside WR_IDX - 2^SIZE_LOG to WR_IDX makes the
+ring look full.
 
 A descriptor is one INCR burst of four beats, and a status record is one beat.
 At most four bursts are outstanding (AW issued, B not yet received), and their
@@ -1112,13 +1115,13 @@ Interrupt
      - A framing error or a strobe error is counted.
    * - 5
      - OVERRUN
-     - A job or an entry gets outcome dropped, or a slot is lost.
+     - A job is dropped (at a strobe, or because the job table is full), an
+       entry gets a not-walked record, or a slot is lost.
 
 A pending bit is set by its cause whether or not it is enabled, within four
-cycles of the event. ``irq_o`` is high in the cycle after any bit of
-IRQ_PENDING & IRQ_ENABLE is 1, and low in the cycle after none is. Each pending
-bit can stand for many events, so software finds the details in the rings and
-the counters.
+cycles of the event. ``irq_o`` is high in exactly the cycles in which some bit
+of IRQ_PENDING & IRQ_ENABLE is 1. Each pending bit can stand for many events, so
+software finds the details in the rings and the counters.
 
 Counters
 --------

@@ -1,0 +1,234 @@
+Hunedoara-SCL Design Review
+===========================
+
+Before design work started, the architecture was worked through case by case:
+operations that meet on the same state, full queues, errors and resets in
+mid-operation, and a recount of every budget. Each fault below was shown with a
+concrete failing case and is fixed in the architecture, or kept with its
+reason. The interface specification (Hunedoara-SCL Interface) and the decoder
+specification (Hunedoara-SCL Decoder) state the fixed behaviour.
+
+No test has been written yet, so the last column names the planned test or run
+for each case and every row is marked as not yet covered. Unit testbenches are
+named by their folder (for example ``dv/unit/sched``), and top-level cases by
+their run name in ``dv/top``.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - R1
+     - AL4 (E = 432, N = 512) pre-froze only the sub-block positions J(m) for
+       m < 80, so positions 80 to 167 could carry information. Every AL4
+       decode, and AL1 or AL2 puncturing with a low K, used a frozen set that
+       differs from the standard's.
+     - serious
+     - Puncturing also freezes positions 0 to ceil(3N/4 - E/2) - 1 when E >=
+       3N/4, or 0 to ceil(9N/16 - E/4) - 1 otherwise, which is one compare per
+       scanned ROM entry.
+     - ``dv/unit/code`` (every DCI (K, E) against py3gpp's frozen set),
+       ``dv/top`` case ``al4_decode``. Not yet covered.
+   * - R2
+     - Early termination removed a path at a failed CRC bit and refilled the
+       list from the survivors. Paths that reached the end had passed the
+       unscrambled CRC bits by selection, so only the 16 RNTI-scrambled bits
+       guarded against noise (some 5e-4 to 1e-3 false alarms per decode
+       against a target of 1e-4). A lone survivor got margin 4095, and a
+       correct path with one wrong CRC-bit sign was lost.
+     - serious
+     - CRC positions fork like payload bits. A failing path is only marked,
+       its children inherit the mark, the sorter ignores marks, the decode
+       ends when every path is marked, and the final check tests unmarked
+       paths only.
+     - ``dv/top`` cases ``false_alarm_et`` (20,000 noise-only decodes, eight
+       RNTIs, early termination on) and ``et_on_off_same``. Not yet covered.
+   * - R3
+     - On noise-only decodes the unscrambled CRC bits come at 40% to 90% of the
+       decode order (the first check after about 50% of the cycles for K = 36
+       and about 58% for K = 164), and eight live paths rarely all fail
+       together. The distributed CRC alone cannot bring the average to 40% of a
+       full decode.
+     - serious
+     - The distributed-CRC stop stays and a metric stop is added. The decode
+       ends when the best path's unnormalized metric passes a threshold
+       scaled from MSTOP_THRESH, whose value is set on the model so that the
+       accuracy and false-alarm targets hold with the stop on.
+     - Model estimate before the engine RTL is fixed, ``dv/top`` case
+       ``et_cycles``, accuracy and false-alarm runs with the stop on. Not yet
+       covered.
+   * - R4
+     - The information bits of a Rate-1 node wait in the CRC queue while the
+       engine forks at the next node. Applying the survivor map at once gives
+       the queued bits to the wrong slots, so syndromes and results depend on
+       queue timing.
+     - serious
+     - The engine sends one ordered stream of events (node bits and survivor
+       maps) that ``hnd_crc`` applies strictly in order.
+     - ``dv/unit/crc`` with its queue held full and random stalls, bit-exact
+       against the model. Not yet covered.
+   * - R5
+     - A strobe aborts an engine that holds a finished result behind a stalled
+       bus. The engine drops it, the job never retires, the status records
+       stop and no later slot is decoded. A handoff in the abort cycle could
+       instead retire one job twice.
+     - serious
+     - The engine-to-result handshake is the one cut point. An offered result
+       is never withdrawn, a handoff in the abort cycle wins, and every other
+       dispatched job retires once, as dropped, through the one retire path.
+     - ``dv/top`` case ``strobe_bus_stall`` (strobe with AWREADY low and
+       results pending), assertion of one retire per dispatch, scheduler
+       proof of job conservation. Not yet covered.
+   * - R6
+     - A second strobe comes shortly after a turn, while slot k's records
+       still drain or while slot k+1 is walked. The entries of slot k+1 that
+       were not walked got no status record.
+     - serious
+     - A strobe during a walk finishes it in drop mode, and a strobe before a
+       slot's walk closes that slot. Both give a not-walked record to every
+       remaining entry up to the slot's latched count.
+     - ``dv/top`` case ``double_strobe`` (two strobes 150 cycles apart with the
+       bus stalled), assertion and proof that each slot gets count records.
+       Not yet covered.
+   * - R7
+     - A CCE of slot k+1 that starts right after the strobe and completes during
+       the rate-recovery drain was written into slot k's half and overwrote
+       slot k's copy.
+     - serious
+     - The ingest half is sealed in the strobe cycle. A beat in that cycle
+       belongs to the ending slot, and TREADY is low from the next cycle until
+       the swap.
+     - ``dv/unit/ingest``, ``dv/top`` case ``strobe_straddle`` (a CCE straddling
+       the strobe), ownership proof. Not yet covered.
+   * - R8
+     - A merged job kept the priority of the first entry that named it. A
+       priority-0 entry sharing a CCE set and size with an earlier priority-3
+       entry was dispatched late and dropped first under overrun.
+     - serious
+     - A job takes the lowest priority of all entries that name it, and the
+       buckets are filled in a pass over the job table after the walk.
+     - ``dv/unit/sched``, ``dv/top`` case ``merged_priority``. Not yet covered.
+   * - R9
+     - Swapping the banks at commit left software that writes the RNTIs and
+       carrier records once, and the table every slot, without RNTIs or CCE
+       counts every other slot. A commit or shadow write close to the turn
+       also landed in either slot, depending on the drain.
+     - serious
+     - A committed turn copies the shadow into the active bank and keeps the
+       shadow. The commit bit is sampled in the strobe cycle, and a write in
+       that cycle belongs to the next commit.
+     - ``dv/top`` cases ``table_only_rewrite`` and
+       ``commit_in_strobe_cycle``. Not yet covered.
+   * - R10
+     - Saturation while combining repetitions cannot happen through the top
+       level. With 6-bit inputs and at most four copies of a position (AL16,
+       N = 512) the sum stays within 124.
+     - serious (a required corner case is unreachable)
+     - Saturation is tested in the rate-recovery testbench at N = 32 and 64.
+     - ``dv/unit/ratercv``. Not yet covered.
+   * - R11
+     - The full design is about 100,000 flops (about 47,000 per engine, mostly
+       the LLR memory), far past what the layout flow can route, and one
+       engine alone is over 40,000 cells.
+     - serious (release gate)
+     - N_MAX is a package constant. The standalone units are laid out at full
+       size and the engine at a reduced N_MAX set in one place, while the full
+       build is synthesized and timed.
+     - ``make synth`` and ``make pnr``. Not yet covered.
+   * - R12
+     - The soft bits are defined as descrambled per CCE, but NR scrambling
+       restarts per candidate, and with interleaved or multi-symbol CORESETs a
+       candidate's bits do not run CCE by CCE. One stored copy of a CCE can
+       then be wrong for some of the candidates that cover it.
+     - requirement level
+     - No change, because the requirements define the input. The interface
+       specification states the contract: the demodulator must deliver each
+       candidate's LLRs descrambled and in CCE order, and software can give
+       conflicting candidates separate store addresses.
+     - ``dv/top`` case ``nested_candidates`` (every candidate covering an
+       address reads the same LLRs). Not yet covered.
+   * - R13
+     - AL1 entries with A above 84 (K > E) passed validation, and code
+       construction cannot place K information bits in E positions.
+     - minor
+     - K > E makes the entry invalid (reason k_above_e).
+     - ``dv/unit/sched``. Not yet covered.
+   * - R14
+     - Counters latched at the turn missed the turn's own drops and late
+       retires.
+     - minor
+     - The per-slot counters latch when the slot end is handed to the result
+       writer.
+     - ``dv/top`` case ``counters``. Not yet covered.
+   * - R15
+     - Serving engine 0 on a tie gave it the first two jobs while engine 1
+       idled, and rate recovery was 4 cycles short for AL16 because it reads 7
+       words per CCE.
+     - minor
+     - Rate recovery serves the engine with more free buffers first, and the
+       budget is 7 x AL + N/16 + 30 cycles.
+     - ``dv/top`` case ``throughput``, ``dv/unit/ratercv`` cycle count. Not yet
+       covered.
+
+Slot bookkeeping review
+-----------------------
+
+A second pass over the scheduler's slot bookkeeping, with the interface rules in
+hand, found four more faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - S1
+     - An entry selects two size positions with equal sizes (A0 = A1 = 40). Both
+       requests name one job, but the entry kept one job index, so the first
+       retire left the other position pending. The entry's record never left,
+       and with it every later record and slot, so the block hung.
+     - serious
+     - Each size position keeps its own job index and pending bit, and a retire
+       clears every pending bit that holds the retired job.
+     - ``dv/unit/sched``, ``dv/top`` case ``equal_sizes``. Not yet covered.
+   * - S2
+     - Slot k still has jobs and records to produce when turn k+1 copies a new
+       table into the active bank. A job or record of slot k that reads the
+       bank after that gets the next table's RNTIs or entry fields.
+     - serious
+     - The walk latches the four carrier records at its start and every job
+       carries its RNTIs. Drop-mode and closed-slot records never read the
+       bank and hold only slot, entry, outcome dropped and not_walked = 1, with
+       every other field 0.
+     - ``dv/top`` case ``commit_under_old_slot``. Not yet covered.
+   * - S3
+     - Slot done was tied to the write response of a slot's last status record.
+       A slot with an empty table has no record, and a last record dropped at a
+       full ring gets no response, so the interrupt never came.
+     - serious
+     - Every slot ends with a slot end, also for count 0. Slot done is raised
+       once per slot when the slot end is reached and every record of the
+       slot has its response or was dropped. The counters latch for empty
+       slots too.
+     - ``dv/top`` cases ``empty_table`` and ``full_status_ring``. Not yet
+       covered.
+   * - S4
+     - The bus stalls while slot k's records drain, and several strobes pass.
+       With no room to hold the closed slots, a slot closed by one strobe was
+       lost at the next, and its entries got no records.
+     - serious
+     - A queue of up to four waiting slots holds them, each closed at the next
+       strobe and given not-walked records when its turn comes. A turn that
+       finds the queue full loses its own slot, counts it in ERR_SLOT_LOST and
+       raises the overrun interrupt.
+     - ``dv/top`` case ``bus_stall_slots``. Not yet covered.
