@@ -16,9 +16,12 @@ PARAMS_one_engine := -GNumEngines=1
 PARAMS_no_fast := -GFastNodes=0
 PARAMS_no_et := -GEarlyTerm=0
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants tables model help
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants tables tables-check model model-test help
 
 all: lint test elab
+
+# Everything continuous integration runs
+ci: tables-check lint elab model-test test mutants
 
 help:
 	@echo "targets: lint test elab mutants tables model"
@@ -54,6 +57,12 @@ mutants:
 
 tables:
 	$(PYTHON) scripts/gen_tables.py
+
+tables-check:
+	$(PYTHON) scripts/gen_tables.py --check
+
+model-test:
+	$(PYTHON) -m pytest -q dv/model
 
 model:
 	$(PYTHON) -m dv.model.figures
