@@ -58,3 +58,17 @@ def subblock_map(n):
     """J(m) for m = 0..N-1."""
     m = np.arange(n)
     return SUBBLOCK_PATTERN[(32 * m) // n] * (n // 32) + (m % (n // 32))
+
+
+def crc_order_violations(k):
+    """CRC bits of Pi_K that come before a payload bit feeding their syndrome bit."""
+    a = k - CRC_LEN
+    cols = crc_columns()
+    position = {p: step for step, p in enumerate(interleaver(k))}
+    bad = []
+    for j in range(CRC_LEN):
+        d = CRC_LEN - 1 - j
+        for p in range(a):
+            if (cols[k - 1 - p] >> d) & 1 and position[p] > position[a + j]:
+                bad.append((j, p))
+    return bad

@@ -1,0 +1,216 @@
+"""Self-tests of the reference model (pytest, or python3 -m dv.model.test_model)."""
+import sys
+import time
+
+import numpy as np
+from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
+from py3gpp.nrCRCEncode import nrCRCEncode
+
+from . import float_scl
+from .candidate import crc_attach, exact_llr, qpsk_channel, quantize, random_payload, transmit_bits
+from .code import MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN, build_code, rate_recover
+from .decoder import DecodeJob, decode, polar_transform
+from .gen_vectors import AL_E, et_jobs, make_job, plain_jobs
+from .tables import (CRC_LEN, CRC_POLY_LOW, RELIABILITY, SUBBLOCK_PATTERN, crc_columns, crc_order_violations,
+                     interleaver, subblock_map)
+
+# TS 38.212 section 5.1, g_CRC24C(D), typed here only to check the value read from py3gpp
+CRC24C_EXPONENTS = (24, 23, 21, 20, 17, 15, 13, 12, 8, 4, 2, 1, 0)
+
+
+def dci_codes():
+    for e in AL_E.values():
+        for k in range(36, 165):
+            if k <= e:
+                yield k, e
+
+
+def syndrome(bits, k):
+    cols = crc_columns()
+    value = 0
+    for d in range(k, k + CRC_LEN):
+        value ^= cols[d]
+    for p, bit in enumerate(bits):
+        if bit:
+            value ^= cols[k - 1 - p]
+    return value
+
+
+# tables
+
+def test_tables():
+    assert sorted(RELIABILITY.tolist()) == list(range(1024))
+    assert sorted(SUBBLOCK_PATTERN.tolist()) == list(range(32))
+    assert CRC_POLY_LOW == sum(1 << x for x in CRC24C_EXPONENTS if x < 24)
+    for k in range(25, 165):
+        assert list(interleaver(k)) == list(polar_precode_interleave(k))
+        assert sorted(interleaver(k)) == list(range(k))
+    for n in (32, 64, 128, 256, 512):
+        assert sorted(subblock_map(n).tolist()) == list(range(n))
+
+
+def test_crc_columns():
+    rng = np.random.default_rng(11)
+    for k in (25, 36, 100, 164):
+        payload = random_payload(k - CRC_LEN, rng)
+        rnti = int(rng.integers(0, 0x10000))
+        assert syndrome(crc_attach(payload, rnti), k) == rnti
+
+
+def test_interleaver_crc_order():
+    for k in range(36, 165):
+        assert crc_order_violations(k) == [], k
+
+
+# code construction
+
+def test_construction():
+    assert build_code(36, 432).info_mask[:168] == (False,) * 168
+    for k in range(36, 165):
+        if k <= 108:
+            assert build_code(k, 108).mode == (MODE_PUNCTURE if k <= 47 else MODE_SHORTEN)
+            assert build_code(k, 108).n == 128
+        assert build_code(k, 216).mode == (MODE_PUNCTURE if k <= 94 else MODE_SHORTEN)
+        assert build_code(k, 216).n == 256
+        assert build_code(k, 432).mode == MODE_PUNCTURE
+        for e in (864, 1728):
+            code = build_code(k, e)
+            assert code.mode == MODE_REPEAT and code.n == 512
+            _, info = generate_5g_ranking(k, 512)
+            assert code.info_positions == sorted(info.tolist())
+
+
+def test_rate_recovery():
+    code = build_code(4, 200)
+    assert code.n == 32 and code.mode == MODE_REPEAT
+    ch = rate_recover(code, [31] * 200)
+    assert (ch == 127).all()
+    ch = rate_recover(code, [0x20] * 200)
+    assert (ch == -127).all()
+    code = build_code(36, 108)
+    values = np.arange(108) % 63 - 31
+    ch = rate_recover(code, values)
+    y = np.zeros(128, dtype=np.int64)
+    y[20:] = values
+    assert np.array_equal(ch[subblock_map(128)], y)
+
+
+def test_polar_transform():
+    rng = np.random.default_rng(3)
+    for n in (2, 8, 32, 512):
+        u = rng.integers(0, 2, n)
+        g = np.array([[1]])
+        while g.shape[0] < n:
+            g = np.kron(g, np.array([[1, 0], [1, 1]]))
+        assert np.array_equal(polar_transform(u), u @ g % 2)
+
+
+# decoder
+
+def _clean_job(rng, k, e, fast, et=True):
+    code = build_code(k, e)
+    payload = random_payload(k - CRC_LEN, rng)
+    rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
+    tx = int(rng.integers(0, 8))
+    soft = quantize(qpsk_channel(transmit_bits(payload, rntis[tx], k, e), None, rng))
+    job = DecodeJob(code.n_log, k, k - CRC_LEN, code.info_mask, rate_recover(code, soft), rntis, 0xFF, et,
+                    0xFFFF, fast)
+    first = rntis.index(rntis[tx])
+    return job, sum(int(b) << i for i, b in enumerate(payload)), first
+
+
+def test_noiseless_every_dci():
+    rng = np.random.default_rng(21)
+    for k, e in dci_codes():
+        for fast in (False, True):
+            job, want, index = _clean_job(rng, k, e, fast)
+            res = decode(job, record_events=False)
+            assert not res.early, (k, e, fast)
+            hits = [m for m in res.matches if m.rnti_idx == index]
+            assert len(hits) == 1 and hits[0].payload == want and hits[0].metric == 0, (k, e, fast)
+
+
+def test_et_keeps_list():
+    for job in plain_jobs(seed=31)[::3]:
+        off = decode(job, record_events=False)
+        job.et_enable = True
+        on = decode(job, record_events=False)
+        if not on.early:
+            assert (on.metrics, on.active, on.normsum) == (off.metrics, off.active, off.normsum)
+            assert [vars(m) for m in on.matches] == [vars(m) for m in off.matches]
+        else:
+            assert not [m for m in off.matches]
+
+
+def test_trace_replay():
+    """Replays the CRC events with a plain serial CRC and checks the final check."""
+    jobs = plain_jobs(seed=41)[::4] + et_jobs(seed=42, fast=True)[::3]
+    for job in jobs:
+        res = decode(job)
+        if res.early_cause == "metric":
+            continue
+        decided = [[] for _ in range(8)]
+        for ev in res.events:
+            if ev.kind == "FORK":
+                decided = [list(decided[ev.parent[s]]) for s in range(8)]
+                if ev.count:
+                    for s in range(8):
+                        decided[s].append(ev.bits[s])
+            elif ev.kind == "BITS":
+                for s in range(8):
+                    if (ev.active >> s) & 1:
+                        decided[s].extend((ev.bits[s] >> t) & 1 for t in range(ev.count))
+        if res.early:
+            continue
+        pi = interleaver(job.k)
+        for m in res.matches:
+            c = np.zeros(job.k, dtype=np.int64)
+            c[list(pi)] = decided[m.path]
+            block = np.concatenate([np.ones(CRC_LEN, dtype=np.int64), c[: job.a]])
+            assert np.array_equal(nrCRCEncode(block, "24C", m.rnti)[-CRC_LEN:, 0], c[job.a:])
+            assert m.payload == sum(int(b) << i for i, b in enumerate(c[: job.a]))
+
+
+def test_tie_cases_present():
+    assert any(decode(job, record_events=False).tie16 for job in plain_jobs(seed=1)[-2:])
+
+
+def test_float_agrees_at_high_snr():
+    rng = np.random.default_rng(51)
+    for k, e, esn0 in ((36, 216, 3.0), (80, 432, 2.0), (164, 864, 2.0), (60, 108, 6.0)):
+        code = build_code(k, e)
+        for _ in range(10):
+            payload = random_payload(k - CRC_LEN, rng)
+            received = qpsk_channel(transmit_bits(payload, 0xBEEF, k, e), esn0, rng)
+            ref = float_scl.decode(code, exact_llr(received, esn0), 0xBEEF)
+            ch = rate_recover(code, quantize(received))
+            job = DecodeJob(code.n_log, k, k - CRC_LEN, code.info_mask, ch, (0xBEEF,) + (0,) * 7, 0x01)
+            res = decode(job, record_events=False)
+            assert ref is not None and np.array_equal(ref, payload)
+            assert len(res.matches) == 1
+            assert res.matches[0].payload == sum(int(b) << i for i, b in enumerate(payload))
+
+
+def test_zero_input():
+    job = make_job(np.random.default_rng(1), 36, 432, kind="zero")
+    res = decode(job, record_events=False)
+    assert res.tie16 and res.normsum == 0 and res.metrics == (0,) * 8
+
+
+def main():
+    tests = [(name, fn) for name, fn in sorted(globals().items()) if name.startswith("test_") and callable(fn)]
+    failed = 0
+    for name, fn in tests:
+        start = time.time()
+        try:
+            fn()
+            print(f"PASS {name} ({time.time() - start:.1f} s)")
+        except Exception as exc:
+            failed += 1
+            print(f"FAIL {name}: {exc!r}")
+    print(f"{len(tests) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
