@@ -6,7 +6,7 @@ import numpy as np
 from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
 from py3gpp.nrCRCEncode import nrCRCEncode
 
-from . import float_scl
+from . import float_scl, sched
 from .candidate import crc_attach, exact_llr, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN, build_code, rate_recover
 from .decoder import DecodeJob, decode, polar_transform
@@ -195,6 +195,68 @@ def test_zero_input():
     job = make_job(np.random.default_rng(1), 36, 432, kind="zero")
     res = decode(job, record_events=False)
     assert res.tie16 and res.normsum == 0 and res.metrics == (0,) * 8
+
+
+# scheduler and result writer
+
+def test_walk_and_records():
+    carriers = [sched.Carrier((1, 2, 3, 4, 5, 6, 7, 8), 0xFF, (20, 40, 40, 141), 16 * c, 16) for c in range(4)]
+    entries = [sched.Entry(0, 2, 0, 0b0011, 2), sched.Entry(0, 2, 0, 0b0100, 0), sched.Entry(4, 0, 0, 0b0001, 1),
+               sched.Entry(4, 4, 0, 0b0001, 0), sched.Entry(0, 7, 1, 0b1000, 0), sched.Entry(0, 0, 1, 0, 0),
+               sched.Entry(15, 1, 2, 0b0001, 0), sched.Entry(8, 3, 3, 0b0001, 3)]
+    table = sched.SlotTable(5, entries, carriers)
+    valid = [True] * 256
+    valid[16 * 3 + 9] = False
+    walk = sched.walk(table, valid)
+    assert [j.key for j in walk.jobs] == [(0, 0, 2, 20), (0, 0, 2, 40), (0, 4, 0, 20)]
+    assert walk.merged == 1 and walk.jobs[1].prio == 0 and walk.jobs[1].entry == 0
+    assert walk.dispatch_order() == [1, 2, 0]
+    assert walk.entries[3].reason == sched.CCE_RANGE
+    assert walk.entries[4].reason == sched.BAD_AL | sched.SIZE_RANGE
+    assert walk.entries[5].reason == sched.EMPTY_MASK
+    assert walk.entries[6].reason == sched.CCE_RANGE and walk.entries[7].missing
+    results = {0: sched.JobResult(True, [], []), 1: None, 2: sched.JobResult(False, [], [])}
+    records = sched.entry_records(table, walk, results)
+    assert [r.outcome for r in records] == [3, 3, 0, 0, 0, 0, 0, 0]
+    assert records[0].size_early == 1 and records[0].size_dropped == 2
+    assert records[4].to_bytes()[3] == 0x04 and records[4].to_bytes()[8] == 0x05
+    cut = sched.entry_records(table, walk, results, cut=2)
+    assert [r.not_walked for r in cut] == [False, False] + [True] * 6
+    assert cut[2].to_bytes() == (5 | 2 << 16 | 3 << 24 | 1 << 29).to_bytes(16, "little")
+
+
+def test_job_table_full():
+    carriers = [sched.Carrier(size_a=(12, 13, 14, 15), cce_count=256) for _ in range(4)]
+    entries = [sched.Entry(i, 0, 0, 0b1111, 0) for i in range(17)] + [sched.Entry(0, 0, 0, 0b0001, 0)]
+    walk = sched.walk(sched.SlotTable(0, entries, carriers), [True] * 256)
+    assert len(walk.jobs) == 64 and walk.entries[16].full == {0, 1, 2, 3} and walk.entries[17].jobs == {0: 0}
+
+
+def test_descriptor_layout():
+    payload = sum(1 << i for i in range(40))
+    d = sched.Descriptor(0x1234, 5, 2, 0x80, 3, 40, 6, 0xBEEF, 100, 4095, 63, payload, 7, True, False, 70000)
+    raw = d.to_bytes()
+    words = [int.from_bytes(raw[4 * i:4 * i + 4], "little") for i in range(16)]
+    assert words[0] == 0x1234 | 5 << 16 | 2 << 22 | 0x80 << 24
+    assert words[1] == 3 | 40 << 8 | 6 << 16
+    assert words[2] == 0xBEEF | 100 << 16 and words[3] == 4095 | 63 << 16
+    assert words[7] == 0xFFFFFFFF and words[6] == 0xFF000000
+    assert words[4] == words[5] == 0 and words[8:12] == [0] * 4
+    assert words[12] == 0xFFFF | 7 << 16 | 1 << 19
+    d.a, d.payload = 140, 1 << 139
+    assert int.from_bytes(d.to_bytes()[32:48], "little") == 1 << 116
+
+
+def test_rings_and_slots():
+    ring = sched.Ring(0x1000_0030, 2, 64, rd_idx=0xFFFE, wr_idx=0xFFFE)
+    assert [ring.issue() for _ in range(5)] == [0x1000_0080, 0x1000_00C0, 0x1000_0000, 0x1000_0040, None]
+    assert ring.wr_idx == 2 and ring.overflows == 1
+    queue = sched.SlotQueue()
+    assert queue.turn(1, 4) and queue.start_next() == (1, 4, True)
+    for slot in (2, 3, 4, 5):
+        assert queue.turn(slot, 4)
+    assert not queue.turn(6, 4) and queue.lost == [6]
+    assert [queue.start_next() for _ in range(4)] == [(s, 4, False) for s in (2, 3, 4, 5)]
 
 
 def main():

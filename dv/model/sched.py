@@ -1,0 +1,440 @@
+"""Scheduler and result writer at transaction level: walk, jobs, records, descriptors, rings."""
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .code import build_code, rate_recover
+from .decoder import DecodeJob, decode
+
+NUM_CARRIERS = 4
+NUM_SIZES = 4
+NUM_JOBS = 64
+CCE_LLRS = 108
+CCES_PER_HALF = 256
+A_MIN, A_MAX = 12, 140
+CLOSED_SLOT_DEPTH = 4
+RING_IDX_MOD = 1 << 16
+DESC_BYTES = 64
+STAT_BYTES = 16
+
+OUT_NOT_DETECTED = 0
+OUT_DETECTED = 1
+OUT_EARLY = 2
+OUT_DROPPED = 3
+
+# invalid_t bit positions, bad_al is bit 0
+BAD_AL, EMPTY_MASK, SIZE_RANGE, K_ABOVE_E, CCE_RANGE = (1 << i for i in range(5))
+
+
+@dataclass
+class Entry:
+    first_cce: int
+    al: int
+    carrier: int
+    size_mask: int
+    prio: int
+
+
+@dataclass
+class Carrier:
+    rnti: tuple = (0,) * 8
+    rnti_valid: int = 0
+    size_a: tuple = (0,) * NUM_SIZES
+    cce_base: int = 0
+    cce_count: int = 0
+
+
+@dataclass
+class SlotTable:
+    slot: int
+    entries: list
+    carriers: list
+
+    @property
+    def count(self):
+        return len(self.entries)
+
+
+@dataclass
+class Job:
+    index: int
+    carrier: int
+    first_cce: int
+    al: int
+    a: int
+    prio: int
+    entry: int
+    store_cce: int
+
+    @property
+    def key(self):
+        return (self.carrier, self.first_cce, self.al, self.a)
+
+    @property
+    def k(self):
+        return self.a + 24
+
+    @property
+    def e(self):
+        return CCE_LLRS << self.al
+
+
+@dataclass
+class EntryWalk:
+    reason: int = 0
+    missing: bool = False
+    jobs: dict = field(default_factory=dict)     # size position -> job index
+    full: set = field(default_factory=set)       # size positions that found the job table full
+
+
+@dataclass
+class Walk:
+    jobs: list
+    entries: list
+    merged: int
+
+    def dispatch_order(self):
+        return [j.index for j in sorted(self.jobs, key=lambda j: (j.prio, -j.al, j.index))]
+
+
+def validate(entry: Entry, carrier: Carrier):
+    reason = 0
+    if entry.al > 4:
+        reason |= BAD_AL
+    if entry.size_mask == 0:
+        reason |= EMPTY_MASK
+    sizes = [carrier.size_a[p] for p in range(NUM_SIZES) if (entry.size_mask >> p) & 1]
+    if any(a < A_MIN or a > A_MAX for a in sizes):
+        reason |= SIZE_RANGE
+    if entry.al <= 4:
+        cces = 1 << entry.al
+        if any(a + 24 > CCE_LLRS * cces for a in sizes):
+            reason |= K_ABOVE_E
+        if entry.first_cce + cces > carrier.cce_count or carrier.cce_base + entry.first_cce + cces > CCES_PER_HALF:
+            reason |= CCE_RANGE
+    return reason
+
+
+def walk(table: SlotTable, valid_map):
+    """One request per selected size, in table order; valid_map[c] is the store's valid bit of CCE c."""
+    jobs, by_key, entries, merged = [], {}, [], 0
+    for index, entry in enumerate(table.entries):
+        carrier = table.carriers[entry.carrier]
+        state = EntryWalk(reason=validate(entry, carrier))
+        entries.append(state)
+        if state.reason:
+            continue
+        base = carrier.cce_base + entry.first_cce
+        if not all(valid_map[base + i] for i in range(1 << entry.al)):
+            state.missing = True
+            continue
+        for pos in range(NUM_SIZES):
+            if not (entry.size_mask >> pos) & 1:
+                continue
+            key = (entry.carrier, entry.first_cce, entry.al, carrier.size_a[pos])
+            if key in by_key:
+                job = jobs[by_key[key]]
+                job.prio = min(job.prio, entry.prio)
+                merged += 1
+            elif len(jobs) == NUM_JOBS:
+                state.full.add(pos)
+                continue
+            else:
+                job = Job(len(jobs), entry.carrier, entry.first_cce, entry.al, carrier.size_a[pos], entry.prio,
+                          index, base)
+                by_key[key] = job.index
+                jobs.append(job)
+            state.jobs[pos] = job.index
+    return Walk(jobs, entries, merged)
+
+
+def job_llrs(job: Job, store):
+    """e[108 i + j] = LLR j of the job's CCE i, from store[cce][0..107] (6-bit codes)."""
+    return np.concatenate([np.asarray(store[job.store_cce + i][:CCE_LLRS]) for i in range(1 << job.al)])
+
+
+def decode_job(job: Job, table: SlotTable, store, *, et_enable=False, mstop_thresh=0xFFFF, fast=False,
+               record_events=False):
+    code = build_code(job.k, job.e)
+    carrier = table.carriers[job.carrier]
+    ch = rate_recover(code, job_llrs(job, store))
+    djob = DecodeJob(code.n_log, job.k, job.a, code.info_mask, ch, tuple(carrier.rnti), carrier.rnti_valid,
+                     et_enable, mstop_thresh, fast)
+    return decode(djob, record_events)
+
+
+@dataclass
+class JobResult:
+    early: bool
+    matches: list           # decoder matches, ascending RNTI index
+    passed: list            # matches at or above MARGIN_THRESH, each gives one descriptor
+
+
+def job_result(decoded, margin_thresh):
+    return JobResult(decoded.early, decoded.matches, [m for m in decoded.matches if m.margin >= margin_thresh])
+
+
+def job_outcome(result: JobResult):
+    if result is None:
+        return OUT_DROPPED
+    if result.passed:
+        return OUT_DETECTED
+    return OUT_EARLY if result.early else OUT_NOT_DETECTED
+
+
+@dataclass
+class StatusRecord:
+    slot: int
+    entry: int
+    outcome: int = OUT_NOT_DETECTED
+    invalid: bool = False
+    missing_cce: bool = False
+    lost_desc: bool = False
+    not_walked: bool = False
+    size_mask: int = 0
+    size_detected: int = 0
+    size_early: int = 0
+    size_dropped: int = 0
+    first_cce: int = 0
+    al: int = 0
+    carrier: int = 0
+    prio: int = 0
+    reason: int = 0
+
+    def value(self):
+        v = self.slot & 0xFFFF
+        v |= (self.entry & 0x3F) << 16
+        v |= (self.outcome & 3) << 24
+        v |= int(self.invalid) << 26
+        v |= int(self.missing_cce) << 27
+        v |= int(self.lost_desc) << 28
+        v |= int(self.not_walked) << 29
+        v |= (self.size_mask & 0xF) << 32
+        v |= (self.size_detected & 0xF) << 36
+        v |= (self.size_early & 0xF) << 40
+        v |= (self.size_dropped & 0xF) << 44
+        v |= (self.first_cce & 0xFF) << 48
+        v |= (self.al & 7) << 56
+        v |= (self.carrier & 3) << 60
+        v |= (self.prio & 3) << 62
+        v |= (self.reason & 0x1F) << 64
+        return v
+
+    def to_bytes(self):
+        return self.value().to_bytes(STAT_BYTES, "little")
+
+
+def not_walked_records(slot, count):
+    return [StatusRecord(slot, i, OUT_DROPPED, not_walked=True) for i in range(count)]
+
+
+def entry_records(table: SlotTable, result: Walk, job_results, lost_jobs=frozenset(), cut=None):
+    """Records in table order.
+
+    job_results[j] is a JobResult, or None for a job dropped at the abort. lost_jobs holds the jobs that lost a
+    descriptor at a full ring. With cut set, the walk was cut by a strobe: entries from cut on were never
+    walked and every job of the slot is dropped.
+    """
+    records = []
+    for index, entry in enumerate(table.entries):
+        if cut is not None and index >= cut:
+            records.append(StatusRecord(table.slot, index, OUT_DROPPED, not_walked=True))
+            continue
+        walked = result.entries[index]
+        rec = StatusRecord(table.slot, index, size_mask=entry.size_mask, first_cce=entry.first_cce, al=entry.al,
+                           carrier=entry.carrier, prio=entry.prio, reason=walked.reason)
+        records.append(rec)
+        if walked.reason:
+            rec.invalid = True
+            continue
+        if walked.missing:
+            rec.missing_cce = True
+            continue
+        outcomes = []
+        for pos in range(NUM_SIZES):
+            if not (entry.size_mask >> pos) & 1:
+                continue
+            if pos in walked.full:
+                out = OUT_DROPPED
+            else:
+                j = walked.jobs[pos]
+                out = OUT_DROPPED if cut is not None else job_outcome(job_results[j])
+                rec.lost_desc |= j in lost_jobs
+            outcomes.append(out)
+            rec.size_detected |= int(out == OUT_DETECTED) << pos
+            rec.size_early |= int(out == OUT_EARLY) << pos
+            rec.size_dropped |= int(out == OUT_DROPPED) << pos
+        if OUT_DETECTED in outcomes:
+            rec.outcome = OUT_DETECTED
+        elif OUT_DROPPED in outcomes:
+            rec.outcome = OUT_DROPPED
+        elif all(o == OUT_EARLY for o in outcomes):
+            rec.outcome = OUT_EARLY
+        else:
+            rec.outcome = OUT_NOT_DETECTED
+    return records
+
+
+@dataclass
+class Descriptor:
+    slot: int
+    entry: int
+    carrier: int
+    first_cce: int
+    al: int
+    a: int
+    rnti_idx: int
+    rnti: int
+    metric: int
+    margin: int
+    job: int
+    payload: int
+    path: int
+    early_build: bool
+    et_enabled: bool
+    cycles: int = 0
+
+    def beats(self):
+        b0 = (self.slot & 0xFFFF) | (self.entry & 0x3F) << 16 | (self.carrier & 3) << 22
+        b0 |= (self.first_cce & 0xFF) << 24 | (self.al & 7) << 32 | (self.a & 0xFF) << 40
+        b0 |= (self.rnti_idx & 7) << 48 | (self.rnti & 0xFFFF) << 64 | (self.metric & 0xFFF) << 80
+        b0 |= (self.margin & 0xFFF) << 96 | (self.job & 0x3F) << 112
+        b1 = b2 = 0
+        for i in range(self.a):
+            if (self.payload >> i) & 1:
+                if i < 128:
+                    b1 |= 1 << (127 - i)
+                else:
+                    b2 |= 1 << (255 - i)
+        b3 = (min(self.cycles, 0xFFFF)) | (self.path & 7) << 16 | int(self.early_build) << 19
+        b3 |= int(self.et_enabled) << 20
+        return [b0, b1, b2, b3]
+
+    def to_bytes(self):
+        return b"".join(b.to_bytes(16, "little") for b in self.beats())
+
+
+def descriptors(slot, job: Job, result: JobResult, *, early_build, et_enabled):
+    return [Descriptor(slot, job.entry, job.carrier, job.first_cce, job.al, job.a, m.rnti_idx, m.rnti, m.metric,
+                       m.margin, job.index, m.payload, m.path, early_build, et_enabled) for m in result.passed]
+
+
+class Ring:
+    """One record ring: WR_IDX, full check and addresses."""
+
+    def __init__(self, base, size_log, record_bytes, rd_idx=0, wr_idx=0):
+        self.base = base & ~(record_bytes - 1)
+        self.size_log = size_log
+        self.record_bytes = record_bytes
+        self.rd_idx = rd_idx
+        self.wr_idx = wr_idx
+        self.overflows = 0
+
+    def full(self):
+        return (self.wr_idx - self.rd_idx) % RING_IDX_MOD >= (1 << self.size_log)
+
+    def issue(self):
+        """Address of the next record, or None when the ring is full and the record is dropped."""
+        if self.full():
+            self.overflows += 1
+            return None
+        addr = self.base + (self.wr_idx % (1 << self.size_log)) * self.record_bytes
+        self.wr_idx = (self.wr_idx + 1) % RING_IDX_MOD
+        return addr
+
+
+class SlotQueue:
+    """Decoding slot and waiting slots across turns (interface specification, Waiting slots)."""
+
+    def __init__(self):
+        self.decoding = None          # (slot, count, state) with state walking, decoding or closed
+        self.waiting = []             # [slot, count, closed]
+        self.lost = []
+
+    def turn(self, slot, count):
+        if self.decoding is not None and self.decoding[2] == "walking":
+            self.decoding = (self.decoding[0], self.decoding[1], "cut")
+        for waiting in self.waiting:
+            waiting[2] = True
+        if len(self.waiting) == CLOSED_SLOT_DEPTH:
+            self.lost.append(slot)
+            return False
+        self.waiting.append([slot, count, False])
+        return True
+
+    def start_next(self):
+        """The previous slot handed off its end. Returns (slot, count, walk) of the new decoding slot."""
+        if not self.waiting:
+            self.decoding = None
+            return None
+        slot, count, closed = self.waiting.pop(0)
+        self.decoding = (slot, count, "closed" if closed else "walking")
+        return slot, count, not closed
+
+    def walk_done(self):
+        if self.decoding is not None and self.decoding[2] == "walking":
+            self.decoding = (self.decoding[0], self.decoding[1], "decoding")
+
+
+def slot_counters(records, job_results, merged, closed=False):
+    """CNT_JOBS, CNT_MERGED, CNT_DETECTED, CNT_EARLY, CNT_DROPPED, CNT_INVALID, CNT_MISSING."""
+    if closed:
+        return dict(jobs=0, merged=0, detected=0, early=0, dropped=len(records), invalid=0, missing=0)
+    return dict(
+        jobs=sum(1 for r in job_results.values() if r is not None),
+        merged=merged,
+        detected=sum(r.outcome == OUT_DETECTED for r in records),
+        early=sum(r.outcome == OUT_EARLY for r in records),
+        dropped=sum(r.outcome == OUT_DROPPED for r in records),
+        invalid=sum(r.invalid for r in records),
+        missing=sum(r.missing_cce for r in records),
+    )
+
+
+def run_slot(table: SlotTable, store, valid_map, *, margin_thresh=0, et_enable=True, early_build=True,
+             mstop_thresh=0xFFFF, fast=True, dropped=frozenset(), cut=None):
+    """Whole slot with no ring overflow: jobs, dispatch order, results, descriptors and records."""
+    result = walk(table, valid_map)
+    et = et_enable and early_build
+    job_results = {}
+    for job in result.jobs:
+        if cut is not None or job.index in dropped:
+            job_results[job.index] = None
+            continue
+        decoded = decode_job(job, table, store, et_enable=et, mstop_thresh=mstop_thresh, fast=fast)
+        job_results[job.index] = job_result(decoded, margin_thresh)
+    descs = {j.index: descriptors(table.slot, j, job_results[j.index], early_build=early_build, et_enabled=et_enable)
+             for j in result.jobs if job_results[j.index] is not None}
+    records = entry_records(table, result, job_results, cut=cut)
+    return dict(walk=result, dispatch=result.dispatch_order(), results=job_results, descriptors=descs,
+                records=records, counters=slot_counters(records, job_results, result.merged))
+
+
+def main():
+    from .candidate import qpsk_channel, quantize, random_payload, transmit_bits
+
+    rng = np.random.default_rng(7)
+    carriers = [Carrier(tuple(int(v) for v in rng.integers(0, 0x10000, 8)), 0xFF, (20, 40, 60, 140), 16 * c, 16)
+                for c in range(NUM_CARRIERS)]
+    table = SlotTable(3, [Entry(0, 2, 0, 0b0011, 1), Entry(0, 2, 0, 0b0110, 0), Entry(8, 3, 1, 0b0001, 2),
+                          Entry(0, 5, 0, 0b0001, 0), Entry(15, 1, 2, 0b0001, 0), Entry(4, 1, 3, 0b0001, 3)],
+                      carriers)
+    store = [np.zeros(CCE_LLRS, dtype=np.int64) for _ in range(CCES_PER_HALF)]
+    valid = [True] * CCES_PER_HALF
+    valid[16 * 3 + 5] = False
+    payload = random_payload(40, rng)
+    soft = quantize(qpsk_channel(transmit_bits(payload, carriers[0].rnti[3], 64, 432), None, rng))
+    for i in range(4):
+        store[i] = soft[CCE_LLRS * i:CCE_LLRS * (i + 1)]
+    out = run_slot(table, store, valid)
+    print("dispatch", out["dispatch"])
+    for rec in out["records"]:
+        print(f"record {rec.entry}: {rec.to_bytes().hex()}")
+    for j, descs in out["descriptors"].items():
+        for d in descs:
+            print(f"descriptor job {j}: {d.to_bytes().hex()}")
+    print("counters", out["counters"])
+
+
+if __name__ == "__main__":
+    main()
