@@ -1,0 +1,1038 @@
+// Unit testbench of the slot scheduler
+`timescale 1ns / 1ps
+
+module tb_sched;
+  import hnd_pkg::*;
+
+  localparam int unsigned NumEngines = 2;
+  localparam int NoJob = -1;
+
+  // Job states in the downstream model
+  localparam int StWait = 0;
+  localparam int StOffer = 1;
+  localparam int StHanded = 2;
+  localparam int StRetired = 3;
+  localparam int StDropped = 4;
+
+  // ------------------------------------------------------------------
+  // Expected state of one slot
+  // ------------------------------------------------------------------
+  class slot_exp;
+    int          num;
+    int          count;
+    bank_t       tbl;
+    logic [255:0] map;
+    bit          turn_hit;
+    longint      turn_cycle;
+    bit          quiet;
+    bit          modeled;
+
+    // Walk model
+    int          reason[64];
+    bit          missing[64];
+    int          size_key[64][4];
+    bit          size_full[64][4];
+    int          job_keys[$];
+    int          job_prio[int];
+    int          job_owner[int];
+    int          job_store[int];
+    int          merged_upto[65];
+    int          overrun_upto[65];
+    int          requests;
+    int          order[$];
+
+    // Dispatch and job outcome by key
+    int          next_dispatch;
+    int          key_state[int];
+    int          key_outcome[int];
+    bit          key_lost[int];
+    int          idx_key[int];
+    longint      first_dispatch;
+
+    // Records
+    int          next_rec;
+    int          boundary;
+    int          ext_retires;
+    int          overruns;
+    int          cnt_detected;
+    int          cnt_early;
+    int          cnt_dropped;
+    int          cnt_invalid;
+    int          cnt_missing;
+
+    function new(int n, int c, bank_t t);
+      num = n;
+      count = c;
+      tbl = t;
+      map = '1;
+      turn_hit = 0;
+      modeled = 0;
+      next_dispatch = 0;
+      first_dispatch = -1;
+      next_rec = 0;
+      boundary = -1;
+      ext_retires = 0;
+      overruns = 0;
+      cnt_detected = 0;
+      cnt_early = 0;
+      cnt_dropped = 0;
+      cnt_invalid = 0;
+      cnt_missing = 0;
+    endfunction
+
+    static function int key_of(int carrier, int first, int al, int a);
+      return (carrier << 19) | (first << 11) | (al << 8) | a;
+    endfunction
+
+    static function int key_al(int key);
+      return (key >> 8) & 7;
+    endfunction
+
+    // Walk every entry from the rules, in tbl and size order
+    function void model();
+      int made;
+      int merged;
+      int overrun;
+      int keymap[int];
+      if (modeled) return;
+      modeled = 1;
+      made = 0;
+      merged = 0;
+      overrun = 0;
+      requests = 0;
+      merged_upto[0] = 0;
+      overrun_upto[0] = 0;
+      for (int e = 0; e < count; e++) begin
+        entry_t   en;
+        carrier_t c;
+        int       r;
+        bit       al_ok;
+        int       cces;
+        int       base;
+        en = tbl.entry[e];
+        c = tbl.carrier[en.carrier];
+        r = 0;
+        al_ok = en.al <= 4;
+        cces = al_ok ? (1 << en.al) : 0;
+        base = int'(c.cce_base);
+        if (!al_ok) r |= 1;
+        if (en.size_mask == 0) r |= 2;
+        for (int p = 0; p < 4; p++) begin
+          size_key[e][p] = NoJob;
+          size_full[e][p] = 0;
+          if (en.size_mask[p]) begin
+            int a;
+            a = int'(c.size_a[p]);
+            if (a < 12 || a > 140) r |= 4;
+            if (al_ok && a + 24 > 108 * cces) r |= 8;
+          end
+        end
+        if (al_ok && (int'(en.first_cce) + cces > int'(c.cce_count)
+                      || base + int'(en.first_cce) + cces > 256)) begin
+          r |= 16;
+        end
+        reason[e] = r;
+        missing[e] = 0;
+        if (r == 0) begin
+          for (int i = 0; i < cces; i++) begin
+            if (!map[base+int'(en.first_cce)+i]) missing[e] = 1;
+          end
+        end
+        if (r == 0 && !missing[e]) begin
+          for (int p = 0; p < 4; p++) begin
+            if (en.size_mask[p]) begin
+              int key;
+              requests++;
+              key = key_of(en.carrier, en.first_cce, en.al, c.size_a[p]);
+              if (keymap.exists(key)) begin
+                size_key[e][p] = key;
+                merged++;
+                if (int'(en.prio) < job_prio[key]) job_prio[key] = en.prio;
+              end else if (made < 64) begin
+                keymap[key] = made;
+                made++;
+                job_keys.push_back(key);
+                job_prio[key] = en.prio;
+                job_owner[key] = e;
+                job_store[key] = (base + int'(en.first_cce)) & 255;
+                size_key[e][p] = key;
+              end else begin
+                size_full[e][p] = 1;
+                overrun++;
+              end
+            end
+          end
+        end
+        merged_upto[e+1] = merged;
+        overrun_upto[e+1] = overrun;
+      end
+      // Dispatch order: priority, then AL16 down to AL1, then creation
+      for (int pr = 0; pr < 4; pr++) begin
+        for (int al = 4; al >= 0; al--) begin
+          foreach (job_keys[i]) begin
+            if (job_prio[job_keys[i]] == pr && key_al(job_keys[i]) == al) begin
+              order.push_back(job_keys[i]);
+            end
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  // One job seen by the fake downstream
+  class djob;
+    int      idx;
+    int      key;
+    slot_exp slot;
+    int      state;
+    longint  ready_at;
+    longint  offer_end;
+    longint  retire_at;
+    int      outcome;
+    bit      lost;
+    longint  disp_cycle;
+    longint  ret_cycle;
+  endclass
+
+  // ------------------------------------------------------------------
+  // DUT
+  // ------------------------------------------------------------------
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  slot_strobe;
+  logic                                  enable;
+  bank_t                                 bank;
+  logic                                  turn_start;
+  logic                                  swap;
+  logic                                  abort;
+  logic [CcesPerHalf-1:0]                dec_valid;
+  logic                                  rcv_idle;
+  logic                                  job_valid;
+  logic                                  job_ready;
+  job_t                                  job;
+  logic [NumEngines-1:0]                 res_valid;
+  logic [NumEngines-1:0][JobW-1:0]       res_job;
+  logic                                  retire_valid;
+  retire_t                               retire;
+  logic                                  stat_valid;
+  logic                                  stat_ready;
+  stat_req_t                             stat;
+  logic [SlotNumW-1:0]                   slot_count;
+  logic                                  turn_active;
+  logic                                  walking;
+  logic                                  in_flight;
+  logic                                  slot_stats_valid;
+  slot_stats_t                           slot_stats;
+  logic                                  evt_strobe_err;
+  logic                                  evt_slot_lost;
+  logic                                  evt_overrun;
+
+  hnd_sched #(
+    .NumEngines(NumEngines)
+  ) dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .slot_strobe_i     (slot_strobe),
+    .enable_i          (enable),
+    .bank_i            (bank),
+    .turn_start_o      (turn_start),
+    .swap_o            (swap),
+    .abort_o           (abort),
+    .dec_valid_i       (dec_valid),
+    .rcv_idle_i        (rcv_idle),
+    .job_valid_o       (job_valid),
+    .job_ready_i       (job_ready),
+    .job_o             (job),
+    .res_valid_i       (res_valid),
+    .res_job_i         (res_job),
+    .retire_valid_i    (retire_valid),
+    .retire_i          (retire),
+    .stat_valid_o      (stat_valid),
+    .stat_ready_i      (stat_ready),
+    .stat_o            (stat),
+    .slot_count_o      (slot_count),
+    .turn_active_o     (turn_active),
+    .walking_o         (walking),
+    .in_flight_o       (in_flight),
+    .slot_stats_valid_o(slot_stats_valid),
+    .slot_stats_o      (slot_stats),
+    .evt_strobe_err_o  (evt_strobe_err),
+    .evt_slot_lost_o   (evt_slot_lost),
+    .evt_overrun_o     (evt_overrun)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ------------------------------------------------------------------
+  // Testbench state
+  // ------------------------------------------------------------------
+  int      seed;
+  int      turns_wanted;
+  int      resets_wanted;
+  longint  max_cycles;
+  longint  now;
+
+  slot_exp dec_slot;
+  slot_exp waiting[$];
+  slot_exp last_pushed;
+  djob     jobs[$];
+  djob     engine_job[NumEngines];
+
+  // Turn tracking
+  bit      tb_turn_active;
+  longint  turn_cycle;
+  bit      push_due;
+  bit      abort_due;
+  bit      abort_expected;
+  int      tb_slot_count;
+
+  // Pending input changes
+  bit      bank_due;
+  bank_t   bank_next;
+  bit      map_due;
+  logic [255:0] map_next;
+
+  // Director
+  int      turns_done;
+  longint  strobe_at;
+  int      strobe_mode;
+  bit      wait_idle;
+  bit      wait_walk;
+  longint  idle_since;
+  longint  stall_until;
+  int      stat_ready_pct;
+  int      job_ready_pct;
+  int      retire_pct;
+  int      full_table_pct;
+  longint  reset_at[$];
+  int      reset_left;
+  bit      draining;
+
+  // Previous-cycle samples for handshake checks
+  bit      prev_job_hold;
+  job_t    prev_job;
+  bit      prev_stat_hold;
+  stat_req_t prev_stat;
+
+  // Counters
+  int      n_records;
+  int      n_not_walked;
+  int      n_ends;
+  int      n_dispatch;
+  int      n_retire;
+  int      n_aborts;
+  int      n_lost;
+  int      n_strobe_err;
+  int      n_overrun;
+  int      n_full_slots;
+  int      n_cut_walks;
+  int      n_resets;
+  int      max_live;
+  longint  lat_min;
+  longint  lat_max;
+  int      lat_n;
+  longint  lat_full_min;
+  longint  lat_full_max;
+  int      lat_full_n;
+  longint  last_progress;
+
+  function automatic int urand(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Stimulus: tables and valid maps
+  // ------------------------------------------------------------------
+  function automatic bank_t random_bank();
+    bank_t b;
+    bit    full;
+    b = '0;
+    full = chance(full_table_pct);
+    if (full) begin
+      // 64 entries of 4 distinct valid sizes and distinct CCE sets fill the job tbl
+      b.count = 7'(TableDepth);
+      for (int c = 0; c < 4; c++) begin
+        b.carrier[c].cce_base = '0;
+        b.carrier[c].cce_count = 9'(256);
+        for (int p = 0; p < 4; p++) b.carrier[c].size_a[p] = 8'(12 + 10 * p + c);
+        for (int r = 0; r < 8; r++) b.carrier[c].rnti[r] = 16'($urandom);
+        b.carrier[c].rnti_valid = 8'($urandom);
+      end
+      for (int e = 0; e < 64; e++) begin
+        b.entry[e].carrier = 2'(e % 4);
+        b.entry[e].al = 3'(urand(0, 4));
+        b.entry[e].first_cce = 8'(e * 2);
+        b.entry[e].size_mask = 4'hF;
+        b.entry[e].prio = 2'($urandom);
+      end
+      return b;
+    end
+    case (urand(0, 9))
+      0: b.count = '0;
+      1, 2, 3: b.count = 7'(TableDepth);
+      default: b.count = 7'(urand(1, 63));
+    endcase
+    for (int c = 0; c < 4; c++) begin
+      int base;
+      base = chance(50) ? 0 : urand(0, 200);
+      b.carrier[c].cce_base = 8'(base);
+      b.carrier[c].cce_count = chance(10) ? 9'(urand(0, 20)) : 9'(urand(16, 256 - base));
+      if (chance(5)) b.carrier[c].cce_count = 9'(256);
+      for (int p = 0; p < 4; p++) begin
+        int a;
+        case (urand(0, 19))
+          0: a = urand(0, 11);
+          1: a = urand(141, 255);
+          2, 3: a = urand(85, 140);
+          default: a = urand(12, 84);
+        endcase
+        b.carrier[c].size_a[p] = 8'(a);
+      end
+      // Equal sizes within one carrier
+      if (chance(30)) b.carrier[c].size_a[urand(0, 3)] = b.carrier[c].size_a[urand(0, 3)];
+      for (int r = 0; r < 8; r++) b.carrier[c].rnti[r] = 16'($urandom);
+      b.carrier[c].rnti_valid = 8'($urandom);
+    end
+    for (int e = 0; e < 64; e++) begin
+      int al;
+      al = chance(4) ? urand(5, 7) : urand(0, 4);
+      b.entry[e].al = 3'(al);
+      b.entry[e].carrier = 2'($urandom);
+      if (al <= 4 && chance(85)) begin
+        b.entry[e].first_cce = 8'((1 << al) * urand(0, 5));
+      end else begin
+        b.entry[e].first_cce = 8'($urandom);
+      end
+      b.entry[e].size_mask = chance(4) ? 4'h0 : 4'(urand(1, 15));
+      b.entry[e].prio = 2'($urandom);
+    end
+    return b;
+  endfunction
+
+  function automatic logic [255:0] random_map();
+    logic [255:0] m;
+    m = '1;
+    if (chance(50)) begin
+      for (int i = 0; i < 256; i++) begin
+        if (chance(3)) m[i] = 1'b0;
+      end
+    end
+    return m;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Reference checks
+  // ------------------------------------------------------------------
+  function automatic stat_req_t expected_record(slot_exp s, int e);
+    stat_req_t r;
+    entry_t    en;
+    carrier_t  c;
+    bit        det;
+    bit        drop;
+    r = '0;
+    r.kind = StatRecord;
+    r.rec.slot = 16'(s.num);
+    r.rec.entry = 6'(e);
+    en = s.tbl.entry[e];
+    c = s.tbl.carrier[en.carrier];
+    r.rec.size_mask = en.size_mask;
+    r.rec.first_cce = en.first_cce;
+    r.rec.al = en.al;
+    r.rec.carrier = en.carrier;
+    r.rec.prio = en.prio;
+    r.rec.reason = invalid_t'(s.reason[e]);
+    r.rec.invalid = s.reason[e] != 0;
+    r.rec.missing_cce = s.missing[e];
+    if (s.reason[e] != 0 || s.missing[e]) begin
+      r.rec.outcome = OutNotDetected;
+      return r;
+    end
+    for (int p = 0; p < 4; p++) begin
+      if (!en.size_mask[p]) continue;
+      if (s.size_full[e][p]) begin
+        r.rec.size_dropped[p] = 1'b1;
+      end else begin
+        int key;
+        key = s.size_key[e][p];
+        if (!s.key_state.exists(key)) begin
+          if (!s.turn_hit) begin
+            $fatal(1, "slot %0d entry %0d: record before its job %h was dispatched", s.num, e, key);
+          end
+          r.rec.size_dropped[p] = 1'b1;
+        end else begin
+          case (s.key_state[key])
+            StRetired: begin
+              case (s.key_outcome[key])
+                OutDetected: r.rec.size_detected[p] = 1'b1;
+                OutEarlyTerm: r.rec.size_early[p] = 1'b1;
+                default: ;
+              endcase
+              if (s.key_lost[key]) r.rec.lost_desc = 1'b1;
+            end
+            StDropped: r.rec.size_dropped[p] = 1'b1;
+            default: $fatal(1, "slot %0d entry %0d: record before its job %h retired", s.num, e, key);
+          endcase
+        end
+      end
+    end
+    det = r.rec.size_detected != '0;
+    drop = r.rec.size_dropped != '0;
+    if (det) r.rec.outcome = OutDetected;
+    else if (drop) r.rec.outcome = OutDropped;
+    else if (r.rec.size_early == en.size_mask) r.rec.outcome = OutEarlyTerm;
+    else r.rec.outcome = OutNotDetected;
+    return r;
+  endfunction
+
+  task automatic check_job(slot_exp s, job_t j);
+    int       key;
+    entry_t   en;
+    carrier_t c;
+    s.model();
+    if (s.turn_hit) $fatal(1, "slot %0d: dispatch after its turn", s.num);
+    if (s.next_dispatch >= s.order.size()) begin
+      $fatal(1, "slot %0d: dispatch %0d beyond the %0d jobs", s.num, s.next_dispatch, s.order.size());
+    end
+    key = s.order[s.next_dispatch];
+    if (slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a) != key) begin
+      $fatal(1, "slot %0d: dispatch %0d is key %h, expected %h", s.num, s.next_dispatch,
+             slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a), key);
+    end
+    c = s.tbl.carrier[j.carrier];
+    if (int'(j.slot) != s.num) $fatal(1, "job slot %0d, expected %0d", j.slot, s.num);
+    if (int'(j.entry) != s.job_owner[key]) $fatal(1, "job entry %0d, expected %0d", j.entry, s.job_owner[key]);
+    if (int'(j.store_cce) != s.job_store[key]) $fatal(1, "job store_cce %0d, expected %0d", j.store_cce, s.job_store[key]);
+    if (int'(j.k) != int'(j.a) + 24) $fatal(1, "job k %0d for a %0d", j.k, j.a);
+    if (int'(j.e) != (108 << j.al)) $fatal(1, "job e %0d for al %0d", j.e, j.al);
+    if (j.rnti != c.rnti || j.rnti_valid != c.rnti_valid) $fatal(1, "job RNTIs differ from the carrier record");
+    if (s.idx_key.exists(int'(j.job))) $fatal(1, "job index %0d dispatched twice", j.job);
+    s.idx_key[int'(j.job)] = key;
+    s.key_state[key] = StWait;
+    s.next_dispatch++;
+  endtask
+
+  function automatic int live_jobs();
+    int n;
+    n = 0;
+    foreach (jobs[i]) if (jobs[i].state != StRetired && jobs[i].state != StDropped) n++;
+    return n;
+  endfunction
+
+  // Jobs that the scheduler counts in flight at the end of cycle t
+  function automatic int live_at(longint t);
+    int n;
+    n = 0;
+    foreach (jobs[i]) begin
+      if (jobs[i].disp_cycle <= t && !(jobs[i].state == StRetired && jobs[i].ret_cycle < t)) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic model_reset();
+    dec_slot = null;
+    waiting.delete();
+    last_pushed = null;
+    jobs.delete();
+    for (int e = 0; e < NumEngines; e++) engine_job[e] = null;
+    tb_turn_active = 0;
+    push_due = 0;
+    abort_due = 0;
+    tb_slot_count = 0;
+    prev_job_hold = 0;
+    prev_stat_hold = 0;
+    wait_idle = 1;
+    wait_walk = 0;
+    strobe_at = -1;
+    idle_since = now;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Director
+  // ------------------------------------------------------------------
+  function automatic bit system_idle();
+    return dec_slot == null && waiting.size() == 0 && jobs.size() == 0 && !tb_turn_active;
+  endfunction
+
+  task automatic plan_next_strobe();
+    strobe_mode = urand(0, 9);
+    wait_idle = 0;
+    wait_walk = 0;
+    strobe_at = -1;
+    case (strobe_mode)
+      0, 1, 2: wait_idle = 1;
+      3: strobe_at = now + urand(1, 4);
+      4: wait_walk = 1;
+      5: strobe_at = now + urand(5, 120);
+      6: begin
+        // Long status stall with several strobes behind it
+        stall_until = now + urand(1500, 6000);
+        strobe_at = now + urand(100, 400);
+      end
+      default: strobe_at = now + urand(120, 2500);
+    endcase
+  endtask
+
+  // ------------------------------------------------------------------
+  // Main loop
+  // ------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("turns=%d", turns_wanted)) turns_wanted = 60;
+    if (!$value$plusargs("resets=%d", resets_wanted)) resets_wanted = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
+    if (!$value$plusargs("full=%d", full_table_pct)) full_table_pct = 15;
+    void'($urandom(seed));
+    stat_ready_pct = urand(40, 100);
+    job_ready_pct = urand(30, 100);
+    retire_pct = urand(20, 80);
+    $display("seed %0d: turns %0d, stat ready %0d%%, job ready %0d%%, retire %0d%%", seed,
+             turns_wanted, stat_ready_pct, job_ready_pct, retire_pct);
+
+    now = 0;
+    n_records = 0;
+    n_not_walked = 0;
+    n_ends = 0;
+    n_dispatch = 0;
+    n_retire = 0;
+    n_aborts = 0;
+    n_lost = 0;
+    n_strobe_err = 0;
+    n_overrun = 0;
+    n_full_slots = 0;
+    n_cut_walks = 0;
+    n_resets = 0;
+    max_live = 0;
+    lat_n = 0;
+    lat_full_n = 0;
+    lat_min = 0;
+    lat_max = 0;
+    lat_full_min = 0;
+    lat_full_max = 0;
+    turns_done = 0;
+    stall_until = 0;
+    draining = 0;
+    last_progress = 0;
+    bank_due = 0;
+    map_due = 0;
+    reset_left = 0;
+    for (int i = 0; i < resets_wanted; i++) reset_at.push_back(longint'(urand(2000, 60000)));
+
+    rst_n = 1'b0;
+    slot_strobe = 1'b0;
+    enable = 1'b1;
+    bank = '0;
+    dec_valid = '0;
+    rcv_idle = 1'b1;
+    job_ready = 1'b0;
+    res_valid = '0;
+    res_job = '0;
+    retire_valid = 1'b0;
+    retire = '0;
+    stat_ready = 1'b0;
+    model_reset();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      now++;
+      if (now > max_cycles) $fatal(1, "watchdog: %0d cycles", now);
+      if (dec_slot != null && now - last_progress > 40000 && now > stall_until + 40000) begin
+        $fatal(1, "watchdog: no progress since cycle %0d", last_progress);
+      end
+      drive();
+      #1;
+      if (rst_n) sample();
+      if (draining && system_idle() && rst_n) break;
+    end
+
+    finish_test();
+  end
+
+  // ------------------------------------------------------------------
+  // Drive one cycle
+  // ------------------------------------------------------------------
+  task automatic drive();
+    // Reset in mid-traffic
+    if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) rst_n = 1'b1;
+    end else if (reset_at.size() > 0 && now >= reset_at[0] && !draining) begin
+      void'(reset_at.pop_front());
+      rst_n = 1'b0;
+      reset_left = urand(1, 4);
+      n_resets++;
+      model_reset();
+    end
+
+    if (bank_due) begin
+      bank = bank_next;
+      bank_due = 0;
+    end
+    if (map_due) begin
+      dec_valid = map_next;
+      map_due = 0;
+    end
+
+    // Engines: offers end in a handoff, free engines take the next ready job
+    res_valid = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      res_job[e] = JobW'($urandom);
+      if (engine_job[e] != null && now > engine_job[e].offer_end) begin
+        engine_job[e].state = StHanded;
+        engine_job[e].retire_at = now + urand(0, 90);
+        engine_job[e] = null;
+      end
+      if (engine_job[e] == null) begin
+        foreach (jobs[i]) begin
+          if (jobs[i].state == StWait && jobs[i].ready_at <= now) begin
+            jobs[i].state = StOffer;
+            jobs[i].offer_end = now + urand(0, 7);
+            engine_job[e] = jobs[i];
+            break;
+          end
+        end
+      end
+      if (engine_job[e] != null) begin
+        res_valid[e] = 1'b1;
+        res_job[e] = JobW'(engine_job[e].idx);
+      end
+    end
+
+    // Retire in random order
+    retire_valid = 1'b0;
+    retire = '0;
+    retire.job = JobW'($urandom);
+    if (rst_n && chance(retire_pct)) begin
+      int cand[$];
+      foreach (jobs[i]) if (jobs[i].state == StHanded && jobs[i].retire_at <= now) cand.push_back(i);
+      if (cand.size() > 0) begin
+        djob d;
+        d = jobs[cand[urand(0, cand.size() - 1)]];
+        d.state = StRetired;
+        d.ret_cycle = now;
+        retire_valid = 1'b1;
+        retire.job = JobW'(d.idx);
+        retire.outcome = outcome_e'(d.outcome);
+        retire.lost_desc = d.lost;
+        d.slot.key_state[d.key] = StRetired;
+        d.slot.key_outcome[d.key] = d.outcome;
+        d.slot.key_lost[d.key] = d.lost;
+        d.slot.ext_retires++;
+        n_retire++;
+        last_progress = now;
+      end
+    end
+    // Retired jobs leave the model two cycles later
+    for (int i = jobs.size() - 1; i >= 0; i--) begin
+      if ((jobs[i].state == StRetired && jobs[i].ret_cycle < now - 2) || jobs[i].state == StDropped) begin
+        jobs.delete(i);
+      end
+    end
+
+    job_ready = chance(job_ready_pct) || draining;
+    stat_ready = (now < stall_until) ? 1'b0 : (chance(stat_ready_pct) || draining);
+    rcv_idle = chance(75);
+
+    // Strobes
+    slot_strobe = 1'b0;
+    enable = 1'b1;
+    if (rst_n && !draining) begin
+      bit fire;
+      fire = 0;
+      if (wait_idle) begin
+        if (!system_idle()) idle_since = now;
+        else if (now - idle_since > 5) fire = 1;
+      end else if (wait_walk) begin
+        if (walking && chance(5)) fire = 1;
+        if (system_idle() && now - idle_since > 200) fire = 1;
+      end else if (strobe_at >= 0 && now >= strobe_at) begin
+        fire = 1;
+      end
+      if (fire) begin
+        slot_strobe = 1'b1;
+        if (chance(4)) enable = 1'b0;
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Sample one cycle
+  // ------------------------------------------------------------------
+  task automatic sample();
+    bit exp_turn;
+    bit exp_err;
+
+    // Handshake rules
+    if (prev_job_hold && (!job_valid || job != prev_job)) begin
+      $fatal(1, "job offer dropped or changed before ready");
+    end
+    if (prev_stat_hold && (!stat_valid || stat != prev_stat)) begin
+      $fatal(1, "status offer dropped or changed before ready");
+    end
+
+    // Dispatch
+    if (job_valid && job_ready) begin
+      djob d;
+      if (dec_slot == null) $fatal(1, "dispatch without a decoding slot");
+      check_job(dec_slot, job);
+      d = new();
+      d.idx = int'(job.job);
+      d.key = slot_exp::key_of(job.carrier, job.first_cce, job.al, job.a);
+      d.slot = dec_slot;
+      d.state = StWait;
+      d.ready_at = now + urand(1, 40);
+      d.disp_cycle = now;
+      case (urand(0, 9))
+        0, 1, 2: begin
+          d.outcome = OutDetected;
+          d.lost = chance(20);
+        end
+        3, 4, 5: d.outcome = OutEarlyTerm;
+        default: d.outcome = OutNotDetected;
+      endcase
+      if (d.outcome != OutDetected) d.lost = 0;
+      jobs.push_back(d);
+      n_dispatch++;
+      last_progress = now;
+      if (dec_slot.first_dispatch < 0) begin
+        dec_slot.first_dispatch = now;
+        if (dec_slot.quiet && dec_slot.count == 64) begin
+          longint lat;
+          lat = now - dec_slot.turn_cycle;
+          if (dec_slot.requests == 256) begin
+            if (lat_full_n == 0 || lat < lat_full_min) lat_full_min = lat;
+            if (lat_full_n == 0 || lat > lat_full_max) lat_full_max = lat;
+            lat_full_n++;
+          end else begin
+            if (lat_n == 0 || lat < lat_min) lat_min = lat;
+            if (lat_n == 0 || lat > lat_max) lat_max = lat;
+            lat_n++;
+          end
+        end
+      end
+      if (live_jobs() > MaxInFlight) $fatal(1, "%0d jobs in flight", live_jobs());
+      if (live_jobs() > max_live) max_live = live_jobs();
+    end
+    // The offer is withdrawn after the strobe cycle and the abort tells the downstream
+    prev_job_hold = job_valid && !job_ready && !(slot_strobe && enable && !tb_turn_active);
+    prev_job = job;
+
+    // Status records and slot ends
+    if (stat_valid && stat_ready) begin
+      check_status();
+      last_progress = now;
+    end else if (slot_stats_valid) begin
+      $fatal(1, "slot statistics without a slot end");
+    end
+    prev_stat_hold = stat_valid && !stat_ready;
+    prev_stat = stat;
+
+    // Decoding slot from the queue
+    if (dec_slot == null && waiting.size() > 0) dec_slot = waiting.pop_front();
+
+    // Overrun events belong to the decoding slot
+    if (evt_overrun) begin
+      if (dec_slot == null) $fatal(1, "overrun event without a decoding slot");
+      dec_slot.overruns++;
+      n_overrun++;
+    end
+
+    // Push of the slot committed at the last turn
+    if (push_due) begin
+      push_due = 0;
+      if (waiting.size() >= ClosedSlotDepth) begin
+        if (!evt_slot_lost) $fatal(1, "slot %0d should be lost", tb_slot_count);
+        n_lost++;
+        last_pushed = null;
+      end else begin
+        slot_exp s;
+        if (evt_slot_lost) $fatal(1, "slot %0d lost with room in the queue", tb_slot_count);
+        s = new(tb_slot_count, (bank.count > 64) ? 64 : int'(bank.count), bank);
+        s.turn_cycle = turn_cycle;
+        s.quiet = dec_slot == null && waiting.size() == 0;
+        if (s.count == 64 && s.tbl.entry[0].size_mask == 4'hF && s.tbl.carrier[0].size_a[0] == 12) begin
+          n_full_slots++;
+        end
+        waiting.push_back(s);
+        last_pushed = s;
+        if (dec_slot == null) dec_slot = waiting.pop_front();
+      end
+    end else if (evt_slot_lost) begin
+      $fatal(1, "slot lost outside a turn");
+    end
+
+    // Abort
+    if (abort_due) begin
+      abort_due = 0;
+      if (abort != abort_expected) $fatal(1, "abort %0b, expected %0b", abort, abort_expected);
+      if (abort) begin
+        n_aborts++;
+        foreach (jobs[i]) begin
+          // Offered or handed-off results are kept, every other job is dropped
+          if (jobs[i].state == StWait) begin
+            jobs[i].state = StDropped;
+            jobs[i].slot.key_state[jobs[i].key] = StDropped;
+          end
+        end
+      end
+    end else if (abort) begin
+      $fatal(1, "abort outside T+1");
+    end
+
+    // Turn start and strobe errors
+    exp_turn = slot_strobe && enable && !tb_turn_active;
+    exp_err = slot_strobe && enable && tb_turn_active;
+    if (turn_start != exp_turn) $fatal(1, "turn_start %0b, expected %0b", turn_start, exp_turn);
+    if (evt_strobe_err != exp_err) $fatal(1, "strobe error %0b, expected %0b", evt_strobe_err, exp_err);
+    if (turn_active != (tb_turn_active || exp_turn)) $fatal(1, "turn_active %0b", turn_active);
+    if (exp_err) n_strobe_err++;
+
+    // Swap
+    if (tb_turn_active) begin
+      bit exp_swap;
+      exp_swap = rcv_idle && (now - turn_cycle >= 3);
+      if (swap != exp_swap) $fatal(1, "swap %0b, expected %0b, %0d cycles after the turn", swap, exp_swap, now - turn_cycle);
+      if (swap) begin
+        tb_turn_active = 0;
+        map_next = random_map();
+        map_due = 1;
+        if (last_pushed != null) last_pushed.map = map_next;
+      end
+    end else if (swap) begin
+      $fatal(1, "swap outside a turn");
+    end
+
+    if (exp_turn) begin
+      bit armed;
+      turn_cycle = now;
+      tb_turn_active = 1;
+      tb_slot_count++;
+      turns_done++;
+      armed = dec_slot != null && !dec_slot.turn_hit;
+      abort_expected = armed && (live_at(now) > 0 || (job_valid && !job_ready));
+      abort_due = 1;
+      push_due = 1;
+      if (dec_slot != null) begin
+        if (!dec_slot.turn_hit && dec_slot.first_dispatch < 0 && walking) n_cut_walks++;
+        dec_slot.turn_hit = 1;
+      end
+      foreach (waiting[i]) waiting[i].turn_hit = 1;
+      last_pushed = null;
+      if (chance(85)) begin
+        bank_next = random_bank();
+        bank_due = 1;
+      end
+      if (turns_done >= turns_wanted) draining = 1;
+      else plan_next_strobe();
+    end
+
+    // Slot counter, read from the cycle after the turn
+    if (int'(slot_count) != (tb_slot_count & 16'hFFFF) && !exp_turn) begin
+      $fatal(1, "slot count %0d, expected %0d", slot_count, tb_slot_count);
+    end
+
+    // In flight: a job the downstream still holds keeps the status bit set
+    foreach (jobs[i]) begin
+      if ((jobs[i].state == StOffer || jobs[i].state == StHanded) && jobs[i].disp_cycle < now && !in_flight) begin
+        $fatal(1, "in_flight low with job %0d outstanding", jobs[i].idx);
+      end
+    end
+  endtask
+
+  task automatic check_status();
+    slot_exp s;
+    s = dec_slot;
+    if (s == null) $fatal(1, "status output without a decoding slot");
+    s.model();
+    if (stat.kind == StatSlotEnd) begin
+      stat_req_t exp;
+      if (s.next_rec != s.count) $fatal(1, "slot %0d end after %0d of %0d records", s.num, s.next_rec, s.count);
+      exp = '0;
+      exp.kind = StatSlotEnd;
+      exp.rec.slot = 16'(s.num);
+      if (stat != exp) $fatal(1, "slot end %h, expected %h", stat, exp);
+      if (s.boundary < 0) s.boundary = s.count;
+      if (!slot_stats_valid) $fatal(1, "no slot statistics with the slot end");
+      if (int'(slot_stats.slot) != s.num
+          || int'(slot_stats.jobs_decoded) != s.ext_retires
+          || int'(slot_stats.entries_merged) != s.merged_upto[s.boundary]
+          || int'(slot_stats.detected) != s.cnt_detected
+          || int'(slot_stats.early_term) != s.cnt_early
+          || int'(slot_stats.dropped) != s.cnt_dropped
+          || int'(slot_stats.invalid) != s.cnt_invalid
+          || int'(slot_stats.missing_cce) != s.cnt_missing) begin
+        $fatal(1, "slot %0d statistics %p, expected jobs %0d merged %0d det %0d early %0d drop %0d inv %0d miss %0d",
+               s.num, slot_stats, s.ext_retires, s.merged_upto[s.boundary], s.cnt_detected,
+               s.cnt_early, s.cnt_dropped, s.cnt_invalid, s.cnt_missing);
+      end
+      if (s.overruns != s.overrun_upto[s.boundary]) begin
+        $fatal(1, "slot %0d: %0d overrun events, expected %0d", s.num, s.overruns, s.overrun_upto[s.boundary]);
+      end
+      if (!s.turn_hit && s.next_dispatch != s.order.size()) begin
+        $fatal(1, "slot %0d ended with %0d of %0d jobs dispatched", s.num, s.next_dispatch, s.order.size());
+      end
+      n_ends++;
+      dec_slot = null;
+      return;
+    end
+    if (slot_stats_valid) $fatal(1, "slot statistics with a record");
+    if (s.next_rec >= s.count) $fatal(1, "slot %0d: record beyond count %0d", s.num, s.count);
+    if (stat.rec.not_walked) begin
+      stat_req_t exp;
+      if (!s.turn_hit) $fatal(1, "slot %0d entry %0d not walked without a strobe", s.num, s.next_rec);
+      if (s.first_dispatch >= 0) $fatal(1, "slot %0d: not-walked record after dispatch", s.num);
+      if (s.boundary < 0) s.boundary = s.next_rec;
+      exp = '0;
+      exp.kind = StatRecord;
+      exp.rec.slot = 16'(s.num);
+      exp.rec.entry = 6'(s.next_rec);
+      exp.rec.outcome = OutDropped;
+      exp.rec.not_walked = 1'b1;
+      if (stat != exp) $fatal(1, "slot %0d not-walked record %h, expected %h", s.num, stat, exp);
+      n_not_walked++;
+    end else begin
+      stat_req_t exp;
+      if (s.boundary >= 0) $fatal(1, "slot %0d: walked record %0d after a not-walked one", s.num, s.next_rec);
+      exp = expected_record(s, s.next_rec);
+      if (stat != exp) begin
+        $display("got      %p", stat);
+        $display("expected %p", exp);
+        $fatal(1, "slot %0d entry %0d record mismatch", s.num, s.next_rec);
+      end
+    end
+    case (stat.rec.outcome)
+      OutDetected: s.cnt_detected++;
+      OutEarlyTerm: s.cnt_early++;
+      OutDropped: s.cnt_dropped++;
+      default: ;
+    endcase
+    if (stat.rec.invalid) s.cnt_invalid++;
+    if (stat.rec.missing_cce) s.cnt_missing++;
+    s.next_rec++;
+    n_records++;
+  endtask
+
+  task automatic finish_test();
+    $display("records %0d (not walked %0d), slot ends %0d, dispatches %0d, retires %0d",
+             n_records, n_not_walked, n_ends, n_dispatch, n_retire);
+    $display("aborts %0d, lost slots %0d, strobe errors %0d, overrun events %0d, full tables %0d, cut walks %0d, resets %0d, max in flight %0d",
+             n_aborts, n_lost, n_strobe_err, n_overrun, n_full_slots, n_cut_walks, n_resets, max_live);
+    if (lat_n > 0) $display("turn to first dispatch, 64 entries: %0d to %0d cycles over %0d slots", lat_min, lat_max, lat_n);
+    if (lat_full_n > 0) begin
+      $display("turn to first dispatch, 64 entries x 4 sizes: %0d to %0d cycles over %0d slots",
+               lat_full_min, lat_full_max, lat_full_n);
+    end
+    if (n_records == 0 || n_ends == 0 || n_dispatch == 0 || n_retire == 0) begin
+      $fatal(1, "nothing checked");
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+endmodule
