@@ -2,8 +2,8 @@
 //
 // Each walk request is compared with every job key at once. A hit lowers the job's
 // priority to the best of its entries and a miss allocates the next job, so jobs are
-// numbered in creation order. After the walk one pass appends every job to one of 20
-// bucket lists, and dispatch pops the first non-empty bucket through a select stage
+// numbered in creation order. After the walk one pass appends every job, two a
+// cycle, to one of 20 bucket lists, and dispatch pops the first non-empty bucket through a select stage
 // into the output register. In drop mode a scan retires every job that is neither
 // retired nor committed to the result writer.
 
@@ -74,6 +74,7 @@ module hnd_sched_jobs
   localparam int unsigned NumBuckets = NumPrios * NumAls;
   localparam int unsigned BucketW = $clog2(NumBuckets);
   localparam int unsigned JobCountW = JobW + 1;
+  localparam int unsigned PassLanes = 2;
 
   typedef struct packed {
     logic [CarrierW-1:0] carrier;
@@ -217,38 +218,46 @@ module hnd_sched_jobs
   assign link_pos_o   = l_pos_q;
   assign link_idx_o   = l_any_hit_q ? l_hit_idx : l_alloc_q;
 
-  // Bucket pass
-  logic [JobCountW-1:0] pass_idx_q;
-  logic                 pass_done_q;
-  logic                 pass_step;
-  logic                 b_valid_q;
-  logic [     JobW-1:0] b_job_q;
-  logic [  BucketW-1:0] b_bucket_q;
-  logic [  BucketW-1:0] pass_bucket;
-  logic [     JobW-1:0] pass_job;
+  // Bucket pass, two jobs a cycle in creation order
+  logic [JobCountW-1:0]              pass_idx_q;
+  logic                              pass_done_q;
+  logic                              pass_step;
+  logic [PassLanes-1:0]              pass_take;
+  logic [PassLanes-1:0][   JobW-1:0] pass_job;
+  logic [PassLanes-1:0][BucketW-1:0] pass_bucket;
+  logic [PassLanes-1:0]              b_valid_q;
+  logic [PassLanes-1:0][   JobW-1:0] b_job_q;
+  logic [PassLanes-1:0][BucketW-1:0] b_bucket_q;
 
   assign pass_step = order_i && !pass_done_q && (pass_idx_q != alloc_q);
-  assign pass_job = pass_idx_q[JobW-1:0];
 
   // Priority 0 first, then AL16 down to AL1
-  assign pass_bucket = BucketW'(prio_q[pass_job]) * BucketW'(NumAls)
-      + BucketW'(NumAls - 1) - BucketW'(key_q[pass_job].al);
+  always_comb begin
+    for (int l = 0; l < PassLanes; l++) begin
+      pass_job[l] = pass_idx_q[JobW-1:0] + JobW'(l);
+      pass_take[l] = pass_step && ((pass_idx_q + JobCountW'(l)) < alloc_q);
+      pass_bucket[l] = BucketW'(prio_q[pass_job[l]]) * BucketW'(NumAls) + BucketW'(NumAls - 1)
+          - BucketW'(key_q[pass_job[l]].al);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_idx_q  <= '0;
       pass_done_q <= 1'b0;
-      b_valid_q   <= 1'b0;
+      b_valid_q   <= '0;
     end else if (clear_i) begin
       pass_idx_q  <= '0;
       pass_done_q <= 1'b0;
-      b_valid_q   <= 1'b0;
+      b_valid_q   <= '0;
     end else begin
-      b_valid_q <= pass_step;
-      if (pass_step) begin
+      b_valid_q <= pass_take;
+      if (pass_take[1]) begin
+        pass_idx_q <= pass_idx_q + JobCountW'(PassLanes);
+      end else if (pass_take[0]) begin
         pass_idx_q <= pass_idx_q + 1'b1;
       end
-      if (order_i && (pass_idx_q == alloc_q) && !b_valid_q) begin
+      if (order_i && (pass_idx_q == alloc_q) && (b_valid_q == '0)) begin
         pass_done_q <= 1'b1;
       end
     end
@@ -266,9 +275,21 @@ module hnd_sched_jobs
   logic [NumBuckets-1:0][JobW-1:0] head_q;
   logic [NumBuckets-1:0][JobW-1:0] tail_q;
   logic [   NumJobs-1:0][JobW-1:0] next_q;
+  logic                            append;
+  logic [NumBuckets-1:0]           append_first;
+  logic [NumBuckets-1:0]           append_second;
   logic                            pop;
   logic [   BucketW-1:0]           pop_bucket;
   logic [      JobW-1:0]           pop_job;
+
+  assign append = b_valid_q != '0;
+
+  always_comb begin
+    for (int b = 0; b < NumBuckets; b++) begin
+      append_first[b]  = b_valid_q[0] && (b_bucket_q[0] == BucketW'(b));
+      append_second[b] = b_valid_q[1] && (b_bucket_q[1] == BucketW'(b));
+    end
+  end
 
   always_comb begin
     pop_bucket = '0;
@@ -286,20 +307,28 @@ module hnd_sched_jobs
       nonempty_q <= '0;
     end else if (clear_i) begin
       nonempty_q <= '0;
-    end else if (b_valid_q) begin
-      nonempty_q[b_bucket_q] <= 1'b1;
+    end else if (append) begin
+      nonempty_q <= nonempty_q | append_first | append_second;
     end else if (pop && head_q[pop_bucket] == tail_q[pop_bucket]) begin
       nonempty_q[pop_bucket] <= 1'b0;
     end
   end
 
+  // Both jobs of a cycle can land in one bucket, so the first is linked to the second
   always_ff @(posedge clk_i) begin
-    if (b_valid_q) begin
-      tail_q[b_bucket_q] <= b_job_q;
-      if (nonempty_q[b_bucket_q]) begin
-        next_q[tail_q[b_bucket_q]] <= b_job_q;
-      end else begin
-        head_q[b_bucket_q] <= b_job_q;
+    if (append) begin
+      for (int b = 0; b < NumBuckets; b++) begin
+        if (append_first[b] || append_second[b]) begin
+          if (nonempty_q[b]) begin
+            next_q[tail_q[b]] <= append_first[b] ? b_job_q[0] : b_job_q[1];
+          end else begin
+            head_q[b] <= append_first[b] ? b_job_q[0] : b_job_q[1];
+          end
+          tail_q[b] <= append_second[b] ? b_job_q[1] : b_job_q[0];
+        end
+      end
+      if (b_valid_q[1] && b_bucket_q[0] == b_bucket_q[1]) begin
+        next_q[b_job_q[0]] <= b_job_q[1];
       end
     end else if (pop) begin
       head_q[pop_bucket] <= next_q[pop_job];
@@ -453,7 +482,8 @@ module hnd_sched_jobs
   `HND_ASSERT(jobs_dispatch_once, handshake |-> !dispatched_q[job_q.job] && used_q[job_q.job])
   `HND_ASSERT(jobs_hit_unique, j_valid_q |-> $onehot0(hit))
   `HND_ASSERT(jobs_clear_idle, clear_i |-> in_flight_q == '0 && !out_valid_q)
-  `HND_ASSERT(jobs_no_append_pop, !(b_valid_q && pop))
+  `HND_ASSERT(jobs_no_append_pop, !(append && pop))
+  `HND_ASSERT(jobs_pass_in_order, b_valid_q[1] |-> b_valid_q[0])
   `HND_ASSERT(jobs_scan_no_dispatch, scan_i |-> !dispatch_i && !order_i)
 
 endmodule

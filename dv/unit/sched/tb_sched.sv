@@ -299,6 +299,7 @@ module tb_sched;
   int      strobe_mode;
   bit      wait_idle;
   bit      wait_walk;
+  bit      wait_dispatch;
   longint  idle_since;
   longint  stall_until;
   int      stat_ready_pct;
@@ -328,6 +329,11 @@ module tb_sched;
   int      n_full_slots;
   int      n_cut_walks;
   int      n_resets;
+  int      n_kept;
+  int      n_withdrawn;
+  int      n_retire_at_abort;
+  int      n_empty;
+  int      n_closed;
   int      max_live;
   longint  lat_min;
   longint  lat_max;
@@ -547,6 +553,7 @@ module tb_sched;
     prev_stat_hold = 0;
     wait_idle = 1;
     wait_walk = 0;
+    wait_dispatch = 0;
     strobe_at = -1;
     idle_since = now;
   endtask
@@ -562,9 +569,11 @@ module tb_sched;
     strobe_mode = urand(0, 9);
     wait_idle = 0;
     wait_walk = 0;
+    wait_dispatch = 0;
     strobe_at = -1;
     case (strobe_mode)
-      0, 1, 2: wait_idle = 1;
+      0, 1: wait_idle = 1;
+      2, 8: wait_dispatch = 1;
       3: strobe_at = now + urand(1, 4);
       4: wait_walk = 1;
       5: strobe_at = now + urand(5, 120);
@@ -606,6 +615,11 @@ module tb_sched;
     n_full_slots = 0;
     n_cut_walks = 0;
     n_resets = 0;
+    n_kept = 0;
+    n_withdrawn = 0;
+    n_retire_at_abort = 0;
+    n_empty = 0;
+    n_closed = 0;
     max_live = 0;
     lat_n = 0;
     lat_full_n = 0;
@@ -635,6 +649,9 @@ module tb_sched;
     retire = '0;
     stat_ready = 1'b0;
     model_reset();
+    full_table_pct = 100;
+    bank = random_bank();
+    if (!$value$plusargs("full=%d", full_table_pct)) full_table_pct = 15;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -737,7 +754,7 @@ module tb_sched;
 
     job_ready = chance(job_ready_pct) || draining;
     stat_ready = (now < stall_until) ? 1'b0 : (chance(stat_ready_pct) || draining);
-    rcv_idle = chance(75);
+    rcv_idle = chance(75) || turns_done <= 1;
 
     // Strobes
     slot_strobe = 1'b0;
@@ -748,6 +765,9 @@ module tb_sched;
       if (wait_idle) begin
         if (!system_idle()) idle_since = now;
         else if (now - idle_since > 5) fire = 1;
+      end else if (wait_dispatch) begin
+        if (dec_slot != null && dec_slot.first_dispatch >= 0 && now - dec_slot.first_dispatch > longint'(urand(0, 50)) && chance(3)) fire = 1;
+        if (system_idle() && now - idle_since > 200) fire = 1;
       end else if (wait_walk) begin
         if (walking && chance(5)) fire = 1;
         if (system_idle() && now - idle_since > 200) fire = 1;
@@ -873,6 +893,8 @@ module tb_sched;
       if (abort != abort_expected) $fatal(1, "abort %0b, expected %0b", abort, abort_expected);
       if (abort) begin
         n_aborts++;
+        if (retire_valid) n_retire_at_abort++;
+        foreach (jobs[i]) if (jobs[i].state == StOffer || jobs[i].state == StHanded) n_kept++;
         foreach (jobs[i]) begin
           // Offered or handed-off results are kept, every other job is dropped
           if (jobs[i].state == StWait) begin
@@ -900,7 +922,7 @@ module tb_sched;
       if (swap != exp_swap) $fatal(1, "swap %0b, expected %0b, %0d cycles after the turn", swap, exp_swap, now - turn_cycle);
       if (swap) begin
         tb_turn_active = 0;
-        map_next = random_map();
+        map_next = (turns_done <= 1) ? '1 : random_map();
         map_due = 1;
         if (last_pushed != null) last_pushed.map = map_next;
       end
@@ -916,6 +938,7 @@ module tb_sched;
       turns_done++;
       armed = dec_slot != null && !dec_slot.turn_hit;
       abort_expected = armed && (live_at(now) > 0 || (job_valid && !job_ready));
+      if (armed && live_at(now) == 0 && job_valid && !job_ready) n_withdrawn++;
       abort_due = 1;
       push_due = 1;
       if (dec_slot != null) begin
@@ -978,6 +1001,8 @@ module tb_sched;
         $fatal(1, "slot %0d ended with %0d of %0d jobs dispatched", s.num, s.next_dispatch, s.order.size());
       end
       n_ends++;
+      if (s.count == 0) n_empty++;
+      if (s.boundary == 0 && s.count > 0) n_closed++;
       dec_slot = null;
       return;
     end
@@ -1023,6 +1048,8 @@ module tb_sched;
              n_records, n_not_walked, n_ends, n_dispatch, n_retire);
     $display("aborts %0d, lost slots %0d, strobe errors %0d, overrun events %0d, full tables %0d, cut walks %0d, resets %0d, max in flight %0d",
              n_aborts, n_lost, n_strobe_err, n_overrun, n_full_slots, n_cut_walks, n_resets, max_live);
+    $display("jobs kept at an abort %0d, withdrawn offers %0d, retires in an abort cycle %0d, empty slots %0d, slots without a walked entry %0d",
+             n_kept, n_withdrawn, n_retire_at_abort, n_empty, n_closed);
     if (lat_n > 0) $display("turn to first dispatch, 64 entries: %0d to %0d cycles over %0d slots", lat_min, lat_max, lat_n);
     if (lat_full_n > 0) begin
       $display("turn to first dispatch, 64 entries x 4 sizes: %0d to %0d cycles over %0d slots",
