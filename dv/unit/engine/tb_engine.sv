@@ -1,0 +1,521 @@
+// Engine testbench: model vectors through the load ports, with backpressure, aborts and CRC stalls
+`timescale 1ns / 100ps
+
+module tb_engine;
+  import hnd_pkg::*;
+
+  parameter bit FastNodes = 1'b0;
+  parameter bit EarlyTerm = 1'b1;
+
+  localparam int unsigned Period = 10;
+  localparam longint unsigned WatchdogCycles = 20_000_000;
+  localparam int unsigned JobTimeout = 40_000;
+  localparam int unsigned SumW = 16;
+
+  // ------------------------------------------------------------------
+  // One decode with its expected outcome
+  // ------------------------------------------------------------------
+
+  class job_c;
+    int unsigned                    id;
+    int unsigned                    n_log;
+    int unsigned                    k;
+    int unsigned                    a;
+    logic            [NumRntis-1:0] rnti_valid;
+    logic            [   RntiW-1:0] rnti        [NumRntis];
+    bit                             et;
+    logic            [        15:0] mstop;
+    bit                             fast;
+    logic            [    NMax-1:0] mask;
+    logic            [    LlrW-1:0] ch          [    NMax];
+    bit                             early;
+    int unsigned                    nmatch;
+    int unsigned                    m_idx       [NumRntis];
+    logic            [   RntiW-1:0] m_rnti      [NumRntis];
+    int unsigned                    m_metric    [NumRntis];
+    int unsigned                    m_margin    [NumRntis];
+    int unsigned                    m_path      [NumRntis];
+    logic            [    AMax-1:0] m_payload   [NumRntis];
+    logic            [ListSize-1:0] list_active;
+    int unsigned                    list_metric [ListSize];
+    int unsigned                    normsum;
+    bit                             perf;
+    int unsigned                    e;
+    job_t                           job;
+    int unsigned                    beats;
+    longint unsigned                load_cycle;
+
+    // Metric-stop threshold of the decoder specification
+    function automatic longint unsigned stop_threshold();
+      longint unsigned sum = 0;
+      for (int i = 0; i < (1 << n_log); i++) begin
+        sum += ch[i][LlrW-1] ? longint'(-$signed(ch[i])) : longint'(ch[i]);
+      end
+      return (longint'(mstop) * (sum >> n_log)) >> 4;
+    endfunction
+  endclass
+
+  // ------------------------------------------------------------------
+  // DUT
+  // ------------------------------------------------------------------
+
+  logic             clk = 1'b0;
+  logic             rst_n = 1'b0;
+  logic             abort = 1'b0;
+  logic             et_enable = 1'b0;
+  logic      [15:0] mstop_thresh = 16'hffff;
+  logic      [ 1:0] free_bufs;
+  logic             load_buf;
+  logic             chbuf_wr_valid = 1'b0;
+  chbuf_wr_t        chbuf_wr = '0;
+  logic             load_done = 1'b0;
+  logic             load_done_buf = 1'b0;
+  code_job_t        load_job = '0;
+  logic             res_valid;
+  logic             res_ready = 1'b0;
+  eng_res_t         res;
+
+  always #(Period / 2) clk = ~clk;
+
+  hnd_scl #(
+      .FastNodes(FastNodes),
+      .EarlyTerm(EarlyTerm)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .abort_i         (abort),
+      .et_enable_i     (et_enable),
+      .mstop_thresh_i  (mstop_thresh),
+      .free_bufs_o     (free_bufs),
+      .load_buf_o      (load_buf),
+      .chbuf_wr_valid_i(chbuf_wr_valid),
+      .chbuf_wr_i      (chbuf_wr),
+      .load_done_i     (load_done),
+      .load_buf_i      (load_done_buf),
+      .load_job_i      (load_job),
+      .res_valid_o     (res_valid),
+      .res_ready_i     (res_ready),
+      .res_o           (res)
+  );
+
+  // ------------------------------------------------------------------
+  // Vector reader
+  // ------------------------------------------------------------------
+
+  job_c pending[$];
+  job_c inflight[$];
+  int unsigned num_jobs = 0;
+
+  function automatic void read_vectors(string path, bit want_fast);
+    int fd;
+    string tok;
+    string line;
+    job_c j;
+    int unsigned skipped = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        fd, "%s", tok
+    ) == 1) begin
+      if (tok.substr(0, 0) == "#") begin
+        void'($fgets(line, fd));
+      end else if (tok == "JOB") begin
+        j = new();
+        void'($fscanf(fd, "%d %d %d %h", j.n_log, j.k, j.a, j.rnti_valid));
+        for (int r = 0; r < NumRntis; r++) void'($fscanf(fd, "%h", j.rnti[r]));
+        void'($fscanf(fd, "%d %h %d", j.et, j.mstop, j.fast));
+        j.nmatch = 0;
+      end else if (tok == "MASK") begin
+        void'($fscanf(fd, "%h", j.mask));
+      end else if (tok == "CH") begin
+        for (int i = 0; i < (1 << j.n_log); i++) void'($fscanf(fd, "%h", j.ch[i]));
+      end else if (tok == "RES") begin
+        int unsigned n;
+        void'($fscanf(fd, "%d %d", j.early, n));
+      end else if (tok == "MATCH") begin
+        int unsigned m = j.nmatch;
+        void'($fscanf(
+            fd,
+            "%d %h %d %d %d %h",
+            j.m_idx[m],
+            j.m_rnti[m],
+            j.m_metric[m],
+            j.m_margin[m],
+            j.m_path[m],
+            j.m_payload[m]
+        ));
+        j.nmatch++;
+      end else if (tok == "LIST") begin
+        void'($fscanf(fd, "%h", j.list_active));
+        for (int s = 0; s < ListSize; s++) void'($fscanf(fd, "%d", j.list_metric[s]));
+        void'($fscanf(fd, "%d", j.normsum));
+      end else if (tok == "END") begin
+        if (j.fast == want_fast) begin
+          j.perf = 0;
+          j.e = 0;
+          add_job(j);
+        end else begin
+          skipped++;
+        end
+      end else begin
+        $fatal(1, "%s: unexpected token %s", path, tok);
+      end
+    end
+    $fclose(fd);
+    $display("%s: %0d jobs read, %0d of the other build skipped", path, num_jobs, skipped);
+  endfunction
+
+  // Measurement jobs: the code masks of the DCI grid with noise-only channel LLRs
+  function automatic void read_grid(string path, int unsigned k_step);
+    int fd;
+    string tok;
+    string line;
+    int unsigned k;
+    int unsigned e;
+    int unsigned n;
+    int unsigned mode;
+    logic [NMax-1:0] mask;
+    job_c j;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        fd, "%s", tok
+    ) == 1) begin
+      if (tok.substr(0, 0) == "/" || tok.substr(0, 0) == "#") begin
+        void'($fgets(line, fd));
+        continue;
+      end
+      k = tok.atoi();
+      void'($fscanf(fd, "%d %d %d %h", e, n, mode, mask));
+      if (!(e inside {108, 216, 432, 864, 1728})) continue;
+      if ((k - 36) % k_step != 0 && k != 164) continue;
+      j = new();
+      j.n_log = n;
+      j.k = k;
+      j.a = k - CrcLen;
+      j.e = e;
+      j.rnti_valid = 8'h01;
+      for (int r = 0; r < NumRntis; r++) j.rnti[r] = 16'($urandom);
+      j.et = 0;
+      j.mstop = 16'hffff;
+      j.fast = FastNodes;
+      j.mask = mask;
+      for (int i = 0; i < (1 << n); i++) j.ch[i] = LlrW'($urandom_range(0, 62) - 31);
+      j.perf = 1;
+      add_job(j);
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void add_job(job_c j);
+    j.id = num_jobs++;
+    j.job = '0;
+    j.job.job = JobW'(j.id);
+    j.job.slot = SlotNumW'(j.id);
+    j.job.entry = EntryW'($urandom);
+    j.job.carrier = CarrierW'($urandom);
+    j.job.first_cce = CceW'($urandom);
+    j.job.store_cce = CceW'($urandom);
+    j.job.al = 3'($urandom_range(0, 4));
+    j.job.a = SizeW'(j.a);
+    j.job.k = KW'(j.k);
+    j.job.e = EW'(j.e);
+    for (int r = 0; r < NumRntis; r++) j.job.rnti[r] = j.rnti[r];
+    j.job.rnti_valid = j.rnti_valid;
+    pending.push_back(j);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Stimulus knobs
+  // ------------------------------------------------------------------
+
+  int unsigned seed = 1;
+  int unsigned ready_pct = 100;
+  int unsigned write_pct = 100;
+  int unsigned abort_per_mille = 0;
+  int unsigned stall_per_mille = 0;
+  int unsigned resets = 0;
+  bit serial = 0;
+
+  // Counters
+  longint unsigned cycle = 0;
+  int unsigned checked_jobs = 0;
+  int unsigned checked_matches = 0;
+  int unsigned checked_lists = 0;
+  int unsigned early_jobs = 0;
+  int unsigned aborts = 0;
+  int unsigned aborts_with_offer = 0;
+  int unsigned stall_cycles = 0;
+  int unsigned stalled_events = 0;
+  int unsigned perf_jobs = 0;
+  int unsigned res_beats = 0;
+  longint unsigned last_progress = 0;
+
+  // ------------------------------------------------------------------
+  // Result and list checks
+  // ------------------------------------------------------------------
+
+  function automatic void check_beat(eng_res_t r);
+    job_c j;
+    if (inflight.size() == 0) $fatal(1, "result beat with no job loaded");
+    j = inflight[0];
+    if (r.job !== j.job) $fatal(1, "job %0d: result carries job %0d", j.id, r.job.job);
+    res_beats++;
+    if (r.kind == ResMatch) begin
+      if (!j.perf) begin
+        int unsigned m = j.beats;
+        if (m >= j.nmatch)
+          $fatal(1, "job %0d: unexpected match beat (RNTI index %0d)", j.id, r.rnti_idx);
+        if (r.rnti_idx !== RntiIdxW'(j.m_idx[m]) || r.rnti !== j.m_rnti[m] ||
+            r.metric !== PmW'(j.m_metric[m]) || r.margin !== PmW'(j.m_margin[m]) ||
+            r.path !== SlotW'(j.m_path[m]) || r.payload !== j.m_payload[m]) begin
+          $fatal(
+              1, {
+              "job %0d match %0d: got index %0d RNTI %h metric %0d margin %0d path %0d payload %h, ",
+              "expected %0d %h %0d %0d %0d %h"}, j.id, m, r.rnti_idx, r.rnti, r.metric, r.margin,
+              r.path, r.payload, j.m_idx[m], j.m_rnti[m], j.m_metric[m], j.m_margin[m],
+              j.m_path[m], j.m_payload[m]);
+        end
+        checked_matches++;
+      end
+      j.beats++;
+    end else begin
+      if (!j.perf) begin
+        if (j.beats != j.nmatch)
+          $fatal(1, "job %0d: %0d matches, expected %0d", j.id, j.beats, j.nmatch);
+        if (r.early !== j.early)
+          $fatal(1, "job %0d: early %0b, expected %0b", j.id, r.early, j.early);
+        checked_jobs++;
+        if (j.early) early_jobs++;
+      end else begin
+        perf_jobs++;
+        $display("perf N=%0d E=%0d K=%0d cycles=%0d load-to-result=%0d", 1 << j.n_log, j.e, j.k,
+                 r.cycles, cycle - j.load_cycle);
+      end
+      void'(inflight.pop_front());
+      last_progress = cycle;
+    end
+  endfunction
+
+  // The list after the last step, sampled when the decode hands over its result
+  function automatic void check_list();
+    job_c j;
+    bit   compare;
+    if (inflight.size() == 0 || res_valid) $fatal(1, "decode ended with no job waiting for it");
+    j = inflight[0];
+    if (j.perf) return;
+    // A decode stopped by the CRC marks is seen late by the engine, so its list is not
+    // the model's; a metric stop is exact.
+    compare = !j.early || (j.normsum > j.stop_threshold());
+    if (!compare) return;
+    if (dut.u_list.active_q !== j.list_active || dut.u_list.normsum_q !== NormSumW'(j.normsum)) begin
+      $fatal(1, "job %0d: list %h normalization sum %0d, expected %h %0d", j.id,
+             dut.u_list.active_q, dut.u_list.normsum_q, j.list_active, j.normsum);
+    end
+    for (int s = 0; s < ListSize; s++) begin
+      if (dut.u_list.pm_q[s] !== PmW'(j.list_metric[s])) begin
+        $fatal(1, "job %0d: slot %0d metric %0d, expected %0d", j.id, s, dut.u_list.pm_q[s],
+               j.list_metric[s]);
+      end
+    end
+    checked_lists++;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Main loop: inputs change at the falling edge, handshakes are read just after
+  // ------------------------------------------------------------------
+
+  typedef enum {
+    LdIdle,
+    LdWrite,
+    LdDone
+  } load_state_e;
+
+  load_state_e     ld_state = LdIdle;
+  job_c            ld_job;
+  logic            ld_buf;
+  int unsigned     ld_word;
+  bit              stalled = 0;
+  longint unsigned reset_at          [$];
+
+  function automatic bit chance(int unsigned per_mille);
+    return $urandom_range(0, 999) < per_mille;
+  endfunction
+
+  function automatic code_job_t make_code_job(job_c j);
+    code_job_t c;
+    c = '0;
+    c.job = j.job;
+    c.n_log = 4'(j.n_log);
+    c.mode = rm_mode_e'($urandom_range(0, 2));
+    c.info_mask = j.mask;
+    return c;
+  endfunction
+
+  // Jobs in the engine go back to the front of the queue, oldest first
+  function automatic void requeue(int unsigned keep);
+    job_c back[$];
+    while (inflight.size() > keep) back.push_front(inflight.pop_back());
+    if (ld_state != LdIdle) back.push_back(ld_job);
+    ld_state = LdIdle;
+    for (int i = back.size() - 1; i >= 0; i--) begin
+      back[i].beats = 0;
+      pending.push_front(back[i]);
+    end
+  endfunction
+
+  task automatic run();
+    while (pending.size() != 0 || inflight.size() != 0 || ld_state != LdIdle) begin
+      @(negedge clk);
+      cycle++;
+      abort = 1'b0;
+      chbuf_wr_valid = 1'b0;
+      load_done = 1'b0;
+      res_ready = ($urandom_range(0, 99) < ready_pct);
+
+      // Reset in mid-traffic
+      if (reset_at.size() != 0 && cycle >= reset_at[0]) begin
+        void'(reset_at.pop_front());
+        rst_n = 1'b0;
+        requeue(0);
+        if (stalled) begin
+          release dut.crc_evt_valid;
+          release dut.crc_evt_ready;
+          stalled = 0;
+        end
+        repeat (3) @(negedge clk);
+        cycle += 3;
+        rst_n = 1'b1;
+        last_progress = cycle;
+        continue;
+      end
+
+      // CRC queue held full: the engine and hnd_crc both see the stall
+      if (stall_per_mille != 0) begin
+        if (stalled && chance(50)) begin
+          release dut.crc_evt_valid;
+          release dut.crc_evt_ready;
+          stalled = 0;
+        end else if (!stalled && !dut.u_ctrl.evt_valid_q && chance(stall_per_mille)) begin
+          force dut.crc_evt_valid = 1'b0;
+          force dut.crc_evt_ready = 1'b0;
+          stalled = 1;
+        end
+      end
+      if (stalled) begin
+        stall_cycles++;
+        if (dut.u_ctrl.evt_valid_q) stalled_events++;
+      end
+
+      if (abort_per_mille != 0 && chance(abort_per_mille)) begin
+        abort = 1'b1;
+      end
+
+      // Loads
+      if (!abort) begin
+        case (ld_state)
+          LdIdle: begin
+            if (pending.size() != 0 && free_bufs != 0) begin
+              job_c j = pending[0];
+              bit   same = (et_enable == j.et) && (mstop_thresh == j.mstop);
+              if ((same && !serial) || inflight.size() == 0) begin
+                et_enable = j.et;
+                mstop_thresh = j.mstop;
+                ld_job = pending.pop_front();
+                ld_buf = load_buf;
+                ld_word = 0;
+                ld_state = LdWrite;
+              end
+            end
+          end
+          LdWrite: begin
+            if ($urandom_range(0, 99) < write_pct) begin
+              chbuf_wr_valid  = 1'b1;
+              chbuf_wr.buffer = ld_buf;
+              chbuf_wr.word   = ChWordW'(ld_word);
+              for (int l = 0; l < Lanes; l++) chbuf_wr.llr[l] = ld_job.ch[Lanes*ld_word+l];
+              ld_word++;
+              if (ld_word == (1 << ld_job.n_log) / Lanes) ld_state = LdDone;
+            end
+          end
+          default: begin
+            if ($urandom_range(0, 99) < write_pct) begin
+              load_done = 1'b1;
+              load_done_buf = ld_buf;
+              load_job = make_code_job(ld_job);
+              ld_job.beats = 0;
+              ld_job.load_cycle = cycle;
+              inflight.push_back(ld_job);
+              ld_state = LdIdle;
+            end
+          end
+        endcase
+      end
+
+      #1;
+
+      // Abort: a result on offer stays, every other job goes back to the queue
+      if (abort) begin
+        aborts++;
+        if (res_valid) aborts_with_offer++;
+        requeue(res_valid ? 1 : 0);
+      end
+
+      if (dut.u_ctrl.res_load_o) check_list();
+      if (res_valid && res_ready) check_beat(res);
+
+      if (cycle - last_progress > JobTimeout) $fatal(1, "no result for %0d cycles", JobTimeout);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Test
+  // ------------------------------------------------------------------
+
+  initial begin
+    string vectors;
+    string grid;
+    int unsigned k_step;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("write_pct=%d", write_pct));
+    void'($value$plusargs("abort=%d", abort_per_mille));
+    void'($value$plusargs("stall=%d", stall_per_mille));
+    void'($value$plusargs("resets=%d", resets));
+    serial = $test$plusargs("serial");
+
+    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors= given");
+    read_vectors(vectors, FastNodes);
+    if (num_jobs == 0) $fatal(1, "no job of this build in %s", vectors);
+    if ($value$plusargs("grid=%s", grid)) begin
+      if (!$value$plusargs("k_step=%d", k_step)) k_step = 8;
+      read_grid(grid, k_step);
+    end
+
+    // Resets spread over the run
+    for (int i = 1; i <= int'(resets); i++) begin
+      reset_at.push_back(longint'(i) * 4000 * num_jobs / (resets + 1));
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    run();
+    repeat (20) @(negedge clk);
+
+    if (res_valid) $fatal(1, "result offered after the last job");
+    if (checked_jobs == 0) $fatal(1, "nothing checked");
+    $display(
+        "engine: %0d jobs checked (%0d early), %0d matches, %0d lists, %0d aborts (%0d with a result on offer), %0d stall cycles (%0d with an event waiting), %0d measurement jobs, %0d cycles",
+        checked_jobs, early_jobs, checked_matches, checked_lists, aborts, aborts_with_offer,
+        stall_cycles, stalled_events, perf_jobs, cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(longint'(Period) * WatchdogCycles);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

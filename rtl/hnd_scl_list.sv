@@ -1,0 +1,241 @@
+// Path list: metrics, candidate sort, slot placement and normalization
+//
+// A leaf launches one pass: the candidate metrics go straight into the sorter, and
+// three cycles later the survivors are placed and normalized in a single cycle, so a
+// new pass can follow every four cycles. A frozen leaf offers the bit-0 candidates
+// only, which keeps every path in its slot and just normalizes. The placement is
+// registered once more for the partial sums, the pointer tables and the CRC event.
+module hnd_scl_list
+  import hnd_pkg::*;
+#(
+    localparam int unsigned NumCands = 2 * ListSize,
+    localparam int unsigned CandW = $clog2(NumCands),
+    localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic init_i,
+    input logic abort_i,
+
+    // Leaf pass
+    input logic                          launch_i,
+    input logic                          info_i,
+    input logic [ListSize-1:0][LlrW-1:0] leaf_llr_i,
+
+    // Metric stop
+    input logic               stop_en_i,
+    input logic [ThreshW-1:0] stop_thresh_i,
+
+    output logic                         busy_o,
+    output logic                         stop_o,
+    output logic [ListSize-1:0]          active_o,
+    output logic [ListSize-1:0][PmW-1:0] metric_o,
+    output logic [NormSumW-1:0]          normsum_o,
+
+    // Placement, one cycle after the list changed
+    output logic                           place_valid_o,
+    output logic [ListSize-1:0][SlotW-1:0] place_src_o,
+    output logic [ListSize-1:0]            place_bit_o
+);
+
+  `include "hnd_assert.svh"
+
+  // The assertion macros use the reset in disable iff, which Verilator counts as a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // List state
+  logic [ListSize-1:0]          active_q;
+  logic [ListSize-1:0]          active_d;
+  logic [ListSize-1:0][PmW-1:0] pm_q;
+  logic [ListSize-1:0][PmW-1:0] pm_d;
+  logic [NormSumW-1:0]          normsum_q;
+  logic [NormSumW-1:0]          normsum_d;
+  logic                         stop_q;
+  logic                         stop_d;
+  logic                         pending_q;
+
+  // Candidates
+  logic [NumCands-1:0]          cand_active;
+  logic [NumCands-1:0][PmW-1:0] cand_metric;
+  logic [NumCands-1:0][PmW-1:0] cand_q;
+
+  function automatic logic [PmW-1:0] add_cost(logic [PmW-1:0] pm, logic [LlrW-1:0] llr,
+                                              logic bit_value);
+    logic [LlrW-1:0] mag;
+    logic [PmW:0]    sum;
+    mag = llr[LlrW-1] ? -llr : llr;
+    sum = {1'b0, pm} + ((bit_value != llr[LlrW-1]) ? (PmW + 1)'(mag) : '0);
+    return sum[PmW] ? PmW'(PmMax) : sum[PmW-1:0];
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < ListSize; s++) begin
+      for (int b = 0; b < 2; b++) begin
+        cand_metric[2*s+b] = add_cost(pm_q[s], leaf_llr_i[s], 1'(b));
+        cand_active[2*s+b] = active_q[s] && (info_i || (b == 0));
+      end
+    end
+  end
+
+  // Sorter
+  logic                           sort_valid;
+  logic [ListSize-1:0]            sort_active;
+  logic [ListSize-1:0][CandW-1:0] sort_index;
+  logic [ListSize-1:0][  PmW-1:0] sort_metric;
+  logic [NumCands-1:0]            survive;
+
+  hnd_pmsort #(
+      .NumOut(ListSize)
+  ) u_pmsort (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (abort_i || init_i),
+      .valid_i     (launch_i),
+      .active_i    (cand_active),
+      .metric_i    (cand_metric),
+      .valid_o     (sort_valid),
+      .out_active_o(sort_active),
+      .out_index_o (sort_index),
+      .out_metric_o(sort_metric),
+      .survive_o   (survive)
+  );
+
+  // Placement
+  logic                              place;
+  logic [ListSize-1:0]               keep;
+  logic [ListSize-1:0]               both;
+  logic [ListSize-1:0]               free;
+  logic [ListSize-1:0][     SlotW:0] both_rank;
+  logic [ListSize-1:0][     SlotW:0] free_rank;
+  logic [     SlotW:0]               both_seen;
+  logic [     SlotW:0]               free_seen;
+  logic [ListSize-1:0][ListSize-1:0] child_of;
+  logic [ListSize-1:0]               child;
+  logic [ListSize-1:0][   SlotW-1:0] src_d;
+  logic [ListSize-1:0]               bit_d;
+  logic [ListSize-1:0][     PmW-1:0] chosen;
+  logic [     PmW-1:0]               best;
+
+  assign place = sort_valid && pending_q && !abort_i && !init_i;
+  assign best  = sort_metric[0];
+
+  always_comb begin
+    for (int s = 0; s < ListSize; s++) begin
+      keep[s] = survive[2*s] || survive[2*s+1];
+      both[s] = survive[2*s] && survive[2*s+1];
+      free[s] = !keep[s];
+    end
+    both_seen = '0;
+    free_seen = '0;
+    for (int s = 0; s < ListSize; s++) begin
+      both_rank[s] = both_seen;
+      free_rank[s] = free_seen;
+      both_seen = both_seen + (SlotW + 1)'(both[s]);
+      free_seen = free_seen + (SlotW + 1)'(free[s]);
+    end
+
+    // The k-th slot with both candidates fills the k-th free slot
+    for (int f = 0; f < ListSize; f++) begin
+      for (int s = 0; s < ListSize; s++) begin
+        child_of[f][s] = free[f] && both[s] && (free_rank[f] == both_rank[s]);
+      end
+      child[f] = |child_of[f];
+    end
+
+    for (int f = 0; f < ListSize; f++) begin
+      src_d[f]  = SlotW'(f);
+      bit_d[f]  = !survive[2*f];
+      chosen[f] = survive[2*f] ? cand_q[2*f] : cand_q[2*f+1];
+      if (child[f]) begin
+        src_d[f]  = '0;
+        bit_d[f]  = 1'b1;
+        chosen[f] = '0;
+        for (int s = 0; s < ListSize; s++) begin
+          if (child_of[f][s]) begin
+            src_d[f]  = src_d[f] | SlotW'(s);
+            chosen[f] = chosen[f] | cand_q[2*s+1];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    active_d  = active_q;
+    pm_d      = pm_q;
+    normsum_d = normsum_q;
+    stop_d    = stop_q;
+    if (place) begin
+      active_d = keep | child;
+      for (int s = 0; s < ListSize; s++) begin
+        pm_d[s] = active_d[s] ? chosen[s] - best : '0;
+      end
+      normsum_d = ((NormSumW + 1)'(normsum_q) + (NormSumW + 1)'(best) > (NormSumW + 1)'({NormSumW{1'b1}}))
+                ? {NormSumW{1'b1}} : normsum_q + NormSumW'(best);
+      stop_d = stop_q || (stop_en_i && (ThreshW'(normsum_d) > stop_thresh_i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= '0;
+      pm_q          <= '0;
+      normsum_q     <= '0;
+      stop_q        <= 1'b0;
+      pending_q     <= 1'b0;
+      place_valid_o <= 1'b0;
+      place_src_o   <= '0;
+      place_bit_o   <= '0;
+      cand_q        <= '0;
+    end else if (init_i || abort_i) begin
+      active_q      <= ListSize'(init_i);
+      pm_q          <= '0;
+      normsum_q     <= '0;
+      stop_q        <= 1'b0;
+      pending_q     <= 1'b0;
+      place_valid_o <= 1'b0;
+    end else begin
+      active_q      <= active_d;
+      pm_q          <= pm_d;
+      normsum_q     <= normsum_d;
+      stop_q        <= stop_d;
+      place_valid_o <= place;
+      if (launch_i) begin
+        pending_q <= 1'b1;
+        cand_q    <= cand_metric;
+      end else if (place) begin
+        pending_q <= 1'b0;
+      end
+      if (place) begin
+        place_src_o <= src_d;
+        place_bit_o <= bit_d;
+      end
+    end
+  end
+
+  // Only the best survivor's metric is needed here
+  logic unused_sort;
+  assign unused_sort = ^{sort_active[ListSize-1:1], sort_index, sort_metric[ListSize-1:1]};
+
+  assign busy_o    = pending_q;
+  assign stop_o    = stop_q;
+  assign active_o  = active_q;
+  assign metric_o  = pm_q;
+  assign normsum_o = normsum_q;
+
+  // One pass at a time, on a list with at least one path
+  `HND_ASSERT(a_one_pass, launch_i |-> !pending_q)
+  `HND_ASSERT(a_launch_live, launch_i |-> (active_q != '0))
+  `HND_ASSERT(a_result_expected, (sort_valid && !init_i && !abort_i) |-> pending_q)
+  `HND_ASSERT(a_best_active, place |-> sort_active[0])
+  `HND_ASSERT(a_children_matched, place |-> ($countones(child) == $countones(both)))
+  `HND_ASSERT(a_not_empty, place |-> ((keep | child) != '0))
+  `HND_ASSERT(a_children_in_free_slots, place |-> ((keep & child) == '0))
+  `HND_ASSERT(a_known, !$isunknown({init_i, abort_i, launch_i}))
+  for (genvar s = 0; s < ListSize; s++) begin : gen_slot_check
+    `HND_ASSERT(a_metric_order, (place && (keep[s] || child[s])) |-> (chosen[s] >= best))
+  end
+
+endmodule

@@ -1,0 +1,127 @@
+// LLR memory: one flop block per stage and path slot, with the registered PE read
+//
+// A read fetches, for every path, the two halves of one PE word of its stage block
+// through the pointer from hnd_pathmem, or the channel words at the root, and
+// registers them in front of the PEs. Writes always go to the writer's own block.
+module hnd_scl_llrmem
+  import hnd_pkg::*;
+#(
+    localparam int unsigned PeLanes = ListSize,
+    localparam int unsigned NumStages = NMaxLog,
+    localparam int unsigned StageW = $clog2(NumStages + 1),
+    localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
+    localparam int unsigned BlockW = $clog2(ListSize)
+) (
+    input logic clk_i,
+
+    // PE operand read at stage rd_stage_i, word rd_word_i
+    input logic                            rd_i,
+    input logic                            rd_root_i,
+    input logic [  StageW-1:0]             rd_stage_i,
+    input logic [   WordW-1:0]             rd_word_i,
+    input logic [ListSize-1:0][BlockW-1:0] rd_block_i,
+    input logic [ PeLanes-1:0][  LlrW-1:0] ch_a_i,
+    input logic [ PeLanes-1:0][  LlrW-1:0] ch_b_i,
+
+    output logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] a_o,
+    output logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] b_o,
+
+    // PE result write into the own blocks of wr_mask_i
+    input logic                                       wr_i,
+    input logic [  StageW-1:0]                        wr_stage_i,
+    input logic [   WordW-1:0]                        wr_word_i,
+    input logic [ListSize-1:0]                        wr_mask_i,
+    input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] wr_llr_i,
+
+    // Leaf LLR of every slot
+    output logic [ListSize-1:0][LlrW-1:0] leaf_o
+);
+
+  typedef logic [PeLanes-1:0][LlrW-1:0] pe_word_t;
+
+  // Operand words of each stage, per physical block
+  pe_word_t [NumStages-1:0][ListSize-1:0] stage_a;
+  pe_word_t [NumStages-1:0][ListSize-1:0] stage_b;
+
+  for (genvar t = 0; t < NumStages; t++) begin : gen_stage
+    localparam int unsigned Size = 1 << t;
+    localparam int unsigned Half = Size / 2;
+    localparam int unsigned WrLanes = (Size < PeLanes) ? Size : PeLanes;
+    localparam int unsigned RdLanes = (Half < PeLanes) ? Half : PeLanes;
+    localparam int unsigned RdWords = (Half > PeLanes) ? Half / PeLanes : 1;
+    localparam int unsigned WrWords = Size / WrLanes;
+
+    logic [ListSize-1:0][Size-1:0][LlrW-1:0] blk_q;
+
+    // Own-block writes
+    logic [WordW-1:0] wr_word;
+    assign wr_word = wr_word_i & WordW'(WrWords - 1);
+
+    always_ff @(posedge clk_i) begin
+      if (wr_i && (wr_stage_i == StageW'(t))) begin
+        for (int p = 0; p < ListSize; p++) begin
+          if (wr_mask_i[p]) begin
+            for (int j = 0; j < WrLanes; j++) begin
+              blk_q[p][WrLanes*wr_word+j] <= wr_llr_i[p][j];
+            end
+          end
+        end
+      end
+    end
+
+    // Operand reads; the leaf stage has no PE reads
+    if (t == 0) begin : gen_leaf
+      for (genvar p = 0; p < ListSize; p++) begin : gen_slot
+        assign leaf_o[p] = blk_q[p][0];
+      end
+      assign stage_a[t] = '0;
+      assign stage_b[t] = '0;
+    end else begin : gen_node
+      logic [WordW-1:0] rd_word;
+      assign rd_word = rd_word_i & WordW'(RdWords - 1);
+
+      always_comb begin
+        for (int q = 0; q < ListSize; q++) begin
+          stage_a[t][q] = '0;
+          stage_b[t][q] = '0;
+          for (int j = 0; j < RdLanes; j++) begin
+            stage_a[t][q][j] = blk_q[q][RdLanes*rd_word+j];
+            stage_b[t][q][j] = blk_q[q][Half+RdLanes*rd_word+j];
+          end
+        end
+      end
+    end
+  end
+
+  // Stage select per block, then the block each path points at
+  pe_word_t [ListSize-1:0] block_a;
+  pe_word_t [ListSize-1:0] block_b;
+  pe_word_t [ListSize-1:0] a_d;
+  pe_word_t [ListSize-1:0] b_d;
+
+  always_comb begin
+    for (int q = 0; q < ListSize; q++) begin
+      block_a[q] = '0;
+      block_b[q] = '0;
+      for (int t = 1; t < NumStages; t++) begin
+        if (rd_stage_i == StageW'(t)) begin
+          block_a[q] = block_a[q] | stage_a[t][q];
+          block_b[q] = block_b[q] | stage_b[t][q];
+        end
+      end
+    end
+    for (int p = 0; p < ListSize; p++) begin
+      a_d[p] = rd_root_i ? ch_a_i : block_a[rd_block_i[p]];
+      b_d[p] = rd_root_i ? ch_b_i : block_b[rd_block_i[p]];
+    end
+  end
+
+  // Operand registers
+  always_ff @(posedge clk_i) begin
+    if (rd_i) begin
+      a_o <= a_d;
+      b_o <= b_d;
+    end
+  end
+
+endmodule

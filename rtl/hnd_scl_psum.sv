@@ -1,0 +1,97 @@
+// Partial sums: the left-child codeword of every stage, per path slot
+//
+// Each decided bit is folded straight into every stage whose left child holds it
+// (bit j of stage t takes u_i when j is a subset of i mod 2^t), and a stage restarts
+// at the first bit of a new left child. So a stage is complete as soon as its left
+// child ends, and a fork copies the parent's sums in the same update.
+module hnd_scl_psum
+  import hnd_pkg::*;
+#(
+    localparam int unsigned PeLanes = ListSize,
+    localparam int unsigned NumStages = NMaxLog,
+    localparam int unsigned StageW = $clog2(NumStages + 1),
+    localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
+    localparam int unsigned BlockW = $clog2(ListSize)
+) (
+    input logic clk_i,
+
+    // Left-child sums for a g at stage rd_stage_i, word rd_word_i
+    input  logic                             rd_i,
+    input  logic [  StageW-1:0]              rd_stage_i,
+    input  logic [   WordW-1:0]              rd_word_i,
+    output logic [ListSize-1:0][PeLanes-1:0] beta_o,
+
+    // Leaf update; slot p continues from slot upd_src_i[p]
+    input logic                            upd_i,
+    input logic [ NMaxLog-1:0]             upd_leaf_i,
+    input logic [ListSize-1:0][BlockW-1:0] upd_src_i,
+    input logic [ListSize-1:0]             upd_bit_i
+);
+
+  logic [NumStages-1:0][ListSize-1:0][PeLanes-1:0] stage_beta;
+
+  for (genvar t = 0; t < NumStages; t++) begin : gen_stage
+    localparam int unsigned Size = 1 << t;
+    localparam int unsigned WordLanes = (Size < PeLanes) ? Size : PeLanes;
+    localparam int unsigned Words = Size / WordLanes;
+    localparam logic [NMaxLog-1:0] Mask = NMaxLog'(Size - 1);
+
+    logic [ListSize-1:0][Size-1:0] ps_q;
+    logic [ListSize-1:0][Size-1:0] ps_d;
+
+    // Leaf position relative to this stage
+    logic                          left;
+    logic                          restart;
+    logic [    Size-1:0]           rows;
+
+    assign left    = !upd_leaf_i[t];
+    assign restart = left && ((upd_leaf_i & Mask) == '0);
+
+    always_comb begin
+      for (int j = 0; j < Size; j++) begin
+        rows[j] = ((NMaxLog'(j) & ~upd_leaf_i & Mask) == '0) && left;
+      end
+      for (int p = 0; p < ListSize; p++) begin
+        ps_d[p] = (restart ? '0 : ps_q[upd_src_i[p]]) ^ (upd_bit_i[p] ? rows : '0);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (upd_i) begin
+        ps_q <= ps_d;
+      end
+    end
+
+    // Read word
+    logic [WordW-1:0] word;
+    assign word = rd_word_i & WordW'(Words - 1);
+
+    always_comb begin
+      for (int p = 0; p < ListSize; p++) begin
+        stage_beta[t][p] = '0;
+        for (int j = 0; j < WordLanes; j++) begin
+          stage_beta[t][p][j] = ps_q[p][WordLanes*word+j];
+        end
+      end
+    end
+  end
+
+  // g at stage s reads the sums of stage s - 1
+  logic [ListSize-1:0][PeLanes-1:0] beta_d;
+
+  always_comb begin
+    beta_d = '0;
+    for (int t = 0; t < NumStages; t++) begin
+      if (rd_stage_i == StageW'(t + 1)) begin
+        beta_d = beta_d | stage_beta[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_i) begin
+      beta_o <= beta_d;
+    end
+  end
+
+endmodule

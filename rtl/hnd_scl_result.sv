@@ -1,0 +1,104 @@
+// Result beats of one finished job: matches in RNTI index order, then the done beat
+//
+// The stage takes the final check of a job and offers its beats back to back. Once
+// loaded it no longer listens to the abort, so a result that has been offered is
+// always delivered in full.
+module hnd_scl_result
+  import hnd_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic                    free_o,
+    input  logic                    load_i,
+    input  logic                    early_i,
+    input  logic       [CycleW-1:0] cycles_i,
+    input  job_t                    job_i,
+    input  crc_final_t              final_i,
+
+    output logic     res_valid_o,
+    input  logic     res_ready_i,
+    output eng_res_t res_o
+);
+
+  `include "hnd_assert.svh"
+
+  // The assertion macros use the reset in disable iff, which Verilator counts as a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic                      valid_q;
+  logic       [NumRntis-1:0] left_q;
+  logic       [NumRntis-1:0] left_d;
+  logic                      early_q;
+  logic       [  CycleW-1:0] cycles_q;
+  job_t                      job_q;
+  crc_final_t                final_q;
+  eng_res_t                  beat;
+
+  // Matches still to send
+  always_comb begin
+    left_d = left_q;
+    if (load_i) begin
+      left_d = early_i ? '0 : final_i.match;
+    end else if (valid_q && res_ready_i) begin
+      left_d = left_q & (left_q - NumRntis'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= 1'b0;
+      left_q   <= '0;
+      early_q  <= 1'b0;
+      cycles_q <= '0;
+      job_q    <= '0;
+      final_q  <= '0;
+    end else begin
+      left_q <= left_d;
+      if (load_i) begin
+        valid_q  <= 1'b1;
+        early_q  <= early_i;
+        cycles_q <= cycles_i;
+        job_q    <= job_i;
+        final_q  <= final_i;
+      end else if (valid_q && res_ready_i && (res_o.kind == ResDone)) begin
+        valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Current beat: the lowest match left, or the done beat
+  always_comb begin
+    beat        = '0;
+    beat.job    = job_q;
+    beat.early  = early_q;
+    beat.cycles = cycles_q;
+    beat.kind   = ResDone;
+    for (int r = NumRntis - 1; r >= 0; r--) begin
+      if (left_q[r]) begin
+        beat.kind     = ResMatch;
+        beat.rnti_idx = RntiIdxW'(r);
+        beat.rnti     = job_q.rnti[r];
+        beat.metric   = final_q.metric[r];
+        beat.margin   = final_q.margin[r];
+        beat.path     = final_q.path[r];
+        beat.payload  = final_q.payload[r];
+      end
+    end
+  end
+
+  // The match mask lives on in left_q
+  logic unused_match;
+  assign unused_match = ^final_q.match;
+
+  assign res_valid_o  = valid_q;
+  assign res_o        = beat;
+  assign free_o       = !valid_q;
+
+  `HND_ASSERT_HANDSHAKE(res, res_valid_o, res_ready_i, res_o)
+  `HND_ASSERT(a_load_when_free, load_i |-> free_o)
+  `HND_ASSERT(a_known, !$isunknown({valid_q, load_i}))
+  `HND_ASSERT(a_early_no_match, (res_valid_o && early_q) |-> (res_o.kind == ResDone))
+
+endmodule
