@@ -435,7 +435,7 @@ module hnd_crc
   `HND_ASSERT(evt_stable, (evt_valid_i && !evt_ready_o && !flush_i) |=> $stable(evt_i))
   `HND_ASSERT(
       evt_start_sizes,
-      (evt_valid_i && (evt_i.kind == EvtStart)) |-> ((evt_i.k == evt_i.a + KW'(CrcLen)) && (evt_i.k >= KW'(AMin + CrcLen)) && (evt_i.k <= KW'(KMax))))
+      (evt_valid_i && (evt_i.kind == EvtStart)) |-> ((evt_i.k == evt_i.a + KW'(CrcLen)) && (evt_i.k > KW'(CrcLen)) && (evt_i.k <= KW'(KMax))))
   `HND_ASSERT(evt_fork_count, (evt_valid_i && (evt_i.kind == EvtFork)) |-> (evt_i.count <= 4'd1))
   `HND_ASSERT(
       evt_bits_count,

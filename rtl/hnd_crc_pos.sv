@@ -87,10 +87,12 @@ module hnd_crc_pos
     lane_num = num;
   end
 
-  // One more group fits when the queue can take eight entries after the one in flight
+  // One more group fits when the queue, after this cycle's push and pop, has room for
+  // eight. Counting the pop lets us scan a group every cycle while bits drain at eight a
+  // cycle.
   always_comb begin
     logic [CountW:0] committed;
-    committed = (CountW + 1)'(count_q) + (stage_valid_q ? (CountW + 1)'(stage_num_q) : '0);
+    committed = (CountW + 1)'(count_q) + (CountW + 1)'(push_num) - (CountW + 1)'(pop_i);
     issue = running_q && (group_q < GroupW'(Groups)) && (committed <= (CountW + 1)'(BitLanes));
   end
 
