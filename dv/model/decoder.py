@@ -1,5 +1,5 @@
 """Bit-exact list decoder with CRC state, early termination and the engine's CRC events."""
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -71,8 +71,8 @@ class DecodeResult:
     tie16: bool = False
     forks: int = 0
     steps: int = 0
-    steps_total: int = 0
-    final: dict = field(default_factory=dict)
+    norm_trace: list = None
+    mean: int = 0
 
 
 class _Stop(Exception):
@@ -136,8 +136,9 @@ def classify(mask, fast, n):
 class Decoder:
     """One decode of one job. Slots are the rows 0..7 of every per-path array."""
 
-    def __init__(self, job: DecodeJob, record_events=True):
+    def __init__(self, job: DecodeJob, record_events=True, record_norm=False):
         self.job = job
+        self.norm_trace = [] if record_norm else None
         self.n = 1 << job.n_log
         self.mask = tuple(bool(b) for b in job.info_mask)
         assert len(self.mask) == self.n and sum(self.mask) == job.k
@@ -194,6 +195,8 @@ class Decoder:
         self.pm[self.active] -= low
         self.normsum = min(NORM_MAX, self.normsum + low)
         self.steps += 1
+        if self.norm_trace is not None:
+            self.norm_trace.append(self.normsum)
         if self.job.et_enable and self.normsum > self.mstop_limit:
             self.early_cause = "metric"
             raise _Stop()
@@ -422,11 +425,11 @@ class Decoder:
                 others = [metrics[s] for s in act if s != win]
                 margin = max(0, min(others) - metrics[win]) if others else PM_MAX
                 matches.append(Match(r, value, metrics[win], margin, win, self.payload[win]))
-        self.steps_total = self.steps
         return DecodeResult(early, self.early_cause, matches, self._active_byte(), metrics, self.normsum,
                             marks, self.all_failed, self.events, tuple(self.syn), tuple(self.payload),
-                            self.tie16, self.forks, self.steps)
+                            self.tie16, self.forks, self.steps, norm_trace=self.norm_trace,
+                            mean=int(np.abs(self.job.ch).sum()) >> self.job.n_log)
 
 
-def decode(job: DecodeJob, record_events=True):
-    return Decoder(job, record_events).run()
+def decode(job: DecodeJob, record_events=True, record_norm=False):
+    return Decoder(job, record_events, record_norm).run()

@@ -1,6 +1,7 @@
 """Floating-point CA-SCL decoder (L = 8, min-sum), the accuracy reference."""
 import numpy as np
 from py3gpp.nrCRCEncode import nrCRCEncode
+from py3gpp.nrRateRecoverPolar import nrRateRecoverPolar
 
 from .code import MODE_PUNCTURE, MODE_REPEAT
 from .tables import CRC_LEN, interleaver, subblock_map
@@ -14,9 +15,8 @@ def recover(code, llr):
     n, e = code.n, code.e
     llr = np.asarray(llr, dtype=np.float64)
     if code.mode == MODE_REPEAT:
-        y = np.zeros(n)
-        np.add.at(y, np.arange(e) % n, llr)
-    elif code.mode == MODE_PUNCTURE:
+        return nrRateRecoverPolar(llr, code.k, n, discardRepetition=False)
+    if code.mode == MODE_PUNCTURE:
         y = np.concatenate([np.zeros(n - e), llr])
     else:
         y = np.concatenate([llr, np.full(n - e, SHORTENED)])

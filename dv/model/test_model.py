@@ -5,6 +5,7 @@ import time
 import numpy as np
 from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
 from py3gpp.nrCRCEncode import nrCRCEncode
+from py3gpp.nrPolarDecode import nrPolarDecode
 
 from . import float_scl, sched
 from .candidate import crc_attach, exact_llr, qpsk_channel, quantize, random_payload, transmit_bits
@@ -189,6 +190,21 @@ def test_float_agrees_at_high_snr():
             assert ref is not None and np.array_equal(ref, payload)
             assert len(res.matches) == 1
             assert res.matches[0].payload == sum(int(b) << i for i, b in enumerate(payload))
+
+
+def test_py3gpp_sc_on_repetition():
+    """py3gpp's own rate recovery and SC decoder agree with the candidate builder where they apply (N = 512)."""
+    rng = np.random.default_rng(61)
+    for k, e in ((36, 864), (100, 864), (164, 1728)):
+        code = build_code(k, e)
+        payload = random_payload(k - CRC_LEN, rng)
+        c = crc_attach(payload, 0x4321)
+        llr = exact_llr(qpsk_channel(transmit_bits(payload, 0x4321, k, e), 8.0, rng), 8.0)
+        rec = float_scl.recover(code, llr)
+        manual = np.zeros(512)
+        np.add.at(manual, subblock_map(512)[np.arange(e) % 512], llr)
+        assert np.allclose(rec, manual)
+        assert np.array_equal(nrPolarDecode(rec, k, e, 8, nmax=9, iil=True), c)
 
 
 def test_zero_input():

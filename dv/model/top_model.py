@@ -1,0 +1,376 @@
+"""Slot, table-walk and result-ring transaction model of hnd_top, on the bit-exact decoder."""
+from dataclasses import dataclass, field
+
+from . import sched
+from .decoder import NUM_RNTIS
+
+NUM_CARRIERS = 4
+TABLE_DEPTH = 64
+NUM_SIZES = 4
+QUEUE_DEPTH = 4
+CCE_LLRS = 108
+STORE_CCES = 256
+
+OUT_DROPPED = 3
+
+IRQ_SLOT_DONE = 0
+IRQ_DESC_WRITTEN = 1
+IRQ_RING_OVERFLOW = 2
+IRQ_BUS_ERROR = 3
+IRQ_STREAM_ERROR = 4
+IRQ_OVERRUN = 5
+
+# Slot modes: walked in full, cut by a strobe while pending, closed before its walk, lost
+WALKED = "walked"
+CUT = "cut"
+CLOSED = "closed"
+LOST = "lost"
+
+
+def u16(value):
+    return value & 0xFFFF
+
+
+@dataclass
+class Carrier:
+    rnti: list = field(default_factory=lambda: [0] * NUM_RNTIS)
+    rnti_valid: int = 0
+    sizes: list = field(default_factory=lambda: [0] * NUM_SIZES)
+    cce_base: int = 0
+    cce_count: int = 0
+
+    def copy(self):
+        return Carrier(list(self.rnti), self.rnti_valid, list(self.sizes), self.cce_base, self.cce_count)
+
+
+@dataclass
+class Bank:
+    count: int = 0
+    carriers: list = field(default_factory=lambda: [Carrier() for _ in range(NUM_CARRIERS)])
+    entries: list = field(default_factory=lambda: [0] * TABLE_DEPTH)
+
+    def copy(self):
+        return Bank(self.count, [c.copy() for c in self.carriers], list(self.entries))
+
+
+@dataclass
+class Entry:
+    first_cce: int
+    al: int
+    carrier: int
+    size_mask: int
+    prio: int
+
+    @classmethod
+    def decode_word(cls, word):
+        return cls(word & 0xFF, (word >> 8) & 7, (word >> 12) & 3, (word >> 16) & 0xF, (word >> 24) & 3)
+
+    def word(self):
+        return (self.first_cce | (self.al << 8) | (self.carrier << 12) | (self.size_mask << 16)
+                | (self.prio << 24))
+
+
+def entry_word(first_cce, al, carrier, size_mask, prio=0):
+    return Entry(first_cce, al, carrier, size_mask, prio).word()
+
+
+@dataclass
+class Job:
+    index: int
+    carrier: int
+    first_cce: int
+    al: int
+    a: int
+    entry: int
+    prio: int
+    outcome: int
+    descs: list
+
+
+@dataclass
+class Desc:
+    job: int
+    beats: tuple
+    written: bool = True
+
+
+@dataclass
+class Record:
+    entry: int
+    jobs: list
+    alts: list
+    written: bool = True
+
+
+@dataclass
+class SlotResult:
+    number: int
+    count: int
+    mode: str
+    jobs: list
+    descs: list
+    records: list
+    counters: tuple
+
+
+@dataclass
+class Slot:
+    number: int
+    count: int
+    bank: Bank
+    cces: dict
+    ctrl: dict
+    mode: str = WALKED
+
+
+def stat_record(slot, entry, outcome, not_walked=0):
+    return sched.StatusRecord(slot, entry, outcome, not_walked=bool(not_walked)).value()
+
+
+class Ring:
+    def __init__(self):
+        self.base = 0
+        self.size_log = 0
+        self.wr = 0
+        self.rd = 0
+
+    def take(self):
+        """One record reaches the writer: True if it is written, False if the ring is full."""
+        if u16(self.wr - self.rd) >= (1 << self.size_log):
+            return False
+        self.wr = u16(self.wr + 1)
+        return True
+
+
+class TopModel:
+    """Follows the register writes, stream packets and strobes of a case and gives every
+    slot's descriptors, status records and counters, with the outcomes a strobe may cut."""
+
+    def __init__(self, fast=True, early_build=True):
+        self.fast = fast
+        self.early_build = early_build
+        self.reset()
+
+    def reset(self):
+        self.shadow = Bank()
+        self.active = Bank()
+        self.pending = False
+        self.enable = False
+        self.et_enable = True
+        self.margin = 0
+        self.mstop = 0xFFFF
+        self.irq_enable = 0
+        self.slot_count = 0
+        self.ingest = {}
+        self.partial = None
+        self.unfinished = []
+        self.desc_ring = Ring()
+        self.stat_ring = Ring()
+        self.errors = dict(framing=0, strobe=0, desc_ovf=0, stat_ovf=0, bus=0, slot_lost=0)
+        self.irq_events = 0
+
+    # register writes, by the names of the register header
+    def write(self, name, i=0, j=0, value=0):
+        bank = self.shadow
+        if name == "CTRL":
+            self.enable = bool(value & 1)
+            self.et_enable = bool(value & 2)
+        elif name == "COMMIT":
+            if value & 1:
+                self.pending = True
+        elif name == "TABLE_COUNT":
+            bank.count = min(value & 0x7F, TABLE_DEPTH)
+        elif name == "MARGIN_THRESH":
+            self.margin = value & 0xFFF
+        elif name == "MSTOP_THRESH":
+            self.mstop = value & 0xFFFF
+        elif name == "IRQ_ENABLE":
+            self.irq_enable = value & 0x3F
+        elif name in ("IRQ_PENDING", "BUS_ERR_STATUS"):
+            pass
+        elif name == "DESC_BASE_LO":
+            self.desc_ring.base = (self.desc_ring.base & ~0xFFFFFFFF) | value
+        elif name == "DESC_BASE_HI":
+            self.desc_ring.base = (self.desc_ring.base & 0xFFFFFFFF) | ((value & 0xFF) << 32)
+        elif name == "DESC_SIZE_LOG":
+            self.desc_ring.size_log = value & 0xF
+        elif name == "DESC_RD_IDX":
+            self.desc_ring.rd = u16(value)
+        elif name == "STAT_BASE_LO":
+            self.stat_ring.base = (self.stat_ring.base & ~0xFFFFFFFF) | value
+        elif name == "STAT_BASE_HI":
+            self.stat_ring.base = (self.stat_ring.base & 0xFFFFFFFF) | ((value & 0xFF) << 32)
+        elif name == "STAT_SIZE_LOG":
+            self.stat_ring.size_log = value & 0xF
+        elif name == "STAT_RD_IDX":
+            self.stat_ring.rd = u16(value)
+        elif name == "ENTRY":
+            bank.entries[i] = value & 0x030F37FF
+        elif name == "CAR_RNTI":
+            bank.carriers[i].rnti[j] = u16(value)
+        elif name == "CAR_RNTI_VALID":
+            bank.carriers[i].rnti_valid = value & 0xFF
+        elif name == "CAR_SIZES":
+            bank.carriers[i].sizes = [(value >> (8 * p)) & 0xFF for p in range(NUM_SIZES)]
+        elif name == "CAR_CCE_BASE":
+            bank.carriers[i].cce_base = value & 0xFF
+        elif name == "CAR_CCE_COUNT":
+            bank.carriers[i].cce_count = min(value & 0x1FF, STORE_CCES)
+        else:
+            raise ValueError(f"no model of a write to {name}")
+
+    # stream
+    def packet(self, addr, llrs, good=True):
+        self.ingest.pop(addr, None)
+        if good:
+            self.ingest[addr] = list(llrs)
+        else:
+            self.errors["framing"] += 1
+
+    def straddle(self, addr):
+        """A packet part-way in at the strobe: invalid in the sealed half, tail dropped after the swap."""
+        self.ingest.pop(addr, None)
+        self.partial = addr
+
+    # slot turn
+    def strobe(self, state="idle", write=None):
+        """state: idle (every earlier slot done), cut (the decoding slot may be anywhere),
+        stalled (the decoding slot cannot hand its records over, waiting slots are closed)."""
+        if not self.enable:
+            if write:
+                self.write(*write)
+            return
+        if state == "idle":
+            assert not self.unfinished, "idle strobe with slots pending"
+        elif state == "cut":
+            for slot in self.unfinished:
+                if slot.mode == WALKED:
+                    slot.mode = CUT
+        elif state == "stalled":
+            for pos, slot in enumerate(self.unfinished):
+                if slot.mode == WALKED:
+                    slot.mode = CUT if pos == 0 else CLOSED
+        else:
+            raise ValueError(state)
+
+        self.slot_count = u16(self.slot_count + 1)
+        if self.pending:
+            self.active = self.shadow.copy()
+            self.pending = False
+        if write:
+            self.write(*write)
+
+        cces = self.ingest
+        self.ingest = {}
+        if self.partial is not None:
+            self.errors["framing"] += 1
+            self.partial = None
+        slot = Slot(self.slot_count, self.active.count, self.active.copy(), cces,
+                    dict(et=self.et_enable, mstop=self.mstop, margin=self.margin))
+        waiting = len([s for s in self.unfinished[1:] if s.mode != LOST])
+        if state == "stalled" and waiting >= QUEUE_DEPTH:
+            slot.mode = LOST
+            self.errors["slot_lost"] += 1
+        self.unfinished.append(slot)
+
+    def strobe_error(self):
+        self.errors["strobe"] += 1
+
+    # results of every unfinished slot, in slot order
+    def finish(self):
+        results = []
+        for slot in self.unfinished:
+            results.append(self._evaluate(slot))
+        self.unfinished = []
+        return results
+
+    def _evaluate(self, slot):
+        if slot.mode == LOST:
+            return SlotResult(slot.number, 0, LOST, [], [], [], None)
+        if slot.mode == CLOSED:
+            records = []
+            for e in range(slot.count):
+                rec = Record(e, [], [("N", 0, stat_record(slot.number, e, OUT_DROPPED, not_walked=1))])
+                rec.written = self.stat_ring.take()
+                if not rec.written:
+                    self.errors["stat_ovf"] += 1
+                records.append(rec)
+            return SlotResult(slot.number, slot.count, CLOSED, [], [], records,
+                              (slot.number, 0, 0, 0, 0, slot.count, 0, 0))
+        return self._walk(slot)
+
+    def _walk(self, slot):
+        bank = slot.bank
+        cut = slot.mode == CUT
+        carriers = [sched.Carrier(tuple(c.rnti), c.rnti_valid, tuple(c.sizes), c.cce_base, c.cce_count)
+                    for c in bank.carriers]
+        entries = []
+        for e in range(slot.count):
+            ent = Entry.decode_word(bank.entries[e])
+            entries.append(sched.Entry(ent.first_cce, ent.al, ent.carrier, ent.size_mask, ent.prio))
+        table = sched.SlotTable(slot.number, entries, carriers)
+        valid = [addr in slot.cces for addr in range(STORE_CCES)]
+        store = [slot.cces.get(addr, [0] * CCE_LLRS) for addr in range(STORE_CCES)]
+        walked = sched.walk(table, valid)
+
+        results = {}
+        for job in walked.jobs:
+            decoded = sched.decode_job(job, table, store, et_enable=self.early_build and slot.ctrl["et"],
+                                       mstop_thresh=slot.ctrl["mstop"], fast=self.fast)
+            results[job.index] = sched.job_result(decoded, slot.ctrl["margin"])
+
+        jobs, descs, lost = [], [], set()
+        for job in walked.jobs:
+            beats = [tuple(d.beats()) for d in sched.descriptors(slot.number, job, results[job.index],
+                                                                 early_build=self.early_build,
+                                                                 et_enabled=slot.ctrl["et"])]
+            jobs.append(Job(job.index, job.carrier, job.first_cce, job.al, job.a, job.entry, job.prio,
+                            sched.job_outcome(results[job.index]), beats))
+            for b in beats:
+                desc = Desc(job.index, b)
+                if not cut:
+                    desc.written = self.desc_ring.take()
+                    if not desc.written:
+                        self.errors["desc_ovf"] += 1
+                        lost.add(job.index)
+                descs.append(desc)
+        if cut:
+            room = (1 << self.desc_ring.size_log) - u16(self.desc_ring.wr - self.desc_ring.rd)
+            assert len(descs) <= room, "a cut slot must not be able to fill the descriptor ring"
+
+        base = sched.entry_records(table, walked, results, lost_jobs=frozenset(lost))
+        records = []
+        for e, rec in enumerate(base):
+            state = walked.entries[e]
+            names = sorted(set(state.jobs.values()))
+            if not cut:
+                alts = [("C", 0, rec.value())]
+            else:
+                alts = []
+                for drop_mask in range(1 << len(names)):
+                    partial = dict(results)
+                    for i, j in enumerate(names):
+                        if (drop_mask >> i) & 1:
+                            partial[j] = None
+                    alts.append(("C", drop_mask, sched.entry_records(table, walked, partial)[e].value()))
+                alts.append(("N", 0, sched.not_walked_records(slot.number, e + 1)[e].value()))
+            out = Record(e, names, alts)
+            out.written = self.stat_ring.take()
+            if not out.written:
+                assert not cut, "a cut slot must not be able to fill the status ring"
+                self.errors["stat_ovf"] += 1
+            records.append(out)
+
+        if cut:
+            counters = (slot.number, -1, -2, -1, -1, -1, -1, -1)
+        else:
+            c = sched.slot_counters(base, results, walked.merged)
+            counters = (slot.number, c["jobs"], c["merged"], c["detected"], c["early"], c["dropped"],
+                        c["invalid"], c["missing"])
+        return SlotResult(slot.number, slot.count, slot.mode, jobs, descs, records, counters)
+
+    def consume(self):
+        """Software has read both rings up to their write indices."""
+        self.desc_ring.rd = self.desc_ring.wr
+        self.stat_ring.rd = self.stat_ring.wr
+

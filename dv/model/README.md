@@ -1,0 +1,94 @@
+# Reference model
+
+The model is the transaction-level reference for Hunedoara-SCL. It is written from the
+decoder specification (Hunedoara-SCL Decoder) and the interface specification
+(Hunedoara-SCL Interface), and it gives the expected decisions, metrics, payloads,
+matches, margins, CRC events, status records and descriptors that the testbenches
+compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
+
+| Module | Contents |
+|---|---|
+| `tables` | reliability sequence, input interleaver, sub-block pattern and CRC24C columns, all read from py3gpp at run time |
+| `code` | mother code length, rate-matching mode, frozen set and rate recovery |
+| `decoder` | the list decoder of both builds, CRC state, early termination, final check and the engine's CRC events |
+| `sched` | table walk, validation, job merging, dispatch order, entry outcomes, status records, descriptors, rings and the slot queue |
+| `candidate` | transmitted candidates, QPSK over AWGN and the 6-bit demodulator output |
+| `float_scl` | floating-point CA-SCL (L = 8), the accuracy reference |
+| `vectors`, `gen_vectors` | the engine and CRC vector files in `dv/tests/cases/` |
+| `test_model` | self-tests |
+| `figures` | accuracy, false-alarm and early-termination figures (`make model`) |
+
+All commands run from the repository root:
+
+```
+python3 -m dv.model.gen_vectors     # rewrites dv/tests/cases/engine_*.txt and crc_*.txt
+python3 -m dv.model.test_model      # or: python3 -m pytest dv/model/test_model.py
+python3 -m dv.model.sched           # one small slot, records and descriptors as bytes
+python3 -m dv.model.figures         # about 10 minutes on 8 cores
+```
+
+## Vector files
+
+| File | Jobs |
+|---|---|
+| `engine_plain.txt` | plain build, early termination off: every aggregation level with K = 36, 47, 48, 94, 95, 100 and 164 where K <= E, noiseless, moderate SNR, noise only, duplicate and unconfigured RNTIs, N = 32 and 64, all-zero input |
+| `engine_et.txt` | plain build, early termination on: marks only (MSTOP_THRESH = 0xFFFF) and six jobs with a low MSTOP_THRESH where the metric stop fires |
+| `engine_fast.txt` | fast-node build, early termination off and on |
+| `crc_plain.txt`, `crc_et.txt` | the CRC event traces of half of the plain jobs and of every early-termination job that the metric stop does not end |
+
+The jobs at N = 32 and 64 use payloads of 2 to 20 bits, below the table's range of 12
+to 140, because no DCI size fits a 32-bit mother code. The all-zero jobs make all
+sixteen candidate metrics equal at every fork once the list is full.
+
+Fields that the specification leaves undefined are written as 0: the metric of an
+inactive slot in LIST and ENDEVT, and the parent and bits of an inactive slot in FORK.
+FAILED shows the marks of active slots only.
+
+## Conventions of the model
+
+- The margin is clamped at 0. It is negative when a path with a lower metric than the
+  winner exists but fails the CRC, and the 12-bit field is unsigned.
+- With early termination on, the all-failed test runs after every CRC event (fork or
+  bits), so a fork that drops the last unmarked path ends the decode even when it
+  applies a payload bit or no bit. The LIST of an early job is the list after that
+  event, or after the normalization that fired the metric stop.
+- The fast-node classes apply to the root too, so at N = 32 a code with K = 32 is one
+  Rate-1 node and one with K = 31 one SPC node.
+
+## Demodulator model
+
+Candidates are QPSK symbols of unit energy over AWGN at a given Es/N0. The soft bit of
+each real component y is round(clip(8 x sqrt(2) x y, -31, 31)), so a noiseless bit gives
++8 or -8 whatever the SNR and noise keeps its natural spread up to the clip. The
+floating-point reference gets the exact LLR 2 sqrt(2) y / N0 instead.
+
+## Use of py3gpp
+
+| Function | Use |
+|---|---|
+| `helper.frozen_pos_table` | reliability sequence |
+| `helper.polar_precode_interleave` | input interleaver (the 164-entry pattern, truncated for K by the model and checked against py3gpp's own truncation) |
+| `nrRateMatchPolar.subblock_interleaving` | sub-block pattern, from `subblock_interleaving(np.arange(32))` |
+| `nrCRCEncode` | CRC of the candidates (24 ones prepended and stripped, RNTI as mask), the CRC24C polynomial for the column table, and the CRC check of the floating-point decoder |
+| `nrPolarEncode` | polar encoding of repetition codes (N = 512) |
+| `nrRateMatchPolar` | rate matching of repetition codes |
+| `nrRateRecoverPolar` | rate recovery of repetition codes in the floating-point decoder, with `discardRepetition=False` |
+| `nrPolarDecode`, `helper.generate_5g_ranking` | cross-checks in the self-tests at N = 512 |
+
+Several functions cover only part of what we need, and the model fills the gaps.
+
+- `nrPolarEncode` always uses N = 2^nmax and a frozen set without the pre-frozen
+  positions of puncturing and shortening. It is used only for repetition at N = 512,
+  where both agree. All other codes are encoded by the model with the same transform
+  and the frozen set of the decoder specification.
+- `nrRateMatchPolar` and `nrRateRecoverPolar` implement repetition only. Puncturing and
+  shortening are done by the model. `nrRateRecoverPolar` discards the repeated LLRs
+  unless told not to.
+- `nrPolarDecode` is a plain SC decoder at N = 2^nmax, not CA-SCL, so it serves only as
+  a cross-check of repetition codes. The accuracy reference is `float_scl`, a separate
+  LLR-based CA-SCL decoder with L = 8, min-sum f, the metric update of |LLR| per
+  decision against the hard decision, and the CRC check of the best path that passes
+  with the transmitted RNTI.
+- The comment in `nrCRCEncode` says the CRC is appended LSB first. It is appended MSB
+  first, and the mask lands on the last 16 CRC bits, which the candidate builder checks
+  for every candidate.
