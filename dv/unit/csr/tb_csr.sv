@@ -1,0 +1,990 @@
+// Unit testbench of the register block and the C register header
+module tb_csr;
+  import hnd_pkg::*;
+
+  localparam int unsigned Engines = DefaultNumEngines;
+  localparam bit Fast = DefaultFastNodes;
+  localparam bit Early = DefaultEarlyTerm;
+  localparam int unsigned ResetHold = 3;
+  localparam int unsigned NumEvents = 9;
+  localparam int unsigned NumCarFields = 12;
+
+  // Register map as specified, written out for the model
+  localparam logic [31:0] IdValue = 32'h484E_0100;
+  localparam logic [31:0] BuildValue = 32'(Engines) | (32'(Fast) << 4) | (32'(Early) << 5) |
+      (32'd9 << 8);
+  localparam logic [31:0] CtrlMask = 32'h3;
+  localparam logic [31:0] CtrlReset = 32'h2;
+  localparam logic [31:0] MarginMask = 32'hFFF;
+  localparam logic [31:0] MarginReset = 32'h0;
+  localparam logic [31:0] MstopMask = 32'hFFFF;
+  localparam logic [31:0] MstopReset = 32'hFFFF;
+  localparam logic [31:0] IrqMask = 32'h3F;
+  localparam logic [31:0] BaseHiMask = 32'hFF;
+  localparam logic [31:0] SizeLogMask = 32'hF;
+  localparam logic [31:0] IdxMask = 32'hFFFF;
+  localparam logic [31:0] EntryFieldMask = 32'h030F_37FF;
+  localparam logic [31:0] RntiMask = 32'hFFFF;
+  localparam logic [31:0] RntiValidMask = 32'hFF;
+  localparam logic [31:0] CceBaseMask = 32'hFF;
+  localparam int unsigned EntryAlShift = 8;
+  localparam int unsigned EntryCarrierShift = 12;
+  localparam int unsigned EntryMaskShift = 16;
+  localparam int unsigned EntryPrioShift = 24;
+  localparam int unsigned FieldRntiValid = 8;
+  localparam int unsigned FieldSizes = 9;
+  localparam int unsigned FieldCceBase = 10;
+  localparam int unsigned FieldCceCount = 11;
+
+  // Event vector positions
+  localparam int unsigned EvFraming = 0;
+  localparam int unsigned EvStrobe = 1;
+  localparam int unsigned EvSlotLost = 2;
+  localparam int unsigned EvOverrun = 3;
+  localparam int unsigned EvDescOvf = 4;
+  localparam int unsigned EvStatOvf = 5;
+  localparam int unsigned EvBusErr = 6;
+  localparam int unsigned EvSlotDone = 7;
+  localparam int unsigned EvDescWritten = 8;
+
+  // C header view
+  import "DPI-C" function int unsigned hnd_c_reg_count();
+  import "DPI-C" function int unsigned hnd_c_reg_offset(input int unsigned index);
+  import "DPI-C" function int unsigned hnd_c_field_count();
+  import "DPI-C" function int unsigned hnd_c_field(input int unsigned index);
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT ports
+  logic                  psel = 1'b0;
+  logic                  penable = 1'b0;
+  logic                  pwrite = 1'b0;
+  logic [ApbAddrW-1:0]   paddr = '0;
+  logic [ApbDataW-1:0]   pwdata = '0;
+  logic [ApbDataW/8-1:0] pstrb = '0;
+  logic [ApbDataW-1:0]   prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic                  turn_start = 1'b0;
+  ctrl_t                 ctrl;
+  bank_t                 bank;
+  logic                  turn_active = 1'b0;
+  logic                  walking = 1'b0;
+  logic                  in_flight = 1'b0;
+  logic                  ingest_half = 1'b0;
+  logic [SlotNumW-1:0]   slot_count = '0;
+  logic                  stats_valid = 1'b0;
+  slot_stats_t           stats = '0;
+  logic [RingIdxW-1:0]   desc_wr_idx = '0;
+  logic [RingIdxW-1:0]   stat_wr_idx = '0;
+  logic [NumEvents-1:0]  evt = '0;
+  logic                  irq;
+
+  hnd_csr #(
+    .NumEngines(Engines),
+    .FastNodes (Fast),
+    .EarlyTerm (Early)
+  ) u_dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .apb_psel_i        (psel),
+    .apb_penable_i     (penable),
+    .apb_pwrite_i      (pwrite),
+    .apb_paddr_i       (paddr),
+    .apb_pwdata_i      (pwdata),
+    .apb_pstrb_i       (pstrb),
+    .apb_prdata_o      (prdata),
+    .apb_pready_o      (pready),
+    .apb_pslverr_o     (pslverr),
+    .turn_start_i      (turn_start),
+    .ctrl_o            (ctrl),
+    .bank_o            (bank),
+    .turn_active_i     (turn_active),
+    .walking_i         (walking),
+    .in_flight_i       (in_flight),
+    .ingest_half_i     (ingest_half),
+    .slot_count_i      (slot_count),
+    .slot_stats_valid_i(stats_valid),
+    .slot_stats_i      (stats),
+    .desc_wr_idx_i     (desc_wr_idx),
+    .stat_wr_idx_i     (stat_wr_idx),
+    .evt_framing_err_i (evt[EvFraming]),
+    .evt_strobe_err_i  (evt[EvStrobe]),
+    .evt_slot_lost_i   (evt[EvSlotLost]),
+    .evt_overrun_i     (evt[EvOverrun]),
+    .evt_desc_ovf_i    (evt[EvDescOvf]),
+    .evt_stat_ovf_i    (evt[EvStatOvf]),
+    .evt_bus_err_i     (evt[EvBusErr]),
+    .evt_slot_done_i   (evt[EvSlotDone]),
+    .evt_desc_written_i(evt[EvDescWritten]),
+    .irq_o             (irq)
+  );
+
+  // Run settings
+  int unsigned seed;
+  int unsigned num_random;
+  longint unsigned cycle = 0;
+  longint unsigned max_cycles;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("transfers=%d", num_random)) num_random = 4000;
+    void'($urandom(seed));
+    max_cycles = 64'(num_random) * 12 + 40000;
+  end
+
+  // Tallies
+  int unsigned n_reads = 0;
+  int unsigned n_writes = 0;
+  int unsigned n_err_unmapped = 0;
+  int unsigned n_err_ro = 0;
+  int unsigned n_partial_strb = 0;
+  int unsigned n_copies = 0;
+  int unsigned n_write_in_turn = 0;
+  int unsigned n_commit_in_turn = 0;
+  int unsigned n_set_clear_meet = 0;
+  int unsigned n_irq_high = 0;
+  int unsigned n_saturated = 0;
+  int unsigned n_stats = 0;
+  int unsigned n_first_cycle = 0;
+  int unsigned n_resets = 0;
+  int unsigned n_header_items = 0;
+
+  // ------------------------------------------------------------------
+  // Register model
+  // ------------------------------------------------------------------
+
+  logic [31:0] m_ctrl;
+  logic [31:0] m_margin;
+  logic [31:0] m_mstop;
+  logic        m_commit;
+  logic [31:0] m_irq_en;
+  logic [31:0] m_irq_pend;
+  logic        m_bus_err;
+  logic [31:0] m_ring[2][4];
+  logic [31:0] m_stats[8];
+  logic [31:0] m_err[6];
+  logic [31:0] m_sh_count;
+  logic [31:0] m_act_count;
+  logic [31:0] m_sh_entry[TableDepth];
+  logic [31:0] m_act_entry[TableDepth];
+  logic [31:0] m_sh_car[NumCarriers][NumCarFields];
+  logic [31:0] m_act_car[NumCarriers][NumCarFields];
+  logic        m_first;
+
+  // Ring register slots
+  localparam int unsigned RingBaseLo = 0;
+  localparam int unsigned RingBaseHi = 1;
+  localparam int unsigned RingSizeLog = 2;
+  localparam int unsigned RingRdIdx = 3;
+
+  function automatic logic [31:0] strb_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic logic [31:0] merged(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    return (old & ~strb_mask(strb)) | (data & strb_mask(strb));
+  endfunction
+
+  task automatic model_reset();
+    m_ctrl = CtrlReset;
+    m_margin = MarginReset;
+    m_mstop = MstopReset;
+    m_commit = 1'b0;
+    m_irq_en = '0;
+    m_irq_pend = '0;
+    m_bus_err = 1'b0;
+    foreach (m_ring[r, i]) m_ring[r][i] = '0;
+    foreach (m_stats[i]) m_stats[i] = '0;
+    foreach (m_err[i]) m_err[i] = '0;
+    m_sh_count = '0;
+    m_act_count = '0;
+    foreach (m_sh_entry[i]) begin
+      m_sh_entry[i] = '0;
+      m_act_entry[i] = '0;
+    end
+    foreach (m_sh_car[c, f]) begin
+      m_sh_car[c][f] = '0;
+      m_act_car[c][f] = '0;
+    end
+  endtask
+
+  // Kinds of address
+  typedef enum int {
+    KUnmapped,
+    KRw,
+    KRo,
+    KW1c,
+    KCommit,
+    KBank
+  } kind_e;
+
+  function automatic int ring_of(logic [11:0] w, output int slot);
+    for (int r = 0; r < 2; r++) begin
+      logic [11:0] base = (r == 0) ? RegDescBaseLo : RegStatBaseLo;
+      if (w == base) begin slot = RingBaseLo; return r; end
+      if (w == base + 4) begin slot = RingBaseHi; return r; end
+      if (w == base + 8) begin slot = RingSizeLog; return r; end
+      if (w == base + 16) begin slot = RingRdIdx; return r; end
+    end
+    return -1;
+  endfunction
+
+  function automatic kind_e kind_of(logic [11:0] addr);
+    logic [11:0] w = addr & 12'hFFC;
+    int slot;
+    if (w inside {RegId, RegBuild, RegStatus, RegSlotCount, RegDescWrIdx, RegStatWrIdx})
+      return KRo;
+    if (w >= RegCntSlot && w <= RegCntMissing) return KRo;
+    if (w >= RegErrFraming && w <= RegErrSlotLost) return KRo;
+    if (w inside {RegIrqPending, RegBusErrStatus}) return KW1c;
+    if (w == RegCommit) return KCommit;
+    if (w inside {RegCtrl, RegMarginThresh, RegMstopThresh, RegIrqEnable}) return KRw;
+    if (ring_of(w, slot) >= 0) return KRw;
+    if (w == RegTableCount) return KBank;
+    if (w >= 12'h100 && w < 12'h200) return KBank;
+    if (w >= 12'h200 && w < 12'h300 && w[5:2] < NumCarFields) return KBank;
+    return KUnmapped;
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [11:0] addr);
+    logic [11:0] w = addr & 12'hFFC;
+    int slot;
+    int r;
+    r = ring_of(w, slot);
+    if (r >= 0) return m_ring[r][slot];
+    if (w >= RegCntSlot && w <= RegCntMissing) return m_stats[(w-RegCntSlot)/4];
+    if (w >= RegErrFraming && w <= RegErrSlotLost) return m_err[(w-RegErrFraming)/4];
+    if (w >= 12'h100 && w < 12'h200) return m_sh_entry[(w-12'h100)/4];
+    if (w >= 12'h200 && w < 12'h300 && w[5:2] < NumCarFields) return m_sh_car[w[7:6]][w[5:2]];
+    case (w)
+      RegId: return IdValue;
+      RegBuild: return BuildValue;
+      RegCtrl: return m_ctrl;
+      RegCommit: return 32'(m_commit);
+      RegTableCount: return m_sh_count;
+      RegMarginThresh: return m_margin;
+      RegMstopThresh: return m_mstop;
+      RegStatus: return {28'd0, ingest_half, in_flight, walking, turn_active};
+      RegIrqEnable: return m_irq_en;
+      RegIrqPending: return m_irq_pend;
+      RegSlotCount: return 32'(slot_count);
+      RegBusErrStatus: return 32'(m_bus_err);
+      RegDescWrIdx: return 32'(desc_wr_idx);
+      RegStatWrIdx: return 32'(stat_wr_idx);
+      default: return '0;
+    endcase
+  endfunction
+
+  task automatic model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [11:0] w = addr & 12'hFFC;
+    logic [31:0] value;
+    int slot;
+    int r;
+    r = ring_of(w, slot);
+    if (r >= 0) begin
+      value = merged(m_ring[r][slot], data, strb);
+      case (slot)
+        RingBaseLo: m_ring[r][slot] = value;
+        RingBaseHi: m_ring[r][slot] = value & BaseHiMask;
+        RingSizeLog: m_ring[r][slot] = value & SizeLogMask;
+        default: m_ring[r][slot] = value & IdxMask;
+      endcase
+    end else if (w >= 12'h100 && w < 12'h200) begin
+      m_sh_entry[(w-12'h100)/4] = merged(m_sh_entry[(w-12'h100)/4], data, strb) & EntryFieldMask;
+    end else if (w >= 12'h200 && w < 12'h300 && w[5:2] < NumCarFields) begin
+      value = merged(m_sh_car[w[7:6]][w[5:2]], data, strb);
+      case (int'(w[5:2]))
+        FieldRntiValid: value &= RntiValidMask;
+        FieldSizes: ;
+        FieldCceBase: value &= CceBaseMask;
+        FieldCceCount: if (value > CcesPerHalf) value = CcesPerHalf;
+        default: value &= RntiMask;
+      endcase
+      m_sh_car[w[7:6]][w[5:2]] = value;
+    end else begin
+      case (w)
+        RegCtrl: m_ctrl = merged(m_ctrl, data, strb) & CtrlMask;
+        RegCommit: if (strb[0] && data[0]) m_commit = 1'b1;
+        RegTableCount: begin
+          value = merged(m_sh_count, data, strb);
+          m_sh_count = (value > TableDepth) ? TableDepth : value;
+        end
+        RegMarginThresh: m_margin = merged(m_margin, data, strb) & MarginMask;
+        RegMstopThresh: m_mstop = merged(m_mstop, data, strb) & MstopMask;
+        RegIrqEnable: m_irq_en = merged(m_irq_en, data, strb) & IrqMask;
+        RegIrqPending: m_irq_pend &= ~(data & strb_mask(strb));
+        RegBusErrStatus: if (strb[0] && data[0]) m_bus_err = 1'b0;
+        default: ;
+      endcase
+    end
+  endtask
+
+  function automatic logic [31:0] entry_word(entry_t e);
+    return 32'(e.first_cce) | (32'(e.al) << EntryAlShift) | (32'(e.carrier) << EntryCarrierShift) |
+        (32'(e.size_mask) << EntryMaskShift) | (32'(e.prio) << EntryPrioShift);
+  endfunction
+
+  function automatic logic [31:0] car_field(carrier_t car, int f);
+    if (f < NumRntis) return 32'(car.rnti[f]);
+    case (f)
+      FieldRntiValid: return 32'(car.rnti_valid);
+      FieldSizes: return {car.size_a[3], car.size_a[2], car.size_a[1], car.size_a[0]};
+      FieldCceBase: return 32'(car.cce_base);
+      default: return 32'(car.cce_count);
+    endcase
+  endfunction
+
+  // Outputs against the model, before the edge updates either
+  task automatic check_outputs();
+    logic [31:0] pend_en = m_irq_pend & m_irq_en;
+    if (pready !== !m_first) $fatal(1, "cycle %0d: PREADY %b", cycle, pready);
+    if (irq !== |pend_en) $fatal(1, "cycle %0d: irq %b, pending %h enable %h", cycle, irq,
+                                 m_irq_pend, m_irq_en);
+    if (irq) n_irq_high++;
+    if (ctrl.enable !== m_ctrl[0] || ctrl.et_enable !== m_ctrl[1] ||
+        32'(ctrl.margin_thresh) !== m_margin || 32'(ctrl.mstop_thresh) !== m_mstop ||
+        ctrl.desc_base !== {m_ring[0][RingBaseHi][7:0], m_ring[0][RingBaseLo]} ||
+        32'(ctrl.desc_size_log) !== m_ring[0][RingSizeLog] ||
+        32'(ctrl.desc_rd_idx) !== m_ring[0][RingRdIdx] ||
+        ctrl.stat_base !== {m_ring[1][RingBaseHi][7:0], m_ring[1][RingBaseLo]} ||
+        32'(ctrl.stat_size_log) !== m_ring[1][RingSizeLog] ||
+        32'(ctrl.stat_rd_idx) !== m_ring[1][RingRdIdx]) begin
+      $fatal(1, "cycle %0d: control outputs differ from the model", cycle);
+    end
+    if (32'(bank.count) !== m_act_count) begin
+      $fatal(1, "cycle %0d: active count %0d, expected %0d", cycle, bank.count, m_act_count);
+    end
+    for (int i = 0; i < TableDepth; i++) begin
+      if (entry_word(bank.entry[i]) !== m_act_entry[i]) begin
+        $fatal(1, "cycle %0d: active entry %0d is %h, expected %h", cycle, i,
+               entry_word(bank.entry[i]), m_act_entry[i]);
+      end
+    end
+    for (int c = 0; c < NumCarriers; c++) begin
+      for (int f = 0; f < NumCarFields; f++) begin
+        if (car_field(bank.carrier[c], f) !== m_act_car[c][f]) begin
+          $fatal(1, "cycle %0d: active carrier %0d field %0d is %h, expected %h", cycle, c, f,
+                 car_field(bank.carrier[c], f), m_act_car[c][f]);
+        end
+      end
+    end
+  endtask
+
+  logic [31:0] next_rdata;
+  logic        next_err;
+  logic        setup_first = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_reset();
+      m_first = 1'b1;
+    end else begin
+      logic done;
+      logic [31:0] irq_set;
+      logic [31:0] irq_clear;
+
+      cycle++;
+      if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+      check_outputs();
+
+      // Completing transfer against the values of the cycle before
+      done = psel && penable && pready;
+      if (done) begin
+        if (pslverr !== next_err) begin
+          $fatal(1, "cycle %0d: PSLVERR %b for %s of %h, expected %b", cycle, pslverr,
+                 pwrite ? "write" : "read", paddr, next_err);
+        end
+        if (!pwrite && prdata !== next_rdata) begin
+          $fatal(1, "cycle %0d: read of %h gave %h, expected %h", cycle, paddr, prdata,
+                 next_rdata);
+        end
+        if (pwrite) n_writes++;
+        else n_reads++;
+        if (next_err && kind_of(paddr) == KUnmapped) n_err_unmapped++;
+        if (next_err && kind_of(paddr) == KRo) n_err_ro++;
+        if (pwrite && pstrb != 4'hF && pstrb != 4'h0) n_partial_strb++;
+        if (setup_first) n_first_cycle++;
+      end else if (pslverr !== 1'b0) begin
+        $fatal(1, "cycle %0d: PSLVERR outside a completing transfer", cycle);
+      end
+      if (psel && !penable) setup_first = m_first;
+      next_rdata = model_read(paddr);
+      next_err = kind_of(paddr) == KUnmapped || (pwrite && kind_of(paddr) == KRo);
+
+      // Commit sampled at the turn start, before this cycle's write
+      if (turn_start) begin
+        if (m_commit) begin
+          m_act_count = m_sh_count;
+          m_act_entry = m_sh_entry;
+          m_act_car = m_sh_car;
+          n_copies++;
+        end
+        m_commit = 1'b0;
+        if (done && pwrite && kind_of(paddr) == KBank) n_write_in_turn++;
+        if (done && pwrite && kind_of(paddr) == KCommit && pwdata[0]) n_commit_in_turn++;
+      end
+
+      // Interrupt causes
+      irq_set = '0;
+      irq_set[IrqSlotDone] = evt[EvSlotDone];
+      irq_set[IrqDescWritten] = evt[EvDescWritten];
+      irq_set[IrqRingOverflow] = evt[EvDescOvf] | evt[EvStatOvf];
+      irq_set[IrqBusError] = evt[EvBusErr];
+      irq_set[IrqStreamError] = evt[EvFraming] | evt[EvStrobe];
+      irq_set[IrqOverrun] = evt[EvOverrun] | evt[EvSlotLost];
+
+      // Write, then the events, which win over a clear of the same bit
+      irq_clear = '0;
+      if (done && pwrite && !next_err_of(paddr)) begin
+        if ((paddr & 12'hFFC) == RegIrqPending) irq_clear = pwdata & strb_mask(pstrb);
+        model_write(paddr, pwdata, pstrb);
+      end
+      if ((irq_set & irq_clear) != 0) n_set_clear_meet++;
+      m_irq_pend |= irq_set;
+      if (evt[EvBusErr]) m_bus_err = 1'b1;
+
+      // Counters
+      if (stats_valid) begin
+        m_stats[0] = 32'(stats.slot);
+        m_stats[1] = 32'(stats.jobs_decoded);
+        m_stats[2] = 32'(stats.entries_merged);
+        m_stats[3] = 32'(stats.detected);
+        m_stats[4] = 32'(stats.early_term);
+        m_stats[5] = 32'(stats.dropped);
+        m_stats[6] = 32'(stats.invalid);
+        m_stats[7] = 32'(stats.missing_cce);
+        n_stats++;
+      end
+      count_error(0, evt[EvFraming]);
+      count_error(1, evt[EvStrobe]);
+      count_error(2, evt[EvDescOvf]);
+      count_error(3, evt[EvStatOvf]);
+      count_error(4, evt[EvBusErr]);
+      count_error(5, evt[EvSlotLost]);
+
+      m_first = 1'b0;
+    end
+  end
+
+  function automatic logic next_err_of(logic [11:0] addr);
+    return kind_of(addr) == KUnmapped || kind_of(addr) == KRo;
+  endfunction
+
+  task automatic count_error(int i, logic pulse);
+    if (pulse) begin
+      if (m_err[i] == '1) n_saturated++;
+      else m_err[i]++;
+    end
+  endtask
+
+  // Outputs in reset
+  always @(negedge clk) begin
+    if (!rst_n && (pready !== 1'b0 || irq !== 1'b0 || pslverr !== 1'b0)) begin
+      $fatal(1, "outputs active in reset");
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stimulus
+  // ------------------------------------------------------------------
+
+  // Background events, status, stats and turn starts
+  bit bg_on = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      evt = '0;
+      turn_start = 1'b0;
+      stats_valid = 1'b0;
+    end else if (bg_on) begin
+      for (int i = 0; i < NumEvents; i++) evt[i] = ($urandom_range(24) == 0);
+      turn_start = ($urandom_range(30) == 0);
+      stats_valid = ($urandom_range(40) == 0);
+      stats = {$urandom(), $urandom(), $urandom(), $urandom()};
+      if ($urandom_range(7) == 0) begin
+        {turn_active, walking, in_flight, ingest_half} = 4'($urandom());
+        slot_count = SlotNumW'($urandom());
+        desc_wr_idx = RingIdxW'($urandom());
+        stat_wr_idx = RingIdxW'($urandom());
+      end
+    end
+  end
+
+  // One APB transfer. Optional stimulus lands in its completing cycle.
+  task automatic apb(input logic wr, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err,
+                     input logic turn_at_end = 1'b0,
+                     input logic [NumEvents-1:0] evt_at_end = '0);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = wr;
+    paddr = addr;
+    pwdata = wr ? data : $urandom();
+    pstrb = wr ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    while (pready !== 1'b1) @(negedge clk);
+    if (turn_at_end) turn_start = 1'b1;
+    if (evt_at_end != 0) evt = evt_at_end;
+    rdata = prdata;
+    err = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    if (turn_at_end) turn_start = 1'b0;
+    if (evt_at_end != 0) evt = '0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
+                    input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic err;
+    apb(1'b1, addr, data, strb, rdata, err);
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] rdata);
+    logic err;
+    apb(1'b0, addr, '0, 4'h0, rdata, err);
+  endtask
+
+  task automatic idle(int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic pulse_turn();
+    @(negedge clk);
+    turn_start = 1'b1;
+    @(negedge clk);
+    turn_start = 1'b0;
+  endtask
+
+  task automatic expect_value(string what, logic [31:0] got, logic [31:0] want);
+    if (got !== want) $fatal(1, "%s: %h, expected %h", what, got, want);
+  endtask
+
+  // Every mapped address
+  logic [11:0] mapped_addrs[$];
+
+  initial begin
+    for (int a = 0; a < 'h300; a += 4) begin
+      if (kind_of(12'(a)) != KUnmapped) mapped_addrs.push_back(12'(a));
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // C header against the package
+  // ------------------------------------------------------------------
+
+  task automatic check_header();
+    logic [11:0] pkg_offsets[$] = '{
+        RegId, RegBuild, RegCtrl, RegCommit,
+        RegTableCount, RegMarginThresh, RegMstopThresh, RegStatus,
+        RegIrqEnable, RegIrqPending, RegSlotCount, RegBusErrStatus,
+        RegDescBaseLo, RegDescBaseHi, RegDescSizeLog, RegDescWrIdx,
+        RegDescRdIdx, RegStatBaseLo, RegStatBaseHi, RegStatSizeLog,
+        RegStatWrIdx, RegStatRdIdx,
+        RegCntSlot, RegCntJobs, RegCntMerged, RegCntDetected,
+        RegCntEarly, RegCntDropped, RegCntInvalid, RegCntMissing,
+        RegErrFraming, RegErrStrobe, RegErrDescOvf, RegErrStatOvf,
+        RegErrBus, RegErrSlotLost,
+        RegEntryBase, RegCarrierBase, 12'(CarrierStride),
+        CarRnti0, CarRntiValid, CarSizes, CarCceBase, CarCceCount,
+        RegEntryBase, RegEntryBase + 12'(4 * (TableDepth - 1)),
+        RegCarrierBase + CarRnti0,
+        RegCarrierBase + 12'(3 * CarrierStride) + CarRnti0 + 12'(4 * (NumRntis - 1)),
+        RegCarrierBase + 12'(1 * CarrierStride) + CarRntiValid,
+        RegCarrierBase + 12'(2 * CarrierStride) + CarSizes,
+        RegCarrierBase + 12'(3 * CarrierStride) + CarCceBase,
+        RegCarrierBase + 12'(3 * CarrierStride) + CarCceCount
+    };
+    // Field shifts and in-place masks as the model above uses them
+    logic [31:0] fields[$] = '{
+        0, 32'h3, 4, 32'h10, 5, 32'h20, 8, 32'hF00,
+        0, 32'h1, 1, 32'h2,
+        0, 32'h1,
+        0, 32'h7F,
+        0, MarginMask,
+        0, MstopMask,
+        0, 32'h1, 1, 32'h2, 2, 32'h4, 3, 32'h8,
+        0, 32'h1,
+        0, 32'hFF, EntryAlShift, 32'h7 << EntryAlShift,
+        EntryCarrierShift, 32'h3 << EntryCarrierShift,
+        EntryMaskShift, 32'hF << EntryMaskShift,
+        EntryPrioShift, 32'h3 << EntryPrioShift,
+        0, 32'hFF, 24, 32'hFF00_0000,
+        0, RntiMask, 0, RntiValidMask, 0, CceBaseMask, 0, 32'h1FF,
+        0, BaseHiMask, 0, SizeLogMask, 0, IdxMask, 0, 32'hFFFF, 0, IrqMask,
+        IrqSlotDone, IrqDescWritten, IrqRingOverflow, IrqBusError, IrqStreamError, IrqOverrun,
+        TableDepth, NumCarriers, NumRntis, BlockId
+    };
+
+    if (hnd_c_reg_count() != pkg_offsets.size()) begin
+      $fatal(1, "C header lists %0d offsets, the package %0d", hnd_c_reg_count(),
+             pkg_offsets.size());
+    end
+    foreach (pkg_offsets[i]) begin
+      if (hnd_c_reg_offset(i) != 32'(pkg_offsets[i])) begin
+        $fatal(1, "C header offset %0d is %h, the package has %h", i, hnd_c_reg_offset(i),
+               pkg_offsets[i]);
+      end
+      n_header_items++;
+    end
+    if (hnd_c_field_count() != fields.size()) begin
+      $fatal(1, "C header lists %0d field values, expected %0d", hnd_c_field_count(),
+             fields.size());
+    end
+    foreach (fields[i]) begin
+      if (hnd_c_field(i) != fields[i]) begin
+        $fatal(1, "C header field value %0d is %h, expected %h", i, hnd_c_field(i), fields[i]);
+      end
+      n_header_items++;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Directed sequences
+  // ------------------------------------------------------------------
+
+  task automatic read_all();
+    logic [31:0] value;
+    foreach (mapped_addrs[i]) rd(mapped_addrs[i], value);
+  endtask
+
+  task automatic reset_values();
+    logic [31:0] value;
+    read_all();
+    rd(RegId, value);
+    expect_value("ID", value, 32'h484E_0100);
+    rd(RegCtrl, value);
+    expect_value("CTRL after reset", value, 32'h2);
+    rd(RegMstopThresh, value);
+    expect_value("MSTOP_THRESH after reset", value, 32'hFFFF);
+    rd(RegBuild, value);
+    expect_value("BUILD", value, BuildValue);
+  endtask
+
+  task automatic access_types();
+    logic [31:0] value;
+    logic err;
+    foreach (mapped_addrs[i]) begin
+      logic [11:0] a = mapped_addrs[i];
+      wr(a, $urandom());
+      wr(a, $urandom(), 4'($urandom()));
+      apb(1'b1, a, $urandom(), 4'hF, value, err);
+      if (err !== (kind_of(a) == KRo)) $fatal(1, "PSLVERR %b on a write to %h", err, a);
+      rd(a, value);
+    end
+    for (int i = 0; i < 200; i++) begin
+      logic [11:0] a;
+      do a = 12'($urandom()); while (kind_of(a) != KUnmapped);
+      apb(i % 2 == 0, a, $urandom(), 4'hF, value, err);
+      if (err !== 1'b1) $fatal(1, "no PSLVERR at unmapped %h", a);
+      if (i % 2 == 1 && value !== '0) $fatal(1, "unmapped read returned %h", value);
+    end
+  endtask
+
+  // Writes the shadow table and carriers from local copies, so that the active bank can be
+  // checked against what software meant
+  logic [31:0] sw_entry[TableDepth];
+  logic [31:0] sw_car[NumCarriers][NumCarFields];
+
+  task automatic write_table(int unsigned count);
+    wr(RegTableCount, count);
+    for (int i = 0; i < TableDepth; i++) begin
+      sw_entry[i] = $urandom() & EntryFieldMask;
+      wr(RegEntryBase + 12'(4 * i), sw_entry[i]);
+    end
+  endtask
+
+  task automatic write_carriers();
+    for (int c = 0; c < NumCarriers; c++) begin
+      for (int f = 0; f < NumCarFields; f++) begin
+        logic [31:0] value = $urandom();
+        case (f)
+          FieldRntiValid: value &= RntiValidMask;
+          FieldSizes: ;
+          FieldCceBase: value &= CceBaseMask;
+          FieldCceCount: value = $urandom_range(CcesPerHalf);
+          default: value &= RntiMask;
+        endcase
+        sw_car[c][f] = value;
+        wr(RegCarrierBase + 12'(c * CarrierStride + 4 * f), value);
+      end
+    end
+  endtask
+
+  task automatic expect_active(string what, int unsigned count);
+    idle(1);
+    if (32'(bank.count) !== count) $fatal(1, "%s: active count %0d", what, bank.count);
+    for (int i = 0; i < TableDepth; i++) begin
+      expect_value({what, ": active entry"}, entry_word(bank.entry[i]), sw_entry[i]);
+    end
+    for (int c = 0; c < NumCarriers; c++) begin
+      for (int f = 0; f < NumCarFields; f++) begin
+        expect_value({what, ": active carrier field"}, car_field(bank.carrier[c], f),
+                     sw_car[c][f]);
+      end
+    end
+  endtask
+
+  task automatic bank_sequences();
+    logic [31:0] value;
+    logic err;
+    logic [31:0] old_entry;
+
+    // Commit copies the shadow at the next turn only
+    write_carriers();
+    write_table(20);
+    wr(RegCommit, 1);
+    rd(RegCommit, value);
+    expect_value("COMMIT pending", value, 1);
+    idle(3);
+    if (bank.count !== 0) $fatal(1, "bank copied without a turn");
+    pulse_turn();
+    expect_active("first commit", 20);
+    rd(RegCommit, value);
+    expect_value("COMMIT after the turn", value, 0);
+
+    // A turn without a commit leaves the active bank alone
+    wr(RegEntryBase, 32'h0300_1234);
+    pulse_turn();
+    expect_active("turn without commit", 20);
+
+    // Table-only rewrite keeps the carrier records
+    write_table(33);
+    wr(RegCommit, 1);
+    pulse_turn();
+    expect_active("table-only rewrite", 33);
+
+    // A shadow write in the turn cycle belongs to the next commit
+    old_entry = sw_entry[5];
+    wr(RegCommit, 1);
+    apb(1'b1, RegEntryBase + 12'(4 * 5), 32'h0201_0307, 4'hF, value, err, 1'b1);
+    sw_entry[5] = old_entry;
+    expect_active("write in the turn cycle", 33);
+    rd(RegEntryBase + 12'(4 * 5), value);
+    expect_value("shadow after the turn-cycle write", value, 32'h0201_0307 & EntryFieldMask);
+    rd(RegCommit, value);
+    expect_value("COMMIT after the turn-cycle write", value, 0);
+    wr(RegCommit, 1);
+    pulse_turn();
+    sw_entry[5] = 32'h0201_0307 & EntryFieldMask;
+    expect_active("write taken at the next commit", 33);
+
+    // A COMMIT write in the turn cycle without a pending commit waits for the next turn
+    wr(RegTableCount, 7);
+    apb(1'b1, RegCommit, 1, 4'hF, value, err, 1'b1);
+    expect_active("commit written in the turn cycle", 33);
+    rd(RegCommit, value);
+    expect_value("COMMIT kept for the next turn", value, 1);
+    pulse_turn();
+    expect_active("commit taken at the next turn", 7);
+
+    // A COMMIT write in the turn cycle with one pending: copy now and stay pending
+    wr(RegCommit, 1);
+    wr(RegTableCount, 64 + 5);
+    apb(1'b1, RegCommit, 1, 4'h1, value, err, 1'b1);
+    expect_active("pending commit with a COMMIT write in the turn", 64);
+    rd(RegCommit, value);
+    expect_value("COMMIT still pending", value, 1);
+    wr(RegTableCount, 12);
+    pulse_turn();
+    expect_active("copy of the commit written in the turn", 12);
+
+    // PSTRB on an entry and CCE_COUNT saturation
+    wr(RegEntryBase + 12'(4 * 9), 32'hFFFF_FFFF, 4'b0100);
+    rd(RegEntryBase + 12'(4 * 9), value);
+    expect_value("entry under PSTRB", value, (sw_entry[9] & 32'hFF00_FFFF) | 32'h000F_0000);
+    wr(RegCarrierBase + CarCceCount, 32'h0000_0101);
+    rd(RegCarrierBase + CarCceCount, value);
+    expect_value("CCE_COUNT above 256", value, 256);
+    wr(RegCarrierBase + CarCceCount, 32'h0000_0300, 4'b0010);
+    rd(RegCarrierBase + CarCceCount, value);
+    expect_value("CCE_COUNT byte 1 above 256", value, 256);
+  endtask
+
+  task automatic irq_sequences();
+    logic [31:0] value;
+    logic err;
+
+    wr(RegIrqEnable, 32'h3F);
+    for (int e = 0; e < NumEvents; e++) begin
+      logic [NumEvents-1:0] one = NumEvents'(1) << e;
+      @(negedge clk);
+      evt = one;
+      @(negedge clk);
+      evt = '0;
+      rd(RegIrqPending, value);
+      if (value == 0 || irq !== 1'b1) $fatal(1, "event %0d raised nothing", e);
+      wr(RegIrqPending, value);
+      rd(RegIrqPending, value);
+      expect_value("pending after W1C", value, 0);
+    end
+
+    // Set and clear of one bit in one cycle: the set wins
+    @(negedge clk);
+    evt = NumEvents'(1) << EvSlotDone;
+    @(negedge clk);
+    evt = '0;
+    apb(1'b1, RegIrqPending, 32'h3F, 4'hF, value, err, 1'b0, NumEvents'(1) << EvSlotDone);
+    rd(RegIrqPending, value);
+    expect_value("set wins over W1C", value, 32'(1) << IrqSlotDone);
+    apb(1'b1, RegBusErrStatus, 1, 4'hF, value, err, 1'b0, NumEvents'(1) << EvBusErr);
+    rd(RegBusErrStatus, value);
+    expect_value("bus error set wins", value, 1);
+    wr(RegBusErrStatus, 1, 4'h2);
+    rd(RegBusErrStatus, value);
+    expect_value("bus error kept without its byte strobe", value, 1);
+    wr(RegBusErrStatus, 1);
+    rd(RegBusErrStatus, value);
+    expect_value("bus error cleared", value, 0);
+    wr(RegIrqPending, 32'h3F);
+
+    // Enable masks the level
+    wr(RegIrqEnable, 32'(1) << IrqOverrun);
+    @(negedge clk);
+    evt = NumEvents'(1) << EvFraming;
+    @(negedge clk);
+    evt = '0;
+    idle(1);
+    if (irq !== 1'b0) $fatal(1, "masked cause raised irq");
+    wr(RegIrqEnable, 32'(1) << IrqStreamError);
+    idle(1);
+    if (irq !== 1'b1) $fatal(1, "enabled cause did not raise irq");
+    wr(RegIrqPending, 32'h3F);
+  endtask
+
+  task automatic counter_sequences();
+    logic [31:0] value;
+
+    // Latched per-slot counters
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      stats = {$urandom(), $urandom(), $urandom(), $urandom()};
+      stats_valid = 1'b1;
+      @(negedge clk);
+      stats_valid = 1'b0;
+      stats = {$urandom(), $urandom(), $urandom(), $urandom()};
+      for (int r = 0; r < 8; r++) rd(RegCntSlot + 12'(4 * r), value);
+    end
+
+    // Saturation: the counters are loaded near the top, in the model as well
+    @(negedge clk);
+    force u_dut.err_cnt_q = {6{32'hFFFF_FFFD}};
+    foreach (m_err[i]) m_err[i] = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release u_dut.err_cnt_q;
+    for (int n = 0; n < 5; n++) begin
+      @(negedge clk);
+      evt = '1;
+      @(negedge clk);
+      evt = '0;
+    end
+    for (int r = 0; r < 6; r++) begin
+      rd(RegErrFraming + 12'(4 * r), value);
+      expect_value("saturated error counter", value, 32'hFFFF_FFFF);
+    end
+    wr(RegIrqPending, 32'h3F);
+  endtask
+
+  // Reset while a transfer is under way, then a transfer in the first cycle after it
+  task automatic reset_mid_transfer(bit in_setup);
+    logic [31:0] value;
+    logic [11:0] a = mapped_addrs[$urandom_range(mapped_addrs.size() - 1)];
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = a;
+    pwdata = $urandom();
+    pstrb = 4'hF;
+    if (!in_setup) begin
+      @(negedge clk);
+      penable = 1'b1;
+    end
+    #2;
+    rst_n = 1'b0;
+    n_resets++;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    repeat (ResetHold) @(posedge clk);
+    #3;
+    rst_n = 1'b1;
+    rd(mapped_addrs[$urandom_range(mapped_addrs.size() - 1)], value);
+  endtask
+
+  task automatic random_traffic(int unsigned n);
+    logic [31:0] value;
+    logic err;
+    for (int i = 0; i < n; i++) begin
+      logic [11:0] a;
+      int unsigned pick = $urandom_range(99);
+      if (pick < 60) a = mapped_addrs[$urandom_range(mapped_addrs.size() - 1)];
+      else if (pick < 75) a = 12'($urandom());
+      else if (pick < 85) a = RegIrqPending;
+      else if (pick < 92) a = RegCommit;
+      else a = 12'($urandom_range(3)) | mapped_addrs[$urandom_range(mapped_addrs.size() - 1)];
+      apb($urandom_range(1), a, ($urandom_range(3) == 0) ? 32'hFFFF_FFFF : $urandom(),
+          ($urandom_range(2) == 0) ? 4'($urandom()) : 4'hF, value, err);
+      if ($urandom_range(3) == 0) idle($urandom_range(3));
+      if (i == n / 3 || i == 2 * n / 3) reset_mid_transfer(i == n / 3);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Test
+  // ------------------------------------------------------------------
+
+  initial begin
+    logic [31:0] value;
+    repeat (ResetHold) @(posedge clk);
+    #3 rst_n = 1'b1;
+
+    // Transfer whose setup phase is the first cycle after reset
+    rd(RegId, value);
+    expect_value("ID in the first transfer", value, 32'h484E_0100);
+
+    check_header();
+    reset_values();
+    access_types();
+    bank_sequences();
+    irq_sequences();
+    counter_sequences();
+
+    bg_on = 1'b1;
+    random_traffic(num_random);
+    bg_on = 1'b0;
+    idle(4);
+    evt = '0;
+    turn_start = 1'b0;
+    stats_valid = 1'b0;
+    idle(2);
+    read_all();
+
+    $display("reads %0d, writes %0d, PSLVERR unmapped %0d, read-only %0d, partial PSTRB %0d",
+             n_reads, n_writes, n_err_unmapped, n_err_ro, n_partial_strb);
+    $display("copies %0d, shadow writes in a turn %0d, COMMIT writes in a turn %0d", n_copies,
+             n_write_in_turn, n_commit_in_turn);
+    $display("set and clear in one cycle %0d, irq cycles %0d, saturated %0d, stats %0d",
+             n_set_clear_meet, n_irq_high, n_saturated, n_stats);
+    $display("resets %0d, first-cycle transfers %0d, header items %0d", n_resets, n_first_cycle,
+             n_header_items);
+    if (n_reads < 500 || n_writes < 500 || n_err_unmapped == 0 || n_err_ro == 0 ||
+        n_partial_strb == 0 || n_copies < 5 || n_write_in_turn == 0 || n_commit_in_turn < 2 ||
+        n_set_clear_meet < 2 || n_irq_high == 0 || n_saturated == 0 || n_stats < 3 ||
+        n_resets != 2 || n_first_cycle < 3 || n_header_items == 0) begin
+      $fatal(1, "a case was never reached");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

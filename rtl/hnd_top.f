@@ -1,0 +1,31 @@
++incdir+rtl/include
+rtl/hnd_pkg.sv
+rtl/hnd_tables.sv
+rtl/hnd_rst_sync.sv
+rtl/hnd_ram_1p.sv
+rtl/hnd_ram_1r1w.sv
+rtl/hnd_code.sv
+rtl/hnd_crc.sv
+rtl/hnd_crc_final.sv
+rtl/hnd_crc_pos.sv
+rtl/hnd_csr.sv
+rtl/hnd_csr_bank.sv
+rtl/hnd_ingest.sv
+rtl/hnd_pathmem.sv
+rtl/hnd_pmsort.sv
+rtl/hnd_ratercv.sv
+rtl/hnd_result.sv
+rtl/hnd_result_fifo.sv
+rtl/hnd_sched.sv
+rtl/hnd_sched_jobs.sv
+rtl/hnd_sched_rob.sv
+rtl/hnd_sched_walk.sv
+rtl/hnd_scl.sv
+rtl/hnd_scl_chbuf.sv
+rtl/hnd_scl_ctrl.sv
+rtl/hnd_scl_list.sv
+rtl/hnd_scl_llrmem.sv
+rtl/hnd_scl_pe.sv
+rtl/hnd_scl_psum.sv
+rtl/hnd_scl_result.sv
+rtl/hnd_top.sv

@@ -1,0 +1,151 @@
+/* Hunedoara-SCL register map: APB byte offsets, field shifts and in-place masks */
+#ifndef HND_REGS_H
+#define HND_REGS_H
+
+/* Block */
+#define HND_REG_ID                 0x000u
+#define HND_REG_BUILD              0x004u
+#define HND_REG_CTRL               0x008u
+#define HND_REG_COMMIT             0x00Cu
+#define HND_REG_TABLE_COUNT        0x010u
+#define HND_REG_MARGIN_THRESH      0x014u
+#define HND_REG_MSTOP_THRESH       0x018u
+#define HND_REG_STATUS             0x01Cu
+#define HND_REG_IRQ_ENABLE         0x020u
+#define HND_REG_IRQ_PENDING        0x024u
+#define HND_REG_SLOT_COUNT         0x028u
+#define HND_REG_BUS_ERR_STATUS     0x02Cu
+
+/* Descriptor and status rings */
+#define HND_REG_DESC_BASE_LO       0x030u
+#define HND_REG_DESC_BASE_HI       0x034u
+#define HND_REG_DESC_SIZE_LOG      0x038u
+#define HND_REG_DESC_WR_IDX        0x03Cu
+#define HND_REG_DESC_RD_IDX        0x040u
+#define HND_REG_STAT_BASE_LO       0x050u
+#define HND_REG_STAT_BASE_HI       0x054u
+#define HND_REG_STAT_SIZE_LOG      0x058u
+#define HND_REG_STAT_WR_IDX        0x05Cu
+#define HND_REG_STAT_RD_IDX        0x060u
+
+/* Per-slot counters, latched at the end of each slot */
+#define HND_REG_CNT_SLOT           0x080u
+#define HND_REG_CNT_JOBS           0x084u
+#define HND_REG_CNT_MERGED         0x088u
+#define HND_REG_CNT_DETECTED       0x08Cu
+#define HND_REG_CNT_EARLY          0x090u
+#define HND_REG_CNT_DROPPED        0x094u
+#define HND_REG_CNT_INVALID        0x098u
+#define HND_REG_CNT_MISSING        0x09Cu
+
+/* Free-running error counters, saturating at 0xFFFFFFFF */
+#define HND_REG_ERR_FRAMING        0x0A0u
+#define HND_REG_ERR_STROBE         0x0A4u
+#define HND_REG_ERR_DESC_OVF       0x0A8u
+#define HND_REG_ERR_STAT_OVF       0x0ACu
+#define HND_REG_ERR_BUS            0x0B0u
+#define HND_REG_ERR_SLOT_LOST      0x0B4u
+
+/* Shadow configuration bank */
+#define HND_NUM_ENTRIES            64u
+#define HND_NUM_CARRIERS           4u
+#define HND_NUM_RNTIS              8u
+#define HND_REG_ENTRY_BASE         0x100u
+#define HND_REG_ENTRY(i)           (HND_REG_ENTRY_BASE + 4u * (unsigned)(i))
+#define HND_REG_CARRIER_BASE       0x200u
+#define HND_REG_CARRIER_STRIDE     0x040u
+#define HND_CAR_RNTI0              0x000u
+#define HND_CAR_RNTI_VALID         0x020u
+#define HND_CAR_SIZES              0x024u
+#define HND_CAR_CCE_BASE           0x028u
+#define HND_CAR_CCE_COUNT          0x02Cu
+#define HND_REG_CARRIER(c)         (HND_REG_CARRIER_BASE + HND_REG_CARRIER_STRIDE * (unsigned)(c))
+#define HND_REG_CAR_RNTI(c, j)     (HND_REG_CARRIER(c) + HND_CAR_RNTI0 + 4u * (unsigned)(j))
+#define HND_REG_CAR_RNTI_VALID(c)  (HND_REG_CARRIER(c) + HND_CAR_RNTI_VALID)
+#define HND_REG_CAR_SIZES(c)       (HND_REG_CARRIER(c) + HND_CAR_SIZES)
+#define HND_REG_CAR_CCE_BASE(c)    (HND_REG_CARRIER(c) + HND_CAR_CCE_BASE)
+#define HND_REG_CAR_CCE_COUNT(c)   (HND_REG_CARRIER(c) + HND_CAR_CCE_COUNT)
+
+/* ID value */
+#define HND_ID_VALUE               0x484E0100u
+
+/* BUILD */
+#define HND_BUILD_ENGINES_SHIFT    0u
+#define HND_BUILD_ENGINES_MASK     0x00000003u
+#define HND_BUILD_FAST_SHIFT       4u
+#define HND_BUILD_FAST_MASK        0x00000010u
+#define HND_BUILD_EARLY_SHIFT      5u
+#define HND_BUILD_EARLY_MASK       0x00000020u
+#define HND_BUILD_NMAX_LOG_SHIFT   8u
+#define HND_BUILD_NMAX_LOG_MASK    0x00000F00u
+
+/* CTRL */
+#define HND_CTRL_ENABLE_SHIFT      0u
+#define HND_CTRL_ENABLE_MASK       0x00000001u
+#define HND_CTRL_ET_ENABLE_SHIFT   1u
+#define HND_CTRL_ET_ENABLE_MASK    0x00000002u
+
+/* COMMIT */
+#define HND_COMMIT_PENDING_SHIFT   0u
+#define HND_COMMIT_PENDING_MASK    0x00000001u
+
+/* TABLE_COUNT, MARGIN_THRESH, MSTOP_THRESH */
+#define HND_TABLE_COUNT_SHIFT      0u
+#define HND_TABLE_COUNT_MASK       0x0000007Fu
+#define HND_MARGIN_THRESH_SHIFT    0u
+#define HND_MARGIN_THRESH_MASK     0x00000FFFu
+#define HND_MSTOP_THRESH_SHIFT     0u
+#define HND_MSTOP_THRESH_MASK      0x0000FFFFu
+
+/* STATUS */
+#define HND_STATUS_TURN_SHIFT      0u
+#define HND_STATUS_TURN_MASK       0x00000001u
+#define HND_STATUS_WALKING_SHIFT   1u
+#define HND_STATUS_WALKING_MASK    0x00000002u
+#define HND_STATUS_IN_FLIGHT_SHIFT 2u
+#define HND_STATUS_IN_FLIGHT_MASK  0x00000004u
+#define HND_STATUS_HALF_SHIFT      3u
+#define HND_STATUS_HALF_MASK       0x00000008u
+
+/* IRQ_ENABLE and IRQ_PENDING bits */
+#define HND_IRQ_SLOT_DONE          0u
+#define HND_IRQ_DESC_WRITTEN       1u
+#define HND_IRQ_RING_OVERFLOW      2u
+#define HND_IRQ_BUS_ERROR          3u
+#define HND_IRQ_STREAM_ERROR       4u
+#define HND_IRQ_OVERRUN            5u
+#define HND_IRQ_MASK               0x0000003Fu
+
+/* BUS_ERR_STATUS */
+#define HND_BUS_ERR_STICKY_SHIFT   0u
+#define HND_BUS_ERR_STICKY_MASK    0x00000001u
+
+/* Ring registers */
+#define HND_RING_BASE_HI_MASK      0x000000FFu
+#define HND_RING_SIZE_LOG_MASK     0x0000000Fu
+#define HND_RING_IDX_MASK          0x0000FFFFu
+
+/* Counters */
+#define HND_CNT_MASK               0x0000FFFFu
+
+/* ENTRY */
+#define HND_ENTRY_FIRST_CCE_SHIFT  0u
+#define HND_ENTRY_FIRST_CCE_MASK   0x000000FFu
+#define HND_ENTRY_AL_SHIFT         8u
+#define HND_ENTRY_AL_MASK          0x00000700u
+#define HND_ENTRY_CARRIER_SHIFT    12u
+#define HND_ENTRY_CARRIER_MASK     0x00003000u
+#define HND_ENTRY_SIZE_MASK_SHIFT  16u
+#define HND_ENTRY_SIZE_MASK_MASK   0x000F0000u
+#define HND_ENTRY_PRIO_SHIFT       24u
+#define HND_ENTRY_PRIO_MASK        0x03000000u
+
+/* Carrier record */
+#define HND_CAR_RNTI_MASK          0x0000FFFFu
+#define HND_CAR_RNTI_VALID_MASK    0x000000FFu
+#define HND_CAR_SIZE_SHIFT(n)      (8u * (unsigned)(n))
+#define HND_CAR_SIZE_MASK(n)       (0xFFu << HND_CAR_SIZE_SHIFT(n))
+#define HND_CAR_CCE_BASE_MASK      0x000000FFu
+#define HND_CAR_CCE_COUNT_MASK     0x000001FFu
+
+#endif
