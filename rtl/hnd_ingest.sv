@@ -232,6 +232,7 @@ module hnd_ingest
 
   // Assertions
   `HND_ASSERT(a_ready_low_sealed, sealed_q |-> !s_axis_tready_o)
+  `HND_ASSERT(a_ready_falls_at_seal, $fell(s_axis_tready_o) |-> $past(turn_start_i))
   `HND_ASSERT(a_ready_known, !$isunknown(s_axis_tready_o))
   `HND_ASSERT(a_err_known, !$isunknown(framing_err_o))
   `HND_ASSERT(a_half_known, !$isunknown(ingest_half_o))
@@ -242,5 +243,9 @@ module hnd_ingest
   `HND_ASSERT(a_drop_idle, drop_q |-> (beat_q == '0))
   `HND_ASSERT(a_beat_range, beat_q <= LastBeat)
   `HND_ASSERT(a_no_write_sealed, $past(sealed_q) |-> !wr_q.en)
+
+  `HND_COVER(c_seal_cuts_packet, turn_start_i && !beat_xfer && err_d)
+  `HND_COVER(c_seal_on_last, turn_start_i && beat_xfer && s_axis_tlast_i)
+  `HND_COVER(c_swap_with_write, swap_i && wr_q.en)
 
 endmodule

@@ -385,6 +385,9 @@ module tb_ingest;
 
   // Maps and half index after each edge
   always @(negedge clk) begin
+    if (!rst_n && (tready !== 1'b0 || framing_err !== 1'b0)) begin
+      $fatal(1, "TREADY or framing_err high in reset");
+    end
     if (rst_n) begin
       if (ingest_half !== model_half) begin
         $fatal(1, "cycle %0d: ingest half %b, expected %b", cycle, ingest_half, model_half);
