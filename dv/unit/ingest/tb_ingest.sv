@@ -144,6 +144,14 @@ module tb_ingest;
   int unsigned read_index;
   int unsigned open_cycles;
 
+  // Decode-half reads around the turn, stopped in the swap cycle
+  task automatic random_read();
+    if ($urandom_range(3) == 0) begin
+      rd_en <= 1'b1;
+      rd_addr <= {CceW'($urandom_range(addr_span - 1)), BeatW'($urandom_range(LastBeat))};
+    end
+  endtask
+
   // Stream and sequencer both change their outputs at the negative edge. The beat is
   // chosen first so that a seal can be aimed at it.
   always @(negedge clk or negedge rst_n) begin
@@ -197,6 +205,7 @@ module tb_ingest;
       rd_en <= 1'b0;
       case (seq)
         SeqOpen: begin
+          random_read();
           open_cycles <= open_cycles + 1;
           if (seq_wait != 0) begin
             seq_wait <= seq_wait - 1;
@@ -209,6 +218,7 @@ module tb_ingest;
         SeqSealed: begin
           if (seq_wait > 1) begin
             seq_wait <= seq_wait - 1;
+            random_read();
           end else begin
             swap <= 1'b1;
             seq <= SeqRead;
