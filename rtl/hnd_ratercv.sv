@@ -60,6 +60,10 @@ module hnd_ratercv
 
   typedef logic [Granule-1:0][LlrW-1:0] granule_t;
   typedef logic [Lanes-1:0][LlrW-1:0] word_t;
+  typedef logic [Lanes-1:0][SubBlockW-1:0] lane_blocks_t;
+  typedef logic [Lanes-1:0][GroupW-1:0] lane_groups_t;
+  typedef logic [Groups-1:0][LlrW-1:0] group_llrs_t;
+  typedef group_llrs_t [Lanes-1:0] lane_parts_t;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -95,64 +99,63 @@ module hnd_ratercv
     return sum[LlrW-1:0];
   endfunction
 
-  state_e                                                 state_q;
-  state_e                                                 state_d;
-  code_job_t                                              job_q;
-  logic                                                   abort;
-  logic                                                   cjob_fire;
+  state_e                           state_q;
+  state_e                           state_d;
+  code_job_t                        job_q;
+  logic                             abort;
+  logic                             cjob_fire;
 
   // Job geometry
-  logic      [       ShiftW-1:0]                          shift_q;
-  logic      [      ChWordW-1:0]                          word_mask_q;
-  logic      [      ChWordW-1:0]                          last_word_q;
-  rm_mode_e                                               mode_q;
-  logic      [      CceIdxW-1:0]                          cces_q;
+  logic         [       ShiftW-1:0] shift_q;
+  logic         [      ChWordW-1:0] word_mask_q;
+  rm_mode_e                         mode_q;
+  logic         [      CceIdxW-1:0] cces_q;
 
   // Read side
-  logic      [      CceIdxW-1:0]                          rd_cce_q;
-  logic      [        BeatW-1:0]                          rd_beat_q;
-  logic                                                   rd_last;
-  logic                                                   rd_pending_q;
-  logic                                                   rd_short_q;
-  logic                                                   rd_final_q;
+  logic         [      CceIdxW-1:0] rd_cce_q;
+  logic         [        BeatW-1:0] rd_beat_q;
+  logic                             rd_last;
+  logic                             rd_pending_q;
+  logic                             rd_short_q;
+  logic                             rd_final_q;
 
   // Input register
-  logic                                                   in_valid_q;
-  logic                                                   in_short_q;
-  logic                                                   in_final_q;
-  word_t                                                  in_q;
+  logic                             in_valid_q;
+  logic                             in_short_q;
+  logic                             in_final_q;
+  word_t                            in_q;
 
   // Gearbox
-  granule_t  [  ResGranules-1:0]                          res_q;
-  logic      [GranuleCountW-1:0]                          res_cnt_q;
-  logic                                                   flush_q;
-  logic                                                   gb_valid_q;
-  logic                                                   gb_final_q;
-  logic      [GranuleCountW-1:0]                          gb_cnt_q;
-  word_t                                                  gb_word_q;
+  granule_t     [  ResGranules-1:0] res_q;
+  logic         [GranuleCountW-1:0] res_cnt_q;
+  logic                             flush_q;
+  logic                             gb_valid_q;
+  logic                             gb_final_q;
+  logic         [GranuleCountW-1:0] gb_cnt_q;
+  word_t                            gb_word_q;
 
   // Combine buffer
-  word_t     [      ChWords-1:0]                          y_q;
-  logic      [      ChWordW-1:0]                          y_ptr_q;
-  logic                                                   combine_done_q;
+  word_t        [      ChWords-1:0] y_q;
+  logic         [      ChWordW-1:0] y_ptr_q;
+  logic                             combine_done_q;
 
   // Write-out
-  logic      [         EngW-1:0]                          eng_q;
-  logic                                                   buf_q;
-  logic      [      ChWordW-1:0]                          out_word_q;
-  logic                                                   d1_valid_q;
-  logic                                                   d1_last_q;
-  logic      [      ChWordW-1:0]                          d1_word_q;
-  logic      [        Lanes-1:0][SubBlockW-1:0]           d1_block_q;
-  logic                                                   d2_valid_q;
-  logic                                                   d2_last_q;
-  logic      [      ChWordW-1:0]                          d2_word_q;
-  logic      [        Lanes-1:0][   Groups-1:0][LlrW-1:0] d2_part_q;
-  logic      [        Lanes-1:0][   GroupW-1:0]           d2_group_q;
-  logic                                                   wr_valid_q;
-  logic                                                   wr_last_q;
-  chbuf_wr_t                                              wr_q;
-  logic                                                   done_q;
+  logic         [         EngW-1:0] eng_q;
+  logic                             buf_q;
+  logic         [      ChWordW-1:0] out_word_q;
+  logic                             d1_valid_q;
+  logic                             d1_last_q;
+  logic         [      ChWordW-1:0] d1_word_q;
+  lane_blocks_t                     d1_block_q;
+  logic                             d2_valid_q;
+  logic                             d2_last_q;
+  logic         [      ChWordW-1:0] d2_word_q;
+  lane_parts_t                      d2_part_q;
+  lane_groups_t                     d2_group_q;
+  logic                             wr_valid_q;
+  logic                             wr_last_q;
+  chbuf_wr_t                        wr_q;
+  logic                             done_q;
 
   assign abort = abort_i;
   assign cjob_ready_o = (state_q == StIdle) && !abort;
@@ -175,6 +178,13 @@ module hnd_ratercv
       end
     end
   end
+
+  // Punctured positions ahead of the first received LLR
+  logic [WideW-1:0] gap;
+  logic             unused_gap;
+
+  assign gap = (WideW'(1) << job_q.n_log) - WideW'(job_q.job.e);
+  assign unused_gap = ^{gap[WideW-1:NMaxLog], gap[1:0]};
 
   // Reads
   assign rd_last = (rd_beat_q == BeatW'(CceBeats - 1)) && (rd_cce_q == cces_q - CceIdxW'(1));
@@ -276,7 +286,7 @@ module hnd_ratercv
   end
 
   // Deinterleave stage 1: the sub-block that feeds each lane
-  logic [Lanes-1:0][SubBlockW-1:0] block_d;
+  lane_blocks_t block_d;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -287,7 +297,7 @@ module hnd_ratercv
   end
 
   // Deinterleave stage 2: lane l of sub-block v sits at y[(v << s) | (l mod 2^s)]
-  logic [Lanes-1:0][Groups-1:0][LlrW-1:0] part_d;
+  lane_parts_t part_d;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -342,7 +352,7 @@ module hnd_ratercv
         end
       end
       StWrite: begin
-        if (out_word_q == last_word_q) begin
+        if (out_word_q == word_mask_q) begin
           state_d = StFlush;
         end
       end
@@ -397,11 +407,8 @@ module hnd_ratercv
       // Input register and gearbox
       in_valid_q <= rd_pending_q && !abort && (state_q == StRead || state_q == StDrain);
       if (state_q == StSetup) begin
-        res_cnt_q <= (mode_q == ModePuncture)
-                     ? GranuleCountW'(((WideW'(1) << job_q.n_log) - WideW'(job_q.job.e))
-                                      % WideW'(Lanes) / WideW'(Granule))
-                     : '0;
-        flush_q <= 1'b0;
+        res_cnt_q <= (mode_q == ModePuncture) ? GranuleCountW'(gap[3:2]) : '0;
+        flush_q   <= 1'b0;
       end else begin
         res_cnt_q <= res_cnt_d;
         flush_q   <= flush_d && !abort;
@@ -410,10 +417,7 @@ module hnd_ratercv
 
       // Combine pointer
       if (state_q == StSetup) begin
-        y_ptr_q        <= (mode_q == ModePuncture)
-                          ? ChWordW'(((WideW'(1) << job_q.n_log) - WideW'(job_q.job.e))
-                                     / WideW'(Lanes))
-                          : '0;
+        y_ptr_q        <= (mode_q == ModePuncture) ? gap[NMaxLog-1:4] : '0;
         combine_done_q <= 1'b0;
       end else if (gb_valid_q) begin
         y_ptr_q <= (y_ptr_q + ChWordW'(1)) & word_mask_q;
@@ -444,8 +448,7 @@ module hnd_ratercv
     end
 
     if (state_q == StSetup) begin
-      word_mask_q <= ChWordW'((1 << (job_q.n_log - 4'(NMinLog))) * 2 - 1);
-      last_word_q <= ChWordW'((WideW'(1) << job_q.n_log) / WideW'(Lanes) - WideW'(1));
+      word_mask_q <= ChWordW'((WideW'(1) << (job_q.n_log - 4'($clog2(Lanes)))) - WideW'(1));
     end
     if (cjob_fire) begin
       shift_q <= ShiftW'(cjob_i.n_log - 4'(NMinLog));
@@ -483,7 +486,7 @@ module hnd_ratercv
 
     d1_block_q <= block_d;
     d1_word_q  <= out_word_q;
-    d1_last_q  <= out_word_q == last_word_q;
+    d1_last_q  <= out_word_q == word_mask_q;
     d2_part_q  <= part_d;
     for (int l = 0; l < Lanes; l++) begin
       d2_group_q[l] <= d1_block_q[l][SubBlockW-1:GroupSelW];
@@ -528,7 +531,7 @@ module hnd_ratercv
       ) && job_q.job.al <= 3'(Al16) && job_q.n_log >= 4'(NMinLog) && job_q.n_log <= 4'(NMaxLog))
   `HND_ASSERT(ChooseFree_A, state_q == StChoose && eng_found |-> eng_free_bufs_i[eng_pick] != '0)
   `HND_ASSERT(IdleQuiet_A, idle_o |-> !store_rd_en_o && !(|chbuf_wr_valid_o) && !(|load_done_o))
-  `HND_ASSERT(WriteInRange_A, |chbuf_wr_valid_o |-> wr_q.word <= last_word_q)
+  `HND_ASSERT(WriteInRange_A, |chbuf_wr_valid_o |-> wr_q.word <= word_mask_q)
   `HND_ASSERT(CombineInRange_A, gb_valid_q |-> (y_ptr_q & ~word_mask_q) == '0)
   `HND_ASSERT(NoInputWhileFlush_A, flush_q |-> !in_valid_q)
 
