@@ -1,6 +1,7 @@
 """Accuracy, false-alarm and early-termination figures of the model against the floating-point CA-SCL."""
 import argparse
 import json
+import pickle
 import multiprocessing
 import pathlib
 import time
@@ -86,7 +87,7 @@ def find_snr(pool, k, e, seed, log):
     while True:
         coarse[esn0] = float_bler(pool, k, e, esn0, 400, seed + int(esn0 * 100))
         log(f"  coarse {esn0:+.2f} dB: {coarse[esn0]:.4f}")
-        if coarse[esn0] < 0.03:
+        if coarse[esn0] < TARGET_BLER:
             break
         esn0 += 1.0
     fine = {}
@@ -99,30 +100,67 @@ def find_snr(pool, k, e, seed, log):
         if b0 >= TARGET_BLER >= b1:
             t = (np.log10(b0) - np.log10(TARGET_BLER)) / (np.log10(b0) - np.log10(b1))
             return s0 + t * (s1 - s0), fine
-    return min(fine, key=lambda s: abs(np.log10(max(fine[s], 1e-4)) - np.log10(TARGET_BLER))), fine
+    (s0, b0), (s1, b1) = points[-2], points[-1]
+    t = (np.log10(b0) - np.log10(TARGET_BLER)) / (np.log10(b0) - np.log10(b1))
+    return s0 + t * (s1 - s0), fine
 
 
-def stop_step(trace, mean, mstop):
-    """First step whose normalization sum passes T = (mstop x mean) / 16, or None."""
-    over = np.flatnonzero(trace > ((mstop * mean) >> 4))
-    return int(over[0]) + 1 if over.size else None
+def _signal_arrays(rows):
+    ok = np.array([r["ok"] for r in rows])
+    margin = np.array([r["margin"] for r in rows])
+    peak = np.array([int(r["trace"][-1]) if len(r["trace"]) else 0 for r in rows])
+    mean = np.array([r["mean"] for r in rows])
+    ramp = np.array([_ramp_peak(r["trace"], r["mean"], len(r["trace"])) for r in rows])
+    return ok, margin, peak, mean, ramp
 
 
-def evaluate(signal, noise, margin_thresh, mstop):
-    errors = 0
-    for row in signal:
-        lost = not row["ok"] or row["margin"] < margin_thresh
-        if mstop is not None and stop_step(row["trace"], row["mean"], mstop) is not None:
-            lost = True
-        errors += lost
-    alarms, steps = 0, 0.0
-    for row in noise:
-        stop = stop_step(row["trace"], row["mean"], mstop) if mstop is not None else None
-        used = stop if stop is not None else len(row["trace"])
-        steps += used / row["n"]
-        if stop is None and not row["early"]:
-            alarms += sum(1 for m in row["margins"] if m >= margin_thresh)
-    return errors / len(signal), alarms, steps / len(noise)
+def _ramp_ratio(trace, mean, n):
+    """Ramp form: stop at step i once normsum x 256 > MSTOP_THRESH x mean x i."""
+    steps = np.arange(1, len(trace) + 1)
+    return trace.astype(np.float64) * 256.0 / (max(mean, 1) * steps)
+
+
+def _ramp_peak(trace, mean, n):
+    return float(_ramp_ratio(trace, mean, n).max()) if len(trace) else 0.0
+
+
+def block_errors(arrays, margin_thresh, mstop, form="flat"):
+    """Lost frames: not found, margin below the threshold, or cut by the metric stop."""
+    ok, margin, peak, mean, ramp = arrays
+    lost = ~ok | (margin < margin_thresh)
+    if mstop is not None:
+        lost |= (peak > ((mstop * mean) >> 4)) if form == "flat" else (ramp > mstop)
+    return float(lost.mean())
+
+
+class NoiseStats:
+    def __init__(self, rows, grid):
+        self.grid = np.asarray(grid)
+        self.length = np.array([len(r["trace"]) for r in rows])
+        self.n = np.array([r["n"] for r in rows])
+        self.early = np.array([r["early"] for r in rows])
+        self.margins = [np.array(r["margins"], dtype=np.int64) for r in rows]
+        flat = np.empty((len(rows), len(grid)), dtype=np.int64)
+        ramp = np.empty((len(rows), len(grid)), dtype=np.int64)
+        for i, r in enumerate(rows):
+            trace = r["trace"].astype(np.int64)
+            limits = (self.grid * r["mean"]) >> 4
+            flat[i] = np.searchsorted(trace, limits, side="right")
+            over = _ramp_ratio(trace, r["mean"], r["n"])[None, :] > self.grid[:, None]
+            ramp[i] = np.where(over.any(axis=1), over.argmax(axis=1), len(trace))
+        self.flat, self.ramp = flat, ramp
+
+    def figures(self, margin_thresh, column=None, form="flat"):
+        """False alarms and mean fraction of steps; column None means no metric stop."""
+        if column is None:
+            stop = self.length
+        else:
+            stop = (self.flat if form == "flat" else self.ramp)[:, column]
+        stopped = stop < self.length
+        used = np.where(stopped, stop + 1, self.length)
+        alarms = sum(int((m >= margin_thresh).sum()) for m, s, e in zip(self.margins, stopped, self.early)
+                     if not s and not e)
+        return alarms, float((used / self.n).mean())
 
 
 def main():
@@ -130,6 +168,7 @@ def main():
     parser.add_argument("--frames", type=int, default=4000)
     parser.add_argument("--noise", type=int, default=20000)
     parser.add_argument("--out", default="build/model/figures.json")
+    parser.add_argument("--rows", help="reuse the frames saved by an earlier run")
     args = parser.parse_args()
     start = time.time()
     lines = []
@@ -138,6 +177,19 @@ def main():
         print(text, flush=True)
         lines.append(text)
 
+    out = pathlib.Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    if args.rows:
+        signal, noise, summary = pickle.loads(pathlib.Path(args.rows).read_bytes())
+    else:
+        signal, noise, summary = simulate(args, log)
+        out.with_suffix(".pkl").write_bytes(pickle.dumps((signal, noise, summary)))
+    report(signal, noise, log)
+    log(f"run time {time.time() - start:.0f} s on {WORKERS} workers")
+    out.write_text(json.dumps(dict(points=summary, log=lines), indent=1))
+
+
+def simulate(args, log):
     signal, noise, summary = {}, [], []
     with multiprocessing.Pool(WORKERS) as pool:
         for index, (k, e, name) in enumerate(POINTS):
@@ -154,38 +206,34 @@ def main():
             chunks = _split(pool, _noise_chunk, k, e, esn0, share, 91 + index)
             noise.extend(row for chunk in chunks for row in chunk)
             summary.append(dict(name=name, k=k, e=e, esn0=esn0, float_bler=float_rate, model_bler=model_rate))
+    return signal, noise, summary
 
-    log(f"noise-only decodes: {len(noise)}")
-    crc_only = evaluate([r for rows in signal.values() for r in rows], noise, 0, None)
-    log(f"distributed CRC alone: false alarms {crc_only[1]}, mean fraction of steps {crc_only[2]:.3f}")
 
-    # threshold sweep: every point must stay within 1.25% and the noise must stop early
-    best = None
-    for margin in (0, 1, 2, 4, 8, 16):
-        for mstop in MSTOP_GRID:
-            rates = [evaluate(signal[name], noise, margin, mstop)[0] for name in signal]
-            if max(rates) > 0.0125:
-                continue
-            _, alarms, frac = evaluate(signal[POINTS[0][2]], noise, margin, mstop)
-            key = (frac, -mstop, margin)
-            if best is None or key < best[0]:
-                best = (key, margin, mstop, rates, alarms, frac)
-            break
-    if best is not None:
-        _, margin, mstop, rates, alarms, frac = best
-        log(f"proposed MARGIN_THRESH {margin}, MSTOP_THRESH {mstop}: block error rates "
-            + ", ".join(f"{r:.4f}" for r in rates) + f", false alarms {alarms}/{len(noise)}, "
-            f"noise-only mean fraction of steps {frac:.3f}")
-    for mstop in (64, 128, 192, 256, 384, 512, 768, 1024):
-        rates = [evaluate(signal[name], noise, 0, mstop)[0] for name in signal]
-        _, alarms, frac = evaluate(signal[POINTS[0][2]], noise, 0, mstop)
-        log(f"  MSTOP_THRESH {mstop:5d}: block errors " + ", ".join(f"{r:.4f}" for r in rates)
-            + f", false alarms {alarms}, noise steps {frac:.3f}")
-    log(f"run time {time.time() - start:.0f} s on {WORKERS} workers")
+def report(signal, noise, log):
+    arrays = {name: _signal_arrays(rows) for name, rows in signal.items()}
+    stats = NoiseStats(noise, MSTOP_GRID)
+    alarms, frac = stats.figures(0)
+    log(f"noise-only decodes: {len(noise)}, false alarms {alarms} with MARGIN_THRESH 0, "
+        f"distributed CRC alone uses {frac:.3f} of the steps")
+    for margin in (0, 4, 16, 64):
+        rates = [block_errors(a, margin, None) for a in arrays.values()]
+        log(f"  MARGIN_THRESH {margin:3d}: block errors " + ", ".join(f"{r:.4f}" for r in rates)
+            + f", false alarms {stats.figures(margin)[0]}")
 
-    out = pathlib.Path(args.out)
-    out.parent.mkdir(parents=True, exist_ok=True)
-    out.write_text(json.dumps(dict(points=summary, log=lines), indent=1))
+    for form in ("flat", "ramp"):
+        log(f"metric stop, {form} form")
+        best = None
+        for column, mstop in enumerate(MSTOP_GRID):
+            rates = [block_errors(a, 0, mstop, form) for a in arrays.values()]
+            alarms, frac = stats.figures(0, column, form)
+            if column % 16 == 0 or (best is None and max(rates) <= 0.0125):
+                log(f"  MSTOP_THRESH {mstop:5d}: block errors " + ", ".join(f"{r:.4f}" for r in rates)
+                    + f", false alarms {alarms}, noise steps {frac:.3f}")
+            if best is None and max(rates) <= 0.0125:
+                best = (mstop, rates, alarms, frac)
+        if best:
+            mstop, rates, alarms, frac = best
+            log(f"  lowest MSTOP_THRESH within 1.25%: {mstop}, noise steps {frac:.3f}")
 
 
 if __name__ == "__main__":

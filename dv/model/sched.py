@@ -148,6 +148,23 @@ def walk(table: SlotTable, valid_map):
     return Walk(jobs, entries, merged)
 
 
+LANES = 16
+CCE_BEATS = 7
+
+
+def cce_beats(llrs):
+    """One CCE packet: seven 96-bit TDATA words, lane j in bits [6j+5:6j], lanes 12 to 15 of beat 6 zero."""
+    codes = [int(v) & 0x3F for v in llrs]
+    assert len(codes) == CCE_LLRS
+    beats = []
+    for b in range(CCE_BEATS):
+        word = 0
+        for lane, code in enumerate(codes[LANES * b:LANES * (b + 1)]):
+            word |= code << (6 * lane)
+        beats.append(word)
+    return beats
+
+
 def job_llrs(job: Job, store):
     """e[108 i + j] = LLR j of the job's CCE i, from store[cce][0..107] (6-bit codes)."""
     return np.concatenate([np.asarray(store[job.store_cce + i][:CCE_LLRS]) for i in range(1 << job.al)])

@@ -263,6 +263,14 @@ def test_descriptor_layout():
     assert int.from_bytes(d.to_bytes()[32:48], "little") == 1 << 116
 
 
+def test_stream_packing():
+    llrs = [(i % 63) - 31 for i in range(108)]
+    beats = sched.cce_beats(llrs)
+    assert len(beats) == 7 and beats[6] >> 72 == 0
+    assert beats[0] & 0x3F == llrs[0] & 0x3F and (beats[6] >> 66) & 0x3F == llrs[107] & 0x3F
+    assert (beats[2] >> 30) & 0x3F == llrs[37] & 0x3F
+
+
 def test_rings_and_slots():
     ring = sched.Ring(0x1000_0030, 2, 64, rd_idx=0xFFFE, wr_idx=0xFFFE)
     assert [ring.issue() for _ in range(5)] == [0x1000_0080, 0x1000_00C0, 0x1000_0000, 0x1000_0040, None]
