@@ -477,6 +477,8 @@ module hnd_sched_jobs
 
   // Assertions
   `HND_ASSERT(jobs_in_flight_max, in_flight_q <= InFlightW'(MaxInFlight))
+  `HND_ASSERT(jobs_conservation, 32'(in_flight_q) == $countones(dispatched_q & ~retired_q))
+  `HND_ASSERT(jobs_state_used, ((dispatched_q | retired_q) & ~used_q) == '0)
   `HND_ASSERT(jobs_retire_once, ret_valid_i |-> used_q[ret_job_i] && !retired_q[ret_job_i])
   `HND_ASSERT(jobs_retire_dispatched, (ret_valid_i && ret_ext_i) |-> dispatched_q[ret_job_i])
   `HND_ASSERT(jobs_dispatch_once, handshake |-> !dispatched_q[job_q.job] && used_q[job_q.job])
@@ -485,5 +487,16 @@ module hnd_sched_jobs
   `HND_ASSERT(jobs_no_append_pop, !(append && pop))
   `HND_ASSERT(jobs_pass_in_order, b_valid_q[1] |-> b_valid_q[0])
   `HND_ASSERT(jobs_scan_no_dispatch, scan_i |-> !dispatch_i && !order_i)
+
+`ifdef HND_FORMAL
+  // Job conservation over registered state, one expression each, for the proof
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (32'(in_flight_q) == $countones(dispatched_q & ~retired_q));
+      assert (((dispatched_q | retired_q) & ~used_q) == '0);
+      assert (in_flight_q <= InFlightW'(MaxInFlight));
+    end
+  end
+`endif
 
 endmodule

@@ -300,6 +300,7 @@ module tb_sched;
   bit      wait_idle;
   bit      wait_walk;
   bit      wait_dispatch;
+  bit      wait_offer;
   longint  idle_since;
   longint  stall_until;
   int      stat_ready_pct;
@@ -554,6 +555,7 @@ module tb_sched;
     wait_idle = 1;
     wait_walk = 0;
     wait_dispatch = 0;
+    wait_offer = 0;
     strobe_at = -1;
     idle_since = now;
   endtask
@@ -570,10 +572,12 @@ module tb_sched;
     wait_idle = 0;
     wait_walk = 0;
     wait_dispatch = 0;
+    wait_offer = 0;
     strobe_at = -1;
     case (strobe_mode)
       0, 1: wait_idle = 1;
       2, 8: wait_dispatch = 1;
+      9: wait_offer = 1;
       3: strobe_at = now + urand(1, 4);
       4: wait_walk = 1;
       5: strobe_at = now + urand(5, 120);
@@ -765,6 +769,13 @@ module tb_sched;
       if (wait_idle) begin
         if (!system_idle()) idle_since = now;
         else if (now - idle_since > 5) fire = 1;
+      end else if (wait_offer) begin
+        // Strobe while the first job of the slot is offered and not taken
+        if (job_valid && dec_slot != null && dec_slot.first_dispatch < 0) begin
+          job_ready = 1'b0;
+          fire = 1;
+        end
+        if (system_idle() && now - idle_since > 200) fire = 1;
       end else if (wait_dispatch) begin
         if (dec_slot != null && dec_slot.first_dispatch >= 0 && now - dec_slot.first_dispatch > longint'(urand(0, 50)) && chance(3)) fire = 1;
         if (system_idle() && now - idle_since > 200) fire = 1;
@@ -959,6 +970,8 @@ module tb_sched;
     if (int'(slot_count) != (tb_slot_count & 16'hFFFF) && !exp_turn) begin
       $fatal(1, "slot count %0d, expected %0d", slot_count, tb_slot_count);
     end
+
+    if (walking && dec_slot == null) $fatal(1, "walking without a decoding slot");
 
     // In flight: a job the downstream still holds keeps the status bit set
     foreach (jobs[i]) begin
