@@ -439,7 +439,8 @@ module hnd_code
       ceil_e_q   <= ceil_e_d;
       ceil_k_q   <= ceil_k_d;
       low_rate_q <= low_rate_d;
-      if (!hit) begin
+      // An abort in this cycle leaves the victim valid, so its contents must stay
+      if (miss && !abort) begin
         entry_k_q[victim]    <= pend_job_q.k;
         entry_e_q[victim]    <= pend_job_q.e;
         entry_mask_q[victim] <= '0;
