@@ -11,10 +11,8 @@ INC := -Irtl/include
 
 # Shipped builds: name and hnd_top parameters
 BUILDS := default one_engine no_fast no_et
-PARAMS_default :=
-PARAMS_one_engine := -GNumEngines=1
-PARAMS_no_fast := -GFastNodes=0
-PARAMS_no_et := -GEarlyTerm=0
+SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
+  no_et) p="-GEarlyTerm=0";; *) p="";; esac
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants tables tables-check model model-test help
 
@@ -30,27 +28,36 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
-	  echo "verilator -Wall: $$b"; \
+	  $(SET_PARAMS); echo "verilator -Wall: $$b"; \
 	  verilator --lint-only -Wall $(INC) rtl/lint/verilator_waivers.vlt -f $(RTL_F) \
-	    --top-module hnd_top $${PARAMS_$$b}; \
+	    --top-module hnd_top $$p; \
 	done
 
 lint-slang:
-	@set -e; for b in default one_engine no_fast no_et; do \
-	  case $$b in one_engine) p="-G NumEngines=1";; no_fast) p="-G FastNodes=0";; no_et) p="-G EarlyTerm=0";; *) p="";; esac; \
-	  echo "slang: $$b"; \
-	  slang --quiet $(INC) -f $(RTL_F) --top hnd_top $$p; \
+	@set -e; for b in $(BUILDS); do \
+	  $(SET_PARAMS); echo "slang: $$b"; \
+	  slang --quiet $(INC) -f $(RTL_F) --top hnd_top $${p/-G/-G }; \
 	done
 
 test:
 	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
 
+# The four builds elaborate in parallel, because the structural check takes minutes each
 elab:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  echo "yosys elab: $$b"; \
-	  HND_PARAMS="$${PARAMS_$$b}" yosys -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl; \
-	done
+	@pids=""; for b in $(BUILDS); do \
+	  $(SET_PARAMS); HND_PARAMS="$$p" yosys -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl \
+	    > $(BUILD)/elab/$$b.out 2>&1 & pids="$$pids $$!"; \
+	done; \
+	fail=0; for p in $$pids; do wait $$p || fail=1; done; \
+	for b in $(BUILDS); do \
+	  if grep -q "Found and reported 0 problems" $(BUILD)/elab/$$b.log && ! grep -q "ERROR" $(BUILD)/elab/$$b.log; then \
+	    echo "elab $$b: clean"; \
+	  else \
+	    echo "elab $$b: FAILED (see $(BUILD)/elab/$$b.log)"; tail -20 $(BUILD)/elab/$$b.out; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
