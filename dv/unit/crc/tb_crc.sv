@@ -72,6 +72,8 @@ module tb_crc;
     crc_final_t fin;
     logic [ListSize-1:0] marks;
     bit all_failed;
+    logic [ListSize-1:0] step_marks[$];
+    bit step_all_failed[$];
     int flush_at = -1;
     int reset_at = -1;
   endclass
@@ -382,6 +384,22 @@ module tb_crc;
       send(job.evts[i], at);
       if (i == 0) first_at = at;
       last_at = at;
+
+      // Marks in mid-job, once the event has been applied
+      if (i < job.step_marks.size() && $urandom_range(7) == 0) begin
+        int unsigned waited;
+        waited = 0;
+        while (!idle) begin
+          next_cycle();
+          waited++;
+          if (waited > WaitCycles) $fatal(1, "%s: unit not idle in mid-job", job.tag);
+        end
+        if (failed !== job.step_marks[i] || all_failed !== job.step_all_failed[i]) begin
+          $fatal(1, "%s: after event %0d marks %02h all_failed %0b, expected %02h %0b", job.tag, i,
+                 failed, all_failed, job.step_marks[i], job.step_all_failed[i]);
+        end
+        checks++;
+      end
     end
     if (!job.has_final) begin
       wait_idle(job.tag);
@@ -658,6 +676,7 @@ module tb_crc;
     rt = $urandom_range(NumRntis - 1);
     valid = NumRntis'($urandom) | (NumRntis'(1) << rt);
     if ($urandom_range(4) == 0) rnti[$urandom_range(NumRntis-1)] = rnti[rt];
+    if ($urandom_range(19) == 0) valid = '0;
     encode(a, random_payload(a), rnti[rt], c);
     interleaver(k, pi);
     foreach (pi[i]) seq.push_back(c[pi[i]]);
@@ -666,6 +685,8 @@ module tb_crc;
     job.et  = et;
     job.evts.push_back(make_start(k, rnti, valid));
     ref_start(k, et, rnti, valid);
+    job.step_marks.push_back('0);
+    job.step_all_failed.push_back(1'b0);
     truth   = 8'h01;
     stopped = 0;
 
@@ -727,6 +748,8 @@ module tb_crc;
         job.evts.push_back(make_bits(n, ref_active, bits));
         ref_bits(bits, n);
       end
+      job.step_marks.push_back(ref_fail);
+      job.step_all_failed.push_back(ref_all_failed());
       if (et && ref_all_failed()) stopped = 1;
     end
 
