@@ -21,6 +21,7 @@ module tb_result_env
   localparam int unsigned KindDesc = 0;
   localparam int unsigned KindStat = 1;
   localparam int unsigned DrainLimit = 40000;
+  localparam int unsigned StarveLimit = 3000;
 
   // Entry states of the expected records
   localparam int unsigned Pending = 0;
@@ -211,6 +212,8 @@ module tb_result_env
   stat_req_t                  stat_item;
   bit                         stat_busy;
   bit                         stat_valid_now;
+  int unsigned                res_wait             [NumEngines];
+  int unsigned                stat_wait;
   int unsigned                stat_left;
 
   // Control as seen by the design this cycle
@@ -338,7 +341,9 @@ module tb_result_env
       drv_valid[e] = 0;
       drv_pos[e] = 0;
       drv_nbeats[e] = 0;
+      res_wait[e] = 0;
     end
+    stat_wait = 0;
     stat_count = 0;
     stat_head = 0;
     slot_end_count = 0;
@@ -859,6 +864,19 @@ module tb_result_env
   task automatic take_inputs();
     int unsigned taken;
     taken = 0;
+
+    // No source waits for ever
+    for (int unsigned e = 0; e < NumEngines; e++) begin
+      res_wait[e] = (drv_valid[e] && !res_ready[e]) ? res_wait[e] + 1 : 0;
+      if (res_wait[e] > StarveLimit) begin
+        fail($sformatf("engine %0d result waited %0d cycles", e, res_wait[e]));
+      end
+    end
+    stat_wait = (stat_valid_now && !stat_ready) ? stat_wait + 1 : 0;
+    if (stat_wait > StarveLimit) begin
+      fail($sformatf("status request waited %0d cycles", stat_wait));
+    end
+
     for (int unsigned e = 0; e < NumEngines; e++) begin
       if (drv_valid[e] && res_ready[e]) begin
         eng_res_t    beat;
