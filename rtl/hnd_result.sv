@@ -6,8 +6,6 @@
 // Retires and slot ends take the same queue and then wait in the burst tracker behind
 // every burst issued before them, so they fire only once those bursts have their B
 // responses. A record that finds its ring full is dropped instead of waiting.
-// The assertion macros sample the reset synchronously in disable iff, which is fine.
-// verilator lint_off SYNCASYNCNET
 module hnd_result
   import hnd_pkg::*;
 #(

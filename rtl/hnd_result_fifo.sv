@@ -1,7 +1,4 @@
 // Flop FIFO for the result writer queues, head read straight from the flops
-
-// The assertion macros sample the reset synchronously in disable iff, which is fine.
-// verilator lint_off SYNCASYNCNET
 module hnd_result_fifo #(
     parameter  int unsigned Width  = 8,
     parameter  int unsigned Depth  = 2,
