@@ -188,7 +188,7 @@ module tb_engine;
       k = tok.atoi();
       void'($fscanf(fd, "%d %d %d %h", e, n, mode, mask));
       if (!(e inside {108, 216, 432, 864, 1728})) continue;
-      if ((k - 36) % k_step != 0 && k != 164) continue;
+      if (k < 36 || k > KMax || ((k - 36) % k_step != 0 && k != KMax)) continue;
       j = new();
       j.n_log = n;
       j.k = k;
@@ -232,7 +232,9 @@ module tb_engine;
   int unsigned seed = 1;
   int unsigned ready_pct = 100;
   int unsigned write_pct = 100;
-  int unsigned abort_per_mille = 0;
+  int unsigned abort_per_100k = 0;
+  int unsigned abort_offer_per_mille = 0;
+  int unsigned resets_done = 0;
   int unsigned stall_per_mille = 0;
   int unsigned resets = 0;
   bit serial = 0;
@@ -342,6 +344,10 @@ module tb_engine;
     return $urandom_range(0, 999) < per_mille;
   endfunction
 
+  function automatic bit rare(int unsigned per_100k);
+    return $urandom_range(0, 99_999) < per_100k;
+  endfunction
+
   function automatic code_job_t make_code_job(job_c j);
     code_job_t c;
     c = '0;
@@ -377,6 +383,7 @@ module tb_engine;
       if (reset_at.size() != 0 && cycle >= reset_at[0]) begin
         void'(reset_at.pop_front());
         rst_n = 1'b0;
+        resets_done++;
         requeue(0);
         if (stalled) begin
           release dut.crc_evt_valid;
@@ -407,7 +414,11 @@ module tb_engine;
         if (dut.u_ctrl.evt_valid_q) stalled_events++;
       end
 
-      if (abort_per_mille != 0 && chance(abort_per_mille)) begin
+      if ((abort_per_100k != 0 && rare(
+              abort_per_100k
+          )) || (res_valid && abort_offer_per_mille != 0 && chance(
+              abort_offer_per_mille
+          ))) begin
         abort = 1'b1;
       end
 
@@ -480,8 +491,9 @@ module tb_engine;
     void'($urandom(seed));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("write_pct=%d", write_pct));
-    void'($value$plusargs("abort=%d", abort_per_mille));
+    void'($value$plusargs("abort=%d", abort_per_100k));
     void'($value$plusargs("stall=%d", stall_per_mille));
+    void'($value$plusargs("abort_offer=%d", abort_offer_per_mille));
     void'($value$plusargs("resets=%d", resets));
     serial = $test$plusargs("serial");
 
@@ -505,10 +517,13 @@ module tb_engine;
 
     if (res_valid) $fatal(1, "result offered after the last job");
     if (checked_jobs == 0) $fatal(1, "nothing checked");
+    if (resets_done != resets) $fatal(1, "%0d of %0d resets applied", resets_done, resets);
+    if (abort_offer_per_mille != 0 && aborts_with_offer == 0)
+      $fatal(1, "no abort met a result on offer");
     $display(
-        "engine: %0d jobs checked (%0d early), %0d matches, %0d lists, %0d aborts (%0d with a result on offer), %0d stall cycles (%0d with an event waiting), %0d measurement jobs, %0d cycles",
+        "engine: %0d jobs checked (%0d early), %0d matches, %0d lists, %0d aborts (%0d with a result on offer), %0d stall cycles (%0d with an event waiting), %0d measurement jobs, %0d resets, %0d cycles",
         checked_jobs, early_jobs, checked_matches, checked_lists, aborts, aborts_with_offer,
-        stall_cycles, stalled_events, perf_jobs, cycle);
+        stall_cycles, stalled_events, perf_jobs, resets_done, cycle);
     $display("TEST PASSED");
     $finish;
   end
