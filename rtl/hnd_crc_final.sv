@@ -2,9 +2,9 @@
 //
 // The first stage compares every syndrome with every RNTI and every metric pair, the
 // second turns the compares into one-hot winners and the best other path of each slot,
-// and the third selects the metric, margin and payload of each winner. The path state
-// stays still while we work, because the apply stage holds after EvtEnd until the
-// result is taken.
+// and the third selects the metric and margin of each winner. The path state stays still
+// from EvtEnd until the result is taken, because the apply stage holds, so we read the
+// winners' payloads straight from it rather than keeping a copy.
 module hnd_crc_final
   import hnd_pkg::*;
 (
@@ -34,21 +34,25 @@ module hnd_crc_final
   typedef logic [ListSize-1:0] slot_mask_t;
 
   // Compare stage
-  logic                               compare_valid_q;
-  slot_mask_t [NumRntis-1:0]          match_q;
-  slot_mask_t [ListSize-1:0]          beats_q;
-  slot_mask_t                         active_q;
-  logic       [ListSize-1:0][PmW-1:0] metric_q;
+  logic                                 compare_valid_q;
+  slot_mask_t [NumRntis-1:0]            match_q;
+  slot_mask_t [ListSize-1:0]            beats_q;
+  slot_mask_t                           active_q;
+  logic       [ListSize-1:0][  PmW-1:0] metric_q;
 
   // Select stage
-  logic                               select_valid_q;
-  slot_mask_t [NumRntis-1:0]          winner_q;
-  logic       [ListSize-1:0][PmW-1:0] other_q;
-  slot_mask_t                         alone_q;
+  logic                                 select_valid_q;
+  slot_mask_t [NumRntis-1:0]            winner_q;
+  logic       [ListSize-1:0][  PmW-1:0] other_q;
+  slot_mask_t                           alone_q;
 
   // Output register
-  logic                               final_valid_q;
-  crc_final_t                         final_q;
+  logic                                 final_valid_q;
+  logic       [NumRntis-1:0]            result_match_q;
+  logic       [NumRntis-1:0][SlotW-1:0] result_path_q;
+  logic       [NumRntis-1:0][  PmW-1:0] result_metric_q;
+  logic       [NumRntis-1:0][  PmW-1:0] result_margin_q;
+  slot_mask_t [NumRntis-1:0]            result_winner_q;
 
   // Syndrome and metric compares; beats[s][t] means s ranks ahead of t
   always_ff @(posedge clk_i) begin
@@ -107,35 +111,32 @@ module hnd_crc_final
         logic [PmW-1:0] other;
         logic alone;
         logic [SlotW-1:0] path;
-        logic [AMax-1:0] payload;
         metric = '0;
-        other = '0;
-        alone = 1'b0;
-        path = '0;
-        payload = '0;
+        other  = '0;
+        alone  = 1'b0;
+        path   = '0;
         for (int s = 0; s < ListSize; s++) begin
           if (winner_q[r][s]) begin
             metric = metric | metric_q[s];
-            other = other | other_q[s];
-            alone = alone | alone_q[s];
-            path = path | SlotW'(s);
-            payload = payload | payload_i[s];
+            other  = other | other_q[s];
+            alone  = alone | alone_q[s];
+            path   = path | SlotW'(s);
           end
         end
-        final_q.match[r] <= |winner_q[r];
-        final_q.path[r] <= path;
-        final_q.metric[r] <= metric;
-        final_q.payload[r] <= payload;
+        result_match_q[r]  <= |winner_q[r];
+        result_winner_q[r] <= winner_q[r];
+        result_path_q[r]   <= path;
+        result_metric_q[r] <= metric;
 
         // A winner behind another path gets margin 0 rather than a negative one
         if (!(|winner_q[r])) begin
-          final_q.margin[r] <= '0;
+          result_margin_q[r] <= '0;
         end else if (alone) begin
-          final_q.margin[r] <= PmW'(PmMax);
+          result_margin_q[r] <= PmW'(PmMax);
         end else if (other >= metric) begin
-          final_q.margin[r] <= other - metric;
+          result_margin_q[r] <= other - metric;
         end else begin
-          final_q.margin[r] <= '0;
+          result_margin_q[r] <= '0;
         end
       end
     end
@@ -164,7 +165,21 @@ module hnd_crc_final
 
   assign busy_o        = compare_valid_q || select_valid_q;
   assign final_valid_o = final_valid_q;
-  assign final_o       = final_q;
+
+  always_comb begin
+    final_o.match  = result_match_q;
+    final_o.path   = result_path_q;
+    final_o.metric = result_metric_q;
+    final_o.margin = result_margin_q;
+    for (int r = 0; r < NumRntis; r++) begin
+      final_o.payload[r] = '0;
+      for (int s = 0; s < ListSize; s++) begin
+        if (result_winner_q[r][s]) begin
+          final_o.payload[r] = final_o.payload[r] | payload_i[s];
+        end
+      end
+    end
+  end
 
   function automatic logic winners_sound(slot_mask_t [NumRntis-1:0] winner,
                                          slot_mask_t [NumRntis-1:0] match);
@@ -180,7 +195,7 @@ module hnd_crc_final
   `HND_ASSERT(final_one_at_a_time, start_i |-> !(busy_o || final_valid_q))
   `HND_ASSERT(final_winners_sound, select_valid_q |-> winners_sound(winner_q, match_q))
   `HND_ASSERT(final_hold, (final_valid_q && !final_ready_i && !flush_i) |=> final_valid_q)
-  `HND_ASSERT(final_stable, (final_valid_q && !final_ready_i && !flush_i) |=> $stable(final_q))
+  `HND_ASSERT(final_stable, (final_valid_q && !final_ready_i && !flush_i) |=> $stable(final_o))
   `HND_ASSERT_KNOWN(final_valid_known, final_valid_q)
 
 endmodule

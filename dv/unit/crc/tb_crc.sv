@@ -76,6 +76,7 @@ module tb_crc;
     bit step_all_failed[$];
     int flush_at = -1;
     int reset_at = -1;
+    bit flush_final;
   endclass
 
   job_c final_expect[$];
@@ -85,6 +86,8 @@ module tb_crc;
   int unsigned early_seen = 0;
   int unsigned gap_pct = 20;
   int unsigned ready_pct = 70;
+  bit hold_ready = 0;
+  int unsigned finals_flushed = 0;
 
   // ------------------------------------------------------------------
   // Independent CRC24C and interleaver
@@ -369,6 +372,10 @@ module tb_crc;
       et_enable = job.et;
     end
     if ($test$plusargs("verbose")) $display("%0d: %s", cycle, job.tag);
+    if (job.flush_final) begin
+      wait_final_drained();
+      hold_ready = 1'b1;
+    end
     if (job.has_final) final_expect.push_back(job);
     foreach (job.evts[i]) begin
       if (i == job.flush_at) begin
@@ -401,6 +408,24 @@ module tb_crc;
         checks++;
       end
     end
+    // A flush drops a result that is waiting for its ready
+    if (job.flush_final) begin
+      int unsigned waited;
+      waited = 0;
+      while (!final_valid) begin
+        next_cycle();
+        waited++;
+        if (waited > WaitCycles) $fatal(1, "%s: no final result to flush", job.tag);
+      end
+      repeat ($urandom_range(3)) next_cycle();
+      void'(final_expect.pop_back());
+      flush = 1'b1;
+      next_cycle();
+      flush = 1'b0;
+      hold_ready = 1'b0;
+      check_cleared("flush of a final result");
+      finals_flushed++;
+    end
     if (!job.has_final) begin
       wait_idle(job.tag);
       if (failed !== job.marks || all_failed !== job.all_failed) begin
@@ -426,7 +451,9 @@ module tb_crc;
       if (!rst_n) begin
         final_ready = 1'b0;
       end else if (final_valid) begin
-        if (delay == 0) begin
+        if (hold_ready) begin
+          final_ready = 1'b0;
+        end else if (delay == 0) begin
           job_c job;
           if (final_expect.size() == 0) $fatal(1, "unexpected final result at cycle %0d", cycle);
           job = final_expect.pop_front();
@@ -979,6 +1006,7 @@ module tb_crc;
       ready_pct = ($urandom_range(3) == 0) ? 10 : 70;
       job = random_job(et_off ? 1'b0 : 1'($urandom_range(3) != 0));
       if ($urandom_range(19) == 0) job.flush_at = $urandom_range(1, job.evts.size() - 1);
+      else if (job.has_final && $urandom_range(19) == 0) job.flush_final = 1;
       if (i == random_count / 2) job.reset_at = $urandom_range(1, job.evts.size() - 1);
       run_job(job, first_at, last_at);
     end
@@ -997,8 +1025,9 @@ module tb_crc;
 
     wait_idle("end of test");
     if (checks == 0 || finals_checked == 0) $fatal(1, "nothing was checked");
-    $display("checks %0d, final results %0d, matches %0d, early-terminated jobs %0d", checks,
-             finals_checked, matches_seen, early_seen);
+    $display(
+        "checks %0d, final results %0d, matches %0d, early-terminated jobs %0d, flushed results %0d",
+        checks, finals_checked, matches_seen, early_seen, finals_flushed);
     $display("TEST PASSED");
     $finish;
   end
