@@ -137,10 +137,12 @@ def run_mutant(row, build):
         if (ROOT / folder).exists():
             shutil.copytree(ROOT / folder, work / folder)
     target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "line-changed"
+    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
+    # The line is found by its text, nearest to where it was drawn, since edits move it
+    places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
+        return row, "line-gone"
+    number = min(places, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
