@@ -371,7 +371,6 @@ module tb_crc;
       wait_idle({job.tag, " (et switch)"});
       et_enable = job.et;
     end
-    if ($test$plusargs("verbose")) $display("%0d: %s", cycle, job.tag);
     if (job.flush_final) begin
       wait_final_drained();
       hold_ready = 1'b1;
