@@ -257,7 +257,8 @@ valid index holds the same RNTI value, and S_s equals the RNTI value. For every
 matching index the winner is the matching path with the lowest metric, and the lowest
 slot among equal metrics. Its margin is the lowest metric among all other active
 paths, marked or not, minus the winner's metric, or 4095 when the winner is the only
-active path. A match is reported with the RNTI index and value, the winner's metric,
+active path. A better path that fails the check can make that difference negative,
+and the margin is then 0. A match is reported with the RNTI index and value, the winner's metric,
 margin, slot and payload a, in ascending RNTI index order.
 
 The result writer drops a match whose margin is below MARGIN_THRESH.
