@@ -292,6 +292,7 @@ module hnd_sched
   logic [       1:0] link_pos;
   logic [  JobW-1:0] link_idx;
   logic              all_retired;
+  logic              table_full;
 
   hnd_sched_jobs #(
       .NumEngines(NumEngines)
@@ -314,7 +315,7 @@ module hnd_sched
       .req_store_cce_i(req_store_cce),
       .busy_o         (jobs_busy),
       .merged_o       (merged),
-      .overrun_o      (evt_overrun_o),
+      .overrun_o      (table_full),
       .link_valid_o   (link_valid),
       .link_last_o    (link_last),
       .link_job_o     (link_job),
@@ -427,9 +428,22 @@ module hnd_sched
   assign slot_stats_o.invalid        = invalid_q;
   assign slot_stats_o.missing_cce    = missing_q;
 
+  // A full job table, a drop at a strobe and a not-walked record all count as overrun
+  logic evt_overrun_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_overrun_q <= 1'b0;
+    end else begin
+      evt_overrun_q <= table_full || drop_taken || (rec_done && stat_o.rec.not_walked);
+    end
+  end
+
+  assign evt_overrun_o = evt_overrun_q;
+
   // Status
-  assign walking_o                   = walk_busy || jobs_busy;
-  assign in_flight_o                 = in_flight != '0;
+  assign walking_o     = walk_busy || jobs_busy;
+  assign in_flight_o   = in_flight != '0;
 
   // Record order checker
   logic [TableCountW-1:0] rec_count_q;

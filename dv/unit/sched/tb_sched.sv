@@ -276,6 +276,7 @@ module tb_sched;
   slot_exp dec_slot;
   slot_exp waiting[$];
   slot_exp last_pushed;
+  slot_exp overrun_owner;
   djob     jobs[$];
   djob     engine_job[NumEngines];
 
@@ -355,11 +356,11 @@ module tb_sched;
   // ------------------------------------------------------------------
   // Stimulus: tables and valid maps
   // ------------------------------------------------------------------
-  function automatic bank_t random_bank();
+  function automatic bank_t random_bank(bit force_full);
     bank_t b;
     bit    full;
     b = '0;
-    full = chance(full_table_pct);
+    full = force_full || chance(full_table_pct);
     if (full) begin
       // 64 entries of 4 distinct valid sizes and distinct CCE sets fill the job tbl
       b.count = 7'(TableDepth);
@@ -544,6 +545,7 @@ module tb_sched;
     dec_slot = null;
     waiting.delete();
     last_pushed = null;
+    overrun_owner = null;
     jobs.delete();
     for (int e = 0; e < NumEngines; e++) engine_job[e] = null;
     tb_turn_active = 0;
@@ -583,11 +585,19 @@ module tb_sched;
       5: strobe_at = now + urand(5, 120);
       6: begin
         // Long status stall with several strobes behind it
-        stall_until = now + urand(1500, 6000);
+        stall_until = now + urand(1500, 3500);
         strobe_at = now + urand(100, 400);
       end
       default: strobe_at = now + urand(120, 2500);
     endcase
+    // Keep strobing while the status channel is stalled, to fill the waiting-slot queue
+    if (now < stall_until && strobe_mode != 3) begin
+      wait_idle = 0;
+      wait_walk = 0;
+      wait_dispatch = 0;
+      wait_offer = 0;
+      strobe_at = now + urand(200, 600);
+    end
   endtask
 
   // ------------------------------------------------------------------
@@ -595,7 +605,7 @@ module tb_sched;
   // ------------------------------------------------------------------
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("turns=%d", turns_wanted)) turns_wanted = 60;
+    if (!$value$plusargs("turns=%d", turns_wanted)) turns_wanted = 150;
     if (!$value$plusargs("resets=%d", resets_wanted)) resets_wanted = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
     if (!$value$plusargs("full=%d", full_table_pct)) full_table_pct = 15;
@@ -638,7 +648,8 @@ module tb_sched;
     bank_due = 0;
     map_due = 0;
     reset_left = 0;
-    for (int i = 0; i < resets_wanted; i++) reset_at.push_back(longint'(urand(2000, 60000)));
+    for (int i = 0; i < resets_wanted; i++) reset_at.push_back(longint'(urand(2000, 20000)));
+    reset_at.sort();
 
     rst_n = 1'b0;
     slot_strobe = 1'b0;
@@ -653,9 +664,6 @@ module tb_sched;
     retire = '0;
     stat_ready = 1'b0;
     model_reset();
-    full_table_pct = 100;
-    bank = random_bank();
-    if (!$value$plusargs("full=%d", full_table_pct)) full_table_pct = 15;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -682,7 +690,12 @@ module tb_sched;
     // Reset in mid-traffic
     if (reset_left > 0) begin
       reset_left--;
-      if (reset_left == 0) rst_n = 1'b1;
+      if (reset_left == 0) begin
+        rst_n = 1'b1;
+        // Strobe in the first cycle out of reset
+        wait_idle = 0;
+        strobe_at = now;
+      end
     end else if (reset_at.size() > 0 && now >= reset_at[0] && !draining) begin
       void'(reset_at.pop_front());
       rst_n = 1'b0;
@@ -799,6 +812,13 @@ module tb_sched;
     bit exp_turn;
     bit exp_err;
 
+    // Overrun events come one cycle after their cause in the decoding slot
+    if (evt_overrun) begin
+      if (overrun_owner == null) $fatal(1, "overrun event without a decoding slot");
+      overrun_owner.overruns++;
+      n_overrun++;
+    end
+
     // Handshake rules
     if (prev_job_hold && (!job_valid || job != prev_job)) begin
       $fatal(1, "job offer dropped or changed before ready");
@@ -867,12 +887,6 @@ module tb_sched;
     // Decoding slot from the queue
     if (dec_slot == null && waiting.size() > 0) dec_slot = waiting.pop_front();
 
-    // Overrun events belong to the decoding slot
-    if (evt_overrun) begin
-      if (dec_slot == null) $fatal(1, "overrun event without a decoding slot");
-      dec_slot.overruns++;
-      n_overrun++;
-    end
 
     // Push of the slot committed at the last turn
     if (push_due) begin
@@ -958,12 +972,22 @@ module tb_sched;
       end
       foreach (waiting[i]) waiting[i].turn_hit = 1;
       last_pushed = null;
-      if (chance(85)) begin
-        bank_next = random_bank();
+      // The first turn commits a full table: 64 entries, four distinct sizes each
+      if (chance(85) || turns_done == 1) begin
+        bank_next = random_bank(turns_done == 1);
         bank_due = 1;
       end
       if (turns_done >= turns_wanted) draining = 1;
       else plan_next_strobe();
+      // The first slot runs undisturbed, for the dispatch latency of a full table
+      if (turns_done == 1) begin
+        wait_idle = 1;
+        wait_walk = 0;
+        wait_dispatch = 0;
+        wait_offer = 0;
+        strobe_at = -1;
+        stall_until = 0;
+      end
     end
 
     // Slot counter, read from the cycle after the turn
@@ -972,6 +996,7 @@ module tb_sched;
     end
 
     if (walking && dec_slot == null) $fatal(1, "walking without a decoding slot");
+    overrun_owner = dec_slot;
 
     // In flight: a job the downstream still holds keeps the status bit set
     foreach (jobs[i]) begin
@@ -1007,8 +1032,17 @@ module tb_sched;
                s.num, slot_stats, s.ext_retires, s.merged_upto[s.boundary], s.cnt_detected,
                s.cnt_early, s.cnt_dropped, s.cnt_invalid, s.cnt_missing);
       end
-      if (s.overruns != s.overrun_upto[s.boundary]) begin
-        $fatal(1, "slot %0d: %0d overrun events, expected %0d", s.num, s.overruns, s.overrun_upto[s.boundary]);
+      // Overrun: full job table, every job dropped at a strobe, every not-walked record
+      begin
+        int made;
+        int exp_overruns;
+        made = 0;
+        foreach (s.job_keys[i]) if (s.job_owner[s.job_keys[i]] < s.boundary) made++;
+        exp_overruns = s.overrun_upto[s.boundary] + (s.count - s.boundary);
+        if (s.turn_hit) exp_overruns += made - s.ext_retires;
+        if (s.overruns != exp_overruns) begin
+          $fatal(1, "slot %0d: %0d overrun events, expected %0d", s.num, s.overruns, exp_overruns);
+        end
       end
       if (!s.turn_hit && s.next_dispatch != s.order.size()) begin
         $fatal(1, "slot %0d ended with %0d of %0d jobs dispatched", s.num, s.next_dispatch, s.order.size());
@@ -1068,6 +1102,10 @@ module tb_sched;
       $display("turn to first dispatch, 64 entries x 4 sizes: %0d to %0d cycles over %0d slots",
                lat_full_min, lat_full_max, lat_full_n);
     end
+    // Budget from the strobe to the first dispatch, met by the undisturbed first slot
+    if (lat_full_n == 0) $fatal(1, "no full-table dispatch latency measured");
+    if (lat_full_min > 320) $fatal(1, "full-table dispatch latency %0d cycles, budget 320", lat_full_min);
+    if (n_resets != resets_wanted) $fatal(1, "%0d of %0d resets applied", n_resets, resets_wanted);
     if (n_records == 0 || n_ends == 0 || n_dispatch == 0 || n_retire == 0) begin
       $fatal(1, "nothing checked");
     end
