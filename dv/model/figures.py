@@ -115,9 +115,9 @@ def _signal_arrays(rows):
 
 
 def _ramp_ratio(trace, mean, n):
-    """Ramp form: stop at step i once normsum x 256 > MSTOP_THRESH x mean x i."""
+    """Ramp form: stop once normsum x 4096 > MSTOP_THRESH x mean x i after i decided bit positions."""
     steps = np.arange(1, len(trace) + 1)
-    return trace.astype(np.float64) * 256.0 / (max(mean, 1) * steps)
+    return trace.astype(np.float64) * 4096.0 / (max(mean, 1) * steps)
 
 
 def _ramp_peak(trace, mean, n):
@@ -169,6 +169,7 @@ def main():
     parser.add_argument("--noise", type=int, default=20000)
     parser.add_argument("--out", default="build/model/figures.json")
     parser.add_argument("--rows", help="reuse the frames saved by an earlier run")
+    parser.add_argument("--esn0", type=float, nargs=len(POINTS), help="skip the search and use these Es/N0 (dB)")
     args = parser.parse_args()
     start = time.time()
     lines = []
@@ -194,7 +195,10 @@ def simulate(args, log):
     with multiprocessing.Pool(WORKERS) as pool:
         for index, (k, e, name) in enumerate(POINTS):
             log(f"{name} (E = {e})")
-            esn0, scan = find_snr(pool, k, e, 1000 * (index + 1), log)
+            if args.esn0:
+                esn0 = args.esn0[index]
+            else:
+                esn0, _ = find_snr(pool, k, e, 1000 * (index + 1), log)
             chunks = _split(pool, _signal_chunk, k, e, esn0, args.frames, 77 + index)
             rows = [row for chunk in chunks for row in chunk]
             signal[name] = rows

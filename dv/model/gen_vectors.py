@@ -159,7 +159,8 @@ def main():
     write(out / "crc_et.txt", crc, "early termination on, metric stop off")
     report("engine_et", results)
 
-    jobs = plain_jobs(seed=3, fast=True)[::2] + et_jobs(seed=4, fast=True)[::2]
+    fast = plain_jobs(seed=3, fast=True)
+    jobs = fast[:-10:2] + fast[-10:] + et_jobs(seed=4, fast=True)[::2]
     blocks, results = engine_set(jobs)
     write(out / "engine_fast.txt", blocks, "fast-node build")
     report("engine_fast", results)
