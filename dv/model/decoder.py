@@ -20,6 +20,15 @@ REP = "rep"
 SPC = "spc"
 SPLIT = "split"
 
+# Rough engine cycle estimate used by the early-termination figures (not the RTL's count)
+PE_COUNT = 64
+WORK_FORK = 4
+WORK_NODE_FORK = 3
+
+
+def _pe_cycles(size):
+    return -(-size // PE_COUNT)
+
 
 @dataclass
 class DecodeJob:
@@ -72,6 +81,8 @@ class DecodeResult:
     forks: int = 0
     steps: int = 0
     norm_trace: list = None
+    work_trace: list = None
+    work: int = 0
     mean: int = 0
 
 
@@ -175,6 +186,8 @@ class Decoder:
         self.tie16 = False
         self.forks = 0
         self.steps = 0
+        self.work = 0
+        self.work_trace = [] if record_norm else None
         self.early_cause = ""
         self.all_failed = False
 
@@ -197,6 +210,7 @@ class Decoder:
         self.steps += 1
         if self.norm_trace is not None:
             self.norm_trace.append(self.normsum)
+            self.work_trace.append(self.work)
         if self.job.et_enable and self.normsum > self.mstop_limit:
             self.early_cause = "metric"
             raise _Stop()
@@ -312,6 +326,7 @@ class Decoder:
         alpha = self.alpha[s]
         if kind == LEAF:
             x = alpha[:, 0]
+            self.work += 1 if not mask[0] else WORK_FORK
             if not mask[0]:
                 for slot in range(LIST_SIZE):
                     if self.active[slot]:
@@ -322,6 +337,8 @@ class Decoder:
             self._normalize()
             self._fork_event(parent, bits, 1)
             return np.array(bits, dtype=np.int64).reshape(LIST_SIZE, 1)
+        if kind != SPLIT:
+            self.work += 1 + _pe_cycles(size) + (WORK_FORK if kind == REP else 0)
         if kind == RATE0:
             add = cost(alpha, 0).sum(axis=1)
             for slot in range(LIST_SIZE):
@@ -338,6 +355,7 @@ class Decoder:
             return self._rate1_spc(s, start, kind)
 
         half = size // 2
+        self.work += 2 * _pe_cycles(half)
         self.alpha[s - 1] = f_node(alpha[:, :half], alpha[:, half:])
         self.beta_left[s] = self._node(s - 1, start)
         alpha = self.alpha[s]
@@ -357,6 +375,7 @@ class Decoder:
         if kind == RATE1:
             for t in range(min(LIST_SIZE - 1, size)):
                 x = alpha[rows, order[:, t]]
+                self.work += WORK_NODE_FORK
                 parent, bits = self._fork(cost(x, 0), cost(x, 1))
                 beta, order = beta[parent], order[parent]
                 alpha = self.alpha[s]
@@ -380,6 +399,7 @@ class Decoder:
                 flip_cost = np.where(at_hard, mag[rows, qt] + mag[rows, q0], mag[rows, qt] - mag[rows, q0])
                 cost0 = np.where(keep_bit == 0, 0, flip_cost)
                 cost1 = np.where(keep_bit == 1, 0, flip_cost)
+                self.work += WORK_NODE_FORK
                 parent, bits = self._fork(cost0, cost1)
                 beta, order = beta[parent], order[parent]
                 alpha = self.alpha[s]
@@ -428,6 +448,7 @@ class Decoder:
         return DecodeResult(early, self.early_cause, matches, self._active_byte(), metrics, self.normsum,
                             marks, self.all_failed, self.events, tuple(self.syn), tuple(self.payload),
                             self.tie16, self.forks, self.steps, norm_trace=self.norm_trace,
+                            work_trace=self.work_trace, work=self.work,
                             mean=int(np.abs(self.job.ch).sum()) >> self.job.n_log)
 
 

@@ -21,7 +21,7 @@ MSTOP_GRID = tuple(range(0, 4096, 8))
 
 
 def _float_chunk(args):
-    k, e, esn0, frames, seed = args
+    k, e, esn0, frames, seed, _ = args
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
     errors = 0
@@ -33,9 +33,15 @@ def _float_chunk(args):
     return errors
 
 
+def _full_work(code, fast):
+    job = DecodeJob(code.n_log, code.k, code.k - 24, code.info_mask, np.zeros(code.n, dtype=np.int64),
+                    fast=fast)
+    return decode(job, record_events=False).work
+
+
 def _signal_chunk(args):
     """Paired frames: float CA-SCL and the model on the same received samples."""
-    k, e, esn0, frames, seed = args
+    k, e, esn0, frames, seed, fast = args
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
     rntis = (TX_RNTI,) + tuple(int(v) for v in rng.integers(0, 0x10000, 7))
@@ -45,7 +51,7 @@ def _signal_chunk(args):
         received = qpsk_channel(transmit_bits(payload, TX_RNTI, k, e), esn0, rng)
         ref = float_scl.decode(code, exact_llr(received, esn0), TX_RNTI)
         ch = rate_recover(code, quantize(received))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, 0xFFFF, False)
+        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, 0xFFFF, fast)
         res = decode(job, record_events=False, record_norm=True)
         want = sum(int(b) << i for i, b in enumerate(payload))
         hit = [m for m in res.matches if m.rnti_idx == 0 and m.payload == want]
@@ -57,22 +63,25 @@ def _signal_chunk(args):
 
 
 def _noise_chunk(args):
-    k, e, esn0, frames, seed = args
+    k, e, esn0, frames, seed, fast = args
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
+    full = _full_work(code, fast)
     rows = []
     for _ in range(frames):
         rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
         ch = rate_recover(code, quantize(noise_only(e, esn0, rng)))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, 0xFFFF, False)
+        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, 0xFFFF, fast)
         res = decode(job, record_events=False, record_norm=True)
         rows.append(dict(n=code.n, early=res.early, margins=[m.margin for m in res.matches], mean=res.mean,
-                         trace=np.array(res.norm_trace, dtype=np.uint16)))
+                         trace=np.array(res.norm_trace, dtype=np.uint16), full_work=full,
+                         work=np.array(res.work_trace, dtype=np.uint32)))
     return rows
 
 
-def _split(pool, fn, k, e, esn0, frames, seed, chunk=50):
-    jobs = [(k, e, esn0, min(chunk, frames - start), seed * 100003 + start) for start in range(0, frames, chunk)]
+def _split(pool, fn, k, e, esn0, frames, seed, chunk=50, fast=False):
+    jobs = [(k, e, esn0, min(chunk, frames - start), seed * 100003 + start, fast)
+            for start in range(0, frames, chunk)]
     return pool.map(fn, jobs)
 
 
@@ -91,7 +100,7 @@ def find_snr(pool, k, e, seed, log):
             break
         esn0 += 1.0
     fine = {}
-    for step in (-1.0, -0.75, -0.5, -0.25, 0.0):
+    for step in (-1.0, -0.75, -0.5, -0.25, 0.0, 0.25):
         s = esn0 + step
         fine[s] = float_bler(pool, k, e, s, 2000, seed + 7 + int(s * 100))
         log(f"  fine {s:+.2f} dB: {fine[s]:.4f}")
@@ -149,6 +158,8 @@ class NoiseStats:
             over = _ramp_ratio(trace, r["mean"], r["n"])[None, :] > self.grid[:, None]
             ramp[i] = np.where(over.any(axis=1), over.argmax(axis=1), len(trace))
         self.flat, self.ramp = flat, ramp
+        self.work = [r.get("work") for r in rows]
+        self.full_work = np.array([r.get("full_work", 0) for r in rows])
 
     def figures(self, margin_thresh, column=None, form="flat"):
         """False alarms and mean fraction of steps; column None means no metric stop."""
@@ -157,9 +168,13 @@ class NoiseStats:
         else:
             stop = (self.flat if form == "flat" else self.ramp)[:, column]
         stopped = stop < self.length
-        used = np.where(stopped, stop + 1, self.length)
         alarms = sum(int((m >= margin_thresh).sum()) for m, s, e in zip(self.margins, stopped, self.early)
                      if not s and not e)
+        if self.work[0] is not None and self.full_work.all():
+            used = np.array([w[i] if s else (w[-1] if e else f)
+                             for w, i, s, e, f in zip(self.work, stop, stopped, self.early, self.full_work)])
+            return alarms, float((used / self.full_work).mean())
+        used = np.where(stopped, stop + 1, self.length)
         return alarms, float((used / self.n).mean())
 
 
@@ -169,6 +184,7 @@ def main():
     parser.add_argument("--noise", type=int, default=20000)
     parser.add_argument("--out", default="build/model/figures.json")
     parser.add_argument("--rows", help="reuse the frames saved by an earlier run")
+    parser.add_argument("--fast", action="store_true", help="decode with the fast-node build")
     parser.add_argument("--esn0", type=float, nargs=len(POINTS), help="skip the search and use these Es/N0 (dB)")
     args = parser.parse_args()
     start = time.time()
@@ -199,7 +215,7 @@ def simulate(args, log):
                 esn0 = args.esn0[index]
             else:
                 esn0, _ = find_snr(pool, k, e, 1000 * (index + 1), log)
-            chunks = _split(pool, _signal_chunk, k, e, esn0, args.frames, 77 + index)
+            chunks = _split(pool, _signal_chunk, k, e, esn0, args.frames, 77 + index, fast=args.fast)
             rows = [row for chunk in chunks for row in chunk]
             signal[name] = rows
             float_rate = 1.0 - np.mean([r["float_ok"] for r in rows])
@@ -207,7 +223,7 @@ def simulate(args, log):
             log(f"  1% point {esn0:+.2f} dB, float CA-SCL {float_rate:.4f}, model {model_rate:.4f} "
                 f"over {len(rows)} frames")
             share = args.noise // len(POINTS) + (1 if index < args.noise % len(POINTS) else 0)
-            chunks = _split(pool, _noise_chunk, k, e, esn0, share, 91 + index)
+            chunks = _split(pool, _noise_chunk, k, e, esn0, share, 91 + index, fast=args.fast)
             noise.extend(row for chunk in chunks for row in chunk)
             summary.append(dict(name=name, k=k, e=e, esn0=esn0, float_bler=float_rate, model_bler=model_rate))
     return signal, noise, summary
