@@ -226,6 +226,8 @@ module hnd_scl_list
   assign normsum_o = normsum_q;
 
   // One pass at a time, on a list with at least one path
+  // Launch to placement in three cycles, so a new pass can start every four
+  `HND_ASSERT(a_place_latency, place |-> $past(launch_i, 3))
   `HND_ASSERT(a_one_pass, launch_i |-> !pending_q)
   `HND_ASSERT(a_launch_live, launch_i |-> (active_q != '0))
   `HND_ASSERT(a_result_expected, (sort_valid && !init_i && !abort_i) |-> pending_q)
