@@ -347,5 +347,7 @@ module hnd_scl
   `HND_ASSERT(a_end_when_decoding, dec_end |-> decoding_q)
   `HND_ASSERT(a_known, !$isunknown({abort_i, load_done_i, chbuf_wr_valid_i, res_ready_i}))
   `HND_ASSERT_KNOWN(a_free_known, free_bufs_o)
+  `HND_COVER(c_both_full, full_q == '1)
+  `HND_COVER(c_abort_offer, abort_i && res_valid_o)
 
 endmodule

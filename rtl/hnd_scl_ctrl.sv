@@ -119,6 +119,7 @@ module hnd_scl_ctrl
   logic     [ CycleW-1:0] cycles_d;
   logic                   flush_q;
   logic                   flush_d;
+  logic                   info_q;
 
   // Read pipeline
   logic                   pipe_valid_q;
@@ -145,7 +146,7 @@ module hnd_scl_ctrl
   assign last_leaf   = NMaxLog'((1 << n_log_q) - 1);
   assign next_leaf   = leaf_q + NMaxLog'(1);
   assign last_word   = (stage_q >= StageW'(4)) ? WordW'((1 << (stage_q - StageW'(4))) - 1) : '0;
-  assign leaf_info   = job_i.info_mask[leaf_q];
+  assign leaf_info   = info_q;
   assign list_info_o = leaf_info;
 
   // The decoder does not depend on the rate-matching mode
@@ -394,6 +395,15 @@ module hnd_scl_ctrl
     end
   end
 
+  // The mask lookup is registered; a leaf is reached at least two cycles after its index
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_q <= 1'b0;
+    end else begin
+      info_q <= job_i.info_mask[leaf_q];
+    end
+  end
+
   // Operand reads and PE writes
   assign rd_root_o   = (stage_q == StageW'(n_log_q));
   assign rd_stage_o  = stage_q;
@@ -437,6 +447,11 @@ module hnd_scl_ctrl
   `HND_ASSERT(a_stage_range,
               (state_q == StOp) |-> (stage_q >= StageW'(1) && stage_q <= StageW'(n_log_q)))
   `HND_ASSERT(a_n_range, (state_q != StIdle) |-> (n_log_q >= 4'(NMinLog) && n_log_q <= 4'(NMaxLog)))
+  `HND_ASSERT(a_info_current, (state_q == StLeaf) |-> (info_q == job_i.info_mask[leaf_q]))
+  `HND_COVER(c_evt_stall, evt_valid_o && !evt_ready_i && !flush_o)
+  `HND_COVER(c_metric_stop, (state_q == StLeaf) && !list_busy_i && list_stop_i)
+  `HND_COVER(c_crc_stop, (state_q == StLeaf) && failed_now)
+  `HND_COVER(c_abort_decoding, abort_i && (state_q != StIdle))
   `HND_ASSERT(a_known, !$isunknown({state_q, evt_valid_q, abort_i, job_valid_i}))
 
 endmodule

@@ -282,6 +282,10 @@ module tb_engine;
       end
       j.beats++;
     end else begin
+      if (r.cycles == '0 || longint'(r.cycles) > cycle - j.load_cycle) begin
+        $fatal(1, "job %0d: %0d decode cycles reported, %0d since its load", j.id, r.cycles,
+               cycle - j.load_cycle);
+      end
       if (!j.perf) begin
         if (j.beats != j.nmatch)
           $fatal(1, "job %0d: %0d matches, expected %0d", j.id, j.beats, j.nmatch);
