@@ -18,47 +18,47 @@ module tb_sched;
   // Expected state of one slot
   // ------------------------------------------------------------------
   class slot_exp;
-    int          num;
-    int          count;
-    bank_t       tbl;
-    logic [255:0] map;
-    bit          turn_hit;
-    longint      turn_cycle;
-    bit          quiet;
-    bit          modeled;
+    int             num;
+    int             count;
+    bank_t          tbl;
+    logic   [255:0] map;
+    bit             turn_hit;
+    longint         turn_cycle;
+    bit             quiet;
+    bit             modeled;
 
     // Walk model
-    int          reason[64];
-    bit          missing[64];
-    int          size_key[64][4];
-    bit          size_full[64][4];
-    int          job_keys[$];
-    int          job_prio[int];
-    int          job_owner[int];
-    int          job_store[int];
-    int          merged_upto[65];
-    int          overrun_upto[65];
-    int          requests;
-    int          order[$];
+    int             reason           [64];
+    bit             missing          [64];
+    int             size_key         [64] [4];
+    bit             size_full        [64] [4];
+    int             job_keys         [ $];
+    int             job_prio[int];
+    int             job_owner[int];
+    int             job_store[int];
+    int             merged_upto      [65];
+    int             overrun_upto     [65];
+    int             requests;
+    int             order            [ $];
 
     // Dispatch and job outcome by key
-    int          next_dispatch;
-    int          key_state[int];
-    int          key_outcome[int];
-    bit          key_lost[int];
-    int          idx_key[int];
-    longint      first_dispatch;
+    int             next_dispatch;
+    int             key_state[int];
+    int             key_outcome[int];
+    bit             key_lost[int];
+    int             idx_key[int];
+    longint         first_dispatch;
 
     // Records
-    int          next_rec;
-    int          boundary;
-    int          ext_retires;
-    int          overruns;
-    int          cnt_detected;
-    int          cnt_early;
-    int          cnt_dropped;
-    int          cnt_invalid;
-    int          cnt_missing;
+    int             next_rec;
+    int             boundary;
+    int             ext_retires;
+    int             overruns;
+    int             cnt_detected;
+    int             cnt_early;
+    int             cnt_dropped;
+    int             cnt_invalid;
+    int             cnt_missing;
 
     function new(int n, int c, bank_t t);
       num = n;
@@ -93,7 +93,7 @@ module tb_sched;
       int made;
       int merged;
       int overrun;
-      int keymap[int];
+      int keymap  [int];
       if (modeled) return;
       modeled = 1;
       made = 0;
@@ -118,7 +118,7 @@ module tb_sched;
         if (!al_ok) r |= 1;
         if (en.size_mask == 0) r |= 2;
         for (int p = 0; p < 4; p++) begin
-          size_key[e][p] = NoJob;
+          size_key[e][p]  = NoJob;
           size_full[e][p] = 0;
           if (en.size_mask[p]) begin
             int a;
@@ -131,7 +131,7 @@ module tb_sched;
                       || base + int'(en.first_cce) + cces > 256)) begin
           r |= 16;
         end
-        reason[e] = r;
+        reason[e]  = r;
         missing[e] = 0;
         if (r == 0) begin
           for (int i = 0; i < cces; i++) begin
@@ -152,7 +152,7 @@ module tb_sched;
                 keymap[key] = made;
                 made++;
                 job_keys.push_back(key);
-                job_prio[key] = en.prio;
+                job_prio[key]  = en.prio;
                 job_owner[key] = e;
                 job_store[key] = (base + int'(en.first_cce)) & 255;
                 size_key[e][p] = key;
@@ -163,7 +163,7 @@ module tb_sched;
             end
           end
         end
-        merged_upto[e+1] = merged;
+        merged_upto[e+1]  = merged;
         overrun_upto[e+1] = overrun;
       end
       // Dispatch order: priority, then AL16 down to AL1, then creation
@@ -197,68 +197,68 @@ module tb_sched;
   // ------------------------------------------------------------------
   // DUT
   // ------------------------------------------------------------------
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  slot_strobe;
-  logic                                  enable;
-  bank_t                                 bank;
-  logic                                  turn_start;
-  logic                                  swap;
-  logic                                  abort;
-  logic [CcesPerHalf-1:0]                dec_valid;
-  logic                                  rcv_idle;
-  logic                                  job_valid;
-  logic                                  job_ready;
-  job_t                                  job;
-  logic [NumEngines-1:0]                 res_valid;
-  logic [NumEngines-1:0][JobW-1:0]       res_job;
-  logic                                  retire_valid;
-  retire_t                               retire;
-  logic                                  stat_valid;
-  logic                                  stat_ready;
-  stat_req_t                             stat;
-  logic [SlotNumW-1:0]                   slot_count;
-  logic                                  turn_active;
-  logic                                  walking;
-  logic                                  in_flight;
-  logic                                  slot_stats_valid;
-  slot_stats_t                           slot_stats;
-  logic                                  evt_strobe_err;
-  logic                                  evt_slot_lost;
-  logic                                  evt_overrun;
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    slot_strobe;
+  logic                                    enable;
+  bank_t                                   bank;
+  logic                                    turn_start;
+  logic                                    swap;
+  logic                                    abort;
+  logic        [CcesPerHalf-1:0]           dec_valid;
+  logic                                    rcv_idle;
+  logic                                    job_valid;
+  logic                                    job_ready;
+  job_t                                    job;
+  logic        [ NumEngines-1:0]           res_valid;
+  logic        [ NumEngines-1:0][JobW-1:0] res_job;
+  logic                                    retire_valid;
+  retire_t                                 retire;
+  logic                                    stat_valid;
+  logic                                    stat_ready;
+  stat_req_t                               stat;
+  logic        [   SlotNumW-1:0]           slot_count;
+  logic                                    turn_active;
+  logic                                    walking;
+  logic                                    in_flight;
+  logic                                    slot_stats_valid;
+  slot_stats_t                             slot_stats;
+  logic                                    evt_strobe_err;
+  logic                                    evt_slot_lost;
+  logic                                    evt_overrun;
 
   hnd_sched #(
-    .NumEngines(NumEngines)
+      .NumEngines(NumEngines)
   ) dut (
-    .clk_i             (clk),
-    .rst_ni            (rst_n),
-    .slot_strobe_i     (slot_strobe),
-    .enable_i          (enable),
-    .bank_i            (bank),
-    .turn_start_o      (turn_start),
-    .swap_o            (swap),
-    .abort_o           (abort),
-    .dec_valid_i       (dec_valid),
-    .rcv_idle_i        (rcv_idle),
-    .job_valid_o       (job_valid),
-    .job_ready_i       (job_ready),
-    .job_o             (job),
-    .res_valid_i       (res_valid),
-    .res_job_i         (res_job),
-    .retire_valid_i    (retire_valid),
-    .retire_i          (retire),
-    .stat_valid_o      (stat_valid),
-    .stat_ready_i      (stat_ready),
-    .stat_o            (stat),
-    .slot_count_o      (slot_count),
-    .turn_active_o     (turn_active),
-    .walking_o         (walking),
-    .in_flight_o       (in_flight),
-    .slot_stats_valid_o(slot_stats_valid),
-    .slot_stats_o      (slot_stats),
-    .evt_strobe_err_o  (evt_strobe_err),
-    .evt_slot_lost_o   (evt_slot_lost),
-    .evt_overrun_o     (evt_overrun)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .slot_strobe_i     (slot_strobe),
+      .enable_i          (enable),
+      .bank_i            (bank),
+      .turn_start_o      (turn_start),
+      .swap_o            (swap),
+      .abort_o           (abort),
+      .dec_valid_i       (dec_valid),
+      .rcv_idle_i        (rcv_idle),
+      .job_valid_o       (job_valid),
+      .job_ready_i       (job_ready),
+      .job_o             (job),
+      .res_valid_i       (res_valid),
+      .res_job_i         (res_job),
+      .retire_valid_i    (retire_valid),
+      .retire_i          (retire),
+      .stat_valid_o      (stat_valid),
+      .stat_ready_i      (stat_ready),
+      .stat_o            (stat),
+      .slot_count_o      (slot_count),
+      .turn_active_o     (turn_active),
+      .walking_o         (walking),
+      .in_flight_o       (in_flight),
+      .slot_stats_valid_o(slot_stats_valid),
+      .slot_stats_o      (slot_stats),
+      .evt_strobe_err_o  (evt_strobe_err),
+      .evt_slot_lost_o   (evt_slot_lost),
+      .evt_overrun_o     (evt_overrun)
   );
 
   initial clk = 1'b0;
@@ -267,83 +267,83 @@ module tb_sched;
   // ------------------------------------------------------------------
   // Testbench state
   // ------------------------------------------------------------------
-  int      seed;
-  int      turns_wanted;
-  int      resets_wanted;
-  longint  max_cycles;
-  longint  now;
+  int                seed;
+  int                turns_wanted;
+  int                resets_wanted;
+  longint            max_cycles;
+  longint            now;
 
-  slot_exp dec_slot;
-  slot_exp waiting[$];
-  slot_exp last_pushed;
-  slot_exp overrun_owner;
-  djob     jobs[$];
-  djob     engine_job[NumEngines];
+  slot_exp           dec_slot;
+  slot_exp           waiting           [         $];
+  slot_exp           last_pushed;
+  slot_exp           overrun_owner;
+  djob               jobs              [         $];
+  djob               engine_job        [NumEngines];
 
   // Turn tracking
-  bit      tb_turn_active;
-  longint  turn_cycle;
-  bit      push_due;
-  bit      abort_due;
-  bit      abort_expected;
-  int      tb_slot_count;
+  bit                tb_turn_active;
+  longint            turn_cycle;
+  bit                push_due;
+  bit                abort_due;
+  bit                abort_expected;
+  int                tb_slot_count;
 
   // Pending input changes
-  bit      bank_due;
-  bank_t   bank_next;
-  bit      map_due;
-  logic [255:0] map_next;
+  bit                bank_due;
+  bank_t             bank_next;
+  bit                map_due;
+  logic      [255:0] map_next;
 
   // Director
-  int      turns_done;
-  longint  strobe_at;
-  int      strobe_mode;
-  bit      wait_idle;
-  bit      wait_walk;
-  bit      wait_dispatch;
-  bit      wait_offer;
-  longint  idle_since;
-  longint  stall_until;
-  int      stat_ready_pct;
-  int      job_ready_pct;
-  int      retire_pct;
-  int      full_table_pct;
-  longint  reset_at[$];
-  int      reset_left;
-  bit      draining;
+  int                turns_done;
+  longint            strobe_at;
+  int                strobe_mode;
+  bit                wait_idle;
+  bit                wait_walk;
+  bit                wait_dispatch;
+  bit                wait_offer;
+  longint            idle_since;
+  longint            stall_until;
+  int                stat_ready_pct;
+  int                job_ready_pct;
+  int                retire_pct;
+  int                full_table_pct;
+  longint            reset_at          [         $];
+  int                reset_left;
+  bit                draining;
 
   // Previous-cycle samples for handshake checks
-  bit      prev_job_hold;
-  job_t    prev_job;
-  bit      prev_stat_hold;
-  stat_req_t prev_stat;
+  bit                prev_job_hold;
+  job_t              prev_job;
+  bit                prev_stat_hold;
+  stat_req_t         prev_stat;
 
   // Counters
-  int      n_records;
-  int      n_not_walked;
-  int      n_ends;
-  int      n_dispatch;
-  int      n_retire;
-  int      n_aborts;
-  int      n_lost;
-  int      n_strobe_err;
-  int      n_overrun;
-  int      n_full_slots;
-  int      n_cut_walks;
-  int      n_resets;
-  int      n_kept;
-  int      n_withdrawn;
-  int      n_retire_at_abort;
-  int      n_empty;
-  int      n_closed;
-  int      max_live;
-  longint  lat_min;
-  longint  lat_max;
-  int      lat_n;
-  longint  lat_full_min;
-  longint  lat_full_max;
-  int      lat_full_n;
-  longint  last_progress;
+  int                n_records;
+  int                n_not_walked;
+  int                n_ends;
+  int                n_dispatch;
+  int                n_retire;
+  int                n_aborts;
+  int                n_lost;
+  int                n_strobe_err;
+  int                n_overrun;
+  int                n_full_slots;
+  int                n_cut_walks;
+  int                n_resets;
+  int                n_kept;
+  int                n_withdrawn;
+  int                n_retire_at_abort;
+  int                n_empty;
+  int                n_closed;
+  int                max_live;
+  longint            lat_min;
+  longint            lat_max;
+  int                lat_n;
+  longint            lat_full_min;
+  longint            lat_full_max;
+  int                lat_full_n;
+  longint            last_progress;
 
   function automatic int urand(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -365,7 +365,7 @@ module tb_sched;
       // 64 entries of 4 distinct valid sizes and distinct CCE sets fill the job tbl
       b.count = 7'(TableDepth);
       for (int c = 0; c < 4; c++) begin
-        b.carrier[c].cce_base = '0;
+        b.carrier[c].cce_base  = '0;
         b.carrier[c].cce_count = 9'(256);
         for (int p = 0; p < 4; p++) b.carrier[c].size_a[p] = 8'(12 + 10 * p + c);
         for (int r = 0; r < 8; r++) b.carrier[c].rnti[r] = 16'($urandom);
@@ -380,7 +380,9 @@ module tb_sched;
       end
       return b;
     end
-    case (urand(0, 9))
+    case (urand(
+        0, 9
+    ))
       0: b.count = '0;
       1, 2, 3: b.count = 7'(TableDepth);
       default: b.count = 7'(urand(1, 63));
@@ -393,7 +395,9 @@ module tb_sched;
       if (chance(5)) b.carrier[c].cce_count = 9'(256);
       for (int p = 0; p < 4; p++) begin
         int a;
-        case (urand(0, 19))
+        case (urand(
+            0, 19
+        ))
           0: a = urand(0, 11);
           1: a = urand(141, 255);
           2, 3: a = urand(85, 140);
@@ -483,12 +487,13 @@ module tb_sched;
               if (s.key_lost[key]) r.rec.lost_desc = 1'b1;
             end
             StDropped: r.rec.size_dropped[p] = 1'b1;
-            default: $fatal(1, "slot %0d entry %0d: record before its job %h retired", s.num, e, key);
+            default:
+            $fatal(1, "slot %0d entry %0d: record before its job %h retired", s.num, e, key);
           endcase
         end
       end
     end
-    det = r.rec.size_detected != '0;
+    det  = r.rec.size_detected != '0;
     drop = r.rec.size_dropped != '0;
     if (det) r.rec.outcome = OutDetected;
     else if (drop) r.rec.outcome = OutDropped;
@@ -504,7 +509,8 @@ module tb_sched;
     s.model();
     if (s.turn_hit) $fatal(1, "slot %0d: dispatch after its turn", s.num);
     if (s.next_dispatch >= s.order.size()) begin
-      $fatal(1, "slot %0d: dispatch %0d beyond the %0d jobs", s.num, s.next_dispatch, s.order.size());
+      $fatal(1, "slot %0d: dispatch %0d beyond the %0d jobs", s.num, s.next_dispatch,
+             s.order.size());
     end
     key = s.order[s.next_dispatch];
     if (slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a) != key) begin
@@ -513,11 +519,14 @@ module tb_sched;
     end
     c = s.tbl.carrier[j.carrier];
     if (int'(j.slot) != s.num) $fatal(1, "job slot %0d, expected %0d", j.slot, s.num);
-    if (int'(j.entry) != s.job_owner[key]) $fatal(1, "job entry %0d, expected %0d", j.entry, s.job_owner[key]);
-    if (int'(j.store_cce) != s.job_store[key]) $fatal(1, "job store_cce %0d, expected %0d", j.store_cce, s.job_store[key]);
+    if (int'(j.entry) != s.job_owner[key])
+      $fatal(1, "job entry %0d, expected %0d", j.entry, s.job_owner[key]);
+    if (int'(j.store_cce) != s.job_store[key])
+      $fatal(1, "job store_cce %0d, expected %0d", j.store_cce, s.job_store[key]);
     if (int'(j.k) != int'(j.a) + 24) $fatal(1, "job k %0d for a %0d", j.k, j.a);
     if (int'(j.e) != (108 << j.al)) $fatal(1, "job e %0d for al %0d", j.e, j.al);
-    if (j.rnti != c.rnti || j.rnti_valid != c.rnti_valid) $fatal(1, "job RNTIs differ from the carrier record");
+    if (j.rnti != c.rnti || j.rnti_valid != c.rnti_valid)
+      $fatal(1, "job RNTIs differ from the carrier record");
     if (s.idx_key.exists(int'(j.job))) $fatal(1, "job index %0d dispatched twice", j.job);
     s.idx_key[int'(j.job)] = key;
     s.key_state[key] = StWait;
@@ -544,7 +553,7 @@ module tb_sched;
   task automatic model_reset();
     dec_slot = null;
     waiting.delete();
-    last_pushed = null;
+    last_pushed   = null;
     overrun_owner = null;
     jobs.delete();
     for (int e = 0; e < NumEngines; e++) engine_job[e] = null;
@@ -586,7 +595,7 @@ module tb_sched;
       6: begin
         // Long status stall with several strobes behind it
         stall_until = now + urand(1500, 3500);
-        strobe_at = now + urand(100, 400);
+        strobe_at   = now + urand(100, 400);
       end
       default: strobe_at = now + urand(120, 2500);
     endcase
@@ -676,7 +685,7 @@ module tb_sched;
       end
       drive();
       #1;
-      if (rst_n) sample();
+      if (rst_n) sample ();
       if (draining && system_idle() && rst_n) break;
     end
 
@@ -710,7 +719,7 @@ module tb_sched;
     end
     if (map_due) begin
       dec_valid = map_next;
-      map_due = 0;
+      map_due   = 0;
     end
 
     // Engines: offers end in a handoff, free engines take the next ready job
@@ -734,7 +743,7 @@ module tb_sched;
       end
       if (engine_job[e] != null) begin
         res_valid[e] = 1'b1;
-        res_job[e] = JobW'(engine_job[e].idx);
+        res_job[e]   = JobW'(engine_job[e].idx);
       end
     end
 
@@ -744,10 +753,11 @@ module tb_sched;
     retire.job = JobW'($urandom);
     if (rst_n && chance(retire_pct)) begin
       int cand[$];
-      foreach (jobs[i]) if (jobs[i].state == StHanded && jobs[i].retire_at <= now) cand.push_back(i);
+      foreach (jobs[i])
+      if (jobs[i].state == StHanded && jobs[i].retire_at <= now) cand.push_back(i);
       if (cand.size() > 0) begin
         djob d;
-        d = jobs[cand[urand(0, cand.size() - 1)]];
+        d = jobs[cand[urand(0, cand.size()-1)]];
         d.state = StRetired;
         d.ret_cycle = now;
         retire_valid = 1'b1;
@@ -790,7 +800,12 @@ module tb_sched;
         end
         if (system_idle() && now - idle_since > 200) fire = 1;
       end else if (wait_dispatch) begin
-        if (dec_slot != null && dec_slot.first_dispatch >= 0 && now - dec_slot.first_dispatch > longint'(urand(0, 50)) && chance(3)) fire = 1;
+        if (dec_slot != null && dec_slot.first_dispatch >= 0 && now - dec_slot.first_dispatch > longint'(urand(
+                0, 50
+            )) && chance(
+                3
+            ))
+          fire = 1;
         if (system_idle() && now - idle_since > 200) fire = 1;
       end else if (wait_walk) begin
         if (walking && chance(5)) fire = 1;
@@ -808,7 +823,7 @@ module tb_sched;
   // ------------------------------------------------------------------
   // Sample one cycle
   // ------------------------------------------------------------------
-  task automatic sample();
+  task automatic sample ();
     bit exp_turn;
     bit exp_err;
 
@@ -839,7 +854,9 @@ module tb_sched;
       d.state = StWait;
       d.ready_at = now + urand(1, 40);
       d.disp_cycle = now;
-      case (urand(0, 9))
+      case (urand(
+          0, 9
+      ))
         0, 1, 2: begin
           d.outcome = OutDetected;
           d.lost = chance(20);
@@ -934,9 +951,10 @@ module tb_sched;
 
     // Turn start and strobe errors
     exp_turn = slot_strobe && enable && !tb_turn_active;
-    exp_err = slot_strobe && enable && tb_turn_active;
+    exp_err  = slot_strobe && enable && tb_turn_active;
     if (turn_start != exp_turn) $fatal(1, "turn_start %0b, expected %0b", turn_start, exp_turn);
-    if (evt_strobe_err != exp_err) $fatal(1, "strobe error %0b, expected %0b", evt_strobe_err, exp_err);
+    if (evt_strobe_err != exp_err)
+      $fatal(1, "strobe error %0b, expected %0b", evt_strobe_err, exp_err);
     if (turn_active != (tb_turn_active || exp_turn)) $fatal(1, "turn_active %0b", turn_active);
     if (exp_err) n_strobe_err++;
 
@@ -944,7 +962,10 @@ module tb_sched;
     if (tb_turn_active) begin
       bit exp_swap;
       exp_swap = rcv_idle && (now - turn_cycle >= 3);
-      if (swap != exp_swap) $fatal(1, "swap %0b, expected %0b, %0d cycles after the turn", swap, exp_swap, now - turn_cycle);
+      if (swap != exp_swap)
+        $fatal(
+            1, "swap %0b, expected %0b, %0d cycles after the turn", swap, exp_swap, now - turn_cycle
+        );
       if (swap) begin
         tb_turn_active = 0;
         map_next = (turns_done <= 1) ? '1 : random_map();
@@ -965,7 +986,7 @@ module tb_sched;
       abort_expected = armed && (live_at(now) > 0 || (job_valid && !job_ready));
       if (armed && live_at(now) == 0 && job_valid && !job_ready) n_withdrawn++;
       abort_due = 1;
-      push_due = 1;
+      push_due  = 1;
       if (dec_slot != null) begin
         if (!dec_slot.turn_hit && dec_slot.first_dispatch < 0 && walking) n_cut_walks++;
         dec_slot.turn_hit = 1;
@@ -975,7 +996,7 @@ module tb_sched;
       // The first turn commits a full table: 64 entries, four distinct sizes each
       if (chance(85) || turns_done == 1) begin
         bank_next = random_bank(turns_done == 1);
-        bank_due = 1;
+        bank_due  = 1;
       end
       if (turns_done >= turns_wanted) draining = 1;
       else plan_next_strobe();
@@ -1013,7 +1034,8 @@ module tb_sched;
     s.model();
     if (stat.kind == StatSlotEnd) begin
       stat_req_t exp;
-      if (s.next_rec != s.count) $fatal(1, "slot %0d end after %0d of %0d records", s.num, s.next_rec, s.count);
+      if (s.next_rec != s.count)
+        $fatal(1, "slot %0d end after %0d of %0d records", s.num, s.next_rec, s.count);
       exp = '0;
       exp.kind = StatSlotEnd;
       exp.rec.slot = 16'(s.num);
@@ -1028,9 +1050,11 @@ module tb_sched;
           || int'(slot_stats.dropped) != s.cnt_dropped
           || int'(slot_stats.invalid) != s.cnt_invalid
           || int'(slot_stats.missing_cce) != s.cnt_missing) begin
-        $fatal(1, "slot %0d statistics %p, expected jobs %0d merged %0d det %0d early %0d drop %0d inv %0d miss %0d",
-               s.num, slot_stats, s.ext_retires, s.merged_upto[s.boundary], s.cnt_detected,
-               s.cnt_early, s.cnt_dropped, s.cnt_invalid, s.cnt_missing);
+        $fatal(
+            1,
+            "slot %0d statistics %p, expected jobs %0d merged %0d det %0d early %0d drop %0d inv %0d miss %0d",
+            s.num, slot_stats, s.ext_retires, s.merged_upto[s.boundary], s.cnt_detected,
+            s.cnt_early, s.cnt_dropped, s.cnt_invalid, s.cnt_missing);
       end
       // Overrun: full job table, every job dropped at a strobe, every not-walked record
       begin
@@ -1045,7 +1069,8 @@ module tb_sched;
         end
       end
       if (!s.turn_hit && s.next_dispatch != s.order.size()) begin
-        $fatal(1, "slot %0d ended with %0d of %0d jobs dispatched", s.num, s.next_dispatch, s.order.size());
+        $fatal(1, "slot %0d ended with %0d of %0d jobs dispatched", s.num, s.next_dispatch,
+               s.order.size());
       end
       n_ends++;
       if (s.count == 0) n_empty++;
@@ -1057,7 +1082,8 @@ module tb_sched;
     if (s.next_rec >= s.count) $fatal(1, "slot %0d: record beyond count %0d", s.num, s.count);
     if (stat.rec.not_walked) begin
       stat_req_t exp;
-      if (!s.turn_hit) $fatal(1, "slot %0d entry %0d not walked without a strobe", s.num, s.next_rec);
+      if (!s.turn_hit)
+        $fatal(1, "slot %0d entry %0d not walked without a strobe", s.num, s.next_rec);
       if (s.first_dispatch >= 0) $fatal(1, "slot %0d: not-walked record after dispatch", s.num);
       if (s.boundary < 0) s.boundary = s.next_rec;
       exp = '0;
@@ -1070,7 +1096,8 @@ module tb_sched;
       n_not_walked++;
     end else begin
       stat_req_t exp;
-      if (s.boundary >= 0) $fatal(1, "slot %0d: walked record %0d after a not-walked one", s.num, s.next_rec);
+      if (s.boundary >= 0)
+        $fatal(1, "slot %0d: walked record %0d after a not-walked one", s.num, s.next_rec);
       exp = expected_record(s, s.next_rec);
       if (stat != exp) begin
         $display("got      %p", stat);
@@ -1091,20 +1118,29 @@ module tb_sched;
   endtask
 
   task automatic finish_test();
-    $display("records %0d (not walked %0d), slot ends %0d, dispatches %0d, retires %0d",
-             n_records, n_not_walked, n_ends, n_dispatch, n_retire);
-    $display("aborts %0d, lost slots %0d, strobe errors %0d, overrun events %0d, full tables %0d, cut walks %0d, resets %0d, max in flight %0d",
-             n_aborts, n_lost, n_strobe_err, n_overrun, n_full_slots, n_cut_walks, n_resets, max_live);
-    $display("jobs kept at an abort %0d, withdrawn offers %0d, retires in an abort cycle %0d, empty slots %0d, slots without a walked entry %0d",
-             n_kept, n_withdrawn, n_retire_at_abort, n_empty, n_closed);
-    if (lat_n > 0) $display("turn to first dispatch, 64 entries: %0d to %0d cycles over %0d slots", lat_min, lat_max, lat_n);
+    $display("records %0d (not walked %0d), slot ends %0d, dispatches %0d, retires %0d", n_records,
+             n_not_walked, n_ends, n_dispatch, n_retire);
+    $display(
+        "aborts %0d, lost slots %0d, strobe errors %0d, overrun events %0d, full tables %0d, cut walks %0d, resets %0d, max in flight %0d",
+        n_aborts, n_lost, n_strobe_err, n_overrun, n_full_slots, n_cut_walks, n_resets, max_live);
+    $display(
+        "jobs kept at an abort %0d, withdrawn offers %0d, retires in an abort cycle %0d, empty slots %0d, slots without a walked entry %0d",
+        n_kept, n_withdrawn, n_retire_at_abort, n_empty, n_closed);
+    if (lat_n > 0)
+      $display(
+          "turn to first dispatch, 64 entries: %0d to %0d cycles over %0d slots",
+          lat_min,
+          lat_max,
+          lat_n
+      );
     if (lat_full_n > 0) begin
       $display("turn to first dispatch, 64 entries x 4 sizes: %0d to %0d cycles over %0d slots",
                lat_full_min, lat_full_max, lat_full_n);
     end
     // Budget from the strobe to the first dispatch, met by the undisturbed first slot
     if (lat_full_n == 0) $fatal(1, "no full-table dispatch latency measured");
-    if (lat_full_min > 320) $fatal(1, "full-table dispatch latency %0d cycles, budget 320", lat_full_min);
+    if (lat_full_min > 320)
+      $fatal(1, "full-table dispatch latency %0d cycles, budget 320", lat_full_min);
     if (n_resets != resets_wanted) $fatal(1, "%0d of %0d resets applied", n_resets, resets_wanted);
     if (n_records == 0 || n_ends == 0 || n_dispatch == 0 || n_retire == 0) begin
       $fatal(1, "nothing checked");
