@@ -1,0 +1,1052 @@
+// Top-level testbench: runs one case file (+case=<file>) against hnd_top
+module tb_top
+  import hnd_pkg::*;
+  import tb_top_pkg::*;
+#(
+  parameter int unsigned NumEngines = DefaultNumEngines,
+  parameter bit FastNodes = DefaultFastNodes,
+  parameter bit EarlyTerm = DefaultEarlyTerm
+);
+
+  import "DPI-C" function int unsigned tb_top_reg_offset(
+    input string name,
+    input int    i,
+    input int    j
+  );
+  import "DPI-C" function int unsigned tb_top_id_value();
+
+  localparam int unsigned NoOffset = 32'hFFFF_FFFF;
+  localparam longint DefaultWatchdog = 4_000_000;
+  localparam int PollGap = 24;
+
+  // ------------------------------------------------------------------
+  // Clock, reset and cycle count
+  // ------------------------------------------------------------------
+
+  logic   clk;
+  logic   rst_n;
+  logic   [1:0] sync_q;
+  logic   in_reset;
+  logic   settling;
+  longint cycle;
+  longint watchdog_limit;
+  int     script_line;
+  string  script_command;
+  bit     trace;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Our own view of the reset synchronizer: the block leaves reset on the second edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+  assign in_reset = !sync_q[1];
+
+  always_ff @(posedge clk) begin
+    settling <= in_reset;
+  end
+
+  initial begin
+    cycle = 0;
+    watchdog_limit = DefaultWatchdog;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > watchdog_limit) begin
+        $fatal(1, "watchdog: case not finished after %0d cycles, at line %0d (%s)", watchdog_limit, script_line,
+               script_command);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Design under test
+  // ------------------------------------------------------------------
+
+  logic                  s_axis_tvalid;
+  logic                  s_axis_tready;
+  logic [StreamW-1:0]    s_axis_tdata;
+  logic [CceW-1:0]       s_axis_tuser;
+  logic                  s_axis_tlast;
+  logic                  slot_strobe;
+  logic                  apb_psel;
+  logic                  apb_penable;
+  logic                  apb_pwrite;
+  logic [ApbAddrW-1:0]   apb_paddr;
+  logic [ApbDataW-1:0]   apb_pwdata;
+  logic [ApbDataW/8-1:0] apb_pstrb;
+  logic [2:0]            apb_pprot;
+  logic [ApbDataW-1:0]   apb_prdata;
+  logic                  apb_pready;
+  logic                  apb_pslverr;
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [AxiIdW-1:0]     m_axi_awid;
+  logic [AxiAddrW-1:0]   m_axi_awaddr;
+  logic [7:0]            m_axi_awlen;
+  logic [2:0]            m_axi_awsize;
+  logic [1:0]            m_axi_awburst;
+  logic [3:0]            m_axi_awcache;
+  logic [2:0]            m_axi_awprot;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [AxiDataW-1:0]   m_axi_wdata;
+  logic [AxiStrbW-1:0]   m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic [AxiIdW-1:0]     m_axi_bid;
+  logic [1:0]            m_axi_bresp;
+  logic                  irq;
+
+  hnd_top #(
+    .NumEngines(NumEngines),
+    .FastNodes (FastNodes),
+    .EarlyTerm (EarlyTerm)
+  ) u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .s_axis_tvalid_i(s_axis_tvalid),
+    .s_axis_tready_o(s_axis_tready),
+    .s_axis_tdata_i (s_axis_tdata),
+    .s_axis_tuser_i (s_axis_tuser),
+    .s_axis_tlast_i (s_axis_tlast),
+    .slot_strobe_i  (slot_strobe),
+    .apb_psel_i     (apb_psel),
+    .apb_penable_i  (apb_penable),
+    .apb_pwrite_i   (apb_pwrite),
+    .apb_paddr_i    (apb_paddr),
+    .apb_pwdata_i   (apb_pwdata),
+    .apb_pstrb_i    (apb_pstrb),
+    .apb_pprot_i    (apb_pprot),
+    .apb_prdata_o   (apb_prdata),
+    .apb_pready_o   (apb_pready),
+    .apb_pslverr_o  (apb_pslverr),
+    .m_axi_awvalid_o(m_axi_awvalid),
+    .m_axi_awready_i(m_axi_awready),
+    .m_axi_awid_o   (m_axi_awid),
+    .m_axi_awaddr_o (m_axi_awaddr),
+    .m_axi_awlen_o  (m_axi_awlen),
+    .m_axi_awsize_o (m_axi_awsize),
+    .m_axi_awburst_o(m_axi_awburst),
+    .m_axi_awcache_o(m_axi_awcache),
+    .m_axi_awprot_o (m_axi_awprot),
+    .m_axi_wvalid_o (m_axi_wvalid),
+    .m_axi_wready_i (m_axi_wready),
+    .m_axi_wdata_o  (m_axi_wdata),
+    .m_axi_wstrb_o  (m_axi_wstrb),
+    .m_axi_wlast_o  (m_axi_wlast),
+    .m_axi_bvalid_i (m_axi_bvalid),
+    .m_axi_bready_o (m_axi_bready),
+    .m_axi_bid_i    (m_axi_bid),
+    .m_axi_bresp_i  (m_axi_bresp),
+    .irq_o          (irq)
+  );
+
+  tb_top_checks u_checks (
+    .clk_i          (clk),
+    .in_reset_i     (in_reset),
+    .settling_i     (settling),
+    .s_axis_tvalid_i(s_axis_tvalid),
+    .s_axis_tready_i(s_axis_tready),
+    .s_axis_tdata_i (s_axis_tdata),
+    .s_axis_tuser_i (s_axis_tuser),
+    .s_axis_tlast_i (s_axis_tlast),
+    .apb_psel_i     (apb_psel),
+    .apb_penable_i  (apb_penable),
+    .apb_pwrite_i   (apb_pwrite),
+    .apb_paddr_i    (apb_paddr),
+    .apb_pwdata_i   (apb_pwdata),
+    .apb_pstrb_i    (apb_pstrb),
+    .apb_prdata_i   (apb_prdata),
+    .apb_pready_i   (apb_pready),
+    .apb_pslverr_i  (apb_pslverr),
+    .m_axi_awvalid_i(m_axi_awvalid),
+    .m_axi_awready_i(m_axi_awready),
+    .m_axi_awid_i   (m_axi_awid),
+    .m_axi_awaddr_i (m_axi_awaddr),
+    .m_axi_awlen_i  (m_axi_awlen),
+    .m_axi_awsize_i (m_axi_awsize),
+    .m_axi_awburst_i(m_axi_awburst),
+    .m_axi_awcache_i(m_axi_awcache),
+    .m_axi_awprot_i (m_axi_awprot),
+    .m_axi_wvalid_i (m_axi_wvalid),
+    .m_axi_wready_i (m_axi_wready),
+    .m_axi_wdata_i  (m_axi_wdata),
+    .m_axi_wstrb_i  (m_axi_wstrb),
+    .m_axi_wlast_i  (m_axi_wlast),
+    .m_axi_bvalid_i (m_axi_bvalid),
+    .m_axi_bready_i (m_axi_bready),
+    .m_axi_bresp_i  (m_axi_bresp),
+    .irq_i          (irq)
+  );
+
+  // ------------------------------------------------------------------
+  // Knobs and shared state
+  // ------------------------------------------------------------------
+
+  int  aw_busy;
+  int  w_busy;
+  int  b_delay;
+  int  gap_pct;
+  int  apb_gap;
+  bit  aw_hold;
+  int  checks;
+  bit  strobe_by_stream;
+  bit  stream_paused;
+  bit  stream_strobe_due;
+  bit  stream_strobe_done;
+  longint last_strobe_cycle;
+
+  function automatic int chance(int percent);
+    return int'($urandom_range(99)) < percent;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // AXI4 write slave with memory
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    logic [AxiAddrW-1:0] addr;
+    int                  len;
+  } aw_t;
+
+  typedef struct {
+    logic [AxiDataW-1:0] data;
+    logic                last;
+  } w_t;
+
+  typedef struct {
+    longint     due;
+    logic [1:0] resp;
+  } b_t;
+
+  logic [AxiDataW-1:0] mem[longint];
+  longint              mem_cycle[longint];
+  aw_t                 aw_queue[$];
+  w_t                  w_queue[$];
+  b_t                  b_queue[$];
+  int                  outstanding;
+  int                  slverr_left;
+  int                  injected_total;
+  int                  injected_since_clear;
+  bit                  mem_flush;
+
+  function automatic bit bus_idle();
+    return aw_queue.size() == 0 && w_queue.size() == 0 && b_queue.size() == 0 && outstanding == 0;
+  endfunction
+
+  initial begin
+    m_axi_awready = 1'b0;
+    m_axi_wready  = 1'b0;
+    m_axi_bvalid  = 1'b0;
+    m_axi_bresp   = 2'b00;
+    m_axi_bid     = '0;
+    outstanding   = 0;
+    forever begin
+      @(posedge clk);
+      if (mem_flush) begin
+        aw_queue.delete();
+        w_queue.delete();
+        b_queue.delete();
+        outstanding = 0;
+        m_axi_bvalid <= 1'b0;
+        m_axi_awready <= 1'b0;
+        m_axi_wready <= 1'b0;
+        continue;
+      end
+
+      // handshakes of this edge
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_queue.push_back('{addr: m_axi_awaddr, len: int'(m_axi_awlen)});
+        outstanding++;
+        if (outstanding > AxiMaxOutstanding) begin
+          $fatal(1, "%0d bursts outstanding, at most %0d allowed", outstanding, AxiMaxOutstanding);
+        end
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_queue.push_back('{data: m_axi_wdata, last: m_axi_wlast});
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        void'(b_queue.pop_front());
+        outstanding--;
+      end
+
+      // complete bursts whose data is in
+      while (aw_queue.size() != 0 && w_queue.size() > aw_queue[0].len) begin
+        aw_t    burst;
+        w_t     beat;
+        longint word;
+        b_t     resp;
+        burst = aw_queue.pop_front();
+        for (int b = 0; b <= burst.len; b++) begin
+          beat = w_queue.pop_front();
+          if (beat.last != (b == burst.len)) begin
+            $fatal(1, "WLAST %0b on beat %0d of a %0d-beat burst", beat.last, b, burst.len + 1);
+          end
+          word = longint'(burst.addr >> 4) + b;
+          mem[word] = beat.data;
+          mem_cycle[word] = cycle;
+        end
+        resp.due  = cycle + longint'($urandom_range(b_delay));
+        resp.resp = 2'b00;
+        if (slverr_left > 0) begin
+          slverr_left--;
+          injected_total++;
+          injected_since_clear++;
+          resp.resp = 2'b10;
+        end
+        b_queue.push_back(resp);
+      end
+
+      // drive
+      m_axi_awready <= !aw_hold && !chance(aw_busy);
+      m_axi_wready  <= !chance(w_busy);
+      if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+        m_axi_bvalid <= 1'b1;
+        m_axi_bresp  <= b_queue[0].resp;
+        m_axi_bid    <= '0;
+      end else begin
+        m_axi_bvalid <= 1'b0;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stream driver
+  // ------------------------------------------------------------------
+
+  packet_t packets[$];
+  int      beat_index;
+  bit      stream_flush;
+
+  function automatic logic [StreamW-1:0] beat_data(packet_t packet, int beat);
+    logic [StreamW-1:0] data;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      int n = beat * Lanes + lane;
+      if (n < CceLlrs) begin
+        data[lane*LlrInW+:LlrInW] = packet.llr[n];
+      end else begin
+        data[lane*LlrInW+:LlrInW] = LlrInW'($urandom);
+      end
+    end
+    return data;
+  endfunction
+
+  function automatic bit stream_empty();
+    return packets.size() == 0 && !s_axis_tvalid;
+  endfunction
+
+  initial begin
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata  = '0;
+    s_axis_tuser  = '0;
+    s_axis_tlast  = 1'b0;
+    beat_index    = 0;
+    forever begin
+      @(posedge clk);
+      if (stream_flush) begin
+        s_axis_tvalid <= 1'b0;
+        beat_index = 0;
+        continue;
+      end
+
+      if (s_axis_tvalid && s_axis_tready) begin
+        beat_index++;
+        if (beat_index == CceBeats) begin
+          void'(packets.pop_front());
+          beat_index = 0;
+        end else if (packets.size() != 0 && packets[0].kind == PacketMid && beat_index == packets[0].beats) begin
+          stream_paused = 1'b1;
+          stream_strobe_due = 1'b1;
+        end
+      end
+
+      if (strobe_by_stream) begin
+        slot_strobe <= 1'b0;
+        strobe_by_stream = 1'b0;
+        stream_strobe_done = 1'b1;
+      end
+
+      if (s_axis_tvalid && !s_axis_tready) begin
+        // hold the beat
+      end else if (packets.size() == 0 || stream_paused) begin
+        s_axis_tvalid <= 1'b0;
+      end else if (packets[0].kind == PacketLast && beat_index == CceBeats - 1) begin
+        // the TLAST beat goes out in the strobe cycle
+        s_axis_tvalid <= 1'b1;
+        s_axis_tdata  <= beat_data(packets[0], beat_index);
+        s_axis_tuser  <= packets[0].addr;
+        s_axis_tlast  <= 1'b1;
+        slot_strobe   <= 1'b1;
+        last_strobe_cycle = cycle + 1;
+        strobe_by_stream = 1'b1;
+        packets[0].kind = PacketPlain;
+      end else if (chance(gap_pct)) begin
+        s_axis_tvalid <= 1'b0;
+      end else begin
+        s_axis_tvalid <= 1'b1;
+        s_axis_tdata  <= beat_data(packets[0], beat_index);
+        s_axis_tuser  <= packets[0].addr;
+        s_axis_tlast  <= beat_index == CceBeats - 1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // APB driver
+  // ------------------------------------------------------------------
+
+  logic [IrqW-1:0] irq_enable;
+  bit              irq_at_setup;
+
+  // One process owns the APB signals, so queued writes go out back to back
+  typedef struct {
+    bit                  write;
+    logic [ApbAddrW-1:0] addr;
+    logic [31:0]         wdata;
+    bit                  with_strobe;
+    bit                  expect_err;
+    bit                  check_err;
+    string               name;
+  } apb_req_t;
+
+  apb_req_t    apb_queue[$];
+  apb_req_t    apb_current;
+  int          apb_state;
+  int          apb_wait;
+  int          apb_done;
+  logic [31:0] apb_rdata;
+  bit          apb_err;
+  bit          apb_flush;
+
+  function automatic bit apb_idle();
+    return apb_queue.size() == 0 && apb_state == 0;
+  endfunction
+
+  initial begin
+    apb_state = 0;
+    apb_wait  = 0;
+    apb_done  = 0;
+    forever begin
+      @(posedge clk);
+      if (apb_flush) begin
+        apb_state = 0;
+        apb_psel    <= 1'b0;
+        apb_penable <= 1'b0;
+        continue;
+      end
+      if (apb_state == 2 && apb_pready) begin
+        apb_rdata = apb_prdata;
+        apb_err   = apb_pslverr;
+        if (apb_current.check_err && apb_err !== apb_current.expect_err) begin
+          $fatal(1, "write of %s: PSLVERR %0b, expected %0b", apb_current.name, apb_err, apb_current.expect_err);
+        end
+        if (apb_current.with_strobe) begin
+          slot_strobe <= 1'b0;
+        end
+        apb_done++;
+        apb_state = 0;
+        apb_wait = apb_gap > 0 ? int'($urandom_range(apb_gap)) : 0;
+      end else if (apb_state == 1) begin
+        irq_at_setup = irq;
+        apb_penable <= 1'b1;
+        if (apb_current.with_strobe) begin
+          slot_strobe <= 1'b1;
+          last_strobe_cycle = cycle + 1;
+        end
+        apb_state = 2;
+      end
+      if (apb_state == 0) begin
+        if (apb_queue.size() != 0 && (apb_wait == 0 || apb_queue[0].with_strobe)) begin
+          apb_current = apb_queue.pop_front();
+          apb_psel    <= 1'b1;
+          apb_penable <= 1'b0;
+          apb_pwrite  <= apb_current.write;
+          apb_paddr   <= apb_current.addr;
+          apb_pwdata  <= apb_current.wdata;
+          apb_pstrb   <= 4'hF;
+          apb_pprot   <= 3'($urandom);
+          apb_state = 1;
+        end else begin
+          if (apb_wait > 0) apb_wait--;
+          apb_psel    <= 1'b0;
+          apb_penable <= 1'b0;
+          apb_pwrite  <= 1'b0;
+          apb_pwdata  <= 32'($urandom);
+        end
+      end
+    end
+  end
+
+  task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err, input bit with_strobe = 1'b0);
+    apb_req_t req;
+    int       ticket;
+    req.write = write;
+    req.addr = addr;
+    req.wdata = wdata;
+    req.with_strobe = with_strobe;
+    req.check_err = 1'b0;
+    req.expect_err = 1'b0;
+    req.name = "";
+    ticket = apb_done + apb_queue.size() + (apb_state != 0 ? 1 : 0) + 1;
+    apb_queue.push_back(req);
+    while (apb_done < ticket) @(posedge clk);
+    rdata = apb_rdata;
+    err = apb_err;
+  endtask
+
+  // A write that nobody waits for; the driver checks its PSLVERR
+  task automatic apb_post(string name, logic [ApbAddrW-1:0] addr, logic [31:0] wdata, bit expect_err);
+    apb_req_t req;
+    req.write = 1'b1;
+    req.addr = addr;
+    req.wdata = wdata;
+    req.with_strobe = 1'b0;
+    req.check_err = 1'b1;
+    req.expect_err = expect_err;
+    req.name = name;
+    apb_queue.push_back(req);
+  endtask
+
+  task automatic apb_drain();
+    while (!apb_idle()) @(posedge clk);
+  endtask
+
+  function automatic logic [ApbAddrW-1:0] offset_of(string name, int i, int j);
+    int unsigned offset = tb_top_reg_offset(name, i, j);
+    if (offset == NoOffset) begin
+      $fatal(1, "register %s is not in the register header", name);
+    end
+    return ApbAddrW'(offset);
+  endfunction
+
+  // Ring registers as we program them
+  logic [AxiAddrW-1:0] desc_base;
+  logic [AxiAddrW-1:0] stat_base;
+  int                  desc_size_log;
+  int                  stat_size_log;
+  logic [15:0]         desc_rd;
+  logic [15:0]         stat_rd;
+
+  function automatic void snoop_write(string name, logic [31:0] value);
+    case (name)
+      "DESC_BASE_LO":  desc_base[31:0] = value;
+      "DESC_BASE_HI":  desc_base[39:32] = value[7:0];
+      "DESC_SIZE_LOG": desc_size_log = int'(value[3:0]);
+      "STAT_BASE_LO":  stat_base[31:0] = value;
+      "STAT_BASE_HI":  stat_base[39:32] = value[7:0];
+      "STAT_SIZE_LOG": stat_size_log = int'(value[3:0]);
+      "DESC_RD_IDX":   desc_rd = value[15:0];
+      "STAT_RD_IDX":   stat_rd = value[15:0];
+      "IRQ_ENABLE":    irq_enable = value[IrqW-1:0];
+      default: ;
+    endcase
+  endfunction
+
+  task automatic reg_write(string name, int i, int j, logic [31:0] value, bit expect_err = 1'b0);
+    apb_post(name, offset_of(name, i, j), value, expect_err);
+    checks++;
+    if (!expect_err) begin
+      snoop_write(name, value);
+    end
+  endtask
+
+  task automatic reg_read(string name, int i, int j, output logic [31:0] value, input bit expect_err = 1'b0);
+    bit err;
+    apb_access(1'b0, offset_of(name, i, j), 32'h0, value, err);
+    if (err !== expect_err) begin
+      $fatal(1, "read of %s(%0d, %0d): PSLVERR %0b, expected %0b", name, i, j, err, expect_err);
+    end
+    if ($isunknown(value)) begin
+      $fatal(1, "read of %s(%0d, %0d) returned %h", name, i, j, value);
+    end
+  endtask
+
+  task automatic reg_expect(string name, logic [31:0] expected, logic [31:0] mask = '1, int i = 0, int j = 0);
+    logic [31:0] value;
+    reg_read(name, i, j, value);
+    if ((value & mask) !== (expected & mask)) begin
+      $fatal(1, "%s(%0d, %0d) reads %h, expected %h under mask %h", name, i, j, value, expected, mask);
+    end
+    checks++;
+  endtask
+
+  task automatic strobe_pulse(int length);
+    @(posedge clk);
+    slot_strobe <= 1'b1;
+    last_strobe_cycle = cycle + 1;
+    repeat (length) @(posedge clk);
+    slot_strobe <= 1'b0;
+  endtask
+
+  // Bus trace for debugging
+  bit trace_apb;
+  initial trace_apb = $test$plusargs("trace_apb");
+  always @(posedge clk) begin
+    if (trace_apb && apb_psel) begin
+      $display("[%0d] apb sel %b en %b wr %b addr %h wdata %h | ready %b rdata %h err %b", cycle, apb_psel,
+               apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pready, apb_prdata, apb_pslverr);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Scoreboard
+  // ------------------------------------------------------------------
+
+  localparam logic [127:0] Beat0Mask = ~(128'h3F << 112);
+  localparam logic [127:0] Beat3Mask = ~128'hFFFF;
+
+  int max_decode_cycles;
+
+  function automatic logic [127:0] mem_word(logic [AxiAddrW-1:0] addr);
+    longint word = longint'(addr >> 4);
+    if (!mem.exists(word)) begin
+      $fatal(1, "ring word at %h was never written", addr);
+    end
+    return mem[word];
+  endfunction
+
+  task automatic run_check(check_t chk);
+    logic [31:0]  value;
+    logic [31:0]  pending;
+    logic [15:0]  desc_wr;
+    logic [15:0]  stat_wr;
+    int           slot_pos;
+    int           descs_seen;
+    bit           drop_seen;
+    longint       last_record_cycle;
+    slot_exp_t    slot;
+    bit           need_done;
+    logic [15:0]  stat_first = stat_rd;
+
+    // wait for the slots to finish
+    need_done = 1'b0;
+    foreach (chk.slots[s]) begin
+      if (chk.slots[s].mode != "L") need_done = 1'b1;
+    end
+    forever begin
+      reg_read("STAT_WR_IDX", 0, 0, value);
+      stat_wr = value[15:0];
+      reg_read("IRQ_PENDING", 0, 0, pending);
+      if (stat_wr == chk.stat_wr && bus_idle() && !m_axi_bvalid && (pending[IrqSlotDone] || !need_done)) break;
+      if (trace && cycle % 4096 < PollGap + 8) begin
+        reg_read("STATUS", 0, 0, value);
+        $display("[%0d] waiting: STAT_WR_IDX %0d of %0d, IRQ_PENDING %h, STATUS %h, %0d bursts out", cycle, stat_wr,
+                 chk.stat_wr, pending, value, outstanding);
+      end
+      repeat (PollGap) @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    reg_read("DESC_WR_IDX", 0, 0, value);
+    desc_wr = value[15:0];
+    if (chk.desc_wr >= 0 && desc_wr != 16'(chk.desc_wr)) begin
+      $fatal(1, "DESC_WR_IDX is %0d, expected %0d", desc_wr, chk.desc_wr);
+    end
+
+    // descriptors in ring order
+    slot_pos = 0;
+    descs_seen = 0;
+    for (logic [15:0] idx = desc_rd; idx != desc_wr; idx++) begin
+      logic [AxiAddrW-1:0] addr;
+      logic [127:0]        beat[4];
+      int                  number;
+      bit                  found;
+      addr = (desc_base & ~AxiAddrW'(63)) + AxiAddrW'((int'(idx) % (1 << desc_size_log)) * DescBytes);
+      for (int b = 0; b < DescBeats; b++) beat[b] = mem_word(addr + AxiAddrW'(16 * b));
+      number = int'(beat[0][15:0]);
+      while (slot_pos < chk.slots.size() && chk.slots[slot_pos].number != number) slot_pos++;
+      if (slot_pos == chk.slots.size()) begin
+        $fatal(1, "descriptor %0d names slot %0d, not expected here (or out of slot order): %h %h %h %h",
+               idx, number, beat[0], beat[1], beat[2], beat[3]);
+      end
+      slot = chk.slots[slot_pos];
+      found = 1'b0;
+      foreach (slot.descs[d]) begin
+        desc_exp_t exp = slot.descs[d];
+        job_exp_t  job;
+        if (exp.used || !exp.written) continue;
+        if ((beat[0] & Beat0Mask) !== (exp.beat[0] & Beat0Mask) || beat[1] !== exp.beat[1] ||
+            beat[2] !== exp.beat[2] || (beat[3] & Beat3Mask) !== (exp.beat[3] & Beat3Mask)) continue;
+        job = slot.find_job(exp.job);
+        if (job.next_desc != exp.order) begin
+          $fatal(1, "slot %0d job %0d: descriptors not in RNTI index order", number, exp.job);
+        end
+        if (job.state == JobDropped) begin
+          $fatal(1, "slot %0d job %0d: descriptor of a dropped job", number, exp.job);
+        end
+        job.state = JobCompleted;
+        job.next_desc++;
+        slot.bind_job(job, int'(beat[0][117:112]));
+        exp.used = 1'b1;
+        found = 1'b1;
+        if (int'(beat[3][15:0]) > max_decode_cycles) max_decode_cycles = int'(beat[3][15:0]);
+        if (beat[3][15:0] == '0) begin
+          $fatal(1, "slot %0d job %0d: descriptor with zero decode cycles", number, exp.job);
+        end
+        break;
+      end
+      if (!found) begin
+        $display("expected descriptors of slot %0d:", number);
+        foreach (slot.descs[d]) begin
+          $display("  job %0d used %0b: %h %h %h %h", slot.descs[d].job, slot.descs[d].used,
+                   slot.descs[d].beat[0], slot.descs[d].beat[1], slot.descs[d].beat[2], slot.descs[d].beat[3]);
+        end
+        $fatal(1, "descriptor %0d not expected: %h %h %h %h", idx, beat[0], beat[1], beat[2], beat[3]);
+      end
+      descs_seen++;
+      checks++;
+    end
+
+    // status records in ring order against the expected records in table order
+    drop_seen = 1'b0;
+    last_record_cycle = 0;
+    begin
+      logic [15:0] idx = stat_rd;
+      foreach (chk.slots[s]) begin
+        slot = chk.slots[s];
+        foreach (slot.recs[r]) begin
+          rec_exp_t            rec = slot.recs[r];
+          logic [AxiAddrW-1:0] addr;
+          logic [127:0]        seen;
+          int                  hit;
+          if (!rec.written) continue;
+          if (idx == stat_wr) begin
+            $fatal(1, "slot %0d: status record of entry %0d missing from the ring", slot.number, rec.entry);
+          end
+          addr = (stat_base & ~AxiAddrW'(15)) + AxiAddrW'((int'(idx) % (1 << stat_size_log)) * StatBytes);
+          seen = mem_word(addr);
+          if (mem_cycle[longint'(addr >> 4)] > last_record_cycle) begin
+            last_record_cycle = mem_cycle[longint'(addr >> 4)];
+          end
+          hit = -1;
+          foreach (rec.words[a]) begin
+            if (seen === rec.words[a]) begin
+              hit = a;
+              break;
+            end
+          end
+          if (hit < 0) begin
+            foreach (rec.words[a]) $display("  allowed %s %h: %h", rec.kinds[a], rec.masks[a], rec.words[a]);
+            $fatal(1, "slot %0d entry %0d: status record %h not allowed", slot.number, rec.entry, seen);
+          end
+          if (rec.kinds[hit] == "N") begin
+            slot.not_walked_seen = 1'b1;
+          end else begin
+            if (slot.not_walked_seen) begin
+              $fatal(1, "slot %0d entry %0d: walked record after a not-walked one", slot.number, rec.entry);
+            end
+            foreach (rec.jobs[k]) begin
+              job_exp_t job = slot.find_job(rec.jobs[k]);
+              job_state_e state = rec.masks[hit][k] ? JobDropped : JobCompleted;
+              if (job.state != JobUnknown && job.state != state) begin
+                $fatal(1, "slot %0d entry %0d: job %0d seen both completed and dropped", slot.number,
+                       rec.entry, rec.jobs[k]);
+              end
+              job.state = state;
+            end
+          end
+          slot.count_record(seen);
+          if (seen[25:24] == OutDropped || seen[29]) drop_seen = 1'b1;
+          idx++;
+          checks++;
+        end
+      end
+      if (idx != stat_wr) begin
+        $fatal(1, "%0d more status records in the ring than expected", int'(stat_wr - idx));
+      end
+    end
+
+    // every completed job wrote all its descriptors
+    foreach (chk.slots[s]) begin
+      slot = chk.slots[s];
+      foreach (slot.jobs[k]) begin
+        job_exp_t job = slot.jobs[k];
+        if (job.state != JobDropped && job.next_desc != job.written_descs &&
+            (job.state == JobCompleted || slot.mode == "W")) begin
+          $fatal(1, "slot %0d job %0d: %0d of %0d descriptors written", slot.number, job.id, job.next_desc,
+                 job.written_descs);
+        end
+      end
+    end
+
+    // per-slot counters of the last slot
+    begin
+      slot_exp_t last = null;
+      foreach (chk.slots[s]) if (chk.slots[s].mode != "L") last = chk.slots[s];
+      if (last != null) begin
+        string names[8] = '{"CNT_SLOT", "CNT_JOBS", "CNT_MERGED", "CNT_DETECTED", "CNT_EARLY", "CNT_DROPPED",
+                            "CNT_INVALID", "CNT_MISSING"};
+        int derived[8];
+        derived[0] = last.number;
+        derived[1] = last.jobs_completed();
+        derived[2] = -2;
+        derived[3] = last.seen_outcome[OutDetected];
+        derived[4] = last.seen_outcome[OutEarlyTerm];
+        derived[5] = last.seen_outcome[OutDropped];
+        derived[6] = last.seen_invalid;
+        derived[7] = last.seen_missing;
+        for (int n = 0; n < 8; n++) begin
+          int want = last.cnt[n] == -1 ? derived[n] : last.cnt[n];
+          if (want == -2) continue;
+          reg_expect(names[n], 32'(want), 32'hFFFF);
+        end
+      end
+    end
+
+    // interrupt causes
+    reg_read("IRQ_PENDING", 0, 0, pending);
+    begin
+      logic [IrqW-1:0] want = IrqW'(chk.irq);
+      logic [IrqW-1:0] care = IrqW'(chk.irq_care);
+      want[IrqDescWritten] = descs_seen > 0;
+      want[IrqBusError] = injected_since_clear > 0;
+      want[IrqOverrun] = want[IrqOverrun] | drop_seen;
+      care |= (IrqW'(1) << IrqDescWritten) | (IrqW'(1) << IrqBusError) | (IrqW'(1) << IrqOverrun);
+      if ((pending[IrqW-1:0] & care) !== (want & care)) begin
+        $fatal(1, "IRQ_PENDING %h, expected %h under %h", pending, want, care);
+      end
+      if (irq_at_setup !== |(pending[IrqW-1:0] & irq_enable)) begin
+        $fatal(1, "irq_o %0b with pending %h and enable %h", irq_at_setup, pending, irq_enable);
+      end
+      checks++;
+    end
+    reg_expect("BUS_ERR_STATUS", 32'(injected_since_clear > 0), 32'h1);
+    reg_write("IRQ_PENDING", 0, 0, 32'h3F);
+    reg_write("BUS_ERR_STATUS", 0, 0, 32'h1);
+    injected_since_clear = 0;
+    reg_read("IRQ_PENDING", 0, 0, pending);
+    if ((pending & 32'h2F) != 0 || irq_at_setup !== |(pending[IrqW-1:0] & irq_enable)) begin
+      $fatal(1, "after clearing, IRQ_PENDING %h and irq_o %0b", pending, irq_at_setup);
+    end
+    reg_expect("BUS_ERR_STATUS", 32'h0, 32'h1);
+
+    // error counters
+    reg_expect("ERR_FRAMING", 32'(chk.errs[0]));
+    reg_expect("ERR_STROBE", 32'(chk.errs[1]));
+    reg_expect("ERR_DESC_OVF", 32'(chk.errs[2]));
+    reg_expect("ERR_STAT_OVF", 32'(chk.errs[3]));
+    reg_expect("ERR_SLOT_LOST", 32'(chk.errs[4]));
+    reg_expect("ERR_BUS", 32'(injected_total));
+
+    if (chk.measure) begin
+      $display("measure: slot %0d, strobe to last status record %0d cycles (target 41600)",
+               chk.slots[chk.slots.size()-1].number, last_record_cycle - last_strobe_cycle);
+      $display("measure: largest decode cycles %0d (target 800)", max_decode_cycles);
+    end
+
+    // hand the rings back
+    reg_write("DESC_RD_IDX", 0, 0, 32'(desc_wr));
+    reg_write("STAT_RD_IDX", 0, 0, 32'(stat_wr));
+    $display("[%0d] check of %0d slot(s) passed: %0d descriptors, %0d status records", cycle,
+             chk.slots.size(), descs_seen, int'(stat_wr - stat_first));
+  endtask
+
+  // ------------------------------------------------------------------
+  // Reset
+  // ------------------------------------------------------------------
+
+  task automatic do_reset(packet_t first);
+    logic [31:0] value;
+    bit          err;
+    #2;
+    rst_n = 1'b0;
+    stream_flush = 1'b1;
+    mem_flush = 1'b1;
+    packets.delete();
+    stream_paused = 1'b0;
+    apb_flush = 1'b1;
+    apb_queue.delete();
+    slot_strobe <= 1'b0;
+    repeat (4) @(posedge clk);
+    mem.delete();
+    mem_cycle.delete();
+    slverr_left = 0;
+    injected_total = 0;
+    injected_since_clear = 0;
+    desc_rd = '0;
+    stat_rd = '0;
+    irq_enable = '0;
+    stream_flush = 1'b0;
+    mem_flush = 1'b0;
+    apb_flush = 1'b0;
+    packets.push_back(first);
+    #2;
+    rst_n = 1'b1;
+
+    // APB read held across the release, strobe in the first cycle out of reset
+    fork
+      begin
+        apb_access(1'b0, offset_of("ID", 0, 0), 32'h0, value, err);
+      end
+      begin
+        do @(posedge clk); while (!sync_q[0]);
+        slot_strobe <= 1'b1;
+        @(posedge clk);
+        slot_strobe <= 1'b0;
+      end
+    join
+    if (err || value !== tb_top_id_value()) begin
+      $fatal(1, "ID read across reset: %h, error %0b", value, err);
+    end
+    checks++;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Case script
+  // ------------------------------------------------------------------
+
+  initial begin
+    string     path;
+    int        fd;
+    string     line;
+    string     toks[$];
+    check_t    chk;
+    int        line_no;
+
+    // a real falling edge, so every asynchronous reset is applied before the first clock edge
+    rst_n         = 1'b1;
+    #1;
+    rst_n         = 1'b0;
+    slot_strobe   = 1'b0;
+    apb_psel      = 1'b0;
+    apb_penable   = 1'b0;
+    apb_pwrite    = 1'b0;
+    apb_paddr     = '0;
+    apb_pwdata    = '0;
+    apb_pstrb     = '0;
+    apb_pprot     = '0;
+    aw_busy = 0;
+    w_busy = 0;
+    b_delay = 0;
+    gap_pct = 0;
+    apb_gap = 0;
+    aw_hold = 1'b0;
+    checks = 0;
+    stream_flush = 1'b0;
+    mem_flush = 1'b0;
+    apb_flush = 1'b0;
+    stream_paused = 1'b0;
+    stream_strobe_due = 1'b0;
+    stream_strobe_done = 1'b0;
+    strobe_by_stream = 1'b0;
+    slverr_left = 0;
+    injected_total = 0;
+    injected_since_clear = 0;
+    desc_base = '0;
+    stat_base = '0;
+    desc_size_log = 0;
+    stat_size_log = 0;
+    desc_rd = '0;
+    stat_rd = '0;
+    irq_enable = '0;
+    max_decode_cycles = 0;
+    last_strobe_cycle = 0;
+
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("case=%s", path)) begin
+      $fatal(1, "no +case=<file>");
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+
+    repeat (5) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    do @(posedge clk); while (in_reset);
+
+    line_no = 0;
+    while ($fgets(line, fd) != 0) begin
+      string kw;
+      line_no++;
+      split(line, toks);
+      if (toks.size() == 0 || toks[0].getc(0) == 8'h23) continue;
+      kw = toks[0];
+      script_line = line_no;
+      script_command = kw;
+      if (trace) $display("[%0d] line %0d: %s", cycle, line_no, kw);
+      if (kw != "W" && kw != "CCE" && kw != "BUS") apb_drain();
+      case (kw)
+        "CASE": $display("case %s", toks[1]);
+        "BUS": begin
+          aw_busy = toks[1].atoi();
+          w_busy  = toks[2].atoi();
+          b_delay = toks[3].atoi();
+          gap_pct = toks[4].atoi();
+          apb_gap = toks[5].atoi();
+        end
+        "WATCHDOG": watchdog_limit = longint'(toks[1].atoi());
+        "W": reg_write(toks[1], toks[2].atoi(), toks[3].atoi(), toks[4].atohex(), toks[5].atoi() != 0);
+        "R": begin
+          logic [31:0] value;
+          bit          err = toks[6].atoi() != 0;
+          reg_read(toks[1], toks[2].atoi(), toks[3].atoi(), value, err);
+          if (trace) $display("[%0d] %s(%s, %s) = %h", cycle, toks[1], toks[2], toks[3], value);
+          if ((value & toks[5].atohex()) !== toks[4].atohex()) begin
+            $fatal(1, "line %0d: %s(%s, %s) reads %h, expected %s under %s", line_no, toks[1], toks[2], toks[3],
+                   value, toks[4], toks[5]);
+          end
+          checks++;
+        end
+        "CCE": packets.push_back(make_packet(toks[1].atohex(), toks[2], PacketPlain, 0));
+        "CCEX": begin
+          packet_kind_e kind = toks[2] == "MID" ? PacketMid : PacketLast;
+          packets.push_back(make_packet(toks[1].atohex(), toks[4], kind, toks[3].atoi()));
+          if (kind == PacketMid) begin
+            while (!stream_strobe_due) @(posedge clk);
+            strobe_pulse(1);
+            stream_strobe_due = 1'b0;
+            stream_paused = 1'b0;
+          end else begin
+            while (!stream_strobe_done) @(posedge clk);
+            stream_strobe_done = 1'b0;
+          end
+          while (!stream_empty()) @(posedge clk);
+        end
+        "SYNC": begin
+          while (!stream_empty()) @(posedge clk);
+          @(posedge clk);
+        end
+        "IDLE": repeat (toks[1].atoi()) @(posedge clk);
+        "STROBE": strobe_pulse(toks[1].atoi());
+        "STROBEW": begin
+          logic [31:0] value;
+          bit          err;
+          apb_access(1'b1, offset_of(toks[1], toks[2].atoi(), toks[3].atoi()), toks[4].atohex(), value, err,
+                     1'b1);
+          if (err) $fatal(1, "line %0d: write in the strobe cycle failed", line_no);
+          snoop_write(toks[1], toks[4].atohex());
+        end
+        "AWHOLD": aw_hold = toks[1].atoi() != 0;
+        "SLVERR": slverr_left += toks[1].atoi();
+        "RESET": do_reset(make_packet(toks[1].atohex(), toks[2], PacketPlain, 0));
+        "CHECK": begin
+          chk = read_check(fd, toks, line_no);
+          run_check(chk);
+        end
+        "END": break;
+        default: $fatal(1, "line %0d: unknown command %s", line_no, kw);
+      endcase
+    end
+    $fclose(fd);
+
+    if (checks == 0) begin
+      $fatal(1, "nothing was checked");
+    end
+    $display("measure: largest decode cycles seen in the case %0d", max_decode_cycles);
+    $display("%0d checks in %0d cycles", checks, cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

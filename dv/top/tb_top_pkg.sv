@@ -1,0 +1,220 @@
+// Case-file parsing and expected results of the top-level testbench
+package tb_top_pkg;
+  import hnd_pkg::*;
+
+  typedef enum int {
+    PacketPlain,
+    PacketMid,
+    PacketLast
+  } packet_kind_e;
+
+  typedef struct {
+    logic [CceW-1:0]                 addr;
+    logic [CceLlrs-1:0][LlrInW-1:0]  llr;
+    packet_kind_e                    kind;
+    int                              beats;
+  } packet_t;
+
+  typedef enum int {
+    JobUnknown,
+    JobCompleted,
+    JobDropped
+  } job_state_e;
+
+  class job_exp_t;
+    int         id;
+    int         written_descs;
+    job_state_e state = JobUnknown;
+    int         next_desc = 0;
+    int         hw = -1;
+  endclass
+
+  class desc_exp_t;
+    int           job;
+    bit           written;
+    int           order;
+    logic [127:0] beat[4];
+    bit           used = 1'b0;
+  endclass
+
+  class rec_exp_t;
+    int           entry;
+    bit           written;
+    int           jobs[$];
+    string        kinds[$];
+    logic [15:0]  masks[$];
+    logic [127:0] words[$];
+  endclass
+
+  class slot_exp_t;
+    int          number;
+    int          count;
+    string       mode;
+    job_exp_t    jobs[$];
+    desc_exp_t   descs[$];
+    rec_exp_t    recs[$];
+    int          cnt[8];
+    bit          not_walked_seen = 1'b0;
+    int          seen_outcome[4] = '{0, 0, 0, 0};
+    int          seen_invalid = 0;
+    int          seen_missing = 0;
+
+    function job_exp_t find_job(int id);
+      foreach (jobs[k]) begin
+        if (jobs[k].id == id) return jobs[k];
+      end
+      $fatal(1, "slot %0d has no job %0d in the case file", number, id);
+      return null;
+    endfunction
+
+    // The design numbers its jobs itself, so we only ask for a one-to-one mapping
+    function void bind_job(job_exp_t job, int hw);
+      if (job.hw >= 0) begin
+        if (job.hw != hw) $fatal(1, "slot %0d job %0d reported as job %0d and %0d", number, job.id, job.hw, hw);
+        return;
+      end
+      foreach (jobs[k]) begin
+        if (jobs[k] != job && jobs[k].hw == hw) begin
+          $fatal(1, "slot %0d jobs %0d and %0d both reported as job %0d", number, jobs[k].id, job.id, hw);
+        end
+      end
+      job.hw = hw;
+    endfunction
+
+    function void count_record(logic [127:0] word);
+      seen_outcome[word[25:24]]++;
+      seen_invalid += int'(word[26]);
+      seen_missing += int'(word[27]);
+    endfunction
+
+    function int jobs_completed();
+      int n = 0;
+      foreach (jobs[k]) n += int'(jobs[k].state == JobCompleted);
+      return n;
+    endfunction
+  endclass
+
+  class check_t;
+    slot_exp_t slots[$];
+    logic [15:0] stat_wr;
+    int          desc_wr;
+    bit          measure;
+    int          irq;
+    int          irq_care;
+    int          errs[5];
+  endclass
+
+  // Tokens of one line
+  function automatic void split(string line, ref string toks[$]);
+    string tok = "";
+    toks.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte c = line.getc(i);
+      if (c == " " || c == "\n" || c == "\r" || c == "\t") begin
+        if (tok.len() != 0) toks.push_back(tok);
+        tok = "";
+      end else begin
+        tok = {tok, string'(c)};
+      end
+    end
+    if (tok.len() != 0) toks.push_back(tok);
+  endfunction
+
+  function automatic logic [127:0] hex128(string tok);
+    logic [127:0] value = '0;
+    for (int i = 0; i < tok.len(); i++) begin
+      byte c = tok.getc(i);
+      logic [3:0] digit;
+      if (c >= "0" && c <= "9") digit = 4'(c - "0");
+      else if (c >= "a" && c <= "f") digit = 4'(c - "a" + 10);
+      else if (c >= "A" && c <= "F") digit = 4'(c - "A" + 10);
+      else $fatal(1, "bad hex digit in %s", tok);
+      value = {value[123:0], digit};
+    end
+    return value;
+  endfunction
+
+  function automatic packet_t make_packet(logic [31:0] addr, string llrs, packet_kind_e kind, int beats);
+    packet_t packet;
+    if (llrs.len() != 2 * CceLlrs) $fatal(1, "packet for %0d has %0d hex digits", addr, llrs.len());
+    packet.addr = CceW'(addr);
+    for (int n = 0; n < CceLlrs; n++) begin
+      packet.llr[n] = LlrInW'(llrs.substr(2 * n, 2 * n + 1).atohex());
+    end
+    packet.kind = kind;
+    packet.beats = beats;
+    return packet;
+  endfunction
+
+  // The expected-result block that follows a CHECK line
+  function automatic check_t read_check(int fd, string head[$], ref int line_no);
+    check_t    chk = new();
+    slot_exp_t slot;
+    rec_exp_t  rec;
+    string     line;
+    string     toks[$];
+    int        orders[int];
+
+    chk.stat_wr = 16'(head[2].atohex());
+    chk.desc_wr = head[3] == "-1" ? -1 : int'(head[3].atohex());
+    chk.measure = head[4].atoi() != 0;
+    while ($fgets(line, fd) != 0) begin
+      line_no++;
+      split(line, toks);
+      if (toks.size() == 0) continue;
+      case (toks[0])
+        "SLOT": begin
+          slot = new();
+          slot.number = toks[1].atoi();
+          slot.count = toks[2].atoi();
+          slot.mode = toks[3];
+          chk.slots.push_back(slot);
+          orders.delete();
+        end
+        "JOB": begin
+          job_exp_t job = new();
+          job.id = toks[1].atoi();
+          job.written_descs = 0;
+          slot.jobs.push_back(job);
+        end
+        "DESC": begin
+          desc_exp_t desc = new();
+          desc.job = toks[1].atoi();
+          desc.written = toks[2].atoi() != 0;
+          for (int b = 0; b < 4; b++) desc.beat[b] = hex128(toks[3 + b]);
+          if (desc.written) begin
+            job_exp_t job = slot.find_job(desc.job);
+            desc.order = job.written_descs;
+            job.written_descs++;
+          end
+          slot.descs.push_back(desc);
+        end
+        "REC": begin
+          int njobs = toks[3].atoi();
+          rec = new();
+          rec.entry = toks[1].atoi();
+          rec.written = toks[2].atoi() != 0;
+          for (int k = 0; k < njobs; k++) rec.jobs.push_back(toks[4 + k].atoi());
+          slot.recs.push_back(rec);
+        end
+        "ALT": begin
+          rec.kinds.push_back(toks[1]);
+          rec.masks.push_back(16'(toks[2].atohex()));
+          rec.words.push_back(hex128(toks[3]));
+        end
+        "CNT": for (int n = 0; n < 8; n++) slot.cnt[n] = toks[1 + n].atoi();
+        "ENDSLOT": ;
+        "IRQ": begin
+          chk.irq = toks[1].atohex();
+          chk.irq_care = toks[2].atohex();
+        end
+        "ERRS": for (int n = 0; n < 5; n++) chk.errs[n] = toks[1 + n].atoi();
+        "ENDCHECK": return chk;
+        default: $fatal(1, "line %0d: %s inside a CHECK block", line_no, toks[0]);
+      endcase
+    end
+    $fatal(1, "case file ends inside a CHECK block");
+    return chk;
+  endfunction
+
+endpackage
