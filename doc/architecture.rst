@@ -129,9 +129,12 @@ reads store addresses CCE_BASE + 8 to CCE_BASE + 11, seven words each, and loads
 the recovered LLRs into a free channel buffer of the engine with more free
 buffers (engine 0 on a tie). The engine decodes and offers zero or more match
 beats and one done beat. ``hnd_result`` writes a descriptor for every match at
-or above the margin threshold and, once the write responses are in, retires the
-job. The retire clears the pending bits of every entry that names the job, and
-the status record of the oldest entry leaves as soon as it has none left.
+or above the margin threshold and retires the job once every burst issued before
+its done beat, on either ring, has its write response. A slot end waits the same
+way, so one count of outstanding bursts serves both, at the cost of a retire
+sometimes waiting for a burst of another job. The retire clears the pending
+bits of every entry that names the job, and the status record of the oldest
+entry leaves as soon as it has none left.
 
 Internal handshakes
 -------------------
@@ -204,12 +207,19 @@ strictly in order, so the CRC state is exact however far ``hnd_crc`` lags, and
 the engine waits for it only at the end of a decode or when its queue is full.
 
 The turn itself is a short sequence. The scheduler raises ``turn_start`` in the
-strobe cycle T, pulses ``abort`` in T+1 if anything is in flight, and pulses
-``swap`` once ``rcv_idle`` is high and at least two cycles have passed since
-T+1. A turn takes at most 16 cycles. We keep one cut point for the abort, the
-engine-to-result handshake, because a result that has been offered may already
-have descriptors on the bus. Everything upstream of it can be dropped without a
-trace, and the scheduler retires those jobs itself through the one retire path.
+strobe cycle T, pulses ``abort`` in T+1 at every turn, and pulses ``swap`` once
+``rcv_idle`` is high and at least two cycles have passed since T+1. In the abort
+cycle ``hnd_code`` and ``hnd_ratercv`` take no new job, and no channel-buffer
+write or ``load_done`` leaves ``hnd_ratercv``. A job offer to ``hnd_code`` that
+is still waiting is withdrawn in T+1 without ``job_ready``, the one place where
+a valid falls before its handshake. ``rcv_idle`` is high from the cycle after
+the abort, so the swap comes at T+3 and TREADY is low from T+1 to T+3, well
+inside the 16 cycles that the interface allows.
+
+We keep one cut point for the abort, the engine-to-result handshake, because a
+result that has been offered may already have descriptors on the bus.
+Everything upstream of it can be dropped without a trace, and the scheduler
+retires those jobs itself through the one retire path.
 
 Memories
 --------
@@ -355,8 +365,45 @@ splits down to single bits, and the f/g work alone for N = 512 with 8 PEs per
 path is about 1,300 cycles. With the forks a decode then takes roughly 2,000
 cycles, and about 40 decodes of N = 512 fit in a slot with two engines.
 
-None of these figures has been measured yet. The throughput test measures the
-slot total and the per-decode cycles (beat 3 of each descriptor carries them).
+The figures in this section are estimates, apart from those under Measured
+figures. The slot total and the per-decode cycles are for the top-level
+throughput test to measure (beat 3 of each descriptor carries the decode
+cycles).
+
+Measured figures
+----------------
+
+The unit testbenches measure these figures on their own unit, over every seed
+in their run lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 18 20
+
+   * - Figure
+     - Measured
+     - Budget
+     - Testbench
+   * - Strobe to the first job offer, 64 entries of 4 sizes (256 requests),
+       scheduler idle at the strobe
+     - 303 to 305 cycles
+     - 336 (turn, walk and bucket pass)
+     - ``dv/unit/sched``
+   * - Code descriptor miss, job taken to descriptor offered, one job at a
+       time with the output free, 2,618 (K, E) cases
+     - 45 to 138 cycles
+     - 140
+     - ``dv/unit/code``
+   * - Rate recovery, job taken to ``load_done``, longest of the random jobs
+       that were not held up, for AL1 (N = 128), AL2 (N = 256) and AL4, AL8,
+       AL16 (N = 512)
+     - 25, 41, 70, 98, 154 cycles
+     - 45, 60, 90, 118, 174
+     - ``dv/unit/ratercv``
+
+The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so
+the 30 cycles of set-up in the budget leave about 20 to spare. A code cache hit
+is checked to take at most 4 cycles, and its exact figure is not logged.
 
 Build options
 -------------

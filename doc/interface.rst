@@ -46,7 +46,8 @@ given here.
    * - ``s_axis_tready_o``
      - out
      - 1
-     - Driven from a flop. High outside reset and outside slot turns.
+     - Driven from a flop. Low in reset, in the first cycle after reset and
+       during slot turns, high otherwise.
    * - ``s_axis_tdata_i``
      - in
      - 96
@@ -90,7 +91,8 @@ given here.
    * - ``apb_pready_o``
      - out
      - 1
-     - Low in reset, then 1 in every cycle (no wait states).
+     - Low in reset and in the first cycle after it, then 1 in every cycle
+       (no wait states).
    * - ``apb_pslverr_o``
      - out
      - 1
@@ -254,9 +256,10 @@ error (see Slot turn).
 Backpressure
 ~~~~~~~~~~~~
 
-``s_axis_tready_o`` is high except in reset and during a slot turn, so the stream
-can run at one beat a cycle. A turn holds it low for at most 16 cycles. Note
-that the stream is accepted also while ``CTRL.ENABLE`` is clear. The first turn
+``s_axis_tready_o`` is high except in reset, in the first cycle after reset and
+during a slot turn, so the stream can run at one beat a cycle. A turn holds it
+low for at most 16 cycles. Note that the stream is accepted also while
+``CTRL.ENABLE`` is clear. The first turn
 after ENABLE is set seals everything received into the ingest half since reset
 or since its last swap.
 
@@ -296,10 +299,11 @@ Access rules
 ~~~~~~~~~~~~
 
 Every access takes the two APB cycles (setup and access) and completes without
-wait states. A write takes effect at the end of its access cycle, so any part of
-the block that samples a register in that cycle still sees the old value. A read
-returns the register contents as they stand in its setup cycle, so a change in
-the access cycle itself shows only in the next read. Reserved bits read as 0 and
+wait states, except right after reset (see Reset). A write takes effect at the
+end of its access cycle, so any part of the block that samples a register in
+that cycle still sees the old value. A read returns the register contents as
+they stand in its setup cycle, so a change in the access cycle itself shows only
+in the next read. Reserved bits read as 0 and
 ignore writes.
 
 ``apb_pslverr_o`` is set for an access to an unmapped address (a read returns 0)
@@ -310,6 +314,9 @@ are:
 - RW: read and write.
 - W1C: writing 1 clears the bit, writing 0 has no effect.
 - W1S: writing 1 sets the bit, writing 0 has no effect.
+
+PSTRB applies to every access type, so a W1C or W1S bit acts only when the
+strobe of its byte lane is set.
 
 Map
 ~~~
@@ -539,7 +546,9 @@ Fields
      - TURN, a slot turn is in progress.
    * -
      - [1]
-     - WALKING, the scheduler is walking a table.
+     - WALKING, the scheduler is walking a table. The ordering of the jobs
+       after the walk is not included, so WALKING and IN_FLIGHT can both read
+       0 for a short time before the first dispatch.
    * -
      - [2]
      - IN_FLIGHT, at least one job is dispatched and not yet retired.
@@ -638,8 +647,7 @@ turn is in progress. S is the swap cycle, with T+3 <= S <= T+16.
        T+1. The walk, if one is running, still reads the old active bank in T.
    * - T+1
      - TREADY is low. STATUS.TURN reads 1. The scheduler aborts every job of
-       the decoding slot that is dispatched and not handed off (see below),
-       unless none is in flight.
+       the decoding slot that is dispatched and not handed off (see below).
    * - T+2 to S
      - Rate recovery finishes its store reads. TREADY stays low.
    * - S
@@ -653,9 +661,9 @@ A strobe from T+1 up to and including S is ignored, counted in ERR_STROBE and
 sets ``IRQ_PENDING.STREAM_ERROR``. A strobe held high for two cycles is thus one
 turn and one strobe error. A strobe while ENABLE is clear does nothing.
 
-The stream beats of a CCE that was part-way in at T are dropped after the swap
-up to its TLAST and counted as one framing error, and that CCE is invalid in the
-sealed half.
+A CCE that is part-way in at T is counted as one framing error at the seal and
+is invalid in the sealed half. Its remaining beats are dropped after the swap
+up to its TLAST and are not counted again.
 
 Abort cut point
 ~~~~~~~~~~~~~~~
@@ -714,8 +722,9 @@ Validation
 ~~~~~~~~~~
 
 The walk reads the entries of the active bank in table order and issues one
-request a cycle for each selected size of each entry. An entry is invalid if any
-of the following holds, and its record sets every reason that applies.
+request a cycle for each selected size of each entry, in ascending size
+position. An entry is invalid if any of the following holds, and its record sets
+every reason that applies.
 
 .. list-table::
    :header-rows: 1
@@ -752,7 +761,8 @@ CNT_MERGED, and other requests create a job. Two entries that name the same CCE
 set and size, or two size positions of one entry with equal sizes, therefore
 share one job. The slot has room for 64 jobs. A request that finds the job table
 full gets outcome dropped for its size position and sets
-``IRQ_PENDING.OVERRUN``.
+``IRQ_PENDING.OVERRUN``. When the table fills in the middle of an entry, the
+entry's higher size positions are the ones dropped.
 
 Each entry keeps, per size position, the index of its job and a pending bit. A
 retire clears every pending bit that holds the retired job index, including
@@ -840,9 +850,16 @@ ring look full.
 
 A descriptor is one INCR burst of four beats, and a status record is one beat.
 At most four bursts are outstanding (AW issued, B not yet received), and their
-W beats follow the AW order. An error response sets ``BUS_ERR_STATUS``, counts
-in ERR_BUS and sets ``IRQ_PENDING.BUS_ERROR``, and the record still counts as
-written. WR_IDX is never rolled back.
+W beats follow the AW order. The W beats of a burst can be offered from the
+cycle its AW is offered, so they can be accepted before the AW handshake, as
+AXI4 allows. An error response sets ``BUS_ERR_STATUS``, counts in ERR_BUS and
+sets ``IRQ_PENDING.BUS_ERROR``, and the record still counts as written. WR_IDX
+is never rolled back.
+
+Because WR_IDX counts a record at its AW handshake, a record below WR_IDX can
+still be on its way to memory. Every record of a slot has landed once the slot
+is done (see Slot end), so software reads a slot's records after
+``IRQ_PENDING.SLOT_DONE`` rather than on a change of WR_IDX.
 
 Within a ring, records are written in index order. Between the rings the order
 is free, except that a status record is never issued before the write responses
@@ -1195,8 +1212,11 @@ and released through a two-flop synchronizer, so the block leaves reset on the
 second rising edge of ``clk_i`` after ``rst_ni`` rises. No port accepts a
 transfer while the block is in reset: ``s_axis_tready_o``, ``apb_pready_o``,
 ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o`` and ``irq_o`` are
-all 0, and ``slot_strobe_i`` is ignored. An APB access held across reset
-completes in the first access cycle after it.
+all 0, and ``slot_strobe_i`` is ignored. ``s_axis_tready_o`` and
+``apb_pready_o`` stay 0 in the first cycle after reset as well, so a beat
+offered in that cycle is taken in the next one at the earliest, and an APB
+access whose access phase falls in it gets one wait state. An APB access held
+across reset completes in the second cycle after reset.
 
 After reset, half 0 belongs to the ingest side and half 1 to the decode side,
 both valid maps are clear, both banks are empty (count 0, every carrier field
