@@ -136,6 +136,7 @@ module hnd_scl
   logic       [ ThreshW-1:0]            stop_thresh;
   logic                                 rd;
   logic                                 rd_root;
+  logic                                 rd_fwd;
   logic       [  StageW-1:0]            rd_stage;
   logic       [   WordW-1:0]            rd_word;
   logic                                 pe_g;
@@ -190,6 +191,7 @@ module hnd_scl
       .stop_thresh_o     (stop_thresh),
       .rd_o              (rd),
       .rd_root_o         (rd_root),
+      .rd_fwd_o          (rd_fwd),
       .rd_stage_o        (rd_stage),
       .rd_word_o         (rd_word),
       .ch_word_a_o       (ch_word_a),
@@ -230,7 +232,7 @@ module hnd_scl
       .wr_i      (wr),
       .wr_stage_i(wr_stage),
       .wr_mask_i (list_active),
-      .rd_i      (rd && !rd_root),
+      .rd_i      (rd && !rd_root && !rd_fwd),
       .rd_stage_i(rd_root ? '0 : rd_stage),
       .rd_block_o(rd_block)
   );
@@ -246,6 +248,7 @@ module hnd_scl
       .clk_i     (clk_i),
       .rd_i      (rd),
       .rd_root_i (rd_root),
+      .rd_fwd_i  (rd_fwd),
       .rd_stage_i(rd_stage),
       .rd_word_i (rd_word),
       .rd_block_i(rd_block),

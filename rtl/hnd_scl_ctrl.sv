@@ -15,7 +15,8 @@ module hnd_scl_ctrl
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
     localparam int unsigned ChWordW8 = $clog2(NMax / PeLanes),
     localparam int unsigned SumW = $clog2(NMax * LlrMax + 1),
-    localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4
+    localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4,
+    localparam int unsigned ChainStage = $clog2(2 * PeLanes)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,6 +48,7 @@ module hnd_scl_ctrl
     // Operand reads
     output logic                rd_o,
     output logic                rd_root_o,
+    output logic                rd_fwd_o,
     output logic [  StageW-1:0] rd_stage_o,
     output logic [   WordW-1:0] rd_word_o,
     output logic [ChWordW8-1:0] ch_word_a_o,
@@ -120,6 +122,8 @@ module hnd_scl_ctrl
   logic                   flush_q;
   logic                   flush_d;
   logic                   info_q;
+  logic                   fwd_q;
+  logic                   fwd_d;
 
   // Read pipeline
   logic                   pipe_valid_q;
@@ -190,6 +194,7 @@ module hnd_scl_ctrl
     et_d          = et_q;
     mstop_d       = mstop_q;
     flush_d       = 1'b0;
+    fwd_d         = 1'b0;
     evt_valid_d   = evt_valid_q && !evt_ready_i;
     evt_d         = evt_q;
     start_o       = 1'b0;
@@ -234,7 +239,13 @@ module hnd_scl_ctrl
 
       StOp: begin
         rd_o = 1'b1;
-        if (word_q == last_word) begin
+        if (word_q == last_word && stage_q >= StageW'(2) && stage_q <= StageW'(ChainStage)) begin
+          // A one-word node feeds the next f straight from the PEs, so no drain
+          stage_d = stage_q - StageW'(1);
+          g_d     = 1'b0;
+          word_d  = '0;
+          fwd_d   = 1'b1;
+        end else if (word_q == last_word) begin
           state_d = StDrain;
         end else begin
           word_d = word_q + WordW'(1);
@@ -369,6 +380,7 @@ module hnd_scl_ctrl
       mstop_q      <= '0;
       cycles_q     <= '0;
       flush_q      <= 1'b0;
+      fwd_q        <= 1'b0;
       evt_valid_q  <= 1'b0;
       evt_q        <= '0;
       pipe_valid_q <= 1'b0;
@@ -386,6 +398,7 @@ module hnd_scl_ctrl
       mstop_q      <= mstop_d;
       cycles_q     <= cycles_d;
       flush_q      <= flush_d;
+      fwd_q        <= fwd_d && !abort_i;
       evt_valid_q  <= evt_valid_d && !flush_o;
       evt_q        <= evt_d;
       pipe_valid_q <= rd_o;
@@ -406,6 +419,7 @@ module hnd_scl_ctrl
 
   // Operand reads and PE writes
   assign rd_root_o   = (stage_q == StageW'(n_log_q));
+  assign rd_fwd_o    = fwd_q;
   assign rd_stage_o  = stage_q;
   assign rd_word_o   = word_q;
   assign ch_word_a_o = ChWordW8'(word_q);
@@ -452,6 +466,9 @@ module hnd_scl_ctrl
   `HND_COVER(c_metric_stop, (state_q == StLeaf) && !list_busy_i && list_stop_i)
   `HND_COVER(c_crc_stop, (state_q == StLeaf) && failed_now)
   `HND_COVER(c_abort_decoding, abort_i && (state_q != StIdle))
+  `HND_ASSERT(
+      a_fwd_one_word,
+      fwd_q |-> ((state_q == StOp) && (stage_q < StageW'(ChainStage)) && (word_q == '0) && !g_q))
   `HND_ASSERT(a_known, !$isunknown({state_q, evt_valid_q, abort_i, job_valid_i}))
 
 endmodule

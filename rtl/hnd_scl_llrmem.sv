@@ -17,6 +17,7 @@ module hnd_scl_llrmem
     // PE operand read at stage rd_stage_i, word rd_word_i
     input logic                            rd_i,
     input logic                            rd_root_i,
+    input logic                            rd_fwd_i,
     input logic [  StageW-1:0]             rd_stage_i,
     input logic [   WordW-1:0]             rd_word_i,
     input logic [ListSize-1:0][BlockW-1:0] rd_block_i,
@@ -38,6 +39,8 @@ module hnd_scl_llrmem
 );
 
   typedef logic [PeLanes-1:0][LlrW-1:0] pe_word_t;
+
+  localparam int unsigned FwdStages = $clog2(PeLanes) + 1;
 
   // Operand words of each stage, per physical block
   pe_word_t [NumStages-1:0][ListSize-1:0] stage_a;
@@ -113,6 +116,20 @@ module hnd_scl_llrmem
     for (int p = 0; p < ListSize; p++) begin
       a_d[p] = rd_root_i ? ch_a_i : block_a[rd_block_i[p]];
       b_d[p] = rd_root_i ? ch_b_i : block_b[rd_block_i[p]];
+
+      // Forwarded block of a one-word node, written in this same cycle
+      if (rd_fwd_i) begin
+        a_d[p] = '0;
+        b_d[p] = '0;
+        for (int t = 1; t < FwdStages; t++) begin
+          if (rd_stage_i == StageW'(t)) begin
+            for (int j = 0; j < (1 << (t - 1)); j++) begin
+              a_d[p][j] = wr_llr_i[p][j];
+              b_d[p][j] = wr_llr_i[p][(1<<(t-1))+j];
+            end
+          end
+        end
+      end
     end
   end
 
