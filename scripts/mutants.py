@@ -55,7 +55,10 @@ def candidate_lines(units):
             continue
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
-            if not code.strip() or "`HND_" in code or code.strip().startswith(("input", "output")):
+            # Declarations, loop headers and the reset branch give faults that do not build
+            # or that any reset kills, so they are not drawn
+            if (not code.strip() or "`HND_" in code or "rst_ni" in code
+                    or re.match(r"\s*(input|output|localparam|parameter|typedef|for\b|assert|\$)", code)):
                 continue
             if any(re.search(pattern, code) for pattern, _ in OPERATORS):
                 lines.append(f"{path.relative_to(ROOT)}:{number}")
