@@ -23,13 +23,13 @@ def read_list(path):
 
 
 def discover(selected):
+    lists = sorted((ROOT / "dv" / "unit").glob("*/files.f")) + sorted((ROOT / "dv").glob("top/files.f"))
     benches = []
-    for kind in ("unit", "top"):
-        for bench in sorted((ROOT / "dv" / kind).glob("*/files.f")):
-            name = f"{kind}/{bench.parent.name}"
-            if selected and not any(name.endswith(s) for s in selected):
-                continue
-            benches.append(bench.parent)
+    for bench in lists:
+        name = f"{bench.parent.parent.name}/{bench.parent.name}"
+        if selected and not any(name.endswith(s) for s in selected):
+            continue
+        benches.append(bench.parent)
     return benches
 
 
@@ -118,7 +118,7 @@ def main():
             failed += 1
             status = "FAIL"
         print(f"{status:14s} {test}  ({os.path.relpath(log, ROOT)})")
-    for test in sorted(known):
+    for test in sorted(known) if not args.benches else []:
         if test not in {r[0] for r in results}:
             print(f"{'FAIL':14s} {test}  (listed as a known failure but not run)")
             failed += 1
