@@ -720,7 +720,7 @@ def case_throughput():
         c = n % NUM_CARRIERS
         entries.append(entry_word(4 * (n // NUM_CARRIERS), AL_CODE[4], c, 1 << ((n // 4) % 4)))
     case.table(entries)
-    case.fill(range(256), dcis_for(entries, cfg, sizes, every=16))
+    case.fill(range(256), dcis_for(entries, cfg, sizes, every=1))
     case.strobe()
     case.check(measure=True)
     return case

@@ -623,7 +623,6 @@ module tb_top
     int           slot_pos;
     int           descs_seen;
     bit           drop_seen;
-    longint       last_record_cycle;
     slot_exp_t    slot;
     bit           need_done;
     logic [15:0]  stat_first = stat_rd;
@@ -650,6 +649,30 @@ module tb_top
     desc_wr = value[15:0];
     if (chk.desc_wr >= 0 && desc_wr != 16'(chk.desc_wr)) begin
       $fatal(1, "DESC_WR_IDX is %0d, expected %0d", desc_wr, chk.desc_wr);
+    end
+
+    // measurements come first, so they are reported also when a check below fails
+    if (chk.measure) begin
+      longint last_write = 0;
+      int     largest = 0;
+      for (logic [15:0] idx = stat_rd; idx != stat_wr; idx++) begin
+        logic [AxiAddrW-1:0] addr;
+        addr = (stat_base & ~AxiAddrW'(15)) + AxiAddrW'((int'(idx) % (1 << stat_size_log)) * StatBytes);
+        if (mem_cycle.exists(longint'(addr >> 4)) && mem_cycle[longint'(addr >> 4)] > last_write) begin
+          last_write = mem_cycle[longint'(addr >> 4)];
+        end
+      end
+      for (logic [15:0] idx = desc_rd; idx != desc_wr; idx++) begin
+        logic [AxiAddrW-1:0] addr;
+        logic [127:0]        beat3;
+        addr = (desc_base & ~AxiAddrW'(63)) + AxiAddrW'((int'(idx) % (1 << desc_size_log)) * DescBytes);
+        beat3 = mem_word(addr + AxiAddrW'(48));
+        if (int'(beat3[15:0]) > largest) largest = int'(beat3[15:0]);
+      end
+      $display("measure: slot %0d, strobe to last status record %0d cycles (target 41600)",
+               chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle);
+      $display("measure: largest decode cycles %0d over %0d descriptors (target 800)", largest,
+               int'(desc_wr - desc_rd));
     end
 
     // descriptors in ring order
@@ -708,7 +731,6 @@ module tb_top
 
     // status records in ring order against the expected records in table order
     drop_seen = 1'b0;
-    last_record_cycle = 0;
     begin
       logic [15:0] idx = stat_rd;
       foreach (chk.slots[s]) begin
@@ -724,9 +746,6 @@ module tb_top
           end
           addr = (stat_base & ~AxiAddrW'(15)) + AxiAddrW'((int'(idx) % (1 << stat_size_log)) * StatBytes);
           seen = mem_word(addr);
-          if (mem_cycle[longint'(addr >> 4)] > last_record_cycle) begin
-            last_record_cycle = mem_cycle[longint'(addr >> 4)];
-          end
           hit = -1;
           foreach (rec.words[a]) begin
             if (seen === rec.words[a]) begin
@@ -837,17 +856,18 @@ module tb_top
     reg_expect("ERR_SLOT_LOST", 32'(chk.errs[4]));
     reg_expect("ERR_BUS", 32'(injected_total));
 
-    if (chk.measure) begin
-      $display("measure: slot %0d, strobe to last status record %0d cycles (target 41600)",
-               chk.slots[chk.slots.size()-1].number, last_record_cycle - last_strobe_cycle);
-      $display("measure: largest decode cycles %0d (target 800)", max_decode_cycles);
-    end
-
     // hand the rings back
     reg_write("DESC_RD_IDX", 0, 0, 32'(desc_wr));
     reg_write("STAT_RD_IDX", 0, 0, 32'(stat_wr));
     $display("[%0d] check of %0d slot(s) passed: %0d descriptors, %0d status records", cycle,
              chk.slots.size(), descs_seen, int'(stat_wr - stat_first));
+    foreach (chk.slots[s]) begin
+      int dropped = 0;
+      foreach (chk.slots[s].jobs[k]) dropped += int'(chk.slots[s].jobs[k].state == JobDropped);
+      $display("  slot %0d (%s): %0d jobs, %0d completed, %0d dropped, %0d records not walked",
+               chk.slots[s].number, chk.slots[s].mode, chk.slots[s].jobs.size(), chk.slots[s].jobs_completed(),
+               dropped, chk.slots[s].seen_not_walked);
+    end
   endtask
 
   // ------------------------------------------------------------------
@@ -989,7 +1009,8 @@ module tb_top
         "W": reg_write(toks[1], toks[2].atoi(), toks[3].atoi(), toks[4].atohex(), toks[5].atoi() != 0);
         "R": begin
           logic [31:0] value;
-          bit          err = toks[6].atoi() != 0;
+          bit          err;
+          err = toks[6].atoi() != 0;
           reg_read(toks[1], toks[2].atoi(), toks[3].atoi(), value, err);
           if (trace) $display("[%0d] %s(%s, %s) = %h", cycle, toks[1], toks[2], toks[3], value);
           if ((value & toks[5].atohex()) !== toks[4].atohex()) begin
@@ -1000,7 +1021,8 @@ module tb_top
         end
         "CCE": packets.push_back(make_packet(toks[1].atohex(), toks[2], PacketPlain, 0));
         "CCEX": begin
-          packet_kind_e kind = toks[2] == "MID" ? PacketMid : PacketLast;
+          packet_kind_e kind;
+          kind = toks[2] == "MID" ? PacketMid : PacketLast;
           packets.push_back(make_packet(toks[1].atohex(), toks[4], kind, toks[3].atoi()));
           if (kind == PacketMid) begin
             while (!stream_strobe_due) @(posedge clk);

@@ -58,6 +58,7 @@ package tb_top_pkg;
     int          seen_outcome[4] = '{0, 0, 0, 0};
     int          seen_invalid = 0;
     int          seen_missing = 0;
+    int          seen_not_walked = 0;
 
     function job_exp_t find_job(int id);
       foreach (jobs[k]) begin
@@ -85,6 +86,7 @@ package tb_top_pkg;
       seen_outcome[word[25:24]]++;
       seen_invalid += int'(word[26]);
       seen_missing += int'(word[27]);
+      seen_not_walked += int'(word[29]);
     endfunction
 
     function int jobs_completed();
