@@ -18,6 +18,7 @@ TARGET_BLER = 0.01
 TX_RNTI = 0x4E21
 WORKERS = 8
 MSTOP_GRID = tuple(range(0, 4096, 8))
+STOP_LOSS = 0.001
 
 
 def _float_chunk(args):
@@ -240,20 +241,23 @@ def report(signal, noise, log):
         log(f"  MARGIN_THRESH {margin:3d}: block errors " + ", ".join(f"{r:.4f}" for r in rates)
             + f", false alarms {stats.figures(margin)[0]}")
 
+    # A stop may add at most STOP_LOSS to the block error rate of any point.
+    base = [block_errors(a, 0, None) for a in arrays.values()]
     for form in ("flat", "ramp"):
         log(f"metric stop, {form} form")
         best = None
         for column, mstop in enumerate(MSTOP_GRID):
             rates = [block_errors(a, 0, mstop, form) for a in arrays.values()]
             alarms, frac = stats.figures(0, column, form)
-            if column % 16 == 0 or (best is None and max(rates) <= 0.0125):
+            fits = max(r - b for r, b in zip(rates, base)) <= STOP_LOSS
+            if column % 32 == 0 or (best is None and fits):
                 log(f"  MSTOP_THRESH {mstop:5d}: block errors " + ", ".join(f"{r:.4f}" for r in rates)
                     + f", false alarms {alarms}, noise steps {frac:.3f}")
-            if best is None and max(rates) <= 0.0125:
+            if best is None and fits:
                 best = (mstop, rates, alarms, frac)
         if best:
             mstop, rates, alarms, frac = best
-            log(f"  lowest MSTOP_THRESH within 1.25%: {mstop}, noise steps {frac:.3f}")
+            log(f"  lowest MSTOP_THRESH adding at most {STOP_LOSS:.3f}: {mstop}, noise steps {frac:.3f}")
 
 
 if __name__ == "__main__":

@@ -24,7 +24,7 @@ All commands run from the repository root:
 python3 -m dv.model.gen_vectors     # rewrites dv/tests/cases/engine_*.txt and crc_*.txt
 python3 -m dv.model.test_model      # or: python3 -m pytest dv/model/test_model.py
 python3 -m dv.model.sched           # one small slot, records and descriptors as bytes
-python3 -m dv.model.figures         # about 10 minutes on 8 cores
+python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
 ```
 
 ## Vector files
@@ -92,3 +92,47 @@ Several functions cover only part of what we need, and the model fills the gaps.
 - The comment in `nrCRCEncode` says the CRC is appended LSB first. It is appended MSB
   first, and the mask lands on the last 16 CRC bits, which the candidate builder checks
   for every candidate.
+
+## Accuracy and early-termination figures
+
+`figures` finds, for three (K, E) points, the Es/N0 at which the floating-point
+CA-SCL reaches 1% block errors (a coarse scan of 400 frames a step, then 2,000 frames a
+step at 0.25 dB, interpolated in log BLER). It then decodes 4,000 frames there with both
+decoders on the same received samples, and 20,000 noise-only candidates (a third at
+each point, eight random RNTIs each) with the plain build and early termination on.
+Every frame keeps its normalization-sum trace, so any MARGIN_THRESH and MSTOP_THRESH can
+be evaluated afterwards (`--rows`). `--fast` runs the fast-node build, and then the step
+fraction is an engine cycle estimate (64 PEs per f or g stage, four cycles a fork, three
+inside a Rate-1 or SPC node) rather than the fraction of bit positions. The last run
+took 2,678 s for the plain build and 321 s for a 1,000-frame, 3,000-decode fast-build
+run, on 8 workers of a machine shared with other jobs.
+
+| Point | Es/N0 (dB) | Float CA-SCL | Model, plain | Model, fast (1,000 frames) |
+|---|---|---|---|---|
+| K = 36, AL2 (E = 216) | -3.68 | 0.98% | 1.02% | 1.00% |
+| K = 80, AL4 (E = 432) | -3.06 | 0.50% | 0.55% | 0.70% |
+| K = 164, AL8 (E = 864) | -2.93 | 1.30% | 1.28% | 1.50% (at -2.95 dB) |
+
+The interpolated point of K = 80 landed where the floating-point decoder gives 0.50%
+rather than 1%, and that of K = 164 where it gives 1.30%. The model stays within 0.1%
+of the floating-point decoder on the same samples at all three points.
+
+No noise-only decode gave a match in 20,000, so the 24-bit CRC alone meets the
+false-alarm target. A margin threshold is costly at these SNRs, because the correct
+path often wins by a few units (MARGIN_THRESH = 4 raises the block error rate to 8.0%,
+3.7% and 5.6%). We therefore keep MARGIN_THRESH at 0.
+
+The distributed CRC alone ends noise-only decodes after 91% of the bit positions on
+average (82% of the estimated fast-build cycles). The metric stop in its present form,
+T_job = MSTOP_THRESH x mean / 16, adds at most 0.1% to any point's block error rate
+from MSTOP_THRESH = 1,712 up (1,648 in the shorter fast-build run), and there it saves
+little: noise-only decodes use 88% of the positions, or 68% to 74% of the estimated
+fast-build cycles for MSTOP_THRESH = 1,648 to 1,792. We propose a reset value of 1,792
+(0x0700), which costs 0.05% at K = 80 and nothing at the other points. The binding
+point is the AL4 code without repetition, whose correct path collects a larger metric
+per unit of mean LLR than the AL2 and AL8 codes. A threshold that grows with the
+decided positions (stop once normsum x 4096 > MSTOP_THRESH x mean x i after i
+positions, evaluated on the plain build only) does no better (90%), and neither does
+an affine form mean x (C0 + C1 x i / N) / 16 over a coarse grid (86%). The
+early-termination target of 40% is therefore not reached at the accuracy SNR by a stop
+on the best path's metric scaled by the mean LLR magnitude.
