@@ -85,6 +85,16 @@ def plain_jobs(seed, et=False, fast=False, mstop=0xFFFF):
     # all candidate metrics tie
     jobs.append(make_job(rng, 36, AL_E[4], kind="zero", **opts))
     jobs.append(make_job(rng, 28, 30, kind="zero", **opts))
+
+    # the best path fails the CRC and a worse one is found
+    if not et and not fast:
+        for al, k, esn0 in ((2, 47, -3.5), (4, 80, -3.2), (1, 60, 1.0)):
+            for _ in range(200):
+                job = make_job(rng, k, AL_E[al], kind="noisy", esn0=esn0, **opts)
+                res = decode(job, record_events=False)
+                if res.matches and res.matches[0].metric > 0:
+                    jobs.append(job)
+                    break
     return jobs
 
 

@@ -31,7 +31,7 @@ python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
 
 | File | Jobs |
 |---|---|
-| `engine_plain.txt` | plain build, early termination off: every aggregation level with K = 36, 47, 48, 94, 95, 100 and 164 where K <= E, noiseless, moderate SNR, noise only, duplicate and unconfigured RNTIs, N = 32 and 64, all-zero input |
+| `engine_plain.txt` | plain build, early termination off: every aggregation level with K = 36, 47, 48, 94, 95, 100 and 164 where K <= E, noiseless, moderate SNR, noise only, duplicate and unconfigured RNTIs, N = 32 and 64, all-zero input, and three decodes where the best path fails the CRC and a worse path is found |
 | `engine_et.txt` | plain build, early termination on: marks only (MSTOP_THRESH = 0xFFFF) and six jobs with a low MSTOP_THRESH where the metric stop fires |
 | `engine_fast.txt` | fast-node build, early termination off and on |
 | `crc_plain.txt`, `crc_et.txt` | the CRC event traces of half of the plain jobs and of every early-termination job that the metric stop does not end |
