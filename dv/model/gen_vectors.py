@@ -50,7 +50,7 @@ def dci_points():
                 yield al, k, e
 
 
-def plain_jobs(seed, et=False, fast=False, mstop=0xFFFF):
+def plain_jobs(seed, et=False, fast=False, mstop=0xFFFF, corrections=True):
     rng = np.random.default_rng(seed)
     jobs = []
     opts = dict(et=et, fast=fast, mstop=mstop)
@@ -87,7 +87,7 @@ def plain_jobs(seed, et=False, fast=False, mstop=0xFFFF):
     jobs.append(make_job(rng, 28, 30, kind="zero", **opts))
 
     # the best path fails the CRC and a worse one is found
-    if not et and not fast:
+    if corrections and not et and not fast:
         for al, k, esn0 in ((2, 47, -3.5), (4, 80, -3.2), (1, 60, 1.0)):
             for _ in range(200):
                 job = make_job(rng, k, AL_E[al], kind="noisy", esn0=esn0, **opts)

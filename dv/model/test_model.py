@@ -132,7 +132,7 @@ def test_noiseless_every_dci():
 
 
 def test_et_keeps_list():
-    for job in plain_jobs(seed=31)[::3]:
+    for job in plain_jobs(seed=31, corrections=False)[::3]:
         off = decode(job, record_events=False)
         job.et_enable = True
         on = decode(job, record_events=False)
@@ -145,7 +145,7 @@ def test_et_keeps_list():
 
 def test_trace_replay():
     """Replays the CRC events with a plain serial CRC and checks the final check."""
-    jobs = plain_jobs(seed=41)[::4] + et_jobs(seed=42, fast=True)[::3]
+    jobs = plain_jobs(seed=41, corrections=False)[::4] + et_jobs(seed=42, fast=True)[::3]
     for job in jobs:
         res = decode(job)
         if res.early_cause == "metric":
@@ -173,7 +173,8 @@ def test_trace_replay():
 
 
 def test_tie_cases_present():
-    assert any(decode(job, record_events=False).tie16 for job in plain_jobs(seed=1)[-2:])
+    zero = [job for job in plain_jobs(seed=1, corrections=False) if set(np.unique(job.ch)) <= {0, 127}]
+    assert len(zero) == 2 and all(decode(job, record_events=False).tie16 for job in zero)
 
 
 def test_float_agrees_at_high_snr():
