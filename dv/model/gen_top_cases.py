@@ -451,7 +451,7 @@ def case_invalid():
     return case
 
 
-def slot_table(case, cfg, count, first_jobs=True):
+def slot_table(count):
     """count AL4 entries spread over the carriers, one size each, distinct CCE sets."""
     entries = []
     for n in range(count):
@@ -486,7 +486,7 @@ def case_strobe_pending():
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
     base_setup(case, cfg)
-    entries = slot_table(case, cfg, 16)
+    entries = slot_table(16)
     case.table(entries)
     case.fill(used_addrs(entries, cfg), dcis_for(entries, cfg, sizes))
     case.awhold(True)
@@ -507,7 +507,7 @@ def case_close_strobes():
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
     base_setup(case, cfg)
-    entries = slot_table(case, cfg, 12)
+    entries = slot_table(12)
     case.table(entries)
     case.fill(used_addrs(entries, cfg), dcis_for(entries, cfg, sizes))
     case.strobe()
@@ -529,7 +529,7 @@ def case_stall_queue():
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
     base_setup(case, cfg, stat_log=10)
-    entries = slot_table(case, cfg, 64)
+    entries = slot_table(64)
     for n in range(8, 64, 2):
         entries[n] = entry_word(0, 6, n % 4, 1)
     case.table(entries)
@@ -581,8 +581,8 @@ def case_commit_strobe():
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
     base_setup(case, cfg)
-    addrs = used_addrs(slot_table(case, cfg, 16), cfg)
-    table_a = slot_table(case, cfg, 6)
+    addrs = used_addrs(slot_table(16), cfg)
+    table_a = slot_table(6)
     case.table(table_a)
     case.fill(addrs, dcis_for(table_a, cfg, sizes, every=2))
     changed = entry_word(12, AL_CODE[4], 0, 0b0010, prio=1)
@@ -604,7 +604,7 @@ def case_commit_strobe():
     case.strobe()
     case.check()
     for slot in range(3):
-        rotated = slot_table(case, cfg, 8 + slot)[slot:]
+        rotated = slot_table(8 + slot)[slot:]
         case.table(rotated)
         case.fill(addrs, dcis_for(rotated, cfg, sizes, every=2 + slot))
         case.strobe()
@@ -622,7 +622,7 @@ def case_empty_table():
     case.fill(range(0, 8))
     case.strobe()
     case.check()
-    table = slot_table(case, cfg, 4)
+    table = slot_table(4)
     case.table(table)
     case.fill(used_addrs(table, cfg), dcis_for(table, cfg, sizes, every=2))
     case.strobe()
@@ -640,7 +640,7 @@ def case_full_ring():
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
     base_setup(case, cfg, stat_log=2)
-    table = slot_table(case, cfg, 9)
+    table = slot_table(9)
     case.table(table)
     case.fill(used_addrs(table, cfg), dcis_for(table, cfg, sizes, every=3))
     case.strobe()
@@ -658,7 +658,7 @@ def case_bus_error():
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
     base_setup(case, cfg)
-    table = slot_table(case, cfg, 8)
+    table = slot_table(8)
     case.table(table)
     case.fill(used_addrs(table, cfg), dcis_for(table, cfg, sizes, every=2))
     case.slverr(3)
@@ -678,7 +678,7 @@ def case_reset():
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
     base_setup(case, cfg)
-    table = slot_table(case, cfg, 12)
+    table = slot_table(12)
     case.table(table)
     case.fill(used_addrs(table, cfg), dcis_for(table, cfg, sizes, every=2))
     case.strobe()
