@@ -69,7 +69,7 @@ tables-check:
 	$(PYTHON) scripts/gen_tables.py --check
 
 model-test:
-	$(PYTHON) -m pytest -q dv/model
+	$(PYTHON) -m dv.model.test_model
 
 model:
 	$(PYTHON) -m dv.model.figures

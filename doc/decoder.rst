@@ -266,7 +266,14 @@ The result writer drops a match whose margin is below MARGIN_THRESH.
 Threshold reset values
 ----------------------
 
-The reset values of MARGIN_THRESH and MSTOP_THRESH, and the form of the metric stop
-above, are to be fixed from the model's accuracy, false-alarm and early-termination
-runs. Until then MARGIN_THRESH resets to 0 (no match is dropped) and MSTOP_THRESH to
-65535.
+MARGIN_THRESH resets to 0 and MSTOP_THRESH to 1,792 (0x0700). They were chosen on
+the model's accuracy, false-alarm and early-termination runs (``make model``) at
+three points: K = 36 with AL2, K = 80 with AL4 and K = 164 with AL8, each at the SNR
+where the floating-point CA-SCL decoder reaches about 1% block errors. No false
+alarm was seen in 20,000 noise-only decodes with eight RNTIs at a margin threshold
+of 0, while a threshold of 4 already cost 4% to 8% block errors. MSTOP_THRESH =
+1,792 is the lowest value that adds at most 0.1% block errors at every point, and
+K = 80 with AL4 is the point that limits it. At that value noise-only decodes still
+run through about 88% of their bit positions, so the metric stop in this form does
+not reach the 40% early-termination target. A form whose threshold grows with the
+decided positions did no better on the model.

@@ -69,7 +69,7 @@ module hnd_csr
 
   // Decoder-dependent reset values, to be fixed by the decoder specification
   localparam logic [PmW-1:0] MarginThreshReset = 12'd0;
-  localparam logic [15:0] MstopThreshReset = 16'hFFFF;
+  localparam logic [15:0] MstopThreshReset = 16'h0700;
 
   // Field positions
   localparam int unsigned CtrlEnableBit = 0;

@@ -153,6 +153,8 @@ def run_mutant(row, build):
                              row["test"].split("/", 1)[1], "--build", str(work / "build"),
                              "--jobs", "2", "--timeout", "600"],
                             cwd=work, capture_output=True, text=True)
+    if not re.search(r"^\d+ passed, \d+ failed$", result.stdout, re.M):
+        return row, "no-result"
     if any(line.startswith("FAIL") and ":build" in line for line in result.stdout.splitlines()):
         return row, "build-error"
     if "wall-clock time-out" in "".join(p.read_text(errors="replace") for p in (work / "build").rglob("run_*.log")):
@@ -161,12 +163,13 @@ def run_mutant(row, build):
 
 
 def run(args):
-    rows = [r for r in read_table() if r["state"] == "active"]
+    rows = [r for r in read_table() if r["state"] == "active"
+            and (not args.only or r["id"] in args.only.split(","))]
     if not rows:
         print("no active mutant in the table")
         print("0 passed, 1 failed")
         return 1
-    build = pathlib.Path(args.build)
+    build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     killed = failed = 0
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
@@ -189,6 +192,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     p_run.add_argument("--jobs", type=int, default=4)
+    p_run.add_argument("--only", default="", help="comma-separated mutant ids")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

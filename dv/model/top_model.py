@@ -158,7 +158,7 @@ class TopModel:
         self.enable = False
         self.et_enable = True
         self.margin = 0
-        self.mstop = 0xFFFF
+        self.mstop = 0x0700
         self.irq_enable = 0
         self.slot_count = 0
         self.ingest = {}

@@ -18,7 +18,7 @@ module tb_csr;
   localparam logic [31:0] MarginMask = 32'hFFF;
   localparam logic [31:0] MarginReset = 32'h0;
   localparam logic [31:0] MstopMask = 32'hFFFF;
-  localparam logic [31:0] MstopReset = 32'hFFFF;
+  localparam logic [31:0] MstopReset = 32'h0700;
   localparam logic [31:0] IrqMask = 32'h3F;
   localparam logic [31:0] BaseHiMask = 32'hFF;
   localparam logic [31:0] SizeLogMask = 32'hF;
@@ -665,7 +665,7 @@ module tb_csr;
     rd(RegCtrl, value);
     expect_value("CTRL after reset", value, 32'h2);
     rd(RegMstopThresh, value);
-    expect_value("MSTOP_THRESH after reset", value, 32'hFFFF);
+    expect_value("MSTOP_THRESH after reset", value, MstopReset);
     rd(RegBuild, value);
     expect_value("BUILD", value, BuildValue);
   endtask
