@@ -692,7 +692,7 @@ def case_reset():
     for reg, value in (("ID", 0x484E0100), ("BUILD", build_value()), ("CTRL", 2), ("SLOT_COUNT", 0),
                        ("DESC_WR_IDX", 0), ("STAT_WR_IDX", 0), ("TABLE_COUNT", 0), ("ERR_STROBE", 0),
                        ("ERR_FRAMING", 0), ("IRQ_PENDING", 0), ("STATUS", 0), ("MARGIN_THRESH", 0),
-                       ("MSTOP_THRESH", 0xFFFF), ("CNT_SLOT", 0)):
+                       ("MSTOP_THRESH", 0x0700), ("CNT_SLOT", 0)):
         case.r(reg, value)
     case.r("RAW", 0, i=0x44, err=1)
     case.r("RAW", 0, i=0x300, err=1)
