@@ -1,6 +1,7 @@
 # Soft-bit store ownership, with both store RAMs as black boxes
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr

@@ -205,7 +205,7 @@ module fv_pathmem
 
     p_fork_copy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (fork_i && !init_i) |=> pointer[p] == $past(pointer[parent_i[p]]))
+        (fork_i && !init_i) |=> pointer[p] == parent_row_q[p])
     else $error("slot %0d row differs from its parent's after a fork", p);
 
     p_read_valid :

@@ -5,6 +5,7 @@ full
 
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr

@@ -1,6 +1,7 @@
 # Sorter at NumOut = 4: the best 4 of 8 candidates under the tie rule
 [options]
 mode prove
+timeout 300
 depth 6
 
 [engines]

@@ -1,0 +1,46 @@
+# SymbiYosys proofs, included by the top Makefile
+
+FORMAL_DIR := $(ROOT)/formal
+FORMAL_BUILD := $(BUILD)/formal
+
+# proof:task, an empty task for a proof without tasks; the long runs go first
+FORMAL_RUNS := sched:full sched:small sched:bound pmsort: ingest: pathmem:small pathmem:full
+FORMAL_JOBS ?= 4
+
+# Unit testbenches that bind the harnesses for their concurrent assertions
+FORMAL_SVA := pmsort:pmsort ingest:ingest engine:pathmem sched:sched
+
+.PHONY: formal formal-sva
+
+# Each run stops at its own time-out, which counts as a failure
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I{} sh -c '\
+	  run={}; proof=$${run%%:*}; task=$${run#*:}; out=$(FORMAL_BUILD)/$$proof$${task:+_$$task}; \
+	  cd $(FORMAL_DIR)/$$proof && sby -f $$proof.sby -d $$out $$task > $$out.log 2>&1' ; \
+	fail=0; for r in $(FORMAL_RUNS); do \
+	  proof=$${r%%:*}; task=$${r#*:}; out=$(FORMAL_BUILD)/$$proof$${task:+_$$task}; \
+	  secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$out.log | head -1); \
+	  if grep -q "DONE (PASS" $$out.log; then \
+	    echo "formal $$proof $$task: pass in $${secs}s"; \
+	  else \
+	    echo "formal $$proof $$task: FAILED (see $$out.log)"; grep "summary" $$out.log | tail -5; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
+
+# Each harness is bound to its unit inside the unit testbench, which then runs one seed
+formal-sva:
+	@mkdir -p $(FORMAL_BUILD)/sva
+	@fail=0; for r in $(FORMAL_SVA); do \
+	  bench=$${r%%:*}; proof=$${r#*:}; out=$(FORMAL_BUILD)/sva/$$bench; \
+	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	    --x-assign unique --x-initial unique -O2 -j $(JOBS) $(INC) \
+	    -f dv/unit/$$bench/files.f formal/$$proof/fv_$$proof.sv formal/$$proof/bind_$$proof.sv \
+	    --top-module tb_$$bench -Mdir $$out -o sim > $$out.build.log 2>&1 \
+	  && $$out/sim +verilator+rand+reset+2 +seed=1 > $$out.run.log 2>&1 \
+	  && grep -q "TEST PASSED" $$out.run.log && ! grep -q "%Error" $$out.run.log; \
+	  if [ $$? -eq 0 ]; then echo "formal-sva $$bench: pass"; \
+	  else echo "formal-sva $$bench: FAILED (see $$out.build.log and $$out.run.log)"; fail=1; fi; \
+	done; \
+	exit $$fail
