@@ -3,9 +3,9 @@ module tb_top
   import hnd_pkg::*;
   import tb_top_pkg::*;
 #(
-  parameter int unsigned NumEngines = DefaultNumEngines,
-  parameter bit FastNodes = DefaultFastNodes,
-  parameter bit EarlyTerm = DefaultEarlyTerm
+    parameter int unsigned NumEngines = DefaultNumEngines,
+    parameter bit FastNodes = DefaultFastNodes,
+    parameter bit EarlyTerm = DefaultEarlyTerm
 );
 
   import "DPI-C" function int unsigned tb_top_reg_offset(
@@ -23,16 +23,16 @@ module tb_top
   // Clock, reset and cycle count
   // ------------------------------------------------------------------
 
-  logic   clk;
-  logic   rst_n;
+  logic         clk;
+  logic         rst_n;
   logic   [1:0] sync_q;
-  logic   in_reset;
-  logic   settling;
-  longint cycle;
-  longint watchdog_limit;
-  int     script_line;
-  string  script_command;
-  bit     trace;
+  logic         in_reset;
+  logic         settling;
+  longint       cycle;
+  longint       watchdog_limit;
+  int           script_line;
+  string        script_command;
+  bit           trace;
 
   initial begin
     clk = 1'b0;
@@ -60,8 +60,8 @@ module tb_top
       @(posedge clk);
       cycle++;
       if (cycle > watchdog_limit) begin
-        $fatal(1, "watchdog: case not finished after %0d cycles, at line %0d (%s)", watchdog_limit, script_line,
-               script_command);
+        $fatal(1, "watchdog: case not finished after %0d cycles, at line %0d (%s)", watchdog_limit,
+               script_line, script_command);
       end
     end
   end
@@ -72,137 +72,137 @@ module tb_top
 
   logic                  s_axis_tvalid;
   logic                  s_axis_tready;
-  logic [StreamW-1:0]    s_axis_tdata;
-  logic [CceW-1:0]       s_axis_tuser;
+  logic [   StreamW-1:0] s_axis_tdata;
+  logic [      CceW-1:0] s_axis_tuser;
   logic                  s_axis_tlast;
   logic                  slot_strobe;
   logic                  apb_psel;
   logic                  apb_penable;
   logic                  apb_pwrite;
-  logic [ApbAddrW-1:0]   apb_paddr;
-  logic [ApbDataW-1:0]   apb_pwdata;
+  logic [  ApbAddrW-1:0] apb_paddr;
+  logic [  ApbDataW-1:0] apb_pwdata;
   logic [ApbDataW/8-1:0] apb_pstrb;
-  logic [2:0]            apb_pprot;
-  logic [ApbDataW-1:0]   apb_prdata;
+  logic [           2:0] apb_pprot;
+  logic [  ApbDataW-1:0] apb_prdata;
   logic                  apb_pready;
   logic                  apb_pslverr;
   logic                  m_axi_awvalid;
   logic                  m_axi_awready;
-  logic [AxiIdW-1:0]     m_axi_awid;
-  logic [AxiAddrW-1:0]   m_axi_awaddr;
-  logic [7:0]            m_axi_awlen;
-  logic [2:0]            m_axi_awsize;
-  logic [1:0]            m_axi_awburst;
-  logic [3:0]            m_axi_awcache;
-  logic [2:0]            m_axi_awprot;
+  logic [    AxiIdW-1:0] m_axi_awid;
+  logic [  AxiAddrW-1:0] m_axi_awaddr;
+  logic [           7:0] m_axi_awlen;
+  logic [           2:0] m_axi_awsize;
+  logic [           1:0] m_axi_awburst;
+  logic [           3:0] m_axi_awcache;
+  logic [           2:0] m_axi_awprot;
   logic                  m_axi_wvalid;
   logic                  m_axi_wready;
-  logic [AxiDataW-1:0]   m_axi_wdata;
-  logic [AxiStrbW-1:0]   m_axi_wstrb;
+  logic [  AxiDataW-1:0] m_axi_wdata;
+  logic [  AxiStrbW-1:0] m_axi_wstrb;
   logic                  m_axi_wlast;
   logic                  m_axi_bvalid;
   logic                  m_axi_bready;
-  logic [AxiIdW-1:0]     m_axi_bid;
-  logic [1:0]            m_axi_bresp;
+  logic [    AxiIdW-1:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
   logic                  irq;
 
   hnd_top #(
-    .NumEngines(NumEngines),
-    .FastNodes (FastNodes),
-    .EarlyTerm (EarlyTerm)
+      .NumEngines(NumEngines),
+      .FastNodes (FastNodes),
+      .EarlyTerm (EarlyTerm)
   ) u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .s_axis_tvalid_i(s_axis_tvalid),
-    .s_axis_tready_o(s_axis_tready),
-    .s_axis_tdata_i (s_axis_tdata),
-    .s_axis_tuser_i (s_axis_tuser),
-    .s_axis_tlast_i (s_axis_tlast),
-    .slot_strobe_i  (slot_strobe),
-    .apb_psel_i     (apb_psel),
-    .apb_penable_i  (apb_penable),
-    .apb_pwrite_i   (apb_pwrite),
-    .apb_paddr_i    (apb_paddr),
-    .apb_pwdata_i   (apb_pwdata),
-    .apb_pstrb_i    (apb_pstrb),
-    .apb_pprot_i    (apb_pprot),
-    .apb_prdata_o   (apb_prdata),
-    .apb_pready_o   (apb_pready),
-    .apb_pslverr_o  (apb_pslverr),
-    .m_axi_awvalid_o(m_axi_awvalid),
-    .m_axi_awready_i(m_axi_awready),
-    .m_axi_awid_o   (m_axi_awid),
-    .m_axi_awaddr_o (m_axi_awaddr),
-    .m_axi_awlen_o  (m_axi_awlen),
-    .m_axi_awsize_o (m_axi_awsize),
-    .m_axi_awburst_o(m_axi_awburst),
-    .m_axi_awcache_o(m_axi_awcache),
-    .m_axi_awprot_o (m_axi_awprot),
-    .m_axi_wvalid_o (m_axi_wvalid),
-    .m_axi_wready_i (m_axi_wready),
-    .m_axi_wdata_o  (m_axi_wdata),
-    .m_axi_wstrb_o  (m_axi_wstrb),
-    .m_axi_wlast_o  (m_axi_wlast),
-    .m_axi_bvalid_i (m_axi_bvalid),
-    .m_axi_bready_o (m_axi_bready),
-    .m_axi_bid_i    (m_axi_bid),
-    .m_axi_bresp_i  (m_axi_bresp),
-    .irq_o          (irq)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axis_tvalid_i(s_axis_tvalid),
+      .s_axis_tready_o(s_axis_tready),
+      .s_axis_tdata_i (s_axis_tdata),
+      .s_axis_tuser_i (s_axis_tuser),
+      .s_axis_tlast_i (s_axis_tlast),
+      .slot_strobe_i  (slot_strobe),
+      .apb_psel_i     (apb_psel),
+      .apb_penable_i  (apb_penable),
+      .apb_pwrite_i   (apb_pwrite),
+      .apb_paddr_i    (apb_paddr),
+      .apb_pwdata_i   (apb_pwdata),
+      .apb_pstrb_i    (apb_pstrb),
+      .apb_pprot_i    (apb_pprot),
+      .apb_prdata_o   (apb_prdata),
+      .apb_pready_o   (apb_pready),
+      .apb_pslverr_o  (apb_pslverr),
+      .m_axi_awvalid_o(m_axi_awvalid),
+      .m_axi_awready_i(m_axi_awready),
+      .m_axi_awid_o   (m_axi_awid),
+      .m_axi_awaddr_o (m_axi_awaddr),
+      .m_axi_awlen_o  (m_axi_awlen),
+      .m_axi_awsize_o (m_axi_awsize),
+      .m_axi_awburst_o(m_axi_awburst),
+      .m_axi_awcache_o(m_axi_awcache),
+      .m_axi_awprot_o (m_axi_awprot),
+      .m_axi_wvalid_o (m_axi_wvalid),
+      .m_axi_wready_i (m_axi_wready),
+      .m_axi_wdata_o  (m_axi_wdata),
+      .m_axi_wstrb_o  (m_axi_wstrb),
+      .m_axi_wlast_o  (m_axi_wlast),
+      .m_axi_bvalid_i (m_axi_bvalid),
+      .m_axi_bready_o (m_axi_bready),
+      .m_axi_bid_i    (m_axi_bid),
+      .m_axi_bresp_i  (m_axi_bresp),
+      .irq_o          (irq)
   );
 
   tb_top_checks u_checks (
-    .clk_i          (clk),
-    .in_reset_i     (in_reset),
-    .settling_i     (settling),
-    .s_axis_tvalid_i(s_axis_tvalid),
-    .s_axis_tready_i(s_axis_tready),
-    .s_axis_tdata_i (s_axis_tdata),
-    .s_axis_tuser_i (s_axis_tuser),
-    .s_axis_tlast_i (s_axis_tlast),
-    .apb_psel_i     (apb_psel),
-    .apb_penable_i  (apb_penable),
-    .apb_pwrite_i   (apb_pwrite),
-    .apb_paddr_i    (apb_paddr),
-    .apb_pwdata_i   (apb_pwdata),
-    .apb_pstrb_i    (apb_pstrb),
-    .apb_prdata_i   (apb_prdata),
-    .apb_pready_i   (apb_pready),
-    .apb_pslverr_i  (apb_pslverr),
-    .m_axi_awvalid_i(m_axi_awvalid),
-    .m_axi_awready_i(m_axi_awready),
-    .m_axi_awid_i   (m_axi_awid),
-    .m_axi_awaddr_i (m_axi_awaddr),
-    .m_axi_awlen_i  (m_axi_awlen),
-    .m_axi_awsize_i (m_axi_awsize),
-    .m_axi_awburst_i(m_axi_awburst),
-    .m_axi_awcache_i(m_axi_awcache),
-    .m_axi_awprot_i (m_axi_awprot),
-    .m_axi_wvalid_i (m_axi_wvalid),
-    .m_axi_wready_i (m_axi_wready),
-    .m_axi_wdata_i  (m_axi_wdata),
-    .m_axi_wstrb_i  (m_axi_wstrb),
-    .m_axi_wlast_i  (m_axi_wlast),
-    .m_axi_bvalid_i (m_axi_bvalid),
-    .m_axi_bready_i (m_axi_bready),
-    .m_axi_bresp_i  (m_axi_bresp),
-    .irq_i          (irq)
+      .clk_i          (clk),
+      .in_reset_i     (in_reset),
+      .settling_i     (settling),
+      .s_axis_tvalid_i(s_axis_tvalid),
+      .s_axis_tready_i(s_axis_tready),
+      .s_axis_tdata_i (s_axis_tdata),
+      .s_axis_tuser_i (s_axis_tuser),
+      .s_axis_tlast_i (s_axis_tlast),
+      .apb_psel_i     (apb_psel),
+      .apb_penable_i  (apb_penable),
+      .apb_pwrite_i   (apb_pwrite),
+      .apb_paddr_i    (apb_paddr),
+      .apb_pwdata_i   (apb_pwdata),
+      .apb_pstrb_i    (apb_pstrb),
+      .apb_prdata_i   (apb_prdata),
+      .apb_pready_i   (apb_pready),
+      .apb_pslverr_i  (apb_pslverr),
+      .m_axi_awvalid_i(m_axi_awvalid),
+      .m_axi_awready_i(m_axi_awready),
+      .m_axi_awid_i   (m_axi_awid),
+      .m_axi_awaddr_i (m_axi_awaddr),
+      .m_axi_awlen_i  (m_axi_awlen),
+      .m_axi_awsize_i (m_axi_awsize),
+      .m_axi_awburst_i(m_axi_awburst),
+      .m_axi_awcache_i(m_axi_awcache),
+      .m_axi_awprot_i (m_axi_awprot),
+      .m_axi_wvalid_i (m_axi_wvalid),
+      .m_axi_wready_i (m_axi_wready),
+      .m_axi_wdata_i  (m_axi_wdata),
+      .m_axi_wstrb_i  (m_axi_wstrb),
+      .m_axi_wlast_i  (m_axi_wlast),
+      .m_axi_bvalid_i (m_axi_bvalid),
+      .m_axi_bready_i (m_axi_bready),
+      .m_axi_bresp_i  (m_axi_bresp),
+      .irq_i          (irq)
   );
 
   // ------------------------------------------------------------------
   // Knobs and shared state
   // ------------------------------------------------------------------
 
-  int  aw_busy;
-  int  w_busy;
-  int  b_delay;
-  int  gap_pct;
-  int  apb_gap;
-  bit  aw_hold;
-  int  checks;
-  bit  strobe_by_stream;
-  bit  stream_paused;
-  bit  stream_strobe_due;
-  bit  stream_strobe_done;
+  int aw_busy;
+  int w_busy;
+  int b_delay;
+  int gap_pct;
+  int apb_gap;
+  bit aw_hold;
+  int checks;
+  bit strobe_by_stream;
+  bit stream_paused;
+  bit stream_strobe_due;
+  bit stream_strobe_done;
   longint last_strobe_cycle;
 
   function automatic int chance(int percent);
@@ -228,16 +228,16 @@ module tb_top
     logic [1:0] resp;
   } b_t;
 
-  logic [AxiDataW-1:0] mem[longint];
-  longint              mem_cycle[longint];
-  aw_t                 aw_queue[$];
-  w_t                  w_queue[$];
-  b_t                  b_queue[$];
-  int                  outstanding;
-  int                  slverr_left;
-  int                  injected_total;
-  int                  injected_since_clear;
-  bit                  mem_flush;
+  logic   [AxiDataW-1:0] mem                  [longint];
+  longint                mem_cycle            [longint];
+  aw_t                   aw_queue             [$];
+  w_t                    w_queue              [$];
+  b_t                    b_queue              [$];
+  int                    outstanding;
+  int                    slverr_left;
+  int                    injected_total;
+  int                    injected_since_clear;
+  bit                    mem_flush;
 
   function automatic bit bus_idle();
     return aw_queue.size() == 0 && w_queue.size() == 0 && b_queue.size() == 0 && outstanding == 0;
@@ -257,9 +257,9 @@ module tb_top
         w_queue.delete();
         b_queue.delete();
         outstanding = 0;
-        m_axi_bvalid <= 1'b0;
+        m_axi_bvalid  <= 1'b0;
         m_axi_awready <= 1'b0;
-        m_axi_wready <= 1'b0;
+        m_axi_wready  <= 1'b0;
         continue;
       end
 
@@ -323,7 +323,7 @@ module tb_top
   // Stream driver
   // ------------------------------------------------------------------
 
-  packet_t packets[$];
+  packet_t packets      [$];
   int      beat_index;
   bit      stream_flush;
 
@@ -371,7 +371,7 @@ module tb_top
 
       if (strobe_by_stream) begin
         slot_strobe <= 1'b0;
-        strobe_by_stream = 1'b0;
+        strobe_by_stream   = 1'b0;
         stream_strobe_done = 1'b1;
       end
 
@@ -387,8 +387,8 @@ module tb_top
         s_axis_tlast  <= 1'b1;
         slot_strobe   <= 1'b1;
         last_strobe_cycle = cycle + 1;
-        strobe_by_stream = 1'b1;
-        packets[0].kind = PacketPlain;
+        strobe_by_stream  = 1'b1;
+        packets[0].kind   = PacketPlain;
       end else if (chance(gap_pct)) begin
         s_axis_tvalid <= 1'b0;
       end else begin
@@ -418,14 +418,14 @@ module tb_top
     string               name;
   } apb_req_t;
 
-  apb_req_t    apb_queue[$];
-  apb_req_t    apb_current;
-  int          apb_state;
-  int          apb_wait;
-  int          apb_done;
-  logic [31:0] apb_rdata;
-  bit          apb_err;
-  bit          apb_flush;
+  apb_req_t        apb_queue   [$];
+  apb_req_t        apb_current;
+  int              apb_state;
+  int              apb_wait;
+  int              apb_done;
+  logic     [31:0] apb_rdata;
+  bit              apb_err;
+  bit              apb_flush;
 
   function automatic bit apb_idle();
     return apb_queue.size() == 0 && apb_state == 0;
@@ -447,14 +447,15 @@ module tb_top
         apb_rdata = apb_prdata;
         apb_err   = apb_pslverr;
         if (apb_current.check_err && apb_err !== apb_current.expect_err) begin
-          $fatal(1, "write of %s: PSLVERR %0b, expected %0b", apb_current.name, apb_err, apb_current.expect_err);
+          $fatal(1, "write of %s: PSLVERR %0b, expected %0b", apb_current.name, apb_err,
+                 apb_current.expect_err);
         end
         if (apb_current.with_strobe) begin
           slot_strobe <= 1'b0;
         end
         apb_done++;
         apb_state = 0;
-        apb_wait = apb_gap > 0 ? int'($urandom_range(apb_gap)) : 0;
+        apb_wait  = apb_gap > 0 ? int'($urandom_range(apb_gap)) : 0;
       end else if (apb_state == 1) begin
         irq_at_setup = irq;
         apb_penable <= 1'b1;
@@ -486,8 +487,9 @@ module tb_top
     end
   end
 
-  task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit err, input bit with_strobe = 1'b0);
+  task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output bit err,
+                            input bit with_strobe = 1'b0);
     apb_req_t req;
     int       ticket;
     req.write = write;
@@ -501,11 +503,12 @@ module tb_top
     apb_queue.push_back(req);
     while (apb_done < ticket) @(posedge clk);
     rdata = apb_rdata;
-    err = apb_err;
+    err   = apb_err;
   endtask
 
   // A write that nobody waits for; the driver checks its PSLVERR
-  task automatic apb_post(string name, logic [ApbAddrW-1:0] addr, logic [31:0] wdata, bit expect_err);
+  task automatic apb_post(string name, logic [ApbAddrW-1:0] addr, logic [31:0] wdata,
+                          bit expect_err);
     apb_req_t req;
     req.write = 1'b1;
     req.addr = addr;
@@ -534,8 +537,8 @@ module tb_top
   logic [AxiAddrW-1:0] stat_base;
   int                  desc_size_log;
   int                  stat_size_log;
-  logic [15:0]         desc_rd;
-  logic [15:0]         stat_rd;
+  logic [        15:0] desc_rd;
+  logic [        15:0] stat_rd;
 
   function automatic void snoop_write(string name, logic [31:0] value);
     case (name)
@@ -560,7 +563,8 @@ module tb_top
     end
   endtask
 
-  task automatic reg_read(string name, int i, int j, output logic [31:0] value, input bit expect_err = 1'b0);
+  task automatic reg_read(string name, int i, int j, output logic [31:0] value,
+                          input bit expect_err = 1'b0);
     bit err;
     apb_access(1'b0, offset_of(name, i, j), 32'h0, value, err);
     if (err !== expect_err) begin
@@ -571,11 +575,13 @@ module tb_top
     end
   endtask
 
-  task automatic reg_expect(string name, logic [31:0] expected, logic [31:0] mask = '1, int i = 0, int j = 0);
+  task automatic reg_expect(string name, logic [31:0] expected, logic [31:0] mask = '1, int i = 0,
+                            int j = 0);
     logic [31:0] value;
     reg_read(name, i, j, value);
     if ((value & mask) !== (expected & mask)) begin
-      $fatal(1, "%s(%0d, %0d) reads %h, expected %h under mask %h", name, i, j, value, expected, mask);
+      $fatal(1, "%s(%0d, %0d) reads %h, expected %h under mask %h", name, i, j, value, expected,
+             mask);
     end
     checks++;
   endtask
@@ -593,8 +599,9 @@ module tb_top
   initial trace_apb = $test$plusargs("trace_apb");
   always @(posedge clk) begin
     if (trace_apb && apb_psel) begin
-      $display("[%0d] apb sel %b en %b wr %b addr %h wdata %h | ready %b rdata %h err %b", cycle, apb_psel,
-               apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pready, apb_prdata, apb_pslverr);
+      $display("[%0d] apb sel %b en %b wr %b addr %h wdata %h | ready %b rdata %h err %b", cycle,
+               apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pready, apb_prdata,
+               apb_pslverr);
     end
   end
 
@@ -616,16 +623,16 @@ module tb_top
   endfunction
 
   task automatic run_check(check_t chk);
-    logic [31:0]  value;
-    logic [31:0]  pending;
-    logic [15:0]  desc_wr;
-    logic [15:0]  stat_wr;
-    int           slot_pos;
-    int           descs_seen;
-    bit           drop_seen;
-    slot_exp_t    slot;
-    bit           need_done;
-    logic [15:0]  stat_first = stat_rd;
+    logic      [31:0] value;
+    logic      [31:0] pending;
+    logic      [15:0] desc_wr;
+    logic      [15:0] stat_wr;
+    int               slot_pos;
+    int               descs_seen;
+    bit               drop_seen;
+    slot_exp_t        slot;
+    bit               need_done;
+    logic      [15:0] stat_first = stat_rd;
 
     // wait for the slots to finish
     need_done = 1'b0;
@@ -636,11 +643,12 @@ module tb_top
       reg_read("STAT_WR_IDX", 0, 0, value);
       stat_wr = value[15:0];
       reg_read("IRQ_PENDING", 0, 0, pending);
-      if (stat_wr == chk.stat_wr && bus_idle() && !m_axi_bvalid && (pending[IrqSlotDone] || !need_done)) break;
+      if (stat_wr == chk.stat_wr && bus_idle() && !m_axi_bvalid && (pending[IrqSlotDone] || !need_done))
+        break;
       if (trace && cycle % 4096 < PollGap + 8) begin
         reg_read("STATUS", 0, 0, value);
-        $display("[%0d] waiting: STAT_WR_IDX %0d of %0d, IRQ_PENDING %h, STATUS %h, %0d bursts out", cycle, stat_wr,
-                 chk.stat_wr, pending, value, outstanding);
+        $display("[%0d] waiting: STAT_WR_IDX %0d of %0d, IRQ_PENDING %h, STATUS %h, %0d bursts out",
+                 cycle, stat_wr, chk.stat_wr, pending, value, outstanding);
       end
       repeat (PollGap) @(posedge clk);
     end
@@ -658,13 +666,15 @@ module tb_top
       for (logic [15:0] idx = stat_rd; idx != stat_wr; idx++) begin
         logic [AxiAddrW-1:0] addr;
         addr = (stat_base & ~AxiAddrW'(15)) + AxiAddrW'((int'(idx) % (1 << stat_size_log)) * StatBytes);
-        if (mem_cycle.exists(longint'(addr >> 4)) && mem_cycle[longint'(addr >> 4)] > last_write) begin
-          last_write = mem_cycle[longint'(addr >> 4)];
+        if (mem_cycle.exists(
+                longint'(addr >> 4)
+            ) && mem_cycle[longint'(addr>>4)] > last_write) begin
+          last_write = mem_cycle[longint'(addr>>4)];
         end
       end
       for (logic [15:0] idx = desc_rd; idx != desc_wr; idx++) begin
         logic [AxiAddrW-1:0] addr;
-        logic [127:0]        beat3;
+        logic [       127:0] beat3;
         addr = (desc_base & ~AxiAddrW'(63)) + AxiAddrW'((int'(idx) % (1 << desc_size_log)) * DescBytes);
         beat3 = mem_word(addr + AxiAddrW'(48));
         if (int'(beat3[15:0]) > largest) largest = int'(beat3[15:0]);
@@ -676,11 +686,11 @@ module tb_top
     end
 
     // descriptors in ring order
-    slot_pos = 0;
+    slot_pos   = 0;
     descs_seen = 0;
     for (logic [15:0] idx = desc_rd; idx != desc_wr; idx++) begin
       logic [AxiAddrW-1:0] addr;
-      logic [127:0]        beat[4];
+      logic [       127:0] beat   [4];
       int                  number;
       bit                  found;
       addr = (desc_base & ~AxiAddrW'(63)) + AxiAddrW'((int'(idx) % (1 << desc_size_log)) * DescBytes);
@@ -688,17 +698,20 @@ module tb_top
       number = int'(beat[0][15:0]);
       while (slot_pos < chk.slots.size() && chk.slots[slot_pos].number != number) slot_pos++;
       if (slot_pos == chk.slots.size()) begin
-        $fatal(1, "descriptor %0d names slot %0d, not expected here (or out of slot order): %h %h %h %h",
-               idx, number, beat[0], beat[1], beat[2], beat[3]);
+        $fatal(
+            1,
+            "descriptor %0d names slot %0d, not expected here (or out of slot order): %h %h %h %h",
+            idx, number, beat[0], beat[1], beat[2], beat[3]);
       end
-      slot = chk.slots[slot_pos];
+      slot  = chk.slots[slot_pos];
       found = 1'b0;
       foreach (slot.descs[d]) begin
         desc_exp_t exp = slot.descs[d];
         job_exp_t  job;
         if (exp.used || !exp.written) continue;
         if ((beat[0] & Beat0Mask) !== (exp.beat[0] & Beat0Mask) || beat[1] !== exp.beat[1] ||
-            beat[2] !== exp.beat[2] || (beat[3] & Beat3Mask) !== (exp.beat[3] & Beat3Mask)) continue;
+            beat[2] !== exp.beat[2] || (beat[3] & Beat3Mask) !== (exp.beat[3] & Beat3Mask))
+          continue;
         job = slot.find_job(exp.job);
         if (job.next_desc != exp.order) begin
           $fatal(1, "slot %0d job %0d: descriptors not in RNTI index order", number, exp.job);
@@ -721,9 +734,11 @@ module tb_top
         $display("expected descriptors of slot %0d:", number);
         foreach (slot.descs[d]) begin
           $display("  job %0d used %0b: %h %h %h %h", slot.descs[d].job, slot.descs[d].used,
-                   slot.descs[d].beat[0], slot.descs[d].beat[1], slot.descs[d].beat[2], slot.descs[d].beat[3]);
+                   slot.descs[d].beat[0], slot.descs[d].beat[1], slot.descs[d].beat[2],
+                   slot.descs[d].beat[3]);
         end
-        $fatal(1, "descriptor %0d not expected: %h %h %h %h", idx, beat[0], beat[1], beat[2], beat[3]);
+        $fatal(1, "descriptor %0d not expected: %h %h %h %h", idx, beat[0], beat[1], beat[2],
+               beat[3]);
       end
       descs_seen++;
       checks++;
@@ -736,13 +751,14 @@ module tb_top
       foreach (chk.slots[s]) begin
         slot = chk.slots[s];
         foreach (slot.recs[r]) begin
-          rec_exp_t            rec = slot.recs[r];
-          logic [AxiAddrW-1:0] addr;
-          logic [127:0]        seen;
-          int                  hit;
+          rec_exp_t                rec = slot.recs[r];
+          logic     [AxiAddrW-1:0] addr;
+          logic     [       127:0] seen;
+          int                      hit;
           if (!rec.written) continue;
           if (idx == stat_wr) begin
-            $fatal(1, "slot %0d: status record of entry %0d missing from the ring", slot.number, rec.entry);
+            $fatal(1, "slot %0d: status record of entry %0d missing from the ring", slot.number,
+                   rec.entry);
           end
           addr = (stat_base & ~AxiAddrW'(15)) + AxiAddrW'((int'(idx) % (1 << stat_size_log)) * StatBytes);
           seen = mem_word(addr);
@@ -754,21 +770,24 @@ module tb_top
             end
           end
           if (hit < 0) begin
-            foreach (rec.words[a]) $display("  allowed %s %h: %h", rec.kinds[a], rec.masks[a], rec.words[a]);
-            $fatal(1, "slot %0d entry %0d: status record %h not allowed", slot.number, rec.entry, seen);
+            foreach (rec.words[a])
+            $display("  allowed %s %h: %h", rec.kinds[a], rec.masks[a], rec.words[a]);
+            $fatal(1, "slot %0d entry %0d: status record %h not allowed", slot.number, rec.entry,
+                   seen);
           end
           if (rec.kinds[hit] == "N") begin
             slot.not_walked_seen = 1'b1;
           end else begin
             if (slot.not_walked_seen) begin
-              $fatal(1, "slot %0d entry %0d: walked record after a not-walked one", slot.number, rec.entry);
+              $fatal(1, "slot %0d entry %0d: walked record after a not-walked one", slot.number,
+                     rec.entry);
             end
             foreach (rec.jobs[k]) begin
-              job_exp_t job = slot.find_job(rec.jobs[k]);
+              job_exp_t   job = slot.find_job(rec.jobs[k]);
               job_state_e state = rec.masks[hit][k] ? JobDropped : JobCompleted;
               if (job.state != JobUnknown && job.state != state) begin
-                $fatal(1, "slot %0d entry %0d: job %0d seen both completed and dropped", slot.number,
-                       rec.entry, rec.jobs[k]);
+                $fatal(1, "slot %0d entry %0d: job %0d seen both completed and dropped",
+                       slot.number, rec.entry, rec.jobs[k]);
               end
               job.state = state;
             end
@@ -791,8 +810,8 @@ module tb_top
         job_exp_t job = slot.jobs[k];
         if (job.state != JobDropped && job.next_desc != job.written_descs &&
             (job.state == JobCompleted || slot.mode == "W")) begin
-          $fatal(1, "slot %0d job %0d: %0d of %0d descriptors written", slot.number, job.id, job.next_desc,
-                 job.written_descs);
+          $fatal(1, "slot %0d job %0d: %0d of %0d descriptors written", slot.number, job.id,
+                 job.next_desc, job.written_descs);
         end
       end
     end
@@ -802,8 +821,16 @@ module tb_top
       slot_exp_t last = null;
       foreach (chk.slots[s]) if (chk.slots[s].mode != "L") last = chk.slots[s];
       if (last != null) begin
-        string names[8] = '{"CNT_SLOT", "CNT_JOBS", "CNT_MERGED", "CNT_DETECTED", "CNT_EARLY", "CNT_DROPPED",
-                            "CNT_INVALID", "CNT_MISSING"};
+        string names[8] = '{
+            "CNT_SLOT",
+            "CNT_JOBS",
+            "CNT_MERGED",
+            "CNT_DETECTED",
+            "CNT_EARLY",
+            "CNT_DROPPED",
+            "CNT_INVALID",
+            "CNT_MISSING"
+        };
         int derived[8];
         derived[0] = last.number;
         derived[1] = last.jobs_completed();
@@ -865,8 +892,8 @@ module tb_top
       int dropped = 0;
       foreach (chk.slots[s].jobs[k]) dropped += int'(chk.slots[s].jobs[k].state == JobDropped);
       $display("  slot %0d (%s): %0d jobs, %0d completed, %0d dropped, %0d records not walked",
-               chk.slots[s].number, chk.slots[s].mode, chk.slots[s].jobs.size(), chk.slots[s].jobs_completed(),
-               dropped, chk.slots[s].seen_not_walked);
+               chk.slots[s].number, chk.slots[s].mode, chk.slots[s].jobs.size(),
+               chk.slots[s].jobs_completed(), dropped, chk.slots[s].seen_not_walked);
     end
   endtask
 
@@ -925,53 +952,53 @@ module tb_top
   // ------------------------------------------------------------------
 
   initial begin
-    string     path;
-    int        fd;
-    string     line;
-    string     toks[$];
-    check_t    chk;
-    int        line_no;
+    string  path;
+    int     fd;
+    string  line;
+    string  toks    [$];
+    check_t chk;
+    int     line_no;
 
     // a real falling edge, so every asynchronous reset is applied before the first clock edge
-    rst_n         = 1'b1;
+    rst_n = 1'b1;
     #1;
-    rst_n         = 1'b0;
-    slot_strobe   = 1'b0;
-    apb_psel      = 1'b0;
-    apb_penable   = 1'b0;
-    apb_pwrite    = 1'b0;
-    apb_paddr     = '0;
-    apb_pwdata    = '0;
-    apb_pstrb     = '0;
-    apb_pprot     = '0;
-    aw_busy = 0;
-    w_busy = 0;
-    b_delay = 0;
-    gap_pct = 0;
-    apb_gap = 0;
-    aw_hold = 1'b0;
-    checks = 0;
-    stream_flush = 1'b0;
-    mem_flush = 1'b0;
-    apb_flush = 1'b0;
-    stream_paused = 1'b0;
-    stream_strobe_due = 1'b0;
-    stream_strobe_done = 1'b0;
-    strobe_by_stream = 1'b0;
-    slverr_left = 0;
-    injected_total = 0;
+    rst_n                = 1'b0;
+    slot_strobe          = 1'b0;
+    apb_psel             = 1'b0;
+    apb_penable          = 1'b0;
+    apb_pwrite           = 1'b0;
+    apb_paddr            = '0;
+    apb_pwdata           = '0;
+    apb_pstrb            = '0;
+    apb_pprot            = '0;
+    aw_busy              = 0;
+    w_busy               = 0;
+    b_delay              = 0;
+    gap_pct              = 0;
+    apb_gap              = 0;
+    aw_hold              = 1'b0;
+    checks               = 0;
+    stream_flush         = 1'b0;
+    mem_flush            = 1'b0;
+    apb_flush            = 1'b0;
+    stream_paused        = 1'b0;
+    stream_strobe_due    = 1'b0;
+    stream_strobe_done   = 1'b0;
+    strobe_by_stream     = 1'b0;
+    slverr_left          = 0;
+    injected_total       = 0;
     injected_since_clear = 0;
-    desc_base = '0;
-    stat_base = '0;
-    desc_size_log = 0;
-    stat_size_log = 0;
-    desc_rd = '0;
-    stat_rd = '0;
-    irq_enable = '0;
-    max_decode_cycles = 0;
-    last_strobe_cycle = 0;
+    desc_base            = '0;
+    stat_base            = '0;
+    desc_size_log        = 0;
+    stat_size_log        = 0;
+    desc_rd              = '0;
+    stat_rd              = '0;
+    irq_enable           = '0;
+    max_decode_cycles    = 0;
+    last_strobe_cycle    = 0;
 
-    trace = $test$plusargs("trace");
+    trace                = $test$plusargs("trace");
     if (!$value$plusargs("case=%s", path)) begin
       $fatal(1, "no +case=<file>");
     end
@@ -986,7 +1013,9 @@ module tb_top
     do @(posedge clk); while (in_reset);
 
     line_no = 0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       string kw;
       line_no++;
       split(line, toks);
@@ -1006,7 +1035,8 @@ module tb_top
           apb_gap = toks[5].atoi();
         end
         "WATCHDOG": watchdog_limit = longint'(toks[1].atoi());
-        "W": reg_write(toks[1], toks[2].atoi(), toks[3].atoi(), toks[4].atohex(), toks[5].atoi() != 0);
+        "W":
+        reg_write(toks[1], toks[2].atoi(), toks[3].atoi(), toks[4].atohex(), toks[5].atoi() != 0);
         "R": begin
           logic [31:0] value;
           bit          err;
@@ -1014,8 +1044,8 @@ module tb_top
           reg_read(toks[1], toks[2].atoi(), toks[3].atoi(), value, err);
           if (trace) $display("[%0d] %s(%s, %s) = %h", cycle, toks[1], toks[2], toks[3], value);
           if ((value & toks[5].atohex()) !== toks[4].atohex()) begin
-            $fatal(1, "line %0d: %s(%s, %s) reads %h, expected %s under %s", line_no, toks[1], toks[2], toks[3],
-                   value, toks[4], toks[5]);
+            $fatal(1, "line %0d: %s(%s, %s) reads %h, expected %s under %s", line_no, toks[1],
+                   toks[2], toks[3], value, toks[4], toks[5]);
           end
           checks++;
         end
@@ -1044,8 +1074,8 @@ module tb_top
         "STROBEW": begin
           logic [31:0] value;
           bit          err;
-          apb_access(1'b1, offset_of(toks[1], toks[2].atoi(), toks[3].atoi()), toks[4].atohex(), value, err,
-                     1'b1);
+          apb_access(1'b1, offset_of(toks[1], toks[2].atoi(), toks[3].atoi()), toks[4].atohex(),
+                     value, err, 1'b1);
           if (err) $fatal(1, "line %0d: write in the strobe cycle failed", line_no);
           snoop_write(toks[1], toks[4].atohex());
         end

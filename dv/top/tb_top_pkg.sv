@@ -9,10 +9,10 @@ package tb_top_pkg;
   } packet_kind_e;
 
   typedef struct {
-    logic [CceW-1:0]                 addr;
-    logic [CceLlrs-1:0][LlrInW-1:0]  llr;
-    packet_kind_e                    kind;
-    int                              beats;
+    logic [CceW-1:0]                addr;
+    logic [CceLlrs-1:0][LlrInW-1:0] llr;
+    packet_kind_e                   kind;
+    int                             beats;
   } packet_t;
 
   typedef enum int {
@@ -24,41 +24,41 @@ package tb_top_pkg;
   class job_exp_t;
     int         id;
     int         written_descs;
-    job_state_e state = JobUnknown;
-    int         next_desc = 0;
-    int         hw = -1;
+    job_state_e state          = JobUnknown;
+    int         next_desc      = 0;
+    int         hw             = -1;
   endclass
 
   class desc_exp_t;
     int           job;
     bit           written;
     int           order;
-    logic [127:0] beat[4];
-    bit           used = 1'b0;
+    logic [127:0] beat    [4];
+    bit           used         = 1'b0;
   endclass
 
   class rec_exp_t;
-    int           entry;
-    bit           written;
-    int           jobs[$];
-    string        kinds[$];
-    logic [15:0]  masks[$];
-    logic [127:0] words[$];
+    int            entry;
+    bit            written;
+    int            jobs    [$];
+    string         kinds   [$];
+    logic  [ 15:0] masks   [$];
+    logic  [127:0] words   [$];
   endclass
 
   class slot_exp_t;
-    int          number;
-    int          count;
-    string       mode;
-    job_exp_t    jobs[$];
-    desc_exp_t   descs[$];
-    rec_exp_t    recs[$];
-    int          cnt[8];
-    bit          not_walked_seen = 1'b0;
-    int          seen_outcome[4] = '{0, 0, 0, 0};
-    int          seen_invalid = 0;
-    int          seen_missing = 0;
-    int          seen_not_walked = 0;
+    int        number;
+    int        count;
+    string     mode;
+    job_exp_t  jobs           [$];
+    desc_exp_t descs          [$];
+    rec_exp_t  recs           [$];
+    int        cnt            [8];
+    bit        not_walked_seen     = 1'b0;
+    int        seen_outcome   [4]  = '{0, 0, 0, 0};
+    int        seen_invalid        = 0;
+    int        seen_missing        = 0;
+    int        seen_not_walked     = 0;
 
     function job_exp_t find_job(int id);
       foreach (jobs[k]) begin
@@ -71,12 +71,14 @@ package tb_top_pkg;
     // The design numbers its jobs itself, so we only ask for a one-to-one mapping
     function void bind_job(job_exp_t job, int hw);
       if (job.hw >= 0) begin
-        if (job.hw != hw) $fatal(1, "slot %0d job %0d reported as job %0d and %0d", number, job.id, job.hw, hw);
+        if (job.hw != hw)
+          $fatal(1, "slot %0d job %0d reported as job %0d and %0d", number, job.id, job.hw, hw);
         return;
       end
       foreach (jobs[k]) begin
         if (jobs[k] != job && jobs[k].hw == hw) begin
-          $fatal(1, "slot %0d jobs %0d and %0d both reported as job %0d", number, jobs[k].id, job.id, hw);
+          $fatal(1, "slot %0d jobs %0d and %0d both reported as job %0d", number, jobs[k].id,
+                 job.id, hw);
         end
       end
       job.hw = hw;
@@ -97,13 +99,13 @@ package tb_top_pkg;
   endclass
 
   class check_t;
-    slot_exp_t slots[$];
-    logic [15:0] stat_wr;
-    int          desc_wr;
-    bit          measure;
-    int          irq;
-    int          irq_care;
-    int          errs[5];
+    slot_exp_t        slots    [$];
+    logic      [15:0] stat_wr;
+    int               desc_wr;
+    bit               measure;
+    int               irq;
+    int               irq_care;
+    int               errs     [5];
   endclass
 
   // Tokens of one line
@@ -136,14 +138,15 @@ package tb_top_pkg;
     return value;
   endfunction
 
-  function automatic packet_t make_packet(logic [31:0] addr, string llrs, packet_kind_e kind, int beats);
+  function automatic packet_t make_packet(logic [31:0] addr, string llrs, packet_kind_e kind,
+                                          int beats);
     packet_t packet;
     if (llrs.len() != 2 * CceLlrs) $fatal(1, "packet for %0d has %0d hex digits", addr, llrs.len());
     packet.addr = CceW'(addr);
     for (int n = 0; n < CceLlrs; n++) begin
       packet.llr[n] = LlrInW'(llrs.substr(2 * n, 2 * n + 1).atohex());
     end
-    packet.kind = kind;
+    packet.kind  = kind;
     packet.beats = beats;
     return packet;
   endfunction
@@ -154,13 +157,15 @@ package tb_top_pkg;
     slot_exp_t slot;
     rec_exp_t  rec;
     string     line;
-    string     toks[$];
-    int        orders[int];
+    string     toks        [$];
+    int        orders      [int];
 
     chk.stat_wr = 16'(head[2].atohex());
     chk.desc_wr = head[3] == "-1" ? -1 : int'(head[3].atohex());
     chk.measure = head[4].atoi() != 0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       line_no++;
       split(line, toks);
       if (toks.size() == 0) continue;
@@ -183,7 +188,7 @@ package tb_top_pkg;
           desc_exp_t desc = new();
           desc.job = toks[1].atoi();
           desc.written = toks[2].atoi() != 0;
-          for (int b = 0; b < 4; b++) desc.beat[b] = hex128(toks[3 + b]);
+          for (int b = 0; b < 4; b++) desc.beat[b] = hex128(toks[3+b]);
           if (desc.written) begin
             job_exp_t job = slot.find_job(desc.job);
             desc.order = job.written_descs;
@@ -196,7 +201,7 @@ package tb_top_pkg;
           rec = new();
           rec.entry = toks[1].atoi();
           rec.written = toks[2].atoi() != 0;
-          for (int k = 0; k < njobs; k++) rec.jobs.push_back(toks[4 + k].atoi());
+          for (int k = 0; k < njobs; k++) rec.jobs.push_back(toks[4+k].atoi());
           slot.recs.push_back(rec);
         end
         "ALT": begin
@@ -204,13 +209,13 @@ package tb_top_pkg;
           rec.masks.push_back(16'(toks[2].atohex()));
           rec.words.push_back(hex128(toks[3]));
         end
-        "CNT": for (int n = 0; n < 8; n++) slot.cnt[n] = toks[1 + n].atoi();
+        "CNT": for (int n = 0; n < 8; n++) slot.cnt[n] = toks[1+n].atoi();
         "ENDSLOT": ;
         "IRQ": begin
           chk.irq = toks[1].atohex();
           chk.irq_care = toks[2].atohex();
         end
-        "ERRS": for (int n = 0; n < 5; n++) chk.errs[n] = toks[1 + n].atoi();
+        "ERRS": for (int n = 0; n < 5; n++) chk.errs[n] = toks[1+n].atoi();
         "ENDCHECK": return chk;
         default: $fatal(1, "line %0d: %s inside a CHECK block", line_no, toks[0]);
       endcase
