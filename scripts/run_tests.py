@@ -23,25 +23,34 @@ def read_list(path):
 
 
 def discover(selected):
-    lists = sorted((ROOT / "dv" / "unit").glob("*/files.f")) + sorted((ROOT / "dv").glob("top/files.f"))
+    lists = (sorted((ROOT / "dv" / "unit").glob("*/files.f")) + sorted((ROOT / "dv").glob("top/files.f"))
+             + sorted((ROOT / "dv" / "top").glob("*/files.f")))
     benches = []
     for bench in lists:
-        name = f"{bench.parent.parent.name}/{bench.parent.name}"
+        name = bench_name(bench.parent)
         if selected and not any(name.endswith(s) for s in selected):
             continue
         benches.append(bench.parent)
     return benches
 
 
+def bench_name(bench):
+    return bench.relative_to(ROOT / "dv").as_posix()
+
+
+def top_module(bench):
+    named = read_list(bench / "top")
+    return named[0] if named else "tb_" + bench.name
+
+
 def build(bench, build_root, jobs):
-    name = bench.name
-    out = build_root / bench.parent.name / name
+    out = build_root / bench_name(bench)
     out.mkdir(parents=True, exist_ok=True)
     flags = read_list(bench / "flags")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-Wno-TIMESCALEMOD", "--x-assign", "unique", "--x-initial", "unique",
            "-O2", "-j", str(jobs), "-I" + str(ROOT / "rtl" / "include"),
-           "-f", str(bench / "files.f"), "--top-module", "tb_" + name,
+           "-f", str(bench / "files.f"), "--top-module", top_module(bench),
            "-Mdir", str(out), "-o", "sim"] + flags
     log = out / "build.log"
     with open(log, "w") as fh:
@@ -84,7 +93,7 @@ def main():
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         built = list(pool.map(lambda b: (b,) + build(b, build_root, 2), benches))
     for bench, ok, out, log in built:
-        name = f"{bench.parent.name}/{bench.name}"
+        name = bench_name(bench)
         if not ok:
             runs.append((name, None, False, log))
             continue
