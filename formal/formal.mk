@@ -22,23 +22,26 @@ formal:
 	  proof=$${r%%:*}; task=$${r#*:}; out=$(FORMAL_BUILD)/$$proof$${task:+_$$task}; \
 	  secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$out.log | head -1); \
 	  if grep -q "DONE (PASS" $$out.log; then \
-	    echo "formal $$proof $$task: pass in $${secs}s"; \
+	    echo "formal $$proof$${task:+ $$task}: pass in $${secs}s"; \
 	  else \
-	    echo "formal $$proof $$task: FAILED (see $$out.log)"; grep "summary" $$out.log | tail -5; fail=1; \
+	    echo "formal $$proof$${task:+ $$task}: FAILED (see $$out.log)"; grep "summary" $$out.log | tail -5; fail=1; \
 	  fi; \
 	done; \
 	exit $$fail
 
-# Each harness is bound to its unit inside the unit testbench, which then runs one seed
+# Each harness is bound to its unit inside the unit testbench, which then runs the first line
+# of its runs file
 formal-sva:
 	@mkdir -p $(FORMAL_BUILD)/sva
 	@fail=0; for r in $(FORMAL_SVA); do \
 	  bench=$${r%%:*}; proof=$${r#*:}; out=$(FORMAL_BUILD)/sva/$$bench; \
+	  args=$$(sed -n '1s/^[^ ]* *//p' dv/unit/$$bench/runs 2>/dev/null); \
+	  flags=$$(cat dv/unit/$$bench/flags 2>/dev/null); \
 	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	    --x-assign unique --x-initial unique -O2 -j $(JOBS) $(INC) \
 	    -f dv/unit/$$bench/files.f formal/$$proof/fv_$$proof.sv formal/$$proof/bind_$$proof.sv \
-	    --top-module tb_$$bench -Mdir $$out -o sim > $$out.build.log 2>&1 \
-	  && $$out/sim +verilator+rand+reset+2 +seed=1 > $$out.run.log 2>&1 \
+	    --top-module tb_$$bench -Mdir $$out -o sim $$flags > $$out.build.log 2>&1 \
+	  && $$out/sim +verilator+rand+reset+2 $${args:-+seed=1} > $$out.run.log 2>&1 \
 	  && grep -q "TEST PASSED" $$out.run.log && ! grep -q "%Error" $$out.run.log; \
 	  if [ $$? -eq 0 ]; then echo "formal-sva $$bench: pass"; \
 	  else echo "formal-sva $$bench: FAILED (see $$out.build.log and $$out.run.log)"; fail=1; fi; \

@@ -154,7 +154,9 @@ module fv_ingest
 
   p_read_data_half :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_rd_en_i |=> u_dut.rd_half_q == $past(!half_q))
+      store_rd_en_i |=> u_dut.rd_half_q == $past(
+      !half_q
+  ))
   else $error("read data taken from the wrong half");
 
   p_released_clear :

@@ -1,6 +1,6 @@
 // Pointer table proof properties, checked in every engine
 bind hnd_scl fv_pathmem #(
-    .NumSlots(ListSize),
+    .NumSlots (ListSize),
     .NumStages(NMaxLog)
 ) u_fv_pathmem (
     .clk_i     (u_pathmem.clk_i),

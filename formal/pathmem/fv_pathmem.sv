@@ -103,8 +103,8 @@ module fv_pathmem
   end
 
   // Rows of the parents at a fork
-  logic                          fork_q;
-  logic   [NumSlots-1:0][NumStages-1:0][BlockW-1:0] parent_row_q;
+  logic                                           fork_q;
+  logic [NumSlots-1:0][NumStages-1:0][BlockW-1:0] parent_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

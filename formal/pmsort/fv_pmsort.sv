@@ -40,7 +40,7 @@ module fv_pmsort
 
   // Candidate j goes before candidate i: active first, then metric, then index
   function automatic logic precedes(logic [NumIn-1:0] active, logic [NumIn-1:0][PmW-1:0] metric,
-                                  int unsigned j, int unsigned i);
+                                    int unsigned j, int unsigned i);
     if (active[j] != active[i]) begin
       return active[j];
     end
@@ -66,11 +66,10 @@ module fv_pmsort
   endfunction
 
   // Outputs of one sort against the reference
-  function automatic logic sort_ok(logic [NumIn-1:0] active, logic [NumIn-1:0][PmW-1:0] metric,
-                                   logic [NumOut-1:0] out_active,
-                                   logic [NumOut-1:0][IdxW-1:0] out_index,
-                                   logic [NumOut-1:0][PmW-1:0] out_metric,
-                                   logic [NumIn-1:0] survive);
+  function automatic logic sort_ok(
+      logic [NumIn-1:0] active, logic [NumIn-1:0][PmW-1:0] metric, logic [NumOut-1:0] out_active,
+      logic [NumOut-1:0][IdxW-1:0] out_index, logic [NumOut-1:0][PmW-1:0] out_metric,
+      logic [NumIn-1:0] survive);
     logic [NumIn-1:0][IdxW:0] rank;
     logic                     ok;
     rank = ranks(active, metric);
@@ -87,9 +86,9 @@ module fv_pmsort
   endfunction
 
   // Shadow pipeline of the inputs
-  logic [Latency-1:0]                      shadow_valid_q;
-  logic [Latency-1:0][NumIn-1:0]           shadow_active_q;
-  logic [Latency-1:0][NumIn-1:0][PmW-1:0]  shadow_metric_q;
+  logic [Latency-1:0]                     shadow_valid_q;
+  logic [Latency-1:0][NumIn-1:0]          shadow_active_q;
+  logic [Latency-1:0][NumIn-1:0][PmW-1:0] shadow_metric_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,8 +123,14 @@ module fv_pmsort
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (valid_o == shadow_valid_q[Latency-1]);
-      assert (!valid_o || sort_ok(shadow_active_q[Latency-1], shadow_metric_q[Latency-1],
-                                  out_active_o, out_index_o, out_metric_o, survive_o));
+      assert (!valid_o || sort_ok(
+          shadow_active_q[Latency-1],
+          shadow_metric_q[Latency-1],
+          out_active_o,
+          out_index_o,
+          out_metric_o,
+          survive_o
+      ));
     end
   end
 
@@ -140,7 +145,15 @@ module fv_pmsort
 
   p_sorted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> sort_ok(
-      $past(active_i, Latency), $past(metric_i, Latency), out_active_o, out_index_o, out_metric_o,
+      $past(
+          active_i, Latency
+      ),
+      $past(
+          metric_i, Latency
+      ),
+      out_active_o,
+      out_index_o,
+      out_metric_o,
       survive_o
   ))
   else $error("sorter output is not the best %0d under the tie rule", NumOut);

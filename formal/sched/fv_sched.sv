@@ -20,11 +20,11 @@ module fv_sched
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  slot_strobe_i,
-    input logic                  enable_i,
-    input bank_t                 bank_i,
-    input logic [CcesPerHalf-1:0] dec_valid_i,
-    input logic                  rcv_idle_i,
+    input logic                    slot_strobe_i,
+    input logic                    enable_i,
+    input bank_t                   bank_i,
+    input logic  [CcesPerHalf-1:0] dec_valid_i,
+    input logic                    rcv_idle_i,
 
     input logic job_ready_i,
 
@@ -54,7 +54,7 @@ module fv_sched
   logic                       evt_overrun_o;
 
   // The RNTIs only travel with a job, so the proof holds them at zero
-  bank_t bank;
+  bank_t                      bank;
 
   always_comb begin
     bank = bank_i;
@@ -106,7 +106,7 @@ module fv_sched
   logic [JobW-1:0] drop_job;
   logic            record;
   logic            end_token;
-  logic [JobW:0]   allocated;
+  logic [  JobW:0] allocated;
 
   assign dispatch  = job_valid_o && job_ready_i;
   assign drop      = u_dut.drop_taken;
@@ -163,23 +163,23 @@ module fv_sched
   end
 
   // Waiting slots as the ports report them: pushed one cycle after a turn unless lost
-  logic [QueueDepth-1:0][SlotNumW-1:0]    queue_num_q;
-  logic [QueueDepth-1:0][TableCountW-1:0] queue_count_q;
-  logic [    QueueW-1:0]                  queue_rd_q;
-  logic [    QueueW-1:0]                  queue_wr_q;
-  logic [      QueueW:0]                  queue_fill_q;
-  logic                                   turn_q;
-  logic                                   push;
-  logic [ TableCountW-1:0]                bank_count;
-  logic [  SlotNumW-1:0]                  head_num;
-  logic [ TableCountW-1:0]                head_count;
-  logic [ TableCountW-1:0]                entry_q;
-  logic [         WaitW-1:0]              head_age_q;
+  logic [ QueueDepth-1:0][   SlotNumW-1:0] queue_num_q;
+  logic [ QueueDepth-1:0][TableCountW-1:0] queue_count_q;
+  logic [     QueueW-1:0]                  queue_rd_q;
+  logic [     QueueW-1:0]                  queue_wr_q;
+  logic [       QueueW:0]                  queue_fill_q;
+  logic                                    turn_q;
+  logic                                    push;
+  logic [TableCountW-1:0]                  bank_count;
+  logic [   SlotNumW-1:0]                  head_num;
+  logic [TableCountW-1:0]                  head_count;
+  logic [TableCountW-1:0]                  entry_q;
+  logic [      WaitW-1:0]                  head_age_q;
 
-  assign push       = turn_q && !evt_slot_lost_o;
+  assign push = turn_q && !evt_slot_lost_o;
   assign bank_count = (bank_i.count > TableCountW'(TableDepth)) ? TableCountW'(TableDepth)
                                                                 : bank_i.count;
-  assign head_num   = queue_num_q[queue_rd_q];
+  assign head_num = queue_num_q[queue_rd_q];
   assign head_count = queue_count_q[queue_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,9 +255,9 @@ module fv_sched
 
   // Fair environment
   logic [NumJobs-1:0][WaitW-1:0] job_age_q;
-  logic [          WaitW-1:0]    stat_wait_q;
-  logic [          WaitW-1:0]    job_wait_q;
-  logic [          WaitW-1:0]    idle_wait_q;
+  logic [  WaitW-1:0]            stat_wait_q;
+  logic [  WaitW-1:0]            job_wait_q;
+  logic [  WaitW-1:0]            idle_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
