@@ -19,10 +19,10 @@ SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNode
 all: lint test elab
 
 # Everything continuous integration runs
-ci: tables-check lint elab model-test test mutants
+ci: tables-check lint elab model-test test formal formal-sva mutants
 
 help:
-	@echo "targets: lint test elab mutants tables model"
+	@echo "targets: ci lint elab test formal formal-sva mutants model-test tables tables-check model"
 
 lint: lint-verilator lint-slang
 
@@ -73,3 +73,5 @@ model-test:
 
 model:
 	$(PYTHON) -m dv.model.figures
+
+include formal/formal.mk
