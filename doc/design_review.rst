@@ -8,10 +8,12 @@ concrete failing case and is fixed in the architecture, or kept with its
 reason. The interface specification (Hunedoara-SCL Interface) and the decoder
 specification (Hunedoara-SCL Decoder) state the fixed behaviour.
 
-No test has been written yet, so the last column names the planned test or run
-for each case and every row is marked as not yet covered. Unit testbenches are
-named by their folder (for example ``dv/unit/sched``), and top-level cases by
-their run name in ``dv/top``.
+The last column names the test or run that covers each case and says where a
+case is covered only in part or not yet. Unit testbenches are named by their
+folder (for example ``dv/unit/sched``), and top-level cases by their run name in
+``dv/top`` (the default build) or ``dv/top/plain`` (the plain-decoder build). The
+default build's top-level cases fail as long as its fast nodes are not built, so
+the plain build's runs are the ones that cover the slot path.
 
 Architecture review
 -------------------
@@ -34,8 +36,9 @@ Architecture review
      - Puncturing also freezes positions 0 to ceil(3N/4 - E/2) - 1 when E >=
        3N/4, or 0 to ceil(9N/16 - E/4) - 1 otherwise, which is one compare per
        scanned ROM entry.
-     - ``dv/unit/code`` (every DCI (K, E) against py3gpp's frozen set),
-       ``dv/top`` case ``al4_decode``. Not yet covered.
+     - ``dv/unit/code`` (every DCI (K, E) and 2,029 cases at N = 32 and 64 against
+       the frozen set built from py3gpp's tables), ``dv/top`` and ``dv/top/plain``
+       cases ``al_levels`` and ``rm_boundary``. Covered.
    * - R2
      - Early termination removed a path at a failed CRC bit and refilled the
        list from the survivors. Paths that reached the end had passed the
@@ -48,8 +51,11 @@ Architecture review
        its children inherit the mark, the sorter ignores marks, the decode
        ends when every path is marked, and the final check tests unmarked
        paths only.
-     - ``dv/top`` cases ``false_alarm_et`` (20,000 noise-only decodes, eight
-       RNTIs, early termination on) and ``et_on_off_same``. Not yet covered.
+     - ``dv/unit/engine`` run ``et`` and ``dv/unit/crc`` runs ``trace_et`` and
+       ``trace_et_off`` (marks never change the list; the same traces with early
+       termination off give the same matches). The false-alarm run of ``make model``
+       (0 in 20,000 noise-only decodes) was made on the model only. No top-level run
+       compares early termination on and off. Partly covered.
    * - R3
      - On noise-only decodes the unscrambled CRC bits come at 40% to 90% of the
        decode order (the first check after about 50% of the cycles for K = 36
@@ -61,9 +67,9 @@ Architecture review
        ends when the best path's unnormalized metric passes a threshold
        scaled from MSTOP_THRESH, whose value is set on the model so that the
        accuracy and false-alarm targets hold with the stop on.
-     - Model estimate before the engine RTL is fixed, ``dv/top`` case
-       ``et_cycles``, accuracy and false-alarm runs with the stop on. Not yet
-       covered.
+     - ``make model`` (model estimate: noise-only decodes still use about 88% of
+       their bit positions at the proposed MSTOP_THRESH). No RTL early-termination
+       cycle run exists yet. Partly covered, and the 40% target is missed.
    * - R4
      - The information bits of a Rate-1 node wait in the CRC queue while the
        engine forks at the next node. Applying the survivor map at once gives
@@ -72,8 +78,9 @@ Architecture review
      - serious
      - The engine sends one ordered stream of events (node bits and survivor
        maps) that ``hnd_crc`` applies strictly in order.
-     - ``dv/unit/crc`` with its queue held full and random stalls, bit-exact
-       against the model. Not yet covered.
+     - ``dv/unit/crc`` (model traces with random event gaps), ``dv/unit/engine`` run
+       ``plain_stress`` (hnd_crc's queue held full), both bit-exact against the
+       model. Covered.
    * - R5
      - A strobe aborts an engine that holds a finished result behind a stalled
        bus. The engine drops it, the job never retires, the status records
@@ -83,9 +90,10 @@ Architecture review
      - The engine-to-result handshake is the one cut point. An offered result
        is never withdrawn, a handoff in the abort cycle wins, and every other
        dispatched job retires once, as dropped, through the one retire path.
-     - ``dv/top`` case ``strobe_bus_stall`` (strobe with AWREADY low and
-       results pending), assertion of one retire per dispatch, scheduler
-       proof of job conservation. Not yet covered.
+     - ``dv/top/plain`` case ``strobe_pending`` (strobe with AWREADY low and results
+       pending), ``dv/unit/sched`` (cut point with offered results), assertions
+       ``jobs_retire_once`` and ``jobs_conservation``, ``make formal`` scheduler
+       proof (bounded, depth 20 at full size). Covered.
    * - R6
      - A second strobe comes shortly after a turn, while slot k's records
        still drain or while slot k+1 is walked. The entries of slot k+1 that
@@ -94,9 +102,9 @@ Architecture review
      - A strobe during a walk finishes it in drop mode, and a strobe before a
        slot's walk closes that slot. Both give a not-walked record to every
        remaining entry up to the slot's latched count.
-     - ``dv/top`` case ``double_strobe`` (two strobes 150 cycles apart with the
-       bus stalled), assertion and proof that each slot gets count records.
-       Not yet covered.
+     - ``dv/top/plain`` cases ``close_strobes`` and ``stall_queue``,
+       ``dv/unit/sched`` (strobes in every phase), assertion ``sched_rec_count``,
+       ``make formal`` scheduler proof (bounded). Covered.
    * - R7
      - A CCE of slot k+1 that starts right after the strobe and completes during
        the rate-recovery drain was written into slot k's half and overwrote
@@ -105,8 +113,8 @@ Architecture review
      - The ingest half is sealed in the strobe cycle. A beat in that cycle
        belongs to the ending slot, and TREADY is low from the next cycle until
        the swap.
-     - ``dv/unit/ingest``, ``dv/top`` case ``strobe_straddle`` (a CCE straddling
-       the strobe), ownership proof. Not yet covered.
+     - ``dv/unit/ingest``, ``dv/top/plain`` case ``straddle``, ``make formal`` ingest
+       ownership proof (unbounded). Covered.
    * - R8
      - A merged job kept the priority of the first entry that named it. A
        priority-0 entry sharing a CCE set and size with an earlier priority-3
@@ -114,7 +122,7 @@ Architecture review
      - serious
      - A job takes the lowest priority of all entries that name it, and the
        buckets are filled in a pass over the job table after the walk.
-     - ``dv/unit/sched``, ``dv/top`` case ``merged_priority``. Not yet covered.
+     - ``dv/unit/sched``, ``dv/top/plain`` case ``same_set_prio``. Covered.
    * - R9
      - Swapping the banks at commit left software that writes the RNTIs and
        carrier records once, and the table every slot, without RNTIs or CCE
@@ -124,15 +132,16 @@ Architecture review
      - A committed turn copies the shadow into the active bank and keeps the
        shadow. The commit bit is sampled in the strobe cycle, and a write in
        that cycle belongs to the next commit.
-     - ``dv/top`` cases ``table_only_rewrite`` and
-       ``commit_in_strobe_cycle``. Not yet covered.
+     - ``dv/unit/csr`` (commit and writes in the strobe cycle), ``dv/top/plain`` case
+       ``commit_strobe`` (commit in the strobe cycle and a table-only rewrite each
+       slot). Covered.
    * - R10
      - Saturation while combining repetitions cannot happen through the top
        level. With 6-bit inputs and at most four copies of a position (AL16,
        N = 512) the sum stays within 124.
      - serious (a required corner case is unreachable)
      - Saturation is tested in the rate-recovery testbench at N = 32 and 64.
-     - ``dv/unit/ratercv``. Not yet covered.
+     - ``dv/unit/ratercv`` (saturation at N = 32 and 64 with E = 1728). Covered.
    * - R11
      - The full design is about 100,000 flops (about 47,000 per engine, mostly
        the LLR memory), far past what the layout flow can route, and one
@@ -141,7 +150,7 @@ Architecture review
      - N_MAX is a package constant. The standalone units are laid out at full
        size and the engine at a reduced N_MAX set in one place, while the full
        build is synthesized and timed.
-     - ``make synth`` and ``make pnr``. Not yet covered.
+     - ``make synth`` and ``make pnr`` are not built yet. Not yet covered.
    * - R12
      - The soft bits are defined as descrambled per CCE, but NR scrambling
        restarts per candidate, and with interleaved or multi-symbol CORESETs a
@@ -152,21 +161,24 @@ Architecture review
        specification states the contract: the demodulator must deliver each
        candidate's LLRs descrambled and in CCE order, and software can give
        conflicting candidates separate store addresses.
-     - ``dv/top`` case ``nested_candidates`` (every candidate covering an
-       address reads the same LLRs). Not yet covered.
+     - The interface specification states the contract. No test can show it at the
+       ports. Documentation only.
    * - R13
      - AL1 entries with A above 84 (K > E) passed validation, and code
        construction cannot place K information bits in E positions.
      - minor
      - K > E makes the entry invalid (reason k_above_e).
-     - ``dv/unit/sched``. Not yet covered.
+     - ``dv/unit/sched`` (every invalid field including K > E), ``dv/top/plain`` case
+       ``invalid``. Covered.
    * - R14
      - Counters latched at the turn missed the turn's own drops and late
        retires.
      - minor
      - The per-slot counters latch when the slot end is handed to the result
        writer.
-     - ``dv/top`` case ``counters``. Not yet covered.
+     - ``dv/unit/sched`` (statistics latched at the slot end), ``dv/unit/csr``
+       (counter registers), per-slot counter reads in every ``dv/top/plain`` case.
+       Covered.
    * - R15
      - Serving engine 0 on a tie gave it the first two jobs while engine 1
        idled, and rate recovery was 4 cycles short for AL16 because it reads 7
@@ -174,8 +186,10 @@ Architecture review
      - minor
      - Rate recovery serves the engine with more free buffers first, and the
        budget is 7 x AL + N/16 + 30 cycles.
-     - ``dv/top`` case ``throughput``, ``dv/unit/ratercv`` cycle count. Not yet
-       covered.
+     - ``dv/unit/ratercv`` (engine choice with the tie rule and the 7 x AL + N/16 +
+       30 bound on every job). The slot throughput of ``dv/top/plain`` case
+       ``throughput`` misses its target with the plain engine. Covered for rate
+       recovery.
 
 Slot bookkeeping review
 -----------------------
@@ -200,7 +214,7 @@ hand, found four more faults.
      - serious
      - Each size position keeps its own job index and pending bit, and a retire
        clears every pending bit that holds the retired job.
-     - ``dv/unit/sched``, ``dv/top`` case ``equal_sizes``. Not yet covered.
+     - ``dv/unit/sched``, ``dv/top/plain`` case ``equal_sizes``. Covered.
    * - S2
      - Slot k still has jobs and records to produce when turn k+1 copies a new
        table into the active bank. A job or record of slot k that reads the
@@ -210,7 +224,8 @@ hand, found four more faults.
        carries its RNTIs. Drop-mode and closed-slot records never read the
        bank and hold only slot, entry, outcome dropped and not_walked = 1, with
        every other field 0.
-     - ``dv/top`` case ``commit_under_old_slot``. Not yet covered.
+     - ``dv/unit/sched`` (strobes during walks with changing tables),
+       ``dv/top/plain`` cases ``close_strobes`` and ``commit_strobe``. Covered.
    * - S3
      - Slot done was tied to the write response of a slot's last status record.
        A slot with an empty table has no record, and a last record dropped at a
@@ -220,8 +235,8 @@ hand, found four more faults.
        once per slot when the slot end is reached and every record of the
        slot has its response or was dropped. The counters latch for empty
        slots too.
-     - ``dv/top`` cases ``empty_table`` and ``full_status_ring``. Not yet
-       covered.
+     - ``dv/top/plain`` cases ``empty_table`` and ``full_ring``, ``dv/unit/result``
+       (slot end with no records). Covered.
    * - S4
      - The bus stalls while slot k's records drain, and several strobes pass.
        With no room to hold the closed slots, a slot closed by one strobe was
@@ -231,4 +246,5 @@ hand, found four more faults.
        strobe and given not-walked records when its turn comes. A turn that
        finds the queue full loses its own slot, counts it in ERR_SLOT_LOST and
        raises the overrun interrupt.
-     - ``dv/top`` case ``bus_stall_slots``. Not yet covered.
+     - ``dv/top/plain`` case ``stall_queue``, ``dv/unit/sched`` (long status stalls,
+       waiting-slot queue and its overflow). Covered.
