@@ -104,9 +104,9 @@ package hnd_pkg;
 
   // Rate-matching mode
   typedef enum logic [1:0] {
-    ModeRepeat  = 2'd0,
+    ModeRepeat   = 2'd0,
     ModePuncture = 2'd1,
-    ModeShorten = 2'd2
+    ModeShorten  = 2'd2
   } rm_mode_e;
 
   // Entry and job outcome, as written in a status record
@@ -199,31 +199,31 @@ package hnd_pkg;
 
   // A job with its code built; info_mask[i] set when u_i carries an information bit
   typedef struct packed {
-    job_t               job;
-    logic [3:0]         n_log;
-    rm_mode_e           mode;
-    logic [NMax-1:0]    info_mask;
+    job_t            job;
+    logic [3:0]      n_log;
+    rm_mode_e        mode;
+    logic [NMax-1:0] info_mask;
   } code_job_t;
 
   // One write of 16 LLRs into an engine's channel buffer
   typedef struct packed {
-    logic                                buffer;
-    logic [ChWordW-1:0]                  word;
-    logic [Lanes-1:0][LlrW-1:0]          llr;
+    logic                       buffer;
+    logic [ChWordW-1:0]         word;
+    logic [Lanes-1:0][LlrW-1:0] llr;
   } chbuf_wr_t;
 
   // Result beats from an engine; match beats precede the one done beat
   typedef struct packed {
-    job_t               job;
-    res_kind_e          kind;
-    logic               early;
+    job_t                job;
+    res_kind_e           kind;
+    logic                early;
     logic [RntiIdxW-1:0] rnti_idx;
-    logic [RntiW-1:0]   rnti;
-    logic [PmW-1:0]     metric;
-    logic [PmW-1:0]     margin;
-    logic [SlotW-1:0]   path;
-    logic [AMax-1:0]    payload;
-    logic [CycleW-1:0]  cycles;
+    logic [RntiW-1:0]    rnti;
+    logic [PmW-1:0]      metric;
+    logic [PmW-1:0]      margin;
+    logic [SlotW-1:0]    path;
+    logic [AMax-1:0]     payload;
+    logic [CycleW-1:0]   cycles;
   } eng_res_t;
 
   // Retire of one job into the scheduler
@@ -244,25 +244,25 @@ package hnd_pkg;
   // EvtBits: every active slot applies count (1 to 8) information bits, bits[s][0] first.
   // EvtEnd:  the final check runs on the active, unmarked slots; metric[s] are final.
   typedef struct packed {
-    crc_evt_e                              kind;
-    logic [ListSize-1:0][SlotW-1:0]        parent;
-    logic [ListSize-1:0]                   active;
-    logic [ListSize-1:0][ListSize-1:0]     bits;
-    logic [3:0]                            count;
-    logic [ListSize-1:0][PmW-1:0]          metric;
-    logic [KW-1:0]                         k;
-    logic [SizeW-1:0]                      a;
-    logic [NumRntis-1:0][RntiW-1:0]        rnti;
-    logic [NumRntis-1:0]                   rnti_valid;
+    crc_evt_e                          kind;
+    logic [ListSize-1:0][SlotW-1:0]    parent;
+    logic [ListSize-1:0]               active;
+    logic [ListSize-1:0][ListSize-1:0] bits;
+    logic [3:0]                        count;
+    logic [ListSize-1:0][PmW-1:0]      metric;
+    logic [KW-1:0]                     k;
+    logic [SizeW-1:0]                  a;
+    logic [NumRntis-1:0][RntiW-1:0]    rnti;
+    logic [NumRntis-1:0]               rnti_valid;
   } crc_evt_t;
 
   // Final check of one job: one entry per RNTI index, reported once per RNTI value
   typedef struct packed {
-    logic [NumRntis-1:0]                   match;
-    logic [NumRntis-1:0][SlotW-1:0]        path;
-    logic [NumRntis-1:0][PmW-1:0]          metric;
-    logic [NumRntis-1:0][PmW-1:0]          margin;
-    logic [NumRntis-1:0][AMax-1:0]         payload;
+    logic [NumRntis-1:0]            match;
+    logic [NumRntis-1:0][SlotW-1:0] path;
+    logic [NumRntis-1:0][PmW-1:0]   metric;
+    logic [NumRntis-1:0][PmW-1:0]   margin;
+    logic [NumRntis-1:0][AMax-1:0]  payload;
   } crc_final_t;
 
   // ------------------------------------------------------------------
@@ -305,8 +305,8 @@ package hnd_pkg;
 
   // Scheduler to result writer; a slot-end token follows the last record of every slot
   typedef struct packed {
-    stat_kind_e          kind;
-    stat_rec_t           rec;
+    stat_kind_e kind;
+    stat_rec_t  rec;
   } stat_req_t;
 
   // Descriptor beat 0
@@ -331,11 +331,11 @@ package hnd_pkg;
 
   // Descriptor beat 3
   typedef struct packed {
-    logic [106:0]        reserved_21;
-    logic                et_enabled;
-    logic                early_build;
-    logic [SlotW-1:0]    path;
-    logic [CycleW-1:0]   cycles;
+    logic [106:0]      reserved_21;
+    logic              et_enabled;
+    logic              early_build;
+    logic [SlotW-1:0]  path;
+    logic [CycleW-1:0] cycles;
   } desc_beat3_t;
 
   // Per-slot counters, latched when a slot's end token is handed to the result writer

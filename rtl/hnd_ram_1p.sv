@@ -4,16 +4,16 @@
 // defined, tiled from fakeram7_2048x39. The macros have no write mask, so neither
 // has this wrapper.
 module hnd_ram_1p #(
-  parameter int unsigned Depth = 2048,
-  parameter int unsigned Width = 96,
-  localparam int unsigned AddrW = $clog2(Depth)
+    parameter  int unsigned Depth = 2048,
+    parameter  int unsigned Width = 96,
+    localparam int unsigned AddrW = $clog2(Depth)
 ) (
-  input  logic             clk_i,
-  input  logic             req_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
 );
 
 `ifdef HND_ASAP7_MACROS
@@ -29,16 +29,16 @@ module hnd_ram_1p #(
   logic [Cols*MacroWidth-1:0] rdata_pad;
 
   assign wdata_pad = {{(Cols * MacroWidth - Width) {1'b0}}, wdata_i};
-  assign rdata_o = rdata_pad[Width-1:0];
+  assign rdata_o   = rdata_pad[Width-1:0];
 
   for (genvar col = 0; col < Cols; col++) begin : gen_col
     fakeram7_2048x39 u_macro (
-      .clk(clk_i),
-      .ce_in(req_i),
-      .we_in(we_i),
-      .addr_in(addr_i),
-      .wd_in(wdata_pad[col*MacroWidth+:MacroWidth]),
-      .rd_out(rdata_pad[col*MacroWidth+:MacroWidth])
+        .clk(clk_i),
+        .ce_in(req_i),
+        .we_in(we_i),
+        .addr_in(addr_i),
+        .wd_in(wdata_pad[col*MacroWidth+:MacroWidth]),
+        .rd_out(rdata_pad[col*MacroWidth+:MacroWidth])
     );
   end
 `else
