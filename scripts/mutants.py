@@ -151,7 +151,7 @@ def run_mutant(row, build):
     target.write_text("".join(lines))
     result = subprocess.run([sys.executable, str(work / "scripts" / "run_tests.py"),
                              row["test"].split("/", 1)[1], "--build", str(work / "build"),
-                             "--jobs", "2", "--timeout", "600"],
+                             "--jobs", "2", "--timeout", "600", "--first", "2"],
                             cwd=work, capture_output=True, text=True)
     if not re.search(r"^\d+ passed, \d+ failed$", result.stdout, re.M):
         return row, "no-result"

@@ -79,6 +79,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--first", type=int, default=0, help="run only the first N runs of each bench")
     args = parser.parse_args()
 
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
@@ -98,6 +99,8 @@ def main():
             runs.append((name, None, False, log))
             continue
         lines = read_list(bench / "runs") or ["default"]
+        if args.first:
+            lines = lines[:args.first]
         for line in lines:
             label, *plusargs = line.split()
             runs.append((name, (bench, out, label, plusargs), None, None))
