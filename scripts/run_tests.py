@@ -44,7 +44,8 @@ def top_module(bench):
 
 
 def build(bench, build_root, jobs):
-    out = build_root / bench_name(bench)
+    # Flat output folders, since a bench folder may hold another bench
+    out = build_root / bench_name(bench).replace("/", "-")
     out.mkdir(parents=True, exist_ok=True)
     flags = read_list(bench / "flags")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
