@@ -32,10 +32,11 @@ starting with # are comments. The first line says which generator wrote the file
   RESET <addr> <llrs>
       Reset in the middle of whatever runs. In the first cycle after the reset ends
       an APB read of ID, a stream packet for addr and a slot strobe are offered.
-  CHECK <slots dec> <stat_wr> <desc_wr|-1> <measure 0|1>
+  CHECK <slots dec> <stat_wr> <desc_wr|-1> <measure 0|1> [<model desc_wr>]
       Wait until STAT_WR_IDX reaches stat_wr, the bus is idle and SLOT_DONE is pending,
       then read both rings from the memory model and compare with the block below.
-      desc_wr is -1 when a slot's jobs may be dropped by a strobe. With measure 1 the
+      desc_wr is -1 when a slot's jobs may be dropped by a strobe, and the model's own
+      count (every such job dropped) then follows measure. With measure 1 the
       cycles from the last strobe to the last status record and the largest decode
       cycles field are printed.
     SLOT <number dec> <count dec> <mode> <jobs dec> <descs dec>
@@ -227,8 +228,11 @@ class Case:
         walked = [r for r in results if r.mode != LOST]
         cut = any(r.mode == CUT for r in results)
         desc_total = -1 if cut else self.model.desc_ring.wr
+        # A cut check also gives the model's own descriptor count, which assumes every
+        # cut job dropped, so that later checks can be shifted by what was really written
         self.lines.append(f"CHECK {len(results)} {self.model.stat_ring.wr:x} "
-                          f"{desc_total if desc_total < 0 else format(desc_total, 'x')} {int(measure)}")
+                          f"{desc_total if desc_total < 0 else format(desc_total, 'x')} {int(measure)}"
+                          + (f" {self.model.desc_ring.wr:x}" if cut else ""))
         irq = 0
         care = (1 << IRQ_SLOT_DONE) | (1 << IRQ_RING_OVERFLOW) | (1 << IRQ_STREAM_ERROR) | (1 << IRQ_OVERRUN)
         if walked:

@@ -622,6 +622,9 @@ module tb_top
     return mem[word];
   endfunction
 
+  // Descriptors written by cut slots beyond the model's count
+  int desc_shift = 0;
+
   task automatic run_check(check_t chk);
     logic      [31:0] value;
     logic      [31:0] pending;
@@ -655,9 +658,13 @@ module tb_top
     repeat (8) @(posedge clk);
     reg_read("DESC_WR_IDX", 0, 0, value);
     desc_wr = value[15:0];
-    if (chk.desc_wr >= 0 && desc_wr != 16'(chk.desc_wr)) begin
-      $fatal(1, "DESC_WR_IDX is %0d, expected %0d", desc_wr, chk.desc_wr);
+
+    // A cut slot may write more descriptors than the model's own count, which assumes
+    // every cut job dropped, so later checks compare against the model shifted by that
+    if (chk.desc_wr >= 0 && desc_wr != 16'(chk.desc_wr + desc_shift)) begin
+      $fatal(1, "DESC_WR_IDX is %0d, expected %0d", desc_wr, chk.desc_wr + desc_shift);
     end
+    if (chk.desc_wr < 0) desc_shift = int'(desc_wr) - chk.desc_model;
 
     // measurements come first, so they are reported also when a check below fails
     if (chk.measure) begin

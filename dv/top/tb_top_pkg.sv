@@ -102,6 +102,7 @@ package tb_top_pkg;
     slot_exp_t        slots    [$];
     logic      [15:0] stat_wr;
     int               desc_wr;
+    int               desc_model;
     bit               measure;
     int               irq;
     int               irq_care;
@@ -162,6 +163,7 @@ package tb_top_pkg;
 
     chk.stat_wr = 16'(head[2].atohex());
     chk.desc_wr = head[3] == "-1" ? -1 : int'(head[3].atohex());
+    chk.desc_model = head.size() > 5 ? int'(head[5].atohex()) : chk.desc_wr;
     chk.measure = head[4].atoi() != 0;
     while ($fgets(
         line, fd
