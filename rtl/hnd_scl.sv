@@ -2,9 +2,11 @@
 //
 // Two channel buffers take loads from rate recovery while the controller decodes the
 // older one. The walk reads PE operands through the pointer tables, 64 f/g PEs write
-// each path's own LLR blocks, and every leaf runs one pass of the list (sort,
-// placement, normalization). hnd_crc follows the decisions through an ordered event
-// stream and delivers the final check, which the result stage turns into beats.
+// each path's own LLR blocks, and every decision runs one pass of the list (sort,
+// placement, normalization). With fast nodes built in, a sequencer classifies the
+// nodes from the info mask and a node datapath turns each node's LLRs into costs.
+// hnd_crc follows the decisions through an ordered event stream and delivers the
+// final check, which the result stage turns into beats.
 module hnd_scl
   import hnd_pkg::*;
 #(
@@ -45,6 +47,9 @@ module hnd_scl
   localparam int unsigned ChWordW8 = $clog2(NMax / PeLanes);
   localparam int unsigned SumW = $clog2(NMax * LlrMax + 1);
   localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4;
+  localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1);
+  localparam int unsigned ForkW = $clog2(ListSize + 1);
+  localparam int unsigned InfoCountW = $clog2(FastNodeMax + 1);
 
   // Buffer ownership: loads and decodes both go round the two buffers in order
   logic      [ChBufs-1:0] full_q;
@@ -132,6 +137,25 @@ module hnd_scl
   logic                                 list_init;
   logic                                 list_launch;
   logic                                 list_info;
+  logic                                 list_node_cost;
+  logic                                 list_place_now;
+  logic       [ListSize-1:0][SlotW-1:0] list_place_now_src;
+  logic       [ListSize-1:0]            list_place_now_bit;
+  logic                                 seq_valid;
+  logic       [  StageW-1:0]            seq_stage;
+  logic       [         2:0]            seq_class;
+  logic                                 seq_pop;
+  logic                                 node_begin;
+  logic       [  StageW-1:0]            node_stage;
+  logic       [         2:0]            node_class;
+  logic                                 node_cap_root;
+  logic                                 node_ready;
+  logic       [   ForkW-1:0]            node_forks;
+  logic       [ListSize-1:0][FastNodeMax-1:0] node_beta;
+  logic       [ListSize-1:0][FastNodeMax-1:0] node_info;
+  logic       [InfoCountW-1:0]          node_info_count;
+  logic       [ListSize-1:0][CostW-1:0] node_cost0;
+  logic       [ListSize-1:0][CostW-1:0] node_cost1;
   logic                                 stop_en;
   logic       [ ThreshW-1:0]            stop_thresh;
   logic                                 rd;
@@ -145,9 +169,11 @@ module hnd_scl
   logic       [   WordW-1:0]            wr_word;
   logic                                 path_fork;
   logic                                 upd;
-  logic       [ NMaxLog-1:0]            upd_leaf;
+  logic                                 upd_xor;
+  logic       [ NMaxLog-1:0]            upd_pos;
+  logic       [  StageW-1:0]            upd_stage;
   logic       [ListSize-1:0][SlotW-1:0] upd_src;
-  logic       [ListSize-1:0]            upd_bit;
+  logic       [ListSize-1:0][FastNodeMax-1:0] upd_beta;
   logic                                 crc_flush;
   logic                                 crc_et_enable;
   logic                                 crc_evt_valid;
@@ -165,7 +191,8 @@ module hnd_scl
   logic       [  CycleW-1:0]            res_cycles;
 
   hnd_scl_ctrl #(
-      .EarlyTerm(EarlyTerm)
+      .EarlyTerm(EarlyTerm),
+      .FastNodes(FastNodes)
   ) u_ctrl (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -187,6 +214,20 @@ module hnd_scl
       .list_init_o       (list_init),
       .list_launch_o     (list_launch),
       .list_info_o       (list_info),
+      .list_node_cost_o  (list_node_cost),
+      .seq_valid_i       (seq_valid),
+      .seq_stage_i       (seq_stage),
+      .seq_class_i       (seq_class),
+      .seq_pop_o         (seq_pop),
+      .node_begin_o      (node_begin),
+      .node_stage_o      (node_stage),
+      .node_class_o      (node_class),
+      .node_cap_root_o   (node_cap_root),
+      .node_ready_i      (node_ready),
+      .node_forks_i      (node_forks),
+      .node_beta_i       (node_beta),
+      .node_info_i       (node_info),
+      .node_info_count_i (node_info_count),
       .stop_en_o         (stop_en),
       .stop_thresh_o     (stop_thresh),
       .rd_o              (rd),
@@ -202,9 +243,11 @@ module hnd_scl
       .wr_word_o         (wr_word),
       .fork_o            (path_fork),
       .upd_o             (upd),
-      .upd_leaf_o        (upd_leaf),
+      .upd_xor_o         (upd_xor),
+      .upd_pos_o         (upd_pos),
+      .upd_stage_o       (upd_stage),
       .upd_src_o         (upd_src),
-      .upd_bit_o         (upd_bit),
+      .upd_beta_o        (upd_beta),
       .flush_o           (crc_flush),
       .et_enable_o       (crc_et_enable),
       .evt_valid_o       (crc_evt_valid),
@@ -270,10 +313,12 @@ module hnd_scl
       .rd_stage_i(rd_stage),
       .rd_word_i (rd_word),
       .beta_o    (pe_beta),
-      .upd_i     (upd),
-      .upd_leaf_i(upd_leaf),
-      .upd_src_i (upd_src),
-      .upd_bit_i (upd_bit)
+      .upd_i      (upd),
+      .upd_xor_i  (upd_xor),
+      .upd_pos_i  (upd_pos),
+      .upd_stage_i(upd_stage),
+      .upd_src_i  (upd_src),
+      .upd_beta_i (upd_beta)
   );
 
   hnd_scl_pe u_pe (
@@ -284,6 +329,83 @@ module hnd_scl
       .llr_o (pe_llr)
   );
 
+  // Decision costs: a single bit's from its LLR, a fast node's from the node datapath
+  logic [ListSize-1:0][CostW-1:0] cost0;
+  logic [ListSize-1:0][CostW-1:0] cost1;
+
+  always_comb begin
+    for (int s = 0; s < ListSize; s++) begin
+      logic [LlrW-1:0] mag;
+      mag = leaf_llr[s][LlrW-1] ? -leaf_llr[s] : leaf_llr[s];
+      cost0[s] = leaf_llr[s][LlrW-1] ? CostW'(mag) : '0;
+      cost1[s] = leaf_llr[s][LlrW-1] ? '0 : CostW'(mag);
+      if (list_node_cost) begin
+        cost0[s] = node_cost0[s];
+        cost1[s] = node_cost1[s];
+      end
+    end
+  end
+
+  // Fast nodes
+  if (FastNodes) begin : gen_fast
+    hnd_scl_nodeseq u_nodeseq (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .start_i(list_init),
+        .clear_i(abort_i || dec_end),
+        .mask_i (dec_job.info_mask),
+        .n_log_i(dec_job.n_log),
+        .pop_i  (seq_pop),
+        .valid_o(seq_valid),
+        .stage_o(seq_stage),
+        .class_o(seq_class)
+    );
+
+    hnd_scl_node u_node (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (abort_i || list_init),
+        .begin_i        (node_begin),
+        .stage_i        (node_stage),
+        .class_i        (node_class),
+        .cap_i          (wr || node_cap_root),
+        .cap_root_i     (node_cap_root),
+        .cap_stage_i    (wr_stage),
+        .cap_word_i     (wr_word),
+        .cap_llr_i      (pe_llr),
+        .cap_a_i        (pe_a),
+        .cap_b_i        (pe_b),
+        .ready_o        (node_ready),
+        .forks_o        (node_forks),
+        .cost0_o        (node_cost0),
+        .cost1_o        (node_cost1),
+        .place_now_i    (list_place_now),
+        .place_now_src_i(list_place_now_src),
+        .place_now_bit_i(list_place_now_bit),
+        .place_i        (list_place_valid),
+        .place_src_i    (list_place_src),
+        .place_bit_i    (list_place_bit),
+        .beta_o         (node_beta),
+        .info_o         (node_info),
+        .info_count_o   (node_info_count)
+    );
+  end else begin : gen_plain
+    assign seq_valid       = 1'b0;
+    assign seq_stage       = '0;
+    assign seq_class       = '0;
+    assign node_ready      = 1'b0;
+    assign node_forks      = '0;
+    assign node_cost0      = '0;
+    assign node_cost1      = '0;
+    assign node_beta       = '0;
+    assign node_info       = '0;
+    assign node_info_count = '0;
+
+    logic unused_node;
+    assign unused_node = ^{seq_pop, node_begin, node_stage, node_class, node_cap_root,
+                           list_place_now, list_place_now_src, list_place_now_bit};
+  end
+
   // Path list
   hnd_scl_list u_list (
       .clk_i        (clk_i),
@@ -292,7 +414,8 @@ module hnd_scl
       .abort_i      (abort_i),
       .launch_i     (list_launch),
       .info_i       (list_info),
-      .leaf_llr_i   (leaf_llr),
+      .cost0_i      (cost0),
+      .cost1_i      (cost1),
       .stop_en_i    (stop_en),
       .stop_thresh_i(stop_thresh),
       .busy_o       (list_busy),
@@ -300,6 +423,9 @@ module hnd_scl
       .active_o     (list_active),
       .metric_o     (list_metric),
       .normsum_o    (list_normsum),
+      .place_now_o    (list_place_now),
+      .place_now_src_o(list_place_now_src),
+      .place_now_bit_o(list_place_now_bit),
       .place_valid_o(list_place_valid),
       .place_src_o  (list_place_src),
       .place_bit_o  (list_place_bit)
@@ -339,9 +465,8 @@ module hnd_scl
       .res_o      (res_o)
   );
 
-  // The fast-node datapath is not built yet, so both builds decode bit by bit
   logic unused_state;
-  assign unused_state = ^{FastNodes, list_normsum, crc_failed, crc_idle};
+  assign unused_state = ^{list_normsum, crc_failed, crc_idle};
 
   // Buffer ownership
   `HND_ASSERT(a_load_to_free, load_done_i |-> (!full_q[load_buf_i] && (load_buf_i == load_buf_o)))

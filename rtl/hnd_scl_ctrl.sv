@@ -1,22 +1,27 @@
-// Decode controller: tree walk, leaf passes, CRC events and the end of a job
+// Decode controller: tree walk, list passes, CRC events and the end of a job
 //
-// The walk goes leaf by leaf. Between leaf i - 1 and leaf i it runs one g at the stage
-// above the trailing zeros of i and then f down to stage 1, one PE word a cycle with a
-// drain cycle after each node so the next read sees the last write. A frozen leaf
-// launches its normalization and walks on at once, while an information leaf waits
-// for its placement, which updates the partial sums and pointers and queues the fork
-// event for hnd_crc. We wait for hnd_crc only when its queue is full or at the end.
+// The walk goes node by node (single bits in the plain build, the classified nodes in
+// the fast build). Before the node at position i it runs one g at the stage above the
+// trailing zeros of i and then f down to the node, one PE word a cycle with a drain
+// cycle after each op so the next read sees the last write. A frozen node launches its
+// normalization and walks on at once, while a fork waits for its placement, which
+// updates the partial sums and pointers and queues the fork event for hnd_crc.
+// Rate-1 and SPC nodes fork back to back and then send their bits. We wait for
+// hnd_crc only when its two-entry event queue is full or at the end.
 module hnd_scl_ctrl
   import hnd_pkg::*;
 #(
     parameter bit EarlyTerm = 1'b1,
+    parameter bit FastNodes = 1'b0,
     localparam int unsigned PeLanes = ListSize,
     localparam int unsigned StageW = $clog2(NMaxLog + 2),
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
     localparam int unsigned ChWordW8 = $clog2(NMax / PeLanes),
     localparam int unsigned SumW = $clog2(NMax * LlrMax + 1),
     localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4,
-    localparam int unsigned ChainStage = $clog2(2 * PeLanes)
+    localparam int unsigned ChainStage = $clog2(2 * PeLanes),
+    localparam int unsigned ForkW = $clog2(ListSize + 1),
+    localparam int unsigned InfoCountW = $clog2(FastNodeMax + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,8 +47,24 @@ module hnd_scl_ctrl
     output logic                           list_init_o,
     output logic                           list_launch_o,
     output logic                           list_info_o,
+    output logic                           list_node_cost_o,
     output logic                           stop_en_o,
     output logic [ ThreshW-1:0]            stop_thresh_o,
+
+    // Node sequence and fast-node datapath
+    input  logic                                      seq_valid_i,
+    input  logic [  StageW-1:0]                       seq_stage_i,
+    input  logic [       2:0]                         seq_class_i,
+    output logic                                      seq_pop_o,
+    output logic                                      node_begin_o,
+    output logic [  StageW-1:0]                       node_stage_o,
+    output logic [       2:0]                         node_class_o,
+    output logic                                      node_cap_root_o,
+    input  logic                                      node_ready_i,
+    input  logic [   ForkW-1:0]                       node_forks_i,
+    input  logic [ListSize-1:0][FastNodeMax-1:0]      node_beta_i,
+    input  logic [ListSize-1:0][FastNodeMax-1:0]      node_info_i,
+    input  logic [InfoCountW-1:0]                     node_info_count_i,
 
     // Operand reads
     output logic                rd_o,
@@ -61,11 +82,13 @@ module hnd_scl_ctrl
     output logic [ WordW-1:0] wr_word_o,
 
     // Path fork and partial sums
-    output logic                           fork_o,
-    output logic                           upd_o,
-    output logic [ NMaxLog-1:0]            upd_leaf_o,
-    output logic [ListSize-1:0][SlotW-1:0] upd_src_o,
-    output logic [ListSize-1:0]            upd_bit_o,
+    output logic                                 fork_o,
+    output logic                                 upd_o,
+    output logic                                 upd_xor_o,
+    output logic [ NMaxLog-1:0]                  upd_pos_o,
+    output logic [  StageW-1:0]                  upd_stage_o,
+    output logic [ListSize-1:0][      SlotW-1:0] upd_src_o,
+    output logic [ListSize-1:0][FastNodeMax-1:0] upd_beta_o,
 
     // CRC unit
     output logic     flush_o,
@@ -90,16 +113,29 @@ module hnd_scl_ctrl
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StIdle,
+    StSeek,
+    StRoot,
     StOp,
     StDrain,
     StLeaf,
     StFork,
+    StNode,
+    StNodeFork,
+    StBits,
     StEnd,
     StFinal,
     StEarly
   } state_e;
+
+  // Node classes of the fast-node sequence
+  localparam logic [2:0] ClsFrozen = 3'd0;
+  localparam logic [2:0] ClsInfo = 3'd1;
+  localparam logic [2:0] ClsRate0 = 3'd2;
+  localparam logic [2:0] ClsRate1 = 3'd3;
+  localparam logic [2:0] ClsRep = 3'd4;
+  localparam logic [2:0] ClsSpc = 3'd5;
 
   state_e                 state_q;
   state_e                 state_d;
@@ -125,42 +161,72 @@ module hnd_scl_ctrl
   logic                   fwd_q;
   logic                   fwd_d;
 
+  // Current node
+  logic     [ StageW-1:0] node_stage_q;
+  logic     [ StageW-1:0] node_stage_d;
+  logic     [        2:0] node_class_q;
+  logic     [        2:0] node_class_d;
+  logic     [  ForkW-1:0] launched_q;
+  logic     [  ForkW-1:0] launched_d;
+  logic     [  ForkW-1:0] placed_q;
+  logic     [  ForkW-1:0] placed_d;
+  logic     [        1:0] chunk_q;
+  logic     [        1:0] chunk_d;
+
   // Read pipeline
   logic                   pipe_valid_q;
+  logic                   pipe_root_q;
   logic     [ StageW-1:0] pipe_stage_q;
   logic     [  WordW-1:0] pipe_word_q;
   logic                   pipe_g_q;
+  logic                   root_cap;
 
-  // CRC event register
+  // CRC event queue: the head drives the port, the hold entry waits behind it
   logic                   evt_valid_q;
   logic                   evt_valid_d;
   crc_evt_t               evt_q;
   crc_evt_t               evt_d;
+  logic                   hold_valid_q;
+  logic                   hold_valid_d;
+  crc_evt_t               hold_q;
+  crc_evt_t               hold_d;
+  logic                   evt_push;
+  crc_evt_t               evt_new;
+  logic                   evt_pop;
+  logic     [        1:0] evt_count;
 
   // Walk helpers
-  logic     [NMaxLog-1:0] last_leaf;
+  logic     [  NMaxLog:0] next_pos;
+  logic                   last_node;
   logic     [NMaxLog-1:0] next_leaf;
   logic     [ StageW-1:0] next_g_stage;
   logic     [  WordW-1:0] last_word;
   logic                   leaf_info;
   logic                   et_on;
   logic                   failed_now;
-  logic                   evt_free;
+  logic                   node_below;
+  logic                   stopped;
+  logic                   walk_on;
 
-  assign last_leaf   = NMaxLog'((1 << n_log_q) - 1);
-  assign next_leaf   = leaf_q + NMaxLog'(1);
+  assign next_pos    = {1'b0, leaf_q} + ((NMaxLog + 1)'(1) << node_stage_q);
+  assign last_node   = (next_pos == ((NMaxLog + 1)'(1) << n_log_q));
+  assign next_leaf   = next_pos[NMaxLog-1:0];
   assign last_word   = (stage_q >= StageW'(4)) ? WordW'((1 << (stage_q - StageW'(4))) - 1) : '0;
-  assign leaf_info   = info_q;
-  assign list_info_o = leaf_info;
+  assign leaf_info   = FastNodes ? (node_class_q == ClsInfo) : info_q;
+  assign list_info_o = leaf_info || (node_class_q == ClsRep) || (node_class_q == ClsRate1) ||
+      (node_class_q == ClsSpc);
 
   // The decoder does not depend on the rate-matching mode
   logic unused_mode;
   assign unused_mode = ^job_i.mode;
   assign et_on = EarlyTerm && et_q;
   assign failed_now = et_on && all_failed_i;
-  assign evt_free = !evt_valid_q || evt_ready_i;
+  assign evt_pop = evt_valid_q && evt_ready_i;
+  assign evt_count = 2'(evt_valid_q && !evt_ready_i) + 2'(hold_valid_q);
+  assign node_below = (stage_q - StageW'(1) == node_stage_q);
+  assign stopped = !list_busy_i && list_stop_i;
 
-  // Stage of the g that leads to the next leaf
+  // Stage of the g that leads to the next node
   always_comb begin
     next_g_stage = StageW'(1);
     for (int b = NMaxLog - 1; b >= 0; b--) begin
@@ -195,17 +261,28 @@ module hnd_scl_ctrl
     mstop_d       = mstop_q;
     flush_d       = 1'b0;
     fwd_d         = 1'b0;
-    evt_valid_d   = evt_valid_q && !evt_ready_i;
-    evt_d         = evt_q;
+    node_stage_d  = node_stage_q;
+    node_class_d  = node_class_q;
+    launched_d    = launched_q;
+    placed_d      = placed_q;
+    chunk_d       = chunk_q;
+    walk_on       = 1'b0;
+    evt_push      = 1'b0;
+    evt_new       = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid,
+                              EvtFork);
     start_o       = 1'b0;
     end_o         = 1'b0;
     list_init_o   = 1'b0;
     list_launch_o = 1'b0;
     rd_o          = 1'b0;
+    root_cap      = 1'b0;
     fork_o        = 1'b0;
     upd_o         = 1'b0;
+    upd_xor_o     = 1'b1;
     upd_src_o     = '0;
-    upd_bit_o     = '0;
+    upd_beta_o    = '0;
+    seq_pop_o     = 1'b0;
+    node_begin_o  = 1'b0;
     final_ready_o = 1'b0;
     res_load_o    = 1'b0;
     res_early_o   = 1'b0;
@@ -229,17 +306,45 @@ module hnd_scl_ctrl
           word_d = '0;
           et_d = et_enable_i;
           mstop_d = mstop_thresh_i;
-          evt_valid_d = 1'b1;
-          evt_d =
+          evt_push = 1'b1;
+          evt_new =
               job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtStart);
-          evt_d.active = ListSize'(1);
-          state_d = StOp;
+          evt_new.active = ListSize'(1);
+          node_stage_d = '0;
+          node_class_d = ClsFrozen;
+          state_d = FastNodes ? StSeek : StOp;
+        end
+      end
+
+      // Fast build: the first node of the decode
+      StSeek: begin
+        if (seq_valid_i) begin
+          seq_pop_o    = 1'b1;
+          node_begin_o = 1'b1;
+          node_stage_d = seq_stage_i;
+          node_class_d = seq_class_i;
+          state_d      = (seq_stage_i == StageW'(n_log_q)) ? StRoot : StOp;
+        end
+      end
+
+      // A fast node at the root takes its LLRs from the channel buffer
+      StRoot: begin
+        rd_o     = 1'b1;
+        root_cap = 1'b1;
+        if (word_q == last_word) begin
+          state_d = StNode;
+        end else begin
+          word_d = word_q + WordW'(1);
         end
       end
 
       StOp: begin
         rd_o = 1'b1;
-        if (word_q == last_word && stage_q >= StageW'(2) && stage_q <= StageW'(ChainStage)) begin
+        if (word_q == last_word && node_below && node_stage_q != '0) begin
+          // The PE writes of this op are the node's LLRs
+          state_d = StNode;
+        end else if (word_q == last_word && stage_q >= StageW'(2) &&
+                     stage_q <= StageW'(ChainStage) && !node_below) begin
           // A one-word node feeds the next f straight from the PEs, so no drain
           stage_d = stage_q - StageW'(1);
           g_d     = 1'b0;
@@ -264,24 +369,39 @@ module hnd_scl_ctrl
       end
 
       StLeaf: begin
-        if (failed_now || (!list_busy_i && list_stop_i)) begin
+        if (failed_now || stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && (!leaf_info || !evt_valid_q)) begin
+        end else if (!list_busy_i && (!leaf_info || evt_count <= 2'd1)) begin
           list_launch_o = 1'b1;
           if (leaf_info) begin
             state_d = StFork;
           end else begin
             // Frozen bits are zero, so the sums update now and the walk goes on
             upd_o = 1'b1;
-            if (leaf_q == last_leaf) begin
-              state_d = StEnd;
-            end else begin
-              leaf_d  = next_leaf;
-              stage_d = next_g_stage;
-              g_d     = 1'b1;
-              word_d  = '0;
-              state_d = StOp;
+            walk_on = 1'b1;
+          end
+        end
+      end
+
+      // Fast build: Rate-0 and REP wait for their sums, Rate-1 and SPC for the order
+      StNode: begin
+        if (failed_now || stopped) begin
+          state_d = StEarly;
+        end else if (node_ready_i && !list_busy_i) begin
+          if (node_class_q == ClsRate0) begin
+            list_launch_o = 1'b1;
+            upd_o = 1'b1;
+            walk_on = 1'b1;
+          end else if (node_class_q == ClsRep) begin
+            if (evt_count <= 2'd1) begin
+              list_launch_o = 1'b1;
+              state_d = StFork;
             end
+          end else if (evt_count <= 2'd1) begin
+            list_launch_o = 1'b1;
+            launched_d = ForkW'(1);
+            placed_d = '0;
+            state_d = StNodeFork;
           end
         end
       end
@@ -290,37 +410,78 @@ module hnd_scl_ctrl
         if (list_place_valid_i) begin
           upd_o = 1'b1;
           upd_src_o = list_place_src_i;
-          upd_bit_o = list_place_bit_i;
-          fork_o = 1'b1;
-          evt_valid_d = 1'b1;
-          evt_d =
-              job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtFork);
-          evt_d.count = 4'd1;
-          evt_d.active = list_active_i;
-          evt_d.parent = list_place_src_i;
           for (int s = 0; s < ListSize; s++) begin
-            evt_d.bits[s][0] = list_place_bit_i[s];
+            upd_beta_o[s] = {FastNodeMax{list_place_bit_i[s]}};
           end
-          if (leaf_q == last_leaf) begin
-            state_d = StEnd;
+          fork_o = 1'b1;
+          evt_push = 1'b1;
+          evt_new.count = 4'd1;
+          evt_new.active = list_active_i;
+          evt_new.parent = list_place_src_i;
+          for (int s = 0; s < ListSize; s++) begin
+            evt_new.bits[s][0] = list_place_bit_i[s];
+          end
+          walk_on = 1'b1;
+        end
+      end
+
+      // Rate-1 and SPC forks: the next launch meets the previous placement
+      StNodeFork: begin
+        if (list_place_valid_i) begin
+          upd_o = 1'b1;
+          upd_xor_o = 1'b0;
+          upd_src_o = list_place_src_i;
+          fork_o = 1'b1;
+          evt_push = 1'b1;
+          evt_new.count = 4'd0;
+          evt_new.active = list_active_i;
+          evt_new.parent = list_place_src_i;
+          placed_d = placed_q + ForkW'(1);
+        end
+        if (placed_d == node_forks_i) begin
+          chunk_d = '0;
+          state_d = StBits;
+        end else if (failed_now || stopped) begin
+          state_d = StEarly;
+        end else if (!list_busy_i && launched_q != node_forks_i &&
+                     (evt_count + 2'(evt_push)) <= 2'd1) begin
+          list_launch_o = 1'b1;
+          launched_d = launched_q + ForkW'(1);
+        end
+      end
+
+      // Information bits of a Rate-1 or SPC node, eight to an event
+      StBits: begin
+        if (failed_now || stopped) begin
+          state_d = StEarly;
+        end else if (evt_count <= 2'd1) begin
+          evt_push = 1'b1;
+          evt_new.kind = EvtBits;
+          evt_new.active = list_active_i;
+          if (node_info_count_i - InfoCountW'({chunk_q, 3'b000}) > InfoCountW'(8)) begin
+            evt_new.count = 4'd8;
+            chunk_d = chunk_q + 2'd1;
           end else begin
-            leaf_d  = next_leaf;
-            stage_d = next_g_stage;
-            g_d     = 1'b1;
-            word_d  = '0;
-            state_d = StOp;
+            evt_new.count = 4'(node_info_count_i - InfoCountW'({chunk_q, 3'b000}));
+            upd_o = 1'b1;
+            upd_beta_o = node_beta_i;
+            walk_on = 1'b1;
+          end
+          for (int s = 0; s < ListSize; s++) begin
+            evt_new.bits[s] = node_info_i[s][8*chunk_q+:8];
           end
         end
       end
 
       StEnd: begin
-        if (!list_busy_i && list_stop_i) begin
+        if (stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && evt_free) begin
-          evt_valid_d = 1'b1;
-          evt_d = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtEnd);
-          evt_d.active = list_active_i;
-          evt_d.metric = list_metric_i;
+        end else if (!list_busy_i && evt_count <= 2'd1) begin
+          evt_push = 1'b1;
+          evt_new = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid,
+                              EvtEnd);
+          evt_new.active = list_active_i;
+          evt_new.metric = list_metric_i;
           state_d = StFinal;
         end
       end
@@ -342,7 +503,6 @@ module hnd_scl_ctrl
           res_early_o = 1'b1;
           end_o       = 1'b1;
           flush_d     = 1'b1;
-          evt_valid_d = 1'b0;
           state_d     = StIdle;
         end
       end
@@ -352,10 +512,32 @@ module hnd_scl_ctrl
       end
     endcase
 
+    // Walk on to the next node once this one is decided
+    if (walk_on) begin
+      if (last_node) begin
+        state_d = StEnd;
+      end else begin
+        leaf_d  = next_leaf;
+        stage_d = next_g_stage;
+        g_d     = 1'b1;
+        word_d  = '0;
+        state_d = StOp;
+        if (FastNodes) begin
+          state_d = StSeek;
+          if (seq_valid_i) begin
+            seq_pop_o    = 1'b1;
+            node_begin_o = 1'b1;
+            node_stage_d = seq_stage_i;
+            node_class_d = seq_class_i;
+            state_d      = StOp;
+          end
+        end
+      end
+    end
+
     // Abort drops the job in any state; an offered result lives in the result stage
     if (abort_i) begin
       state_d       = StIdle;
-      evt_valid_d   = 1'b0;
       start_o       = 1'b0;
       end_o         = 1'b0;
       res_load_o    = 1'b0;
@@ -365,6 +547,37 @@ module hnd_scl_ctrl
       fork_o        = 1'b0;
       upd_o         = 1'b0;
       rd_o          = 1'b0;
+      seq_pop_o     = 1'b0;
+      node_begin_o  = 1'b0;
+      evt_push      = 1'b0;
+    end
+  end
+
+  // Event queue
+  always_comb begin
+    logic head_valid;
+    head_valid   = evt_valid_q && !evt_pop;
+    evt_d        = evt_q;
+    hold_d       = hold_q;
+    hold_valid_d = hold_valid_q;
+    if (!head_valid && hold_valid_q) begin
+      evt_d        = hold_q;
+      head_valid   = 1'b1;
+      hold_valid_d = 1'b0;
+    end
+    if (evt_push) begin
+      if (!head_valid) begin
+        evt_d      = evt_new;
+        head_valid = 1'b1;
+      end else begin
+        hold_d       = evt_new;
+        hold_valid_d = 1'b1;
+      end
+    end
+    evt_valid_d = head_valid;
+    if (abort_i || state_q == StEarly) begin
+      evt_valid_d  = 1'b0;
+      hold_valid_d = 1'b0;
     end
   end
 
@@ -383,7 +596,15 @@ module hnd_scl_ctrl
       fwd_q        <= 1'b0;
       evt_valid_q  <= 1'b0;
       evt_q        <= '0;
+      hold_valid_q <= 1'b0;
+      hold_q       <= '0;
+      node_stage_q <= '0;
+      node_class_q <= ClsFrozen;
+      launched_q   <= '0;
+      placed_q     <= '0;
+      chunk_q      <= '0;
       pipe_valid_q <= 1'b0;
+      pipe_root_q  <= 1'b0;
       pipe_stage_q <= '0;
       pipe_word_q  <= '0;
       pipe_g_q     <= 1'b0;
@@ -401,7 +622,15 @@ module hnd_scl_ctrl
       fwd_q        <= fwd_d && !abort_i;
       evt_valid_q  <= evt_valid_d && !flush_o;
       evt_q        <= evt_d;
+      hold_valid_q <= hold_valid_d && !flush_o;
+      hold_q       <= hold_d;
+      node_stage_q <= FastNodes ? node_stage_d : '0;
+      node_class_q <= FastNodes ? node_class_d : ClsFrozen;
+      launched_q   <= launched_d;
+      placed_q     <= placed_d;
+      chunk_q      <= chunk_d;
       pipe_valid_q <= rd_o;
+      pipe_root_q  <= root_cap;
       pipe_stage_q <= stage_q;
       pipe_word_q  <= word_q;
       pipe_g_q     <= g_q;
@@ -418,17 +647,22 @@ module hnd_scl_ctrl
   end
 
   // Operand reads and PE writes
-  assign rd_root_o   = (stage_q == StageW'(n_log_q));
-  assign rd_fwd_o    = fwd_q;
-  assign rd_stage_o  = stage_q;
-  assign rd_word_o   = word_q;
-  assign ch_word_a_o = ChWordW8'(word_q);
-  assign ch_word_b_o = ChWordW8'(1 << (n_log_q - 4'd4)) + ChWordW8'(word_q);
-  assign wr_o        = pipe_valid_q && !abort_i;
-  assign wr_stage_o  = pipe_stage_q - StageW'(1);
-  assign wr_word_o   = pipe_word_q;
-  assign pe_g_o      = pipe_g_q;
-  assign upd_leaf_o  = leaf_q;
+  assign rd_root_o        = (stage_q == StageW'(n_log_q));
+  assign rd_fwd_o         = fwd_q;
+  assign rd_stage_o       = stage_q;
+  assign rd_word_o        = word_q;
+  assign ch_word_a_o      = ChWordW8'(word_q);
+  assign ch_word_b_o      = ChWordW8'(1 << (n_log_q - 4'd4)) + ChWordW8'(word_q);
+  assign wr_o             = pipe_valid_q && !pipe_root_q && !abort_i;
+  assign wr_stage_o       = pipe_stage_q - StageW'(1);
+  assign wr_word_o        = pipe_word_q;
+  assign pe_g_o           = pipe_g_q;
+  assign upd_pos_o        = leaf_q;
+  assign upd_stage_o      = node_stage_q;
+  assign node_stage_o     = node_stage_d;
+  assign node_class_o     = node_class_d;
+  assign node_cap_root_o  = pipe_root_q;
+  assign list_node_cost_o = (node_stage_q != '0);
 
   // Metric stop threshold from the mean channel magnitude
   logic [LlrW-2:0]    mean_q;
@@ -454,15 +688,29 @@ module hnd_scl_ctrl
   assign evt_o         = evt_q;
   assign res_cycles_o  = cycles_q;
 
+`ifdef DEBUG_CTRL
+  always_ff @(posedge clk_i) begin
+    if (state_q != StIdle)
+      $display("%0t st=%s pos=%0d stg=%0d g=%0d w=%0d nst=%0d ncl=%0d seqv=%0d rdy=%0d busy=%0d launch=%0d pv=%0d evt=%0d/%0d pl=%0d/%0d forks=%0d",
+               $time, state_q.name(), leaf_q, stage_q, g_q, word_q, node_stage_q, node_class_q, seq_valid_i,
+               node_ready_i, list_busy_i, list_launch_o, list_place_valid_i, evt_valid_q, hold_valid_q, launched_q, placed_q, node_forks_i);
+  end
+`endif
+
   `HND_ASSERT_HANDSHAKE(evt, evt_valid_o && !flush_o, evt_ready_i, evt_o)
-  `HND_ASSERT(a_start_clean, start_o |-> !evt_valid_q)
-  `HND_ASSERT(a_fork_with_event_room, (state_q == StFork && list_place_valid_i) |-> !evt_valid_q)
+  `HND_ASSERT(a_start_clean, start_o |-> (!evt_valid_q && !hold_valid_q))
+  `HND_ASSERT(a_push_room, evt_push |-> (evt_count != 2'd2 || (state_q == StEarly)))
+  `HND_ASSERT(a_hold_behind, hold_valid_q |-> evt_valid_q)
   `HND_ASSERT(a_final_in_final, final_valid_i |-> (state_q == StFinal || state_q == StIdle))
   `HND_ASSERT(a_stage_range,
               (state_q == StOp) |-> (stage_q >= StageW'(1) && stage_q <= StageW'(n_log_q)))
   `HND_ASSERT(a_n_range, (state_q != StIdle) |-> (n_log_q >= 4'(NMinLog) && n_log_q <= 4'(NMaxLog)))
-  `HND_ASSERT(a_info_current, (state_q == StLeaf) |-> (info_q == job_i.info_mask[leaf_q]))
+  `HND_ASSERT(a_info_current,
+              (!FastNodes && state_q == StLeaf) |-> (info_q == job_i.info_mask[leaf_q]))
+  `HND_ASSERT(a_plain_leaves, !FastNodes |-> (node_stage_q == '0))
+  `HND_ASSERT(a_seek_fast, (state_q == StSeek) |-> FastNodes)
   `HND_COVER(c_evt_stall, evt_valid_o && !evt_ready_i && !flush_o)
+  `HND_COVER(c_evt_hold, hold_valid_q)
   `HND_COVER(c_metric_stop, (state_q == StLeaf) && !list_busy_i && list_stop_i)
   `HND_COVER(c_crc_stop, (state_q == StLeaf) && failed_now)
   `HND_COVER(c_abort_decoding, abort_i && (state_q != StIdle))

@@ -1,16 +1,18 @@
 // Path list: metrics, candidate sort, slot placement and normalization
 //
-// A leaf launches one pass: the candidate metrics go straight into the sorter, and
-// three cycles later the survivors are placed and normalized in a single cycle, so a
-// new pass can follow every four cycles. A frozen leaf offers the bit-0 candidates
-// only, which keeps every path in its slot and just normalizes. The placement is
-// registered once more for the partial sums, the pointer tables and the CRC event.
+// A decision launches one pass with the two costs of every slot: the candidate metrics
+// go straight into the sorter, and three cycles later the survivors are placed and
+// normalized in a single cycle, so a new pass can follow every four cycles. A frozen
+// bit or Rate-0 node offers the bit-0 candidates only, which keeps every path in its
+// slot and just normalizes. The placement is registered once more for the partial
+// sums, the pointer tables and the CRC event.
 module hnd_scl_list
   import hnd_pkg::*;
 #(
     localparam int unsigned NumCands = 2 * ListSize,
     localparam int unsigned CandW = $clog2(NumCands),
-    localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4
+    localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4,
+    localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,10 +20,11 @@ module hnd_scl_list
     input logic init_i,
     input logic abort_i,
 
-    // Leaf pass
-    input logic                          launch_i,
-    input logic                          info_i,
-    input logic [ListSize-1:0][LlrW-1:0] leaf_llr_i,
+    // Decision pass
+    input logic                           launch_i,
+    input logic                           info_i,
+    input logic [ListSize-1:0][CostW-1:0] cost0_i,
+    input logic [ListSize-1:0][CostW-1:0] cost1_i,
 
     // Metric stop
     input logic               stop_en_i,
@@ -32,6 +35,11 @@ module hnd_scl_list
     output logic [ListSize-1:0]          active_o,
     output logic [ListSize-1:0][PmW-1:0] metric_o,
     output logic [NormSumW-1:0]          normsum_o,
+
+    // Placement in the cycle the list changes, for the node costs
+    output logic                           place_now_o,
+    output logic [ListSize-1:0][SlotW-1:0] place_now_src_o,
+    output logic [ListSize-1:0]            place_now_bit_o,
 
     // Placement, one cycle after the list changed
     output logic                           place_valid_o,
@@ -61,19 +69,18 @@ module hnd_scl_list
   logic [NumCands-1:0][PmW-1:0] cand_metric;
   logic [NumCands-1:0][PmW-1:0] cand_q;
 
-  function automatic logic [PmW-1:0] add_cost(logic [PmW-1:0] pm, logic [LlrW-1:0] llr,
-                                              logic bit_value);
-    logic [LlrW-1:0] mag;
-    logic [PmW:0]    sum;
-    mag = llr[LlrW-1] ? -llr : llr;
-    sum = {1'b0, pm} + ((bit_value != llr[LlrW-1]) ? (PmW + 1)'(mag) : '0);
-    return sum[PmW] ? PmW'(PmMax) : sum[PmW-1:0];
+  localparam int unsigned SumW = CostW + 1;
+
+  function automatic logic [PmW-1:0] add_cost(logic [PmW-1:0] pm, logic [CostW-1:0] cost);
+    logic [SumW-1:0] sum;
+    sum = SumW'(pm) + SumW'(cost);
+    return (sum > SumW'(PmMax)) ? PmW'(PmMax) : sum[PmW-1:0];
   endfunction
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
       for (int b = 0; b < 2; b++) begin
-        cand_metric[2*s+b] = add_cost(pm_q[s], leaf_llr_i[s], 1'(b));
+        cand_metric[2*s+b] = add_cost(pm_q[s], (b == 0) ? cost0_i[s] : cost1_i[s]);
         cand_active[2*s+b] = active_q[s] && (info_i || (b == 0));
       end
     end
@@ -218,6 +225,10 @@ module hnd_scl_list
   // Only the best survivor's metric is needed here
   logic unused_sort;
   assign unused_sort = ^{sort_active[ListSize-1:1], sort_index, sort_metric[ListSize-1:1]};
+
+  assign place_now_o     = place;
+  assign place_now_src_o = src_d;
+  assign place_now_bit_o = bit_d;
 
   assign busy_o    = pending_q;
   assign stop_o    = stop_q;

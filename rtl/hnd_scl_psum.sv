@@ -1,9 +1,11 @@
 // Partial sums: the left-child codeword of every stage, per path slot
 //
-// Each decided bit is folded straight into every stage whose left child holds it
-// (bit j of stage t takes u_i when j is a subset of i mod 2^t), and a stage restarts
-// at the first bit of a new left child. So a stage is complete as soon as its left
-// child ends, and a fork copies the parent's sums in the same update.
+// Each decided node is folded straight into every stage whose left child holds it. A
+// node of 2^s bits at position i adds its codeword bit j mod 2^s to bit j of stage t
+// when the bits of j above s are a subset of i mod 2^t, and a stage restarts at the
+// first node of a new left child. So a stage is complete as soon as its left child
+// ends, and a fork copies the parent's sums in the same update. A single bit is the
+// node with s = 0.
 module hnd_scl_psum
   import hnd_pkg::*;
 #(
@@ -21,11 +23,14 @@ module hnd_scl_psum
     input  logic [   WordW-1:0]              rd_word_i,
     output logic [ListSize-1:0][PeLanes-1:0] beta_o,
 
-    // Leaf update; slot p continues from slot upd_src_i[p]
-    input logic                            upd_i,
-    input logic [ NMaxLog-1:0]             upd_leaf_i,
-    input logic [ListSize-1:0][BlockW-1:0] upd_src_i,
-    input logic [ListSize-1:0]             upd_bit_i
+    // Node update; slot p continues from slot upd_src_i[p], and without upd_xor_i the
+    // sums only follow the slots
+    input logic                                        upd_i,
+    input logic                                        upd_xor_i,
+    input logic [ NMaxLog-1:0]                         upd_pos_i,
+    input logic [  StageW-1:0]                         upd_stage_i,
+    input logic [ListSize-1:0][BlockW-1:0]             upd_src_i,
+    input logic [ListSize-1:0][FastNodeMax-1:0]        upd_beta_i
 );
 
   logic [NumStages-1:0][ListSize-1:0][PeLanes-1:0] stage_beta;
@@ -39,20 +44,25 @@ module hnd_scl_psum
     logic [ListSize-1:0][Size-1:0] ps_q;
     logic [ListSize-1:0][Size-1:0] ps_d;
 
-    // Leaf position relative to this stage
+    // Node position relative to this stage
     logic                          left;
     logic                          restart;
     logic [    Size-1:0]           rows;
+    logic [ NMaxLog-1:0]           high;
 
-    assign left    = !upd_leaf_i[t];
-    assign restart = left && ((upd_leaf_i & Mask) == '0);
+    assign left    = upd_xor_i && !upd_pos_i[t] && (upd_stage_i <= StageW'(t));
+    assign restart = left && ((upd_pos_i & Mask) == '0);
+    assign high    = ~((NMaxLog'(1) << upd_stage_i) - NMaxLog'(1));
 
     always_comb begin
       for (int j = 0; j < Size; j++) begin
-        rows[j] = ((NMaxLog'(j) & ~upd_leaf_i & Mask) == '0) && left;
+        rows[j] = ((NMaxLog'(j) & ~upd_pos_i & Mask & high) == '0) && left;
       end
       for (int p = 0; p < ListSize; p++) begin
-        ps_d[p] = (restart ? '0 : ps_q[upd_src_i[p]]) ^ (upd_bit_i[p] ? rows : '0);
+        ps_d[p] = restart ? '0 : ps_q[upd_src_i[p]];
+        for (int j = 0; j < Size; j++) begin
+          ps_d[p][j] = ps_d[p][j] ^ (rows[j] && upd_beta_i[p][j%FastNodeMax]);
+        end
       end
     end
 

@@ -24,6 +24,8 @@ rtl/hnd_scl.sv
 rtl/hnd_scl_chbuf.sv
 rtl/hnd_scl_ctrl.sv
 rtl/hnd_scl_list.sv
+rtl/hnd_scl_node.sv
+rtl/hnd_scl_nodeseq.sv
 rtl/hnd_scl_llrmem.sv
 rtl/hnd_scl_pe.sv
 rtl/hnd_scl_psum.sv

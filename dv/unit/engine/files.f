@@ -10,6 +10,8 @@ rtl/hnd_scl_llrmem.sv
 rtl/hnd_scl_psum.sv
 rtl/hnd_scl_pe.sv
 rtl/hnd_scl_list.sv
+rtl/hnd_scl_nodeseq.sv
+rtl/hnd_scl_node.sv
 rtl/hnd_scl_ctrl.sv
 rtl/hnd_scl_result.sv
 rtl/hnd_scl.sv

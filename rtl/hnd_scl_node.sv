@@ -1,0 +1,406 @@
+// Fast-node datapath: node LLR capture, penalty sums, reliability order and fork costs
+//
+// The walk's last f or g before a fast node writes the node's LLRs, and we take them
+// from the PE outputs as they are written. Rate-0 and REP nodes only need the two
+// penalty sums per path, accumulated one PE word a cycle. Rate-1 and SPC nodes keep
+// all 32 LLRs, rank them by magnitude in three registered steps (pairwise compares,
+// rank counts, selection of the eight least reliable) and then hold each path's
+// order and hard decisions, which follow the slots at every fork. The costs of the
+// next fork are prepared per candidate, so the new slots have them on placement.
+module hnd_scl_node
+  import hnd_pkg::*;
+#(
+    localparam int unsigned PeLanes = ListSize,
+    localparam int unsigned StageW = $clog2(NMaxLog + 2),
+    localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
+    localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1),
+    localparam int unsigned PosW = $clog2(FastNodeMax),
+    localparam int unsigned MagW = LlrW - 1,
+    localparam int unsigned CountW = $clog2(FastNodeMax + 1),
+    localparam int unsigned ForkW = $clog2(ListSize + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Node set-up when the walk heads for it
+    input logic              begin_i,
+    input logic [StageW-1:0] stage_i,
+    input logic [       2:0] class_i,
+
+    // LLR capture from the PE writes or, at the root, from the channel operands
+    input logic                                       cap_i,
+    input logic                                       cap_root_i,
+    input logic [  StageW-1:0]                        cap_stage_i,
+    input logic [   WordW-1:0]                        cap_word_i,
+    input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_llr_i,
+    input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_a_i,
+    input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_b_i,
+
+    // Costs of the next decision
+    output logic                           ready_o,
+    output logic [   ForkW-1:0]            forks_o,
+    output logic [ListSize-1:0][CostW-1:0] cost0_o,
+    output logic [ListSize-1:0][CostW-1:0] cost1_o,
+
+    // List placement, in its own cycle and registered
+    input logic                           place_now_i,
+    input logic [ListSize-1:0][SlotW-1:0] place_now_src_i,
+    input logic [ListSize-1:0]            place_now_bit_i,
+    input logic                           place_i,
+    input logic [ListSize-1:0][SlotW-1:0] place_src_i,
+    input logic [ListSize-1:0]            place_bit_i,
+
+    // Decided node: codeword repeated to 32 bits, and the information bits in u order
+    output logic [ListSize-1:0][FastNodeMax-1:0] beta_o,
+    output logic [ListSize-1:0][FastNodeMax-1:0] info_o,
+    output logic [  CountW-1:0]                  info_count_o
+);
+
+  `include "hnd_assert.svh"
+
+  // The assertion macros use the reset in disable iff, which Verilator counts as a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam logic [2:0] ClsRate0 = 3'd2;
+  localparam logic [2:0] ClsRate1 = 3'd3;
+  localparam logic [2:0] ClsRep = 3'd4;
+  localparam logic [2:0] ClsSpc = 3'd5;
+
+  localparam int unsigned SortW = MagW + 1;
+  localparam int unsigned MaxWords = FastNodeMax / PeLanes;
+  localparam int unsigned WordCountW = $clog2(NMax / PeLanes + 1);
+
+  typedef struct packed {
+    logic [PosW-1:0] pos;
+    logic [MagW-1:0] mag;
+    logic            hard;
+  } entry_t;
+
+  function automatic logic [MagW-1:0] magnitude(logic [LlrW-1:0] llr);
+    return llr[LlrW-1] ? MagW'(-llr) : llr[MagW-1:0];
+  endfunction
+
+  // Node set-up
+  logic [     StageW-1:0] stage_q;
+  logic [            2:0] class_q;
+  logic [WordCountW-1:0] words_q;
+  logic [WordCountW-1:0] words_need;
+  logic [  FastNodeMax-1:0] lane_valid;
+  logic                   sorted_node;
+
+  assign words_need  = (stage_q <= StageW'(3)) ? WordCountW'(1) :
+      WordCountW'(1) << (stage_q - StageW'(3));
+  assign lane_valid  = (stage_q >= StageW'(PosW)) ? '1 :
+      FastNodeMax'((64'd1 << (1 << stage_q[2:0])) - 1);
+  assign sorted_node = (class_q == ClsRate1) || (class_q == ClsSpc);
+
+  // Capture
+  logic                                       take;
+  logic                                       cap_q;
+  logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_llr_q;
+  logic [ PeLanes-1:0]                        cap_lanes_q;
+  logic [ListSize-1:0][FastNodeMax-1:0][LlrW-1:0] alpha_q;
+
+  assign take = cap_i && (cap_root_i || (cap_stage_i == stage_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+      class_q <= '0;
+      words_q <= '0;
+      cap_q   <= 1'b0;
+    end else if (clear_i) begin
+      words_q <= '0;
+      cap_q   <= 1'b0;
+    end else begin
+      if (begin_i) begin
+        stage_q <= stage_i;
+        class_q <= class_i;
+        words_q <= '0;
+      end else if (take) begin
+        words_q <= words_q + (cap_root_i ? WordCountW'(2) : WordCountW'(1));
+      end
+      cap_q <= take && !cap_root_i && !begin_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      cap_llr_q   <= cap_llr_i;
+      cap_lanes_q <= lane_valid[PeLanes-1:0];
+      for (int s = 0; s < ListSize; s++) begin
+        for (int j = 0; j < PeLanes; j++) begin
+          if (cap_root_i) begin
+            alpha_q[s][PeLanes*32'(cap_word_i)+j] <= cap_a_i[s][j];
+            alpha_q[s][FastNodeMax/2+PeLanes*32'(cap_word_i)+j] <= cap_b_i[s][j];
+          end else if (32'(cap_word_i) < MaxWords) begin
+            alpha_q[s][PeLanes*32'(cap_word_i)+j] <= cap_llr_i[s][j];
+          end
+        end
+      end
+    end
+  end
+
+  // Penalty sums of Rate-0 and REP nodes
+  logic [ListSize-1:0][CostW-1:0] sum0_q;
+  logic [ListSize-1:0][CostW-1:0] sum1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (begin_i) begin
+      sum0_q <= '0;
+      sum1_q <= '0;
+    end else if (cap_q) begin
+      for (int s = 0; s < ListSize; s++) begin
+        logic [CostW-1:0] add0;
+        logic [CostW-1:0] add1;
+        add0 = '0;
+        add1 = '0;
+        for (int j = 0; j < PeLanes; j++) begin
+          if (cap_lanes_q[j] && cap_llr_q[s][j][LlrW-1]) begin
+            add0 = add0 + CostW'(magnitude(cap_llr_q[s][j]));
+          end
+          if (cap_lanes_q[j] && !cap_llr_q[s][j][LlrW-1]) begin
+            add1 = add1 + CostW'(magnitude(cap_llr_q[s][j]));
+          end
+        end
+        sum0_q[s] <= sum0_q[s] + add0;
+        sum1_q[s] <= sum1_q[s] + add1;
+      end
+    end
+  end
+
+  // Sort: pairwise compares, ranks, then the eight least reliable in order
+  logic                                                  all_in;
+  logic [2:0]                                            phase_q;
+  logic [ListSize-1:0][FastNodeMax-1:0][FastNodeMax-1:0] before_q;
+  logic [ListSize-1:0][FastNodeMax-1:0][PosW:0]          rank_q;
+  entry_t [ListSize-1:0][ListSize-1:0]                   order_q;
+
+  assign all_in = (words_q == words_need);
+
+  function automatic logic [SortW-1:0] sort_key(logic valid, logic [LlrW-1:0] llr);
+    return valid ? {1'b0, magnitude(llr)} : {1'b1, {MagW{1'b0}}};
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else if (clear_i || begin_i) begin
+      phase_q <= '0;
+    end else if (sorted_node && all_in && (phase_q != 3'd4)) begin
+      phase_q <= phase_q + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase_q == 3'd0) begin
+    for (int s = 0; s < ListSize; s++) begin
+      for (int i = 0; i < FastNodeMax; i++) begin
+        for (int j = 0; j < FastNodeMax; j++) begin
+          before_q[s][i][j] <= (j > i) && (sort_key(lane_valid[i], alpha_q[s][i]) <=
+                                           sort_key(lane_valid[j], alpha_q[s][j]));
+        end
+      end
+    end
+    end
+    if (phase_q == 3'd1) begin
+    for (int s = 0; s < ListSize; s++) begin
+      for (int i = 0; i < FastNodeMax; i++) begin
+        logic [PosW:0] rank;
+        rank = '0;
+        for (int j = 0; j < FastNodeMax; j++) begin
+          if (j < i) begin
+            rank = rank + (PosW + 1)'(before_q[s][j][i]);
+          end else if (j > i) begin
+            rank = rank + (PosW + 1)'(!before_q[s][i][j]);
+          end
+        end
+        rank_q[s][i] <= rank;
+      end
+    end
+    end
+  end
+
+  // Node state of every slot
+  entry_t [ListSize-1:0][ListSize-1:0] ord_q;
+  logic   [ListSize-1:0][FastNodeMax-1:0] beta_q;
+  logic   [ForkW-1:0]                   fork_q;
+  logic   [ForkW-1:0]                   fork_end;
+  logic   [ListSize-1:0][CostW-1:0]     cost0_q;
+  logic   [ListSize-1:0][CostW-1:0]     cost1_q;
+
+  assign fork_end = (class_q == ClsRate1) ?
+      ((stage_q >= StageW'(3)) ? ForkW'(ListSize - 1) : ForkW'(1 << stage_q)) :
+      ((stage_q >= StageW'(3)) ? ForkW'(ListSize) : ForkW'(1 << stage_q));
+
+  // Costs of deciding the entry e: the bit that keeps beta costs nothing
+  function automatic logic [1:0][CostW-1:0] fork_cost(logic spc, entry_t e, entry_t first,
+                                                       logic keep, logic at_hard);
+    logic [1:0][CostW-1:0] cost;
+    logic [CostW-1:0] flip;
+    if (!spc) begin
+      cost[0] = e.hard ? CostW'(e.mag) : '0;
+      cost[1] = e.hard ? '0 : CostW'(e.mag);
+    end else begin
+      flip = at_hard ? CostW'(e.mag) + CostW'(first.mag) : CostW'(e.mag) - CostW'(first.mag);
+      cost[0] = keep ? flip : '0;
+      cost[1] = keep ? '0 : flip;
+    end
+    return cost;
+  endfunction
+
+  // Order and initial costs from the ranks
+  entry_t [ListSize-1:0][ListSize-1:0]  order_d;
+  logic   [ListSize-1:0][FastNodeMax-1:0] hard_d;
+
+  always_comb begin
+    for (int s = 0; s < ListSize; s++) begin
+      for (int i = 0; i < FastNodeMax; i++) begin
+        hard_d[s][i] = lane_valid[i] && alpha_q[s][i][LlrW-1];
+      end
+      for (int r = 0; r < ListSize; r++) begin
+        order_d[s][r] = '0;
+        for (int i = 0; i < FastNodeMax; i++) begin
+          if (rank_q[s][i] == (PosW + 1)'(r)) begin
+            order_d[s][r].pos  = order_d[s][r].pos | PosW'(i);
+            order_d[s][r].mag  = order_d[s][r].mag | magnitude(alpha_q[s][i]);
+            order_d[s][r].hard = order_d[s][r].hard | alpha_q[s][i][LlrW-1];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase_q == 3'd2) begin
+      order_q <= order_d;
+    end
+  end
+
+  // Next-fork costs of the child of every candidate
+  logic [ListSize-1:0][1:0][1:0][CostW-1:0] next_cost;
+
+  always_comb begin
+    for (int s = 0; s < ListSize; s++) begin
+      entry_t cur;
+      entry_t nxt;
+      logic   flip;
+      cur = ord_q[s][fork_q[SlotW-1:0]];
+      nxt = ord_q[s][SlotW'(fork_q + ForkW'(1))];
+      for (int b = 0; b < 2; b++) begin
+        flip = (1'(b) != beta_q[s][cur.pos]);
+        next_cost[s][b] = fork_cost(class_q == ClsSpc, nxt, ord_q[s][0], beta_q[s][nxt.pos],
+                                    (beta_q[s][ord_q[s][0].pos] ^ flip) == ord_q[s][0].hard);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fork_q <= '0;
+    end else if (clear_i || begin_i) begin
+      fork_q <= '0;
+    end else if (phase_q == 3'd3) begin
+      fork_q <= (class_q == ClsSpc) ? ForkW'(1) : ForkW'(0);
+    end else if (place_i && sorted_node) begin
+      fork_q <= fork_q + ForkW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase_q == 3'd3) begin
+      // Initial state: hard decisions, SPC parity on the least reliable position
+      for (int s = 0; s < ListSize; s++) begin
+        logic odd;
+        logic [1:0][CostW-1:0] cost;
+        odd = ^hard_d[s];
+        ord_q[s]  <= order_q[s];
+        beta_q[s] <= hard_d[s];
+        if (class_q == ClsSpc) begin
+          beta_q[s][order_q[s][0].pos] <= hard_d[s][order_q[s][0].pos] ^ odd;
+          cost = fork_cost(1'b1, order_q[s][1], order_q[s][0], order_q[s][1].hard, !odd);
+          cost0_q[s] <= cost[0] + (odd ? CostW'(order_q[s][0].mag) : '0);
+          cost1_q[s] <= cost[1] + (odd ? CostW'(order_q[s][0].mag) : '0);
+        end else begin
+          cost = fork_cost(1'b0, order_q[s][0], order_q[s][0], 1'b0, 1'b0);
+          cost0_q[s] <= cost[0];
+          cost1_q[s] <= cost[1];
+        end
+      end
+    end else begin
+      if (place_now_i && sorted_node) begin
+        for (int f = 0; f < ListSize; f++) begin
+          cost0_q[f] <= next_cost[place_now_src_i[f]][place_now_bit_i[f]][0];
+          cost1_q[f] <= next_cost[place_now_src_i[f]][place_now_bit_i[f]][1];
+        end
+      end
+      if (place_i && sorted_node) begin
+        for (int f = 0; f < ListSize; f++) begin
+          logic [SlotW-1:0] src;
+          entry_t cur;
+          logic [FastNodeMax-1:0] beta;
+          src = place_src_i[f];
+          cur = ord_q[src][fork_q[SlotW-1:0]];
+          beta = beta_q[src];
+          if ((class_q == ClsSpc) && (beta[cur.pos] != place_bit_i[f])) begin
+            beta[ord_q[src][0].pos] = !beta[ord_q[src][0].pos];
+          end
+          beta[cur.pos] = place_bit_i[f];
+          beta_q[f] <= beta;
+          ord_q[f]  <= ord_q[src];
+        end
+      end
+    end
+  end
+
+  // Outputs
+  logic [ListSize-1:0][FastNodeMax-1:0] u;
+
+  always_comb begin
+    for (int s = 0; s < ListSize; s++) begin
+      u[s] = beta_q[s] & lane_valid;
+      for (int h = 1; h < FastNodeMax; h = h * 2) begin
+        if ((1 << stage_q) > h) begin
+          for (int i = 0; i < FastNodeMax; i++) begin
+            if ((i & h) == 0) begin
+              u[s][i] = u[s][i] ^ u[s][i+h];
+            end
+          end
+        end
+      end
+      info_o[s] = (class_q == ClsSpc) ? (u[s] >> 1) : u[s];
+      for (int i = 0; i < FastNodeMax; i++) begin
+        beta_o[s][i] = beta_q[s][i & ((1 << stage_q) - 1)];
+      end
+    end
+  end
+
+  assign info_count_o = CountW'(1 << stage_q) - CountW'(class_q == ClsSpc);
+
+  always_comb begin
+    ready_o = 1'b0;
+    cost0_o = cost0_q;
+    cost1_o = cost1_q;
+    forks_o = fork_end - ForkW'(class_q == ClsSpc);
+    if (!sorted_node) begin
+      ready_o = all_in && !cap_q;
+      cost0_o = sum0_q;
+      cost1_o = sum1_q;
+    end else begin
+      ready_o = (phase_q == 3'd4);
+    end
+  end
+
+  // Order state is data; the phase says when it is valid
+  logic unused_order;
+  assign unused_order = ^{order_q, ClsRate0, ClsRep};
+
+  `HND_ASSERT(a_root_small, (cap_i && cap_root_i) |-> (stage_q == StageW'($clog2(FastNodeMax))))
+  `HND_ASSERT(a_capture_count, take |-> (words_q < words_need))
+  `HND_ASSERT(a_fork_range, (place_i && sorted_node) |-> (fork_q < fork_end))
+  `HND_ASSERT(a_sorted_small, (sorted_node && all_in) |-> (stage_q <= StageW'($clog2(FastNodeMax))))
+  `HND_ASSERT(a_known, !$isunknown({clear_i, begin_i, cap_i, place_i, place_now_i, phase_q}))
+
+endmodule
