@@ -299,6 +299,7 @@ module tb_engine;
                  r.cycles, cycle - j.load_cycle);
       end
       void'(inflight.pop_front());
+      done_jobs++;
       last_progress = cycle;
     end
   endfunction
@@ -342,7 +343,9 @@ module tb_engine;
   logic            ld_buf;
   int unsigned     ld_word;
   bit              stalled = 0;
-  longint unsigned reset_at          [$];
+  int unsigned     reset_after       [$];
+  longint unsigned reset_cycle = 0;
+  int unsigned     done_jobs = 0;
 
   function automatic bit chance(int unsigned per_mille);
     return $urandom_range(0, 999) < per_mille;
@@ -384,8 +387,13 @@ module tb_engine;
       res_ready = ($urandom_range(0, 99) < ready_pct);
 
       // Reset in mid-traffic
-      if (reset_at.size() != 0 && cycle >= reset_at[0]) begin
-        void'(reset_at.pop_front());
+      // A reset goes off a short random time after its share of the jobs has finished
+      if (reset_after.size() != 0 && reset_cycle == 0 && done_jobs >= reset_after[0]) begin
+        reset_cycle = cycle + longint'($urandom_range(1, 600));
+      end
+      if (reset_cycle != 0 && cycle >= reset_cycle) begin
+        void'(reset_after.pop_front());
+        reset_cycle = 0;
         rst_n = 1'b0;
         resets_done++;
         requeue(0);
@@ -511,7 +519,7 @@ module tb_engine;
 
     // Resets spread over the run
     for (int i = 1; i <= int'(resets); i++) begin
-      reset_at.push_back(longint'(i) * 4000 * num_jobs / (resets + 1));
+      reset_after.push_back(i * num_jobs / (resets + 1));
     end
 
     repeat (3) @(negedge clk);
