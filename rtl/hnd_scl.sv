@@ -156,6 +156,9 @@ module hnd_scl
   logic       [InfoCountW-1:0]          node_info_count;
   logic       [ListSize-1:0][CostW-1:0] node_cost0;
   logic       [ListSize-1:0][CostW-1:0] node_cost1;
+  logic       [ListSize-1:0][1:0][1:0][CostW-1:0] node_next_cost;
+  logic                                 list_chain;
+  logic                                 list_chained;
   logic                                 stop_en;
   logic       [ ThreshW-1:0]            stop_thresh;
   logic                                 rd;
@@ -215,6 +218,8 @@ module hnd_scl
       .list_launch_o     (list_launch),
       .list_info_o       (list_info),
       .list_node_cost_o  (list_node_cost),
+      .list_chain_o      (list_chain),
+      .list_chained_i    (list_chained),
       .seq_valid_i       (seq_valid),
       .seq_stage_i       (seq_stage),
       .seq_class_i       (seq_class),
@@ -379,6 +384,7 @@ module hnd_scl
         .forks_o        (node_forks),
         .cost0_o        (node_cost0),
         .cost1_o        (node_cost1),
+        .next_cost_o    (node_next_cost),
         .place_now_i    (list_place_now),
         .place_now_src_i(list_place_now_src),
         .place_now_bit_i(list_place_now_bit),
@@ -397,12 +403,13 @@ module hnd_scl
     assign node_forks      = '0;
     assign node_cost0      = '0;
     assign node_cost1      = '0;
+    assign node_next_cost  = '0;
     assign node_beta       = '0;
     assign node_info       = '0;
     assign node_info_count = '0;
 
     logic unused_node;
-    assign unused_node = ^{seq_pop, node_begin, node_stage, node_class, node_cap_root,
+    assign unused_node = ^{seq_pop, list_chain, list_chained, node_begin, node_stage, node_class, node_cap_root,
                            list_place_now, list_place_now_src, list_place_now_bit};
   end
 
@@ -416,6 +423,9 @@ module hnd_scl
       .info_i       (list_info),
       .cost0_i      (cost0),
       .cost1_i      (cost1),
+      .chain_i      (list_chain),
+      .next_cost_i  (node_next_cost),
+      .chained_o    (list_chained),
       .stop_en_i    (stop_en),
       .stop_thresh_i(stop_thresh),
       .busy_o       (list_busy),

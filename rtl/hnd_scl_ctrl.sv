@@ -48,6 +48,8 @@ module hnd_scl_ctrl
     output logic                           list_launch_o,
     output logic                           list_info_o,
     output logic                           list_node_cost_o,
+    output logic                           list_chain_o,
+    input  logic                           list_chained_i,
     output logic                           stop_en_o,
     output logic [ ThreshW-1:0]            stop_thresh_o,
 
@@ -438,6 +440,9 @@ module hnd_scl_ctrl
           evt_new.parent = list_place_src_i;
           placed_d = placed_q + ForkW'(1);
         end
+        if (list_chained_i) begin
+          launched_d = launched_q + ForkW'(1);
+        end
         if (placed_d == node_forks_i) begin
           chunk_d = '0;
           state_d = StBits;
@@ -663,6 +668,8 @@ module hnd_scl_ctrl
   assign node_class_o     = node_class_d;
   assign node_cap_root_o  = pipe_root_q;
   assign list_node_cost_o = (node_stage_q != '0);
+  assign list_chain_o     = FastNodes && (state_q == StNodeFork) && (launched_q != node_forks_i) &&
+      (evt_count == '0) && !failed_now && !abort_i;
 
   // Metric stop threshold from the mean channel magnitude
   logic [LlrW-2:0]    mean_q;

@@ -4,8 +4,11 @@
 // go straight into the sorter, and three cycles later the survivors are placed and
 // normalized in a single cycle, so a new pass can follow every four cycles. A frozen
 // bit or Rate-0 node offers the bit-0 candidates only, which keeps every path in its
-// slot and just normalizes. The placement is registered once more for the partial
-// sums, the pointer tables and the CRC event.
+// slot and just normalizes. Inside a Rate-1 or SPC node the next fork is launched in
+// the placement cycle itself: the metrics of every candidate's child for the next
+// fork are prepared one cycle ahead, so placement only selects them and a fork
+// takes three cycles. The placement is registered once more for the partial sums,
+// the pointer tables and the CRC event.
 module hnd_scl_list
   import hnd_pkg::*;
 #(
@@ -25,6 +28,11 @@ module hnd_scl_list
     input logic                           info_i,
     input logic [ListSize-1:0][CostW-1:0] cost0_i,
     input logic [ListSize-1:0][CostW-1:0] cost1_i,
+
+    // Next fork of a node, launched on placement: costs of each candidate's child
+    input  logic                                    chain_i,
+    input  logic [ListSize-1:0][1:0][1:0][CostW-1:0] next_cost_i,
+    output logic                                    chained_o,
 
     // Metric stop
     input logic               stop_en_i,
@@ -99,9 +107,9 @@ module hnd_scl_list
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (abort_i || init_i),
-      .valid_i     (launch_i),
-      .active_i    (cand_active),
-      .metric_i    (cand_metric),
+      .valid_i     (launch_i || chain),
+      .active_i    (chain ? chain_active : cand_active),
+      .metric_i    (chain ? chain_metric : cand_metric),
       .valid_o     (sort_valid),
       .out_active_o(sort_active),
       .out_index_o (sort_index),
@@ -127,6 +135,31 @@ module hnd_scl_list
 
   assign place = sort_valid && pending_q && !abort_i && !init_i;
   assign best  = sort_metric[0];
+
+  // Child metrics of every candidate for a chained fork, normalized ahead of the sort
+  logic [     PmW-1:0]               low_q;
+  logic [NumCands-1:0][1:0][PmW-1:0] child_q;
+  logic [     PmW-1:0]               low_d;
+
+  always_comb begin
+    logic [PmW-1:0] low;
+    low = '1;
+    for (int k = 0; k < NumCands; k++) begin
+      if (active_q[k/2] && cand_q[k] < low) begin
+        low = cand_q[k];
+      end
+    end
+    low_d = low;
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_q <= low_d;
+    for (int k = 0; k < NumCands; k++) begin
+      for (int b = 0; b < 2; b++) begin
+        child_q[k][b] <= add_cost(cand_q[k] - low_q, next_cost_i[k/2][k%2][b]);
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
@@ -168,6 +201,23 @@ module hnd_scl_list
       end
     end
   end
+
+  // Chained launch
+  logic                         chain;
+  logic [NumCands-1:0]          chain_active;
+  logic [NumCands-1:0][PmW-1:0] chain_metric;
+
+  always_comb begin
+    for (int f = 0; f < ListSize; f++) begin
+      for (int b = 0; b < 2; b++) begin
+        chain_active[2*f+b] = keep[f] || child[f];
+        chain_metric[2*f+b] = child_q[{src_d[f], bit_d[f]}][b];
+      end
+    end
+  end
+
+  assign chain     = place && chain_i && !stop_d;
+  assign chained_o = chain;
 
   always_comb begin
     active_d  = active_q;
@@ -212,6 +262,8 @@ module hnd_scl_list
       if (launch_i) begin
         pending_q <= 1'b1;
         cand_q    <= cand_metric;
+      end else if (chain) begin
+        cand_q <= chain_metric;
       end else if (place) begin
         pending_q <= 1'b0;
       end
@@ -238,7 +290,8 @@ module hnd_scl_list
 
   // One pass at a time, on a list with at least one path
   // Launch to placement in three cycles, so a new pass can start every four
-  `HND_ASSERT(a_place_latency, place |-> $past(launch_i, 3))
+  `HND_ASSERT(a_place_latency, place |-> $past(launch_i || chain, 3))
+  `HND_ASSERT(a_low_is_best, chain |-> (low_q == best))
   `HND_ASSERT(a_one_pass, launch_i |-> !pending_q)
   `HND_ASSERT(a_launch_live, launch_i |-> (active_q != '0))
   `HND_ASSERT(a_result_expected, (sort_valid && !init_i && !abort_i) |-> pending_q)

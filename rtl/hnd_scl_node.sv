@@ -42,6 +42,7 @@ module hnd_scl_node
     output logic [   ForkW-1:0]            forks_o,
     output logic [ListSize-1:0][CostW-1:0] cost0_o,
     output logic [ListSize-1:0][CostW-1:0] cost1_o,
+    output logic [ListSize-1:0][1:0][1:0][CostW-1:0] next_cost_o,
 
     // List placement, in its own cycle and registered
     input logic                           place_now_i,
@@ -376,6 +377,8 @@ module hnd_scl_node
       end
     end
   end
+
+  assign next_cost_o = next_cost;
 
   assign info_count_o = CountW'(1 << stage_q) - CountW'(class_q == ClsSpc);
 
