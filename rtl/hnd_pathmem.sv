@@ -89,7 +89,13 @@ module hnd_pathmem
       a_stage_range,
       (wr_i |-> (wr_stage_i < StageW'(NumStages))) and(rd_i |-> (rd_stage_i < StageW'(NumStages))))
   `HND_ASSERT(a_writers_live, wr_i |-> ((wr_mask_i & ~live_i) == '0))
-  `HND_ASSERT(a_no_read_of_written_stage, (rd_i && wr_i) |-> (rd_stage_i != wr_stage_i))
+  // A read of the stage being written must find every writer's pointer already set,
+  // which holds after the first word of a multi-word op
+  for (genvar s = 0; s < NumSlots; s++) begin : gen_read_write
+    `HND_ASSERT(a_read_of_written_stage,
+                (rd_i && wr_i && (rd_stage_i == wr_stage_i) && wr_mask_i[s]) |->
+                (ptr_q[s][wr_stage_i] == BlockW'(s)))
+  end
 
   // A block overwritten for its owner is read by no other live path afterwards: every
   // live path that points at it rewrites the same stage in the same write.

@@ -352,6 +352,12 @@ module hnd_scl_ctrl
           g_d     = 1'b0;
           word_d  = '0;
           fwd_d   = 1'b1;
+        end else if (word_q == last_word && stage_q >= StageW'(ChainStage + 2) && !node_below) begin
+          // With four or more words the next f reads only words written at least a
+          // cycle ago, so it follows without a drain
+          stage_d = stage_q - StageW'(1);
+          g_d     = 1'b0;
+          word_d  = '0;
         end else if (word_q == last_word) begin
           state_d = StDrain;
         end else begin

@@ -172,12 +172,12 @@ module hnd_scl_node
     end
   end
 
-  // Sort: pairwise compares, ranks, then the eight least reliable in order
+  // Sort: pairwise compares, ranks, then the eight least reliable in order straight
+  // into the node state
   logic                                                  all_in;
   logic [2:0]                                            phase_q;
   logic [ListSize-1:0][FastNodeMax-1:0][FastNodeMax-1:0] before_q;
   logic [ListSize-1:0][FastNodeMax-1:0][PosW:0]          rank_q;
-  entry_t [ListSize-1:0][ListSize-1:0]                   order_q;
 
   assign all_in = (words_q == words_need);
 
@@ -190,7 +190,7 @@ module hnd_scl_node
       phase_q <= '0;
     end else if (clear_i || begin_i) begin
       phase_q <= '0;
-    end else if (sorted_node && all_in && (phase_q != 3'd4)) begin
+    end else if (sorted_node && all_in && (phase_q != 3'd3)) begin
       phase_q <= phase_q + 3'd1;
     end
   end
@@ -274,12 +274,6 @@ module hnd_scl_node
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (phase_q == 3'd2) begin
-      order_q <= order_d;
-    end
-  end
-
   // Next-fork costs of the child of every candidate
   logic [ListSize-1:0][1:0][1:0][CostW-1:0] next_cost;
 
@@ -303,7 +297,7 @@ module hnd_scl_node
       fork_q <= '0;
     end else if (clear_i || begin_i) begin
       fork_q <= '0;
-    end else if (phase_q == 3'd3) begin
+    end else if (phase_q == 3'd2) begin
       fork_q <= (class_q == ClsSpc) ? ForkW'(1) : ForkW'(0);
     end else if (place_i && sorted_node) begin
       fork_q <= fork_q + ForkW'(1);
@@ -311,21 +305,21 @@ module hnd_scl_node
   end
 
   always_ff @(posedge clk_i) begin
-    if (phase_q == 3'd3) begin
+    if (phase_q == 3'd2) begin
       // Initial state: hard decisions, SPC parity on the least reliable position
       for (int s = 0; s < ListSize; s++) begin
         logic odd;
         logic [1:0][CostW-1:0] cost;
         odd = ^hard_d[s];
-        ord_q[s]  <= order_q[s];
+        ord_q[s]  <= order_d[s];
         beta_q[s] <= hard_d[s];
         if (class_q == ClsSpc) begin
-          beta_q[s][order_q[s][0].pos] <= hard_d[s][order_q[s][0].pos] ^ odd;
-          cost = fork_cost(1'b1, order_q[s][1], order_q[s][0], order_q[s][1].hard, !odd);
-          cost0_q[s] <= cost[0] + (odd ? CostW'(order_q[s][0].mag) : '0);
-          cost1_q[s] <= cost[1] + (odd ? CostW'(order_q[s][0].mag) : '0);
+          beta_q[s][order_d[s][0].pos] <= hard_d[s][order_d[s][0].pos] ^ odd;
+          cost = fork_cost(1'b1, order_d[s][1], order_d[s][0], order_d[s][1].hard, !odd);
+          cost0_q[s] <= cost[0] + (odd ? CostW'(order_d[s][0].mag) : '0);
+          cost1_q[s] <= cost[1] + (odd ? CostW'(order_d[s][0].mag) : '0);
         end else begin
-          cost = fork_cost(1'b0, order_q[s][0], order_q[s][0], 1'b0, 1'b0);
+          cost = fork_cost(1'b0, order_d[s][0], order_d[s][0], 1'b0, 1'b0);
           cost0_q[s] <= cost[0];
           cost1_q[s] <= cost[1];
         end
@@ -392,13 +386,12 @@ module hnd_scl_node
       cost0_o = sum0_q;
       cost1_o = sum1_q;
     end else begin
-      ready_o = (phase_q == 3'd4);
+      ready_o = (phase_q == 3'd3);
     end
   end
 
-  // Order state is data; the phase says when it is valid
-  logic unused_order;
-  assign unused_order = ^{order_q, ClsRate0, ClsRep};
+  logic unused_class;
+  assign unused_class = ^{ClsRate0, ClsRep};
 
   `HND_ASSERT(a_root_small, (cap_i && cap_root_i) |-> (stage_q == StageW'($clog2(FastNodeMax))))
   `HND_ASSERT(a_capture_count, take |-> (words_q < words_need))
