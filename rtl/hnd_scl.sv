@@ -126,72 +126,76 @@ module hnd_scl
   );
 
   // Controller
-  logic                                 list_busy;
-  logic                                 list_stop;
-  logic       [ListSize-1:0]            list_active;
-  logic       [ListSize-1:0][  PmW-1:0] list_metric;
-  logic       [NormSumW-1:0]            list_normsum;
-  logic                                 list_place_valid;
-  logic       [ListSize-1:0][SlotW-1:0] list_place_src;
-  logic       [ListSize-1:0]            list_place_bit;
-  logic                                 list_init;
-  logic                                 list_launch;
-  logic                                 list_info;
-  logic                                 list_node_cost;
-  logic                                 list_place_now;
-  logic       [ListSize-1:0][SlotW-1:0] list_place_now_src;
-  logic       [ListSize-1:0]            list_place_now_bit;
-  logic                                 seq_valid;
-  logic       [  StageW-1:0]            seq_stage;
-  logic       [         2:0]            seq_class;
-  logic                                 seq_pop;
-  logic                                 node_begin;
-  logic       [  StageW-1:0]            node_stage;
-  logic       [         2:0]            node_class;
-  logic                                 node_cap_root;
-  logic                                 node_ready;
-  logic       [   ForkW-1:0]            node_forks;
-  logic       [ListSize-1:0][FastNodeMax-1:0] node_beta;
-  logic       [ListSize-1:0][FastNodeMax-1:0] node_info;
-  logic       [InfoCountW-1:0]          node_info_count;
-  logic       [ListSize-1:0][CostW-1:0] node_cost0;
-  logic       [ListSize-1:0][CostW-1:0] node_cost1;
-  logic       [ListSize-1:0][1:0][1:0][CostW-1:0] node_next_cost;
-  logic                                 list_chain;
-  logic                                 list_chained;
-  logic                                 stop_en;
-  logic       [ ThreshW-1:0]            stop_thresh;
-  logic                                 rd;
-  logic                                 rd_root;
-  logic                                 rd_fwd;
-  logic       [  StageW-1:0]            rd_stage;
-  logic       [   WordW-1:0]            rd_word;
-  logic                                 pe_g;
-  logic                                 wr;
-  logic       [  StageW-1:0]            wr_stage;
-  logic       [   WordW-1:0]            wr_word;
-  logic                                 path_fork;
-  logic                                 upd;
-  logic                                 upd_xor;
-  logic       [ NMaxLog-1:0]            upd_pos;
-  logic       [  StageW-1:0]            upd_stage;
-  logic       [ListSize-1:0][SlotW-1:0] upd_src;
-  logic       [ListSize-1:0][FastNodeMax-1:0] upd_beta;
-  logic                                 crc_flush;
-  logic                                 crc_et_enable;
-  logic                                 crc_evt_valid;
-  logic                                 crc_evt_ready;
-  crc_evt_t                             crc_evt;
-  logic                                 crc_all_failed;
-  logic       [ListSize-1:0]            crc_failed;
-  logic                                 crc_final_valid;
-  logic                                 crc_final_ready;
-  crc_final_t                           crc_final;
-  logic                                 crc_idle;
-  logic                                 res_free;
-  logic                                 res_load;
-  logic                                 res_early;
-  logic       [  CycleW-1:0]            res_cycles;
+  logic                                                         list_busy;
+  logic                                                         list_stop;
+  logic       [  ListSize-1:0]                                  list_active;
+  logic       [  ListSize-1:0][        PmW-1:0]                 list_metric;
+  logic       [  NormSumW-1:0]                                  list_normsum;
+  logic                                                         list_place_valid;
+  logic       [  ListSize-1:0][      SlotW-1:0]                 list_place_src;
+  logic       [  ListSize-1:0]                                  list_place_bit;
+  logic                                                         list_init;
+  logic                                                         list_launch;
+  logic                                                         list_info;
+  logic                                                         list_node_cost;
+  logic                                                         list_prev_cost;
+  logic                                                         node_forking;
+  logic                                                         node_detach;
+  logic [ListSize-1:0][CostW-1:0]                               node_prev_cost0;
+  logic                                                         list_place_now;
+  logic       [  ListSize-1:0][      SlotW-1:0]                 list_place_now_src;
+  logic       [  ListSize-1:0]                                  list_place_now_bit;
+  logic                                                         seq_valid;
+  logic       [    StageW-1:0]                                  seq_stage;
+  logic       [           2:0]                                  seq_class;
+  logic                                                         seq_pop;
+  logic                                                         node_begin;
+  logic       [    StageW-1:0]                                  node_stage;
+  logic       [           2:0]                                  node_class;
+  logic                                                         node_cap_root;
+  logic                                                         node_ready;
+  logic       [     ForkW-1:0]                                  node_forks;
+  logic       [  ListSize-1:0][FastNodeMax-1:0]                 node_beta;
+  logic       [  ListSize-1:0][FastNodeMax-1:0]                 node_info;
+  logic       [InfoCountW-1:0]                                  node_info_count;
+  logic       [  ListSize-1:0][      CostW-1:0]                 node_cost0;
+  logic       [  ListSize-1:0][      CostW-1:0]                 node_cost1;
+  logic       [  ListSize-1:0][            1:0][1:0][CostW-1:0] node_next_cost;
+  logic                                                         list_chain;
+  logic                                                         list_chained;
+  logic                                                         stop_en;
+  logic       [   ThreshW-1:0]                                  stop_thresh;
+  logic                                                         rd;
+  logic                                                         rd_root;
+  logic                                                         rd_fwd;
+  logic       [    StageW-1:0]                                  rd_stage;
+  logic       [     WordW-1:0]                                  rd_word;
+  logic                                                         pe_g;
+  logic                                                         wr;
+  logic       [    StageW-1:0]                                  wr_stage;
+  logic       [     WordW-1:0]                                  wr_word;
+  logic                                                         path_fork;
+  logic                                                         upd;
+  logic                                                         upd_xor;
+  logic       [   NMaxLog-1:0]                                  upd_pos;
+  logic       [    StageW-1:0]                                  upd_stage;
+  logic       [  ListSize-1:0][      SlotW-1:0]                 upd_src;
+  logic       [  ListSize-1:0][FastNodeMax-1:0]                 upd_beta;
+  logic                                                         crc_flush;
+  logic                                                         crc_et_enable;
+  logic                                                         crc_evt_valid;
+  logic                                                         crc_evt_ready;
+  crc_evt_t                                                     crc_evt;
+  logic                                                         crc_all_failed;
+  logic       [  ListSize-1:0]                                  crc_failed;
+  logic                                                         crc_final_valid;
+  logic                                                         crc_final_ready;
+  crc_final_t                                                   crc_final;
+  logic                                                         crc_idle;
+  logic                                                         res_free;
+  logic                                                         res_load;
+  logic                                                         res_early;
+  logic       [    CycleW-1:0]                                  res_cycles;
 
   hnd_scl_ctrl #(
       .EarlyTerm(EarlyTerm),
@@ -218,6 +222,9 @@ module hnd_scl
       .list_launch_o     (list_launch),
       .list_info_o       (list_info),
       .list_node_cost_o  (list_node_cost),
+      .list_prev_cost_o  (list_prev_cost),
+      .node_forking_o    (node_forking),
+      .node_detach_o     (node_detach),
       .list_chain_o      (list_chain),
       .list_chained_i    (list_chained),
       .seq_valid_i       (seq_valid),
@@ -313,11 +320,11 @@ module hnd_scl
   );
 
   hnd_scl_psum u_psum (
-      .clk_i     (clk_i),
-      .rd_i      (rd),
-      .rd_stage_i(rd_stage),
-      .rd_word_i (rd_word),
-      .beta_o    (pe_beta),
+      .clk_i      (clk_i),
+      .rd_i       (rd),
+      .rd_stage_i (rd_stage),
+      .rd_word_i  (rd_word),
+      .beta_o     (pe_beta),
       .upd_i      (upd),
       .upd_xor_i  (upd_xor),
       .upd_pos_i  (upd_pos),
@@ -347,6 +354,9 @@ module hnd_scl
       if (list_node_cost) begin
         cost0[s] = node_cost0[s];
         cost1[s] = node_cost1[s];
+      end
+      if (list_prev_cost) begin
+        cost0[s] = node_prev_cost0[s];
       end
     end
   end
@@ -385,10 +395,12 @@ module hnd_scl
         .cost0_o        (node_cost0),
         .cost1_o        (node_cost1),
         .next_cost_o    (node_next_cost),
-        .place_now_i    (list_place_now),
+        .detach_i       (node_detach),
+        .prev_cost0_o   (node_prev_cost0),
+        .place_now_i    (list_place_now && node_forking),
         .place_now_src_i(list_place_now_src),
         .place_now_bit_i(list_place_now_bit),
-        .place_i        (list_place_valid),
+        .place_i        (list_place_valid && node_forking),
         .place_src_i    (list_place_src),
         .place_bit_i    (list_place_bit),
         .beta_o         (node_beta),
@@ -404,41 +416,42 @@ module hnd_scl
     assign node_cost0      = '0;
     assign node_cost1      = '0;
     assign node_next_cost  = '0;
+    assign node_prev_cost0 = '0;
     assign node_beta       = '0;
     assign node_info       = '0;
     assign node_info_count = '0;
 
     logic unused_node;
-    assign unused_node = ^{seq_pop, list_chain, list_chained, node_begin, node_stage, node_class, node_cap_root,
+    assign unused_node = ^{seq_pop, list_chain, list_prev_cost, node_forking, node_detach, list_chained, node_begin, node_stage, node_class, node_cap_root,
                            list_place_now, list_place_now_src, list_place_now_bit};
   end
 
   // Path list
   hnd_scl_list u_list (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_i       (list_init),
-      .abort_i      (abort_i),
-      .launch_i     (list_launch),
-      .info_i       (list_info),
-      .cost0_i      (cost0),
-      .cost1_i      (cost1),
-      .chain_i      (list_chain),
-      .next_cost_i  (node_next_cost),
-      .chained_o    (list_chained),
-      .stop_en_i    (stop_en),
-      .stop_thresh_i(stop_thresh),
-      .busy_o       (list_busy),
-      .stop_o       (list_stop),
-      .active_o     (list_active),
-      .metric_o     (list_metric),
-      .normsum_o    (list_normsum),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_i         (list_init),
+      .abort_i        (abort_i),
+      .launch_i       (list_launch),
+      .info_i         (list_info),
+      .cost0_i        (cost0),
+      .cost1_i        (cost1),
+      .chain_i        (list_chain),
+      .next_cost_i    (node_next_cost),
+      .chained_o      (list_chained),
+      .stop_en_i      (stop_en),
+      .stop_thresh_i  (stop_thresh),
+      .busy_o         (list_busy),
+      .stop_o         (list_stop),
+      .active_o       (list_active),
+      .metric_o       (list_metric),
+      .normsum_o      (list_normsum),
       .place_now_o    (list_place_now),
       .place_now_src_o(list_place_now_src),
       .place_now_bit_o(list_place_now_bit),
-      .place_valid_o(list_place_valid),
-      .place_src_o  (list_place_src),
-      .place_bit_o  (list_place_bit)
+      .place_valid_o  (list_place_valid),
+      .place_src_o    (list_place_src),
+      .place_bit_o    (list_place_bit)
   );
 
   // CRC checks

@@ -48,25 +48,28 @@ module hnd_scl_ctrl
     output logic                           list_launch_o,
     output logic                           list_info_o,
     output logic                           list_node_cost_o,
+    output logic                           list_prev_cost_o,
+    output logic                           node_forking_o,
+    output logic                           node_detach_o,
     output logic                           list_chain_o,
     input  logic                           list_chained_i,
     output logic                           stop_en_o,
     output logic [ ThreshW-1:0]            stop_thresh_o,
 
     // Node sequence and fast-node datapath
-    input  logic                                      seq_valid_i,
-    input  logic [  StageW-1:0]                       seq_stage_i,
-    input  logic [       2:0]                         seq_class_i,
-    output logic                                      seq_pop_o,
-    output logic                                      node_begin_o,
-    output logic [  StageW-1:0]                       node_stage_o,
-    output logic [       2:0]                         node_class_o,
-    output logic                                      node_cap_root_o,
-    input  logic                                      node_ready_i,
-    input  logic [   ForkW-1:0]                       node_forks_i,
-    input  logic [ListSize-1:0][FastNodeMax-1:0]      node_beta_i,
-    input  logic [ListSize-1:0][FastNodeMax-1:0]      node_info_i,
-    input  logic [InfoCountW-1:0]                     node_info_count_i,
+    input  logic                                   seq_valid_i,
+    input  logic [    StageW-1:0]                  seq_stage_i,
+    input  logic [           2:0]                  seq_class_i,
+    output logic                                   seq_pop_o,
+    output logic                                   node_begin_o,
+    output logic [    StageW-1:0]                  node_stage_o,
+    output logic [           2:0]                  node_class_o,
+    output logic                                   node_cap_root_o,
+    input  logic                                   node_ready_i,
+    input  logic [     ForkW-1:0]                  node_forks_i,
+    input  logic [  ListSize-1:0][FastNodeMax-1:0] node_beta_i,
+    input  logic [  ListSize-1:0][FastNodeMax-1:0] node_info_i,
+    input  logic [InfoCountW-1:0]                  node_info_count_i,
 
     // Operand reads
     output logic                rd_o,
@@ -209,14 +212,19 @@ module hnd_scl_ctrl
   logic                   node_below;
   logic                   stopped;
   logic                   walk_on;
+  logic                   r0_pend_q;
+  logic                   r0_pend_d;
+  logic                   r0_wait_q;
+  logic                   r0_wait_d;
+  logic                   r0_launch;
 
-  assign next_pos    = {1'b0, leaf_q} + ((NMaxLog + 1)'(1) << node_stage_q);
-  assign last_node   = (next_pos == ((NMaxLog + 1)'(1) << n_log_q));
-  assign next_leaf   = next_pos[NMaxLog-1:0];
-  assign last_word   = (stage_q >= StageW'(4)) ? WordW'((1 << (stage_q - StageW'(4))) - 1) : '0;
-  assign leaf_info   = FastNodes ? (node_class_q == ClsInfo) : info_q;
-  assign list_info_o = leaf_info || (node_class_q == ClsRep) || (node_class_q == ClsRate1) ||
-      (node_class_q == ClsSpc);
+  assign next_pos = {1'b0, leaf_q} + ((NMaxLog + 1)'(1) << node_stage_q);
+  assign last_node = (next_pos == ((NMaxLog + 1)'(1) << n_log_q));
+  assign next_leaf = next_pos[NMaxLog-1:0];
+  assign last_word = (stage_q >= StageW'(4)) ? WordW'((1 << (stage_q - StageW'(4))) - 1) : '0;
+  assign leaf_info = FastNodes ? (node_class_q == ClsInfo) : info_q;
+  assign list_info_o = !r0_launch && (leaf_info || (node_class_q == ClsRep) || (node_class_q == ClsRate1) ||
+      (node_class_q == ClsSpc));
 
   // The decoder does not depend on the rate-matching mode
   logic unused_mode;
@@ -253,41 +261,43 @@ module hnd_scl_ctrl
   endfunction
 
   always_comb begin
-    state_d       = state_q;
-    n_log_d       = n_log_q;
-    leaf_d        = leaf_q;
-    stage_d       = stage_q;
-    g_d           = g_q;
-    word_d        = word_q;
-    et_d          = et_q;
-    mstop_d       = mstop_q;
-    flush_d       = 1'b0;
-    fwd_d         = 1'b0;
-    node_stage_d  = node_stage_q;
-    node_class_d  = node_class_q;
-    launched_d    = launched_q;
-    placed_d      = placed_q;
-    chunk_d       = chunk_q;
+    state_d = state_q;
+    n_log_d = n_log_q;
+    leaf_d = leaf_q;
+    stage_d = stage_q;
+    g_d = g_q;
+    word_d = word_q;
+    et_d = et_q;
+    mstop_d = mstop_q;
+    flush_d = 1'b0;
+    fwd_d = 1'b0;
+    node_stage_d = node_stage_q;
+    node_class_d = node_class_q;
+    launched_d = launched_q;
+    placed_d = placed_q;
+    chunk_d = chunk_q;
     walk_on       = 1'b0;
-    evt_push      = 1'b0;
-    evt_new       = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid,
-                              EvtFork);
-    start_o       = 1'b0;
-    end_o         = 1'b0;
-    list_init_o   = 1'b0;
+    r0_pend_d     = r0_pend_q;
+    r0_wait_d     = 1'b0;
+    r0_launch     = 1'b0;
+    evt_push = 1'b0;
+    evt_new = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtFork);
+    start_o = 1'b0;
+    end_o = 1'b0;
+    list_init_o = 1'b0;
     list_launch_o = 1'b0;
-    rd_o          = 1'b0;
-    root_cap      = 1'b0;
-    fork_o        = 1'b0;
-    upd_o         = 1'b0;
-    upd_xor_o     = 1'b1;
-    upd_src_o     = '0;
-    upd_beta_o    = '0;
-    seq_pop_o     = 1'b0;
-    node_begin_o  = 1'b0;
+    rd_o = 1'b0;
+    root_cap = 1'b0;
+    fork_o = 1'b0;
+    upd_o = 1'b0;
+    upd_xor_o = 1'b1;
+    upd_src_o = '0;
+    upd_beta_o = '0;
+    seq_pop_o = 1'b0;
+    node_begin_o = 1'b0;
     final_ready_o = 1'b0;
-    res_load_o    = 1'b0;
-    res_early_o   = 1'b0;
+    res_load_o = 1'b0;
+    res_early_o = 1'b0;
     for (int s = 0; s < ListSize; s++) begin
       upd_src_o[s] = SlotW'(s);
     end
@@ -314,6 +324,7 @@ module hnd_scl_ctrl
           evt_new.active = ListSize'(1);
           node_stage_d = '0;
           node_class_d = ClsFrozen;
+          r0_pend_d = 1'b0;
           state_d = FastNodes ? StSeek : StOp;
         end
       end
@@ -379,13 +390,13 @@ module hnd_scl_ctrl
       StLeaf: begin
         if (failed_now || stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && (!leaf_info || evt_count <= 2'd1)) begin
+        end else if (!list_busy_i && !r0_pend_q && (!leaf_info || evt_count <= 2'd1)) begin
           list_launch_o = 1'b1;
           if (leaf_info) begin
             state_d = StFork;
           end else begin
             // Frozen bits are zero, so the sums update now and the walk goes on
-            upd_o = 1'b1;
+            upd_o   = 1'b1;
             walk_on = 1'b1;
           end
         end
@@ -395,12 +406,16 @@ module hnd_scl_ctrl
       StNode: begin
         if (failed_now || stopped) begin
           state_d = StEarly;
-        end else if (node_ready_i && !list_busy_i) begin
-          if (node_class_q == ClsRate0) begin
-            list_launch_o = 1'b1;
-            upd_o = 1'b1;
-            walk_on = 1'b1;
-          end else if (node_class_q == ClsRep) begin
+        end else if (node_class_q == ClsRate0) begin
+          // The walk leaves a Rate-0 node at once, and its pass follows when the sums are in
+          if (!r0_pend_q) begin
+            upd_o     = 1'b1;
+            walk_on   = 1'b1;
+            r0_pend_d = 1'b1;
+            r0_wait_d = 1'b1;
+          end
+        end else if (node_ready_i && !list_busy_i && !r0_pend_q) begin
+          if (node_class_q == ClsRep) begin
             if (evt_count <= 2'd1) begin
               list_launch_o = 1'b1;
               state_d = StFork;
@@ -454,7 +469,7 @@ module hnd_scl_ctrl
           state_d = StBits;
         end else if (failed_now || stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && launched_q != node_forks_i &&
+        end else if (!list_busy_i && !r0_pend_q && launched_q != node_forks_i &&
                      (evt_count + 2'(evt_push)) <= 2'd1) begin
           list_launch_o = 1'b1;
           launched_d = launched_q + ForkW'(1);
@@ -487,10 +502,10 @@ module hnd_scl_ctrl
       StEnd: begin
         if (stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && evt_count <= 2'd1) begin
+        end else if (!list_busy_i && !r0_pend_q && evt_count <= 2'd1) begin
           evt_push = 1'b1;
-          evt_new = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid,
-                              EvtEnd);
+          evt_new =
+              job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtEnd);
           evt_new.active = list_active_i;
           evt_new.metric = list_metric_i;
           state_d = StFinal;
@@ -522,6 +537,14 @@ module hnd_scl_ctrl
         state_d = StIdle;
       end
     endcase
+
+    // Deferred Rate-0 pass, ahead of every later launch
+    if (r0_pend_q && !r0_wait_q && !list_busy_i && state_q != StEarly && state_q != StIdle &&
+        state_q != StFinal) begin
+      list_launch_o = 1'b1;
+      r0_launch     = 1'b1;
+      r0_pend_d     = 1'b0;
+    end
 
     // Walk on to the next node once this one is decided
     if (walk_on) begin
@@ -561,6 +584,8 @@ module hnd_scl_ctrl
       seq_pop_o     = 1'b0;
       node_begin_o  = 1'b0;
       evt_push      = 1'b0;
+      r0_pend_d     = 1'b0;
+      r0_launch     = 1'b0;
     end
   end
 
@@ -614,6 +639,8 @@ module hnd_scl_ctrl
       launched_q   <= '0;
       placed_q     <= '0;
       chunk_q      <= '0;
+      r0_pend_q    <= 1'b0;
+      r0_wait_q    <= 1'b0;
       pipe_valid_q <= 1'b0;
       pipe_root_q  <= 1'b0;
       pipe_stage_q <= '0;
@@ -640,6 +667,8 @@ module hnd_scl_ctrl
       launched_q   <= launched_d;
       placed_q     <= placed_d;
       chunk_q      <= chunk_d;
+      r0_pend_q    <= FastNodes && r0_pend_d;
+      r0_wait_q    <= r0_wait_d;
       pipe_valid_q <= rd_o;
       pipe_root_q  <= root_cap;
       pipe_stage_q <= stage_q;
@@ -658,22 +687,25 @@ module hnd_scl_ctrl
   end
 
   // Operand reads and PE writes
-  assign rd_root_o        = (stage_q == StageW'(n_log_q));
-  assign rd_fwd_o         = fwd_q;
-  assign rd_stage_o       = stage_q;
-  assign rd_word_o        = word_q;
-  assign ch_word_a_o      = ChWordW8'(word_q);
-  assign ch_word_b_o      = ChWordW8'(1 << (n_log_q - 4'd4)) + ChWordW8'(word_q);
-  assign wr_o             = pipe_valid_q && !pipe_root_q && !abort_i;
-  assign wr_stage_o       = pipe_stage_q - StageW'(1);
-  assign wr_word_o        = pipe_word_q;
-  assign pe_g_o           = pipe_g_q;
-  assign upd_pos_o        = leaf_q;
-  assign upd_stage_o      = node_stage_q;
-  assign node_stage_o     = node_stage_d;
-  assign node_class_o     = node_class_d;
-  assign node_cap_root_o  = pipe_root_q;
+  assign rd_root_o = (stage_q == StageW'(n_log_q));
+  assign rd_fwd_o = fwd_q;
+  assign rd_stage_o = stage_q;
+  assign rd_word_o = word_q;
+  assign ch_word_a_o = ChWordW8'(word_q);
+  assign ch_word_b_o = ChWordW8'(1 << (n_log_q - 4'd4)) + ChWordW8'(word_q);
+  assign wr_o = pipe_valid_q && !pipe_root_q && !abort_i;
+  assign wr_stage_o = pipe_stage_q - StageW'(1);
+  assign wr_word_o = pipe_word_q;
+  assign pe_g_o = pipe_g_q;
+  assign upd_pos_o = leaf_q;
+  assign upd_stage_o = node_stage_q;
+  assign node_stage_o = node_stage_d;
+  assign node_class_o = node_class_d;
+  assign node_cap_root_o = pipe_root_q;
   assign list_node_cost_o = (node_stage_q != '0);
+  assign list_prev_cost_o = r0_launch;
+  assign node_forking_o   = (state_q == StNodeFork);
+  assign node_detach_o    = r0_wait_d && !abort_i;
   assign list_chain_o     = FastNodes && (state_q == StNodeFork) && (launched_q != node_forks_i) &&
       (evt_count == '0) && !failed_now && !abort_i;
 
@@ -704,15 +736,34 @@ module hnd_scl_ctrl
 `ifdef DEBUG_CTRL
   always_ff @(posedge clk_i) begin
     if (state_q != StIdle)
-      $display("%0t st=%s pos=%0d stg=%0d g=%0d w=%0d nst=%0d ncl=%0d seqv=%0d rdy=%0d busy=%0d launch=%0d pv=%0d evt=%0d/%0d pl=%0d/%0d forks=%0d",
-               $time, state_q.name(), leaf_q, stage_q, g_q, word_q, node_stage_q, node_class_q, seq_valid_i,
-               node_ready_i, list_busy_i, list_launch_o, list_place_valid_i, evt_valid_q, hold_valid_q, launched_q, placed_q, node_forks_i);
+      $display(
+          "%0t st=%s pos=%0d stg=%0d g=%0d w=%0d nst=%0d ncl=%0d seqv=%0d rdy=%0d busy=%0d launch=%0d pv=%0d evt=%0d/%0d pl=%0d/%0d forks=%0d",
+          $time,
+          state_q.name(),
+          leaf_q,
+          stage_q,
+          g_q,
+          word_q,
+          node_stage_q,
+          node_class_q,
+          seq_valid_i,
+          node_ready_i,
+          list_busy_i,
+          list_launch_o,
+          list_place_valid_i,
+          evt_valid_q,
+          hold_valid_q,
+          launched_q,
+          placed_q,
+          node_forks_i
+      );
   end
 `endif
 
   `HND_ASSERT_HANDSHAKE(evt, evt_valid_o && !flush_o, evt_ready_i, evt_o)
   `HND_ASSERT(a_start_clean, start_o |-> (!evt_valid_q && !hold_valid_q))
   `HND_ASSERT(a_push_room, evt_push |-> (evt_count != 2'd2 || (state_q == StEarly)))
+  `HND_ASSERT(a_r0_alone, r0_launch |-> (state_q != StNodeFork && !list_chain_o))
   `HND_ASSERT(a_hold_behind, hold_valid_q |-> evt_valid_q)
   `HND_ASSERT(a_final_in_final, final_valid_i |-> (state_q == StFinal || state_q == StIdle))
   `HND_ASSERT(a_stage_range,

@@ -30,9 +30,9 @@ module hnd_scl_list
     input logic [ListSize-1:0][CostW-1:0] cost1_i,
 
     // Next fork of a node, launched on placement: costs of each candidate's child
-    input  logic                                    chain_i,
+    input  logic                                     chain_i,
     input  logic [ListSize-1:0][1:0][1:0][CostW-1:0] next_cost_i,
-    output logic                                    chained_o,
+    output logic                                     chained_o,
 
     // Metric stop
     input logic               stop_en_i,
@@ -276,17 +276,17 @@ module hnd_scl_list
 
   // Only the best survivor's metric is needed here
   logic unused_sort;
-  assign unused_sort = ^{sort_active[ListSize-1:1], sort_index, sort_metric[ListSize-1:1]};
+  assign unused_sort     = ^{sort_active[ListSize-1:1], sort_index, sort_metric[ListSize-1:1]};
 
   assign place_now_o     = place;
   assign place_now_src_o = src_d;
   assign place_now_bit_o = bit_d;
 
-  assign busy_o    = pending_q;
-  assign stop_o    = stop_q;
-  assign active_o  = active_q;
-  assign metric_o  = pm_q;
-  assign normsum_o = normsum_q;
+  assign busy_o          = pending_q;
+  assign stop_o          = stop_q;
+  assign active_o        = active_q;
+  assign metric_o        = pm_q;
+  assign normsum_o       = normsum_q;
 
   // One pass at a time, on a list with at least one path
   // Launch to placement in three cycles, so a new pass can start every four

@@ -3,9 +3,9 @@
 // The walk's last f or g before a fast node writes the node's LLRs, and we take them
 // from the PE outputs as they are written. Rate-0 and REP nodes only need the two
 // penalty sums per path, accumulated one PE word a cycle. Rate-1 and SPC nodes keep
-// all 32 LLRs, rank them by magnitude in three registered steps (pairwise compares,
-// rank counts, selection of the eight least reliable) and then hold each path's
-// order and hard decisions, which follow the slots at every fork. The costs of the
+// all 32 LLRs and rank them by magnitude in two registered steps (rank counts over
+// the pairwise compares, then selection of the eight least reliable). Each path's
+// order and hard decisions then follow the slots at every fork, and the costs of the
 // next fork are prepared per candidate, so the new slots have them on placement.
 module hnd_scl_node
   import hnd_pkg::*;
@@ -38,11 +38,13 @@ module hnd_scl_node
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_b_i,
 
     // Costs of the next decision
-    output logic                           ready_o,
-    output logic [   ForkW-1:0]            forks_o,
-    output logic [ListSize-1:0][CostW-1:0] cost0_o,
-    output logic [ListSize-1:0][CostW-1:0] cost1_o,
-    output logic [ListSize-1:0][1:0][1:0][CostW-1:0] next_cost_o,
+    output logic                                           ready_o,
+    output logic [   ForkW-1:0]                            forks_o,
+    output logic [ListSize-1:0][CostW-1:0]                 cost0_o,
+    output logic [ListSize-1:0][CostW-1:0]                 cost1_o,
+    output logic [ListSize-1:0][      1:0][1:0][CostW-1:0] next_cost_o,
+    input  logic                           detach_i,
+    output logic [ListSize-1:0][CostW-1:0] prev_cost0_o,
 
     // List placement, in its own cycle and registered
     input logic                           place_now_i,
@@ -86,9 +88,9 @@ module hnd_scl_node
   // Node set-up
   logic [     StageW-1:0] stage_q;
   logic [            2:0] class_q;
-  logic [WordCountW-1:0] words_q;
-  logic [WordCountW-1:0] words_need;
-  logic [  FastNodeMax-1:0] lane_valid;
+  logic [ WordCountW-1:0] words_q;
+  logic [ WordCountW-1:0] words_need;
+  logic [FastNodeMax-1:0] lane_valid;
   logic                   sorted_node;
 
   assign words_need  = (stage_q <= StageW'(3)) ? WordCountW'(1) :
@@ -98,20 +100,29 @@ module hnd_scl_node
   assign sorted_node = (class_q == ClsRate1) || (class_q == ClsSpc);
 
   // Capture
-  logic                                       take;
-  logic                                       cap_q;
-  logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_llr_q;
-  logic [ PeLanes-1:0]                        cap_lanes_q;
+  logic                                           take;
+  logic                                           cap_q;
+  logic [ListSize-1:0][    PeLanes-1:0][LlrW-1:0] cap_llr_q;
+  logic [ PeLanes-1:0]                            cap_lanes_q;
   logic [ListSize-1:0][FastNodeMax-1:0][LlrW-1:0] alpha_q;
 
   assign take = cap_i && (cap_root_i || (cap_stage_i == stage_q));
 
+  // Every node accumulates into its own bank of sums, so a Rate-0 node whose last word
+  // is still on its way keeps its sums while the walk has moved on to the next node
+  logic bank_q;
+  logic cap_bank_q;
+  logic detach_bank_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q <= '0;
-      class_q <= '0;
-      words_q <= '0;
-      cap_q   <= 1'b0;
+      stage_q    <= '0;
+      class_q    <= '0;
+      words_q    <= '0;
+      cap_q      <= 1'b0;
+      bank_q     <= 1'b0;
+      cap_bank_q <= 1'b0;
+      detach_bank_q <= 1'b0;
     end else if (clear_i) begin
       words_q <= '0;
       cap_q   <= 1'b0;
@@ -120,10 +131,15 @@ module hnd_scl_node
         stage_q <= stage_i;
         class_q <= class_i;
         words_q <= '0;
+        bank_q  <= !bank_q;
       end else if (take) begin
         words_q <= words_q + (cap_root_i ? WordCountW'(2) : WordCountW'(1));
       end
-      cap_q <= take && !cap_root_i && !begin_i;
+      cap_q      <= take && !cap_root_i;
+      cap_bank_q <= bank_q;
+      if (detach_i) begin
+        detach_bank_q <= bank_q;
+      end
     end
   end
 
@@ -145,14 +161,11 @@ module hnd_scl_node
   end
 
   // Penalty sums of Rate-0 and REP nodes
-  logic [ListSize-1:0][CostW-1:0] sum0_q;
-  logic [ListSize-1:0][CostW-1:0] sum1_q;
+  logic [1:0][ListSize-1:0][CostW-1:0] sum0_q;
+  logic [1:0][ListSize-1:0][CostW-1:0] sum1_q;
 
   always_ff @(posedge clk_i) begin
-    if (begin_i) begin
-      sum0_q <= '0;
-      sum1_q <= '0;
-    end else if (cap_q) begin
+    if (cap_q) begin
       for (int s = 0; s < ListSize; s++) begin
         logic [CostW-1:0] add0;
         logic [CostW-1:0] add1;
@@ -166,18 +179,20 @@ module hnd_scl_node
             add1 = add1 + CostW'(magnitude(cap_llr_q[s][j]));
           end
         end
-        sum0_q[s] <= sum0_q[s] + add0;
-        sum1_q[s] <= sum1_q[s] + add1;
+        sum0_q[cap_bank_q][s] <= sum0_q[cap_bank_q][s] + add0;
+        sum1_q[cap_bank_q][s] <= sum1_q[cap_bank_q][s] + add1;
       end
+    end
+    if (begin_i) begin
+      sum0_q[!bank_q] <= '0;
+      sum1_q[!bank_q] <= '0;
     end
   end
 
-  // Sort: pairwise compares, ranks, then the eight least reliable in order straight
-  // into the node state
+  // Sort: ranks, then the eight least reliable in order straight into the node state
   logic                                                  all_in;
-  logic [2:0]                                            phase_q;
-  logic [ListSize-1:0][FastNodeMax-1:0][FastNodeMax-1:0] before_q;
-  logic [ListSize-1:0][FastNodeMax-1:0][PosW:0]          rank_q;
+  logic [         1:0]                                   phase_q;
+  logic [ListSize-1:0][FastNodeMax-1:0][         PosW:0] rank_q;
 
   assign all_in = (words_q == words_need);
 
@@ -190,62 +205,57 @@ module hnd_scl_node
       phase_q <= '0;
     end else if (clear_i || begin_i) begin
       phase_q <= '0;
-    end else if (sorted_node && all_in && (phase_q != 3'd3)) begin
-      phase_q <= phase_q + 3'd1;
+    end else if (sorted_node && all_in && (phase_q != 2'd2)) begin
+      phase_q <= phase_q + 2'd1;
     end
   end
 
+  // A position's rank counts the positions that come before it: a smaller magnitude, or
+  // an equal one at a lower index
   always_ff @(posedge clk_i) begin
-    if (phase_q == 3'd0) begin
-    for (int s = 0; s < ListSize; s++) begin
-      for (int i = 0; i < FastNodeMax; i++) begin
-        for (int j = 0; j < FastNodeMax; j++) begin
-          before_q[s][i][j] <= (j > i) && (sort_key(lane_valid[i], alpha_q[s][i]) <=
-                                           sort_key(lane_valid[j], alpha_q[s][j]));
-        end
-      end
-    end
-    end
-    if (phase_q == 3'd1) begin
-    for (int s = 0; s < ListSize; s++) begin
-      for (int i = 0; i < FastNodeMax; i++) begin
-        logic [PosW:0] rank;
-        rank = '0;
-        for (int j = 0; j < FastNodeMax; j++) begin
-          if (j < i) begin
-            rank = rank + (PosW + 1)'(before_q[s][j][i]);
-          end else if (j > i) begin
-            rank = rank + (PosW + 1)'(!before_q[s][i][j]);
+    if (phase_q == 2'd0 && sorted_node && all_in) begin
+      for (int s = 0; s < ListSize; s++) begin
+        for (int i = 0; i < FastNodeMax; i++) begin
+          logic [PosW:0] rank;
+          rank = '0;
+          for (int j = 0; j < FastNodeMax; j++) begin
+            if (j < i) begin
+              rank = rank + (PosW + 1)'(sort_key(lane_valid[j], alpha_q[s][j]) <=
+                                        sort_key(lane_valid[i], alpha_q[s][i]));
+            end else if (j > i) begin
+              rank = rank + (PosW + 1)'(sort_key(lane_valid[j], alpha_q[s][j]) <
+                                        sort_key(lane_valid[i], alpha_q[s][i]));
+            end
           end
+          rank_q[s][i] <= rank;
         end
-        rank_q[s][i] <= rank;
       end
-    end
     end
   end
 
   // Node state of every slot
-  entry_t [ListSize-1:0][ListSize-1:0] ord_q;
+  entry_t [ListSize-1:0][   ListSize-1:0] ord_q;
   logic   [ListSize-1:0][FastNodeMax-1:0] beta_q;
-  logic   [ForkW-1:0]                   fork_q;
-  logic   [ForkW-1:0]                   fork_end;
-  logic   [ListSize-1:0][CostW-1:0]     cost0_q;
-  logic   [ListSize-1:0][CostW-1:0]     cost1_q;
+  logic   [   ForkW-1:0]                  fork_q;
+  logic   [   ForkW-1:0]                  fork_end;
+  logic   [ListSize-1:0][      CostW-1:0] cost0_q;
+  logic   [ListSize-1:0][      CostW-1:0] cost1_q;
 
   assign fork_end = (class_q == ClsRate1) ?
       ((stage_q >= StageW'(3)) ? ForkW'(ListSize - 1) : ForkW'(1 << stage_q)) :
       ((stage_q >= StageW'(3)) ? ForkW'(ListSize) : ForkW'(1 << stage_q));
 
   // Costs of deciding the entry e: the bit that keeps beta costs nothing
-  function automatic logic [1:0][CostW-1:0] fork_cost(logic spc, entry_t e, entry_t first,
-                                                       logic keep, logic at_hard);
+  function automatic logic [1:0][CostW-1:0] fork_cost(logic spc, logic [MagW-1:0] mag, logic hard,
+                                                      logic [MagW-1:0] first_mag, logic keep,
+                                                      logic at_hard);
     logic [1:0][CostW-1:0] cost;
     logic [CostW-1:0] flip;
     if (!spc) begin
-      cost[0] = e.hard ? CostW'(e.mag) : '0;
-      cost[1] = e.hard ? '0 : CostW'(e.mag);
+      cost[0] = hard ? CostW'(mag) : '0;
+      cost[1] = hard ? '0 : CostW'(mag);
     end else begin
-      flip = at_hard ? CostW'(e.mag) + CostW'(first.mag) : CostW'(e.mag) - CostW'(first.mag);
+      flip = at_hard ? CostW'(mag) + CostW'(first_mag) : CostW'(mag) - CostW'(first_mag);
       cost[0] = keep ? flip : '0;
       cost[1] = keep ? '0 : flip;
     end
@@ -253,8 +263,8 @@ module hnd_scl_node
   endfunction
 
   // Order and initial costs from the ranks
-  entry_t [ListSize-1:0][ListSize-1:0]  order_d;
-  logic   [ListSize-1:0][FastNodeMax-1:0] hard_d;
+  entry_t [ListSize-1:0][ListSize-1:0] order_d;
+  logic [ListSize-1:0][FastNodeMax-1:0] hard_d;
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
@@ -279,15 +289,21 @@ module hnd_scl_node
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
-      entry_t cur;
-      entry_t nxt;
-      logic   flip;
-      cur = ord_q[s][fork_q[SlotW-1:0]];
-      nxt = ord_q[s][SlotW'(fork_q + ForkW'(1))];
+      logic   [PosW-1:0] cur;
+      entry_t            nxt;
+      logic              flip;
+      cur = ord_q[s][fork_q[SlotW-1:0]].pos;
+      nxt = ord_q[s][SlotW'(fork_q+ForkW'(1))];
       for (int b = 0; b < 2; b++) begin
-        flip = (1'(b) != beta_q[s][cur.pos]);
-        next_cost[s][b] = fork_cost(class_q == ClsSpc, nxt, ord_q[s][0], beta_q[s][nxt.pos],
-                                    (beta_q[s][ord_q[s][0].pos] ^ flip) == ord_q[s][0].hard);
+        flip = (1'(b) != beta_q[s][cur]);
+        next_cost[s][b] = fork_cost(
+          class_q == ClsSpc,
+          nxt.mag,
+          nxt.hard,
+          ord_q[s][0].mag,
+          beta_q[s][nxt.pos],
+          (beta_q[s][ord_q[s][0].pos] ^ flip) == ord_q[s][0].hard
+        );
       end
     end
   end
@@ -297,7 +313,7 @@ module hnd_scl_node
       fork_q <= '0;
     end else if (clear_i || begin_i) begin
       fork_q <= '0;
-    end else if (phase_q == 3'd2) begin
+    end else if (phase_q == 2'd1) begin
       fork_q <= (class_q == ClsSpc) ? ForkW'(1) : ForkW'(0);
     end else if (place_i && sorted_node) begin
       fork_q <= fork_q + ForkW'(1);
@@ -305,7 +321,7 @@ module hnd_scl_node
   end
 
   always_ff @(posedge clk_i) begin
-    if (phase_q == 3'd2) begin
+    if (phase_q == 2'd1) begin
       // Initial state: hard decisions, SPC parity on the least reliable position
       for (int s = 0; s < ListSize; s++) begin
         logic odd;
@@ -315,11 +331,12 @@ module hnd_scl_node
         beta_q[s] <= hard_d[s];
         if (class_q == ClsSpc) begin
           beta_q[s][order_d[s][0].pos] <= hard_d[s][order_d[s][0].pos] ^ odd;
-          cost = fork_cost(1'b1, order_d[s][1], order_d[s][0], order_d[s][1].hard, !odd);
+          cost = fork_cost(1'b1, order_d[s][1].mag, order_d[s][1].hard, order_d[s][0].mag,
+                           order_d[s][1].hard, !odd);
           cost0_q[s] <= cost[0] + (odd ? CostW'(order_d[s][0].mag) : '0);
           cost1_q[s] <= cost[1] + (odd ? CostW'(order_d[s][0].mag) : '0);
         end else begin
-          cost = fork_cost(1'b0, order_d[s][0], order_d[s][0], 1'b0, 1'b0);
+          cost = fork_cost(1'b0, order_d[s][0].mag, order_d[s][0].hard, '0, 1'b0, 1'b0);
           cost0_q[s] <= cost[0];
           cost1_q[s] <= cost[1];
         end
@@ -334,15 +351,15 @@ module hnd_scl_node
       if (place_i && sorted_node) begin
         for (int f = 0; f < ListSize; f++) begin
           logic [SlotW-1:0] src;
-          entry_t cur;
+          logic [PosW-1:0] cur;
           logic [FastNodeMax-1:0] beta;
-          src = place_src_i[f];
-          cur = ord_q[src][fork_q[SlotW-1:0]];
+          src  = place_src_i[f];
+          cur  = ord_q[src][fork_q[SlotW-1:0]].pos;
           beta = beta_q[src];
-          if ((class_q == ClsSpc) && (beta[cur.pos] != place_bit_i[f])) begin
+          if ((class_q == ClsSpc) && (beta[cur] != place_bit_i[f])) begin
             beta[ord_q[src][0].pos] = !beta[ord_q[src][0].pos];
           end
-          beta[cur.pos] = place_bit_i[f];
+          beta[cur] = place_bit_i[f];
           beta_q[f] <= beta;
           ord_q[f]  <= ord_q[src];
         end
@@ -367,12 +384,13 @@ module hnd_scl_node
       end
       info_o[s] = (class_q == ClsSpc) ? (u[s] >> 1) : u[s];
       for (int i = 0; i < FastNodeMax; i++) begin
-        beta_o[s][i] = beta_q[s][i & ((1 << stage_q) - 1)];
+        beta_o[s][i] = beta_q[s][i&((1<<stage_q)-1)];
       end
     end
   end
 
-  assign next_cost_o = next_cost;
+  assign next_cost_o  = next_cost;
+  assign prev_cost0_o = sum0_q[detach_bank_q];
 
   assign info_count_o = CountW'(1 << stage_q) - CountW'(class_q == ClsSpc);
 
@@ -383,16 +401,17 @@ module hnd_scl_node
     forks_o = fork_end - ForkW'(class_q == ClsSpc);
     if (!sorted_node) begin
       ready_o = all_in && !cap_q;
-      cost0_o = sum0_q;
-      cost1_o = sum1_q;
+      cost0_o = sum0_q[bank_q];
+      cost1_o = sum1_q[bank_q];
     end else begin
-      ready_o = (phase_q == 3'd3);
+      ready_o = (phase_q == 2'd2);
     end
   end
 
   logic unused_class;
   assign unused_class = ^{ClsRate0, ClsRep};
 
+  `HND_ASSERT(a_bank_free, begin_i |-> !(cap_q && (cap_bank_q != bank_q)))
   `HND_ASSERT(a_root_small, (cap_i && cap_root_i) |-> (stage_q == StageW'($clog2(FastNodeMax))))
   `HND_ASSERT(a_capture_count, take |-> (words_q < words_need))
   `HND_ASSERT(a_fork_range, (place_i && sorted_node) |-> (fork_q < fork_end))

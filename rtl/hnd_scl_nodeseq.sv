@@ -10,22 +10,22 @@ module hnd_scl_nodeseq
 #(
     localparam int unsigned StageW = $clog2(NMaxLog + 2),
     localparam int unsigned Chunks = NMax / FastNodeMax,
-    localparam int unsigned WinW = $clog2(FastNodeMax),
-    localparam int unsigned Depth = 4,
+    localparam int unsigned WinW   = $clog2(FastNodeMax),
+    localparam int unsigned Depth  = 4,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                start_i,
-    input logic                clear_i,
-    input logic [    NMax-1:0] mask_i,
-    input logic [         3:0] n_log_i,
+    input logic            start_i,
+    input logic            clear_i,
+    input logic [NMax-1:0] mask_i,
+    input logic [     3:0] n_log_i,
 
-    input  logic               pop_i,
-    output logic               valid_o,
-    output logic [ StageW-1:0] stage_o,
-    output logic [         2:0] class_o
+    input  logic              pop_i,
+    output logic              valid_o,
+    output logic [StageW-1:0] stage_o,
+    output logic [       2:0] class_o
 );
 
   `include "hnd_assert.svh"
@@ -61,20 +61,20 @@ module hnd_scl_nodeseq
   end
 
   // Walk state
-  logic               run_q;
-  logic               fetch_q;
-  logic [NMaxLog:0]   pos_q;
-  logic [3:0]         n_log_q;
+  logic                   run_q;
+  logic                   fetch_q;
+  logic [      NMaxLog:0] pos_q;
+  logic [            3:0] n_log_q;
 
   // Fetch stage
   logic [FastNodeMax-1:0] win_q;
-  logic [Chunks-1:0]      zwin_q;
-  logic [StageW-1:0]      align_q;
+  logic [     Chunks-1:0] zwin_q;
+  logic [     StageW-1:0] align_q;
   logic [FastNodeMax-1:0] win_d;
-  logic [StageW-1:0]      align_d;
+  logic [     StageW-1:0] align_d;
 
   always_comb begin
-    win_d = mask_i[FastNodeMax*pos_q[NMaxLog-1:WinW]+:FastNodeMax] >> pos_q[WinW-1:0];
+    win_d   = mask_i[FastNodeMax*pos_q[NMaxLog-1:WinW]+:FastNodeMax] >> pos_q[WinW-1:0];
     align_d = StageW'(n_log_q);
     for (int b = NMaxLog - 1; b >= 0; b--) begin
       if (pos_q[b]) begin
@@ -85,13 +85,13 @@ module hnd_scl_nodeseq
 
   // Pick stage
   node_t             node_d;
-  logic [NMaxLog:0]  next_pos;
+  logic  [NMaxLog:0] next_pos;
 
   always_comb begin
     logic [FastNodeMax-1:0] sub;
     logic                   zero;
     logic                   fits;
-    logic [2:0]             cls;
+    logic [            2:0] cls;
     node_d       = '0;
     node_d.pos   = pos_q[NMaxLog-1:0];
     node_d.stage = '0;
@@ -128,7 +128,7 @@ module hnd_scl_nodeseq
   end
 
   // Node queue
-  node_t [Depth-1:0]  fifo_q;
+  node_t [ Depth-1:0] fifo_q;
   logic  [CountW-1:0] count_q;
   logic               push;
 

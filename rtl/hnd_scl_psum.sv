@@ -25,12 +25,12 @@ module hnd_scl_psum
 
     // Node update; slot p continues from slot upd_src_i[p], and without upd_xor_i the
     // sums only follow the slots
-    input logic                                        upd_i,
-    input logic                                        upd_xor_i,
-    input logic [ NMaxLog-1:0]                         upd_pos_i,
-    input logic [  StageW-1:0]                         upd_stage_i,
-    input logic [ListSize-1:0][BlockW-1:0]             upd_src_i,
-    input logic [ListSize-1:0][FastNodeMax-1:0]        upd_beta_i
+    input logic                                 upd_i,
+    input logic                                 upd_xor_i,
+    input logic [ NMaxLog-1:0]                  upd_pos_i,
+    input logic [  StageW-1:0]                  upd_stage_i,
+    input logic [ListSize-1:0][     BlockW-1:0] upd_src_i,
+    input logic [ListSize-1:0][FastNodeMax-1:0] upd_beta_i
 );
 
   logic [NumStages-1:0][ListSize-1:0][PeLanes-1:0] stage_beta;
