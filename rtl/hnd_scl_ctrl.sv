@@ -128,7 +128,6 @@ module hnd_scl_ctrl
     StFork,
     StNode,
     StNodeFork,
-    StBits,
     StEnd,
     StFinal,
     StEarly
@@ -217,6 +216,14 @@ module hnd_scl_ctrl
   logic                   r0_wait_q;
   logic                   r0_wait_d;
   logic                   r0_launch;
+  logic                   bits_pend_q;
+  logic                   bits_pend_d;
+  logic [ListSize-1:0][FastNodeMax-1:0] bits_q;
+  logic [ListSize-1:0][FastNodeMax-1:0] bits_d;
+  logic [InfoCountW-1:0]  bits_count_q;
+  logic [InfoCountW-1:0]  bits_count_d;
+  logic [ListSize-1:0]    bits_active_q;
+  logic [ListSize-1:0]    bits_active_d;
 
   assign next_pos = {1'b0, leaf_q} + ((NMaxLog + 1)'(1) << node_stage_q);
   assign last_node = (next_pos == ((NMaxLog + 1)'(1) << n_log_q));
@@ -280,6 +287,10 @@ module hnd_scl_ctrl
     r0_pend_d     = r0_pend_q;
     r0_wait_d     = 1'b0;
     r0_launch     = 1'b0;
+    bits_pend_d   = bits_pend_q;
+    bits_d        = bits_q;
+    bits_count_d  = bits_count_q;
+    bits_active_d = bits_active_q;
     evt_push = 1'b0;
     evt_new = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtFork);
     start_o = 1'b0;
@@ -325,6 +336,7 @@ module hnd_scl_ctrl
           node_stage_d = '0;
           node_class_d = ClsFrozen;
           r0_pend_d = 1'b0;
+          bits_pend_d = 1'b0;
           state_d = FastNodes ? StSeek : StOp;
         end
       end
@@ -390,7 +402,8 @@ module hnd_scl_ctrl
       StLeaf: begin
         if (failed_now || stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && !r0_pend_q && (!leaf_info || evt_count <= 2'd1)) begin
+        end else if (!list_busy_i && !r0_pend_q && !bits_pend_q &&
+                     (!leaf_info || evt_count <= 2'd1)) begin
           list_launch_o = 1'b1;
           if (leaf_info) begin
             state_d = StFork;
@@ -414,7 +427,7 @@ module hnd_scl_ctrl
             r0_pend_d = 1'b1;
             r0_wait_d = 1'b1;
           end
-        end else if (node_ready_i && !list_busy_i && !r0_pend_q) begin
+        end else if (node_ready_i && !list_busy_i && !r0_pend_q && !bits_pend_q) begin
           if (node_class_q == ClsRep) begin
             if (evt_count <= 2'd1) begin
               list_launch_o = 1'b1;
@@ -465,8 +478,20 @@ module hnd_scl_ctrl
           launched_d = launched_q + ForkW'(1);
         end
         if (placed_d == node_forks_i) begin
-          chunk_d = '0;
-          state_d = StBits;
+          if (stopped) begin
+            state_d = StEarly;
+          end else begin
+            // The last placement also folds the node into the sums, and its bits follow
+            // in the background
+            upd_xor_o    = 1'b1;
+            upd_beta_o   = node_beta_i;
+            bits_pend_d  = 1'b1;
+            bits_d       = node_info_i;
+            bits_count_d = node_info_count_i;
+            bits_active_d = list_active_i;
+            chunk_d      = '0;
+            walk_on      = 1'b1;
+          end
         end else if (failed_now || stopped) begin
           state_d = StEarly;
         end else if (!list_busy_i && !r0_pend_q && launched_q != node_forks_i &&
@@ -476,33 +501,10 @@ module hnd_scl_ctrl
         end
       end
 
-      // Information bits of a Rate-1 or SPC node, eight to an event
-      StBits: begin
-        if (failed_now || stopped) begin
-          state_d = StEarly;
-        end else if (evt_count <= 2'd1) begin
-          evt_push = 1'b1;
-          evt_new.kind = EvtBits;
-          evt_new.active = list_active_i;
-          if (node_info_count_i - InfoCountW'({chunk_q, 3'b000}) > InfoCountW'(8)) begin
-            evt_new.count = 4'd8;
-            chunk_d = chunk_q + 2'd1;
-          end else begin
-            evt_new.count = 4'(node_info_count_i - InfoCountW'({chunk_q, 3'b000}));
-            upd_o = 1'b1;
-            upd_beta_o = node_beta_i;
-            walk_on = 1'b1;
-          end
-          for (int s = 0; s < ListSize; s++) begin
-            evt_new.bits[s] = node_info_i[s][8*chunk_q+:8];
-          end
-        end
-      end
-
       StEnd: begin
         if (stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && !r0_pend_q && evt_count <= 2'd1) begin
+        end else if (!list_busy_i && !r0_pend_q && !bits_pend_q && evt_count <= 2'd1) begin
           evt_push = 1'b1;
           evt_new =
               job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtEnd);
@@ -537,6 +539,24 @@ module hnd_scl_ctrl
         state_d = StIdle;
       end
     endcase
+
+    // Information bits of the last Rate-1 or SPC node, eight to an event
+    if (bits_pend_q && !evt_push && evt_count <= 2'd1 && state_q != StEarly &&
+        state_q != StIdle) begin
+      evt_push       = 1'b1;
+      evt_new.kind   = EvtBits;
+      evt_new.active = bits_active_q;
+      if (bits_count_q - InfoCountW'({chunk_q, 3'b000}) > InfoCountW'(8)) begin
+        evt_new.count = 4'd8;
+        chunk_d       = chunk_q + 2'd1;
+      end else begin
+        evt_new.count = 4'(bits_count_q - InfoCountW'({chunk_q, 3'b000}));
+        bits_pend_d   = 1'b0;
+      end
+      for (int s = 0; s < ListSize; s++) begin
+        evt_new.bits[s] = bits_q[s][8*chunk_q+:8];
+      end
+    end
 
     // Deferred Rate-0 pass, ahead of every later launch
     if (r0_pend_q && !r0_wait_q && !list_busy_i && state_q != StEarly && state_q != StIdle &&
@@ -586,6 +606,7 @@ module hnd_scl_ctrl
       evt_push      = 1'b0;
       r0_pend_d     = 1'b0;
       r0_launch     = 1'b0;
+      bits_pend_d   = 1'b0;
     end
   end
 
@@ -641,6 +662,9 @@ module hnd_scl_ctrl
       chunk_q      <= '0;
       r0_pend_q    <= 1'b0;
       r0_wait_q    <= 1'b0;
+      bits_pend_q  <= 1'b0;
+      bits_count_q <= '0;
+      bits_active_q <= '0;
       pipe_valid_q <= 1'b0;
       pipe_root_q  <= 1'b0;
       pipe_stage_q <= '0;
@@ -669,12 +693,19 @@ module hnd_scl_ctrl
       chunk_q      <= chunk_d;
       r0_pend_q    <= FastNodes && r0_pend_d;
       r0_wait_q    <= r0_wait_d;
+      bits_pend_q  <= FastNodes && bits_pend_d && (state_q != StEarly);
+      bits_count_q <= bits_count_d;
+      bits_active_q <= bits_active_d;
       pipe_valid_q <= rd_o;
       pipe_root_q  <= root_cap;
       pipe_stage_q <= stage_q;
       pipe_word_q  <= word_q;
       pipe_g_q     <= g_q;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bits_q <= bits_d;
   end
 
   // The mask lookup is registered; a leaf is reached at least two cycles after its index

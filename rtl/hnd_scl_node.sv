@@ -350,29 +350,39 @@ module hnd_scl_node
       end
       if (place_i && sorted_node) begin
         for (int f = 0; f < ListSize; f++) begin
-          logic [SlotW-1:0] src;
-          logic [PosW-1:0] cur;
-          logic [FastNodeMax-1:0] beta;
-          src  = place_src_i[f];
-          cur  = ord_q[src][fork_q[SlotW-1:0]].pos;
-          beta = beta_q[src];
-          if ((class_q == ClsSpc) && (beta[cur] != place_bit_i[f])) begin
-            beta[ord_q[src][0].pos] = !beta[ord_q[src][0].pos];
-          end
-          beta[cur] = place_bit_i[f];
-          beta_q[f] <= beta;
-          ord_q[f]  <= ord_q[src];
+          beta_q[f] <= beta_perm[f];
+          ord_q[f]  <= ord_q[place_src_i[f]];
         end
       end
     end
   end
 
-  // Outputs
+  // Decisions after a placement: the new slot takes its parent's and sets the forked bit
+  logic [ListSize-1:0][FastNodeMax-1:0] beta_perm;
+  logic [ListSize-1:0][FastNodeMax-1:0] beta_view;
+
+  always_comb begin
+    for (int f = 0; f < ListSize; f++) begin
+      logic [SlotW-1:0] src;
+      logic [PosW-1:0]  cur;
+      src          = place_src_i[f];
+      cur          = ord_q[src][fork_q[SlotW-1:0]].pos;
+      beta_perm[f] = beta_q[src];
+      if ((class_q == ClsSpc) && (beta_perm[f][cur] != place_bit_i[f])) begin
+        beta_perm[f][ord_q[src][0].pos] = !beta_perm[f][ord_q[src][0].pos];
+      end
+      beta_perm[f][cur] = place_bit_i[f];
+    end
+    beta_view = (place_i && sorted_node) ? beta_perm : beta_q;
+  end
+
+  // Outputs, already including a placement in its own cycle, so the last fork of a
+  // node hands over its decisions at once
   logic [ListSize-1:0][FastNodeMax-1:0] u;
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
-      u[s] = beta_q[s] & lane_valid;
+      u[s] = beta_view[s] & lane_valid;
       for (int h = 1; h < FastNodeMax; h = h * 2) begin
         if ((1 << stage_q) > h) begin
           for (int i = 0; i < FastNodeMax; i++) begin
@@ -384,7 +394,7 @@ module hnd_scl_node
       end
       info_o[s] = (class_q == ClsSpc) ? (u[s] >> 1) : u[s];
       for (int i = 0; i < FastNodeMax; i++) begin
-        beta_o[s][i] = beta_q[s][i&((1<<stage_q)-1)];
+        beta_o[s][i] = beta_view[s][i&((1<<stage_q)-1)];
       end
     end
   end
