@@ -141,7 +141,7 @@ module hnd_scl
   logic                                                         list_prev_cost;
   logic                                                         node_forking;
   logic                                                         node_detach;
-  logic [ListSize-1:0][CostW-1:0]                               node_prev_cost0;
+  logic       [  ListSize-1:0][      CostW-1:0]                 node_prev_cost0;
   logic                                                         list_place_now;
   logic       [  ListSize-1:0][      SlotW-1:0]                 list_place_now_src;
   logic       [  ListSize-1:0]                                  list_place_now_bit;

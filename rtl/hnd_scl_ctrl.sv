@@ -2,11 +2,12 @@
 //
 // The walk goes node by node (single bits in the plain build, the classified nodes in
 // the fast build). Before the node at position i it runs one g at the stage above the
-// trailing zeros of i and then f down to the node, one PE word a cycle with a drain
-// cycle after each op so the next read sees the last write. A frozen node launches its
+// trailing zeros of i and then f down to the node, one PE word a cycle, with a drain
+// cycle wherever the next read would meet the last write. A frozen node launches its
 // normalization and walks on at once, while a fork waits for its placement, which
 // updates the partial sums and pointers and queues the fork event for hnd_crc.
-// Rate-1 and SPC nodes fork back to back and then send their bits. We wait for
+// Rate-1 and SPC nodes fork back to back, and their bits go out behind the walk. A
+// Rate-0 node is left at once and its pass runs when its sums are in. We wait for
 // hnd_crc only when its two-entry event queue is full or at the end.
 module hnd_scl_ctrl
   import hnd_pkg::*;
@@ -141,89 +142,89 @@ module hnd_scl_ctrl
   localparam logic [2:0] ClsRep = 3'd4;
   localparam logic [2:0] ClsSpc = 3'd5;
 
-  state_e                 state_q;
-  state_e                 state_d;
-  logic     [        3:0] n_log_q;
-  logic     [        3:0] n_log_d;
-  logic     [NMaxLog-1:0] leaf_q;
-  logic     [NMaxLog-1:0] leaf_d;
-  logic     [ StageW-1:0] stage_q;
-  logic     [ StageW-1:0] stage_d;
-  logic                   g_q;
-  logic                   g_d;
-  logic     [  WordW-1:0] word_q;
-  logic     [  WordW-1:0] word_d;
-  logic                   et_q;
-  logic                   et_d;
-  logic     [       15:0] mstop_q;
-  logic     [       15:0] mstop_d;
-  logic     [ CycleW-1:0] cycles_q;
-  logic     [ CycleW-1:0] cycles_d;
-  logic                   flush_q;
-  logic                   flush_d;
-  logic                   info_q;
-  logic                   fwd_q;
-  logic                   fwd_d;
+  state_e                                     state_q;
+  state_e                                     state_d;
+  logic     [           3:0]                  n_log_q;
+  logic     [           3:0]                  n_log_d;
+  logic     [   NMaxLog-1:0]                  leaf_q;
+  logic     [   NMaxLog-1:0]                  leaf_d;
+  logic     [    StageW-1:0]                  stage_q;
+  logic     [    StageW-1:0]                  stage_d;
+  logic                                       g_q;
+  logic                                       g_d;
+  logic     [     WordW-1:0]                  word_q;
+  logic     [     WordW-1:0]                  word_d;
+  logic                                       et_q;
+  logic                                       et_d;
+  logic     [          15:0]                  mstop_q;
+  logic     [          15:0]                  mstop_d;
+  logic     [    CycleW-1:0]                  cycles_q;
+  logic     [    CycleW-1:0]                  cycles_d;
+  logic                                       flush_q;
+  logic                                       flush_d;
+  logic                                       info_q;
+  logic                                       fwd_q;
+  logic                                       fwd_d;
 
   // Current node
-  logic     [ StageW-1:0] node_stage_q;
-  logic     [ StageW-1:0] node_stage_d;
-  logic     [        2:0] node_class_q;
-  logic     [        2:0] node_class_d;
-  logic     [  ForkW-1:0] launched_q;
-  logic     [  ForkW-1:0] launched_d;
-  logic     [  ForkW-1:0] placed_q;
-  logic     [  ForkW-1:0] placed_d;
-  logic     [        1:0] chunk_q;
-  logic     [        1:0] chunk_d;
+  logic     [    StageW-1:0]                  node_stage_q;
+  logic     [    StageW-1:0]                  node_stage_d;
+  logic     [           2:0]                  node_class_q;
+  logic     [           2:0]                  node_class_d;
+  logic     [     ForkW-1:0]                  launched_q;
+  logic     [     ForkW-1:0]                  launched_d;
+  logic     [     ForkW-1:0]                  placed_q;
+  logic     [     ForkW-1:0]                  placed_d;
+  logic     [           1:0]                  chunk_q;
+  logic     [           1:0]                  chunk_d;
 
   // Read pipeline
-  logic                   pipe_valid_q;
-  logic                   pipe_root_q;
-  logic     [ StageW-1:0] pipe_stage_q;
-  logic     [  WordW-1:0] pipe_word_q;
-  logic                   pipe_g_q;
-  logic                   root_cap;
+  logic                                       pipe_valid_q;
+  logic                                       pipe_root_q;
+  logic     [    StageW-1:0]                  pipe_stage_q;
+  logic     [     WordW-1:0]                  pipe_word_q;
+  logic                                       pipe_g_q;
+  logic                                       root_cap;
 
   // CRC event queue: the head drives the port, the hold entry waits behind it
-  logic                   evt_valid_q;
-  logic                   evt_valid_d;
-  crc_evt_t               evt_q;
-  crc_evt_t               evt_d;
-  logic                   hold_valid_q;
-  logic                   hold_valid_d;
-  crc_evt_t               hold_q;
-  crc_evt_t               hold_d;
-  logic                   evt_push;
-  crc_evt_t               evt_new;
-  logic                   evt_pop;
-  logic     [        1:0] evt_count;
+  logic                                       evt_valid_q;
+  logic                                       evt_valid_d;
+  crc_evt_t                                   evt_q;
+  crc_evt_t                                   evt_d;
+  logic                                       hold_valid_q;
+  logic                                       hold_valid_d;
+  crc_evt_t                                   hold_q;
+  crc_evt_t                                   hold_d;
+  logic                                       evt_push;
+  crc_evt_t                                   evt_new;
+  logic                                       evt_pop;
+  logic     [           1:0]                  evt_count;
 
   // Walk helpers
-  logic     [  NMaxLog:0] next_pos;
-  logic                   last_node;
-  logic     [NMaxLog-1:0] next_leaf;
-  logic     [ StageW-1:0] next_g_stage;
-  logic     [  WordW-1:0] last_word;
-  logic                   leaf_info;
-  logic                   et_on;
-  logic                   failed_now;
-  logic                   node_below;
-  logic                   stopped;
-  logic                   walk_on;
-  logic                   r0_pend_q;
-  logic                   r0_pend_d;
-  logic                   r0_wait_q;
-  logic                   r0_wait_d;
-  logic                   r0_launch;
-  logic                   bits_pend_q;
-  logic                   bits_pend_d;
-  logic [ListSize-1:0][FastNodeMax-1:0] bits_q;
-  logic [ListSize-1:0][FastNodeMax-1:0] bits_d;
-  logic [InfoCountW-1:0]  bits_count_q;
-  logic [InfoCountW-1:0]  bits_count_d;
-  logic [ListSize-1:0]    bits_active_q;
-  logic [ListSize-1:0]    bits_active_d;
+  logic     [     NMaxLog:0]                  next_pos;
+  logic                                       last_node;
+  logic     [   NMaxLog-1:0]                  next_leaf;
+  logic     [    StageW-1:0]                  next_g_stage;
+  logic     [     WordW-1:0]                  last_word;
+  logic                                       leaf_info;
+  logic                                       et_on;
+  logic                                       failed_now;
+  logic                                       node_below;
+  logic                                       stopped;
+  logic                                       walk_on;
+  logic                                       r0_pend_q;
+  logic                                       r0_pend_d;
+  logic                                       r0_wait_q;
+  logic                                       r0_wait_d;
+  logic                                       r0_launch;
+  logic                                       bits_pend_q;
+  logic                                       bits_pend_d;
+  logic     [  ListSize-1:0][FastNodeMax-1:0] bits_q;
+  logic     [  ListSize-1:0][FastNodeMax-1:0] bits_d;
+  logic     [InfoCountW-1:0]                  bits_count_q;
+  logic     [InfoCountW-1:0]                  bits_count_d;
+  logic     [  ListSize-1:0]                  bits_active_q;
+  logic     [  ListSize-1:0]                  bits_active_d;
 
   assign next_pos = {1'b0, leaf_q} + ((NMaxLog + 1)'(1) << node_stage_q);
   assign last_node = (next_pos == ((NMaxLog + 1)'(1) << n_log_q));
@@ -283,13 +284,13 @@ module hnd_scl_ctrl
     launched_d = launched_q;
     placed_d = placed_q;
     chunk_d = chunk_q;
-    walk_on       = 1'b0;
-    r0_pend_d     = r0_pend_q;
-    r0_wait_d     = 1'b0;
-    r0_launch     = 1'b0;
-    bits_pend_d   = bits_pend_q;
-    bits_d        = bits_q;
-    bits_count_d  = bits_count_q;
+    walk_on = 1'b0;
+    r0_pend_d = r0_pend_q;
+    r0_wait_d = 1'b0;
+    r0_launch = 1'b0;
+    bits_pend_d = bits_pend_q;
+    bits_d = bits_q;
+    bits_count_d = bits_count_q;
     bits_active_d = bits_active_q;
     evt_push = 1'b0;
     evt_new = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtFork);
@@ -483,14 +484,14 @@ module hnd_scl_ctrl
           end else begin
             // The last placement also folds the node into the sums, and its bits follow
             // in the background
-            upd_xor_o    = 1'b1;
-            upd_beta_o   = node_beta_i;
-            bits_pend_d  = 1'b1;
-            bits_d       = node_info_i;
-            bits_count_d = node_info_count_i;
+            upd_xor_o     = 1'b1;
+            upd_beta_o    = node_beta_i;
+            bits_pend_d   = 1'b1;
+            bits_d        = node_info_i;
+            bits_count_d  = node_info_count_i;
             bits_active_d = list_active_i;
-            chunk_d      = '0;
-            walk_on      = 1'b1;
+            chunk_d       = '0;
+            walk_on       = 1'b1;
           end
         end else if (failed_now || stopped) begin
           state_d = StEarly;
@@ -640,67 +641,67 @@ module hnd_scl_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= StIdle;
-      n_log_q      <= 4'(NMinLog);
-      leaf_q       <= '0;
-      stage_q      <= '0;
-      g_q          <= 1'b0;
-      word_q       <= '0;
-      et_q         <= 1'b0;
-      mstop_q      <= '0;
-      cycles_q     <= '0;
-      flush_q      <= 1'b0;
-      fwd_q        <= 1'b0;
-      evt_valid_q  <= 1'b0;
-      evt_q        <= '0;
-      hold_valid_q <= 1'b0;
-      hold_q       <= '0;
-      node_stage_q <= '0;
-      node_class_q <= ClsFrozen;
-      launched_q   <= '0;
-      placed_q     <= '0;
-      chunk_q      <= '0;
-      r0_pend_q    <= 1'b0;
-      r0_wait_q    <= 1'b0;
-      bits_pend_q  <= 1'b0;
-      bits_count_q <= '0;
+      state_q       <= StIdle;
+      n_log_q       <= 4'(NMinLog);
+      leaf_q        <= '0;
+      stage_q       <= '0;
+      g_q           <= 1'b0;
+      word_q        <= '0;
+      et_q          <= 1'b0;
+      mstop_q       <= '0;
+      cycles_q      <= '0;
+      flush_q       <= 1'b0;
+      fwd_q         <= 1'b0;
+      evt_valid_q   <= 1'b0;
+      evt_q         <= '0;
+      hold_valid_q  <= 1'b0;
+      hold_q        <= '0;
+      node_stage_q  <= '0;
+      node_class_q  <= ClsFrozen;
+      launched_q    <= '0;
+      placed_q      <= '0;
+      chunk_q       <= '0;
+      r0_pend_q     <= 1'b0;
+      r0_wait_q     <= 1'b0;
+      bits_pend_q   <= 1'b0;
+      bits_count_q  <= '0;
       bits_active_q <= '0;
-      pipe_valid_q <= 1'b0;
-      pipe_root_q  <= 1'b0;
-      pipe_stage_q <= '0;
-      pipe_word_q  <= '0;
-      pipe_g_q     <= 1'b0;
+      pipe_valid_q  <= 1'b0;
+      pipe_root_q   <= 1'b0;
+      pipe_stage_q  <= '0;
+      pipe_word_q   <= '0;
+      pipe_g_q      <= 1'b0;
     end else begin
-      state_q      <= state_d;
-      n_log_q      <= n_log_d;
-      leaf_q       <= leaf_d;
-      stage_q      <= stage_d;
-      g_q          <= g_d;
-      word_q       <= word_d;
-      et_q         <= et_d;
-      mstop_q      <= mstop_d;
-      cycles_q     <= cycles_d;
-      flush_q      <= flush_d;
-      fwd_q        <= fwd_d && !abort_i;
-      evt_valid_q  <= evt_valid_d && !flush_o;
-      evt_q        <= evt_d;
-      hold_valid_q <= hold_valid_d && !flush_o;
-      hold_q       <= hold_d;
-      node_stage_q <= FastNodes ? node_stage_d : '0;
-      node_class_q <= FastNodes ? node_class_d : ClsFrozen;
-      launched_q   <= launched_d;
-      placed_q     <= placed_d;
-      chunk_q      <= chunk_d;
-      r0_pend_q    <= FastNodes && r0_pend_d;
-      r0_wait_q    <= r0_wait_d;
-      bits_pend_q  <= FastNodes && bits_pend_d && (state_q != StEarly);
-      bits_count_q <= bits_count_d;
+      state_q       <= state_d;
+      n_log_q       <= n_log_d;
+      leaf_q        <= leaf_d;
+      stage_q       <= stage_d;
+      g_q           <= g_d;
+      word_q        <= word_d;
+      et_q          <= et_d;
+      mstop_q       <= mstop_d;
+      cycles_q      <= cycles_d;
+      flush_q       <= flush_d;
+      fwd_q         <= fwd_d && !abort_i;
+      evt_valid_q   <= evt_valid_d && !flush_o;
+      evt_q         <= evt_d;
+      hold_valid_q  <= hold_valid_d && !flush_o;
+      hold_q        <= hold_d;
+      node_stage_q  <= FastNodes ? node_stage_d : '0;
+      node_class_q  <= FastNodes ? node_class_d : ClsFrozen;
+      launched_q    <= launched_d;
+      placed_q      <= placed_d;
+      chunk_q       <= chunk_d;
+      r0_pend_q     <= FastNodes && r0_pend_d;
+      r0_wait_q     <= r0_wait_d;
+      bits_pend_q   <= FastNodes && bits_pend_d && (state_q != StEarly);
+      bits_count_q  <= bits_count_d;
       bits_active_q <= bits_active_d;
-      pipe_valid_q <= rd_o;
-      pipe_root_q  <= root_cap;
-      pipe_stage_q <= stage_q;
-      pipe_word_q  <= word_q;
-      pipe_g_q     <= g_q;
+      pipe_valid_q  <= rd_o;
+      pipe_root_q   <= root_cap;
+      pipe_stage_q  <= stage_q;
+      pipe_word_q   <= word_q;
+      pipe_g_q      <= g_q;
     end
   end
 
@@ -735,8 +736,8 @@ module hnd_scl_ctrl
   assign node_cap_root_o = pipe_root_q;
   assign list_node_cost_o = (node_stage_q != '0);
   assign list_prev_cost_o = r0_launch;
-  assign node_forking_o   = (state_q == StNodeFork);
-  assign node_detach_o    = r0_wait_d && !abort_i;
+  assign node_forking_o = (state_q == StNodeFork);
+  assign node_detach_o = r0_wait_d && !abort_i;
   assign list_chain_o     = FastNodes && (state_q == StNodeFork) && (launched_q != node_forks_i) &&
       (evt_count == '0) && !failed_now && !abort_i;
 
@@ -763,33 +764,6 @@ module hnd_scl_ctrl
   assign evt_valid_o   = evt_valid_q;
   assign evt_o         = evt_q;
   assign res_cycles_o  = cycles_q;
-
-`ifdef DEBUG_CTRL
-  always_ff @(posedge clk_i) begin
-    if (state_q != StIdle)
-      $display(
-          "%0t st=%s pos=%0d stg=%0d g=%0d w=%0d nst=%0d ncl=%0d seqv=%0d rdy=%0d busy=%0d launch=%0d pv=%0d evt=%0d/%0d pl=%0d/%0d forks=%0d",
-          $time,
-          state_q.name(),
-          leaf_q,
-          stage_q,
-          g_q,
-          word_q,
-          node_stage_q,
-          node_class_q,
-          seq_valid_i,
-          node_ready_i,
-          list_busy_i,
-          list_launch_o,
-          list_place_valid_i,
-          evt_valid_q,
-          hold_valid_q,
-          launched_q,
-          placed_q,
-          node_forks_i
-      );
-  end
-`endif
 
   `HND_ASSERT_HANDSHAKE(evt, evt_valid_o && !flush_o, evt_ready_i, evt_o)
   `HND_ASSERT(a_start_clean, start_o |-> (!evt_valid_q && !hold_valid_q))

@@ -37,14 +37,14 @@ module hnd_scl_node
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_a_i,
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_b_i,
 
-    // Costs of the next decision
+    // Costs of the next decision, and of the Rate-0 node the walk has already left
     output logic                                           ready_o,
     output logic [   ForkW-1:0]                            forks_o,
     output logic [ListSize-1:0][CostW-1:0]                 cost0_o,
     output logic [ListSize-1:0][CostW-1:0]                 cost1_o,
     output logic [ListSize-1:0][      1:0][1:0][CostW-1:0] next_cost_o,
-    input  logic                           detach_i,
-    output logic [ListSize-1:0][CostW-1:0] prev_cost0_o,
+    input  logic                                           detach_i,
+    output logic [ListSize-1:0][CostW-1:0]                 prev_cost0_o,
 
     // List placement, in its own cycle and registered
     input logic                           place_now_i,
@@ -66,9 +66,7 @@ module hnd_scl_node
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam logic [2:0] ClsRate0 = 3'd2;
   localparam logic [2:0] ClsRate1 = 3'd3;
-  localparam logic [2:0] ClsRep = 3'd4;
   localparam logic [2:0] ClsSpc = 3'd5;
 
   localparam int unsigned SortW = MagW + 1;
@@ -116,12 +114,12 @@ module hnd_scl_node
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q    <= '0;
-      class_q    <= '0;
-      words_q    <= '0;
-      cap_q      <= 1'b0;
-      bank_q     <= 1'b0;
-      cap_bank_q <= 1'b0;
+      stage_q       <= '0;
+      class_q       <= '0;
+      words_q       <= '0;
+      cap_q         <= 1'b0;
+      bank_q        <= 1'b0;
+      cap_bank_q    <= 1'b0;
       detach_bank_q <= 1'b0;
     end else if (clear_i) begin
       words_q <= '0;
@@ -190,9 +188,9 @@ module hnd_scl_node
   end
 
   // Sort: ranks, then the eight least reliable in order straight into the node state
-  logic                                                  all_in;
-  logic [         1:0]                                   phase_q;
-  logic [ListSize-1:0][FastNodeMax-1:0][         PosW:0] rank_q;
+  logic                                         all_in;
+  logic [         1:0]                          phase_q;
+  logic [ListSize-1:0][FastNodeMax-1:0][PosW:0] rank_q;
 
   assign all_in = (words_q == words_need);
 
@@ -364,7 +362,7 @@ module hnd_scl_node
   always_comb begin
     for (int f = 0; f < ListSize; f++) begin
       logic [SlotW-1:0] src;
-      logic [PosW-1:0]  cur;
+      logic [ PosW-1:0] cur;
       src          = place_src_i[f];
       cur          = ord_q[src][fork_q[SlotW-1:0]].pos;
       beta_perm[f] = beta_q[src];
@@ -418,8 +416,6 @@ module hnd_scl_node
     end
   end
 
-  logic unused_class;
-  assign unused_class = ^{ClsRate0, ClsRep};
 
   `HND_ASSERT(a_bank_free, begin_i |-> !(cap_q && (cap_bank_q != bank_q)))
   `HND_ASSERT(a_root_small, (cap_i && cap_root_i) |-> (stage_q == StageW'($clog2(FastNodeMax))))
