@@ -73,6 +73,9 @@ module hnd_scl_list
   logic                         pending_q;
 
   // Candidates
+  logic                         chain;
+  logic [NumCands-1:0]          chain_active;
+  logic [NumCands-1:0][PmW-1:0] chain_metric;
   logic [NumCands-1:0]          cand_active;
   logic [NumCands-1:0][PmW-1:0] cand_metric;
   logic [NumCands-1:0][PmW-1:0] cand_q;
@@ -203,9 +206,6 @@ module hnd_scl_list
   end
 
   // Chained launch
-  logic                         chain;
-  logic [NumCands-1:0]          chain_active;
-  logic [NumCands-1:0][PmW-1:0] chain_metric;
 
   always_comb begin
     for (int f = 0; f < ListSize; f++) begin

@@ -232,6 +232,8 @@ module hnd_scl_node
   end
 
   // Node state of every slot
+  logic   [ListSize-1:0][FastNodeMax-1:0] beta_perm;
+  logic   [ListSize-1:0][FastNodeMax-1:0] beta_view;
   entry_t [ListSize-1:0][   ListSize-1:0] ord_q;
   logic   [ListSize-1:0][FastNodeMax-1:0] beta_q;
   logic   [   ForkW-1:0]                  fork_q;
@@ -356,8 +358,6 @@ module hnd_scl_node
   end
 
   // Decisions after a placement: the new slot takes its parent's and sets the forked bit
-  logic [ListSize-1:0][FastNodeMax-1:0] beta_perm;
-  logic [ListSize-1:0][FastNodeMax-1:0] beta_view;
 
   always_comb begin
     for (int f = 0; f < ListSize; f++) begin
