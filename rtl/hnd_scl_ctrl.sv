@@ -774,10 +774,11 @@ module hnd_scl_ctrl
   `HND_ASSERT(a_stage_range,
               (state_q == StOp) |-> (stage_q >= StageW'(1) && stage_q <= StageW'(n_log_q)))
   `HND_ASSERT(a_n_range, (state_q != StIdle) |-> (n_log_q >= 4'(NMinLog) && n_log_q <= 4'(NMaxLog)))
-  `HND_ASSERT(a_info_current,
-              (!FastNodes && state_q == StLeaf) |-> (info_q == job_i.info_mask[leaf_q]))
-  `HND_ASSERT(a_plain_leaves, !FastNodes |-> (node_stage_q == '0))
-  `HND_ASSERT(a_seek_fast, (state_q == StSeek) |-> FastNodes)
+  if (!FastNodes) begin : gen_plain_checks
+    `HND_ASSERT(a_info_current, (state_q == StLeaf) |-> (info_q == job_i.info_mask[leaf_q]))
+    `HND_ASSERT(a_plain_leaves, node_stage_q == '0)
+    `HND_ASSERT(a_no_seek, state_q != StSeek)
+  end
   `HND_COVER(c_evt_stall, evt_valid_o && !evt_ready_i && !flush_o)
   `HND_COVER(c_evt_hold, hold_valid_q)
   `HND_COVER(c_metric_stop, (state_q == StLeaf) && !list_busy_i && list_stop_i)

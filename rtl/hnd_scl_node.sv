@@ -210,21 +210,28 @@ module hnd_scl_node
 
   // A position's rank counts the positions that come before it: a smaller magnitude, or
   // an equal one at a lower index
-  always_ff @(posedge clk_i) begin
-    if (phase_q == 2'd0 && sorted_node && all_in) begin
-      for (int s = 0; s < ListSize; s++) begin
-        for (int i = 0; i < FastNodeMax; i++) begin
-          logic [PosW:0] rank;
-          rank = '0;
-          for (int j = 0; j < FastNodeMax; j++) begin
-            if (j < i) begin
-              rank = rank + (PosW + 1)'(sort_key(lane_valid[j], alpha_q[s][j]) <=
-                                        sort_key(lane_valid[i], alpha_q[s][i]));
-            end else if (j > i) begin
-              rank = rank + (PosW + 1)'(sort_key(lane_valid[j], alpha_q[s][j]) <
-                                        sort_key(lane_valid[i], alpha_q[s][i]));
-            end
+  logic rank_en;
+  assign rank_en = (phase_q == 2'd0) && sorted_node && all_in;
+
+  for (genvar s = 0; s < ListSize; s++) begin : gen_rank_slot
+    for (genvar i = 0; i < FastNodeMax; i++) begin : gen_rank_pos
+      logic [PosW:0] rank;
+
+      always_comb begin
+        rank = '0;
+        for (int j = 0; j < FastNodeMax; j++) begin
+          if (j < i) begin
+            rank = rank + (PosW + 1)
+                '(sort_key(lane_valid[j], alpha_q[s][j]) <= sort_key(lane_valid[i], alpha_q[s][i]));
+          end else if (j > i) begin
+            rank = rank + (PosW + 1)
+                '(sort_key(lane_valid[j], alpha_q[s][j]) < sort_key(lane_valid[i], alpha_q[s][i]));
           end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (rank_en) begin
           rank_q[s][i] <= rank;
         end
       end
