@@ -105,11 +105,13 @@ module hnd_scl
   end
 
   // Channel buffers
-  logic [ChWordW8-1:0]           ch_word_a;
-  logic [ChWordW8-1:0]           ch_word_b;
-  logic [ PeLanes-1:0][LlrW-1:0] ch_a;
-  logic [ PeLanes-1:0][LlrW-1:0] ch_b;
-  logic [  ChBufs-1:0][SumW-1:0] ch_sum;
+  logic [ChWordW8-1:0]                        ch_word_a;
+  logic [ChWordW8-1:0]                        ch_word_b;
+  logic [ PeLanes-1:0][   LlrW-1:0]           ch_a;
+  logic [ PeLanes-1:0][   LlrW-1:0]           ch_b;
+  logic [ PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_a;
+  logic [ PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_b;
+  logic [  ChBufs-1:0][   SumW-1:0]           ch_sum;
 
   hnd_scl_chbuf u_chbuf (
       .clk_i      (clk_i),
@@ -122,6 +124,8 @@ module hnd_scl
       .rd_word_b_i(ch_word_b),
       .rd_a_o     (ch_a),
       .rd_b_o     (ch_b),
+      .rd_wide_a_o(ch_wide_a),
+      .rd_wide_b_o(ch_wide_b),
       .sum_o      (ch_sum)
   );
 
@@ -141,6 +145,9 @@ module hnd_scl
   logic                                                         list_prev_cost;
   logic                                                         node_forking;
   logic                                                         node_detach;
+  logic                                                         node_detach_lend;
+  logic                                                         rd_lend;
+  logic                                                         wr_lend;
   logic       [  ListSize-1:0][      CostW-1:0]                 node_prev_cost0;
   logic                                                         list_place_now;
   logic       [  ListSize-1:0][      SlotW-1:0]                 list_place_now_src;
@@ -225,6 +232,9 @@ module hnd_scl
       .list_prev_cost_o  (list_prev_cost),
       .node_forking_o    (node_forking),
       .node_detach_o     (node_detach),
+      .node_detach_lend_o(node_detach_lend),
+      .rd_lend_o         (rd_lend),
+      .wr_lend_o         (wr_lend),
       .list_chain_o      (list_chain),
       .list_chained_i    (list_chained),
       .seq_valid_i       (seq_valid),
@@ -300,23 +310,27 @@ module hnd_scl
   logic [ListSize-1:0][   LlrW-1:0]           leaf_llr;
 
   hnd_scl_llrmem u_llrmem (
-      .clk_i     (clk_i),
-      .rd_i      (rd),
-      .rd_root_i (rd_root),
-      .rd_fwd_i  (rd_fwd),
-      .rd_stage_i(rd_stage),
-      .rd_word_i (rd_word),
-      .rd_block_i(rd_block),
-      .ch_a_i    (ch_a),
-      .ch_b_i    (ch_b),
-      .a_o       (pe_a),
-      .b_o       (pe_b),
-      .wr_i      (wr),
-      .wr_stage_i(wr_stage),
-      .wr_word_i (wr_word),
-      .wr_mask_i (list_active),
-      .wr_llr_i  (pe_llr),
-      .leaf_o    (leaf_llr)
+      .clk_i      (clk_i),
+      .rd_i       (rd),
+      .rd_root_i  (rd_root),
+      .rd_fwd_i   (rd_fwd),
+      .rd_stage_i (rd_stage),
+      .rd_word_i  (rd_word),
+      .rd_block_i (rd_block),
+      .ch_a_i     (ch_a),
+      .ch_b_i     (ch_b),
+      .rd_lend_i  (rd_lend),
+      .ch_wide_a_i(ch_wide_a),
+      .ch_wide_b_i(ch_wide_b),
+      .wr_lend_i  (wr_lend),
+      .a_o        (pe_a),
+      .b_o        (pe_b),
+      .wr_i       (wr),
+      .wr_stage_i (wr_stage),
+      .wr_word_i  (wr_word),
+      .wr_mask_i  (list_active),
+      .wr_llr_i   (pe_llr),
+      .leaf_o     (leaf_llr)
   );
 
   hnd_scl_psum u_psum (
@@ -337,7 +351,7 @@ module hnd_scl
       .g_i   (pe_g),
       .a_i   (pe_a),
       .b_i   (pe_b),
-      .beta_i(pe_beta),
+      .beta_i(wr_lend ? '0 : pe_beta),
       .llr_o (pe_llr)
   );
 
@@ -385,6 +399,7 @@ module hnd_scl
         .class_i        (node_class),
         .cap_i          (wr || node_cap_root),
         .cap_root_i     (node_cap_root),
+        .cap_lend_i     (wr_lend),
         .cap_stage_i    (wr_stage),
         .cap_word_i     (wr_word),
         .cap_llr_i      (pe_llr),
@@ -396,6 +411,7 @@ module hnd_scl
         .cost1_o        (node_cost1),
         .next_cost_o    (node_next_cost),
         .detach_i       (node_detach),
+        .detach_lend_i  (node_detach_lend),
         .prev_cost0_o   (node_prev_cost0),
         .place_now_i    (list_place_now && node_forking),
         .place_now_src_i(list_place_now_src),
@@ -422,7 +438,8 @@ module hnd_scl
     assign node_info_count = '0;
 
     logic unused_node;
-    assign unused_node = ^{seq_pop, list_chain, list_prev_cost, node_forking, node_detach, list_chained, node_begin, node_stage, node_class, node_cap_root,
+    assign unused_node = ^{seq_pop, list_chain, list_prev_cost, node_forking, node_detach,
+                           node_detach_lend, list_chained, node_begin, node_stage, node_class, node_cap_root,
                            list_place_now, list_place_now_src, list_place_now_bit};
   end
 

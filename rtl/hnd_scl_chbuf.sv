@@ -25,6 +25,10 @@ module hnd_scl_chbuf
     output logic [  PeLanes-1:0][LlrW-1:0] rd_a_o,
     output logic [  PeLanes-1:0][LlrW-1:0] rd_b_o,
 
+    // Eight words from each read address, for a single path that borrows every PE
+    output logic [PeLanes-1:0][PeLanes-1:0][LlrW-1:0] rd_wide_a_o,
+    output logic [PeLanes-1:0][PeLanes-1:0][LlrW-1:0] rd_wide_b_o,
+
     output logic [ChBufs-1:0][SumW-1:0] sum_o
 );
 
@@ -51,6 +55,11 @@ module hnd_scl_chbuf
 
   assign rd_a_o = mem_q[rd_buf_i][rd_word_a_i];
   assign rd_b_o = mem_q[rd_buf_i][rd_word_b_i];
+
+  for (genvar k = 0; k < PeLanes; k++) begin : gen_wide
+    assign rd_wide_a_o[k] = mem_q[rd_buf_i][{rd_word_a_i[ReadWordW-1:3], 3'(k)}];
+    assign rd_wide_b_o[k] = mem_q[rd_buf_i][{rd_word_b_i[ReadWordW-1:3], 3'(k)}];
+  end
 
   // Magnitude sum, one registered write behind the store
   logic                          sum_valid_q;

@@ -21,6 +21,7 @@ module hnd_scl_ctrl
     localparam int unsigned SumW = $clog2(NMax * LlrMax + 1),
     localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4,
     localparam int unsigned ChainStage = $clog2(2 * PeLanes),
+    localparam int unsigned LendStage = $clog2(2 * PeLanes * PeLanes),
     localparam int unsigned ForkW = $clog2(ListSize + 1),
     localparam int unsigned InfoCountW = $clog2(FastNodeMax + 1)
 ) (
@@ -52,6 +53,7 @@ module hnd_scl_ctrl
     output logic                           list_prev_cost_o,
     output logic                           node_forking_o,
     output logic                           node_detach_o,
+    output logic                           node_detach_lend_o,
     output logic                           list_chain_o,
     input  logic                           list_chained_i,
     output logic                           stop_en_o,
@@ -72,7 +74,9 @@ module hnd_scl_ctrl
     input  logic [  ListSize-1:0][FastNodeMax-1:0] node_info_i,
     input  logic [InfoCountW-1:0]                  node_info_count_i,
 
-    // Operand reads
+    // Operand reads; before the first fork the path borrows every slot's PEs
+    output logic                rd_lend_o,
+    output logic                wr_lend_o,
     output logic                rd_o,
     output logic                rd_root_o,
     output logic                rd_fwd_o,
@@ -185,6 +189,8 @@ module hnd_scl_ctrl
   logic     [     WordW-1:0]                  pipe_word_q;
   logic                                       pipe_g_q;
   logic                                       root_cap;
+  logic                                       pipe_lend_q;
+  logic                                       lend;
 
   // CRC event queue: the head drives the port, the hold entry waits behind it
   logic                                       evt_valid_q;
@@ -214,8 +220,8 @@ module hnd_scl_ctrl
   logic                                       walk_on;
   logic                                       r0_pend_q;
   logic                                       r0_pend_d;
-  logic                                       r0_wait_q;
-  logic                                       r0_wait_d;
+  logic     [           1:0]                  r0_wait_q;
+  logic     [           1:0]                  r0_wait_d;
   logic                                       r0_launch;
   logic                                       bits_pend_q;
   logic                                       bits_pend_d;
@@ -229,7 +235,9 @@ module hnd_scl_ctrl
   assign next_pos = {1'b0, leaf_q} + ((NMaxLog + 1)'(1) << node_stage_q);
   assign last_node = (next_pos == ((NMaxLog + 1)'(1) << n_log_q));
   assign next_leaf = next_pos[NMaxLog-1:0];
-  assign last_word = (stage_q >= StageW'(4)) ? WordW'((1 << (stage_q - StageW'(4))) - 1) : '0;
+  assign lend = FastNodes && (stage_q >= StageW'(LendStage)) && (list_active_i == ListSize'(1));
+  assign last_word = lend ? WordW'((1 << (stage_q - StageW'(LendStage))) - 1) :
+      (stage_q >= StageW'(4)) ? WordW'((1 << (stage_q - StageW'(4))) - 1) : '0;
   assign leaf_info = FastNodes ? (node_class_q == ClsInfo) : info_q;
   assign list_info_o = !r0_launch && (leaf_info || (node_class_q == ClsRep) || (node_class_q == ClsRate1) ||
       (node_class_q == ClsSpc));
@@ -286,7 +294,7 @@ module hnd_scl_ctrl
     chunk_d = chunk_q;
     walk_on = 1'b0;
     r0_pend_d = r0_pend_q;
-    r0_wait_d = 1'b0;
+    r0_wait_d = r0_wait_q - 2'(r0_wait_q != '0);
     r0_launch = 1'b0;
     bits_pend_d = bits_pend_q;
     bits_d = bits_q;
@@ -376,7 +384,8 @@ module hnd_scl_ctrl
           g_d     = 1'b0;
           word_d  = '0;
           fwd_d   = 1'b1;
-        end else if (word_q == last_word && stage_q >= StageW'(ChainStage + 2) && !node_below) begin
+        end else if (word_q == last_word && stage_q >= StageW'(ChainStage + 2) && !node_below &&
+                     !lend) begin
           // With four or more words the next f reads only words written at least a
           // cycle ago, so it follows without a drain
           stage_d = stage_q - StageW'(1);
@@ -426,7 +435,7 @@ module hnd_scl_ctrl
             upd_o     = 1'b1;
             walk_on   = 1'b1;
             r0_pend_d = 1'b1;
-            r0_wait_d = 1'b1;
+            r0_wait_d = pipe_lend_q ? 2'd2 : 2'd1;
           end
         end else if (node_ready_i && !list_busy_i && !r0_pend_q && !bits_pend_q) begin
           if (node_class_q == ClsRep) begin
@@ -560,7 +569,7 @@ module hnd_scl_ctrl
     end
 
     // Deferred Rate-0 pass, ahead of every later launch
-    if (r0_pend_q && !r0_wait_q && !list_busy_i && state_q != StEarly && state_q != StIdle &&
+    if (r0_pend_q && (r0_wait_q == '0) && !list_busy_i && !list_stop_i && state_q != StEarly && state_q != StIdle &&
         state_q != StFinal) begin
       list_launch_o = 1'b1;
       r0_launch     = 1'b1;
@@ -662,12 +671,13 @@ module hnd_scl_ctrl
       placed_q      <= '0;
       chunk_q       <= '0;
       r0_pend_q     <= 1'b0;
-      r0_wait_q     <= 1'b0;
+      r0_wait_q     <= '0;
       bits_pend_q   <= 1'b0;
       bits_count_q  <= '0;
       bits_active_q <= '0;
       pipe_valid_q  <= 1'b0;
       pipe_root_q   <= 1'b0;
+      pipe_lend_q   <= 1'b0;
       pipe_stage_q  <= '0;
       pipe_word_q   <= '0;
       pipe_g_q      <= 1'b0;
@@ -699,6 +709,7 @@ module hnd_scl_ctrl
       bits_active_q <= bits_active_d;
       pipe_valid_q  <= rd_o;
       pipe_root_q   <= root_cap;
+      pipe_lend_q   <= lend && rd_o;
       pipe_stage_q  <= stage_q;
       pipe_word_q   <= word_q;
       pipe_g_q      <= g_q;
@@ -723,8 +734,12 @@ module hnd_scl_ctrl
   assign rd_fwd_o = fwd_q;
   assign rd_stage_o = stage_q;
   assign rd_word_o = word_q;
-  assign ch_word_a_o = ChWordW8'(word_q);
-  assign ch_word_b_o = ChWordW8'(1 << (n_log_q - 4'd4)) + ChWordW8'(word_q);
+  assign ch_word_a_o = lend ? ChWordW8'({word_q, 3'b000}) : ChWordW8'(word_q);
+  assign ch_word_b_o = ChWordW8'(1 << (n_log_q - 4'd4)) +
+      (lend ? ChWordW8'({word_q, 3'b000}) : ChWordW8'(word_q));
+  assign rd_lend_o = lend;
+  assign wr_lend_o = pipe_lend_q;
+  assign node_detach_lend_o = pipe_lend_q;
   assign wr_o = pipe_valid_q && !pipe_root_q && !abort_i;
   assign wr_stage_o = pipe_stage_q - StageW'(1);
   assign wr_word_o = pipe_word_q;
@@ -737,7 +752,7 @@ module hnd_scl_ctrl
   assign list_node_cost_o = (node_stage_q != '0);
   assign list_prev_cost_o = r0_launch;
   assign node_forking_o = (state_q == StNodeFork);
-  assign node_detach_o = r0_wait_d && !abort_i;
+  assign node_detach_o = r0_pend_d && !r0_pend_q && !abort_i && (state_q == StNode);
   assign list_chain_o     = FastNodes && (state_q == StNodeFork) && (launched_q != node_forks_i) &&
       (evt_count == '0) && !failed_now && !abort_i;
 

@@ -24,6 +24,12 @@ module hnd_scl_llrmem
     input logic [ PeLanes-1:0][  LlrW-1:0] ch_a_i,
     input logic [ PeLanes-1:0][  LlrW-1:0] ch_b_i,
 
+    // A single path borrows every PE: eight words of block 0 (or of the channel) a read
+    input logic                                      rd_lend_i,
+    input logic [PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_a_i,
+    input logic [PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_b_i,
+    input logic                                      wr_lend_i,
+
     output logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] a_o,
     output logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] b_o,
 
@@ -46,6 +52,11 @@ module hnd_scl_llrmem
   pe_word_t [NumStages-1:0][ListSize-1:0] stage_a;
   pe_word_t [NumStages-1:0][ListSize-1:0] stage_b;
 
+  // Borrowed reads: the words of block 0 that all PEs take at once
+  localparam int unsigned WideLanes = PeLanes * PeLanes;
+  pe_word_t [NumStages-1:0][PeLanes-1:0] wide_a;
+  pe_word_t [NumStages-1:0][PeLanes-1:0] wide_b;
+
   for (genvar t = 0; t < NumStages; t++) begin : gen_stage
     localparam int unsigned Size = 1 << t;
     localparam int unsigned Half = Size / 2;
@@ -61,7 +72,15 @@ module hnd_scl_llrmem
     assign wr_word = wr_word_i & WordW'(WrWords - 1);
 
     always_ff @(posedge clk_i) begin
-      if (wr_i && (wr_stage_i == StageW'(t))) begin
+      if (wr_i && wr_lend_i && (wr_stage_i == StageW'(t))) begin
+        if (Size >= WideLanes) begin
+          for (int p = 0; p < PeLanes; p++) begin
+            for (int j = 0; j < PeLanes; j++) begin
+              blk_q[0][(WideLanes*32'(wr_word_i)+PeLanes*p+j)&(Size-1)] <= wr_llr_i[p][j];
+            end
+          end
+        end
+      end else if (wr_i && (wr_stage_i == StageW'(t))) begin
         for (int p = 0; p < ListSize; p++) begin
           if (wr_mask_i[p]) begin
             for (int j = 0; j < WrLanes; j++) begin
@@ -79,6 +98,8 @@ module hnd_scl_llrmem
       end
       assign stage_a[t] = '0;
       assign stage_b[t] = '0;
+      assign wide_a[t]  = '0;
+      assign wide_b[t]  = '0;
     end else begin : gen_node
       logic [WordW-1:0] rd_word;
       assign rd_word = rd_word_i & WordW'(RdWords - 1);
@@ -90,6 +111,16 @@ module hnd_scl_llrmem
           for (int j = 0; j < RdLanes; j++) begin
             stage_a[t][q][j] = blk_q[q][RdLanes*rd_word+j];
             stage_b[t][q][j] = blk_q[q][Half+RdLanes*rd_word+j];
+          end
+        end
+        wide_a[t] = '0;
+        wide_b[t] = '0;
+        if (Half >= WideLanes) begin
+          for (int p = 0; p < PeLanes; p++) begin
+            for (int j = 0; j < PeLanes; j++) begin
+              wide_a[t][p][j] = blk_q[0][(WideLanes*32'(rd_word_i)+PeLanes*p+j)&(Half-1)];
+              wide_b[t][p][j] = blk_q[0][Half+((WideLanes*32'(rd_word_i)+PeLanes*p+j)&(Half-1))];
+            end
           end
         end
       end
@@ -116,6 +147,18 @@ module hnd_scl_llrmem
     for (int p = 0; p < ListSize; p++) begin
       a_d[p] = rd_root_i ? ch_a_i : block_a[rd_block_i[p]];
       b_d[p] = rd_root_i ? ch_b_i : block_b[rd_block_i[p]];
+
+      // Borrowed PEs: slot p computes words 8c + p of the single path
+      if (rd_lend_i) begin
+        a_d[p] = rd_root_i ? ch_wide_a_i[p] : '0;
+        b_d[p] = rd_root_i ? ch_wide_b_i[p] : '0;
+        for (int t = 1; t < NumStages; t++) begin
+          if (!rd_root_i && rd_stage_i == StageW'(t)) begin
+            a_d[p] = wide_a[t][p];
+            b_d[p] = wide_b[t][p];
+          end
+        end
+      end
 
       // Forwarded block of a one-word node, written in this same cycle
       if (rd_fwd_i) begin

@@ -31,6 +31,7 @@ module hnd_scl_node
     // LLR capture from the PE writes or, at the root, from the channel operands
     input logic                                       cap_i,
     input logic                                       cap_root_i,
+    input logic                                       cap_lend_i,
     input logic [  StageW-1:0]                        cap_stage_i,
     input logic [   WordW-1:0]                        cap_word_i,
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_llr_i,
@@ -44,6 +45,7 @@ module hnd_scl_node
     output logic [ListSize-1:0][CostW-1:0]                 cost1_o,
     output logic [ListSize-1:0][      1:0][1:0][CostW-1:0] next_cost_o,
     input  logic                                           detach_i,
+    input  logic                                           detach_lend_i,
     output logic [ListSize-1:0][CostW-1:0]                 prev_cost0_o,
 
     // List placement, in its own cycle and registered
@@ -111,6 +113,7 @@ module hnd_scl_node
   logic bank_q;
   logic cap_bank_q;
   logic detach_bank_q;
+  logic detach_lend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,6 +124,7 @@ module hnd_scl_node
       bank_q        <= 1'b0;
       cap_bank_q    <= 1'b0;
       detach_bank_q <= 1'b0;
+      detach_lend_q <= 1'b0;
     end else if (clear_i) begin
       words_q <= '0;
       cap_q   <= 1'b0;
@@ -131,12 +135,14 @@ module hnd_scl_node
         words_q <= '0;
         bank_q  <= !bank_q;
       end else if (take) begin
-        words_q <= words_q + (cap_root_i ? WordCountW'(2) : WordCountW'(1));
+        words_q <= words_q + (cap_lend_i ? WordCountW'(PeLanes) :
+            cap_root_i ? WordCountW'(2) : WordCountW'(1));
       end
       cap_q      <= take && !cap_root_i;
       cap_bank_q <= bank_q;
       if (detach_i) begin
         detach_bank_q <= bank_q;
+        detach_lend_q <= detach_lend_i;
       end
     end
   end
@@ -404,8 +410,25 @@ module hnd_scl_node
     end
   end
 
-  assign next_cost_o  = next_cost;
-  assign prev_cost0_o = sum0_q[detach_bank_q];
+  assign next_cost_o = next_cost;
+  // A Rate-0 node captured with borrowed PEs has its one path's sum spread over the slots
+  logic [CostW-1:0] lend_total_q;
+
+  always_ff @(posedge clk_i) begin
+    logic [CostW-1:0] total;
+    total = '0;
+    for (int p = 0; p < ListSize; p++) begin
+      total = total + sum0_q[detach_bank_q][p];
+    end
+    lend_total_q <= total;
+  end
+
+  always_comb begin
+    prev_cost0_o = sum0_q[detach_bank_q];
+    if (detach_lend_q) begin
+      prev_cost0_o[0] = lend_total_q;
+    end
+  end
 
   assign info_count_o = CountW'(1 << stage_q) - CountW'(class_q == ClsSpc);
 
@@ -425,6 +448,7 @@ module hnd_scl_node
 
 
   `HND_ASSERT(a_bank_free, begin_i |-> !(cap_q && (cap_bank_q != bank_q)))
+  `HND_ASSERT(a_lend_rate0, (take && cap_lend_i) |-> (class_q == 3'd2))
   `HND_ASSERT(a_root_small, (cap_i && cap_root_i) |-> (stage_q == StageW'($clog2(FastNodeMax))))
   `HND_ASSERT(a_capture_count, take |-> (words_q < words_need))
   `HND_ASSERT(a_fork_range, (place_i && sorted_node) |-> (fork_q < fork_end))
