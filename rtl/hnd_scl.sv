@@ -146,6 +146,7 @@ module hnd_scl
   logic                                                         node_forking;
   logic                                                         node_detach;
   logic                                                         node_detach_lend;
+  logic                                                         node_cap;
   logic                                                         rd_lend;
   logic                                                         wr_lend;
   logic       [  ListSize-1:0][      CostW-1:0]                 node_prev_cost0;
@@ -233,6 +234,7 @@ module hnd_scl
       .node_forking_o    (node_forking),
       .node_detach_o     (node_detach),
       .node_detach_lend_o(node_detach_lend),
+      .node_cap_o        (node_cap),
       .rd_lend_o         (rd_lend),
       .wr_lend_o         (wr_lend),
       .list_chain_o      (list_chain),
@@ -400,6 +402,7 @@ module hnd_scl
         .cap_i          (wr || node_cap_root),
         .cap_root_i     (node_cap_root),
         .cap_lend_i     (wr_lend),
+        .cap_node_i     (node_cap),
         .cap_stage_i    (wr_stage),
         .cap_word_i     (wr_word),
         .cap_llr_i      (pe_llr),
@@ -439,7 +442,7 @@ module hnd_scl
 
     logic unused_node;
     assign unused_node = ^{seq_pop, list_chain, list_prev_cost, node_forking, node_detach,
-                           node_detach_lend, list_chained, node_begin, node_stage, node_class, node_cap_root,
+                           node_detach_lend, node_cap, list_chained, node_begin, node_stage, node_class, node_cap_root,
                            list_place_now, list_place_now_src, list_place_now_bit};
   end
 

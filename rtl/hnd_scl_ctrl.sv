@@ -54,6 +54,7 @@ module hnd_scl_ctrl
     output logic                           node_forking_o,
     output logic                           node_detach_o,
     output logic                           node_detach_lend_o,
+    output logic                           node_cap_o,
     output logic                           list_chain_o,
     input  logic                           list_chained_i,
     output logic                           stop_en_o,
@@ -190,6 +191,7 @@ module hnd_scl_ctrl
   logic                                       pipe_g_q;
   logic                                       root_cap;
   logic                                       pipe_lend_q;
+  logic                                       pipe_node_q;
   logic                                       lend;
 
   // CRC event queue: the head drives the port, the hold entry waits behind it
@@ -374,7 +376,14 @@ module hnd_scl_ctrl
 
       StOp: begin
         rd_o = 1'b1;
-        if (word_q == last_word && node_below && node_stage_q != '0) begin
+        if (word_q == last_word && node_below && node_stage_q != '0 &&
+            node_class_q == ClsRate0 && !r0_pend_q && !failed_now && !stopped) begin
+          // A Rate-0 node is left with the last read of its LLRs, which still reach its sums
+          upd_o     = 1'b1;
+          walk_on   = 1'b1;
+          r0_pend_d = 1'b1;
+          r0_wait_d = lend ? 2'd3 : 2'd2;
+        end else if (word_q == last_word && node_below && node_stage_q != '0) begin
           // The PE writes of this op are the node's LLRs
           state_d = StNode;
         end else if (word_q == last_word && stage_q >= StageW'(2) &&
@@ -678,6 +687,7 @@ module hnd_scl_ctrl
       pipe_valid_q  <= 1'b0;
       pipe_root_q   <= 1'b0;
       pipe_lend_q   <= 1'b0;
+      pipe_node_q   <= 1'b0;
       pipe_stage_q  <= '0;
       pipe_word_q   <= '0;
       pipe_g_q      <= 1'b0;
@@ -710,6 +720,7 @@ module hnd_scl_ctrl
       pipe_valid_q  <= rd_o;
       pipe_root_q   <= root_cap;
       pipe_lend_q   <= lend && rd_o;
+      pipe_node_q   <= rd_o && (root_cap || node_below);
       pipe_stage_q  <= stage_q;
       pipe_word_q   <= word_q;
       pipe_g_q      <= g_q;
@@ -739,7 +750,8 @@ module hnd_scl_ctrl
       (lend ? ChWordW8'({word_q, 3'b000}) : ChWordW8'(word_q));
   assign rd_lend_o = lend;
   assign wr_lend_o = pipe_lend_q;
-  assign node_detach_lend_o = pipe_lend_q;
+  assign node_detach_lend_o = (state_q == StOp) ? lend : pipe_lend_q;
+  assign node_cap_o = pipe_node_q;
   assign wr_o = pipe_valid_q && !pipe_root_q && !abort_i;
   assign wr_stage_o = pipe_stage_q - StageW'(1);
   assign wr_word_o = pipe_word_q;
@@ -752,7 +764,7 @@ module hnd_scl_ctrl
   assign list_node_cost_o = (node_stage_q != '0);
   assign list_prev_cost_o = r0_launch;
   assign node_forking_o = (state_q == StNodeFork);
-  assign node_detach_o = r0_pend_d && !r0_pend_q && !abort_i && (state_q == StNode);
+  assign node_detach_o = r0_pend_d && !r0_pend_q && !abort_i && (state_q == StNode || state_q == StOp);
   assign list_chain_o     = FastNodes && (state_q == StNodeFork) && (launched_q != node_forks_i) &&
       (evt_count == '0) && !failed_now && !abort_i;
 

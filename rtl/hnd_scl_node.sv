@@ -32,6 +32,7 @@ module hnd_scl_node
     input logic                                       cap_i,
     input logic                                       cap_root_i,
     input logic                                       cap_lend_i,
+    input logic                                       cap_node_i,
     input logic [  StageW-1:0]                        cap_stage_i,
     input logic [   WordW-1:0]                        cap_word_i,
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_llr_i,
@@ -106,7 +107,7 @@ module hnd_scl_node
   logic [ PeLanes-1:0]                            cap_lanes_q;
   logic [ListSize-1:0][FastNodeMax-1:0][LlrW-1:0] alpha_q;
 
-  assign take = cap_i && (cap_root_i || (cap_stage_i == stage_q));
+  assign take = cap_i && (cap_root_i || cap_node_i);
 
   // Every node accumulates into its own bank of sums, so a Rate-0 node whose last word
   // is still on its way keeps its sums while the walk has moved on to the next node
@@ -114,6 +115,13 @@ module hnd_scl_node
   logic cap_bank_q;
   logic detach_bank_q;
   logic detach_lend_q;
+  logic rd_bank_q;
+  logic own;
+  logic [PeLanes-1:0] rd_lanes_q;
+
+  // A write belongs to the node whose bank was current when its operands were read; the
+  // last word of a Rate-0 node can arrive after the walk has moved on
+  assign own = (rd_bank_q == bank_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,12 +142,13 @@ module hnd_scl_node
         class_q <= class_i;
         words_q <= '0;
         bank_q  <= !bank_q;
-      end else if (take) begin
+      end else if (take && own) begin
         words_q <= words_q + (cap_lend_i ? WordCountW'(PeLanes) :
             cap_root_i ? WordCountW'(2) : WordCountW'(1));
       end
       cap_q      <= take && !cap_root_i;
-      cap_bank_q <= bank_q;
+      cap_bank_q <= rd_bank_q;
+      rd_bank_q  <= bank_q;
       if (detach_i) begin
         detach_bank_q <= bank_q;
         detach_lend_q <= detach_lend_i;
@@ -148,9 +157,12 @@ module hnd_scl_node
   end
 
   always_ff @(posedge clk_i) begin
+    rd_lanes_q <= lane_valid[PeLanes-1:0];
     if (take) begin
       cap_llr_q   <= cap_llr_i;
-      cap_lanes_q <= lane_valid[PeLanes-1:0];
+      cap_lanes_q <= rd_lanes_q;
+    end
+    if (take && own) begin
       for (int s = 0; s < ListSize; s++) begin
         for (int j = 0; j < PeLanes; j++) begin
           if (cap_root_i) begin
@@ -448,9 +460,10 @@ module hnd_scl_node
 
 
   `HND_ASSERT(a_bank_free, begin_i |-> !(cap_q && (cap_bank_q != bank_q)))
-  `HND_ASSERT(a_lend_rate0, (take && cap_lend_i) |-> (class_q == 3'd2))
+  `HND_ASSERT(a_lend_rate0, (take && own && cap_lend_i) |-> (class_q == 3'd2))
   `HND_ASSERT(a_root_small, (cap_i && cap_root_i) |-> (stage_q == StageW'($clog2(FastNodeMax))))
-  `HND_ASSERT(a_capture_count, take |-> (words_q < words_need))
+  `HND_ASSERT(a_capture_count, (take && own) |-> (words_q < words_need))
+  `HND_ASSERT(a_late_word_rate0, (take && !own) |-> (detach_bank_q == rd_bank_q))
   `HND_ASSERT(a_fork_range, (place_i && sorted_node) |-> (fork_q < fork_end))
   `HND_ASSERT(a_sorted_small, (sorted_node && all_in) |-> (stage_q <= StageW'($clog2(FastNodeMax))))
   `HND_ASSERT(a_known, !$isunknown({clear_i, begin_i, cap_i, place_i, place_now_i, phase_q}))
