@@ -55,6 +55,12 @@ module hnd_scl_ctrl
     output logic                           node_detach_o,
     output logic                           node_detach_lend_o,
     output logic                           node_cap_o,
+
+    // Placement in the list's own cycle, taken by the fast build to save a cycle a fork
+    input  logic                           list_place_now_i,
+    input  logic [ListSize-1:0][SlotW-1:0] list_place_now_src_i,
+    input  logic [ListSize-1:0]            list_place_now_bit_i,
+    input  logic [ListSize-1:0]            list_place_now_active_i,
     output logic                           list_chain_o,
     input  logic                           list_chained_i,
     output logic                           stop_en_o,
@@ -243,6 +249,17 @@ module hnd_scl_ctrl
   assign leaf_info = FastNodes ? (node_class_q == ClsInfo) : info_q;
   assign list_info_o = !r0_launch && (leaf_info || (node_class_q == ClsRep) || (node_class_q == ClsRate1) ||
       (node_class_q == ClsSpc));
+
+  // Single forks: the fast build takes the placement one cycle earlier
+  logic                           fork_valid;
+  logic [ListSize-1:0][SlotW-1:0] fork_src;
+  logic [ListSize-1:0]            fork_bit;
+  logic [ListSize-1:0]            fork_active;
+
+  assign fork_valid  = FastNodes ? list_place_now_i : list_place_valid_i;
+  assign fork_src    = FastNodes ? list_place_now_src_i : list_place_src_i;
+  assign fork_bit    = FastNodes ? list_place_now_bit_i : list_place_bit_i;
+  assign fork_active = FastNodes ? list_place_now_active_i : list_active_i;
 
   // The decoder does not depend on the rate-matching mode
   logic unused_mode;
@@ -462,19 +479,19 @@ module hnd_scl_ctrl
       end
 
       StFork: begin
-        if (list_place_valid_i) begin
+        if (fork_valid) begin
           upd_o = 1'b1;
-          upd_src_o = list_place_src_i;
+          upd_src_o = fork_src;
           for (int s = 0; s < ListSize; s++) begin
-            upd_beta_o[s] = {FastNodeMax{list_place_bit_i[s]}};
+            upd_beta_o[s] = {FastNodeMax{fork_bit[s]}};
           end
           fork_o = 1'b1;
           evt_push = 1'b1;
           evt_new.count = 4'd1;
-          evt_new.active = list_active_i;
-          evt_new.parent = list_place_src_i;
+          evt_new.active = fork_active;
+          evt_new.parent = fork_src;
           for (int s = 0; s < ListSize; s++) begin
-            evt_new.bits[s][0] = list_place_bit_i[s];
+            evt_new.bits[s][0] = fork_bit[s];
           end
           walk_on = 1'b1;
         end
@@ -482,41 +499,46 @@ module hnd_scl_ctrl
 
       // Rate-1 and SPC forks: the next launch meets the previous placement
       StNodeFork: begin
-        if (list_place_valid_i) begin
+        if (list_place_now_i && (placed_q == node_forks_i - ForkW'(1))) begin
+          // The last placement also folds the node into the sums, and its bits follow
+          // in the background
           upd_o = 1'b1;
-          upd_xor_o = 1'b0;
-          upd_src_o = list_place_src_i;
+          upd_src_o = list_place_now_src_i;
+          upd_beta_o = node_beta_i;
           fork_o = 1'b1;
           evt_push = 1'b1;
           evt_new.count = 4'd0;
-          evt_new.active = list_active_i;
-          evt_new.parent = list_place_src_i;
+          evt_new.active = list_place_now_active_i;
+          evt_new.parent = list_place_now_src_i;
           placed_d = placed_q + ForkW'(1);
-        end
-        if (list_chained_i) begin
-          launched_d = launched_q + ForkW'(1);
-        end
-        if (placed_d == node_forks_i) begin
-          if (stopped) begin
-            state_d = StEarly;
-          end else begin
-            // The last placement also folds the node into the sums, and its bits follow
-            // in the background
-            upd_xor_o     = 1'b1;
-            upd_beta_o    = node_beta_i;
-            bits_pend_d   = 1'b1;
-            bits_d        = node_info_i;
-            bits_count_d  = node_info_count_i;
-            bits_active_d = list_active_i;
-            chunk_d       = '0;
-            walk_on       = 1'b1;
+          bits_pend_d = 1'b1;
+          bits_d = node_info_i;
+          bits_count_d = node_info_count_i;
+          bits_active_d = list_place_now_active_i;
+          chunk_d = '0;
+          walk_on = 1'b1;
+        end else begin
+          if (list_place_valid_i) begin
+            upd_o = 1'b1;
+            upd_xor_o = 1'b0;
+            upd_src_o = list_place_src_i;
+            fork_o = 1'b1;
+            evt_push = 1'b1;
+            evt_new.count = 4'd0;
+            evt_new.active = list_active_i;
+            evt_new.parent = list_place_src_i;
+            placed_d = placed_q + ForkW'(1);
           end
-        end else if (failed_now || stopped) begin
-          state_d = StEarly;
-        end else if (!list_busy_i && !r0_pend_q && launched_q != node_forks_i &&
-                     (evt_count + 2'(evt_push)) <= 2'd1) begin
-          list_launch_o = 1'b1;
-          launched_d = launched_q + ForkW'(1);
+          if (list_chained_i) begin
+            launched_d = launched_q + ForkW'(1);
+          end
+          if (failed_now || stopped) begin
+            state_d = StEarly;
+          end else if (!list_busy_i && !r0_pend_q && launched_q != node_forks_i &&
+                       (evt_count + 2'(evt_push)) <= 2'd1) begin
+            list_launch_o = 1'b1;
+            launched_d = launched_q + ForkW'(1);
+          end
         end
       end
 

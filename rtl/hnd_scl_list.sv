@@ -48,6 +48,7 @@ module hnd_scl_list
     output logic                           place_now_o,
     output logic [ListSize-1:0][SlotW-1:0] place_now_src_o,
     output logic [ListSize-1:0]            place_now_bit_o,
+    output logic [ListSize-1:0]            place_now_active_o,
 
     // Placement, one cycle after the list changed
     output logic                           place_valid_o,
@@ -276,17 +277,18 @@ module hnd_scl_list
 
   // Only the best survivor's metric is needed here
   logic unused_sort;
-  assign unused_sort     = ^{sort_active[ListSize-1:1], sort_index, sort_metric[ListSize-1:1]};
+  assign unused_sort        = ^{sort_active[ListSize-1:1], sort_index, sort_metric[ListSize-1:1]};
 
-  assign place_now_o     = place;
-  assign place_now_src_o = src_d;
-  assign place_now_bit_o = bit_d;
+  assign place_now_o        = place;
+  assign place_now_src_o    = src_d;
+  assign place_now_bit_o    = bit_d;
+  assign place_now_active_o = active_d;
 
-  assign busy_o          = pending_q;
-  assign stop_o          = stop_q;
-  assign active_o        = active_q;
-  assign metric_o        = pm_q;
-  assign normsum_o       = normsum_q;
+  assign busy_o             = pending_q;
+  assign stop_o             = stop_q;
+  assign active_o           = active_q;
+  assign metric_o           = pm_q;
+  assign normsum_o          = normsum_q;
 
   // One pass at a time, on a list with at least one path
   // Launch to placement in three cycles, so a new pass can start every four

@@ -33,7 +33,6 @@ module hnd_scl_node
     input logic                                       cap_root_i,
     input logic                                       cap_lend_i,
     input logic                                       cap_node_i,
-    input logic [  StageW-1:0]                        cap_stage_i,
     input logic [   WordW-1:0]                        cap_word_i,
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_llr_i,
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_a_i,
@@ -383,20 +382,26 @@ module hnd_scl_node
   end
 
   // Decisions after a placement: the new slot takes its parent's and sets the forked bit
+  function automatic logic [FastNodeMax-1:0] placed_beta(logic [SlotW-1:0] src, logic bit_value);
+    logic [PosW-1:0] cur;
+    logic [FastNodeMax-1:0] beta;
+    cur  = ord_q[src][fork_q[SlotW-1:0]].pos;
+    beta = beta_q[src];
+    if ((class_q == ClsSpc) && (beta[cur] != bit_value)) begin
+      beta[ord_q[src][0].pos] = !beta[ord_q[src][0].pos];
+    end
+    beta[cur] = bit_value;
+    return beta;
+  endfunction
 
   always_comb begin
     for (int f = 0; f < ListSize; f++) begin
-      logic [SlotW-1:0] src;
-      logic [ PosW-1:0] cur;
-      src          = place_src_i[f];
-      cur          = ord_q[src][fork_q[SlotW-1:0]].pos;
-      beta_perm[f] = beta_q[src];
-      if ((class_q == ClsSpc) && (beta_perm[f][cur] != place_bit_i[f])) begin
-        beta_perm[f][ord_q[src][0].pos] = !beta_perm[f][ord_q[src][0].pos];
+      beta_perm[f] = placed_beta(place_src_i[f], place_bit_i[f]);
+      beta_view[f] = beta_q[f];
+      if (place_now_i && sorted_node) begin
+        beta_view[f] = placed_beta(place_now_src_i[f], place_now_bit_i[f]);
       end
-      beta_perm[f][cur] = place_bit_i[f];
     end
-    beta_view = (place_i && sorted_node) ? beta_perm : beta_q;
   end
 
   // Outputs, already including a placement in its own cycle, so the last fork of a
