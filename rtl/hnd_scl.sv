@@ -4,7 +4,8 @@
 // older one. The walk reads PE operands through the pointer tables, 64 f/g PEs write
 // each path's own LLR blocks, and every decision runs one pass of the list (sort,
 // placement, normalization). With fast nodes built in, a sequencer classifies the
-// nodes from the info mask and a node datapath turns each node's LLRs into costs.
+// nodes from the info mask, a node datapath turns each node's LLRs into costs, and
+// until the first fork the one live path borrows the PEs of the idle slots.
 // hnd_crc follows the decisions through an ordered event stream and delivers the
 // final check, which the result stage turns into beats.
 module hnd_scl

@@ -250,7 +250,9 @@ module hnd_scl_ctrl
   assign list_info_o = !r0_launch && (leaf_info || (node_class_q == ClsRep) || (node_class_q == ClsRate1) ||
       (node_class_q == ClsSpc));
 
-  // Single forks: the fast build takes the placement one cycle earlier
+  // The fast build takes the placement that ends a node in the list's own cycle. This
+  // puts the placement logic and the partial-sum update in one cycle, which we accept
+  // because it saves a cycle on every such node and the N = 512 budget needs it.
   logic                           fork_valid;
   logic [ListSize-1:0][SlotW-1:0] fork_src;
   logic [ListSize-1:0]            fork_bit;

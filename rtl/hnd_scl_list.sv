@@ -7,8 +7,8 @@
 // slot and just normalizes. Inside a Rate-1 or SPC node the next fork is launched in
 // the placement cycle itself: the metrics of every candidate's child for the next
 // fork are prepared one cycle ahead, so placement only selects them and a fork
-// takes three cycles. The placement is registered once more for the partial sums,
-// the pointer tables and the CRC event.
+// takes three cycles. The placement goes out both in its own cycle and registered
+// once more, for the partial sums, the pointer tables and the CRC event.
 module hnd_scl_list
   import hnd_pkg::*;
 #(
