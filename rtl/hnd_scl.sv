@@ -2,9 +2,12 @@
 //
 // Two channel buffers take loads from rate recovery while the controller decodes the
 // older one. The walk reads PE operands through the pointer tables, 64 f/g PEs write
-// each path's own LLR blocks, and every leaf runs one pass of the list (sort,
-// placement, normalization). hnd_crc follows the decisions through an ordered event
-// stream and delivers the final check, which the result stage turns into beats.
+// each path's own LLR blocks, and every decision runs one pass of the list (sort,
+// placement, normalization). With fast nodes built in, a sequencer classifies the
+// nodes from the info mask, a node datapath turns each node's LLRs into costs, and
+// until the first fork the one live path borrows the PEs of the idle slots.
+// hnd_crc follows the decisions through an ordered event stream and delivers the
+// final check, which the result stage turns into beats.
 module hnd_scl
   import hnd_pkg::*;
 #(
@@ -45,6 +48,9 @@ module hnd_scl
   localparam int unsigned ChWordW8 = $clog2(NMax / PeLanes);
   localparam int unsigned SumW = $clog2(NMax * LlrMax + 1);
   localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4;
+  localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1);
+  localparam int unsigned ForkW = $clog2(ListSize + 1);
+  localparam int unsigned InfoCountW = $clog2(FastNodeMax + 1);
 
   // Buffer ownership: loads and decodes both go round the two buffers in order
   logic      [ChBufs-1:0] full_q;
@@ -100,11 +106,13 @@ module hnd_scl
   end
 
   // Channel buffers
-  logic [ChWordW8-1:0]           ch_word_a;
-  logic [ChWordW8-1:0]           ch_word_b;
-  logic [ PeLanes-1:0][LlrW-1:0] ch_a;
-  logic [ PeLanes-1:0][LlrW-1:0] ch_b;
-  logic [  ChBufs-1:0][SumW-1:0] ch_sum;
+  logic [ChWordW8-1:0]                        ch_word_a;
+  logic [ChWordW8-1:0]                        ch_word_b;
+  logic [ PeLanes-1:0][   LlrW-1:0]           ch_a;
+  logic [ PeLanes-1:0][   LlrW-1:0]           ch_b;
+  logic [ PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_a;
+  logic [ PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_b;
+  logic [  ChBufs-1:0][   SumW-1:0]           ch_sum;
 
   hnd_scl_chbuf u_chbuf (
       .clk_i      (clk_i),
@@ -117,106 +125,171 @@ module hnd_scl
       .rd_word_b_i(ch_word_b),
       .rd_a_o     (ch_a),
       .rd_b_o     (ch_b),
+      .rd_wide_a_o(ch_wide_a),
+      .rd_wide_b_o(ch_wide_b),
       .sum_o      (ch_sum)
   );
 
   // Controller
-  logic                                 list_busy;
-  logic                                 list_stop;
-  logic       [ListSize-1:0]            list_active;
-  logic       [ListSize-1:0][  PmW-1:0] list_metric;
-  logic       [NormSumW-1:0]            list_normsum;
-  logic                                 list_place_valid;
-  logic       [ListSize-1:0][SlotW-1:0] list_place_src;
-  logic       [ListSize-1:0]            list_place_bit;
-  logic                                 list_init;
-  logic                                 list_launch;
-  logic                                 list_info;
-  logic                                 stop_en;
-  logic       [ ThreshW-1:0]            stop_thresh;
-  logic                                 rd;
-  logic                                 rd_root;
-  logic                                 rd_fwd;
-  logic       [  StageW-1:0]            rd_stage;
-  logic       [   WordW-1:0]            rd_word;
-  logic                                 pe_g;
-  logic                                 wr;
-  logic       [  StageW-1:0]            wr_stage;
-  logic       [   WordW-1:0]            wr_word;
-  logic                                 path_fork;
-  logic                                 upd;
-  logic       [ NMaxLog-1:0]            upd_leaf;
-  logic       [ListSize-1:0][SlotW-1:0] upd_src;
-  logic       [ListSize-1:0]            upd_bit;
-  logic                                 crc_flush;
-  logic                                 crc_et_enable;
-  logic                                 crc_evt_valid;
-  logic                                 crc_evt_ready;
-  crc_evt_t                             crc_evt;
-  logic                                 crc_all_failed;
-  logic       [ListSize-1:0]            crc_failed;
-  logic                                 crc_final_valid;
-  logic                                 crc_final_ready;
-  crc_final_t                           crc_final;
-  logic                                 crc_idle;
-  logic                                 res_free;
-  logic                                 res_load;
-  logic                                 res_early;
-  logic       [  CycleW-1:0]            res_cycles;
+  logic                                                         list_busy;
+  logic                                                         list_stop;
+  logic       [  ListSize-1:0]                                  list_active;
+  logic       [  ListSize-1:0][        PmW-1:0]                 list_metric;
+  logic       [  NormSumW-1:0]                                  list_normsum;
+  logic                                                         list_place_valid;
+  logic       [  ListSize-1:0][      SlotW-1:0]                 list_place_src;
+  logic       [  ListSize-1:0]                                  list_place_bit;
+  logic                                                         list_init;
+  logic                                                         list_launch;
+  logic                                                         list_info;
+  logic                                                         list_node_cost;
+  logic                                                         list_prev_cost;
+  logic                                                         node_forking;
+  logic                                                         node_detach;
+  logic                                                         node_detach_lend;
+  logic                                                         node_cap;
+  logic       [  ListSize-1:0]                                  list_place_now_active;
+  logic                                                         rd_lend;
+  logic                                                         wr_lend;
+  logic       [  ListSize-1:0][      CostW-1:0]                 node_prev_cost0;
+  logic                                                         list_place_now;
+  logic       [  ListSize-1:0][      SlotW-1:0]                 list_place_now_src;
+  logic       [  ListSize-1:0]                                  list_place_now_bit;
+  logic                                                         seq_valid;
+  logic       [    StageW-1:0]                                  seq_stage;
+  logic       [           2:0]                                  seq_class;
+  logic                                                         seq_pop;
+  logic                                                         node_begin;
+  logic       [    StageW-1:0]                                  node_stage;
+  logic       [           2:0]                                  node_class;
+  logic                                                         node_cap_root;
+  logic                                                         node_ready;
+  logic       [     ForkW-1:0]                                  node_forks;
+  logic       [  ListSize-1:0][FastNodeMax-1:0]                 node_beta;
+  logic       [  ListSize-1:0][FastNodeMax-1:0]                 node_info;
+  logic       [InfoCountW-1:0]                                  node_info_count;
+  logic       [  ListSize-1:0][      CostW-1:0]                 node_cost0;
+  logic       [  ListSize-1:0][      CostW-1:0]                 node_cost1;
+  logic       [  ListSize-1:0][            1:0][1:0][CostW-1:0] node_next_cost;
+  logic                                                         list_chain;
+  logic                                                         list_chained;
+  logic                                                         stop_en;
+  logic       [   ThreshW-1:0]                                  stop_thresh;
+  logic                                                         rd;
+  logic                                                         rd_root;
+  logic                                                         rd_fwd;
+  logic       [    StageW-1:0]                                  rd_stage;
+  logic       [     WordW-1:0]                                  rd_word;
+  logic                                                         pe_g;
+  logic                                                         wr;
+  logic       [    StageW-1:0]                                  wr_stage;
+  logic       [     WordW-1:0]                                  wr_word;
+  logic                                                         path_fork;
+  logic                                                         upd;
+  logic                                                         upd_xor;
+  logic       [   NMaxLog-1:0]                                  upd_pos;
+  logic       [    StageW-1:0]                                  upd_stage;
+  logic       [  ListSize-1:0][      SlotW-1:0]                 upd_src;
+  logic       [  ListSize-1:0][FastNodeMax-1:0]                 upd_beta;
+  logic                                                         crc_flush;
+  logic                                                         crc_et_enable;
+  logic                                                         crc_evt_valid;
+  logic                                                         crc_evt_ready;
+  crc_evt_t                                                     crc_evt;
+  logic                                                         crc_all_failed;
+  logic       [  ListSize-1:0]                                  crc_failed;
+  logic                                                         crc_final_valid;
+  logic                                                         crc_final_ready;
+  crc_final_t                                                   crc_final;
+  logic                                                         crc_idle;
+  logic                                                         res_free;
+  logic                                                         res_load;
+  logic                                                         res_early;
+  logic       [    CycleW-1:0]                                  res_cycles;
 
   hnd_scl_ctrl #(
-      .EarlyTerm(EarlyTerm)
+      .EarlyTerm(EarlyTerm),
+      .FastNodes(FastNodes)
   ) u_ctrl (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .abort_i           (abort_i),
-      .job_valid_i       (full_q[dec_ptr_q] && !decoding_q),
-      .job_i             (dec_job),
-      .ch_sum_i          (ch_sum[dec_ptr_q]),
-      .et_enable_i       (et_enable_i),
-      .mstop_thresh_i    (mstop_thresh_i),
-      .start_o           (dec_start),
-      .end_o             (dec_end),
-      .list_busy_i       (list_busy),
-      .list_stop_i       (list_stop),
-      .list_active_i     (list_active),
-      .list_metric_i     (list_metric),
-      .list_place_valid_i(list_place_valid),
-      .list_place_src_i  (list_place_src),
-      .list_place_bit_i  (list_place_bit),
-      .list_init_o       (list_init),
-      .list_launch_o     (list_launch),
-      .list_info_o       (list_info),
-      .stop_en_o         (stop_en),
-      .stop_thresh_o     (stop_thresh),
-      .rd_o              (rd),
-      .rd_root_o         (rd_root),
-      .rd_fwd_o          (rd_fwd),
-      .rd_stage_o        (rd_stage),
-      .rd_word_o         (rd_word),
-      .ch_word_a_o       (ch_word_a),
-      .ch_word_b_o       (ch_word_b),
-      .pe_g_o            (pe_g),
-      .wr_o              (wr),
-      .wr_stage_o        (wr_stage),
-      .wr_word_o         (wr_word),
-      .fork_o            (path_fork),
-      .upd_o             (upd),
-      .upd_leaf_o        (upd_leaf),
-      .upd_src_o         (upd_src),
-      .upd_bit_o         (upd_bit),
-      .flush_o           (crc_flush),
-      .et_enable_o       (crc_et_enable),
-      .evt_valid_o       (crc_evt_valid),
-      .evt_ready_i       (crc_evt_ready),
-      .evt_o             (crc_evt),
-      .all_failed_i      (crc_all_failed),
-      .final_valid_i     (crc_final_valid),
-      .final_ready_o     (crc_final_ready),
-      .res_free_i        (res_free),
-      .res_load_o        (res_load),
-      .res_early_o       (res_early),
-      .res_cycles_o      (res_cycles)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .abort_i                (abort_i),
+      .job_valid_i            (full_q[dec_ptr_q] && !decoding_q),
+      .job_i                  (dec_job),
+      .ch_sum_i               (ch_sum[dec_ptr_q]),
+      .et_enable_i            (et_enable_i),
+      .mstop_thresh_i         (mstop_thresh_i),
+      .start_o                (dec_start),
+      .end_o                  (dec_end),
+      .list_busy_i            (list_busy),
+      .list_stop_i            (list_stop),
+      .list_active_i          (list_active),
+      .list_metric_i          (list_metric),
+      .list_place_valid_i     (list_place_valid),
+      .list_place_src_i       (list_place_src),
+      .list_place_bit_i       (list_place_bit),
+      .list_init_o            (list_init),
+      .list_launch_o          (list_launch),
+      .list_info_o            (list_info),
+      .list_node_cost_o       (list_node_cost),
+      .list_prev_cost_o       (list_prev_cost),
+      .node_forking_o         (node_forking),
+      .node_detach_o          (node_detach),
+      .node_detach_lend_o     (node_detach_lend),
+      .node_cap_o             (node_cap),
+      .list_place_now_i       (list_place_now),
+      .list_place_now_src_i   (list_place_now_src),
+      .list_place_now_bit_i   (list_place_now_bit),
+      .list_place_now_active_i(list_place_now_active),
+      .rd_lend_o              (rd_lend),
+      .wr_lend_o              (wr_lend),
+      .list_chain_o           (list_chain),
+      .list_chained_i         (list_chained),
+      .seq_valid_i            (seq_valid),
+      .seq_stage_i            (seq_stage),
+      .seq_class_i            (seq_class),
+      .seq_pop_o              (seq_pop),
+      .node_begin_o           (node_begin),
+      .node_stage_o           (node_stage),
+      .node_class_o           (node_class),
+      .node_cap_root_o        (node_cap_root),
+      .node_ready_i           (node_ready),
+      .node_forks_i           (node_forks),
+      .node_beta_i            (node_beta),
+      .node_info_i            (node_info),
+      .node_info_count_i      (node_info_count),
+      .stop_en_o              (stop_en),
+      .stop_thresh_o          (stop_thresh),
+      .rd_o                   (rd),
+      .rd_root_o              (rd_root),
+      .rd_fwd_o               (rd_fwd),
+      .rd_stage_o             (rd_stage),
+      .rd_word_o              (rd_word),
+      .ch_word_a_o            (ch_word_a),
+      .ch_word_b_o            (ch_word_b),
+      .pe_g_o                 (pe_g),
+      .wr_o                   (wr),
+      .wr_stage_o             (wr_stage),
+      .wr_word_o              (wr_word),
+      .fork_o                 (path_fork),
+      .upd_o                  (upd),
+      .upd_xor_o              (upd_xor),
+      .upd_pos_o              (upd_pos),
+      .upd_stage_o            (upd_stage),
+      .upd_src_o              (upd_src),
+      .upd_beta_o             (upd_beta),
+      .flush_o                (crc_flush),
+      .et_enable_o            (crc_et_enable),
+      .evt_valid_o            (crc_evt_valid),
+      .evt_ready_i            (crc_evt_ready),
+      .evt_o                  (crc_evt),
+      .all_failed_i           (crc_all_failed),
+      .final_valid_i          (crc_final_valid),
+      .final_ready_o          (crc_final_ready),
+      .res_free_i             (res_free),
+      .res_load_o             (res_load),
+      .res_early_o            (res_early),
+      .res_cycles_o           (res_cycles)
   );
 
   // Pointer tables
@@ -228,7 +301,7 @@ module hnd_scl
       .init_i    (list_init),
       .live_i    (list_active),
       .fork_i    (path_fork),
-      .parent_i  (list_place_src),
+      .parent_i  (upd_src),
       .wr_i      (wr),
       .wr_stage_i(wr_stage),
       .wr_mask_i (list_active),
@@ -245,64 +318,166 @@ module hnd_scl
   logic [ListSize-1:0][   LlrW-1:0]           leaf_llr;
 
   hnd_scl_llrmem u_llrmem (
-      .clk_i     (clk_i),
-      .rd_i      (rd),
-      .rd_root_i (rd_root),
-      .rd_fwd_i  (rd_fwd),
-      .rd_stage_i(rd_stage),
-      .rd_word_i (rd_word),
-      .rd_block_i(rd_block),
-      .ch_a_i    (ch_a),
-      .ch_b_i    (ch_b),
-      .a_o       (pe_a),
-      .b_o       (pe_b),
-      .wr_i      (wr),
-      .wr_stage_i(wr_stage),
-      .wr_word_i (wr_word),
-      .wr_mask_i (list_active),
-      .wr_llr_i  (pe_llr),
-      .leaf_o    (leaf_llr)
+      .clk_i      (clk_i),
+      .rd_i       (rd),
+      .rd_root_i  (rd_root),
+      .rd_fwd_i   (rd_fwd),
+      .rd_stage_i (rd_stage),
+      .rd_word_i  (rd_word),
+      .rd_block_i (rd_block),
+      .ch_a_i     (ch_a),
+      .ch_b_i     (ch_b),
+      .rd_lend_i  (rd_lend),
+      .ch_wide_a_i(ch_wide_a),
+      .ch_wide_b_i(ch_wide_b),
+      .wr_lend_i  (wr_lend),
+      .a_o        (pe_a),
+      .b_o        (pe_b),
+      .wr_i       (wr),
+      .wr_stage_i (wr_stage),
+      .wr_word_i  (wr_word),
+      .wr_mask_i  (list_active),
+      .wr_llr_i   (pe_llr),
+      .leaf_o     (leaf_llr)
   );
 
   hnd_scl_psum u_psum (
-      .clk_i     (clk_i),
-      .rd_i      (rd),
-      .rd_stage_i(rd_stage),
-      .rd_word_i (rd_word),
-      .beta_o    (pe_beta),
-      .upd_i     (upd),
-      .upd_leaf_i(upd_leaf),
-      .upd_src_i (upd_src),
-      .upd_bit_i (upd_bit)
+      .clk_i      (clk_i),
+      .rd_i       (rd),
+      .rd_stage_i (rd_stage),
+      .rd_word_i  (rd_word),
+      .beta_o     (pe_beta),
+      .upd_i      (upd),
+      .upd_xor_i  (upd_xor),
+      .upd_pos_i  (upd_pos),
+      .upd_stage_i(upd_stage),
+      .upd_src_i  (upd_src),
+      .upd_beta_i (upd_beta)
   );
 
   hnd_scl_pe u_pe (
       .g_i   (pe_g),
       .a_i   (pe_a),
       .b_i   (pe_b),
-      .beta_i(pe_beta),
+      .beta_i(wr_lend ? '0 : pe_beta),
       .llr_o (pe_llr)
   );
 
+  // Decision costs: a single bit's from its LLR, a fast node's from the node datapath
+  logic [ListSize-1:0][CostW-1:0] cost0;
+  logic [ListSize-1:0][CostW-1:0] cost1;
+
+  always_comb begin
+    for (int s = 0; s < ListSize; s++) begin
+      logic [LlrW-1:0] mag;
+      mag = leaf_llr[s][LlrW-1] ? -leaf_llr[s] : leaf_llr[s];
+      cost0[s] = leaf_llr[s][LlrW-1] ? CostW'(mag) : '0;
+      cost1[s] = leaf_llr[s][LlrW-1] ? '0 : CostW'(mag);
+      if (list_node_cost) begin
+        cost0[s] = node_cost0[s];
+        cost1[s] = node_cost1[s];
+      end
+      if (list_prev_cost) begin
+        cost0[s] = node_prev_cost0[s];
+      end
+    end
+  end
+
+  // Fast nodes
+  if (FastNodes) begin : gen_fast
+    hnd_scl_nodeseq u_nodeseq (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .start_i(list_init),
+        .clear_i(abort_i || dec_end),
+        .mask_i (dec_job.info_mask),
+        .n_log_i(dec_job.n_log),
+        .pop_i  (seq_pop),
+        .valid_o(seq_valid),
+        .stage_o(seq_stage),
+        .class_o(seq_class)
+    );
+
+    hnd_scl_node u_node (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (abort_i || list_init),
+        .begin_i        (node_begin),
+        .stage_i        (node_stage),
+        .class_i        (node_class),
+        .cap_i          (wr || node_cap_root),
+        .cap_root_i     (node_cap_root),
+        .cap_lend_i     (wr_lend),
+        .cap_node_i     (node_cap),
+        .cap_word_i     (wr_word),
+        .cap_llr_i      (pe_llr),
+        .cap_a_i        (pe_a),
+        .cap_b_i        (pe_b),
+        .ready_o        (node_ready),
+        .forks_o        (node_forks),
+        .cost0_o        (node_cost0),
+        .cost1_o        (node_cost1),
+        .next_cost_o    (node_next_cost),
+        .detach_i       (node_detach),
+        .detach_lend_i  (node_detach_lend),
+        .prev_cost0_o   (node_prev_cost0),
+        .place_now_i    (list_place_now && node_forking),
+        .place_now_src_i(list_place_now_src),
+        .place_now_bit_i(list_place_now_bit),
+        .place_i        (list_place_valid && node_forking),
+        .place_src_i    (list_place_src),
+        .place_bit_i    (list_place_bit),
+        .beta_o         (node_beta),
+        .info_o         (node_info),
+        .info_count_o   (node_info_count)
+    );
+  end else begin : gen_plain
+    assign seq_valid       = 1'b0;
+    assign seq_stage       = '0;
+    assign seq_class       = '0;
+    assign node_ready      = 1'b0;
+    assign node_forks      = '0;
+    assign node_cost0      = '0;
+    assign node_cost1      = '0;
+    assign node_next_cost  = '0;
+    assign node_prev_cost0 = '0;
+    assign node_beta       = '0;
+    assign node_info       = '0;
+    assign node_info_count = '0;
+
+    logic unused_node;
+    assign unused_node = ^{seq_pop, list_chain, list_prev_cost, node_forking, node_detach,
+                           node_detach_lend, node_cap, list_chained, node_begin, node_stage, node_class, node_cap_root,
+                           list_place_now_src, list_place_now_bit};
+  end
+
   // Path list
   hnd_scl_list u_list (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_i       (list_init),
-      .abort_i      (abort_i),
-      .launch_i     (list_launch),
-      .info_i       (list_info),
-      .leaf_llr_i   (leaf_llr),
-      .stop_en_i    (stop_en),
-      .stop_thresh_i(stop_thresh),
-      .busy_o       (list_busy),
-      .stop_o       (list_stop),
-      .active_o     (list_active),
-      .metric_o     (list_metric),
-      .normsum_o    (list_normsum),
-      .place_valid_o(list_place_valid),
-      .place_src_o  (list_place_src),
-      .place_bit_o  (list_place_bit)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_i            (list_init),
+      .abort_i           (abort_i),
+      .launch_i          (list_launch),
+      .info_i            (list_info),
+      .cost0_i           (cost0),
+      .cost1_i           (cost1),
+      .chain_i           (list_chain),
+      .next_cost_i       (node_next_cost),
+      .chained_o         (list_chained),
+      .stop_en_i         (stop_en),
+      .stop_thresh_i     (stop_thresh),
+      .busy_o            (list_busy),
+      .stop_o            (list_stop),
+      .active_o          (list_active),
+      .metric_o          (list_metric),
+      .normsum_o         (list_normsum),
+      .place_now_o       (list_place_now),
+      .place_now_src_o   (list_place_now_src),
+      .place_now_bit_o   (list_place_now_bit),
+      .place_now_active_o(list_place_now_active),
+      .place_valid_o     (list_place_valid),
+      .place_src_o       (list_place_src),
+      .place_bit_o       (list_place_bit)
   );
 
   // CRC checks
@@ -339,9 +514,8 @@ module hnd_scl
       .res_o      (res_o)
   );
 
-  // The fast-node datapath is not built yet, so both builds decode bit by bit
   logic unused_state;
-  assign unused_state = ^{FastNodes, list_normsum, crc_failed, crc_idle};
+  assign unused_state = ^{list_normsum, crc_failed, crc_idle};
 
   // Buffer ownership
   `HND_ASSERT(a_load_to_free, load_done_i |-> (!full_q[load_buf_i] && (load_buf_i == load_buf_o)))

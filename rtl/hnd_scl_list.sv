@@ -1,16 +1,21 @@
 // Path list: metrics, candidate sort, slot placement and normalization
 //
-// A leaf launches one pass: the candidate metrics go straight into the sorter, and
-// three cycles later the survivors are placed and normalized in a single cycle, so a
-// new pass can follow every four cycles. A frozen leaf offers the bit-0 candidates
-// only, which keeps every path in its slot and just normalizes. The placement is
-// registered once more for the partial sums, the pointer tables and the CRC event.
+// A decision launches one pass with the two costs of every slot: the candidate metrics
+// go straight into the sorter, and three cycles later the survivors are placed and
+// normalized in a single cycle, so a new pass can follow every four cycles. A frozen
+// bit or Rate-0 node offers the bit-0 candidates only, which keeps every path in its
+// slot and just normalizes. Inside a Rate-1 or SPC node the next fork is launched in
+// the placement cycle itself: the metrics of every candidate's child for the next
+// fork are prepared one cycle ahead, so placement only selects them and a fork
+// takes three cycles. The placement goes out both in its own cycle and registered
+// once more, for the partial sums, the pointer tables and the CRC event.
 module hnd_scl_list
   import hnd_pkg::*;
 #(
     localparam int unsigned NumCands = 2 * ListSize,
     localparam int unsigned CandW = $clog2(NumCands),
-    localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4
+    localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4,
+    localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,10 +23,16 @@ module hnd_scl_list
     input logic init_i,
     input logic abort_i,
 
-    // Leaf pass
-    input logic                          launch_i,
-    input logic                          info_i,
-    input logic [ListSize-1:0][LlrW-1:0] leaf_llr_i,
+    // Decision pass
+    input logic                           launch_i,
+    input logic                           info_i,
+    input logic [ListSize-1:0][CostW-1:0] cost0_i,
+    input logic [ListSize-1:0][CostW-1:0] cost1_i,
+
+    // Next fork of a node, launched on placement: costs of each candidate's child
+    input  logic                                     chain_i,
+    input  logic [ListSize-1:0][1:0][1:0][CostW-1:0] next_cost_i,
+    output logic                                     chained_o,
 
     // Metric stop
     input logic               stop_en_i,
@@ -32,6 +43,12 @@ module hnd_scl_list
     output logic [ListSize-1:0]          active_o,
     output logic [ListSize-1:0][PmW-1:0] metric_o,
     output logic [NormSumW-1:0]          normsum_o,
+
+    // Placement in the cycle the list changes, for the node costs
+    output logic                           place_now_o,
+    output logic [ListSize-1:0][SlotW-1:0] place_now_src_o,
+    output logic [ListSize-1:0]            place_now_bit_o,
+    output logic [ListSize-1:0]            place_now_active_o,
 
     // Placement, one cycle after the list changed
     output logic                           place_valid_o,
@@ -57,23 +74,25 @@ module hnd_scl_list
   logic                         pending_q;
 
   // Candidates
+  logic                         chain;
+  logic [NumCands-1:0]          chain_active;
+  logic [NumCands-1:0][PmW-1:0] chain_metric;
   logic [NumCands-1:0]          cand_active;
   logic [NumCands-1:0][PmW-1:0] cand_metric;
   logic [NumCands-1:0][PmW-1:0] cand_q;
 
-  function automatic logic [PmW-1:0] add_cost(logic [PmW-1:0] pm, logic [LlrW-1:0] llr,
-                                              logic bit_value);
-    logic [LlrW-1:0] mag;
-    logic [PmW:0]    sum;
-    mag = llr[LlrW-1] ? -llr : llr;
-    sum = {1'b0, pm} + ((bit_value != llr[LlrW-1]) ? (PmW + 1)'(mag) : '0);
-    return sum[PmW] ? PmW'(PmMax) : sum[PmW-1:0];
+  localparam int unsigned SumW = CostW + 1;
+
+  function automatic logic [PmW-1:0] add_cost(logic [PmW-1:0] pm, logic [CostW-1:0] cost);
+    logic [SumW-1:0] sum;
+    sum = SumW'(pm) + SumW'(cost);
+    return (sum > SumW'(PmMax)) ? PmW'(PmMax) : sum[PmW-1:0];
   endfunction
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
       for (int b = 0; b < 2; b++) begin
-        cand_metric[2*s+b] = add_cost(pm_q[s], leaf_llr_i[s], 1'(b));
+        cand_metric[2*s+b] = add_cost(pm_q[s], (b == 0) ? cost0_i[s] : cost1_i[s]);
         cand_active[2*s+b] = active_q[s] && (info_i || (b == 0));
       end
     end
@@ -92,9 +111,9 @@ module hnd_scl_list
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (abort_i || init_i),
-      .valid_i     (launch_i),
-      .active_i    (cand_active),
-      .metric_i    (cand_metric),
+      .valid_i     (launch_i || chain),
+      .active_i    (chain ? chain_active : cand_active),
+      .metric_i    (chain ? chain_metric : cand_metric),
       .valid_o     (sort_valid),
       .out_active_o(sort_active),
       .out_index_o (sort_index),
@@ -120,6 +139,31 @@ module hnd_scl_list
 
   assign place = sort_valid && pending_q && !abort_i && !init_i;
   assign best  = sort_metric[0];
+
+  // Child metrics of every candidate for a chained fork, normalized ahead of the sort
+  logic [     PmW-1:0]               low_q;
+  logic [NumCands-1:0][1:0][PmW-1:0] child_q;
+  logic [     PmW-1:0]               low_d;
+
+  always_comb begin
+    logic [PmW-1:0] low;
+    low = '1;
+    for (int k = 0; k < NumCands; k++) begin
+      if (active_q[k/2] && cand_q[k] < low) begin
+        low = cand_q[k];
+      end
+    end
+    low_d = low;
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_q <= low_d;
+    for (int k = 0; k < NumCands; k++) begin
+      for (int b = 0; b < 2; b++) begin
+        child_q[k][b] <= add_cost(cand_q[k] - low_q, next_cost_i[k/2][k%2][b]);
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
@@ -161,6 +205,20 @@ module hnd_scl_list
       end
     end
   end
+
+  // Chained launch
+
+  always_comb begin
+    for (int f = 0; f < ListSize; f++) begin
+      for (int b = 0; b < 2; b++) begin
+        chain_active[2*f+b] = keep[f] || child[f];
+        chain_metric[2*f+b] = child_q[{src_d[f], bit_d[f]}][b];
+      end
+    end
+  end
+
+  assign chain     = place && chain_i && !stop_d;
+  assign chained_o = chain;
 
   always_comb begin
     active_d  = active_q;
@@ -205,6 +263,8 @@ module hnd_scl_list
       if (launch_i) begin
         pending_q <= 1'b1;
         cand_q    <= cand_metric;
+      end else if (chain) begin
+        cand_q <= chain_metric;
       end else if (place) begin
         pending_q <= 1'b0;
       end
@@ -217,17 +277,23 @@ module hnd_scl_list
 
   // Only the best survivor's metric is needed here
   logic unused_sort;
-  assign unused_sort = ^{sort_active[ListSize-1:1], sort_index, sort_metric[ListSize-1:1]};
+  assign unused_sort        = ^{sort_active[ListSize-1:1], sort_index, sort_metric[ListSize-1:1]};
 
-  assign busy_o    = pending_q;
-  assign stop_o    = stop_q;
-  assign active_o  = active_q;
-  assign metric_o  = pm_q;
-  assign normsum_o = normsum_q;
+  assign place_now_o        = place;
+  assign place_now_src_o    = src_d;
+  assign place_now_bit_o    = bit_d;
+  assign place_now_active_o = active_d;
+
+  assign busy_o             = pending_q;
+  assign stop_o             = stop_q;
+  assign active_o           = active_q;
+  assign metric_o           = pm_q;
+  assign normsum_o          = normsum_q;
 
   // One pass at a time, on a list with at least one path
   // Launch to placement in three cycles, so a new pass can start every four
-  `HND_ASSERT(a_place_latency, place |-> $past(launch_i, 3))
+  `HND_ASSERT(a_place_latency, place |-> $past(launch_i || chain, 3))
+  `HND_ASSERT(a_low_is_best, chain |-> (low_q == best))
   `HND_ASSERT(a_one_pass, launch_i |-> !pending_q)
   `HND_ASSERT(a_launch_live, launch_i |-> (active_q != '0))
   `HND_ASSERT(a_result_expected, (sort_valid && !init_i && !abort_i) |-> pending_q)
