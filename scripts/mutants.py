@@ -101,7 +101,11 @@ def read_table():
 def write_table(rows):
     header = ("# Deliberate test bugs: one-line RTL mutants, each applied to a copy of the tree\n"
               "# and run against the named test. Drawn by scripts/mutants.py draw; rows are only\n"
-              "# added by later draws. state: active (in CI), pending (unit not yet tested).\n")
+              "# added by later draws. state: active (in CI), pending (unit not yet tested), waived.\n")
+    # Reasons for waived and removed rows are kept
+    if TABLE.exists():
+        header += "".join(line + "\n" for line in TABLE.read_text().splitlines()[3:]
+                          if line.startswith("#"))
     body = "\t".join(COLUMNS) + "\n"
     for row in rows:
         body += "\t".join(str(row[c]) for c in COLUMNS) + "\n"
