@@ -109,6 +109,16 @@ package hnd_pkg;
     ModeShorten  = 2'd2
   } rm_mode_e;
 
+  // Node classes of the fast-node walk; frozen and info are single leaves
+  typedef enum logic [2:0] {
+    ClsFrozen = 3'd0,
+    ClsInfo   = 3'd1,
+    ClsRate0  = 3'd2,
+    ClsRate1  = 3'd3,
+    ClsRep    = 3'd4,
+    ClsSpc    = 3'd5
+  } node_class_e;
+
   // Entry and job outcome, as written in a status record
   typedef enum logic [1:0] {
     OutNotDetected = 2'd0,

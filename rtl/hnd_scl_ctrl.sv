@@ -145,14 +145,6 @@ module hnd_scl_ctrl
     StEarly
   } state_e;
 
-  // Node classes of the fast-node sequence
-  localparam logic [2:0] ClsFrozen = 3'd0;
-  localparam logic [2:0] ClsInfo = 3'd1;
-  localparam logic [2:0] ClsRate0 = 3'd2;
-  localparam logic [2:0] ClsRate1 = 3'd3;
-  localparam logic [2:0] ClsRep = 3'd4;
-  localparam logic [2:0] ClsSpc = 3'd5;
-
   state_e                                     state_q;
   state_e                                     state_d;
   logic     [           3:0]                  n_log_q;

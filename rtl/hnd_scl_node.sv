@@ -68,9 +68,6 @@ module hnd_scl_node
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam logic [2:0] ClsRate1 = 3'd3;
-  localparam logic [2:0] ClsSpc = 3'd5;
-
   localparam int unsigned SortW = MagW + 1;
   localparam int unsigned MaxWords = FastNodeMax / PeLanes;
   localparam int unsigned WordCountW = $clog2(NMax / PeLanes + 1);
@@ -462,7 +459,6 @@ module hnd_scl_node
       ready_o = (phase_q == 2'd2);
     end
   end
-
 
   `HND_ASSERT(a_bank_free, begin_i |-> !(cap_q && (cap_bank_q != bank_q)))
   `HND_ASSERT(a_lend_rate0, (take && own && cap_lend_i) |-> (class_q == 3'd2))

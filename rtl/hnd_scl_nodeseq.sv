@@ -34,13 +34,6 @@ module hnd_scl_nodeseq
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam logic [2:0] ClsFrozen = 3'd0;
-  localparam logic [2:0] ClsInfo = 3'd1;
-  localparam logic [2:0] ClsRate0 = 3'd2;
-  localparam logic [2:0] ClsRate1 = 3'd3;
-  localparam logic [2:0] ClsRep = 3'd4;
-  localparam logic [2:0] ClsSpc = 3'd5;
-
   typedef struct packed {
     logic [NMaxLog-1:0] pos;
     logic [StageW-1:0]  stage;
