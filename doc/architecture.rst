@@ -387,7 +387,7 @@ in their run lists.
    * - Strobe to the first job offer, 64 entries of 4 sizes (256 requests),
        scheduler idle at the strobe
      - 303 to 305 cycles
-     - 336 (turn, walk and bucket pass)
+     - 320 (turn, walk and bucket pass)
      - ``dv/unit/sched``
    * - Code descriptor miss, job taken to descriptor offered, one job at a
        time with the output free, 2,618 (K, E) cases
@@ -400,6 +400,32 @@ in their run lists.
      - 25, 41, 70, 98, 154 cycles
      - 45, 60, 90, 118, 174
      - ``dv/unit/ratercv``
+
+The engine and the whole slot are measured by the engine testbenches
+(``dv/unit/engine_fast`` for the default build, ``dv/unit/engine`` for the plain
+build) and by the top-level ``throughput`` case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 18 20
+
+   * - Figure
+     - Measured
+     - Budget
+     - Testbench
+   * - One decode, N = 512, DCI K from 36 to 164, early termination off,
+       default build
+     - 326 to 790 cycles
+     - 800
+     - ``dv/unit/engine_fast``
+   * - One decode, N = 512, plain build
+     - 2,729 to 3,184 cycles
+     - none
+     - ``dv/unit/engine``
+   * - 64 decodes of N = 512, strobe to the last status record, default build
+     - 18,074 cycles
+     - 41,600
+     - ``dv/top`` case ``throughput``
 
 The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so
 the 30 cycles of set-up in the budget leave about 20 to spare. A code cache hit

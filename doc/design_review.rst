@@ -11,9 +11,9 @@ specification (Hunedoara-SCL Decoder) state the fixed behaviour.
 The last column names the test or run that covers each case and says where a
 case is covered only in part or not yet. Unit testbenches are named by their
 folder (for example ``dv/unit/sched``), and top-level cases by their run name in
-``dv/top`` (the default build) or ``dv/top/plain`` (the plain-decoder build). The
-default build's top-level cases fail as long as its fast nodes are not built, so
-the plain build's runs are the ones that cover the slot path.
+``dv/top`` (the default build) or ``dv/top/plain`` (the plain-decoder build).
+Both builds run the same top-level cases, so a case named for ``dv/top/plain``
+below also runs in ``dv/top``.
 
 Architecture review
 -------------------
