@@ -32,8 +32,6 @@ module hnd_crc
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned BitLanes = ListSize;
   localparam int unsigned PopW = $clog2(BitLanes + 1);
   localparam int unsigned PosCountW = $clog2(2 * BitLanes + 1);
@@ -102,16 +100,14 @@ module hnd_crc
   // Event queue
   // ------------------------------------------------------------------
 
-  queue_entry_t [ QueueDepth-1:0] queue_q;
-  logic         [  QueuePtrW-1:0] queue_wr_q;
-  logic         [  QueuePtrW-1:0] queue_rd_q;
-  logic         [QueueCountW-1:0] queue_count_q;
-  logic                           queue_push;
-  logic                           queue_pop;
-  queue_entry_t                   queue_in;
-  queue_entry_t                   head;
+  logic         queue_empty;
+  logic         queue_full;
+  logic         queue_push;
+  logic         queue_pop;
+  queue_entry_t queue_in;
+  queue_entry_t head;
 
-  assign evt_ready_o = (queue_count_q != QueueCountW'(QueueDepth)) && !flush_i;
+  assign evt_ready_o = !queue_full && !flush_i;
   assign queue_push  = evt_valid_i && evt_ready_o;
 
   always_comb begin
@@ -135,37 +131,20 @@ module hnd_crc
     endcase
   end
 
-  always_ff @(posedge clk_i) begin
-    if (queue_push) begin
-      queue_q[queue_wr_q] <= queue_in;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else if (flush_i) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_wr_q <= queue_wr_q + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_rd_q <= queue_rd_q + 1'b1;
-      end
-      if (queue_push && !queue_pop) begin
-        queue_count_q <= queue_count_q + 1'b1;
-      end else if (queue_pop && !queue_push) begin
-        queue_count_q <= queue_count_q - 1'b1;
-      end
-    end
-  end
-
-  assign head = queue_q[queue_rd_q];
+  hnd_fifo #(
+      .Width($bits(queue_entry_t)),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (queue_push),
+      .data_i (queue_in),
+      .pop_i  (queue_pop),
+      .head_o (head),
+      .empty_o(queue_empty),
+      .full_o (queue_full)
+  );
 
   // ------------------------------------------------------------------
   // Fetch: pair the head event with its bit positions
@@ -191,10 +170,9 @@ module hnd_crc
     end
   end
 
-  assign queue_pop = (queue_count_q != '0) && !hold_q && !flush_i &&
-      (PosCountW'(need) <= pos_avail);
+  assign queue_pop = !queue_empty && !hold_q && !flush_i && (PosCountW'(need) <= pos_avail);
   assign pos_start = queue_pop && (head.kind == EvtStart);
-  assign pos_pop = queue_pop ? need : '0;
+  assign pos_pop   = queue_pop ? need : '0;
 
   hnd_crc_pos u_pos (
       .clk_i  (clk_i),
@@ -425,7 +403,7 @@ module hnd_crc
       .final_o      (final_o)
   );
 
-  assign idle_o = (queue_count_q == '0) && !batch_valid_q && !final_busy;
+  assign idle_o = queue_empty && !batch_valid_q && !final_busy;
 
   // ------------------------------------------------------------------
   // Assertions
@@ -440,7 +418,6 @@ module hnd_crc
   `HND_ASSERT(
       evt_bits_count,
       (evt_valid_i && (evt_i.kind == EvtBits)) |-> ((evt_i.count >= 4'd1) && (evt_i.count <= 4'(BitLanes))))
-  `HND_ASSERT(queue_bounds, queue_count_q <= QueueCountW'(QueueDepth))
   `HND_ASSERT(fork_parents_active, (batch_valid_q && (batch_q.kind == EvtFork)) |-> parents_active(
                                    batch_q.active, batch_q.parent, active_q))
   `HND_ASSERT(bits_same_list,

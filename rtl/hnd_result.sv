@@ -291,12 +291,13 @@ module hnd_result
     end
   end
 
-  hnd_result_fifo #(
+  hnd_fifo #(
       .Width($bits(cmd_t)),
       .Depth(CmdDepth)
   ) u_cmd_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .flush_i(1'b0),
       .push_i (cmd_push),
       .data_i (cmd_in),
       .pop_i  (cmd_pop),
@@ -449,12 +450,13 @@ module hnd_result
   assign wrec_in.is_desc = head_is_desc;
   assign wrec_in.data    = cmd_head.data;
 
-  hnd_result_fifo #(
+  hnd_fifo #(
       .Width($bits(wrec_t)),
       .Depth(WrecDepth)
   ) u_wrec_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .flush_i(1'b0),
       .push_i (wrec_push),
       .data_i (wrec_in),
       .pop_i  (wrec_pop),
@@ -479,12 +481,13 @@ module hnd_result
     end
   end
 
-  hnd_result_fifo #(
+  hnd_fifo #(
       .Width($bits(track_t)),
       .Depth(TrackDepth)
   ) u_track_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .flush_i(1'b0),
       .push_i (track_push),
       .data_i (track_in),
       .pop_i  (track_pop),

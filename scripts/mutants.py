@@ -121,7 +121,11 @@ def draw(args):
     for units, count, seed in ((CONTROL_UNITS, half, args.seed), (DATAPATH_UNITS, args.count - half, args.seed + 1)):
         pool = [c for c in candidate_lines(units) if tuple(c.split(":")) not in taken]
         picks += shuf(pool, count, seed)
-    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    # Ids of rows that left the table are named in its comments and never reused
+    used = [int(r["id"][1:]) for r in rows]
+    if TABLE.exists():
+        used += [int(m) for m in re.findall(r"^# M(\d+) ", TABLE.read_text(), re.M)]
+    next_id = max(used + [0]) + 1
     for pick in picks:
         file, line = pick.split(":")
         text = (ROOT / file).read_text().splitlines()[int(line) - 1]

@@ -4,6 +4,7 @@ rtl/hnd_pmsort.sv
 rtl/hnd_pathmem.sv
 rtl/hnd_crc_pos.sv
 rtl/hnd_crc_final.sv
+rtl/hnd_fifo.sv
 rtl/hnd_crc.sv
 rtl/hnd_scl_chbuf.sv
 rtl/hnd_scl_llrmem.sv

@@ -1,5 +1,5 @@
 rtl/hnd_pkg.sv
-rtl/hnd_result_fifo.sv
+rtl/hnd_fifo.sv
 rtl/hnd_result.sv
 dv/unit/result/tb_result_env.sv
 dv/unit/result/tb_result.sv

@@ -1,5 +1,5 @@
-// Flop FIFO for the result writer queues, head read straight from the flops
-module hnd_result_fifo #(
+// Flop FIFO with its head read straight from the flops and a synchronous flush
+module hnd_fifo #(
     parameter  int unsigned Width  = 8,
     parameter  int unsigned Depth  = 2,
     localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
@@ -7,6 +7,7 @@ module hnd_result_fifo #(
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             flush_i,
     input  logic             push_i,
     input  logic [Width-1:0] data_i,
     input  logic             pop_i,
@@ -18,7 +19,7 @@ module hnd_result_fifo #(
   `include "hnd_assert.svh"
 
   if ((Depth < 2) || ((Depth & (Depth - 1)) != 0)) begin : gen_bad_depth
-    $error("hnd_result_fifo: depth must be a power of two of at least 2");
+    $error("hnd_fifo: depth must be a power of two of at least 2");
   end
 
   logic [Width-1:0] mem_q[Depth];
@@ -36,6 +37,10 @@ module hnd_result_fifo #(
   // Pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (flush_i) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
@@ -60,6 +65,7 @@ module hnd_result_fifo #(
 
   // Checks
   `HND_ASSERT(a_no_overflow, push_i |-> !full_o)
+  `HND_ASSERT(a_flush_alone, flush_i |-> !(push_i || pop_i))
   `HND_ASSERT(a_no_underflow, pop_i |-> !empty_o)
   `HND_ASSERT(a_count_range, count_q <= CountW'(Depth))
 
