@@ -1,0 +1,40 @@
+# Hunedoara-SCL timing constraints, for synthesis and layout (units: ps, as on ASAP7)
+#
+# The same file serves every top that the flow lays out, so ports are found with
+# all_inputs and all_outputs rather than by name. Every exception says why it is there.
+
+set clk_port_name clk_i
+set clk_period 3000
+
+# Port budgets: the neighbours register their side of every interface, so a port
+# path gets 20% of the cycle at most and must still hold for a fast launch.
+set io_max [expr {$clk_period * 0.2}]
+set io_min 20
+
+create_clock -name core_clock -period $clk_period [get_ports $clk_port_name]
+set_clock_uncertainty 50 [get_clocks core_clock]
+
+set data_inputs [all_inputs -no_clocks]
+set reset_port [get_ports -quiet rst_ni]
+if {[llength $reset_port] > 0} {
+  set data_inputs [remove_from_collection $data_inputs $reset_port]
+}
+
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $io_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# The external reset is asserted asynchronously and released through the two-flop
+# synchronizer, so only the synchronizer sees rst_ni and no timing path starts there.
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}
+
+# Before placement the synchronized reset is one unbuffered net to every flop, and
+# its recovery and removal checks mean nothing until the flow has buffered it. The
+# synthesis timing run therefore reports data pins only (it turns off the recovery
+# and removal checks itself), and the layout times the reset pins after placement.
