@@ -7,8 +7,6 @@
 // waits at the output for hnd_ratercv while the next one is looked up or built.
 `include "hnd_assert.svh"
 
-// The assertions sample the reset in their disable clause, which is not a second use of it.
-// verilator lint_off SYNCASYNCNET
 module hnd_code
   import hnd_pkg::*;
 (
@@ -494,4 +492,3 @@ module hnd_code
   `HND_ASSERT(LookupOne_A, pend_state_q == PendLookup |-> $onehot0(match))
 
 endmodule
-// verilator lint_on SYNCASYNCNET

@@ -27,10 +27,6 @@ module hnd_crc
 
   `include "hnd_assert.svh"
 
-  // The assertions sample the reset in their disable clause, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned BitLanes = ListSize;
   localparam int unsigned PopW = $clog2(BitLanes + 1);

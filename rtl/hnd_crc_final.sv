@@ -27,10 +27,6 @@ module hnd_crc_final
 
   `include "hnd_assert.svh"
 
-  // The assertions sample the reset in their disable clause, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   typedef logic [ListSize-1:0] slot_mask_t;
 
   // Compare stage

@@ -26,10 +26,6 @@ module hnd_crc_pos
 
   `include "hnd_assert.svh"
 
-  // The assertions sample the reset in their disable clause, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   localparam int unsigned Groups = (KMax + BitLanes - 1) / BitLanes;
   localparam int unsigned GroupW = $clog2(Groups + 1);
   localparam int unsigned PtrW = $clog2(Depth);

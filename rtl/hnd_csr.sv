@@ -58,10 +58,6 @@ module hnd_csr
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   localparam int unsigned WordW = ApbAddrW - 2;
   localparam int unsigned StrbW = ApbDataW / 8;
   localparam int unsigned ErrCountW = 32;

@@ -24,10 +24,6 @@ module hnd_csr_bank
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   localparam int unsigned WordW = ApbAddrW - 2;
   localparam int unsigned CarrierFieldW = $clog2(CarrierStride);
   localparam int unsigned CarrierOffsetW = CarrierW + CarrierFieldW - 2;

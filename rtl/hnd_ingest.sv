@@ -34,10 +34,6 @@ module hnd_ingest
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   localparam logic [BeatW-1:0] LastBeat = BeatW'(CceBeats - 1);
   localparam int unsigned NumHalves = 2;
 

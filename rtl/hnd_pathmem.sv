@@ -38,10 +38,6 @@ module hnd_pathmem
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   logic [NumSlots-1:0][NumStages-1:0][BlockW-1:0] ptr_q;
   logic [NumSlots-1:0][NumStages-1:0][BlockW-1:0] ptr_d;
 

@@ -31,10 +31,6 @@ module hnd_pmsort
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   localparam int unsigned KeyW = 1 + PmW;
 
   // Sort key without the index; the index breaks ties

@@ -8,8 +8,6 @@
 // engine with the most free buffers, and the load is announced with load_done.
 `include "hnd_assert.svh"
 
-// The assertions sample the reset in their disable clause, which is not a second use of it.
-// verilator lint_off SYNCASYNCNET
 module hnd_ratercv
   import hnd_pkg::*;
 #(
@@ -536,4 +534,3 @@ module hnd_ratercv
   `HND_ASSERT(NoInputWhileFlush_A, flush_q |-> !in_valid_q)
 
 endmodule
-// verilator lint_on SYNCASYNCNET

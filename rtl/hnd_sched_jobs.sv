@@ -9,10 +9,6 @@
 
 `include "hnd_assert.svh"
 
-// The assertion macros use the reset in disable iff, which Verilator counts as a
-// synchronous use of the asynchronous reset.
-// verilator lint_off SYNCASYNCNET
-
 module hnd_sched_jobs
   import hnd_pkg::*;
 #(

@@ -8,10 +8,6 @@
 
 `include "hnd_assert.svh"
 
-// The assertion macros use the reset in disable iff, which Verilator counts as a
-// synchronous use of the asynchronous reset.
-// verilator lint_off SYNCASYNCNET
-
 module hnd_sched_rob
   import hnd_pkg::*;
 (

@@ -38,10 +38,6 @@ module hnd_scl
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   localparam int unsigned PeLanes = ListSize;
   localparam int unsigned StageW = $clog2(NMaxLog + 2);
   localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes));

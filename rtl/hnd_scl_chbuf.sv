@@ -34,10 +34,6 @@ module hnd_scl_chbuf
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   localparam int unsigned WordsPerWrite = Lanes / PeLanes;
 
   // Storage, in read words

@@ -126,10 +126,6 @@ module hnd_scl_ctrl
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   typedef enum logic [3:0] {
     StIdle,
     StSeek,

@@ -58,10 +58,6 @@ module hnd_scl_list
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   // List state
   logic [ListSize-1:0]          active_q;
   logic [ListSize-1:0]          active_d;

@@ -64,10 +64,6 @@ module hnd_scl_node
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   localparam int unsigned SortW = MagW + 1;
   localparam int unsigned MaxWords = FastNodeMax / PeLanes;
   localparam int unsigned WordCountW = $clog2(NMax / PeLanes + 1);

@@ -30,10 +30,6 @@ module hnd_scl_nodeseq
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   typedef struct packed {
     logic [NMaxLog-1:0] pos;
     logic [StageW-1:0]  stage;

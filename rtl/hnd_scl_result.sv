@@ -23,10 +23,6 @@ module hnd_scl_result
 
   `include "hnd_assert.svh"
 
-  // The assertion macros use the reset in disable iff, which Verilator counts as a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-
   logic                      valid_q;
   logic       [NumRntis-1:0] left_q;
   logic       [NumRntis-1:0] left_d;
