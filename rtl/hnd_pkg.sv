@@ -7,7 +7,12 @@ package hnd_pkg;
   localparam bit DefaultEarlyTerm = 1'b1;
 
   // Code sizes
+  // Layout builds may set a smaller mother code through HND_NMAX
+`ifdef HND_NMAX
+  localparam int unsigned NMax = `HND_NMAX;
+`else
   localparam int unsigned NMax = 512;
+`endif
   localparam int unsigned NMaxLog = $clog2(NMax);
   localparam int unsigned NMinLog = 5;
   localparam int unsigned ListSize = 8;
