@@ -75,3 +75,5 @@ model:
 	$(PYTHON) -m dv.model.figures
 
 include formal/formal.mk
+include syn/pnr.mk
+include dv/gate/gate.mk
