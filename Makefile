@@ -14,7 +14,7 @@ BUILDS := default one_engine no_fast no_et
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
   no_et) p="-GEarlyTerm=0";; *) p="";; esac
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants tables tables-check model model-test help
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants tables tables-check model model-test help synth
 
 all: lint test elab
 
@@ -22,7 +22,7 @@ all: lint test elab
 ci: tables-check lint elab model-test test formal formal-sva mutants
 
 help:
-	@echo "targets: ci lint elab test formal formal-sva mutants model-test tables tables-check model"
+	@echo "targets: ci lint elab test formal formal-sva mutants model-test tables tables-check model synth"
 
 lint: lint-verilator lint-slang
 
@@ -73,5 +73,24 @@ model-test:
 
 model:
 	$(PYTHON) -m dv.model.figures
+
+# Full-size synthesis on ASAP7 with the OpenROAD flow, timed at the slow corner.
+# SYNTH_BUILDS picks the builds (one at a time, since each needs over 10 GB).
+SYNTH_BUILDS ?= default
+SYNTH_KEEP := hnd_csr hnd_ingest hnd_sched hnd_code hnd_ratercv hnd_scl hnd_pmsort \
+  hnd_pathmem hnd_crc hnd_result
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  WORK_HOME=$(BUILD)/synth FLOW_VARIANT=$$b HND_PARAMS="$${p//-G/}" HND_KEEP="$(SYNTH_KEEP)"
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@set -e; for b in $(SYNTH_BUILDS); do \
+	  $(SET_PARAMS); echo "synth: $$b"; start=$$(date +%s); \
+	  $(ORFS) synth; \
+	  rm -f $(BUILD)/synth/reports/asap7/hnd/$$b/synth_timing.txt; \
+	  $(ORFS) RUN_SCRIPT=$(ROOT)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run > /dev/null; \
+	  echo "synth $$b: $$(( $$(date +%s) - start )) s"; \
+	  $(PYTHON) scripts/synth_report.py $(BUILD)/synth/reports/asap7/hnd/$$b; \
+	done
 
 include formal/formal.mk
