@@ -467,11 +467,33 @@ Layout plan
 -----------
 
 The full default build, some 100,000 flops, is far past the 40,000 cells that
-the layout flow takes as one block, so we split the work. ``make synth`` synthesizes and times the full
-default build. ``make pnr`` lays out the units that stand alone at full size
-(``hnd_ingest`` with its macros, ``hnd_sched``, ``hnd_code``, ``hnd_ratercv``,
-``hnd_result`` and ``hnd_csr``) and the engine with N_MAX reduced in one place
-(for example N_MAX = 128, which cuts the LLR memory to 8 x 127 x 8 bits). All
-layouts use one configuration and one SDC at 333 MHz, and the README names the
-reduced size. The reduced engine decodes only codes up to N_MAX, so it is a
-layout vehicle and not a shipped build.
+the layout flow takes as one block, so we split the work. ``make synth``
+synthesizes and times the full default build. ``make pnr`` lays out each unit of
+the slot path alone at full size (``hnd_ingest`` with its six macros,
+``hnd_sched``, ``hnd_code``, ``hnd_ratercv``, ``hnd_result`` and ``hnd_csr``) and
+one list engine (``hnd_scl`` with its sorter, path memory and CRC unit) with
+N_MAX = 128 and every other parameter as shipped. At 128 the LLR memory shrinks
+to 8 x 127 x 8 bits (N_MAX = 64 leaves the channel buffer's word index without a
+bit, so 128 is the smallest size that builds). The reduced size is set by the define ``HND_NMAX``, which overrides the package
+constant and nothing else. The reduced engine decodes only codes up to N_MAX, so
+it is a layout vehicle and not a shipped build.
+
+All layouts use the one flow configuration and the one SDC at 333 MHz, with the
+slow corner (WC) and the fast corner (BC) timed together. A build passes when
+every net is routed, the router reports no DRC violation, and neither corner has
+negative setup or hold slack. ``scripts/pnr_report.py`` prints these figures with
+the cell count, area, utilization and flow run time, one line each, and fails on
+a missing report or a line it cannot read.
+
+The timing repair of the flow is allowed as many buffers as it needs. Every input
+port has a 20 ps minimum delay against an ideal launch, while the flops see the
+whole clock tree, so a unit with many ports and few flops (``hnd_ingest`` takes a
+96-bit stream into one register) needs hold buffers on most of its inputs.
+
+``make gate`` runs the synthesized top with the PDK's cell models and a model of
+the fakeram macro. Started from unknown state in Icarus, the netlist of the top
+with N_MAX = 128 must hold the six control outputs at 0 in reset and take the
+values that the interface specification gives after it (the reset logic does
+not depend on N_MAX). The top-level testbench then runs one case in Verilator
+against the netlist of the full default build, because the cases are written for
+that build.

@@ -66,6 +66,8 @@ def flow_seconds(logs):
     total = 0.0
     steps = 0
     for log in sorted(logs.glob("[0-9]_*.log")):
+        if log.name.endswith(".tmp.log"):
+            continue
         for text in log.read_text(errors="replace").splitlines():
             match = ELAPSED_LINE.match(text)
             if match:
