@@ -1,14 +1,15 @@
 # Gate-level runs of the synthesized top, included by the Makefile
 #
 # Netlists come from the flow's synthesis step with the layout config. The reset
-# run starts from unknown state in Icarus on the top with the layout's reduced
-# N_MAX, whose reset logic is that of the default build. The top-level run replays
+# run starts from unknown state in Icarus on the one-engine top with the layout's
+# reduced N_MAX, whose reset logic is that of the default build. The top-level run replays
 # one case of the top-level bench in Verilator on the full default build, since
 # the cases are written for it. Both use the PDK's cell models where they lie and
 # our own model of the fakeram macro.
 
 GATE_WORK ?= $(BUILD)/gate
 GATE_RESET_DEFINES ?= -D HND_NMAX=128
+GATE_RESET_PARAMS ?= NumEngines=1
 GATE_CASE ?= dv/tests/cases/top_al_levels.txt
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -21,11 +22,14 @@ gate_netlist = $(GATE_WORK)/$(1)/results/asap7/hnd/base/1_2_yosys.v
 gate: gate-reset gate-top
 
 $(call gate_netlist,reduced): HND_DEFINES_GATE = $(GATE_RESET_DEFINES)
+$(call gate_netlist,reduced): HND_PARAMS_GATE = $(GATE_RESET_PARAMS)
 $(call gate_netlist,full): HND_DEFINES_GATE =
+$(call gate_netlist,full): HND_PARAMS_GATE =
 $(call gate_netlist,%):
 	@mkdir -p $(GATE_WORK)/$*
 	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(GATE_WORK)/$* \
 	  NUM_CORES=$(PNR_CORES) HND_ROOT=$(ROOT) HND_TOP=hnd_top HND_DEFINES="$(HND_DEFINES_GATE)" \
+	  HND_PARAMS="$(HND_PARAMS_GATE)" \
 	  synth > $(GATE_WORK)/$*/synth.log 2>&1
 
 gate-reset: $(call gate_netlist,reduced)
