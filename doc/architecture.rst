@@ -478,6 +478,12 @@ bit, so 128 is the smallest size that builds). The reduced size is set by the de
 constant and nothing else. The reduced engine decodes only codes up to N_MAX, so
 it is a layout vehicle and not a shipped build.
 
+Note that ``hnd_sched`` alone comes to 75,795 cells after synthesis (``make pnr``,
+at its floorplan), mostly the flop tables of the candidate walk and the job
+queue. That is past the 40,000 cells the flow takes as one block, and the
+scheduler has no size knob like ``HND_NMAX``, so its layout does not complete
+here.
+
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
 every net is routed, the router reports no DRC violation, and neither corner has
