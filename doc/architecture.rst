@@ -479,8 +479,7 @@ constant and nothing else. The reduced engine decodes only codes up to N_MAX, so
 it is a layout vehicle and not a shipped build.
 
 Note that ``hnd_sched`` alone comes to 75,795 cells after synthesis (``make pnr``,
-at its floorplan), mostly the flop tables of the candidate walk and the job
-queue. That is past the 40,000 cells the flow takes as one block, and the
+at its floorplan). That is past the 40,000 cells the flow takes as one block, and the
 scheduler has no size knob like ``HND_NMAX``, so its layout does not complete
 here.
 
