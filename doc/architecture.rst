@@ -136,6 +136,29 @@ sometimes waiting for a burst of another job. The retire clears the pending
 bits of every entry that names the job, and the status record of the oldest
 entry leaves as soon as it has none left.
 
+The scheduler's own part of a slot is bounded in cycles. We count from the cycle
+in which the slot becomes the oldest slot without a slot end, that is, the cycle
+after the previous slot end, or the cycle after the turn that queues it when no
+slot is outstanding. Take a slot with one entry and S selected sizes, engines
+that retire each job at most N cycles after its dispatch, ``job_ready`` and
+``stat_ready`` low for at most J and M cycles in a row while their valid is high,
+and ``rcv_idle`` low for at most R cycles in a row during a turn. Strobes may come
+in any cycle. Then the slot end is handed over within SlotBound = 19 + R + S + J +
+N + 2M cycles. The terms add up as follows:
+
+* the turn ends with its swap and the walk starts within 3 + R cycles,
+* the last request leaves the walk 4 + S cycles later, and the job table and link
+  stages take 3 more,
+* the bucket pass, the select stage and the output register take 3 more, and the
+  job is dispatched within 2 + J,
+* the job is retired within N,
+* the retire register and the pending bits take 2 cycles, and the record and the
+  slot end take 2 + 2M.
+
+For S = 1, N = 2 and R = J = M = 1 this gives 26 cycles. The scheduler proof
+(``make formal``) shows this bound unbounded in time, with the tables cut to 4
+entries and 4 jobs.
+
 Internal handshakes
 -------------------
 

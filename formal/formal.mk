@@ -4,8 +4,10 @@ FORMAL_DIR := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
 
 # proof:task, an empty task for a proof without tasks; the long runs go first
-FORMAL_RUNS := sched:full sched:small sched:bound pmsort: ingest: pathmem:small pathmem:full
-FORMAL_JOBS ?= 4
+FORMAL_RUNS := sched:full sched:small sched:live pmsort: sched:tiny pathmem:full ingest: pathmem:small
+
+# One run a core, at most four, because each run must decide within its own time-out
+FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 
 # Unit testbenches that bind the harnesses for their concurrent assertions
 FORMAL_SVA := pmsort:pmsort ingest:ingest engine:pathmem sched:sched

@@ -1,6 +1,13 @@
-// Scheduler proof properties, checked in the unit testbench
+// Scheduler proof properties, checked in the unit testbench with the completion bound of the proof
 bind tb_sched fv_sched #(
-    .NumEngines(NumEngines)
+    .NumEngines(NumEngines),
+    .MaxCount  (1),
+    .MaxSizes  (1),
+    .RetireWait(2),
+    .StatWait  (1),
+    .JobWait   (1),
+    .IdleWait  (1),
+    .SlotBound (26)
 ) u_fv_sched (
     .clk_i         (dut.clk_i),
     .rst_ni        (dut.rst_ni),

@@ -15,6 +15,7 @@ module fv_sched
     parameter  int unsigned SlotBound  = 64,
     localparam int unsigned QueueDepth = 8,
     localparam int unsigned QueueW     = $clog2(QueueDepth),
+    localparam int unsigned FifoW      = $clog2(ClosedSlotDepth),
     localparam int unsigned WaitW      = 8
 ) (
     input logic clk_i,
@@ -286,10 +287,316 @@ module fv_sched
     for (int j = 0; j < NumJobs; j++) begin
       ok = ok && job_age_q[j] <= RetireWait;
     end
-    for (int e = 0; e < TableDepth; e++) begin
+    for (int e = 0; e < MaxCount; e++) begin
       ok = ok && $countones(bank_i.entry[e].size_mask) <= MaxSizes;
     end
     return ok;
+  endfunction
+
+  // Strengthening invariants that tie the harness to the scheduler state, so that
+  // k-induction closes. They are written for any table size.
+  logic                   dec_active;
+  logic                   drop_mode;
+  logic                   walk_idle;
+  logic                   walk_done;
+  logic [    NumJobs-1:0] ret_onehot;
+  logic [    NumJobs-1:0] retired_now;
+  logic [    NumJobs-1:0] used_jobs;
+  logic [    NumJobs-1:0] listed;
+  logic                   lists_ok;
+  logic [    NumJobs-1:0] sel_onehot;
+  logic [    NumJobs-1:0] out_onehot;
+  logic [    NumJobs-1:0] covered;
+  logic [TableCountW-1:0] stages_ahead;
+  logic [TableCountW-1:0] fetch_idx;
+  logic [TableCountW-1:0] walked;
+  logic [TableCountW-1:0] rob_head;
+  logic [TableCountW-1:0] boundary;
+  logic [TableCountW-1:0] rec_pending;
+  logic [         JobW:0] pass_idx;
+  logic [         JobW:0] passed;
+
+  assign dec_active = u_dut.dec_active_q;
+  assign drop_mode = u_dut.drop_q;
+  assign walk_idle = !u_dut.walk_busy && !u_dut.jobs_busy;
+  assign walk_done = u_dut.walk_started_q && walk_idle;
+  assign ret_onehot = u_dut.ret_valid_q ? NumJobs'(1) << u_dut.ret_q.job : '0;
+  assign retired_now = u_dut.u_jobs.retired_q | ret_onehot;
+  assign sel_onehot = u_dut.u_jobs.sel_valid_q ? NumJobs'(1) << u_dut.u_jobs.sel_job_q : '0;
+  assign out_onehot = u_dut.u_jobs.out_valid_q ? NumJobs'(1) << u_dut.u_jobs.job_q.job : '0;
+  assign fetch_idx = u_dut.u_walk.fetch_idx_q;
+  assign walked = u_dut.u_rob.walked_q;
+  assign rob_head = u_dut.u_rob.head_q;
+  assign boundary = u_dut.boundary;
+  assign rec_pending = TableCountW'(u_dut.u_rob.stat_valid_q
+                                    && u_dut.u_rob.stat_q.kind == StatRecord);
+  assign pass_idx = u_dut.u_jobs.pass_idx_q;
+  assign passed      = pass_idx - (JobW + 1)'(u_dut.u_jobs.b_valid_q[0])
+                       - (JobW + 1)'(u_dut.u_jobs.b_valid_q[1]);
+  assign stages_ahead = TableCountW'(u_dut.u_walk.s1_valid_q)
+                        + TableCountW'(u_dut.u_walk.s2_valid_q)
+                        + TableCountW'(u_dut.u_walk.s3_valid_q)
+                        + TableCountW'(u_dut.u_walk.r_valid_q)
+                        + TableCountW'(u_dut.u_jobs.j_valid_q && u_dut.u_jobs.j_last_q)
+                        + TableCountW'(u_dut.u_jobs.l_valid_q && u_dut.u_jobs.l_last_q);
+
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      used_jobs[j] = (JobW + 1)'(j) < u_dut.u_jobs.alloc_q;
+    end
+  end
+
+  // Bucket lists followed from their heads
+  always_comb begin
+    logic [JobW-1:0] job;
+    logic            done;
+    listed   = '0;
+    lists_ok = 1'b1;
+    for (int b = 0; b < NumPrios * NumAls; b++) begin
+      if (u_dut.u_jobs.nonempty_q[b]) begin
+        job  = u_dut.u_jobs.head_q[b];
+        done = 1'b0;
+        for (int s = 0; s < NumJobs; s++) begin
+          if (!done) begin
+            if (listed[job]) begin
+              lists_ok = 1'b0;
+            end
+            listed[job] = 1'b1;
+            if (job == u_dut.u_jobs.tail_q[b]) begin
+              done = 1'b1;
+            end else begin
+              job = u_dut.u_jobs.next_q[job];
+            end
+          end
+        end
+        if (!done) begin
+          lists_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Jobs that still have a pending table position or a link on its way
+  always_comb begin
+    covered = '0;
+    for (int e = 0; e < TableDepth; e++) begin
+      for (int p = 0; p < NumSizes; p++) begin
+        if (u_dut.u_rob.pending_q[e][p]) begin
+          covered[u_dut.u_rob.job_q[e][p]] = 1'b1;
+        end
+      end
+    end
+    if (u_dut.u_jobs.l_valid_q && u_dut.u_jobs.l_job_q) begin
+      covered[u_dut.u_jobs.link_idx_o] = 1'b1;
+    end
+  end
+
+  function automatic logic idle_clear();
+    return dec_active || (!u_dut.u_rob.stat_valid_q && !u_dut.ret_valid_q
+        && u_dut.u_rob.pending_q == '0 && !u_dut.u_jobs.sel_valid_q && !u_dut.u_jobs.out_valid_q
+        && walk_idle
+        && dispatched_q == '0 && retired_q == '0 && offered_q == '0 && dead_q == '0
+        && entry_q == '0);
+  endfunction
+
+  // A slot that has just reached the head is either waiting in the queue or freshly popped
+  function automatic logic head_fresh();
+    return head_age_q != '0 || queue_fill_q == '0 || (!dec_active && u_dut.fifo_count_q != '0)
+        || (!u_dut.walk_started_q && walk_idle && u_dut.u_jobs.alloc_q == '0 && rob_head == '0
+            && walked == '0 && !u_dut.u_rob.stat_valid_q && !u_dut.u_rob.end_loaded_q
+            && pass_idx == '0 && !u_dut.u_jobs.pass_done_q && u_dut.u_jobs.nonempty_q == '0
+            && u_dut.u_jobs.scan_idx_q == '0);
+  endfunction
+
+  // Under the fair environment every slot, and every entry on its way through the walk, is
+  // within the sizes that the environment writes
+  function automatic logic fair_state();
+    logic ok;
+    ok = u_dut.dec_count_q <= TableCountW'(MaxCount) &&
+        (!u_dut.u_walk.s1_valid_q || $countones(u_dut.u_walk.s1_entry_q.size_mask) <= MaxSizes) &&
+        (!u_dut.u_walk.s2_valid_q || $countones(u_dut.u_walk.s2_entry_q.size_mask) <= MaxSizes) &&
+        (!u_dut.u_walk.s3_valid_q || $countones(u_dut.u_walk.s3_entry_q.size_mask) <= MaxSizes) &&
+        (!u_dut.u_walk.r_valid_q || $countones(u_dut.u_walk.r_rem_q) <= MaxSizes);
+    for (int i = 0; i < ClosedSlotDepth; i++) begin
+      if (i < int'(u_dut.fifo_count_q)) begin
+        ok = ok && u_dut.fifo_q[FifoW'(u_dut.fifo_rd_q+i)].count <= TableCountW'(MaxCount);
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic queue_matches();
+    logic ok;
+    ok = queue_fill_q == (QueueW + 1)'(u_dut.fifo_count_q) + (QueueW + 1)'(dec_active)
+        && queue_wr_q == QueueW'(queue_rd_q + queue_fill_q)
+        && u_dut.fifo_wr_q == FifoW'(u_dut.fifo_rd_q + u_dut.fifo_count_q)
+        && u_dut.dec_count_q <= TableCountW'(TableDepth)
+        && (!dec_active || (head_num == u_dut.dec_num_q && head_count == u_dut.dec_count_q));
+    for (int i = 0; i < ClosedSlotDepth; i++) begin
+      if (i < int'(u_dut.fifo_count_q)) begin
+        ok = ok && u_dut.fifo_q[FifoW'(u_dut.fifo_rd_q + i)].num
+                       == queue_num_q[QueueW'(queue_rd_q + QueueW'(dec_active) + QueueW'(i))]
+            && u_dut.fifo_q[FifoW'(u_dut.fifo_rd_q + i)].count <= TableCountW'(TableDepth)
+            && u_dut.fifo_q[FifoW'(u_dut.fifo_rd_q + i)].count
+                       == queue_count_q[QueueW'(queue_rd_q + QueueW'(dec_active) + QueueW'(i))];
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic jobs_match();
+    return !dec_active || (dispatched_q == u_dut.u_jobs.dispatched_q && retired_q == retired_now
+        && offered_q == u_dut.u_jobs.committed_q && (dead_q & ~dispatched_q) == '0
+        && (drop_mode || (retired_q & ~dispatched_q) == '0));
+  endfunction
+
+  function automatic logic abort_covers();
+    return !dec_active || !drop_mode || abort_o
+        || (dispatched_q & ~retired_q & ~offered_q & ~dead_q) == '0;
+  endfunction
+
+  function automatic logic table_consistent();
+    logic ok;
+    ok = u_dut.u_jobs.alloc_q <= (JobW + 1)'(NumJobs) && u_dut.u_jobs.used_q == used_jobs
+        && (!u_dut.ret_valid_q || (used_jobs[u_dut.ret_q.job]
+                                   && !u_dut.u_jobs.retired_q[u_dut.ret_q.job]))
+        && u_dut.u_jobs.scan_idx_q <= u_dut.u_jobs.alloc_q;
+    for (int j = 0; j < NumJobs; j++) begin
+      for (int k = j + 1; k < NumJobs; k++) begin
+        ok = ok && (!used_jobs[k] || u_dut.u_jobs.key_q[j] != u_dut.u_jobs.key_q[k]);
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic dispatch_consistent();
+    logic [NumJobs-1:0] taken;
+    taken = u_dut.u_jobs.dispatched_q;
+    return lists_ok && (listed & (taken | sel_onehot | out_onehot)) == '0
+        && (!u_dut.u_jobs.out_valid_q || 32'(u_dut.u_jobs.in_flight_q) < MaxInFlight)
+        && (sel_onehot & (taken | out_onehot)) == '0 && (out_onehot & taken) == '0
+        && ((listed | taken | sel_onehot | out_onehot) & ~used_jobs) == '0
+        && pass_idx <= u_dut.u_jobs.alloc_q
+        && (!u_dut.u_jobs.b_valid_q[0]
+            || u_dut.u_jobs.b_job_q[0] == JobW'(passed))
+        && (!u_dut.u_jobs.b_valid_q[1]
+            || (u_dut.u_jobs.b_valid_q[0] && u_dut.u_jobs.b_job_q[1] == JobW'(pass_idx - 1'b1)))
+        && (!u_dut.u_jobs.pass_done_q
+            || (u_dut.u_jobs.b_valid_q == '0 && pass_idx == u_dut.u_jobs.alloc_q));
+  endfunction
+
+  function automatic logic passed_in_order();
+    logic ok;
+    ok = 1'b1;
+    for (int j = 0; j < NumJobs; j++) begin
+      ok = ok && (!(listed[j] || u_dut.u_jobs.dispatched_q[j] || sel_onehot[j] || out_onehot[j])
+                  || (JobW + 1)'(j) < passed);
+    end
+    return ok;
+  endfunction
+
+  function automatic logic walk_before_dispatch();
+    return (pass_idx == '0 && !u_dut.u_jobs.pass_done_q && u_dut.u_jobs.b_valid_q == '0
+            && u_dut.u_jobs.nonempty_q == '0 && !u_dut.u_jobs.sel_valid_q
+            && !u_dut.u_jobs.out_valid_q && u_dut.u_jobs.dispatched_q == '0
+            && u_dut.u_jobs.retired_q == '0 && !u_dut.ret_valid_q)
+        || walk_done || !dec_active;
+  endfunction
+
+  function automatic logic walk_consistent();
+    return (u_dut.walk_started_q || walk_idle) && (!dec_active || walk_idle || u_dut.walk_started_q)
+        && (!drop_mode || !dec_active || (!u_dut.u_jobs.sel_valid_q && !u_dut.u_jobs.out_valid_q))
+        && (!u_dut.u_walk.fetching_q || fetch_idx < u_dut.dec_count_q)
+        && (!dec_active || !u_dut.walk_started_q || fetch_idx <= u_dut.dec_count_q)
+        && (!dec_active || !u_dut.walk_started_q || walk_idle
+            || walked + stages_ahead == fetch_idx)
+        && (!u_dut.u_walk.s1_valid_q || TableCountW'(u_dut.u_walk.s1_idx_q) == fetch_idx - 1'b1)
+        && (!u_dut.u_walk.s2_valid_q || TableCountW'(u_dut.u_walk.s2_idx_q)
+            == fetch_idx - 1'b1 - TableCountW'(u_dut.u_walk.s1_valid_q))
+        && (!u_dut.u_walk.s3_valid_q || TableCountW'(u_dut.u_walk.s3_idx_q)
+            == fetch_idx - 1'b1 - TableCountW'(u_dut.u_walk.s1_valid_q)
+               - TableCountW'(u_dut.u_walk.s2_valid_q))
+        && (!u_dut.u_walk.r_valid_q || TableCountW'(u_dut.u_walk.r_idx_q)
+            == fetch_idx - 1'b1 - TableCountW'(u_dut.u_walk.s1_valid_q)
+               - TableCountW'(u_dut.u_walk.s2_valid_q) - TableCountW'(u_dut.u_walk.s3_valid_q))
+        && (!u_dut.u_walk.r_valid_q || !u_dut.u_walk.r_job || u_dut.u_walk.r_rem_q != '0)
+        && (!u_dut.u_walk.s2_valid_q || u_dut.u_walk.s2_reason_q != '0
+            || u_dut.u_walk.s2_entry_q.size_mask != '0)
+        && (!u_dut.u_walk.s3_valid_q || u_dut.u_walk.s3_reason_q != '0
+            || u_dut.u_walk.s3_entry_q.size_mask != '0)
+        && (!u_dut.u_jobs.l_valid_q || TableCountW'(u_dut.u_jobs.l_entry_q) == walked)
+        && (!u_dut.u_jobs.l_valid_q || u_dut.u_jobs.l_last_q
+            || (u_dut.u_jobs.j_valid_q && u_dut.u_jobs.j_entry_q == u_dut.u_jobs.l_entry_q))
+        && (!u_dut.u_jobs.j_valid_q || u_dut.u_jobs.j_last_q
+            || (u_dut.u_walk.r_valid_q && u_dut.u_walk.r_idx_q == u_dut.u_jobs.j_entry_q))
+        && (!u_dut.u_jobs.l_valid_q
+            || ((u_dut.u_jobs.l_hit_q & (u_dut.u_jobs.l_hit_q - 1'b1)) == '0
+                && (u_dut.u_jobs.l_hit_q & ~used_jobs) == '0
+                && u_dut.u_jobs.l_any_hit_q == (u_dut.u_jobs.l_hit_q != '0)
+                && (!u_dut.u_jobs.l_full_q || !u_dut.u_jobs.l_job_q)
+                && (!u_dut.u_jobs.l_job_q || u_dut.u_jobs.l_any_hit_q
+                    || (JobW + 1)'(u_dut.u_jobs.l_alloc_q) == u_dut.u_jobs.alloc_q - 1'b1)))
+        && (!u_dut.u_jobs.j_valid_q || TableCountW'(u_dut.u_jobs.j_entry_q)
+            == walked + TableCountW'(u_dut.u_jobs.l_valid_q && u_dut.u_jobs.l_last_q));
+  endfunction
+
+  // Positions are linked in increasing order, so the entry being linked has pending bits
+  // only below the next position to link
+  function automatic logic positions_in_order();
+    logic ok;
+    logic [2:0] next_pos;
+    next_pos = 3'(NumSizes);
+    if (u_dut.u_walk.r_valid_q && TableCountW'(u_dut.u_walk.r_idx_q) == walked) begin
+      next_pos = 3'(u_dut.u_walk.r_pos);
+    end
+    if (u_dut.u_jobs.j_valid_q && TableCountW'(u_dut.u_jobs.j_entry_q) == walked) begin
+      next_pos = 3'(u_dut.u_jobs.j_pos_q);
+    end
+    if (u_dut.u_jobs.l_valid_q) begin
+      next_pos = 3'(u_dut.u_jobs.l_pos_q);
+    end
+    ok = 1'b1;
+    for (int p = 0; p < NumSizes; p++) begin
+      if (walked < TableCountW'(TableDepth)) begin
+        ok = ok && (!u_dut.u_rob.pending_q[walked[EntryW-1:0]][p] || 3'(p) < next_pos);
+      end
+    end
+    ok = ok && (!u_dut.u_jobs.l_valid_q || !u_dut.u_jobs.j_valid_q || u_dut.u_jobs.l_last_q
+                || u_dut.u_jobs.j_pos_q > u_dut.u_jobs.l_pos_q)
+        && (!u_dut.u_jobs.j_valid_q || !u_dut.u_walk.r_valid_q || u_dut.u_jobs.j_last_q
+            || (u_dut.u_walk.r_rem_q & ((NumSizes'(1) << u_dut.u_jobs.j_pos_q) << 1) - 1'b1) == '0);
+    return ok;
+  endfunction
+
+  function automatic logic rob_consistent();
+    logic ok;
+    ok = !dec_active || (rob_head <= u_dut.dec_count_q && walked <= boundary
+                         && boundary <= u_dut.dec_count_q
+                         && (rob_head <= walked || (drop_mode && walked == boundary))
+                         && u_dut.rec_count_q == entry_q
+                         && entry_q == rob_head - rec_pending
+                         && (!u_dut.u_rob.end_loaded_q
+                             || (rob_head == u_dut.dec_count_q && u_dut.u_rob.stat_valid_q
+                                 && u_dut.u_rob.stat_q.kind == StatSlotEnd))
+                         && (!u_dut.u_rob.stat_valid_q
+                             || (u_dut.u_rob.stat_q.rec.slot == u_dut.dec_num_q
+                                 && (u_dut.u_rob.stat_q.kind == StatSlotEnd
+                                     ? u_dut.u_rob.end_loaded_q
+                                     : (rob_head != '0 && !u_dut.u_rob.end_loaded_q
+                                        && TableCountW'(u_dut.u_rob.stat_q.rec.entry)
+                                           == rob_head - 1'b1)))));
+    for (int e = 0; e < TableDepth; e++) begin
+      for (int p = 0; p < NumSizes; p++) begin
+        ok = ok && (!u_dut.u_rob.pending_q[e][p]
+                    || (TableCountW'(e) >= rob_head
+                        && (TableCountW'(e) < walked
+                            || (TableCountW'(e) == walked && u_dut.u_jobs.l_valid_q))
+                        && TableCountW'(e) < u_dut.dec_count_q
+                        && used_jobs[u_dut.u_rob.job_q[e][p]]
+                        && !u_dut.u_jobs.retired_q[u_dut.u_rob.job_q[e][p]]));
+      end
+    end
+    return ok && (!dec_active || (used_jobs & ~retired_q & ~covered) == '0);
   endfunction
 
 `ifdef FORMAL
@@ -311,6 +618,53 @@ module fv_sched
 `endif
     end
   end
+
+  // The invariants are proved by the safety tasks. The completion task takes them as
+  // assumptions at the same sizes, which only removes unreachable states, because its fair
+  // environment allows a subset of the behaviour of the safety tasks.
+`ifdef FV_INVARIANTS
+  always_comb begin
+    if (rst_ni) begin
+      assert (idle_clear());
+      assert (queue_matches());
+      assert (jobs_match());
+      assert (abort_covers());
+      assert (table_consistent());
+      assert (dispatch_consistent());
+      assert (passed_in_order());
+      assert (walk_before_dispatch());
+      assert (walk_consistent());
+      assert (positions_in_order());
+      assert (rob_consistent());
+      assert (head_fresh());
+    end
+  end
+`elsif FV_ASSUME_INVARIANTS
+  always_comb begin
+    if (rst_ni) begin
+      assume (idle_clear());
+      assume (queue_matches());
+      assume (jobs_match());
+      assume (abort_covers());
+      assume (table_consistent());
+      assume (dispatch_consistent());
+      assume (passed_in_order());
+      assume (walk_before_dispatch());
+      assume (walk_consistent());
+      assume (positions_in_order());
+      assume (rob_consistent());
+      assume (head_fresh());
+    end
+  end
+`endif
+
+`ifdef FV_FAIR
+  always_comb begin
+    if (rst_ni) begin
+      assert (fair_state());
+    end
+  end
+`endif
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -370,6 +724,89 @@ module fv_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (turn_q && evt_slot_lost_o) |-> queue_fill_q == (QueueW + 1)'(ClosedSlotDepth + 1))
   else $error("slot lost with room in the queue");
+
+  // Strengthening invariants of the unbounded proof
+  p_idle_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_clear())
+  else $error("scheduler state left over with no decoding slot");
+
+  p_queue_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_matches())
+  else $error("waiting slots differ from the slots pushed at the ports");
+
+  p_jobs_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_match())
+  else $error("job table state differs from the jobs seen at the ports");
+
+  p_abort_covers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_covers())
+  else $error("job held by an engine in drop mode without an abort");
+
+  p_table_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_consistent())
+  else $error("job table allocation or keys inconsistent");
+
+  p_dispatch_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_consistent())
+  else $error("bucket lists, select and output registers share a job");
+
+  p_passed_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) passed_in_order())
+  else $error("job in a bucket list before the pass reached it");
+
+  p_walk_before_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_before_dispatch())
+  else $error("bucket pass or dispatch before the walk ended");
+
+  p_walk_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_consistent())
+  else $error("walk stages out of order");
+
+  p_positions_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) positions_in_order())
+  else $error("size positions linked out of order");
+
+  p_rob_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rob_consistent())
+  else $error("status reorder buffer inconsistent with the jobs and records");
+
+  p_head_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_fresh())
+  else $error("slot at the head of the queue did not start fresh");
+
+  // Completion, checked only while the environment has been fair since the slot reached the
+  // head (and the slot sizes since reset), because the testbench is free to stall longer
+  logic fair_window_q;
+  logic fair_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fair_run_q <= 1'b1;
+    end else if (!fair() || !engine_contract()) begin
+      fair_run_q <= 1'b0;
+    end
+  end
+
+  p_fair_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fair_run_q |-> fair_state())
+  else $error("slot or walk entry larger than the fair environment writes");
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fair_window_q <= 1'b1;
+    end else if (end_token || queue_fill_q == '0) begin
+      fair_window_q <= 1'b1;
+    end else if (!fair() || !engine_contract()) begin
+      fair_window_q <= 1'b0;
+    end
+  end
+
+  p_slot_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fair_window_q |-> head_age_q <= SlotBound)
+  else $error("end token of slot %0d later than %0d cycles", head_num, SlotBound);
+
+  c_slot_bound :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fair_window_q && end_token);
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
-# Writes hnd_pkg_small.sv: the package with the scheduler tables cut to the smallest
-# size at which requests still collide (table, job table, in-flight limit, slot queue)
-set sizes {TableDepth 4 NumJobs 4 MaxInFlight 2 ClosedSlotDepth 2}
+# Writes a copy of the package with the scheduler sizes cut down
+# usage: tcl reduce.tcl <output> <name> <value> ...
+set out [lindex $argv 0]
+set sizes [lrange $argv 1 end]
 
 set file [open hnd_pkg.sv r]
 set text [read $file]
@@ -12,6 +13,6 @@ foreach {name value} $sizes {
   }
 }
 
-set file [open hnd_pkg_small.sv w]
+set file [open $out w]
 puts -nonewline $file $text
 close $file

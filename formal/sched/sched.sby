@@ -1,25 +1,35 @@
-# Scheduler at full size (full), with reduced tables (small), and its completion bound with a
-# fair environment (bound)
+# Scheduler at full size (full, bounded), its safety properties unbounded with reduced tables
+# (small, tiny), and its completion bound with a fair environment (live, unbounded), which takes
+# the invariants proved by tiny as assumptions
 [tasks]
 full
-small
-bound
+small reduced
+tiny smallest
+live smallest
 
 [options]
-mode bmc
-timeout 300
+full: mode bmc
 full: depth 20
-small: depth 26
-bound: depth 29
+small: mode prove
+small: depth 6
+tiny: mode prove
+tiny: depth 6
+live: mode prove
+timeout 300
 
 [engines]
-smtbmc bitwuzla
+full: smtbmc bitwuzla
+small: smtbmc bitwuzla
+tiny: smtbmc bitwuzla
+live: abc pdr
 
 [script]
-tcl reduce.tcl
+reduced: tcl reduce.tcl hnd_pkg_reduced.sv TableDepth 4 NumJobs 4 MaxInFlight 2 ClosedSlotDepth 2 SlotNumW 3
+smallest: tcl reduce.tcl hnd_pkg_reduced.sv TableDepth 2 NumJobs 2 MaxInFlight 1 ClosedSlotDepth 2 SlotNumW 3
 full: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -I include hnd_pkg.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched.sv fv_sched.sv --top fv_sched
-small: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -I include hnd_pkg_small.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched.sv fv_sched.sv --top fv_sched
-bound: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -D FV_FAIR -I include -G MaxCount=1 -G MaxSizes=1 -G RetireWait=2 -G StatWait=1 -G JobWait=1 -G IdleWait=1 -G SlotBound=26 hnd_pkg_small.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched.sv fv_sched.sv --top fv_sched
+small: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -D FV_INVARIANTS -I include hnd_pkg_reduced.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched.sv fv_sched.sv --top fv_sched
+tiny: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -D FV_INVARIANTS -I include hnd_pkg_reduced.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched.sv fv_sched.sv --top fv_sched
+live: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -D FV_FAIR -D FV_ASSUME_INVARIANTS -I include -G MaxCount=1 -G MaxSizes=1 -G RetireWait=2 -G StatWait=1 -G JobWait=1 -G IdleWait=1 -G SlotBound=26 hnd_pkg_reduced.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched.sv fv_sched.sv --top fv_sched
 prep -top fv_sched
 
 [files]
