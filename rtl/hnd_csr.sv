@@ -4,7 +4,9 @@
 // registered in the cycle before the transfer completes (the setup phase), so a read
 // returns the register contents of that cycle, and a write takes effect at the end of
 // its access phase. The slot configuration lives in hnd_csr_bank, which copies the
-// shadow into the active bank at a turn start with a commit pending.
+// shadow into the active bank at a turn start with a commit pending. The decode goes by
+// address group: a short case for the fixed registers, one layout for both rings, and
+// indexed views of the per-slot and error counters.
 module hnd_csr
   import hnd_pkg::*;
 #(
@@ -61,6 +63,7 @@ module hnd_csr
   localparam int unsigned WordW = ApbAddrW - 2;
   localparam int unsigned StrbW = ApbDataW / 8;
   localparam int unsigned ErrCountW = 32;
+  localparam int unsigned SlotCountW = 16;
   localparam int unsigned BaseHiW = AxiAddrW - ApbDataW;
 
   // Decoder-dependent reset values, to be fixed by the decoder specification
@@ -81,17 +84,6 @@ module hnd_csr
   localparam int unsigned BuildEarlyBit = 5;
   localparam int unsigned BuildNLogLsb = 8;
 
-  // Error counters
-  typedef enum logic [2:0] {
-    ErrFraming  = 3'd0,
-    ErrStrobe   = 3'd1,
-    ErrDescOvf  = 3'd2,
-    ErrStatOvf  = 3'd3,
-    ErrBus      = 3'd4,
-    ErrSlotLost = 3'd5
-  } err_e;
-  localparam int unsigned NumErrCounters = 6;
-
   typedef logic [ApbDataW-1:0] word_t;
 
   function automatic word_t merge(word_t old, word_t wdata, logic [StrbW-1:0] strb);
@@ -105,6 +97,85 @@ module hnd_csr
   function automatic logic [WordW-1:0] word_of(logic [ApbAddrW-1:0] addr);
     return WordW'(addr >> 2);
   endfunction
+
+  // ------------------------------------------------------------------
+  // Address groups below the configuration bank
+  // ------------------------------------------------------------------
+
+  // Word index of a byte offset
+  function automatic int unsigned widx(logic [ApbAddrW-1:0] addr);
+    return int'(word_of(addr));
+  endfunction
+
+  // Fixed registers from ID up to the first ring register
+  localparam int unsigned FixedWords = widx(RegDescBaseLo);
+  localparam int unsigned FixedIdxW = $clog2(FixedWords);
+
+  function automatic logic [FixedWords-1:0] fixed_read_only();
+    logic [FixedWords-1:0] read_only;
+    read_only = '0;
+    read_only[widx(RegId)] = 1'b1;
+    read_only[widx(RegBuild)] = 1'b1;
+    read_only[widx(RegStatus)] = 1'b1;
+    read_only[widx(RegSlotCount)] = 1'b1;
+    return read_only;
+  endfunction
+
+  localparam logic [FixedWords-1:0] FixedReadOnly = fixed_read_only();
+
+  // Two rings of one layout, each in a power-of-two window of words
+  localparam int unsigned NumRings = 2;
+  localparam int unsigned RingDesc = 0;
+  localparam int unsigned RingStat = 1;
+  localparam int unsigned RingFirst = widx(RegDescBaseLo);
+  localparam int unsigned RingWords = widx(RegStatBaseLo) - RingFirst;
+  localparam int unsigned RingFieldW = $clog2(RingWords);
+  localparam int unsigned RingEnd = RingFirst + NumRings * RingWords;
+  localparam logic [RingFieldW-1:0] RingBaseLo = RingFieldW'(widx(RegDescBaseLo) - RingFirst);
+  localparam logic [RingFieldW-1:0] RingBaseHi = RingFieldW'(widx(RegDescBaseHi) - RingFirst);
+  localparam logic [RingFieldW-1:0] RingSizeLog = RingFieldW'(widx(RegDescSizeLog) - RingFirst);
+  localparam logic [RingFieldW-1:0] RingWrIdx = RingFieldW'(widx(RegDescWrIdx) - RingFirst);
+  localparam logic [RingFieldW-1:0] RingRdIdx = RingFieldW'(widx(RegDescRdIdx) - RingFirst);
+
+  // Per-slot counters from CNT_SLOT
+  localparam int unsigned NumSlotCounters = $bits(slot_stats_t) / SlotCountW;
+  localparam int unsigned SlotCntIdxW = $clog2(NumSlotCounters);
+  localparam int unsigned SlotCntFirst = widx(RegCntSlot);
+  localparam int unsigned SlotCntEnd = SlotCntFirst + NumSlotCounters;
+
+  function automatic int unsigned slot_cnt_idx(logic [ApbAddrW-1:0] addr);
+    return widx(addr) - SlotCntFirst;
+  endfunction
+
+  // Error counters from ERR_FRAMING
+  localparam int unsigned ErrFirst = widx(RegErrFraming);
+  localparam int unsigned NumErrCounters = widx(RegErrSlotLost) - ErrFirst + 1;
+  localparam int unsigned ErrIdxW = $clog2(NumErrCounters);
+  localparam int unsigned ErrEnd = ErrFirst + NumErrCounters;
+  localparam int unsigned ErrFraming = widx(RegErrFraming) - ErrFirst;
+  localparam int unsigned ErrStrobe = widx(RegErrStrobe) - ErrFirst;
+  localparam int unsigned ErrDescOvf = widx(RegErrDescOvf) - ErrFirst;
+  localparam int unsigned ErrStatOvf = widx(RegErrStatOvf) - ErrFirst;
+  localparam int unsigned ErrBus = widx(RegErrBus) - ErrFirst;
+  localparam int unsigned ErrSlotLost = widx(RegErrSlotLost) - ErrFirst;
+
+  // The groups follow the package offsets, so a map change that breaks them stops here
+  function automatic bit map_fits();
+    bit fits;
+    fits = (RingWords == (1 << RingFieldW));
+    fits &= (widx(RegStatBaseHi) - widx(RegStatBaseLo) == int'(RingBaseHi));
+    fits &= (widx(RegStatSizeLog) - widx(RegStatBaseLo) == int'(RingSizeLog));
+    fits &= (widx(RegStatWrIdx) - widx(RegStatBaseLo) == int'(RingWrIdx));
+    fits &= (widx(RegStatRdIdx) - widx(RegStatBaseLo) == int'(RingRdIdx));
+    fits &= (RingEnd <= SlotCntFirst) && (SlotCntEnd <= ErrFirst);
+    fits &= (ErrEnd <= widx(RegEntryBase));
+    fits &= ($bits(slot_stats_t) == NumSlotCounters * SlotCountW);
+    return fits;
+  endfunction
+
+  if (!map_fits()) begin : gen_bad_map
+    $error("hnd_csr: register offsets do not fit the address groups");
+  end
 
   // ------------------------------------------------------------------
   // APB transfer
@@ -128,9 +199,36 @@ module hnd_csr
   end
   assign wr_set = apb_pwdata_i & wr_mask;
 
+  // Group decode
+  logic                   ring_hit;
+  logic [ RingFieldW-1:0] ring_field;
+  logic                   ring_sel;
+  logic                   slot_cnt_hit;
+  logic [SlotCntIdxW-1:0] slot_cnt_sel;
+  logic                   err_hit;
+  logic [    ErrIdxW-1:0] err_sel;
+  logic [   RingFieldW:0] ring_offset;
+
+  assign ring_offset = (RingFieldW + 1)'(word_addr - WordW'(RingFirst));
+
+  assign ring_hit = (word_addr >= WordW'(RingFirst)) && (word_addr < WordW'(RingEnd));
+  assign ring_field = ring_offset[RingFieldW-1:0];
+  assign ring_sel = ring_offset[RingFieldW];
+  assign slot_cnt_hit = (word_addr >= WordW'(SlotCntFirst)) && (word_addr < WordW'(SlotCntEnd));
+  assign slot_cnt_sel = SlotCntIdxW'(word_addr - WordW'(SlotCntFirst));
+  assign err_hit = (word_addr >= WordW'(ErrFirst)) && (word_addr < WordW'(ErrEnd));
+  assign err_sel = ErrIdxW'(word_addr - WordW'(ErrFirst));
+
   // ------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [ApbDataW-1:0]     base_lo;
+    logic [BaseHiW-1:0]      base_hi;
+    logic [RingSizeLogW-1:0] size_log;
+    logic [RingIdxW-1:0]     rd_idx;
+  } ring_regs_t;
 
   logic                                            enable_q;
   logic                                            et_enable_q;
@@ -140,18 +238,12 @@ module hnd_csr
   logic        [          IrqW-1:0]                irq_en_q;
   logic        [          IrqW-1:0]                irq_pend_q;
   logic                                            bus_err_q;
-  logic        [      ApbDataW-1:0]                desc_base_lo_q;
-  logic        [       BaseHiW-1:0]                desc_base_hi_q;
-  logic        [  RingSizeLogW-1:0]                desc_size_log_q;
-  logic        [      RingIdxW-1:0]                desc_rd_idx_q;
-  logic        [      ApbDataW-1:0]                stat_base_lo_q;
-  logic        [       BaseHiW-1:0]                stat_base_hi_q;
-  logic        [  RingSizeLogW-1:0]                stat_size_log_q;
-  logic        [      RingIdxW-1:0]                stat_rd_idx_q;
+  ring_regs_t  [      NumRings-1:0]                ring_q;
+  ring_regs_t  [      NumRings-1:0]                ring_d;
   slot_stats_t                                     stats_q;
   logic        [NumErrCounters-1:0][ErrCountW-1:0] err_cnt_q;
 
-  // Access-phase write to one register
+  // Access-phase write to one fixed register
   function automatic logic reg_write(logic en, logic [WordW-1:0] addr,
                                      logic [ApbAddrW-1:0] reg_addr);
     return en && (addr == word_of(reg_addr));
@@ -200,6 +292,27 @@ module hnd_csr
     ctrl_merged = merge(ctrl_word, apb_pwdata_i, apb_pstrb_i);
   end
 
+  // Ring registers
+  always_comb begin
+    ring_d = ring_q;
+    if (wr_en && ring_hit) begin
+      unique case (ring_field)
+        RingBaseLo:
+        ring_d[ring_sel].base_lo = merge(ring_q[ring_sel].base_lo, apb_pwdata_i, apb_pstrb_i);
+        RingBaseHi:
+        ring_d[ring_sel].base_hi =
+            BaseHiW'(merge(word_t'(ring_q[ring_sel].base_hi), apb_pwdata_i, apb_pstrb_i));
+        RingSizeLog:
+        ring_d[ring_sel].size_log =
+            RingSizeLogW'(merge(word_t'(ring_q[ring_sel].size_log), apb_pwdata_i, apb_pstrb_i));
+        RingRdIdx:
+        ring_d[ring_sel].rd_idx =
+            RingIdxW'(merge(word_t'(ring_q[ring_sel].rd_idx), apb_pwdata_i, apb_pstrb_i));
+        default: ;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q <= 1'b0;
@@ -211,20 +324,14 @@ module hnd_csr
       irq_en_q <= '0;
       irq_pend_q <= '0;
       bus_err_q <= 1'b0;
-      desc_base_lo_q <= '0;
-      desc_base_hi_q <= '0;
-      desc_size_log_q <= '0;
-      desc_rd_idx_q <= '0;
-      stat_base_lo_q <= '0;
-      stat_base_hi_q <= '0;
-      stat_size_log_q <= '0;
-      stat_rd_idx_q <= '0;
+      ring_q <= '0;
       stats_q <= '0;
       err_cnt_q <= '0;
     end else begin
       pready_q <= 1'b1;
+      ring_q   <= ring_d;
 
-      // Read-write registers
+      // Fixed read-write registers
       if (reg_write(wr_en, word_addr, RegCtrl)) begin
         enable_q <= ctrl_merged[CtrlEnableBit];
         et_enable_q <= ctrl_merged[CtrlEtEnableBit];
@@ -237,32 +344,6 @@ module hnd_csr
       end
       if (reg_write(wr_en, word_addr, RegIrqEnable)) begin
         irq_en_q <= IrqW'(merge(word_t'(irq_en_q), apb_pwdata_i, apb_pstrb_i));
-      end
-      if (reg_write(wr_en, word_addr, RegDescBaseLo)) begin
-        desc_base_lo_q <= merge(desc_base_lo_q, apb_pwdata_i, apb_pstrb_i);
-      end
-      if (reg_write(wr_en, word_addr, RegDescBaseHi)) begin
-        desc_base_hi_q <= BaseHiW'(merge(word_t'(desc_base_hi_q), apb_pwdata_i, apb_pstrb_i));
-      end
-      if (reg_write(wr_en, word_addr, RegDescSizeLog)) begin
-        desc_size_log_q <=
-            RingSizeLogW'(merge(word_t'(desc_size_log_q), apb_pwdata_i, apb_pstrb_i));
-      end
-      if (reg_write(wr_en, word_addr, RegDescRdIdx)) begin
-        desc_rd_idx_q <= RingIdxW'(merge(word_t'(desc_rd_idx_q), apb_pwdata_i, apb_pstrb_i));
-      end
-      if (reg_write(wr_en, word_addr, RegStatBaseLo)) begin
-        stat_base_lo_q <= merge(stat_base_lo_q, apb_pwdata_i, apb_pstrb_i);
-      end
-      if (reg_write(wr_en, word_addr, RegStatBaseHi)) begin
-        stat_base_hi_q <= BaseHiW'(merge(word_t'(stat_base_hi_q), apb_pwdata_i, apb_pstrb_i));
-      end
-      if (reg_write(wr_en, word_addr, RegStatSizeLog)) begin
-        stat_size_log_q <=
-            RingSizeLogW'(merge(word_t'(stat_size_log_q), apb_pwdata_i, apb_pstrb_i));
-      end
-      if (reg_write(wr_en, word_addr, RegStatRdIdx)) begin
-        stat_rd_idx_q <= RingIdxW'(merge(word_t'(stat_rd_idx_q), apb_pwdata_i, apb_pstrb_i));
       end
 
       // A commit written in the turn-start cycle is kept for the next turn
@@ -315,6 +396,42 @@ module hnd_csr
   // Read decode
   // ------------------------------------------------------------------
 
+  word_t                                       build_word;
+  word_t                                       status_word;
+  logic  [       NumRings-1:0][  RingIdxW-1:0] ring_wr_idx;
+  logic  [NumSlotCounters-1:0][SlotCountW-1:0] slot_cnt;
+
+  always_comb begin
+    build_word = '0;
+    build_word[BuildEnginesLsb+:2] = 2'(NumEngines);
+    build_word[BuildFastBit] = FastNodes;
+    build_word[BuildEarlyBit] = EarlyTerm;
+    build_word[BuildNLogLsb+:4] = 4'(NMaxLog);
+  end
+
+  always_comb begin
+    status_word = '0;
+    status_word[StatusTurnBit] = turn_active_i;
+    status_word[StatusWalkBit] = walking_i;
+    status_word[StatusFlightBit] = in_flight_i;
+    status_word[StatusHalfBit] = ingest_half_i;
+  end
+
+  assign ring_wr_idx[RingDesc] = desc_wr_idx_i;
+  assign ring_wr_idx[RingStat] = stat_wr_idx_i;
+
+  always_comb begin
+    slot_cnt = '0;
+    slot_cnt[slot_cnt_idx(RegCntSlot)] = stats_q.slot;
+    slot_cnt[slot_cnt_idx(RegCntJobs)] = stats_q.jobs_decoded;
+    slot_cnt[slot_cnt_idx(RegCntMerged)] = stats_q.entries_merged;
+    slot_cnt[slot_cnt_idx(RegCntDetected)] = stats_q.detected;
+    slot_cnt[slot_cnt_idx(RegCntEarly)] = stats_q.early_term;
+    slot_cnt[slot_cnt_idx(RegCntDropped)] = stats_q.dropped;
+    slot_cnt[slot_cnt_idx(RegCntInvalid)] = stats_q.invalid;
+    slot_cnt[slot_cnt_idx(RegCntMissing)] = stats_q.missing_cce;
+  end
+
   word_t reg_rdata;
   logic  reg_hit;
   logic  reg_ro;
@@ -323,154 +440,39 @@ module hnd_csr
     reg_rdata = '0;
     reg_hit = 1'b1;
     reg_ro = 1'b0;
-    unique case (word_addr)
-      word_of(
-          RegId
-      ): begin
-        reg_rdata = BlockId;
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegBuild
-      ): begin
-        reg_rdata[BuildEnginesLsb+:2] = 2'(NumEngines);
-        reg_rdata[BuildFastBit] = FastNodes;
-        reg_rdata[BuildEarlyBit] = EarlyTerm;
-        reg_rdata[BuildNLogLsb+:4] = 4'(NMaxLog);
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegCtrl
-      ): begin
-        reg_rdata = ctrl_word;
-      end
-      word_of(RegCommit): reg_rdata[CommitBit] = commit_q;
-      word_of(RegMarginThresh): reg_rdata[PmW-1:0] = margin_q;
-      word_of(RegMstopThresh): reg_rdata[15:0] = mstop_q;
-      word_of(
-          RegStatus
-      ): begin
-        reg_rdata[StatusTurnBit] = turn_active_i;
-        reg_rdata[StatusWalkBit] = walking_i;
-        reg_rdata[StatusFlightBit] = in_flight_i;
-        reg_rdata[StatusHalfBit] = ingest_half_i;
-        reg_ro = 1'b1;
-      end
-      word_of(RegIrqEnable): reg_rdata[IrqW-1:0] = irq_en_q;
-      word_of(RegIrqPending): reg_rdata[IrqW-1:0] = irq_pend_q;
-      word_of(
-          RegSlotCount
-      ): begin
-        reg_rdata[SlotNumW-1:0] = slot_count_i;
-        reg_ro = 1'b1;
-      end
-      word_of(RegBusErrStatus): reg_rdata[BusErrBit] = bus_err_q;
-      word_of(RegDescBaseLo): reg_rdata = desc_base_lo_q;
-      word_of(RegDescBaseHi): reg_rdata[BaseHiW-1:0] = desc_base_hi_q;
-      word_of(RegDescSizeLog): reg_rdata[RingSizeLogW-1:0] = desc_size_log_q;
-      word_of(
-          RegDescWrIdx
-      ): begin
-        reg_rdata[RingIdxW-1:0] = desc_wr_idx_i;
-        reg_ro = 1'b1;
-      end
-      word_of(RegDescRdIdx): reg_rdata[RingIdxW-1:0] = desc_rd_idx_q;
-      word_of(RegStatBaseLo): reg_rdata = stat_base_lo_q;
-      word_of(RegStatBaseHi): reg_rdata[BaseHiW-1:0] = stat_base_hi_q;
-      word_of(RegStatSizeLog): reg_rdata[RingSizeLogW-1:0] = stat_size_log_q;
-      word_of(
-          RegStatWrIdx
-      ): begin
-        reg_rdata[RingIdxW-1:0] = stat_wr_idx_i;
-        reg_ro = 1'b1;
-      end
-      word_of(RegStatRdIdx): reg_rdata[RingIdxW-1:0] = stat_rd_idx_q;
-      word_of(
-          RegCntSlot
-      ): begin
-        reg_rdata[SlotNumW-1:0] = stats_q.slot;
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegCntJobs
-      ): begin
-        reg_rdata[15:0] = stats_q.jobs_decoded;
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegCntMerged
-      ): begin
-        reg_rdata[15:0] = stats_q.entries_merged;
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegCntDetected
-      ): begin
-        reg_rdata[15:0] = stats_q.detected;
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegCntEarly
-      ): begin
-        reg_rdata[15:0] = stats_q.early_term;
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegCntDropped
-      ): begin
-        reg_rdata[15:0] = stats_q.dropped;
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegCntInvalid
-      ): begin
-        reg_rdata[15:0] = stats_q.invalid;
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegCntMissing
-      ): begin
-        reg_rdata[15:0] = stats_q.missing_cce;
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegErrFraming
-      ): begin
-        reg_rdata = err_cnt_q[ErrFraming];
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegErrStrobe
-      ): begin
-        reg_rdata = err_cnt_q[ErrStrobe];
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegErrDescOvf
-      ): begin
-        reg_rdata = err_cnt_q[ErrDescOvf];
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegErrStatOvf
-      ): begin
-        reg_rdata = err_cnt_q[ErrStatOvf];
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegErrBus
-      ): begin
-        reg_rdata = err_cnt_q[ErrBus];
-        reg_ro = 1'b1;
-      end
-      word_of(
-          RegErrSlotLost
-      ): begin
-        reg_rdata = err_cnt_q[ErrSlotLost];
-        reg_ro = 1'b1;
-      end
-      default: reg_hit = 1'b0;
-    endcase
+    if (ring_hit) begin
+      reg_ro = (ring_field == RingWrIdx);
+      unique case (ring_field)
+        RingBaseLo: reg_rdata = ring_q[ring_sel].base_lo;
+        RingBaseHi: reg_rdata[BaseHiW-1:0] = ring_q[ring_sel].base_hi;
+        RingSizeLog: reg_rdata[RingSizeLogW-1:0] = ring_q[ring_sel].size_log;
+        RingWrIdx: reg_rdata[RingIdxW-1:0] = ring_wr_idx[ring_sel];
+        RingRdIdx: reg_rdata[RingIdxW-1:0] = ring_q[ring_sel].rd_idx;
+        default: reg_hit = 1'b0;
+      endcase
+    end else if (slot_cnt_hit) begin
+      reg_rdata[SlotCountW-1:0] = slot_cnt[slot_cnt_sel];
+      reg_ro = 1'b1;
+    end else if (err_hit) begin
+      reg_rdata = err_cnt_q[err_sel];
+      reg_ro = 1'b1;
+    end else begin
+      reg_ro = (word_addr < WordW'(FixedWords)) && FixedReadOnly[FixedIdxW'(word_addr)];
+      unique case (word_addr)
+        word_of(RegId): reg_rdata = BlockId;
+        word_of(RegBuild): reg_rdata = build_word;
+        word_of(RegCtrl): reg_rdata = ctrl_word;
+        word_of(RegCommit): reg_rdata[CommitBit] = commit_q;
+        word_of(RegMarginThresh): reg_rdata[PmW-1:0] = margin_q;
+        word_of(RegMstopThresh): reg_rdata[15:0] = mstop_q;
+        word_of(RegStatus): reg_rdata = status_word;
+        word_of(RegIrqEnable): reg_rdata[IrqW-1:0] = irq_en_q;
+        word_of(RegIrqPending): reg_rdata[IrqW-1:0] = irq_pend_q;
+        word_of(RegSlotCount): reg_rdata[SlotNumW-1:0] = slot_count_i;
+        word_of(RegBusErrStatus): reg_rdata[BusErrBit] = bus_err_q;
+        default: reg_hit = 1'b0;
+      endcase
+    end
   end
 
   // Read data and error, registered ahead of the completing cycle
@@ -503,12 +505,12 @@ module hnd_csr
     ctrl_o.et_enable = et_enable_q;
     ctrl_o.margin_thresh = margin_q;
     ctrl_o.mstop_thresh = mstop_q;
-    ctrl_o.desc_base = {desc_base_hi_q, desc_base_lo_q};
-    ctrl_o.desc_size_log = desc_size_log_q;
-    ctrl_o.desc_rd_idx = desc_rd_idx_q;
-    ctrl_o.stat_base = {stat_base_hi_q, stat_base_lo_q};
-    ctrl_o.stat_size_log = stat_size_log_q;
-    ctrl_o.stat_rd_idx = stat_rd_idx_q;
+    ctrl_o.desc_base = {ring_q[RingDesc].base_hi, ring_q[RingDesc].base_lo};
+    ctrl_o.desc_size_log = ring_q[RingDesc].size_log;
+    ctrl_o.desc_rd_idx = ring_q[RingDesc].rd_idx;
+    ctrl_o.stat_base = {ring_q[RingStat].base_hi, ring_q[RingStat].base_lo};
+    ctrl_o.stat_size_log = ring_q[RingStat].size_log;
+    ctrl_o.stat_rd_idx = ring_q[RingStat].rd_idx;
   end
 
   // ------------------------------------------------------------------
