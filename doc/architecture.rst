@@ -107,7 +107,7 @@ Units
        and counters.
      - Banks, counters
 
-Every RAM sits behind ``hnd_ram_1p`` or ``hnd_ram_1r1w`` and the reset
+The one RAM, the CCE store, sits behind ``hnd_ram_1p`` and the reset
 synchronizer behind ``hnd_rst_sync``. Types, widths, record layouts and register
 offsets come from ``hnd_pkg``.
 
@@ -271,6 +271,13 @@ so one-port macros without a write mask are enough. Keeping the word address as
 stream side. The LLR memory is by far the largest block of flops, about 32,700
 bits per engine, so an engine holds some 47,000 flops and the full default build
 about 100,000.
+
+None of the flop arrays is a one-read, one-write RAM, so none of them maps onto
+a two-port register-file macro. The combine buffer is read through the
+deinterleaver several words at a time, the channel buffers serve two root reads
+and the wide read of a path that borrows every PE in one cycle, the LLR memory
+is read and written by all eight paths at once, and the code descriptor cache is
+compared in parallel and read at two indices.
 
 Cycle budgets
 -------------

@@ -3,7 +3,6 @@ rtl/hnd_pkg.sv
 rtl/hnd_tables.sv
 rtl/hnd_rst_sync.sv
 rtl/hnd_ram_1p.sv
-rtl/hnd_ram_1r1w.sv
 rtl/hnd_code.sv
 rtl/hnd_crc.sv
 rtl/hnd_crc_final.sv
