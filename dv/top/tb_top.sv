@@ -609,6 +609,10 @@ module tb_top
   // Scoreboard
   // ------------------------------------------------------------------
 
+  // Slot and decode budgets of the specification, judged on every measured slot
+  localparam int unsigned SlotCycleLimit = 41_600;
+  localparam int unsigned DecodeCycleLimit = 800;
+
   localparam logic [127:0] Beat0Mask = ~(128'h3F << 112);
   localparam logic [127:0] Beat3Mask = ~128'hFFFF;
 
@@ -686,10 +690,19 @@ module tb_top
         beat3 = mem_word(addr + AxiAddrW'(48));
         if (int'(beat3[15:0]) > largest) largest = int'(beat3[15:0]);
       end
-      $display("measure: slot %0d, strobe to last status record %0d cycles (target 41600)",
-               chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle);
-      $display("measure: largest decode cycles %0d over %0d descriptors (target 800)", largest,
-               int'(desc_wr - desc_rd));
+      $display("measure: slot %0d, strobe to last status record %0d cycles, limit %0d",
+               chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle,
+               SlotCycleLimit);
+      $display("measure: largest decode cycles %0d over %0d descriptors, limit %0d", largest,
+               int'(desc_wr - desc_rd), DecodeCycleLimit);
+      if (last_write == 0) $fatal(1, "no status record written in the measured slot");
+      if (last_write - last_strobe_cycle > longint'(SlotCycleLimit)) begin
+        $fatal(1, "slot took %0d cycles from the strobe, over the limit of %0d",
+               last_write - last_strobe_cycle, SlotCycleLimit);
+      end
+      if (largest > int'(DecodeCycleLimit)) begin
+        $fatal(1, "a decode took %0d cycles, over the limit of %0d", largest, DecodeCycleLimit);
+      end
     end
 
     // descriptors in ring order

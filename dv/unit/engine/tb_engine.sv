@@ -12,6 +12,10 @@ module tb_engine;
   localparam int unsigned JobTimeout = 40_000;
   localparam int unsigned SumW = 16;
 
+  // Decode budget of the specification, judged on every measured N = 512 decode
+  localparam int unsigned DecodeCycleLimit = 800;
+  localparam int unsigned BudgetNLog = 9;
+
   // ------------------------------------------------------------------
   // One decode with its expected outcome
   // ------------------------------------------------------------------
@@ -250,6 +254,11 @@ module tb_engine;
   int unsigned stall_cycles = 0;
   int unsigned stalled_events = 0;
   int unsigned perf_jobs = 0;
+  int unsigned budget_jobs = 0;
+  int unsigned budget_over = 0;
+  int unsigned budget_worst = 0;
+  int unsigned budget_worst_k = 0;
+  int unsigned budget_worst_e = 0;
   int unsigned res_beats = 0;
   longint unsigned last_progress = 0;
 
@@ -297,6 +306,15 @@ module tb_engine;
         perf_jobs++;
         $display("perf N=%0d E=%0d K=%0d cycles=%0d load-to-result=%0d", 1 << j.n_log, j.e, j.k,
                  r.cycles, cycle - j.load_cycle);
+        if (j.n_log == BudgetNLog) begin
+          budget_jobs++;
+          if (int'(r.cycles) > int'(DecodeCycleLimit)) budget_over++;
+          if (int'(r.cycles) > int'(budget_worst)) begin
+            budget_worst = int'(r.cycles);
+            budget_worst_k = j.k;
+            budget_worst_e = j.e;
+          end
+        end
       end
       void'(inflight.pop_front());
       done_jobs++;
@@ -536,6 +554,17 @@ module tb_engine;
         "engine: %0d jobs checked (%0d early), %0d matches, %0d lists, %0d aborts (%0d with a result on offer), %0d stall cycles (%0d with an event waiting), %0d measurement jobs, %0d resets, %0d cycles",
         checked_jobs, early_jobs, checked_matches, checked_lists, aborts, aborts_with_offer,
         stall_cycles, stalled_events, perf_jobs, resets_done, cycle);
+
+    // Decode budget
+    if (grid != "") begin
+      if (budget_jobs == 0) $fatal(1, "no N = 512 decode measured");
+      $display("measure: %0d decodes of N = 512, worst %0d cycles (K = %0d, E = %0d), limit %0d",
+               budget_jobs, budget_worst, budget_worst_k, budget_worst_e, DecodeCycleLimit);
+      if (budget_over != 0) begin
+        $fatal(1, "%0d decodes of N = 512 over the limit of %0d cycles", budget_over,
+               DecodeCycleLimit);
+      end
+    end
     $display("TEST PASSED");
     $finish;
   end
