@@ -205,6 +205,10 @@ Inside each engine, ``hnd_scl`` sends ``hnd_crc`` one ordered stream of events
 (``crc_evt_t``). A start, node bits, fork survivor maps and an end are applied
 strictly in order, so the CRC state is exact however far ``hnd_crc`` lags, and
 the engine waits for it only at the end of a decode or when its queue is full.
+The decode controller (``hnd_scl_ctrl``) hands its events to a two-entry queue
+(``hnd_scl_evtq``), which also sends the information bits of the last Rate-1 or
+SPC node in the background, eight to an event, whenever the controller itself
+has nothing to send.
 
 The turn itself is a short sequence. The scheduler raises ``turn_start`` in the
 strobe cycle T, pulses ``abort`` in T+1 at every turn, and pulses ``swap`` once

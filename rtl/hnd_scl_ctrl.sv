@@ -141,92 +141,76 @@ module hnd_scl_ctrl
     StEarly
   } state_e;
 
-  state_e                                     state_q;
-  state_e                                     state_d;
-  logic     [           3:0]                  n_log_q;
-  logic     [           3:0]                  n_log_d;
-  logic     [   NMaxLog-1:0]                  leaf_q;
-  logic     [   NMaxLog-1:0]                  leaf_d;
-  logic     [    StageW-1:0]                  stage_q;
-  logic     [    StageW-1:0]                  stage_d;
-  logic                                       g_q;
-  logic                                       g_d;
-  logic     [     WordW-1:0]                  word_q;
-  logic     [     WordW-1:0]                  word_d;
-  logic                                       et_q;
-  logic                                       et_d;
-  logic     [          15:0]                  mstop_q;
-  logic     [          15:0]                  mstop_d;
-  logic     [    CycleW-1:0]                  cycles_q;
-  logic     [    CycleW-1:0]                  cycles_d;
-  logic                                       flush_q;
-  logic                                       flush_d;
-  logic                                       info_q;
-  logic                                       fwd_q;
-  logic                                       fwd_d;
+  state_e                 state_q;
+  state_e                 state_d;
+  logic     [        3:0] n_log_q;
+  logic     [        3:0] n_log_d;
+  logic     [NMaxLog-1:0] leaf_q;
+  logic     [NMaxLog-1:0] leaf_d;
+  logic     [ StageW-1:0] stage_q;
+  logic     [ StageW-1:0] stage_d;
+  logic                   g_q;
+  logic                   g_d;
+  logic     [  WordW-1:0] word_q;
+  logic     [  WordW-1:0] word_d;
+  logic                   et_q;
+  logic                   et_d;
+  logic     [       15:0] mstop_q;
+  logic     [       15:0] mstop_d;
+  logic     [ CycleW-1:0] cycles_q;
+  logic     [ CycleW-1:0] cycles_d;
+  logic                   flush_q;
+  logic                   flush_d;
+  logic                   info_q;
+  logic                   fwd_q;
+  logic                   fwd_d;
 
   // Current node
-  logic     [    StageW-1:0]                  node_stage_q;
-  logic     [    StageW-1:0]                  node_stage_d;
-  logic     [           2:0]                  node_class_q;
-  logic     [           2:0]                  node_class_d;
-  logic     [     ForkW-1:0]                  launched_q;
-  logic     [     ForkW-1:0]                  launched_d;
-  logic     [     ForkW-1:0]                  placed_q;
-  logic     [     ForkW-1:0]                  placed_d;
-  logic     [           1:0]                  chunk_q;
-  logic     [           1:0]                  chunk_d;
+  logic     [ StageW-1:0] node_stage_q;
+  logic     [ StageW-1:0] node_stage_d;
+  logic     [        2:0] node_class_q;
+  logic     [        2:0] node_class_d;
+  logic     [  ForkW-1:0] launched_q;
+  logic     [  ForkW-1:0] launched_d;
+  logic     [  ForkW-1:0] placed_q;
+  logic     [  ForkW-1:0] placed_d;
 
   // Read pipeline
-  logic                                       pipe_valid_q;
-  logic                                       pipe_root_q;
-  logic     [    StageW-1:0]                  pipe_stage_q;
-  logic     [     WordW-1:0]                  pipe_word_q;
-  logic                                       pipe_g_q;
-  logic                                       root_cap;
-  logic                                       pipe_lend_q;
-  logic                                       pipe_node_q;
-  logic                                       lend;
+  logic                   pipe_valid_q;
+  logic                   pipe_root_q;
+  logic     [ StageW-1:0] pipe_stage_q;
+  logic     [  WordW-1:0] pipe_word_q;
+  logic                   pipe_g_q;
+  logic                   root_cap;
+  logic                   pipe_lend_q;
+  logic                   pipe_node_q;
+  logic                   lend;
 
-  // CRC event queue: the head drives the port, the hold entry waits behind it
-  logic                                       evt_valid_q;
-  logic                                       evt_valid_d;
-  crc_evt_t                                   evt_q;
-  crc_evt_t                                   evt_d;
-  logic                                       hold_valid_q;
-  logic                                       hold_valid_d;
-  crc_evt_t                                   hold_q;
-  crc_evt_t                                   hold_d;
-  logic                                       evt_push;
-  crc_evt_t                                   evt_new;
-  logic                                       evt_pop;
-  logic     [           1:0]                  evt_count;
+  // CRC events
+  logic                   evt_push;
+  crc_evt_t               evt_new;
+  logic     [        1:0] evt_count;
+  logic                   evt_idle;
+  logic                   bits_load;
+  logic                   bits_pend;
 
   // Walk helpers
-  logic     [     NMaxLog:0]                  next_pos;
-  logic                                       last_node;
-  logic     [   NMaxLog-1:0]                  next_leaf;
-  logic     [    StageW-1:0]                  next_g_stage;
-  logic     [     WordW-1:0]                  last_word;
-  logic                                       leaf_info;
-  logic                                       et_on;
-  logic                                       failed_now;
-  logic                                       node_below;
-  logic                                       stopped;
-  logic                                       walk_on;
-  logic                                       r0_pend_q;
-  logic                                       r0_pend_d;
-  logic     [           1:0]                  r0_wait_q;
-  logic     [           1:0]                  r0_wait_d;
-  logic                                       r0_launch;
-  logic                                       bits_pend_q;
-  logic                                       bits_pend_d;
-  logic     [  ListSize-1:0][FastNodeMax-1:0] bits_q;
-  logic     [  ListSize-1:0][FastNodeMax-1:0] bits_d;
-  logic     [InfoCountW-1:0]                  bits_count_q;
-  logic     [InfoCountW-1:0]                  bits_count_d;
-  logic     [  ListSize-1:0]                  bits_active_q;
-  logic     [  ListSize-1:0]                  bits_active_d;
+  logic     [  NMaxLog:0] next_pos;
+  logic                   last_node;
+  logic     [NMaxLog-1:0] next_leaf;
+  logic     [ StageW-1:0] next_g_stage;
+  logic     [  WordW-1:0] last_word;
+  logic                   leaf_info;
+  logic                   et_on;
+  logic                   failed_now;
+  logic                   node_below;
+  logic                   stopped;
+  logic                   walk_on;
+  logic                   r0_pend_q;
+  logic                   r0_pend_d;
+  logic     [        1:0] r0_wait_q;
+  logic     [        1:0] r0_wait_d;
+  logic                   r0_launch;
 
   assign next_pos = {1'b0, leaf_q} + ((NMaxLog + 1)'(1) << node_stage_q);
   assign last_node = (next_pos == ((NMaxLog + 1)'(1) << n_log_q));
@@ -256,8 +240,6 @@ module hnd_scl_ctrl
   assign unused_mode = ^job_i.mode;
   assign et_on = EarlyTerm && et_q;
   assign failed_now = et_on && all_failed_i;
-  assign evt_pop = evt_valid_q && evt_ready_i;
-  assign evt_count = 2'(evt_valid_q && !evt_ready_i) + 2'(hold_valid_q);
   assign node_below = (stage_q - StageW'(1) == node_stage_q);
   assign stopped = !list_busy_i && list_stop_i;
 
@@ -300,15 +282,11 @@ module hnd_scl_ctrl
     node_class_d = node_class_q;
     launched_d = launched_q;
     placed_d = placed_q;
-    chunk_d = chunk_q;
     walk_on = 1'b0;
     r0_pend_d = r0_pend_q;
     r0_wait_d = r0_wait_q - 2'(r0_wait_q != '0);
     r0_launch = 1'b0;
-    bits_pend_d = bits_pend_q;
-    bits_d = bits_q;
-    bits_count_d = bits_count_q;
-    bits_active_d = bits_active_q;
+    bits_load = 1'b0;
     evt_push = 1'b0;
     evt_new = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtFork);
     start_o = 1'b0;
@@ -354,7 +332,6 @@ module hnd_scl_ctrl
           node_stage_d = '0;
           node_class_d = ClsFrozen;
           r0_pend_d = 1'b0;
-          bits_pend_d = 1'b0;
           state_d = FastNodes ? StSeek : StOp;
         end
       end
@@ -428,7 +405,7 @@ module hnd_scl_ctrl
       StLeaf: begin
         if (failed_now || stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && !r0_pend_q && !bits_pend_q &&
+        end else if (!list_busy_i && !r0_pend_q && !bits_pend &&
                      (!leaf_info || evt_count <= 2'd1)) begin
           list_launch_o = 1'b1;
           if (leaf_info) begin
@@ -453,7 +430,7 @@ module hnd_scl_ctrl
             r0_pend_d = 1'b1;
             r0_wait_d = pipe_lend_q ? 2'd2 : 2'd1;
           end
-        end else if (node_ready_i && !list_busy_i && !r0_pend_q && !bits_pend_q) begin
+        end else if (node_ready_i && !list_busy_i && !r0_pend_q && !bits_pend) begin
           if (node_class_q == ClsRep) begin
             if (evt_count <= 2'd1) begin
               list_launch_o = 1'b1;
@@ -501,11 +478,7 @@ module hnd_scl_ctrl
           evt_new.active = list_place_now_active_i;
           evt_new.parent = list_place_now_src_i;
           placed_d = placed_q + ForkW'(1);
-          bits_pend_d = 1'b1;
-          bits_d = node_info_i;
-          bits_count_d = node_info_count_i;
-          bits_active_d = list_place_now_active_i;
-          chunk_d = '0;
+          bits_load = 1'b1;
           walk_on = 1'b1;
         end else begin
           if (list_place_valid_i) begin
@@ -535,7 +508,7 @@ module hnd_scl_ctrl
       StEnd: begin
         if (stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && !r0_pend_q && !bits_pend_q && evt_count <= 2'd1) begin
+        end else if (!list_busy_i && !r0_pend_q && !bits_pend && evt_count <= 2'd1) begin
           evt_push = 1'b1;
           evt_new =
               job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtEnd);
@@ -570,24 +543,6 @@ module hnd_scl_ctrl
         state_d = StIdle;
       end
     endcase
-
-    // Information bits of the last Rate-1 or SPC node, eight to an event
-    if (bits_pend_q && !evt_push && evt_count <= 2'd1 && state_q != StEarly &&
-        state_q != StIdle) begin
-      evt_push       = 1'b1;
-      evt_new.kind   = EvtBits;
-      evt_new.active = bits_active_q;
-      if (bits_count_q - InfoCountW'({chunk_q, 3'b000}) > InfoCountW'(8)) begin
-        evt_new.count = 4'd8;
-        chunk_d       = chunk_q + 2'd1;
-      end else begin
-        evt_new.count = 4'(bits_count_q - InfoCountW'({chunk_q, 3'b000}));
-        bits_pend_d   = 1'b0;
-      end
-      for (int s = 0; s < ListSize; s++) begin
-        evt_new.bits[s] = bits_q[s][8*chunk_q+:8];
-      end
-    end
 
     // Deferred Rate-0 pass, ahead of every later launch
     if (r0_pend_q && (r0_wait_q == '0) && !list_busy_i && !list_stop_i && state_q != StEarly && state_q != StIdle &&
@@ -635,112 +590,91 @@ module hnd_scl_ctrl
       seq_pop_o     = 1'b0;
       node_begin_o  = 1'b0;
       evt_push      = 1'b0;
+      bits_load     = 1'b0;
       r0_pend_d     = 1'b0;
       r0_launch     = 1'b0;
-      bits_pend_d   = 1'b0;
     end
   end
 
-  // Event queue
-  always_comb begin
-    logic head_valid;
-    head_valid   = evt_valid_q && !evt_pop;
-    evt_d        = evt_q;
-    hold_d       = hold_q;
-    hold_valid_d = hold_valid_q;
-    if (!head_valid && hold_valid_q) begin
-      evt_d        = hold_q;
-      head_valid   = 1'b1;
-      hold_valid_d = 1'b0;
-    end
-    if (evt_push) begin
-      if (!head_valid) begin
-        evt_d      = evt_new;
-        head_valid = 1'b1;
-      end else begin
-        hold_d       = evt_new;
-        hold_valid_d = 1'b1;
-      end
-    end
-    evt_valid_d = head_valid;
-    if (abort_i || state_q == StEarly) begin
-      evt_valid_d  = 1'b0;
-      hold_valid_d = 1'b0;
-    end
-  end
+  // Event queue and background bits
+  hnd_scl_evtq #(
+      .FastNodes(FastNodes)
+  ) u_evtq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(evt_push),
+      .push_evt_i(evt_new),
+      .clear_i(abort_i),
+      .drop_i(state_q == StEarly),
+      .flush_i(flush_o),
+      .count_o(evt_count),
+      .idle_o(evt_idle),
+      .bits_load_i(bits_load),
+      .bits_i(node_info_i),
+      .bits_count_i(node_info_count_i),
+      .bits_active_i(list_place_now_active_i),
+      .bits_en_i(state_q != StEarly && state_q != StIdle),
+      .bits_evt_i(job_event(
+          job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtBits
+      )),
+      .bits_pend_o(bits_pend),
+      .evt_valid_o(evt_valid_o),
+      .evt_ready_i(evt_ready_i),
+      .evt_o(evt_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= StIdle;
-      n_log_q       <= 4'(NMinLog);
-      leaf_q        <= '0;
-      stage_q       <= '0;
-      g_q           <= 1'b0;
-      word_q        <= '0;
-      et_q          <= 1'b0;
-      mstop_q       <= '0;
-      cycles_q      <= '0;
-      flush_q       <= 1'b0;
-      fwd_q         <= 1'b0;
-      evt_valid_q   <= 1'b0;
-      evt_q         <= '0;
-      hold_valid_q  <= 1'b0;
-      hold_q        <= '0;
-      node_stage_q  <= '0;
-      node_class_q  <= ClsFrozen;
-      launched_q    <= '0;
-      placed_q      <= '0;
-      chunk_q       <= '0;
-      r0_pend_q     <= 1'b0;
-      r0_wait_q     <= '0;
-      bits_pend_q   <= 1'b0;
-      bits_count_q  <= '0;
-      bits_active_q <= '0;
-      pipe_valid_q  <= 1'b0;
-      pipe_root_q   <= 1'b0;
-      pipe_lend_q   <= 1'b0;
-      pipe_node_q   <= 1'b0;
-      pipe_stage_q  <= '0;
-      pipe_word_q   <= '0;
-      pipe_g_q      <= 1'b0;
+      state_q      <= StIdle;
+      n_log_q      <= 4'(NMinLog);
+      leaf_q       <= '0;
+      stage_q      <= '0;
+      g_q          <= 1'b0;
+      word_q       <= '0;
+      et_q         <= 1'b0;
+      mstop_q      <= '0;
+      cycles_q     <= '0;
+      flush_q      <= 1'b0;
+      fwd_q        <= 1'b0;
+      node_stage_q <= '0;
+      node_class_q <= ClsFrozen;
+      launched_q   <= '0;
+      placed_q     <= '0;
+      r0_pend_q    <= 1'b0;
+      r0_wait_q    <= '0;
+      pipe_valid_q <= 1'b0;
+      pipe_root_q  <= 1'b0;
+      pipe_lend_q  <= 1'b0;
+      pipe_node_q  <= 1'b0;
+      pipe_stage_q <= '0;
+      pipe_word_q  <= '0;
+      pipe_g_q     <= 1'b0;
     end else begin
-      state_q       <= state_d;
-      n_log_q       <= n_log_d;
-      leaf_q        <= leaf_d;
-      stage_q       <= stage_d;
-      g_q           <= g_d;
-      word_q        <= word_d;
-      et_q          <= et_d;
-      mstop_q       <= mstop_d;
-      cycles_q      <= cycles_d;
-      flush_q       <= flush_d;
-      fwd_q         <= fwd_d && !abort_i;
-      evt_valid_q   <= evt_valid_d && !flush_o;
-      evt_q         <= evt_d;
-      hold_valid_q  <= hold_valid_d && !flush_o;
-      hold_q        <= hold_d;
-      node_stage_q  <= FastNodes ? node_stage_d : '0;
-      node_class_q  <= FastNodes ? node_class_d : ClsFrozen;
-      launched_q    <= launched_d;
-      placed_q      <= placed_d;
-      chunk_q       <= chunk_d;
-      r0_pend_q     <= FastNodes && r0_pend_d;
-      r0_wait_q     <= r0_wait_d;
-      bits_pend_q   <= FastNodes && bits_pend_d && (state_q != StEarly);
-      bits_count_q  <= bits_count_d;
-      bits_active_q <= bits_active_d;
-      pipe_valid_q  <= rd_o;
-      pipe_root_q   <= root_cap;
-      pipe_lend_q   <= lend && rd_o;
-      pipe_node_q   <= rd_o && (root_cap || node_below);
-      pipe_stage_q  <= stage_q;
-      pipe_word_q   <= word_q;
-      pipe_g_q      <= g_q;
+      state_q      <= state_d;
+      n_log_q      <= n_log_d;
+      leaf_q       <= leaf_d;
+      stage_q      <= stage_d;
+      g_q          <= g_d;
+      word_q       <= word_d;
+      et_q         <= et_d;
+      mstop_q      <= mstop_d;
+      cycles_q     <= cycles_d;
+      flush_q      <= flush_d;
+      fwd_q        <= fwd_d && !abort_i;
+      node_stage_q <= FastNodes ? node_stage_d : '0;
+      node_class_q <= FastNodes ? node_class_d : ClsFrozen;
+      launched_q   <= launched_d;
+      placed_q     <= placed_d;
+      r0_pend_q    <= FastNodes && r0_pend_d;
+      r0_wait_q    <= r0_wait_d;
+      pipe_valid_q <= rd_o;
+      pipe_root_q  <= root_cap;
+      pipe_lend_q  <= lend && rd_o;
+      pipe_node_q  <= rd_o && (root_cap || node_below);
+      pipe_stage_q <= stage_q;
+      pipe_word_q  <= word_q;
+      pipe_g_q     <= g_q;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    bits_q <= bits_d;
   end
 
   // The mask lookup is registered; a leaf is reached at least two cycles after its index
@@ -800,15 +734,12 @@ module hnd_scl_ctrl
   // CRC unit
   assign flush_o       = abort_i || flush_q || (state_q == StEarly && res_free_i);
   assign et_enable_o   = et_q;
-  assign evt_valid_o   = evt_valid_q;
-  assign evt_o         = evt_q;
   assign res_cycles_o  = cycles_q;
 
   `HND_ASSERT_HANDSHAKE(evt, evt_valid_o && !flush_o, evt_ready_i, evt_o)
-  `HND_ASSERT(a_start_clean, start_o |-> (!evt_valid_q && !hold_valid_q))
-  `HND_ASSERT(a_push_room, evt_push |-> (evt_count != 2'd2 || (state_q == StEarly)))
+  `HND_ASSERT(a_start_clean, start_o |-> evt_idle)
+  `HND_ASSERT(a_idle_no_bits, (state_q == StIdle) |-> !bits_pend)
   `HND_ASSERT(a_r0_alone, r0_launch |-> (state_q != StNodeFork && !list_chain_o))
-  `HND_ASSERT(a_hold_behind, hold_valid_q |-> evt_valid_q)
   `HND_ASSERT(a_final_in_final, final_valid_i |-> (state_q == StFinal || state_q == StIdle))
   `HND_ASSERT(a_stage_range,
               (state_q == StOp) |-> (stage_q >= StageW'(1) && stage_q <= StageW'(n_log_q)))
@@ -818,14 +749,12 @@ module hnd_scl_ctrl
     `HND_ASSERT(a_plain_leaves, node_stage_q == '0)
     `HND_ASSERT(a_no_seek, state_q != StSeek)
   end
-  `HND_COVER(c_evt_stall, evt_valid_o && !evt_ready_i && !flush_o)
-  `HND_COVER(c_evt_hold, hold_valid_q)
   `HND_COVER(c_metric_stop, (state_q == StLeaf) && !list_busy_i && list_stop_i)
   `HND_COVER(c_crc_stop, (state_q == StLeaf) && failed_now)
   `HND_COVER(c_abort_decoding, abort_i && (state_q != StIdle))
   `HND_ASSERT(
       a_fwd_one_word,
       fwd_q |-> ((state_q == StOp) && (stage_q < StageW'(ChainStage)) && (word_q == '0) && !g_q))
-  `HND_ASSERT(a_known, !$isunknown({state_q, evt_valid_q, abort_i, job_valid_i}))
+  `HND_ASSERT(a_known, !$isunknown({state_q, evt_valid_o, abort_i, job_valid_i}))
 
 endmodule

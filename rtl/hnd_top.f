@@ -22,6 +22,7 @@ rtl/hnd_sched_rob.sv
 rtl/hnd_sched_walk.sv
 rtl/hnd_scl.sv
 rtl/hnd_scl_chbuf.sv
+rtl/hnd_scl_evtq.sv
 rtl/hnd_scl_ctrl.sv
 rtl/hnd_scl_list.sv
 rtl/hnd_scl_node.sv

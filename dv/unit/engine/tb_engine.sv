@@ -310,7 +310,7 @@ module tb_engine;
           budget_jobs++;
           if (int'(r.cycles) > int'(DecodeCycleLimit)) budget_over++;
           if (int'(r.cycles) > int'(budget_worst)) begin
-            budget_worst = int'(r.cycles);
+            budget_worst   = int'(r.cycles);
             budget_worst_k = j.k;
             budget_worst_e = j.e;
           end
@@ -433,7 +433,7 @@ module tb_engine;
           release dut.crc_evt_valid;
           release dut.crc_evt_ready;
           stalled = 0;
-        end else if (!stalled && !dut.u_ctrl.evt_valid_q && chance(stall_per_mille)) begin
+        end else if (!stalled && !dut.u_ctrl.u_evtq.evt_valid_q && chance(stall_per_mille)) begin
           force dut.crc_evt_valid = 1'b0;
           force dut.crc_evt_ready = 1'b0;
           stalled = 1;
@@ -441,7 +441,7 @@ module tb_engine;
       end
       if (stalled) begin
         stall_cycles++;
-        if (dut.u_ctrl.evt_valid_q) stalled_events++;
+        if (dut.u_ctrl.u_evtq.evt_valid_q) stalled_events++;
       end
 
       if ((abort_per_100k != 0 && rare(
