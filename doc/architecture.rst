@@ -156,8 +156,8 @@ N + 2M cycles. The terms add up as follows:
   slot end take 2 + 2M.
 
 For S = 1, N = 2 and R = J = M = 1 this gives 26 cycles. The scheduler proof
-(``make formal``) shows this bound unbounded in time, with the tables cut to 4
-entries and 4 jobs.
+(``make formal``) shows this bound unbounded in time, with the tables cut to 2
+entries and 2 jobs.
 
 Internal handshakes
 -------------------

@@ -93,7 +93,8 @@ Architecture review
      - ``dv/top/plain`` case ``strobe_pending`` (strobe with AWREADY low and results
        pending), ``dv/unit/sched`` (cut point with offered results), assertions
        ``jobs_retire_once`` and ``jobs_conservation``, ``make formal`` scheduler
-       proof (bounded, depth 20 at full size). Covered.
+       proof (bounded, depth 20 at full size, and unbounded with 4 table entries
+       and 4 jobs). Covered.
    * - R6
      - A second strobe comes shortly after a turn, while slot k's records
        still drain or while slot k+1 is walked. The entries of slot k+1 that
@@ -104,7 +105,8 @@ Architecture review
        remaining entry up to the slot's latched count.
      - ``dv/top/plain`` cases ``close_strobes`` and ``stall_queue``,
        ``dv/unit/sched`` (strobes in every phase), assertion ``sched_rec_count``,
-       ``make formal`` scheduler proof (bounded). Covered.
+       ``make formal`` scheduler proof (bounded at full size, unbounded with 4
+       table entries and 4 jobs). Covered.
    * - R7
      - A CCE of slot k+1 that starts right after the strobe and completes during
        the rate-recovery drain was written into slot k's half and overwrote

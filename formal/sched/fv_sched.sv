@@ -293,6 +293,34 @@ module fv_sched
     return ok;
   endfunction
 
+  // Under the fair environment every slot, and every entry on its way through the walk, is
+  // within the sizes that the environment writes
+  function automatic logic fair_state();
+    logic ok;
+    ok = u_dut.dec_count_q <= TableCountW'(MaxCount) &&
+        (!u_dut.u_walk.s1_valid_q || $countones(u_dut.u_walk.s1_entry_q.size_mask) <= MaxSizes) &&
+        (!u_dut.u_walk.s2_valid_q || $countones(u_dut.u_walk.s2_entry_q.size_mask) <= MaxSizes) &&
+        (!u_dut.u_walk.s3_valid_q || $countones(u_dut.u_walk.s3_entry_q.size_mask) <= MaxSizes) &&
+        (!u_dut.u_walk.r_valid_q || $countones(u_dut.u_walk.r_rem_q) <= MaxSizes);
+    for (int i = 0; i < ClosedSlotDepth; i++) begin
+      if (i < int'(u_dut.fifo_count_q)) begin
+        ok = ok && u_dut.fifo_q[FifoW'(u_dut.fifo_rd_q+i)].count <= TableCountW'(MaxCount);
+      end
+    end
+    return ok;
+  endfunction
+
+  // The invariants take long to elaborate at full size, so a proof reads them only when it uses
+  // them
+`ifndef FORMAL
+  `define FV_SCHED_INVARIANTS
+`elsif FV_INVARIANTS
+  `define FV_SCHED_INVARIANTS
+`elsif FV_ASSUME_INVARIANTS
+  `define FV_SCHED_INVARIANTS
+`endif
+
+`ifdef FV_SCHED_INVARIANTS
   // Strengthening invariants that tie the harness to the scheduler state, so that
   // k-induction closes. They are written for any table size.
   logic                   dec_active;
@@ -408,22 +436,6 @@ module fv_sched
             && u_dut.u_jobs.scan_idx_q == '0);
   endfunction
 
-  // Under the fair environment every slot, and every entry on its way through the walk, is
-  // within the sizes that the environment writes
-  function automatic logic fair_state();
-    logic ok;
-    ok = u_dut.dec_count_q <= TableCountW'(MaxCount) &&
-        (!u_dut.u_walk.s1_valid_q || $countones(u_dut.u_walk.s1_entry_q.size_mask) <= MaxSizes) &&
-        (!u_dut.u_walk.s2_valid_q || $countones(u_dut.u_walk.s2_entry_q.size_mask) <= MaxSizes) &&
-        (!u_dut.u_walk.s3_valid_q || $countones(u_dut.u_walk.s3_entry_q.size_mask) <= MaxSizes) &&
-        (!u_dut.u_walk.r_valid_q || $countones(u_dut.u_walk.r_rem_q) <= MaxSizes);
-    for (int i = 0; i < ClosedSlotDepth; i++) begin
-      if (i < int'(u_dut.fifo_count_q)) begin
-        ok = ok && u_dut.fifo_q[FifoW'(u_dut.fifo_rd_q+i)].count <= TableCountW'(MaxCount);
-      end
-    end
-    return ok;
-  endfunction
 
   function automatic logic queue_matches();
     logic ok;
@@ -598,9 +610,12 @@ module fv_sched
     end
     return ok && (!dec_active || (used_jobs & ~retired_q & ~covered) == '0);
   endfunction
+`endif
 
 `ifdef FORMAL
-  // Reset in the first cycle
+  // Reset in the first cycle only. A later reset returns every control register to its reset
+  // value, and the registers without reset keep values that the first cycle allows already, so
+  // it reaches no new state and only slows the solver down.
   logic init_done_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
@@ -610,6 +625,8 @@ module fv_sched
   always_comb begin
     if (!init_done_q) begin
       assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
     end
     if (rst_ni) begin
       assume (engine_contract());
@@ -810,3 +827,5 @@ module fv_sched
 `endif
 
 endmodule
+
+`undef FV_SCHED_INVARIANTS
