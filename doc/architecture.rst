@@ -173,7 +173,9 @@ assertions.
        only to a free buffer. ``load_done`` hands the buffer and the job over.
    * - engine to result
      - ``res_valid``, ``res_ready``, ``res`` (``eng_res_t``)
-     - Match beats and one done beat per job, contiguous per engine.
+     - Match beats and one done beat per job, contiguous per engine. Each beat
+       carries the ET_ENABLE value that the engine latched when it started the
+       decode, for the descriptor.
    * - engine to sched
      - ``res_valid``, ``res_job``
      - Lets the scheduler see which jobs have been handed off, for the cut point.

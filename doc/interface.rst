@@ -982,7 +982,8 @@ words 4, 5 and 8 to 11 are 0.
    * - [20]
      - 12, [20]
      - et_enabled
-     - CTRL.ET_ENABLE as the writer saw it when it built the descriptor.
+     - The CTRL.ET_ENABLE value the decode ran with, sampled when the engine
+       started it.
    * - [127:21]
      - 12 [31:21] to 15
      - reserved

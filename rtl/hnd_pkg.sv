@@ -234,6 +234,7 @@ package hnd_pkg;
     logic [SlotW-1:0]    path;
     logic [AMax-1:0]     payload;
     logic [CycleW-1:0]   cycles;
+    logic                et_enabled;
   } eng_res_t;
 
   // Retire of one job into the scheduler

@@ -236,7 +236,7 @@ module hnd_result
     sel_desc.margin     = sel_res.margin;
     sel_desc.path       = sel_res.path;
     sel_desc.cycles     = sel_res.cycles;
-    sel_desc.et_enabled = ctrl_i.et_enable;
+    sel_desc.et_enabled = sel_res.et_enabled;
     sel_desc.payload    = sel_payload;
   end
 
@@ -617,7 +617,7 @@ module hnd_result
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.mstop_thresh, m_axi_bresp_i[0]};
+  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, ctrl_i.mstop_thresh, m_axi_bresp_i[0]};
 
   // ------------------------------------------------------------------
   // Checks

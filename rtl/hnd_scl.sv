@@ -503,6 +503,7 @@ module hnd_scl
       .load_i     (res_load),
       .early_i    (res_early),
       .cycles_i   (res_cycles),
+      .et_enable_i(crc_et_enable),
       .job_i      (dec_job.job),
       .final_i    (crc_final),
       .res_valid_o(res_valid_o),

@@ -13,6 +13,7 @@ module hnd_scl_result
     input  logic                    load_i,
     input  logic                    early_i,
     input  logic       [CycleW-1:0] cycles_i,
+    input  logic                    et_enable_i,
     input  job_t                    job_i,
     input  crc_final_t              final_i,
 
@@ -28,6 +29,7 @@ module hnd_scl_result
   logic       [NumRntis-1:0] left_d;
   logic                      early_q;
   logic       [  CycleW-1:0] cycles_q;
+  logic                      et_q;
   job_t                      job_q;
   crc_final_t                final_q;
   eng_res_t                  beat;
@@ -48,6 +50,7 @@ module hnd_scl_result
       left_q   <= '0;
       early_q  <= 1'b0;
       cycles_q <= '0;
+      et_q     <= 1'b0;
       job_q    <= '0;
       final_q  <= '0;
     end else begin
@@ -56,6 +59,7 @@ module hnd_scl_result
         valid_q  <= 1'b1;
         early_q  <= early_i;
         cycles_q <= cycles_i;
+        et_q     <= et_enable_i;
         job_q    <= job_i;
         final_q  <= final_i;
       end else if (valid_q && res_ready_i && (res_o.kind == ResDone)) begin
@@ -66,11 +70,12 @@ module hnd_scl_result
 
   // Current beat: the lowest match left, or the done beat
   always_comb begin
-    beat        = '0;
-    beat.job    = job_q;
-    beat.early  = early_q;
-    beat.cycles = cycles_q;
-    beat.kind   = ResDone;
+    beat            = '0;
+    beat.job        = job_q;
+    beat.early      = early_q;
+    beat.cycles     = cycles_q;
+    beat.et_enabled = et_q;
+    beat.kind       = ResDone;
     for (int r = NumRntis - 1; r >= 0; r--) begin
       if (left_q[r]) begin
         beat.kind     = ResMatch;

@@ -889,7 +889,7 @@ module tb_result_env
             if (desc_count[e] >= MaxDesc) begin
               fail("testbench descriptor table full");
             end
-            desc_data[e][desc_count[e]]  = expect_desc(beat, ctrl_now.et_enable);
+            desc_data[e][desc_count[e]]  = expect_desc(beat, beat.et_enabled);
             desc_job[e][desc_count[e]]   = j;
             desc_state[e][desc_count[e]] = Pending;
             desc_count[e]++;
