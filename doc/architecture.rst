@@ -132,7 +132,10 @@ beats and one done beat. ``hnd_result`` writes a descriptor for every match at
 or above the margin threshold and retires the job once every burst issued before
 its done beat, on either ring, has its write response. A slot end waits the same
 way, so one count of outstanding bursts serves both, at the cost of a retire
-sometimes waiting for a burst of another job. The retire clears the pending
+sometimes waiting for a burst of another job. BREADY is high while any burst
+awaits its response. A response that arrives while a retire or a slot end still
+holds the head of the burst tracker is counted and applied once its burst
+reaches the head. The retire clears the pending
 bits of every entry that names the job, and the status record of the oldest
 entry leaves as soon as it has none left.
 

@@ -129,7 +129,6 @@ module hnd_result
   // Burst tracker entry, in issue order
   typedef struct packed {
     track_kind_e kind;
-    logic        is_desc;
     retire_t     retire;
   } track_t;
 
@@ -470,8 +469,7 @@ module hnd_result
     track_push = issue || pass_marker;
     track_in   = '0;
     if (issue) begin
-      track_in.kind    = TrackBurst;
-      track_in.is_desc = head_is_desc;
+      track_in.kind = TrackBurst;
     end else if (cmd_head.kind == CmdRetire) begin
       track_in.kind             = TrackRetire;
       track_in.retire           = retire_t'(cmd_head.data[$bits(retire_t)-1:0]);
@@ -576,12 +574,36 @@ module hnd_result
   // B responses, retires and events
   // ------------------------------------------------------------------
 
-  logic track_is_burst;
+  // A response is taken whenever a burst awaits one, also while a marker holds the
+  // tracker head, and waits in resp_q until its burst reaches the head.
+  logic                   track_is_burst;
+  logic                   burst_done;
+  logic [BurstCountW-1:0] resp_q;
+  logic                   resp_desc;
+  logic                   resp_empty;
+  logic                   resp_full;
+
+  // Ring of each burst that waits for its response, for the written event
+  hnd_fifo #(
+      .Width(1),
+      .Depth(AxiMaxOutstanding)
+  ) u_resp_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (issue),
+      .data_i (head_is_desc),
+      .pop_i  (b_handshake),
+      .head_o (resp_desc),
+      .empty_o(resp_empty),
+      .full_o (resp_full)
+  );
 
   assign track_is_burst = !track_empty && (track_head.kind == TrackBurst);
-  assign m_axi_bready_o = track_is_burst;
-  assign b_handshake    = m_axi_bvalid_i && track_is_burst;
-  assign track_pop      = b_handshake || (!track_empty && !track_is_burst);
+  assign m_axi_bready_o = (bursts_q != '0);
+  assign b_handshake    = m_axi_bvalid_i && m_axi_bready_o;
+  assign burst_done     = track_is_burst && ((resp_q != '0) || b_handshake);
+  assign track_pop      = burst_done || (!track_empty && !track_is_burst);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -590,6 +612,16 @@ module hnd_result
       bursts_q <= bursts_q + 1'b1;
     end else if (b_handshake && !issue) begin
       bursts_q <= bursts_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_q <= '0;
+    end else if (b_handshake && !burst_done) begin
+      resp_q <= resp_q + 1'b1;
+    end else if (burst_done && !b_handshake) begin
+      resp_q <= resp_q - 1'b1;
     end
   end
 
@@ -605,7 +637,7 @@ module hnd_result
     end else begin
       retire_valid_o     <= !track_empty && (track_head.kind == TrackRetire);
       evt_slot_done_o    <= !track_empty && (track_head.kind == TrackSlotEnd);
-      evt_desc_written_o <= b_handshake && track_head.is_desc;
+      evt_desc_written_o <= b_handshake && resp_desc;
       evt_bus_err_o      <= b_handshake && m_axi_bresp_i[1];
       evt_desc_ovf_o     <= drop && head_is_desc;
       evt_stat_ovf_o     <= drop && !head_is_desc;
@@ -638,6 +670,9 @@ module hnd_result
   `HND_ASSERT(a_desc_alloc, desc_alloc_q == desc_wr_q + RingIdxW'(awvalid_q && aw_desc_q))
   `HND_ASSERT(a_stat_alloc, stat_alloc_q == stat_wr_q + RingIdxW'(awvalid_q && !aw_desc_q))
   `HND_ASSERT(a_bursts_max, bursts_q <= BurstCountW'(AxiMaxOutstanding))
+  `HND_ASSERT(a_resp_for_burst, resp_q != '0 |-> !track_empty)
+  `HND_ASSERT(a_resp_fifo_count, resp_empty == (bursts_q == '0))
+  `HND_ASSERT(a_resp_fifo_room, issue |-> !resp_full)
   `HND_ASSERT(a_issue_exclusive, $onehot0({issue, drop, pass_marker}))
 
 `ifndef SYNTHESIS
