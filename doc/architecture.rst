@@ -226,6 +226,14 @@ result that has been offered may already have descriptors on the bus.
 Everything upstream of it can be dropped without a trace, and the scheduler
 retires those jobs itself through the one retire path.
 
+The ports of ``hnd_top`` are watched by ``hnd_port_checks``, which the top
+instantiates outside synthesis, so its assertions run in every top-level
+testbench. It checks the AXI4-Stream, APB4 and AXI4 rules and the reset
+behaviour that the interface specification gives, down to the PSLVERR of every
+offset and the burst length behind each WLAST. Its checks named ``a_env_`` are
+on the environment (the stream source, the APB master and the AXI4 slave), so a
+failure there points at the testbench.
+
 Memories
 --------
 

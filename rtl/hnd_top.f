@@ -29,4 +29,5 @@ rtl/hnd_scl_llrmem.sv
 rtl/hnd_scl_pe.sv
 rtl/hnd_scl_psum.sv
 rtl/hnd_scl_result.sv
+rtl/hnd_port_checks.sv
 rtl/hnd_top.sv

@@ -332,4 +332,45 @@ module hnd_top
   logic unused_inputs;
   assign unused_inputs = ^{apb_pprot_i, m_axi_bid_i};
 
+  // Port protocols, in simulation only
+`ifndef SYNTHESIS
+  hnd_port_checks u_port_checks (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .s_axis_tvalid_i(s_axis_tvalid_i),
+      .s_axis_tready_i(s_axis_tready_o),
+      .s_axis_tdata_i (s_axis_tdata_i),
+      .s_axis_tuser_i (s_axis_tuser_i),
+      .s_axis_tlast_i (s_axis_tlast_i),
+      .apb_psel_i     (apb_psel_i),
+      .apb_penable_i  (apb_penable_i),
+      .apb_pwrite_i   (apb_pwrite_i),
+      .apb_paddr_i    (apb_paddr_i),
+      .apb_pwdata_i   (apb_pwdata_i),
+      .apb_pstrb_i    (apb_pstrb_i),
+      .apb_pprot_i    (apb_pprot_i),
+      .apb_pready_i   (apb_pready_o),
+      .apb_pslverr_i  (apb_pslverr_o),
+      .m_axi_awvalid_i(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_i   (m_axi_awid_o),
+      .m_axi_awaddr_i (m_axi_awaddr_o),
+      .m_axi_awlen_i  (m_axi_awlen_o),
+      .m_axi_awsize_i (m_axi_awsize_o),
+      .m_axi_awburst_i(m_axi_awburst_o),
+      .m_axi_awcache_i(m_axi_awcache_o),
+      .m_axi_awprot_i (m_axi_awprot_o),
+      .m_axi_wvalid_i (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_i  (m_axi_wdata_o),
+      .m_axi_wstrb_i  (m_axi_wstrb_o),
+      .m_axi_wlast_i  (m_axi_wlast_o),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_i (m_axi_bready_o),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .irq_i          (irq_o)
+  );
+`endif
+
 endmodule
