@@ -451,6 +451,51 @@ The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so
 the 30 cycles of set-up in the budget leave about 20 to spare. A code cache hit
 is checked to take at most 4 cycles, and its exact figure is not logged.
 
+Cover points
+------------
+
+The cover points of the test plan are ``HND_COVER`` statements in the unit that
+sees each event, and every name ends in ``_C``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Unit
+     - Points
+     - Event
+   * - ``hnd_result``
+     - ``Al1NotDetected_C`` to ``Al16Dropped_C``, one per aggregation level
+       and outcome
+     - A status record of a walked entry that is valid and has all its CCEs
+       is taken for writing.
+   * - ``hnd_result``
+     - ``DescRingWrap_C``, ``StatRingWrap_C``
+     - A record is issued to ring position 0 after at least one full lap.
+   * - ``hnd_code``
+     - ``ModeRepeat_C``, ``ModePuncture_C``, ``ModeShorten_C``
+     - A job leaves with that rate-matching mode.
+   * - ``hnd_code``
+     - ``CacheHit_C``, ``CacheMiss_C``
+     - A lookup hits or misses the descriptor cache.
+   * - ``hnd_scl_nodeseq``
+     - ``NodeRate0_C``, ``NodeRate1_C``, ``NodeRep_C``, ``NodeSpc_C``,
+       ``NodeSplit_C``
+     - The controller takes a node of that class (fast build only).
+       ``NodeSplit_C`` counts nodes below the root, whose parent was split.
+   * - ``hnd_scl_ctrl``
+     - ``MetricStop_C``, ``AllFailedStop_C``
+     - A decode ends early on the metric stop, or with every path marked
+       failed.
+   * - ``hnd_ingest``
+     - ``BothHalvesHeld_C``
+     - The stream waits while the ingest half is sealed and the decode side
+       still holds the other half.
+   * - ``hnd_csr``
+     - ``IrqSlotDone_C``, ``IrqDescWritten_C``, ``IrqRingOverflow_C``,
+       ``IrqBusError_C``, ``IrqStreamError_C``, ``IrqOverrun_C``
+     - The interrupt cause is set.
+
 Build options
 -------------
 

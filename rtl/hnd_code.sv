@@ -491,4 +491,11 @@ module hnd_code
   `HND_ASSERT(ScanComplete_A, scan_done |-> remaining_q == '0)
   `HND_ASSERT(LookupOne_A, pend_state_q == PendLookup |-> $onehot0(match))
 
+  // Test plan cover points
+  `HND_COVER(CacheHit_C, (pend_state_q == PendLookup) && hit)
+  `HND_COVER(CacheMiss_C, miss)
+  `HND_COVER(ModeRepeat_C, cjob_fire && (cjob_o.mode == ModeRepeat))
+  `HND_COVER(ModePuncture_C, cjob_fire && (cjob_o.mode == ModePuncture))
+  `HND_COVER(ModeShorten_C, cjob_fire && (cjob_o.mode == ModeShorten))
+
 endmodule

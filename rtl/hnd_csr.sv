@@ -529,6 +529,12 @@ module hnd_csr
   `HND_ASSERT(a_irq_set_wins, $past(rst_ni) |-> ($past(irq_set) & ~irq_pend_q) == '0)
   `HND_ASSERT(a_bus_err_sticky, $past(rst_ni && evt_bus_err_i) |-> bus_err_q)
   `HND_ASSERT(a_commit_taken, $past(rst_ni && copy && !commit_set) |-> !commit_q)
+  `HND_COVER(IrqSlotDone_C, irq_set[IrqSlotDone])
+  `HND_COVER(IrqDescWritten_C, irq_set[IrqDescWritten])
+  `HND_COVER(IrqRingOverflow_C, irq_set[IrqRingOverflow])
+  `HND_COVER(IrqBusError_C, irq_set[IrqBusError])
+  `HND_COVER(IrqStreamError_C, irq_set[IrqStreamError])
+  `HND_COVER(IrqOverrun_C, irq_set[IrqOverrun])
   for (genvar i = 0; i < NumErrCounters; i++) begin : gen_err_assert
     `HND_ASSERT(a_err_saturates, $past(err_cnt_q[i] == '1) |-> err_cnt_q[i] == '1)
   end

@@ -243,5 +243,6 @@ module hnd_ingest
   `HND_COVER(c_seal_cuts_packet, turn_start_i && !beat_xfer && err_d)
   `HND_COVER(c_seal_on_last, turn_start_i && beat_xfer && s_axis_tlast_i)
   `HND_COVER(c_swap_with_write, swap_i && wr_q.en)
+  `HND_COVER(BothHalvesHeld_C, sealed_q && s_axis_tvalid_i && !s_axis_tready_o)
 
 endmodule

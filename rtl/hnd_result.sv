@@ -751,6 +751,43 @@ module hnd_result
 
   `HND_ASSERT(a_retire_owed, retire_valid_o |-> retire_owed_q[retire_o.job])
   `HND_ASSERT(a_done_once, (done_taken & retire_owed_q) == '0)
+
+  // Test plan cover points: the outcome of a decoded entry at each aggregation level
+  logic record_taken;
+
+  assign record_taken = stat_valid_i && stat_ready_o && (stat_i.kind == StatRecord) &&
+      !stat_i.rec.not_walked && !stat_i.rec.invalid && !stat_i.rec.missing_cce;
+
+  function automatic logic record_is(al_e al, outcome_e outcome);
+    return record_taken && (stat_i.rec.al == al) && (stat_i.rec.outcome == outcome);
+  endfunction
+
+  `HND_COVER(Al1NotDetected_C, record_is(Al1, OutNotDetected))
+  `HND_COVER(Al1Detected_C, record_is(Al1, OutDetected))
+  `HND_COVER(Al1EarlyTerm_C, record_is(Al1, OutEarlyTerm))
+  `HND_COVER(Al1Dropped_C, record_is(Al1, OutDropped))
+  `HND_COVER(Al2NotDetected_C, record_is(Al2, OutNotDetected))
+  `HND_COVER(Al2Detected_C, record_is(Al2, OutDetected))
+  `HND_COVER(Al2EarlyTerm_C, record_is(Al2, OutEarlyTerm))
+  `HND_COVER(Al2Dropped_C, record_is(Al2, OutDropped))
+  `HND_COVER(Al4NotDetected_C, record_is(Al4, OutNotDetected))
+  `HND_COVER(Al4Detected_C, record_is(Al4, OutDetected))
+  `HND_COVER(Al4EarlyTerm_C, record_is(Al4, OutEarlyTerm))
+  `HND_COVER(Al4Dropped_C, record_is(Al4, OutDropped))
+  `HND_COVER(Al8NotDetected_C, record_is(Al8, OutNotDetected))
+  `HND_COVER(Al8Detected_C, record_is(Al8, OutDetected))
+  `HND_COVER(Al8EarlyTerm_C, record_is(Al8, OutEarlyTerm))
+  `HND_COVER(Al8Dropped_C, record_is(Al8, OutDropped))
+  `HND_COVER(Al16NotDetected_C, record_is(Al16, OutNotDetected))
+  `HND_COVER(Al16Detected_C, record_is(Al16, OutDetected))
+  `HND_COVER(Al16EarlyTerm_C, record_is(Al16, OutEarlyTerm))
+  `HND_COVER(Al16Dropped_C, record_is(Al16, OutDropped))
+
+  // A record written at ring position 0 after a full lap
+  `HND_COVER(DescRingWrap_C,
+             issue && head_is_desc && ((desc_alloc_q & desc_mask) == '0) && (desc_alloc_q != '0))
+  `HND_COVER(StatRingWrap_C,
+             issue && !head_is_desc && ((stat_alloc_q & stat_mask) == '0) && (stat_alloc_q != '0))
 `endif
 
 endmodule

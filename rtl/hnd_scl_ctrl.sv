@@ -823,6 +823,8 @@ module hnd_scl_ctrl
   `HND_COVER(c_metric_stop, (state_q == StLeaf) && !list_busy_i && list_stop_i)
   `HND_COVER(c_crc_stop, (state_q == StLeaf) && failed_now)
   `HND_COVER(c_abort_decoding, abort_i && (state_q != StIdle))
+  `HND_COVER(MetricStop_C, (state_q != StEarly) && (state_d == StEarly) && stopped && !failed_now)
+  `HND_COVER(AllFailedStop_C, (state_q != StEarly) && (state_d == StEarly) && failed_now)
   `HND_ASSERT(
       a_fwd_one_word,
       fwd_q |-> ((state_q == StOp) && (stage_q < StageW'(ChainStage)) && (word_q == '0) && !g_q))

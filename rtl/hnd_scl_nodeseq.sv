@@ -181,4 +181,11 @@ module hnd_scl_nodeseq
   `HND_ASSERT(a_stage_aligned, push |-> ((node_d.pos & ((NMaxLog'(1) << node_d.stage) - 1)) == '0))
   `HND_ASSERT(a_known, !$isunknown({start_i, clear_i, pop_i, count_q, run_q}))
 
+  // Test plan cover points; a node below the root means its parent was split
+  `HND_COVER(NodeRate0_C, pop_i && (class_o == ClsRate0))
+  `HND_COVER(NodeRate1_C, pop_i && (class_o == ClsRate1))
+  `HND_COVER(NodeRep_C, pop_i && (class_o == ClsRep))
+  `HND_COVER(NodeSpc_C, pop_i && (class_o == ClsSpc))
+  `HND_COVER(NodeSplit_C, pop_i && (stage_o != StageW'(n_log_q)))
+
 endmodule
