@@ -1194,6 +1194,11 @@ Requests that meet
      - The bit stays set.
    * - RD_IDX write in the cycle the writer checks the ring
      - The check uses the old RD_IDX.
+   * - Descriptors of several jobs at a descriptor ring that fills
+     - Which descriptors are lost follows the order in which the jobs hand over
+       their results, and that order is not fixed. Each descriptor is written or
+       lost whole, ERR_DESC_OVF counts the lost ones, and lost_desc is set in the
+       records of exactly those entries with a job that lost one.
    * - Ring base or size written while records are in flight
      - A record in flight can use the old or the new values. Software changes
        them only while ENABLE is clear and no slot is pending.

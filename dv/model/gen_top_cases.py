@@ -22,6 +22,10 @@ starting with # are comments. The first line says which generator wrote the file
       A packet that meets a strobe. kind MID: the strobe is given once <beats> beats
       are accepted, and the rest follows after the turn. kind LAST: the strobe is given
       in the cycle that the TLAST beat is offered.
+  CCEBAD <addr> <kind> <beat dec> <addr2> <llrs>
+      A packet with a framing error. kind SHORT: TLAST on <beat> (below 6), and the
+      packet ends there. kind NOLAST: seven beats without TLAST. kind TUSER: TUSER is
+      <addr2> from <beat> on. addr2 is ignored unless kind is TUSER.
   SYNC                        Wait until the stream queue is empty.
   IDLE <cycles dec>           Wait.
   STROBE <length dec>         Slot strobe held for length cycles.
@@ -29,9 +33,16 @@ starting with # are comments. The first line says which generator wrote the file
       Strobe whose cycle is the access cycle of this APB write.
   AWHOLD <0|1>                Hold AWREADY low from now on, or release it.
   SLVERR <count dec>          The next count write responses are SLVERR.
-  RESET <addr> <llrs>
-      Reset in the middle of whatever runs. In the first cycle after the reset ends
-      an APB read of ID, a stream packet for addr and a slot strobe are offered.
+  RESET <addr> <llrs> [<when> <tail 0|1> <reg> <value>]
+      Reset in the middle of whatever runs. when NOW (the default) resets at once,
+      BURST once a write burst has some but not all of its W beats accepted, and
+      PACKET once a stream packet has two or three of its beats accepted. With tail 1
+      the stream goes on after the reset with the rest of the packet that the reset
+      cut, and otherwise its queue is emptied. reg (- for none) names a register
+      whose APB write is in its access phase when the reset is asserted and is held
+      until PREADY. In the first cycle after the reset ends a stream packet for addr
+      (after the tail), an APB read of ID (after the held write) and a slot strobe
+      are offered.
   CHECK <slots dec> <stat_wr> <desc_wr|-1> <measure 0|1> [<model desc_wr>]
       Wait until STAT_WR_IDX reaches stat_wr, the bus is idle and SLOT_DONE is pending,
       then read both rings from the memory model and compare with the block below.
@@ -42,14 +53,25 @@ starting with # are comments. The first line says which generator wrote the file
     SLOT <number dec> <count dec> <mode> <jobs dec> <descs dec>
         mode W (walked), C (cut by a strobe), N (closed), L (lost).
     JOB <id dec> <descs dec>
-    DESC <job dec> <written 0|1> <beat0> <beat1> <beat2> <beat3>
+    DESC <job dec> <written 0|1|2> <beat0> <beat1> <beat2> <beat3> [<setting E0|E1>]
         Beats as 32 hex digits. The job field of beat 0 and the cycles field of beat 3
         are not compared (the job numbering is checked for consistency only).
+        written 2: written unless lost at a full ring (see LOSTDESC). A setting names
+        the ET_ENABLE value that the descriptor is expected under (see ETSWITCH).
+    LOSTDESC <count dec>
+        count descriptors of the slot are lost at a full ring, which ones is open.
+        The lost_desc bit of each record is then compared against the descriptors
+        that the ring really lacks.
+    ETSWITCH <old 0|1>
+        CTRL.ET_ENABLE was written while the slot decoded. Each job ran with one
+        value, the one its descriptors claim, and a job with a descriptor or record
+        in memory before the write ran with the old one.
     REC <entry dec> <written 0|1> <jobs dec> <job ids dec...> <alts dec>
-    ALT <kind C|N> <drop mask> <record>
-        One allowed record. Kind C: the jobs whose bit is set in drop mask were dropped,
+    ALT <kind C|N|E> <mask> <record>
+        One allowed record. Kind C: the jobs whose bit is set in mask were dropped,
         the others completed as the model says. Kind N: not walked, and every later
-        entry of the slot must be N as well.
+        entry of the slot must be N as well. Kind E: bit k of mask is the ET_ENABLE
+        value that the entry's job k ran with.
     CNT <slot> <jobs> <merged> <detected> <early> <dropped> <invalid> <missing>
         Per-slot counters (dec), compared when CNT_SLOT names this slot. -1: count from
         the records seen, -2: not compared.
@@ -67,6 +89,8 @@ import pathlib
 import numpy as np
 
 from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
+from .code import build_code, rate_recover
+from .decoder import DecodeJob, decode
 from .top_model import (CLOSED, CUT, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
                         NUM_CARRIERS, TopModel, entry_word)
 
@@ -80,6 +104,12 @@ DCI_ESN0 = 10.0
 DESC_BASE = 0x01_0004_0000
 STAT_BASE = 0x00_0008_0000
 MODE_LETTER = {"walked": "W", CUT: "C", CLOSED: "N", LOST: "L"}
+# DCIs that the metric stop ends only with early termination on: the threshold of the
+# case and the Es/N0 steps tried, best first
+ET_SWITCH_MSTOP = 0x0040
+ET_SENSITIVE_ESN0 = (2.0, 1.0, 0.0, -1.0)
+ET_SENSITIVE_TRIES = 12
+ET_SWITCH_DELAY = 2000
 
 
 def llr_text(llrs):
@@ -91,8 +121,9 @@ def hex128(value):
 
 
 # Build the expected values are for: the default build unless --build says otherwise
-BUILDS = {"default": (2, True, True), "no_fast": (2, False, True)}
-BUILD = dict(engines=2, fast=True, early=True)
+BUILDS = {"default": (2, True, True), "no_fast": (2, False, True), "one_engine": (1, True, True),
+          "no_et": (2, True, False)}
+BUILD = dict(name="default", engines=2, fast=True, early=True)
 
 
 def build_value():
@@ -105,7 +136,7 @@ class Case:
         self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.model = TopModel(fast=BUILD["fast"], early_build=BUILD["early"])
-        option = "" if BUILD["fast"] else " --build no_fast"
+        option = "" if BUILD["name"] == "default" else f" --build {BUILD['name']}"
         self.lines = [f"# generated by {GENERATOR}{option} (case {name}, seed {seed})", f"CASE {name}"]
         self.r("BUILD", build_value())
 
@@ -155,15 +186,32 @@ class Case:
         self.model.packet(addr, llrs)
         self.model.strobe(state)
 
+    def bad_cce(self, addr, llrs, kind, beat=0, addr2=0):
+        self.lines.append(f"CCEBAD {addr:x} {kind} {beat} {addr2:x} {llr_text(llrs)}")
+        self.model.packet(addr, llrs, good=False)
+
+    def dropped_cce(self, addr, llrs):
+        """A whole packet that the block drops while it resynchronizes."""
+        self.lines.append(f"CCE {addr:x} {llr_text(llrs)}")
+
     def awhold(self, on):
         self.lines.append(f"AWHOLD {int(on)}")
 
     def slverr(self, count):
         self.lines.append(f"SLVERR {count}")
 
-    def reset(self, addr, llrs):
-        self.lines.append(f"RESET {addr:x} {llr_text(llrs)}")
+    def reset(self, addr, llrs, when="NOW", tail=False, hold=None):
+        extra = ""
+        if when != "NOW" or tail or hold:
+            reg, value = hold if hold else ("-", 0)
+            extra = f" {when} {int(tail)} {reg} {value:x}"
+        self.lines.append(f"RESET {addr:x} {llr_text(llrs)}{extra}")
         self.model.reset()
+        if hold:
+            self.model.write(hold[0], 0, 0, hold[1])
+        if tail:
+            # the rest of the cut packet is short of beat 6, so it is one bad packet
+            self.model.errors["framing"] += 1
         self.model.packet(addr, llrs)
         self._stream_errs = 0
 
@@ -206,11 +254,26 @@ class Case:
     def noise(self):
         return [int(v) for v in quantize(noise_only(108, NOISE_ESN0, self.rng))]
 
-    def dci(self, a, rnti, al):
+    def dci(self, a, rnti, al, esn0=DCI_ESN0):
         k, e = a + 24, 108 * al
         bits = transmit_bits(random_payload(a, self.rng), rnti, k, e)
-        soft = quantize(qpsk_channel(bits, DCI_ESN0, self.rng))
+        soft = quantize(qpsk_channel(bits, esn0, self.rng))
         return [[int(v) for v in soft[108 * i:108 * (i + 1)]] for i in range(al)]
+
+    def et_sensitive_dci(self, a, rntis, valid, tx, al, mstop):
+        """CCEs of a DCI that the model detects with early termination off and ends early
+        with it on, so the status record and descriptors tell which setting a decode ran with."""
+        k, e = a + 24, 108 * al
+        code = build_code(k, e)
+        for esn0 in ET_SENSITIVE_ESN0:
+            for _ in range(ET_SENSITIVE_TRIES):
+                cces = self.dci(a, rntis[tx], al, esn0)
+                ch = rate_recover(code, [v for cce in cces for v in cce])
+                runs = {et: decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(rntis), valid, et, mstop,
+                                             BUILD["fast"]), record_events=False) for et in (False, True)}
+                if runs[True].early and any(m.rnti_idx == tx for m in runs[False].matches):
+                    return cces
+        raise RuntimeError(f"no DCI with A = {a}, AL{al} found that only early termination ends")
 
     def fill(self, addrs, dcis=()):
         """Stream noise on every address, with the CCEs of each (first address, a, rnti, al) DCI."""
@@ -226,10 +289,11 @@ class Case:
     def check(self, measure=False):
         results = self.model.finish()
         walked = [r for r in results if r.mode != LOST]
-        cut = any(r.mode == CUT for r in results)
+        cut = any(r.mode == CUT or r.et_old is not None for r in results)
         desc_total = -1 if cut else self.model.desc_ring.wr
         # A cut check also gives the model's own descriptor count, which assumes every
-        # cut job dropped, so that later checks can be shifted by what was really written
+        # cut job dropped (or, where ET_ENABLE changed, every job on the old value), so
+        # that later checks can be shifted by what was really written
         self.lines.append(f"CHECK {len(results)} {self.model.stat_ring.wr:x} "
                           f"{desc_total if desc_total < 0 else format(desc_total, 'x')} {int(measure)}"
                           + (f" {self.model.desc_ring.wr:x}" if cut else ""))
@@ -248,10 +312,17 @@ class Case:
                 irq |= 1 << IRQ_OVERRUN
             for job in res.jobs:
                 self.lines.append(f"JOB {job.index} {len(job.descs)}")
+            if res.lost_descs:
+                irq |= 1 << IRQ_RING_OVERFLOW
+                self.lines.append(f"LOSTDESC {res.lost_descs}")
+            if res.et_old is not None:
+                self.lines.append(f"ETSWITCH {res.et_old}")
             for desc in res.descs:
                 if not desc.written:
                     irq |= 1 << IRQ_RING_OVERFLOW
-                self.lines.append(f"DESC {desc.job} {int(desc.written)} " + " ".join(hex128(b) for b in desc.beats))
+                written = 2 if desc.maybe_lost else int(desc.written)
+                setting = "" if desc.et is None else f" E{desc.et}"
+                self.lines.append(f"DESC {desc.job} {written} " + " ".join(hex128(b) for b in desc.beats) + setting)
             for rec in res.records:
                 if not rec.written:
                     irq |= 1 << IRQ_RING_OVERFLOW
@@ -687,13 +758,13 @@ def case_reset():
     case.table(table)
     case.fill(used_addrs(table, cfg), dcis_for(table, cfg, sizes, every=2))
     case.strobe()
-    case.idle(900)
+
+    # reset while slot 1 decodes, once its first descriptor burst is part-way out
     for addr in used_addrs(table, cfg)[:6]:
         case.cce(addr, case.noise())
-    case.idle(20)
     first = cfg[0][3]
     dci = case.dci(40, cfg[0][0][0], 4)
-    case.reset(first, dci[0])
+    case.reset(first, dci[0], when="BURST")
     for reg, value in (("ID", 0x484E0100), ("BUILD", build_value()), ("CTRL", 2), ("SLOT_COUNT", 0),
                        ("DESC_WR_IDX", 0), ("STAT_WR_IDX", 0), ("TABLE_COUNT", 0), ("ERR_STROBE", 0),
                        ("ERR_FRAMING", 0), ("IRQ_PENDING", 0), ("STATUS", 0), ("MARGIN_THRESH", 0),
@@ -708,6 +779,30 @@ def case_reset():
     for i in range(1, 4):
         case.cce(first + i, dci[i])
     case.fill([a for a in used_addrs(table, cfg) if a not in range(first, first + 4)])
+    case.strobe()
+    case.check()
+    case.r("SLOT_COUNT", 1)
+
+    # reset while slot 2 decodes, in the middle of a stream packet and of an APB write
+    table = slot_table(8)
+    case.table(table)
+    case.fill(used_addrs(table, cfg), dcis_for(table, cfg, sizes, every=3))
+    case.strobe()
+    case.idle(600)
+    for addr in used_addrs(table, cfg)[:4]:
+        case.cce(addr, case.noise())
+    second = cfg[1][3]
+    dci = case.dci(60, cfg[1][0][1], 2)
+    case.reset(second, dci[0], when="PACKET", tail=True, hold=("MARGIN_THRESH", 3))
+    case.sync()
+    for reg, value in (("MARGIN_THRESH", 3), ("ERR_FRAMING", 1), ("IRQ_PENDING", 1 << IRQ_STREAM_ERROR),
+                       ("SLOT_COUNT", 0), ("ERR_STROBE", 0), ("STAT_WR_IDX", 0)):
+        case.r(reg, value)
+    base_setup(case, cfg)
+    table = [entry_word(0, AL_CODE[2], 1, 0b0010)] + slot_table(6)[1:]
+    case.table(table)
+    case.cce(second + 1, dci[1])
+    case.fill([a for a in used_addrs(table, cfg) if a not in (second, second + 1)])
     case.strobe()
     case.check()
     case.r("SLOT_COUNT", 1)
@@ -728,6 +823,121 @@ def case_throughput():
     case.fill(range(256), dcis_for(entries, cfg, sizes, every=1))
     case.strobe()
     case.check(measure=True)
+    return case
+
+
+def case_lost_desc():
+    case = Case("lost_desc", 119)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = four_carriers(case, sizes)
+    base_setup(case, cfg, desc_log=2)
+
+    # twelve detected jobs meet a ring of four, one entry has a second size and one merges
+    table = slot_table(12)
+    dcis = dcis_for(table, cfg, sizes, every=1)
+    table[1] |= 0b0001 << 16
+    table.append(table[0] & ~(3 << 24) | (3 << 24))
+    case.table(table)
+    case.fill(used_addrs(table, cfg), dcis)
+    case.strobe()
+    case.check()
+    case.r("ERR_DESC_OVF", 8)
+
+    # exactly a ring's worth, so nothing is lost
+    table = slot_table(8)
+    case.table(table)
+    case.fill(used_addrs(table, cfg), dcis_for(table, cfg, sizes, every=2))
+    case.strobe()
+    case.check()
+    case.r("ERR_DESC_OVF", 8)
+    return case
+
+
+def case_framing():
+    case = Case("framing", 121)
+    case.bus(aw=10, w=10, b=4, gap=0, apb=3)
+    sizes = [40, 60, 24, 100]
+    rntis = case.random_rntis()
+    base_setup(case, {0: (rntis, 0xFF, sizes, 0, 64)})
+    al1 = [4, 5, 6, 7, 8, 9, 10, 12, 13, 14, 16, 17, 18, 20]
+    entries = [entry_word(0, AL_CODE[4], 0, 0b0001)] + [entry_word(a, AL_CODE[1], 0, 0b0001) for a in al1]
+    entries.append(entry_word(4, AL_CODE[2], 0, 0b0001))
+    case.table(entries)
+
+    good = {a: case.dci(40, rntis[a % 8], 1)[0] for a in al1}
+    for i, llrs in enumerate(case.dci(40, rntis[0], 4)):
+        case.cce(i, llrs)
+    # a good copy first where a later bad packet must leave it alone, or must clear it
+    for addr in (9, 13, 17, 20):
+        case.cce(addr, good[addr])
+    # TLAST on beat 2, and a one-beat packet, each followed at once by a good packet
+    case.bad_cce(4, case.noise(), "SHORT", 2)
+    case.cce(5, good[5])
+    case.bad_cce(6, case.noise(), "SHORT", 0)
+    case.cce(7, good[7])
+    # no TLAST on beat 6: the whole next packet is dropped
+    case.bad_cce(8, case.noise(), "NOLAST")
+    case.dropped_cce(9, case.noise())
+    case.cce(10, good[10])
+    # TUSER changes on beat 3 and on the TLAST beat, to addresses that hold good packets
+    case.bad_cce(12, case.noise(), "TUSER", 3, 13)
+    case.cce(14, good[14])
+    case.bad_cce(16, case.noise(), "TUSER", 6, 17)
+    case.cce(18, good[18])
+    # a bad packet for an address that was good clears it
+    case.bad_cce(20, good[20], "SHORT", 5)
+    case.sync()
+    case.r("ERR_FRAMING", 6)
+    case.strobe()
+    case.check()
+
+    # the next slot sees the same addresses well framed, with stream gaps
+    case.bus(aw=10, w=10, b=4, gap=30, apb=3)
+    case.fill(range(0, 24), [(0, 40, rntis[1], 4)] + [(a, 40, rntis[(a + 3) % 8], 1) for a in al1])
+    case.strobe()
+    case.check()
+    case.r("ERR_FRAMING", 6)
+    return case
+
+
+def case_et_switch():
+    case = Case("et_switch", 120)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    sizes = [40, 60, 24, 100]
+    cfg = four_carriers(case, sizes)
+    case.rings()
+    for c, setting in cfg.items():
+        case.carrier(c, *setting)
+    case.start(et=False, mstop=ET_SWITCH_MSTOP)
+    table = slot_table(16)
+
+    def slot_data():
+        data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+        for n, word in enumerate(table):
+            if n % 4 == 3:
+                continue
+            first, c, mask = word & 0xFF, (word >> 12) & 3, (word >> 16) & 0xF
+            cces = case.et_sensitive_dci(sizes[mask.bit_length() - 1], cfg[c][0], cfg[c][1], n % 8, 4,
+                                         ET_SWITCH_MSTOP)
+            for i, llrs in enumerate(cces):
+                data[cfg[c][3] + first + i] = llrs
+        for addr in sorted(data, key=lambda _: case.rng.random()):
+            case.cce(addr, data[addr])
+        case.sync()
+
+    # early termination turned on, then off, while a slot decodes; the slots strobed after
+    # each write decode with the new value only
+    case.table(table)
+    for et in (True, False):
+        slot_data()
+        case.strobe()
+        case.idle(ET_SWITCH_DELAY)
+        case.w("CTRL", value=1 | int(et) << 1)
+        case.check()
+        slot_data()
+        case.strobe()
+        case.check()
     return case
 
 
@@ -791,8 +1001,18 @@ def random_case(seed):
 CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set_prio, case_equal_sizes,
                   case_overlap, case_all_rntis, case_invalid, case_strobe_pending, case_close_strobes,
                   case_stall_queue, case_straddle, case_commit_strobe, case_empty_table, case_full_ring,
-                  case_bus_error, case_reset, case_throughput]
+                  case_bus_error, case_reset, case_throughput, case_lost_desc, case_framing, case_et_switch]
 RANDOM_SEEDS = (1, 2, 3)
+
+# Cases written for each build when no names are given
+BUILD_CASES = {
+    "default": None,
+    "no_fast": ["carriers", "al_levels", "rm_boundary", "same_set_prio", "equal_sizes", "overlap", "all_rntis",
+                "invalid", "strobe_pending", "close_strobes", "stall_queue", "straddle", "commit_strobe",
+                "empty_table", "full_ring", "bus_error", "reset", "throughput", "random1", "random2", "random3"],
+    "one_engine": ["throughput", "strobe_pending", "reset", "random1"],
+    "no_et": ["throughput", "strobe_pending", "et_switch", "random1"],
+}
 
 
 def all_cases():
@@ -808,12 +1028,14 @@ def main():
     parser.add_argument("--build", choices=sorted(BUILDS), default="default")
     parser.add_argument("--out", default=str(CASES), help="folder for the case files")
     args = parser.parse_args()
+    BUILD["name"] = args.build
     BUILD["engines"], BUILD["fast"], BUILD["early"] = BUILDS[args.build]
+    names = args.names or BUILD_CASES[args.build]
     folder = pathlib.Path(args.out)
     folder.mkdir(parents=True, exist_ok=True)
     for make in all_cases():
         case = make()
-        if args.names and case.name not in args.names:
+        if names and case.name not in names:
             continue
         path = case.write(folder)
         print(f"{path}: {len(case.lines)} lines")

@@ -92,6 +92,8 @@ class Desc:
     job: int
     beats: tuple
     written: bool = True
+    maybe_lost: bool = False      # written unless it is among the ones lost at a full ring
+    et: int = None                # ET_ENABLE the decode ran with, where a write met the slot
 
 
 @dataclass
@@ -111,6 +113,8 @@ class SlotResult:
     descs: list
     records: list
     counters: tuple
+    lost_descs: int = 0
+    et_old: int = None
 
 
 @dataclass
@@ -121,6 +125,7 @@ class Slot:
     cces: dict
     ctrl: dict
     mode: str = WALKED
+    et_options: tuple = None
 
 
 def stat_record(slot, entry, outcome, not_walked=0):
@@ -174,15 +179,23 @@ class TopModel:
         bank = self.shadow
         if name == "CTRL":
             self.enable = bool(value & 1)
-            self.et_enable = bool(value & 2)
+            et = bool(value & 2)
+            # A decode runs with the ET_ENABLE seen at its start, and which decodes of an
+            # unfinished slot started before the write is not known here
+            for slot in self.unfinished:
+                if slot.mode == WALKED and et != slot.ctrl["et"]:
+                    slot.et_options = (slot.ctrl["et"], et)
+            self.et_enable = et
         elif name == "COMMIT":
             if value & 1:
                 self.pending = True
         elif name == "TABLE_COUNT":
             bank.count = min(value & 0x7F, TABLE_DEPTH)
         elif name == "MARGIN_THRESH":
+            assert not self.unfinished, "no model of MARGIN_THRESH written while a slot is pending"
             self.margin = value & 0xFFF
         elif name == "MSTOP_THRESH":
+            assert not self.unfinished, "no model of MSTOP_THRESH written while a slot is pending"
             self.mstop = value & 0xFFFF
         elif name == "IRQ_ENABLE":
             self.irq_enable = value & 0x3F
@@ -313,47 +326,73 @@ class TopModel:
         store = [slot.cces.get(addr, [0] * CCE_LLRS) for addr in range(STORE_CCES)]
         walked = sched.walk(table, valid)
 
+        # One decode per job, or one per ET_ENABLE value where a CTRL write met the slot
+        settings = slot.et_options if slot.et_options is not None else (slot.ctrl["et"],)
+        switched = len(settings) > 1
+        assert not (cut and switched), "no model of ET_ENABLE written while a cut slot decodes"
         results = {}
-        for job in walked.jobs:
-            decoded = sched.decode_job(job, table, store, et_enable=self.early_build and slot.ctrl["et"],
-                                       mstop_thresh=slot.ctrl["mstop"], fast=self.fast)
-            results[job.index] = sched.job_result(decoded, slot.ctrl["margin"])
+        for et in settings:
+            results[et] = {}
+            for job in walked.jobs:
+                decoded = sched.decode_job(job, table, store, et_enable=self.early_build and et,
+                                           mstop_thresh=slot.ctrl["mstop"], fast=self.fast)
+                results[et][job.index] = sched.job_result(decoded, slot.ctrl["margin"])
+        first = results[settings[0]]
 
-        jobs, descs, lost = [], [], set()
+        jobs, descs = [], []
         for job in walked.jobs:
-            beats = [tuple(d.beats()) for d in sched.descriptors(slot.number, job, results[job.index],
-                                                                 early_build=self.early_build,
-                                                                 et_enabled=slot.ctrl["et"])]
-            jobs.append(Job(job.index, job.carrier, job.first_cce, job.al, job.a, job.entry, job.prio,
-                            sched.job_outcome(results[job.index]), beats))
-            for b in beats:
-                desc = Desc(job.index, b)
-                if not cut:
-                    desc.written = self.desc_ring.take()
-                    if not desc.written:
-                        self.errors["desc_ovf"] += 1
-                        lost.add(job.index)
-                descs.append(desc)
+            for et in settings:
+                beats = [tuple(d.beats()) for d in sched.descriptors(slot.number, job, results[et][job.index],
+                                                                     early_build=self.early_build,
+                                                                     et_enabled=et)]
+                for b in beats:
+                    descs.append(Desc(job.index, b, et=int(et) if switched else None))
+                if et == settings[0]:
+                    jobs.append(Job(job.index, job.carrier, job.first_cce, job.al, job.a, job.entry, job.prio,
+                                    sched.job_outcome(first[job.index]), beats))
+
+        # Descriptors reach the writer in the order the engines finish, which the specification
+        # leaves open, so at a full ring only the number lost is known and each one may be lost
+        room = max(0, (1 << self.desc_ring.size_log) - u16(self.desc_ring.wr - self.desc_ring.rd))
+        lost_descs = 0
         if cut:
-            room = (1 << self.desc_ring.size_log) - u16(self.desc_ring.wr - self.desc_ring.rd)
             assert len(descs) <= room, "a cut slot must not be able to fill the descriptor ring"
+        elif switched:
+            counts = [sum(1 for d in descs if d.et == int(et)) for et in settings]
+            assert max(counts) <= room, "a slot that meets an ET_ENABLE write must not fill the descriptor ring"
+            self.desc_ring.wr = u16(self.desc_ring.wr + counts[0])
+        elif len(descs) > room:
+            lost_descs = len(descs) - room
+            for desc in descs:
+                desc.maybe_lost = True
+            self.desc_ring.wr = u16(self.desc_ring.wr + room)
+            self.errors["desc_ovf"] += lost_descs
+        else:
+            self.desc_ring.wr = u16(self.desc_ring.wr + len(descs))
 
-        base = sched.entry_records(table, walked, results, lost_jobs=frozenset(lost))
+        base = sched.entry_records(table, walked, first)
         records = []
         for e, rec in enumerate(base):
             state = walked.entries[e]
             names = sorted(set(state.jobs.values()))
-            if not cut:
-                alts = [("C", 0, rec.value())]
-            else:
+            if cut:
                 alts = []
                 for drop_mask in range(1 << len(names)):
-                    partial = dict(results)
+                    partial = dict(first)
                     for i, j in enumerate(names):
                         if (drop_mask >> i) & 1:
                             partial[j] = None
                     alts.append(("C", drop_mask, sched.entry_records(table, walked, partial)[e].value()))
                 alts.append(("N", 0, sched.not_walked_records(slot.number, e + 1)[e].value()))
+            elif switched:
+                alts = []
+                for et_mask in range(1 << len(names)):
+                    mixed = dict(first)
+                    for i, j in enumerate(names):
+                        mixed[j] = results[bool((et_mask >> i) & 1)][j]
+                    alts.append(("E", et_mask, sched.entry_records(table, walked, mixed)[e].value()))
+            else:
+                alts = [("C", 0, rec.value())]
             out = Record(e, names, alts)
             out.written = self.stat_ring.take()
             if not out.written:
@@ -363,11 +402,14 @@ class TopModel:
 
         if cut:
             counters = (slot.number, -1, -2, -1, -1, -1, -1, -1)
+        elif switched:
+            counters = (slot.number, -1, walked.merged, -1, -1, -1, -1, -1)
         else:
-            c = sched.slot_counters(base, results, walked.merged)
+            c = sched.slot_counters(base, first, walked.merged)
             counters = (slot.number, c["jobs"], c["merged"], c["detected"], c["early"], c["dropped"],
                         c["invalid"], c["missing"])
-        return SlotResult(slot.number, slot.count, slot.mode, jobs, descs, records, counters)
+        return SlotResult(slot.number, slot.count, slot.mode, jobs, descs, records, counters, lost_descs,
+                          int(slot.ctrl["et"]) if switched else None)
 
     def consume(self):
         """Software has read both rings up to their write indices."""

@@ -238,6 +238,7 @@ module tb_top
   int                    injected_total;
   int                    injected_since_clear;
   bit                    mem_flush;
+  int                    w_open;
 
   function automatic bit bus_idle();
     return aw_queue.size() == 0 && w_queue.size() == 0 && b_queue.size() == 0 && outstanding == 0;
@@ -250,6 +251,7 @@ module tb_top
     m_axi_bresp   = 2'b00;
     m_axi_bid     = '0;
     outstanding   = 0;
+    w_open        = 0;
     forever begin
       @(posedge clk);
       if (mem_flush) begin
@@ -257,6 +259,7 @@ module tb_top
         w_queue.delete();
         b_queue.delete();
         outstanding = 0;
+        w_open = 0;
         m_axi_bvalid  <= 1'b0;
         m_axi_awready <= 1'b0;
         m_axi_wready  <= 1'b0;
@@ -273,6 +276,7 @@ module tb_top
       end
       if (m_axi_wvalid && m_axi_wready) begin
         w_queue.push_back('{data: m_axi_wdata, last: m_axi_wlast});
+        w_open = m_axi_wlast ? 0 : w_open + 1;
       end
       if (m_axi_bvalid && m_axi_bready) begin
         void'(b_queue.pop_front());
@@ -340,6 +344,22 @@ module tb_top
     return data;
   endfunction
 
+  function automatic int packet_beats(packet_t packet);
+    return packet.kind == PacketShort ? packet.beats + 1 : CceBeats;
+  endfunction
+
+  function automatic logic [CceW-1:0] beat_user(packet_t packet, int beat);
+    return packet.kind == PacketTuser && beat >= packet.beats ? packet.addr2 : packet.addr;
+  endfunction
+
+  function automatic logic beat_last(packet_t packet, int beat);
+    case (packet.kind)
+      PacketShort:  return beat == packet.beats;
+      PacketNoLast: return 1'b0;
+      default:      return beat == CceBeats - 1;
+    endcase
+  endfunction
+
   function automatic bit stream_empty();
     return packets.size() == 0 && !s_axis_tvalid;
   endfunction
@@ -360,7 +380,7 @@ module tb_top
 
       if (s_axis_tvalid && s_axis_tready) begin
         beat_index++;
-        if (beat_index == CceBeats) begin
+        if (beat_index == packet_beats(packets[0])) begin
           void'(packets.pop_front());
           beat_index = 0;
         end else if (packets.size() != 0 && packets[0].kind == PacketMid && beat_index == packets[0].beats) begin
@@ -394,8 +414,8 @@ module tb_top
       end else begin
         s_axis_tvalid <= 1'b1;
         s_axis_tdata  <= beat_data(packets[0], beat_index);
-        s_axis_tuser  <= packets[0].addr;
-        s_axis_tlast  <= beat_index == CceBeats - 1;
+        s_axis_tuser  <= beat_user(packets[0], beat_index);
+        s_axis_tlast  <= beat_last(packets[0], beat_index);
       end
     end
   end
@@ -418,7 +438,8 @@ module tb_top
     string               name;
   } apb_req_t;
 
-  apb_req_t        apb_queue   [$];
+  apb_req_t        apb_queue        [$];
+  longint          ctrl_write_cycle;
   apb_req_t        apb_current;
   int              apb_state;
   int              apb_wait;
@@ -452,6 +473,9 @@ module tb_top
         end
         if (apb_current.with_strobe) begin
           slot_strobe <= 1'b0;
+        end
+        if (apb_current.write && apb_current.name == "CTRL") begin
+          ctrl_write_cycle = cycle;
         end
         apb_done++;
         apb_state = 0;
@@ -625,6 +649,12 @@ module tb_top
   // Descriptors written by cut slots beyond the model's count
   int desc_shift = 0;
 
+  // A ring word that was in memory before the last CTRL write took effect
+  function automatic bit landed_before(logic [AxiAddrW-1:0] addr);
+    longint word = longint'(addr >> 4);
+    return mem_cycle.exists(word) && mem_cycle[word] + 2 <= ctrl_write_cycle;
+  endfunction
+
   task automatic run_check(check_t chk);
     logic      [31:0] value;
     logic      [31:0] pending;
@@ -686,8 +716,9 @@ module tb_top
         beat3 = mem_word(addr + AxiAddrW'(48));
         if (int'(beat3[15:0]) > largest) largest = int'(beat3[15:0]);
       end
-      $display("measure: slot %0d, strobe to last status record %0d cycles (target 41600)",
-               chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle);
+      $display("measure: slot %0d, strobe to last status record %0d cycles%s",
+               chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle,
+               NumEngines == 2 && FastNodes ? " (target 41600)" : " (no target for this build)");
       $display("measure: largest decode cycles %0d over %0d descriptors (target 800)", largest,
                int'(desc_wr - desc_rd));
     end
@@ -720,6 +751,9 @@ module tb_top
             beat[2] !== exp.beat[2] || (beat[3] & Beat3Mask) !== (exp.beat[3] & Beat3Mask))
           continue;
         job = slot.find_job(exp.job);
+        if (exp.setting >= 0 && job.claim >= 0 && job.claim != exp.setting) begin
+          $fatal(1, "slot %0d job %0d: descriptors claim both ET_ENABLE values", number, exp.job);
+        end
         if (job.next_desc != exp.order) begin
           $fatal(1, "slot %0d job %0d: descriptors not in RNTI index order", number, exp.job);
         end
@@ -728,6 +762,8 @@ module tb_top
         end
         job.state = JobCompleted;
         job.next_desc++;
+        if (exp.setting >= 0) job.claim = exp.setting;
+        if (landed_before(addr + AxiAddrW'(48))) job.landed_before = 1'b1;
         slot.bind_job(job, int'(beat[0][117:112]));
         exp.used = 1'b1;
         found = 1'b1;
@@ -771,14 +807,18 @@ module tb_top
           seen = mem_word(addr);
           hit = -1;
           foreach (rec.words[a]) begin
-            if (seen === rec.words[a]) begin
-              hit = a;
-              break;
-            end
+            logic [127:0] want = rec.words[a];
+            // which jobs lost a descriptor follows from the ring itself
+            if (slot.lost_descs != 0) want[28] = slot.record_lost(rec);
+            if (seen !== want) continue;
+            if (rec.kinds[a] == "E" && !slot.claims_fit(rec, rec.masks[a])) continue;
+            hit = a;
+            break;
           end
           if (hit < 0) begin
             foreach (rec.words[a])
             $display("  allowed %s %h: %h", rec.kinds[a], rec.masks[a], rec.words[a]);
+            if (slot.lost_descs != 0) $display("  with lost_desc %0b", slot.record_lost(rec));
             $fatal(1, "slot %0d entry %0d: status record %h not allowed", slot.number, rec.entry,
                    seen);
           end
@@ -790,13 +830,17 @@ module tb_top
                      rec.entry);
             end
             foreach (rec.jobs[k]) begin
-              job_exp_t   job = slot.find_job(rec.jobs[k]);
-              job_state_e state = rec.masks[hit][k] ? JobDropped : JobCompleted;
+              job_exp_t job = slot.find_job(rec.jobs[k]);
+              job_state_e state = rec.kinds[hit] == "C" && rec.masks[hit][k] ? JobDropped : JobCompleted;
               if (job.state != JobUnknown && job.state != state) begin
                 $fatal(1, "slot %0d entry %0d: job %0d seen both completed and dropped",
                        slot.number, rec.entry, rec.jobs[k]);
               end
               job.state = state;
+              if (rec.kinds[hit] == "E") begin
+                job.claim = int'(rec.masks[hit][k]);
+                if (landed_before(addr)) job.landed_before = 1'b1;
+              end
             end
           end
           slot.count_record(seen);
@@ -810,16 +854,41 @@ module tb_top
       end
     end
 
-    // every completed job wrote all its descriptors
+    // every completed job wrote all its descriptors, but for those lost at a full ring
     foreach (chk.slots[s]) begin
+      int lost_total = 0;
       slot = chk.slots[s];
       foreach (slot.jobs[k]) begin
         job_exp_t job = slot.jobs[k];
-        if (job.state != JobDropped && job.next_desc != job.written_descs &&
-            (job.state == JobCompleted || slot.mode == "W")) begin
-          $fatal(1, "slot %0d job %0d: %0d of %0d descriptors written", slot.number, job.id,
-                 job.next_desc, job.written_descs);
+        int       want = job.written_descs;
+        int       lost = slot.lost_of(job.id);
+        if (slot.et_old >= 0) begin
+          // a job that met the ET_ENABLE write ran with one value, the old one if any of
+          // its results was in memory before the write
+          if (job.claim >= 0) begin
+            want = job.written_by[job.claim];
+          end else if (job.written_by[0] == 0 || job.written_by[1] == 0) begin
+            want = 0;
+          end else begin
+            $fatal(1, "slot %0d job %0d: no descriptor, though it has one under either value",
+                   slot.number, job.id);
+          end
+          if (job.landed_before && job.claim >= 0 && job.claim != slot.et_old) begin
+            $fatal(1,
+                   "slot %0d job %0d: in memory before the CTRL write, but ran with ET_ENABLE %0d",
+                   slot.number, job.id, job.claim);
+          end
         end
+        if (job.state != JobDropped && job.next_desc + lost != want &&
+            (job.state == JobCompleted || slot.mode == "W")) begin
+          $fatal(1, "slot %0d job %0d: %0d of %0d descriptors written, %0d lost", slot.number,
+                 job.id, job.next_desc, want, lost);
+        end
+        lost_total += lost;
+      end
+      if (lost_total != slot.lost_descs) begin
+        $fatal(1, "slot %0d: %0d descriptors missing from the ring, %0d lost at the full ring",
+               slot.number, lost_total, slot.lost_descs);
       end
     end
 
@@ -908,18 +977,53 @@ module tb_top
   // Reset
   // ------------------------------------------------------------------
 
-  task automatic do_reset(packet_t first);
+  task automatic do_reset(packet_t first, string when, bit tail, string hold_reg,
+                          logic [31:0] hold_value);
     logic [31:0] value;
     bit          err;
-    #2;
+    bit          hold = hold_reg != "-";
+
+    // the point to reset at
+    case (when)
+      "NOW":   #2;
+      "BURST": begin
+        do begin
+          @(posedge clk);
+          #1;
+        end while (w_open == 0);
+      end
+      "PACKET": begin
+        do begin
+          @(posedge clk);
+          #1;
+        end while (packets.size() == 0 || beat_index != 2);
+        stream_paused = 1'b1;
+      end
+      default: $fatal(1, "RESET at %s: unknown point", when);
+    endcase
+    if (hold) begin
+      apb_post(hold_reg, offset_of(hold_reg, 0, 0), hold_value, 1'b0);
+      do begin
+        @(posedge clk);
+        #1;
+      end while (apb_state != 2);
+    end
+    if (tail && beat_index == 0) begin
+      $fatal(1, "RESET at %s: no packet part-way in", when);
+    end
+
     rst_n = 1'b0;
-    stream_flush = 1'b1;
     mem_flush = 1'b1;
-    packets.delete();
-    stream_paused = 1'b0;
-    apb_flush = 1'b1;
+    apb_flush = !hold;
     apb_queue.delete();
     slot_strobe <= 1'b0;
+    if (tail) begin
+      while (packets.size() > 1) void'(packets.pop_back());
+    end else begin
+      stream_flush = 1'b1;
+      packets.delete();
+    end
+    stream_paused = 1'b0;
     repeat (4) @(posedge clk);
     mem.delete();
     mem_cycle.delete();
@@ -936,7 +1040,8 @@ module tb_top
     #2;
     rst_n = 1'b1;
 
-    // APB read held across the release, strobe in the first cycle out of reset
+    // APB read queued at the release (behind a held write), strobe in the first cycle out of
+    // reset; the port checks hold TREADY and PREADY low in that cycle
     fork
       begin
         apb_access(1'b0, offset_of("ID", 0, 0), 32'h0, value, err);
@@ -1004,6 +1109,7 @@ module tb_top
     irq_enable           = '0;
     max_decode_cycles    = 0;
     last_strobe_cycle    = 0;
+    ctrl_write_cycle     = 0;
 
     trace                = $test$plusargs("trace");
     if (!$value$plusargs("case=%s", path)) begin
@@ -1031,7 +1137,7 @@ module tb_top
       script_line = line_no;
       script_command = kw;
       if (trace) $display("[%0d] line %0d: %s", cycle, line_no, kw);
-      if (kw != "W" && kw != "CCE" && kw != "BUS") apb_drain();
+      if (kw != "W" && kw != "CCE" && kw != "CCEBAD" && kw != "BUS") apb_drain();
       case (kw)
         "CASE": $display("case %s", toks[1]);
         "BUS": begin
@@ -1057,6 +1163,20 @@ module tb_top
           checks++;
         end
         "CCE": packets.push_back(make_packet(toks[1].atohex(), toks[2], PacketPlain, 0));
+        "CCEBAD": begin
+          packet_kind_e kind;
+          case (toks[2])
+            "SHORT":  kind = PacketShort;
+            "NOLAST": kind = PacketNoLast;
+            "TUSER":  kind = PacketTuser;
+            default:  $fatal(1, "line %0d: bad packet kind %s", line_no, toks[2]);
+          endcase
+          if (kind == PacketShort && toks[3].atoi() >= CceBeats - 1) begin
+            $fatal(1, "line %0d: a short packet ends before beat %0d", line_no, CceBeats - 1);
+          end
+          packets.push_back(make_packet(
+                            toks[1].atohex(), toks[5], kind, toks[3].atoi(), toks[4].atohex()));
+        end
         "CCEX": begin
           packet_kind_e kind;
           kind = toks[2] == "MID" ? PacketMid : PacketLast;
@@ -1088,7 +1208,14 @@ module tb_top
         end
         "AWHOLD": aw_hold = toks[1].atoi() != 0;
         "SLVERR": slverr_left += toks[1].atoi();
-        "RESET": do_reset(make_packet(toks[1].atohex(), toks[2], PacketPlain, 0));
+        "RESET": begin
+          if (toks.size() > 3) begin
+            do_reset(make_packet(toks[1].atohex(), toks[2], PacketPlain, 0), toks[3],
+                     toks[4].atoi() != 0, toks[5], toks[6].atohex());
+          end else begin
+            do_reset(make_packet(toks[1].atohex(), toks[2], PacketPlain, 0), "NOW", 1'b0, "-", '0);
+          end
+        end
         "CHECK": begin
           chk = read_check(fd, toks, line_no);
           run_check(chk);

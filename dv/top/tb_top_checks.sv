@@ -66,6 +66,12 @@ module tb_top_checks
         irq_i
     );
 
+  // The first cycle after reset takes no beat and completes no APB access
+  a_settle_quiet :
+  assert property (@(posedge clk_i) disable iff (!armed_q || in_reset_i)
+    settling_i |-> !(s_axis_tready_i || apb_pready_i))
+  else $error("first cycle after reset: tready %b pready %b", s_axis_tready_i, apb_pready_i);
+
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (in_reset_i) !$isunknown(
       {s_axis_tready_i, apb_pready_i, m_axi_awvalid_i, m_axi_wvalid_i, m_axi_bready_i, irq_i}

@@ -5,7 +5,10 @@ package tb_top_pkg;
   typedef enum int {
     PacketPlain,
     PacketMid,
-    PacketLast
+    PacketLast,
+    PacketShort,
+    PacketNoLast,
+    PacketTuser
   } packet_kind_e;
 
   typedef struct {
@@ -13,6 +16,7 @@ package tb_top_pkg;
     logic [CceLlrs-1:0][LlrInW-1:0] llr;
     packet_kind_e                   kind;
     int                             beats;
+    logic [CceW-1:0]                addr2;
   } packet_t;
 
   typedef enum int {
@@ -24,17 +28,23 @@ package tb_top_pkg;
   class job_exp_t;
     int         id;
     int         written_descs;
-    job_state_e state          = JobUnknown;
-    int         next_desc      = 0;
-    int         hw             = -1;
+    job_state_e state             = JobUnknown;
+    int         next_desc         = 0;
+    int         hw                = -1;
+    // Slots that met an ET_ENABLE write: descriptors per setting and the setting seen
+    int         written_by    [2] = '{0, 0};
+    int         claim             = -1;
+    bit         landed_before     = 1'b0;
   endclass
 
   class desc_exp_t;
     int           job;
     bit           written;
+    bit           maybe_lost     = 1'b0;
+    int           setting        = -1;
     int           order;
-    logic [127:0] beat    [4];
-    bit           used         = 1'b0;
+    logic [127:0] beat      [4];
+    bit           used           = 1'b0;
   endclass
 
   class rec_exp_t;
@@ -54,6 +64,8 @@ package tb_top_pkg;
     desc_exp_t descs          [$];
     rec_exp_t  recs           [$];
     int        cnt            [8];
+    int        lost_descs          = 0;
+    int        et_old              = -1;
     bit        not_walked_seen     = 1'b0;
     int        seen_outcome   [4]  = '{0, 0, 0, 0};
     int        seen_invalid        = 0;
@@ -96,17 +108,38 @@ package tb_top_pkg;
       foreach (jobs[k]) n += int'(jobs[k].state == JobCompleted);
       return n;
     endfunction
+
+    // Descriptors of a job that the ring lacks, where the slot met a full ring
+    function int lost_of(int id);
+      int n = 0;
+      foreach (descs[d]) n += int'(descs[d].job == id && descs[d].maybe_lost && !descs[d].used);
+      return n;
+    endfunction
+
+    function bit record_lost(rec_exp_t rec);
+      foreach (rec.jobs[k]) if (lost_of(rec.jobs[k]) != 0) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The ET_ENABLE values of an alternative record fit what the job's descriptors claim
+    function bit claims_fit(rec_exp_t rec, logic [15:0] mask);
+      foreach (rec.jobs[k]) begin
+        job_exp_t job = find_job(rec.jobs[k]);
+        if (job.claim >= 0 && job.claim != int'(mask[k])) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
   endclass
 
   class check_t;
-    slot_exp_t        slots    [$];
+    slot_exp_t        slots      [$];
     logic      [15:0] stat_wr;
     int               desc_wr;
     int               desc_model;
     bit               measure;
     int               irq;
     int               irq_care;
-    int               errs     [5];
+    int               errs       [5];
   endclass
 
   // Tokens of one line
@@ -140,7 +173,7 @@ package tb_top_pkg;
   endfunction
 
   function automatic packet_t make_packet(logic [31:0] addr, string llrs, packet_kind_e kind,
-                                          int beats);
+                                          int beats, logic [31:0] addr2 = '0);
     packet_t packet;
     if (llrs.len() != 2 * CceLlrs) $fatal(1, "packet for %0d has %0d hex digits", addr, llrs.len());
     packet.addr = CceW'(addr);
@@ -149,6 +182,7 @@ package tb_top_pkg;
     end
     packet.kind  = kind;
     packet.beats = beats;
+    packet.addr2 = CceW'(addr2);
     return packet;
   endfunction
 
@@ -190,14 +224,27 @@ package tb_top_pkg;
           desc_exp_t desc = new();
           desc.job = toks[1].atoi();
           desc.written = toks[2].atoi() != 0;
+          desc.maybe_lost = toks[2].atoi() == 2;
           for (int b = 0; b < 4; b++) desc.beat[b] = hex128(toks[3+b]);
+          if (toks.size() > 7) begin
+            if (toks[7] != "E0" && toks[7] != "E1")
+              $fatal(1, "line %0d: setting %s", line_no, toks[7]);
+            desc.setting = toks[7] == "E1";
+          end
           if (desc.written) begin
             job_exp_t job = slot.find_job(desc.job);
-            desc.order = job.written_descs;
-            job.written_descs++;
+            if (desc.setting >= 0) begin
+              desc.order = job.written_by[desc.setting];
+              job.written_by[desc.setting]++;
+            end else begin
+              desc.order = job.written_descs;
+              job.written_descs++;
+            end
           end
           slot.descs.push_back(desc);
         end
+        "LOSTDESC": slot.lost_descs = toks[1].atoi();
+        "ETSWITCH": slot.et_old = toks[1].atoi();
         "REC": begin
           int njobs = toks[3].atoi();
           rec = new();
