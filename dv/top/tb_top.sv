@@ -700,6 +700,7 @@ module tb_top
     if (chk.measure) begin
       longint last_write = 0;
       int     largest = 0;
+      string  note;
       for (logic [15:0] idx = stat_rd; idx != stat_wr; idx++) begin
         logic [AxiAddrW-1:0] addr;
         addr = (stat_base & ~AxiAddrW'(15)) + AxiAddrW'((int'(idx) % (1 << stat_size_log)) * StatBytes);
@@ -716,9 +717,10 @@ module tb_top
         beat3 = mem_word(addr + AxiAddrW'(48));
         if (int'(beat3[15:0]) > largest) largest = int'(beat3[15:0]);
       end
+      if (NumEngines == 2 && FastNodes) note = " (target 41600)";
+      else note = " (no target for this build)";
       $display("measure: slot %0d, strobe to last status record %0d cycles%s",
-               chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle,
-               NumEngines == 2 && FastNodes ? " (target 41600)" : " (no target for this build)");
+               chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle, note);
       $display("measure: largest decode cycles %0d over %0d descriptors (target 800)", largest,
                int'(desc_wr - desc_rd));
     end
@@ -982,6 +984,7 @@ module tb_top
     logic [31:0] value;
     bit          err;
     bit          hold = hold_reg != "-";
+    int          saved_gap;
 
     // the point to reset at
     case (when)
@@ -1024,7 +1027,8 @@ module tb_top
       packets.delete();
     end
     stream_paused = 1'b0;
-    repeat (4) @(posedge clk);
+    apb_wait = 0;
+    repeat (2) @(posedge clk);
     mem.delete();
     mem_cycle.delete();
     slverr_left = 0;
@@ -1036,7 +1040,11 @@ module tb_top
     stream_flush = 1'b0;
     mem_flush = 1'b0;
     apb_flush = 1'b0;
+    // the next beat is offered while in reset, so it waits through the first cycle after it
+    saved_gap = gap_pct;
+    gap_pct = 0;
     packets.push_back(first);
+    repeat (2) @(posedge clk);
     #2;
     rst_n = 1'b1;
 
@@ -1049,10 +1057,16 @@ module tb_top
       begin
         do @(posedge clk); while (!sync_q[0]);
         slot_strobe <= 1'b1;
+        #1;
+        if (in_reset || !settling || !s_axis_tvalid || !(apb_psel && apb_penable)) begin
+          $fatal(1, "first cycle after reset: in reset %0b, TVALID %0b, APB access phase %0b",
+                 in_reset, s_axis_tvalid, apb_psel && apb_penable);
+        end
         @(posedge clk);
         slot_strobe <= 1'b0;
       end
     join
+    gap_pct = saved_gap;
     if (err || value !== tb_top_id_value()) begin
       $fatal(1, "ID read across reset: %h, error %0b", value, err);
     end
