@@ -633,6 +633,10 @@ module tb_top
   // Scoreboard
   // ------------------------------------------------------------------
 
+  // Slot and decode budgets of the specification, judged on every measured slot
+  localparam int unsigned SlotCycleLimit = 41_600;
+  localparam int unsigned DecodeCycleLimit = 800;
+
   localparam logic [127:0] Beat0Mask = ~(128'h3F << 112);
   localparam logic [127:0] Beat3Mask = ~128'hFFFF;
 
@@ -700,7 +704,6 @@ module tb_top
     if (chk.measure) begin
       longint last_write = 0;
       int     largest = 0;
-      string  note;
       for (logic [15:0] idx = stat_rd; idx != stat_wr; idx++) begin
         logic [AxiAddrW-1:0] addr;
         addr = (stat_base & ~AxiAddrW'(15)) + AxiAddrW'((int'(idx) % (1 << stat_size_log)) * StatBytes);
@@ -717,12 +720,27 @@ module tb_top
         beat3 = mem_word(addr + AxiAddrW'(48));
         if (int'(beat3[15:0]) > largest) largest = int'(beat3[15:0]);
       end
-      if (NumEngines == 2 && FastNodes) note = " (target 41600)";
-      else note = " (no target for this build)";
-      $display("measure: slot %0d, strobe to last status record %0d cycles%s",
-               chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle, note);
-      $display("measure: largest decode cycles %0d over %0d descriptors (target 800)", largest,
-               int'(desc_wr - desc_rd));
+      // Only the two-engine builds are held to the slot budget. The one-engine build's
+      // figure is reported as measured.
+      if (NumEngines == 2) begin
+        $display("measure: slot %0d, strobe to last status record %0d cycles, limit %0d",
+                 chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle,
+                 SlotCycleLimit);
+      end else begin
+        $display(
+            "measure: slot %0d, strobe to last status record %0d cycles, no limit for %0d engine(s)",
+            chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle, NumEngines);
+      end
+      $display("measure: largest decode cycles %0d over %0d descriptors, limit %0d", largest,
+               int'(desc_wr - desc_rd), DecodeCycleLimit);
+      if (last_write == 0) $fatal(1, "no status record written in the measured slot");
+      if (NumEngines == 2 && last_write - last_strobe_cycle > longint'(SlotCycleLimit)) begin
+        $fatal(1, "slot took %0d cycles from the strobe, over the limit of %0d",
+               last_write - last_strobe_cycle, SlotCycleLimit);
+      end
+      if (largest > int'(DecodeCycleLimit)) begin
+        $fatal(1, "a decode took %0d cycles, over the limit of %0d", largest, DecodeCycleLimit);
+      end
     end
 
     // descriptors in ring order
