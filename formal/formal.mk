@@ -3,8 +3,9 @@
 FORMAL_DIR := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
 
-# proof:task, an empty task for a proof without tasks; the long runs go first
-FORMAL_RUNS := sched:full sched:small sched:live pmsort: sched:tiny pathmem:full ingest: pathmem:small
+# proof:task, an empty task for a proof without tasks. The full-size run goes first, next to the
+# pdr runs, because k-induction runs its base case and its induction step as two processes.
+FORMAL_RUNS := sched:full sched:live pathmem:full ingest: pathmem:small sched:small pmsort: sched:tiny
 
 # One run a core, at most four, because each run must decide within its own time-out
 FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
