@@ -107,7 +107,7 @@ Units
        and counters.
      - Banks, counters
 
-Every RAM sits behind ``hnd_ram_1p`` or ``hnd_ram_1r1w`` and the reset
+The one RAM, the CCE store, sits behind ``hnd_ram_1p`` and the reset
 synchronizer behind ``hnd_rst_sync``. Types, widths, record layouts and register
 offsets come from ``hnd_pkg``.
 
@@ -132,9 +132,35 @@ beats and one done beat. ``hnd_result`` writes a descriptor for every match at
 or above the margin threshold and retires the job once every burst issued before
 its done beat, on either ring, has its write response. A slot end waits the same
 way, so one count of outstanding bursts serves both, at the cost of a retire
-sometimes waiting for a burst of another job. The retire clears the pending
+sometimes waiting for a burst of another job. BREADY is high while any burst
+awaits its response. A response that arrives while a retire or a slot end still
+holds the head of the burst tracker is counted and applied once its burst
+reaches the head. The retire clears the pending
 bits of every entry that names the job, and the status record of the oldest
 entry leaves as soon as it has none left.
+
+The scheduler's own part of a slot is bounded in cycles. We count from the cycle
+in which the slot becomes the oldest slot without a slot end, that is, the cycle
+after the previous slot end, or the cycle after the turn that queues it when no
+slot is outstanding. Take a slot with one entry and S selected sizes, engines
+that retire each job at most N cycles after its dispatch, ``job_ready`` and
+``stat_ready`` low for at most J and M cycles in a row while their valid is high,
+and ``rcv_idle`` low for at most R cycles in a row during a turn. Strobes may come
+in any cycle. Then the slot end is handed over within SlotBound = 19 + R + S + J +
+N + 2M cycles. The terms add up as follows:
+
+* the turn ends with its swap and the walk starts within 3 + R cycles,
+* the last request leaves the walk 4 + S cycles later, and the job table and link
+  stages take 3 more,
+* the bucket pass, the select stage and the output register take 3 more, and the
+  job is dispatched within 2 + J,
+* the job is retired within N,
+* the retire register and the pending bits take 2 cycles, and the record and the
+  slot end take 2 + 2M.
+
+For S = 1, N = 2 and R = J = M = 1 this gives 26 cycles. The scheduler proof
+(``make formal``) shows this bound unbounded in time, with the tables cut to 2
+entries and 2 jobs.
 
 Internal handshakes
 -------------------
@@ -173,7 +199,9 @@ assertions.
        only to a free buffer. ``load_done`` hands the buffer and the job over.
    * - engine to result
      - ``res_valid``, ``res_ready``, ``res`` (``eng_res_t``)
-     - Match beats and one done beat per job, contiguous per engine.
+     - Match beats and one done beat per job, contiguous per engine. Each beat
+       carries the ET_ENABLE value that the engine latched when it started the
+       decode, for the descriptor.
    * - engine to sched
      - ``res_valid``, ``res_job``
      - Lets the scheduler see which jobs have been handed off, for the cut point.
@@ -205,6 +233,10 @@ Inside each engine, ``hnd_scl`` sends ``hnd_crc`` one ordered stream of events
 (``crc_evt_t``). A start, node bits, fork survivor maps and an end are applied
 strictly in order, so the CRC state is exact however far ``hnd_crc`` lags, and
 the engine waits for it only at the end of a decode or when its queue is full.
+The decode controller (``hnd_scl_ctrl``) hands its events to a two-entry queue
+(``hnd_scl_evtq``), which also sends the information bits of the last Rate-1 or
+SPC node in the background, eight to an event, whenever the controller itself
+has nothing to send.
 
 The turn itself is a short sequence. The scheduler raises ``turn_start`` in the
 strobe cycle T, pulses ``abort`` in T+1 at every turn, and pulses ``swap`` once
@@ -220,6 +252,14 @@ We keep one cut point for the abort, the engine-to-result handshake, because a
 result that has been offered may already have descriptors on the bus.
 Everything upstream of it can be dropped without a trace, and the scheduler
 retires those jobs itself through the one retire path.
+
+The ports of ``hnd_top`` are watched by ``hnd_port_checks``, which the top
+instantiates outside synthesis, so its assertions run in every top-level
+testbench. It checks the AXI4-Stream, APB4 and AXI4 rules and the reset
+behaviour that the interface specification gives, down to the PSLVERR of every
+offset and the burst length behind each WLAST. Its checks named ``a_env_`` are
+on the environment (the stream source, the APB master and the AXI4 slave), so a
+failure there points at the testbench.
 
 Memories
 --------
@@ -271,6 +311,13 @@ so one-port macros without a write mask are enough. Keeping the word address as
 stream side. The LLR memory is by far the largest block of flops, about 32,700
 bits per engine, so an engine holds some 47,000 flops and the full default build
 about 100,000.
+
+None of the flop arrays is a one-read, one-write RAM, so none of them maps onto
+a two-port register-file macro. The combine buffer is read through the
+deinterleaver several words at a time, the channel buffers serve two root reads
+and the wide read of a path that borrows every PE in one cycle, the LLR memory
+is read and written by all eight paths at once, and the code descriptor cache is
+compared in parallel and read at two indices.
 
 Cycle budgets
 -------------
@@ -430,6 +477,51 @@ build) and by the top-level ``throughput`` case:
 The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so
 the 30 cycles of set-up in the budget leave about 20 to spare. A code cache hit
 is checked to take at most 4 cycles, and its exact figure is not logged.
+
+Cover points
+------------
+
+The cover points of the test plan are ``HND_COVER`` statements in the unit that
+sees each event, and every name ends in ``_C``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Unit
+     - Points
+     - Event
+   * - ``hnd_result``
+     - ``Al1NotDetected_C`` to ``Al16Dropped_C``, one per aggregation level
+       and outcome
+     - A status record of a walked entry that is valid and has all its CCEs
+       is taken for writing.
+   * - ``hnd_result``
+     - ``DescRingWrap_C``, ``StatRingWrap_C``
+     - A record is issued to ring position 0 after at least one full lap.
+   * - ``hnd_code``
+     - ``ModeRepeat_C``, ``ModePuncture_C``, ``ModeShorten_C``
+     - A job leaves with that rate-matching mode.
+   * - ``hnd_code``
+     - ``CacheHit_C``, ``CacheMiss_C``
+     - A lookup hits or misses the descriptor cache.
+   * - ``hnd_scl_nodeseq``
+     - ``NodeRate0_C``, ``NodeRate1_C``, ``NodeRep_C``, ``NodeSpc_C``,
+       ``NodeSplit_C``
+     - The controller takes a node of that class (fast build only).
+       ``NodeSplit_C`` counts nodes below the root, whose parent was split.
+   * - ``hnd_scl_ctrl``
+     - ``MetricStop_C``, ``AllFailedStop_C``
+     - A decode ends early on the metric stop, or with every path marked
+       failed.
+   * - ``hnd_ingest``
+     - ``BothHalvesHeld_C``
+     - The stream waits while the ingest half is sealed and the decode side
+       still holds the other half.
+   * - ``hnd_csr``
+     - ``IrqSlotDone_C``, ``IrqDescWritten_C``, ``IrqRingOverflow_C``,
+       ``IrqBusError_C``, ``IrqStreamError_C``, ``IrqOverrun_C``
+     - The interrupt cause is set.
 
 Build options
 -------------

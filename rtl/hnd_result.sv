@@ -129,7 +129,6 @@ module hnd_result
   // Burst tracker entry, in issue order
   typedef struct packed {
     track_kind_e kind;
-    logic        is_desc;
     retire_t     retire;
   } track_t;
 
@@ -236,7 +235,7 @@ module hnd_result
     sel_desc.margin     = sel_res.margin;
     sel_desc.path       = sel_res.path;
     sel_desc.cycles     = sel_res.cycles;
-    sel_desc.et_enabled = ctrl_i.et_enable;
+    sel_desc.et_enabled = sel_res.et_enabled;
     sel_desc.payload    = sel_payload;
   end
 
@@ -470,8 +469,7 @@ module hnd_result
     track_push = issue || pass_marker;
     track_in   = '0;
     if (issue) begin
-      track_in.kind    = TrackBurst;
-      track_in.is_desc = head_is_desc;
+      track_in.kind = TrackBurst;
     end else if (cmd_head.kind == CmdRetire) begin
       track_in.kind             = TrackRetire;
       track_in.retire           = retire_t'(cmd_head.data[$bits(retire_t)-1:0]);
@@ -576,12 +574,36 @@ module hnd_result
   // B responses, retires and events
   // ------------------------------------------------------------------
 
-  logic track_is_burst;
+  // A response is taken whenever a burst awaits one, also while a marker holds the
+  // tracker head, and waits in resp_q until its burst reaches the head.
+  logic                   track_is_burst;
+  logic                   burst_done;
+  logic [BurstCountW-1:0] resp_q;
+  logic                   resp_desc;
+  logic                   resp_empty;
+  logic                   resp_full;
+
+  // Ring of each burst that waits for its response, for the written event
+  hnd_fifo #(
+      .Width(1),
+      .Depth(AxiMaxOutstanding)
+  ) u_resp_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (issue),
+      .data_i (head_is_desc),
+      .pop_i  (b_handshake),
+      .head_o (resp_desc),
+      .empty_o(resp_empty),
+      .full_o (resp_full)
+  );
 
   assign track_is_burst = !track_empty && (track_head.kind == TrackBurst);
-  assign m_axi_bready_o = track_is_burst;
-  assign b_handshake    = m_axi_bvalid_i && track_is_burst;
-  assign track_pop      = b_handshake || (!track_empty && !track_is_burst);
+  assign m_axi_bready_o = (bursts_q != '0);
+  assign b_handshake    = m_axi_bvalid_i && m_axi_bready_o;
+  assign burst_done     = track_is_burst && ((resp_q != '0) || b_handshake);
+  assign track_pop      = burst_done || (!track_empty && !track_is_burst);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -590,6 +612,16 @@ module hnd_result
       bursts_q <= bursts_q + 1'b1;
     end else if (b_handshake && !issue) begin
       bursts_q <= bursts_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_q <= '0;
+    end else if (b_handshake && !burst_done) begin
+      resp_q <= resp_q + 1'b1;
+    end else if (burst_done && !b_handshake) begin
+      resp_q <= resp_q - 1'b1;
     end
   end
 
@@ -605,7 +637,7 @@ module hnd_result
     end else begin
       retire_valid_o     <= !track_empty && (track_head.kind == TrackRetire);
       evt_slot_done_o    <= !track_empty && (track_head.kind == TrackSlotEnd);
-      evt_desc_written_o <= b_handshake && track_head.is_desc;
+      evt_desc_written_o <= b_handshake && resp_desc;
       evt_bus_err_o      <= b_handshake && m_axi_bresp_i[1];
       evt_desc_ovf_o     <= drop && head_is_desc;
       evt_stat_ovf_o     <= drop && !head_is_desc;
@@ -617,7 +649,7 @@ module hnd_result
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.mstop_thresh, m_axi_bresp_i[0]};
+  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, ctrl_i.mstop_thresh, m_axi_bresp_i[0]};
 
   // ------------------------------------------------------------------
   // Checks
@@ -638,6 +670,9 @@ module hnd_result
   `HND_ASSERT(a_desc_alloc, desc_alloc_q == desc_wr_q + RingIdxW'(awvalid_q && aw_desc_q))
   `HND_ASSERT(a_stat_alloc, stat_alloc_q == stat_wr_q + RingIdxW'(awvalid_q && !aw_desc_q))
   `HND_ASSERT(a_bursts_max, bursts_q <= BurstCountW'(AxiMaxOutstanding))
+  `HND_ASSERT(a_resp_for_burst, resp_q != '0 |-> !track_empty)
+  `HND_ASSERT(a_resp_fifo_count, resp_empty == (bursts_q == '0))
+  `HND_ASSERT(a_resp_fifo_room, issue |-> !resp_full)
   `HND_ASSERT(a_issue_exclusive, $onehot0({issue, drop, pass_marker}))
 
 `ifndef SYNTHESIS
@@ -716,6 +751,43 @@ module hnd_result
 
   `HND_ASSERT(a_retire_owed, retire_valid_o |-> retire_owed_q[retire_o.job])
   `HND_ASSERT(a_done_once, (done_taken & retire_owed_q) == '0)
+
+  // Test plan cover points: the outcome of a decoded entry at each aggregation level
+  logic record_taken;
+
+  assign record_taken = stat_valid_i && stat_ready_o && (stat_i.kind == StatRecord) &&
+      !stat_i.rec.not_walked && !stat_i.rec.invalid && !stat_i.rec.missing_cce;
+
+  function automatic logic record_is(al_e al, outcome_e outcome);
+    return record_taken && (stat_i.rec.al == al) && (stat_i.rec.outcome == outcome);
+  endfunction
+
+  `HND_COVER(Al1NotDetected_C, record_is(Al1, OutNotDetected))
+  `HND_COVER(Al1Detected_C, record_is(Al1, OutDetected))
+  `HND_COVER(Al1EarlyTerm_C, record_is(Al1, OutEarlyTerm))
+  `HND_COVER(Al1Dropped_C, record_is(Al1, OutDropped))
+  `HND_COVER(Al2NotDetected_C, record_is(Al2, OutNotDetected))
+  `HND_COVER(Al2Detected_C, record_is(Al2, OutDetected))
+  `HND_COVER(Al2EarlyTerm_C, record_is(Al2, OutEarlyTerm))
+  `HND_COVER(Al2Dropped_C, record_is(Al2, OutDropped))
+  `HND_COVER(Al4NotDetected_C, record_is(Al4, OutNotDetected))
+  `HND_COVER(Al4Detected_C, record_is(Al4, OutDetected))
+  `HND_COVER(Al4EarlyTerm_C, record_is(Al4, OutEarlyTerm))
+  `HND_COVER(Al4Dropped_C, record_is(Al4, OutDropped))
+  `HND_COVER(Al8NotDetected_C, record_is(Al8, OutNotDetected))
+  `HND_COVER(Al8Detected_C, record_is(Al8, OutDetected))
+  `HND_COVER(Al8EarlyTerm_C, record_is(Al8, OutEarlyTerm))
+  `HND_COVER(Al8Dropped_C, record_is(Al8, OutDropped))
+  `HND_COVER(Al16NotDetected_C, record_is(Al16, OutNotDetected))
+  `HND_COVER(Al16Detected_C, record_is(Al16, OutDetected))
+  `HND_COVER(Al16EarlyTerm_C, record_is(Al16, OutEarlyTerm))
+  `HND_COVER(Al16Dropped_C, record_is(Al16, OutDropped))
+
+  // A record written at ring position 0 after a full lap
+  `HND_COVER(DescRingWrap_C,
+             issue && head_is_desc && ((desc_alloc_q & desc_mask) == '0) && (desc_alloc_q != '0))
+  `HND_COVER(StatRingWrap_C,
+             issue && !head_is_desc && ((stat_alloc_q & stat_mask) == '0) && (stat_alloc_q != '0))
 `endif
 
 endmodule
