@@ -566,14 +566,14 @@ the slot path alone at full size (``hnd_ingest`` with its six macros,
 one list engine (``hnd_scl`` with its sorter, path memory and CRC unit) with
 N_MAX = 128 and every other parameter as shipped. At 128 the LLR memory shrinks
 to 8 x 127 x 8 bits (N_MAX = 64 leaves the channel buffer's word index without a
-bit, so 128 is the smallest size that builds). The reduced size is set by the define ``HND_NMAX``, which overrides the package
-constant and nothing else. The reduced engine decodes only codes up to N_MAX, so
+bit, so 128 is the smallest size that builds). The reduced size is set by the
+define ``HND_NMAX``, which overrides the package constant and nothing else. The reduced engine decodes only codes up to N_MAX, so
 it is a layout vehicle and not a shipped build.
 
-Note that ``hnd_sched`` alone comes to 75,795 cells after synthesis (``make pnr``,
-at its floorplan). That is past the 40,000 cells the flow takes as one block, and the
-scheduler has no size knob like ``HND_NMAX``, so its layout does not complete
-here.
+Note that ``hnd_sched`` alone comes to 75,795 cells after synthesis and
+``hnd_code`` to 31,904 (``make pnr``, at the floorplan). The scheduler is past the
+40,000 cells the flow takes as one block and has no size knob like ``HND_NMAX``,
+so its layout does not complete here.
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
@@ -588,8 +588,8 @@ whole clock tree, so a unit with many ports and few flops (``hnd_ingest`` takes 
 96-bit stream into one register) needs hold buffers on most of its inputs.
 
 ``make gate`` runs the synthesized top with the PDK's cell models and a model of
-the fakeram macro. Started from unknown state in Icarus, the netlist of the top
-with N_MAX = 128 must hold the six control outputs at 0 in reset and take the
+the fakeram macro. Started from unknown state in Icarus, the netlist of the
+one-engine top with N_MAX = 128 must hold the six control outputs at 0 in reset and take the
 values that the interface specification gives after it (the reset logic does
 not depend on N_MAX). The top-level testbench then runs one case in Verilator
 against the netlist of the full default build, because the cases are written for
