@@ -241,12 +241,26 @@ Early termination
 With early termination built in and enabled, a decode ends as terminated early:
 
 * when every active path is marked failed, checked after each CRC bit; or
-* by the metric stop, when after a normalization the normalization sum exceeds
-  T_job = (MSTOP_THRESH x mean) / 16, where mean = (sum over i of \|ch[i]\|) / N,
-  both divisions rounding down (N is a power of two, so both are shifts).
+* by the metric stop, when after a normalization the normalization sum exceeds the
+  limit of the step that the normalization belongs to.
 
-A decode that ends early reports no match. With early termination off, by build or by
-its control bit, only the final check applies.
+The metric stop follows the growth of the correct path's metric through the code.
+It has a table of sixteen 12-bit entries MSTOP[0] to MSTOP[15], one for each
+sixteenth of the bit positions, and scales them by the job's mean channel magnitude
+mean = (sum over i of \|ch[i]\|) / N. The limit of step j is
+(MSTOP[j] x mean) / 16. Both divisions round down, and both are shifts.
+
+A normalization belongs to the node whose decision caused it: a frozen leaf, the
+fork of a leaf, REP, Rate-1 or SPC node, or the pass of a Rate-0 node. A node that
+covers positions p to p + 2^s - 1 is in step j = (16 x (p + 2^s - 1)) / N, the
+sixteenth that holds its last position. For example, with N = 512 a leaf at
+position 100 and a Rate-0 node over positions 64 to 127 are both in step 3. The
+SPC parity step is not a normalization and is never checked by itself.
+
+The stop only reads the list, so the list is the same with early termination on
+and off up to the normalization that ends the decode. A decode that ends early
+reports no match. With early termination off, by build or by its control bit, only
+the final check applies.
 
 Final check
 -----------

@@ -360,11 +360,6 @@ Map
      - RW
      - see text
      - [11:0] reliability-margin threshold.
-   * - 0x018
-     - MSTOP_THRESH
-     - RW
-     - see text
-     - [15:0] metric-stop threshold.
    * - 0x01C
      - STATUS
      - RO
@@ -490,6 +485,11 @@ Map
      - RO
      - 0
      - [31:0] slots lost at a full waiting-slot queue.
+   * - 0x0C0 + 4i
+     - MSTOP_TABLE[i], i = 0 to 7
+     - RW
+     - see text
+     - [11:0] metric-stop entry 2i, [27:16] entry 2i + 1.
    * - 0x100 + 4i
      - ENTRY[i], i = 0 to 63
      - RW
@@ -501,13 +501,14 @@ Map
      - 0
      - Carrier record c (shadow bank), see below.
 
-All other offsets are unmapped, including 0x044 to 0x04C, 0x064 to 0x07C,
-0x0B8 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record and everything
-from 0x300 up.
+All other offsets are unmapped, including 0x018, 0x044 to 0x04C, 0x064 to 0x07C,
+0x0B8 to 0x0BC, 0x0E0 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record
+and everything from 0x300 up.
 
-The reset values of MARGIN_THRESH and MSTOP_THRESH are given in the decoder
-specification, together with the meaning of the margin and of the metric stop.
-MARGIN_THRESH, MSTOP_THRESH and CTRL are live registers and are not banked.
+The reset values of MARGIN_THRESH and of the sixteen metric-stop entries are given
+in the decoder specification, together with the meaning of the margin and of the
+metric stop. MARGIN_THRESH, MSTOP_TABLE and CTRL are live registers and are not
+banked.
 
 The error counters count from reset, saturate at 2^32 - 1 and are cleared only
 by reset.
@@ -1197,7 +1198,7 @@ Requests that meet
    * - Ring base or size written while records are in flight
      - A record in flight can use the old or the new values. Software changes
        them only while ENABLE is clear and no slot is pending.
-   * - ET_ENABLE or MSTOP_THRESH written during a decode
+   * - ET_ENABLE or MSTOP_TABLE written during a decode
      - A decode uses the values seen at its start.
    * - MARGIN_THRESH written while results are pending
      - A match uses the value seen when the writer takes it.

@@ -65,7 +65,7 @@ module hnd_csr
 
   // Decoder-dependent reset values, to be fixed by the decoder specification
   localparam logic [PmW-1:0] MarginThreshReset = 12'd0;
-  localparam logic [15:0] MstopThreshReset = 16'h0700;
+  localparam mstop_table_t MstopTableReset = '{default: 12'hFFF};
 
   // Field positions
   localparam int unsigned CtrlEnableBit = 0;
@@ -132,24 +132,24 @@ module hnd_csr
   // Registers
   // ------------------------------------------------------------------
 
-  logic                                            enable_q;
-  logic                                            et_enable_q;
-  logic        [           PmW-1:0]                margin_q;
-  logic        [              15:0]                mstop_q;
-  logic                                            commit_q;
-  logic        [          IrqW-1:0]                irq_en_q;
-  logic        [          IrqW-1:0]                irq_pend_q;
-  logic                                            bus_err_q;
-  logic        [      ApbDataW-1:0]                desc_base_lo_q;
-  logic        [       BaseHiW-1:0]                desc_base_hi_q;
-  logic        [  RingSizeLogW-1:0]                desc_size_log_q;
-  logic        [      RingIdxW-1:0]                desc_rd_idx_q;
-  logic        [      ApbDataW-1:0]                stat_base_lo_q;
-  logic        [       BaseHiW-1:0]                stat_base_hi_q;
-  logic        [  RingSizeLogW-1:0]                stat_size_log_q;
-  logic        [      RingIdxW-1:0]                stat_rd_idx_q;
-  slot_stats_t                                     stats_q;
-  logic        [NumErrCounters-1:0][ErrCountW-1:0] err_cnt_q;
+  logic                                             enable_q;
+  logic                                             et_enable_q;
+  logic         [           PmW-1:0]                margin_q;
+  mstop_table_t                                     mstop_q;
+  logic                                             commit_q;
+  logic         [          IrqW-1:0]                irq_en_q;
+  logic         [          IrqW-1:0]                irq_pend_q;
+  logic                                             bus_err_q;
+  logic         [      ApbDataW-1:0]                desc_base_lo_q;
+  logic         [       BaseHiW-1:0]                desc_base_hi_q;
+  logic         [  RingSizeLogW-1:0]                desc_size_log_q;
+  logic         [      RingIdxW-1:0]                desc_rd_idx_q;
+  logic         [      ApbDataW-1:0]                stat_base_lo_q;
+  logic         [       BaseHiW-1:0]                stat_base_hi_q;
+  logic         [  RingSizeLogW-1:0]                stat_size_log_q;
+  logic         [      RingIdxW-1:0]                stat_rd_idx_q;
+  slot_stats_t                                      stats_q;
+  logic         [NumErrCounters-1:0][ErrCountW-1:0] err_cnt_q;
 
   // Access-phase write to one register
   function automatic logic reg_write(logic en, logic [WordW-1:0] addr,
@@ -193,6 +193,37 @@ module hnd_csr
   word_t ctrl_word;
   word_t ctrl_merged;
 
+  // Metric-stop table, two entries a word
+  localparam int unsigned MstopOddLsb = 16;
+
+  function automatic word_t mstop_word(mstop_table_t entries, int unsigned i);
+    word_t word;
+    word = '0;
+    word[MstopEntryW-1:0] = entries[2*i];
+    word[MstopOddLsb+:MstopEntryW] = entries[2*i+1];
+    return word;
+  endfunction
+
+  logic  mstop_hit;
+  word_t mstop_rdata;
+  word_t mstop_merged;
+  logic  unused_mstop;
+
+  always_comb begin
+    mstop_hit   = 1'b0;
+    mstop_rdata = '0;
+    for (int i = 0; i < MstopRegs; i++) begin
+      if (word_addr == word_of(RegMstopTable) + WordW'(i)) begin
+        mstop_hit   = 1'b1;
+        mstop_rdata = mstop_word(mstop_q, i);
+      end
+    end
+    mstop_merged = merge(mstop_rdata, apb_pwdata_i, apb_pstrb_i);
+  end
+
+  assign unused_mstop = ^{mstop_merged[ApbDataW-1:MstopOddLsb+MstopEntryW],
+                          mstop_merged[MstopOddLsb-1:MstopEntryW]};
+
   always_comb begin
     ctrl_word = '0;
     ctrl_word[CtrlEnableBit] = enable_q;
@@ -206,7 +237,7 @@ module hnd_csr
       enable_q <= 1'b0;
       et_enable_q <= 1'b1;
       margin_q <= MarginThreshReset;
-      mstop_q <= MstopThreshReset;
+      mstop_q <= MstopTableReset;
       commit_q <= 1'b0;
       irq_en_q <= '0;
       irq_pend_q <= '0;
@@ -232,8 +263,11 @@ module hnd_csr
       if (reg_write(wr_en, word_addr, RegMarginThresh)) begin
         margin_q <= PmW'(merge(word_t'(margin_q), apb_pwdata_i, apb_pstrb_i));
       end
-      if (reg_write(wr_en, word_addr, RegMstopThresh)) begin
-        mstop_q <= 16'(merge(word_t'(mstop_q), apb_pwdata_i, apb_pstrb_i));
+      for (int i = 0; i < MstopRegs; i++) begin
+        if (wr_en && word_addr == word_of(RegMstopTable) + WordW'(i)) begin
+          mstop_q[2*i]   <= mstop_merged[MstopEntryW-1:0];
+          mstop_q[2*i+1] <= mstop_merged[MstopOddLsb+:MstopEntryW];
+        end
       end
       if (reg_write(wr_en, word_addr, RegIrqEnable)) begin
         irq_en_q <= IrqW'(merge(word_t'(irq_en_q), apb_pwdata_i, apb_pstrb_i));
@@ -346,7 +380,6 @@ module hnd_csr
       end
       word_of(RegCommit): reg_rdata[CommitBit] = commit_q;
       word_of(RegMarginThresh): reg_rdata[PmW-1:0] = margin_q;
-      word_of(RegMstopThresh): reg_rdata[15:0] = mstop_q;
       word_of(
           RegStatus
       ): begin
@@ -478,14 +511,14 @@ module hnd_csr
   logic  pslverr_q;
   logic  access_err;
 
-  assign access_err = !(reg_hit || bank_hit) || (apb_pwrite_i && reg_ro);
+  assign access_err = !(reg_hit || bank_hit || mstop_hit) || (apb_pwrite_i && reg_ro);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
     end else if (capture) begin
-      prdata_q  <= apb_pwrite_i ? '0 : (reg_rdata | bank_rdata);
+      prdata_q  <= apb_pwrite_i ? '0 : (reg_rdata | bank_rdata | mstop_rdata);
       pslverr_q <= access_err;
     end else begin
       prdata_q  <= '0;
@@ -502,7 +535,7 @@ module hnd_csr
     ctrl_o.enable = enable_q;
     ctrl_o.et_enable = et_enable_q;
     ctrl_o.margin_thresh = margin_q;
-    ctrl_o.mstop_thresh = mstop_q;
+    ctrl_o.mstop_table = mstop_q;
     ctrl_o.desc_base = {desc_base_hi_q, desc_base_lo_q};
     ctrl_o.desc_size_log = desc_size_log_q;
     ctrl_o.desc_rd_idx = desc_rd_idx_q;

@@ -28,6 +28,14 @@ package hnd_pkg;
   localparam int unsigned NormSumW = 16;
   localparam int unsigned CycleW = 16;
 
+  // Metric stop: a threshold per sixteenth of the code, in sixteenths of the mean LLR magnitude
+  localparam int unsigned MstopSteps = 16;
+  localparam int unsigned MstopStepW = $clog2(MstopSteps);
+  localparam int unsigned MstopEntryW = 12;
+  localparam int unsigned MstopFrac = 4;
+  localparam int unsigned MstopThreshW = MstopEntryW + LlrW - 1 - MstopFrac;
+  typedef logic [MstopSteps-1:0][MstopEntryW-1:0] mstop_table_t;
+
   // Soft-bit stream and CCE store
   localparam int unsigned Lanes = 16;
   localparam int unsigned StreamW = Lanes * LlrInW;
@@ -178,7 +186,7 @@ package hnd_pkg;
     logic                    enable;
     logic                    et_enable;
     logic [PmW-1:0]          margin_thresh;
-    logic [15:0]             mstop_thresh;
+    mstop_table_t            mstop_table;
     logic [AxiAddrW-1:0]     desc_base;
     logic [RingSizeLogW-1:0] desc_size_log;
     logic [RingIdxW-1:0]     desc_rd_idx;
@@ -382,7 +390,6 @@ package hnd_pkg;
   localparam logic [ApbAddrW-1:0] RegCommit = 12'h00C;
   localparam logic [ApbAddrW-1:0] RegTableCount = 12'h010;
   localparam logic [ApbAddrW-1:0] RegMarginThresh = 12'h014;
-  localparam logic [ApbAddrW-1:0] RegMstopThresh = 12'h018;
   localparam logic [ApbAddrW-1:0] RegStatus = 12'h01C;
   localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h020;
   localparam logic [ApbAddrW-1:0] RegIrqPending = 12'h024;
@@ -415,6 +422,9 @@ package hnd_pkg;
   localparam logic [ApbAddrW-1:0] RegErrStatOvf = 12'h0AC;
   localparam logic [ApbAddrW-1:0] RegErrBus = 12'h0B0;
   localparam logic [ApbAddrW-1:0] RegErrSlotLost = 12'h0B4;
+
+  localparam logic [ApbAddrW-1:0] RegMstopTable = 12'h0C0;
+  localparam int unsigned MstopRegs = MstopSteps / 2;
 
   localparam logic [ApbAddrW-1:0] RegEntryBase = 12'h100;
   localparam logic [ApbAddrW-1:0] RegCarrierBase = 12'h200;

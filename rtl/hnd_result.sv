@@ -617,7 +617,7 @@ module hnd_result
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.mstop_thresh, m_axi_bresp_i[0]};
+  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.mstop_table, m_axi_bresp_i[0]};
 
   // ------------------------------------------------------------------
   // Checks

@@ -17,9 +17,9 @@ module hnd_scl
     input logic clk_i,
     input logic rst_ni,
 
-    input logic        abort_i,
-    input logic        et_enable_i,
-    input logic [15:0] mstop_thresh_i,
+    input logic         abort_i,
+    input logic         et_enable_i,
+    input mstop_table_t mstop_table_i,
 
     // Channel-buffer loads
     output logic      [1:0] free_bufs_o,
@@ -43,7 +43,7 @@ module hnd_scl
   localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes));
   localparam int unsigned ChWordW8 = $clog2(NMax / PeLanes);
   localparam int unsigned SumW = $clog2(NMax * LlrMax + 1);
-  localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4;
+  localparam int unsigned ThreshW = MstopThreshW;
   localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1);
   localparam int unsigned ForkW = $clog2(ListSize + 1);
   localparam int unsigned InfoCountW = $clog2(FastNodeMax + 1);
@@ -212,9 +212,7 @@ module hnd_scl
       .abort_i                (abort_i),
       .job_valid_i            (full_q[dec_ptr_q] && !decoding_q),
       .job_i                  (dec_job),
-      .ch_sum_i               (ch_sum[dec_ptr_q]),
       .et_enable_i            (et_enable_i),
-      .mstop_thresh_i         (mstop_thresh_i),
       .start_o                (dec_start),
       .end_o                  (dec_end),
       .list_busy_i            (list_busy),
@@ -255,7 +253,6 @@ module hnd_scl
       .node_info_i            (node_info),
       .node_info_count_i      (node_info_count),
       .stop_en_o              (stop_en),
-      .stop_thresh_o          (stop_thresh),
       .rd_o                   (rd),
       .rd_root_o              (rd_root),
       .rd_fwd_o               (rd_fwd),
@@ -286,6 +283,22 @@ module hnd_scl
       .res_load_o             (res_load),
       .res_early_o            (res_early),
       .res_cycles_o           (res_cycles)
+  );
+
+  // Metric-stop threshold
+  hnd_scl_mstop u_mstop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (dec_start),
+      .table_i     (mstop_table_i),
+      .n_log_i     (dec_job.n_log),
+      .ch_sum_i    (ch_sum[dec_ptr_q]),
+      .node_pos_i  (upd_pos),
+      .node_stage_i(upd_stage),
+      .detach_i    (node_detach),
+      .launch_i    (list_launch),
+      .deferred_i  (list_prev_cost),
+      .thresh_o    (stop_thresh)
   );
 
   // Pointer tables

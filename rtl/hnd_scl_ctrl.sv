@@ -18,8 +18,6 @@ module hnd_scl_ctrl
     localparam int unsigned StageW = $clog2(NMaxLog + 2),
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
     localparam int unsigned ChWordW8 = $clog2(NMax / PeLanes),
-    localparam int unsigned SumW = $clog2(NMax * LlrMax + 1),
-    localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4,
     localparam int unsigned ChainStage = $clog2(2 * PeLanes),
     localparam int unsigned LendStage = $clog2(2 * PeLanes * PeLanes),
     localparam int unsigned ForkW = $clog2(ListSize + 1),
@@ -30,13 +28,11 @@ module hnd_scl_ctrl
     input logic abort_i,
 
     // Job of the decode buffer
-    input  logic                 job_valid_i,
-    input  code_job_t            job_i,
-    input  logic      [SumW-1:0] ch_sum_i,
-    input  logic                 et_enable_i,
-    input  logic      [    15:0] mstop_thresh_i,
-    output logic                 start_o,
-    output logic                 end_o,
+    input  logic      job_valid_i,
+    input  code_job_t job_i,
+    input  logic      et_enable_i,
+    output logic      start_o,
+    output logic      end_o,
 
     // Path list
     input  logic                           list_busy_i,
@@ -64,7 +60,6 @@ module hnd_scl_ctrl
     output logic                           list_chain_o,
     input  logic                           list_chained_i,
     output logic                           stop_en_o,
-    output logic [ ThreshW-1:0]            stop_thresh_o,
 
     // Node sequence and fast-node datapath
     input  logic                                   seq_valid_i,
@@ -155,8 +150,6 @@ module hnd_scl_ctrl
   logic     [     WordW-1:0]                  word_d;
   logic                                       et_q;
   logic                                       et_d;
-  logic     [          15:0]                  mstop_q;
-  logic     [          15:0]                  mstop_d;
   logic     [    CycleW-1:0]                  cycles_q;
   logic     [    CycleW-1:0]                  cycles_d;
   logic                                       flush_q;
@@ -293,7 +286,6 @@ module hnd_scl_ctrl
     g_d = g_q;
     word_d = word_q;
     et_d = et_q;
-    mstop_d = mstop_q;
     flush_d = 1'b0;
     fwd_d = 1'b0;
     node_stage_d = node_stage_q;
@@ -346,7 +338,6 @@ module hnd_scl_ctrl
           g_d = 1'b0;
           word_d = '0;
           et_d = et_enable_i;
-          mstop_d = mstop_thresh_i;
           evt_push = 1'b1;
           evt_new =
               job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtStart);
@@ -678,7 +669,6 @@ module hnd_scl_ctrl
       g_q           <= 1'b0;
       word_q        <= '0;
       et_q          <= 1'b0;
-      mstop_q       <= '0;
       cycles_q      <= '0;
       flush_q       <= 1'b0;
       fwd_q         <= 1'b0;
@@ -711,7 +701,6 @@ module hnd_scl_ctrl
       g_q           <= g_d;
       word_q        <= word_d;
       et_q          <= et_d;
-      mstop_q       <= mstop_d;
       cycles_q      <= cycles_d;
       flush_q       <= flush_d;
       fwd_q         <= fwd_d && !abort_i;
@@ -780,29 +769,14 @@ module hnd_scl_ctrl
   assign list_chain_o     = FastNodes && (state_q == StNodeFork) && (launched_q != node_forks_i) &&
       (evt_count == '0) && !failed_now && !abort_i;
 
-  // Metric stop threshold from the mean channel magnitude
-  logic [LlrW-2:0]    mean_q;
-  logic [ThreshW-1:0] thresh_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mean_q   <= '0;
-      thresh_q <= '0;
-    end else begin
-      mean_q   <= (LlrW - 1)'(ch_sum_i >> n_log_q);
-      thresh_q <= ThreshW'(({7'b0, mstop_q} * {16'b0, mean_q}) >> 4);
-    end
-  end
-
-  assign stop_en_o     = et_on;
-  assign stop_thresh_o = thresh_q;
+  assign stop_en_o = et_on;
 
   // CRC unit
-  assign flush_o       = abort_i || flush_q || (state_q == StEarly && res_free_i);
-  assign et_enable_o   = et_q;
-  assign evt_valid_o   = evt_valid_q;
-  assign evt_o         = evt_q;
-  assign res_cycles_o  = cycles_q;
+  assign flush_o = abort_i || flush_q || (state_q == StEarly && res_free_i);
+  assign et_enable_o = et_q;
+  assign evt_valid_o = evt_valid_q;
+  assign evt_o = evt_q;
+  assign res_cycles_o = cycles_q;
 
   `HND_ASSERT_HANDSHAKE(evt, evt_valid_o && !flush_o, evt_ready_i, evt_o)
   `HND_ASSERT(a_start_clean, start_o |-> (!evt_valid_q && !hold_valid_q))

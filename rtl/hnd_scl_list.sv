@@ -8,13 +8,14 @@
 // the placement cycle itself: the metrics of every candidate's child for the next
 // fork are prepared one cycle ahead, so placement only selects them and a fork
 // takes three cycles. The placement goes out both in its own cycle and registered
-// once more, for the partial sums, the pointer tables and the CRC event.
+// once more, for the partial sums, the pointer tables and the CRC event. A pass takes
+// its metric-stop threshold at launch, and the room left under it is registered ahead
+// of the placement, so the stop is a single compare against the best survivor.
 module hnd_scl_list
   import hnd_pkg::*;
 #(
     localparam int unsigned NumCands = 2 * ListSize,
     localparam int unsigned CandW = $clog2(NumCands),
-    localparam int unsigned ThreshW = NormSumW + LlrW - 1 - 4,
     localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1)
 ) (
     input logic clk_i,
@@ -35,8 +36,8 @@ module hnd_scl_list
     output logic                                     chained_o,
 
     // Metric stop
-    input logic               stop_en_i,
-    input logic [ThreshW-1:0] stop_thresh_i,
+    input logic                    stop_en_i,
+    input logic [MstopThreshW-1:0] stop_thresh_i,
 
     output logic                         busy_o,
     output logic                         stop_o,
@@ -59,23 +60,27 @@ module hnd_scl_list
   `include "hnd_assert.svh"
 
   // List state
-  logic [ListSize-1:0]          active_q;
-  logic [ListSize-1:0]          active_d;
-  logic [ListSize-1:0][PmW-1:0] pm_q;
-  logic [ListSize-1:0][PmW-1:0] pm_d;
-  logic [NormSumW-1:0]          normsum_q;
-  logic [NormSumW-1:0]          normsum_d;
-  logic                         stop_q;
-  logic                         stop_d;
-  logic                         pending_q;
+  logic        [    ListSize-1:0]          active_q;
+  logic        [    ListSize-1:0]          active_d;
+  logic        [    ListSize-1:0][PmW-1:0] pm_q;
+  logic        [    ListSize-1:0][PmW-1:0] pm_d;
+  logic        [    NormSumW-1:0]          normsum_q;
+  logic        [    NormSumW-1:0]          normsum_d;
+  logic                                    stop_q;
+  logic                                    stop_d;
+  logic                                    pending_q;
+
+  // Metric-stop threshold of the pass and the room left under it
+  logic        [MstopThreshW-1:0]          thresh_q;
+  logic signed [    NormSumW+1:0]          room_q;
 
   // Candidates
-  logic                         chain;
-  logic [NumCands-1:0]          chain_active;
-  logic [NumCands-1:0][PmW-1:0] chain_metric;
-  logic [NumCands-1:0]          cand_active;
-  logic [NumCands-1:0][PmW-1:0] cand_metric;
-  logic [NumCands-1:0][PmW-1:0] cand_q;
+  logic                                    chain;
+  logic        [    NumCands-1:0]          chain_active;
+  logic        [    NumCands-1:0][PmW-1:0] chain_metric;
+  logic        [    NumCands-1:0]          cand_active;
+  logic        [    NumCands-1:0][PmW-1:0] cand_metric;
+  logic        [    NumCands-1:0][PmW-1:0] cand_q;
 
   localparam int unsigned SumW = CostW + 1;
 
@@ -228,7 +233,7 @@ module hnd_scl_list
       end
       normsum_d = ((NormSumW + 1)'(normsum_q) + (NormSumW + 1)'(best) > (NormSumW + 1)'({NormSumW{1'b1}}))
                 ? {NormSumW{1'b1}} : normsum_q + NormSumW'(best);
-      stop_d = stop_q || (stop_en_i && (ThreshW'(normsum_d) > stop_thresh_i));
+      stop_d = stop_q || (stop_en_i && ($signed((NormSumW + 2)'(best)) > room_q));
     end
   end
 
@@ -243,6 +248,8 @@ module hnd_scl_list
       place_src_o   <= '0;
       place_bit_o   <= '0;
       cand_q        <= '0;
+      thresh_q      <= '0;
+      room_q        <= '0;
     end else if (init_i || abort_i) begin
       active_q      <= ListSize'(init_i);
       pm_q          <= '0;
@@ -256,7 +263,9 @@ module hnd_scl_list
       normsum_q     <= normsum_d;
       stop_q        <= stop_d;
       place_valid_o <= place;
+      room_q        <= $signed((NormSumW + 2)'(thresh_q)) - $signed((NormSumW + 2)'(normsum_q));
       if (launch_i) begin
+        thresh_q  <= stop_thresh_i;
         pending_q <= 1'b1;
         cand_q    <= cand_metric;
       end else if (chain) begin
@@ -289,6 +298,8 @@ module hnd_scl_list
   // One pass at a time, on a list with at least one path
   // Launch to placement in three cycles, so a new pass can start every four
   `HND_ASSERT(a_place_latency, place |-> $past(launch_i || chain, 3))
+  `HND_ASSERT(a_room_settled, place |-> (room_q == $signed((NormSumW + 2)'(thresh_q)) - $signed
+                              ((NormSumW + 2)'(normsum_q))))
   `HND_ASSERT(a_low_is_best, chain |-> (low_q == best))
   `HND_ASSERT(a_one_pass, launch_i |-> !pending_q)
   `HND_ASSERT(a_launch_live, launch_i |-> (active_q != '0))

@@ -24,6 +24,7 @@ rtl/hnd_scl.sv
 rtl/hnd_scl_chbuf.sv
 rtl/hnd_scl_ctrl.sv
 rtl/hnd_scl_list.sv
+rtl/hnd_scl_mstop.sv
 rtl/hnd_scl_node.sv
 rtl/hnd_scl_nodeseq.sv
 rtl/hnd_scl_llrmem.sv

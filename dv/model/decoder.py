@@ -6,6 +6,13 @@ import numpy as np
 from .tables import CRC_LEN, crc_columns, interleaver
 
 LIST_SIZE = 8
+MSTOP_STEPS = 16
+MSTOP_FRAC = 4
+MSTOP_ENTRY_MAX = 0xFFF
+# Reset values of the metric-stop table, tuned by python3 -m dv.model.figures --set tune --tune
+MSTOP_TABLE_RESET = (MSTOP_ENTRY_MAX,) * MSTOP_STEPS
+# Every entry at its maximum: the stop fires only far above any decode seen on the model
+MSTOP_TABLE_OFF = (MSTOP_ENTRY_MAX,) * MSTOP_STEPS
 LLR_MAX = 127
 PM_MAX = 4095
 NORM_MAX = 65535
@@ -20,14 +27,27 @@ REP = "rep"
 SPC = "spc"
 SPLIT = "split"
 
-# Rough engine cycle estimate used by the early-termination figures (not the RTL's count)
-PE_COUNT = 64
-WORK_FORK = 4
-WORK_NODE_FORK = 3
+# Node account of a decode, the basis of the cycle estimate in dv/model/cycles.py
+PE_LANES = 8
+LEND_WORDS = 8
+ACCT_OPS = 0
+ACCT_WORDS = 1
+ACCT_FROZEN = 2
+ACCT_LEAF_FORK = 3
+ACCT_RATE0 = 4
+ACCT_REP = 5
+ACCT_NODE = 6
+ACCT_NODE_FORK = 7
+ACCT_NODE_WORDS = 8
+ACCT_LEN = 9
 
 
-def _pe_cycles(size):
-    return -(-size // PE_COUNT)
+def _op_words(size, lend):
+    """Cycles of one f or g pass over size LLRs a path; before the first fork a path borrows all PEs."""
+    words = -(-size // PE_LANES)
+    if lend and words >= LEND_WORDS:
+        return -(-words // LEND_WORDS)
+    return words
 
 
 @dataclass
@@ -40,7 +60,7 @@ class DecodeJob:
     rnti: tuple = (0,) * NUM_RNTIS
     rnti_valid: int = 0
     et_enable: bool = False
-    mstop_thresh: int = 0xFFFF
+    mstop_table: tuple = MSTOP_TABLE_RESET
     fast: bool = False
 
 
@@ -81,13 +101,26 @@ class DecodeResult:
     forks: int = 0
     steps: int = 0
     norm_trace: list = None
-    work_trace: list = None
-    work: int = 0
+    acct_trace: list = None
+    end_trace: list = None
+    acct: tuple = ()
     mean: int = 0
 
 
 class _Stop(Exception):
     pass
+
+
+def mstop_step(end, n_log):
+    """Table step of a node that ends before bit position end: the sixteenth holding its last bit."""
+    return ((end - 1) << 4) >> n_log
+
+
+def mstop_limits(table, mean):
+    """Normalization-sum limit of each step; None means no metric stop."""
+    if table is None:
+        return None
+    return [(entry * mean) >> MSTOP_FRAC for entry in table]
 
 
 def satpm(value):
@@ -167,7 +200,7 @@ class Decoder:
         self.beta_left = [np.zeros((LIST_SIZE, 1 << max(s - 1, 0)), dtype=np.int64)
                           for s in range(job.n_log + 1)]
         mean = int(np.abs(ch).sum()) >> job.n_log
-        self.mstop_limit = (job.mstop_thresh * mean) >> 4
+        self.mstop_limits = mstop_limits(job.mstop_table, mean)
 
         # CRC state per slot
         k = job.k
@@ -186,8 +219,10 @@ class Decoder:
         self.tie16 = False
         self.forks = 0
         self.steps = 0
-        self.work = 0
-        self.work_trace = [] if record_norm else None
+        self.acct = np.zeros(ACCT_LEN, dtype=np.int64)
+        self.acct_trace = [] if record_norm else None
+        self.end_trace = [] if record_norm else None
+        self.node_end = 0
         self.early_cause = ""
         self.all_failed = False
 
@@ -210,8 +245,10 @@ class Decoder:
         self.steps += 1
         if self.norm_trace is not None:
             self.norm_trace.append(self.normsum)
-            self.work_trace.append(self.work)
-        if self.job.et_enable and self.normsum > self.mstop_limit:
+            self.acct_trace.append(self.acct.copy())
+            self.end_trace.append(self.node_end)
+        if (self.job.et_enable and self.mstop_limits is not None
+                and self.normsum > self.mstop_limits[mstop_step(self.node_end, self.job.n_log)]):
             self.early_cause = "metric"
             raise _Stop()
 
@@ -324,9 +361,11 @@ class Decoder:
         mask = self.mask[start:start + size]
         kind = classify(mask, self.job.fast, self.n)
         alpha = self.alpha[s]
+        if kind != SPLIT:
+            self.node_end = start + size
         if kind == LEAF:
             x = alpha[:, 0]
-            self.work += 1 if not mask[0] else WORK_FORK
+            self.acct[ACCT_LEAF_FORK if mask[0] else ACCT_FROZEN] += 1
             if not mask[0]:
                 for slot in range(LIST_SIZE):
                     if self.active[slot]:
@@ -338,7 +377,8 @@ class Decoder:
             self._fork_event(parent, bits, 1)
             return np.array(bits, dtype=np.int64).reshape(LIST_SIZE, 1)
         if kind != SPLIT:
-            self.work += 1 + _pe_cycles(size) + (WORK_FORK if kind == REP else 0)
+            self.acct[{RATE0: ACCT_RATE0, REP: ACCT_REP}.get(kind, ACCT_NODE)] += 1
+            self.acct[ACCT_NODE_WORDS] += -(-size // PE_LANES)
         if kind == RATE0:
             add = cost(alpha, 0).sum(axis=1)
             for slot in range(LIST_SIZE):
@@ -355,9 +395,12 @@ class Decoder:
             return self._rate1_spc(s, start, kind)
 
         half = size // 2
-        self.work += 2 * _pe_cycles(half)
+        self.acct[ACCT_OPS] += 1
+        self.acct[ACCT_WORDS] += _op_words(half, self.forks == 0)
         self.alpha[s - 1] = f_node(alpha[:, :half], alpha[:, half:])
         self.beta_left[s] = self._node(s - 1, start)
+        self.acct[ACCT_OPS] += 1
+        self.acct[ACCT_WORDS] += _op_words(half, self.forks == 0)
         alpha = self.alpha[s]
         self.alpha[s - 1] = g_node(alpha[:, :half], alpha[:, half:], self.beta_left[s])
         right = self._node(s - 1, start + half)
@@ -375,7 +418,7 @@ class Decoder:
         if kind == RATE1:
             for t in range(min(LIST_SIZE - 1, size)):
                 x = alpha[rows, order[:, t]]
-                self.work += WORK_NODE_FORK
+                self.acct[ACCT_NODE_FORK] += 1
                 parent, bits = self._fork(cost(x, 0), cost(x, 1))
                 beta, order = beta[parent], order[parent]
                 alpha = self.alpha[s]
@@ -399,7 +442,7 @@ class Decoder:
                 flip_cost = np.where(at_hard, mag[rows, qt] + mag[rows, q0], mag[rows, qt] - mag[rows, q0])
                 cost0 = np.where(keep_bit == 0, 0, flip_cost)
                 cost1 = np.where(keep_bit == 1, 0, flip_cost)
-                self.work += WORK_NODE_FORK
+                self.acct[ACCT_NODE_FORK] += 1
                 parent, bits = self._fork(cost0, cost1)
                 beta, order = beta[parent], order[parent]
                 alpha = self.alpha[s]
@@ -448,7 +491,7 @@ class Decoder:
         return DecodeResult(early, self.early_cause, matches, self._active_byte(), metrics, self.normsum,
                             marks, self.all_failed, self.events, tuple(self.syn), tuple(self.payload),
                             self.tie16, self.forks, self.steps, norm_trace=self.norm_trace,
-                            work_trace=self.work_trace, work=self.work,
+                            acct_trace=self.acct_trace, end_trace=self.end_trace, acct=tuple(self.acct),
                             mean=int(np.abs(self.job.ch).sum()) >> self.job.n_log)
 
 

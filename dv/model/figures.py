@@ -1,48 +1,49 @@
 """Accuracy, false-alarm and early-termination figures of the model against the floating-point CA-SCL."""
 import argparse
 import json
-import pickle
 import multiprocessing
 import pathlib
+import pickle
 import time
 
 import numpy as np
 
-from . import float_scl
-from .candidate import exact_llr, noise_only, noise_sigma, qpsk_channel, quantize, random_payload, transmit_bits
+from . import cycles, float_scl
+from .candidate import exact_llr, noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import build_code, rate_recover
-from .decoder import DecodeJob, decode
+from .decoder import MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode, mstop_step
 
-POINTS = ((36, 216, "K = 36, AL2"), (80, 432, "K = 80, AL4"), (164, 864, "K = 164, AL8"))
-TARGET_BLER = 0.01
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
 TX_RNTI = 0x4E21
-WORKERS = 8
-MSTOP_GRID = tuple(range(0, 4096, 8))
-STOP_LOSS = 0.001
+WORKERS = 3
+ACCURACY_LIMIT = 0.0125
+TUNE_LIMIT = 0.0115
+
+# Frame sets: tuning and reporting never share a seed
+SEEDS = {"tune": (300, 400), "report": (77, 91)}
 
 
-def _float_chunk(args):
-    k, e, esn0, frames, seed, _ = args
-    rng = np.random.default_rng(seed)
-    code = build_code(k, e)
-    errors = 0
-    for _ in range(frames):
-        payload = random_payload(k - 24, rng)
-        received = qpsk_channel(transmit_bits(payload, TX_RNTI, k, e), esn0, rng)
-        out = float_scl.decode(code, exact_llr(received, esn0), TX_RNTI)
-        errors += out is None or not np.array_equal(out, payload)
-    return errors
+def read_points(path=POINTS_FILE):
+    points = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        line = line.split("#", 1)[0].split()
+        if line:
+            k, al, esn0 = int(line[0]), int(line[1]), float(line[2])
+            points.append((k, 108 * al, esn0, f"K = {k}, AL{al}"))
+    return points
 
 
-def _full_work(code, fast):
-    job = DecodeJob(code.n_log, code.k, code.k - 24, code.info_mask, np.zeros(code.n, dtype=np.int64),
-                    fast=fast)
-    return decode(job, record_events=False).work
+def _trace(res):
+    return dict(mean=res.mean, norm=np.array(res.norm_trace, dtype=np.int32),
+                end=np.array(res.end_trace, dtype=np.int32),
+                acct=np.array(res.acct_trace, dtype=np.int32).reshape(-1, len(res.acct)),
+                final=np.array(res.acct, dtype=np.int32), early=res.early)
 
 
 def _signal_chunk(args):
     """Paired frames: float CA-SCL and the model on the same received samples."""
-    k, e, esn0, frames, seed, fast = args
+    k, e, esn0, frames, seed, paired = args
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
     rntis = (TX_RNTI,) + tuple(int(v) for v in rng.integers(0, 0x10000, 7))
@@ -50,143 +51,198 @@ def _signal_chunk(args):
     for _ in range(frames):
         payload = random_payload(k - 24, rng)
         received = qpsk_channel(transmit_bits(payload, TX_RNTI, k, e), esn0, rng)
-        ref = float_scl.decode(code, exact_llr(received, esn0), TX_RNTI)
+        ref = float_scl.decode(code, exact_llr(received, esn0), TX_RNTI) if paired else None
         ch = rate_recover(code, quantize(received))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, 0xFFFF, fast)
+        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, None, True)
         res = decode(job, record_events=False, record_norm=True)
         want = sum(int(b) << i for i, b in enumerate(payload))
         hit = [m for m in res.matches if m.rnti_idx == 0 and m.payload == want]
         wrong = [m.margin for m in res.matches if not (m.rnti_idx == 0 and m.payload == want)]
-        rows.append(dict(float_ok=ref is not None and np.array_equal(ref, payload), ok=bool(hit),
-                         margin=hit[0].margin if hit else -1, wrong=wrong, early=res.early,
-                         mean=res.mean, trace=np.array(res.norm_trace, dtype=np.uint16)))
+        rows.append(dict(float_ok=(ref is not None and np.array_equal(ref, payload)) if paired else None, ok=bool(hit),
+                         margin=hit[0].margin if hit else -1, wrong=wrong, **_trace(res)))
     return rows
 
 
 def _noise_chunk(args):
-    k, e, esn0, frames, seed, fast = args
+    k, e, esn0, frames, seed, _ = args
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
-    full = _full_work(code, fast)
     rows = []
     for _ in range(frames):
         rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
         ch = rate_recover(code, quantize(noise_only(e, esn0, rng)))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, 0xFFFF, fast)
+        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, None, True)
         res = decode(job, record_events=False, record_norm=True)
-        rows.append(dict(n=code.n, early=res.early, margins=[m.margin for m in res.matches], mean=res.mean,
-                         trace=np.array(res.norm_trace, dtype=np.uint16), full_work=full,
-                         work=np.array(res.work_trace, dtype=np.uint32)))
+        rows.append(dict(margins=[m.margin for m in res.matches], **_trace(res)))
     return rows
 
 
-def _split(pool, fn, k, e, esn0, frames, seed, chunk=50, fast=False):
-    jobs = [(k, e, esn0, min(chunk, frames - start), seed * 100003 + start, fast)
+def _split(pool, fn, k, e, esn0, frames, seed, paired=False, chunk=100):
+    jobs = [(k, e, esn0, min(chunk, frames - start), seed * 100003 + start, paired)
             for start in range(0, frames, chunk)]
-    return pool.map(fn, jobs)
+    return [row for rows in pool.map(fn, jobs) for row in rows]
 
 
-def float_bler(pool, k, e, esn0, frames, seed):
-    return sum(_split(pool, _float_chunk, k, e, esn0, frames, seed)) / frames
+def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKERS):
+    signal_seed, noise_seed = SEEDS[frame_set]
+    data = []
+    with multiprocessing.Pool(workers) as pool:
+        for index, (k, e, esn0, name) in enumerate(points):
+            rows = _split(pool, _signal_chunk, k, e, esn0, frames, signal_seed + index, paired)
+            share = noise // len(points) + (1 if index < noise % len(points) else 0)
+            noise_rows = _split(pool, _noise_chunk, k, e, esn0, share, noise_seed + index)
+            data.append(dict(k=k, e=e, esn0=esn0, name=name, signal=rows, noise=noise_rows))
+            log(f"{name}: {esn0:+.2f} dB, {frames} frames and {share} noise-only decodes simulated")
+    return data
 
 
-def find_snr(pool, k, e, seed, log):
-    """Es/N0 in dB where the floating-point CA-SCL reaches 1% block errors."""
-    coarse = {}
-    esn0 = 2.0 - 10.0 * np.log10(e / k)
-    while True:
-        coarse[esn0] = float_bler(pool, k, e, esn0, 400, seed + int(esn0 * 100))
-        log(f"  coarse {esn0:+.2f} dB: {coarse[esn0]:.4f}")
-        if coarse[esn0] < TARGET_BLER:
-            break
-        esn0 += 1.0
-    fine = {}
-    for step in (-1.0, -0.75, -0.5, -0.25, 0.0, 0.25):
-        s = esn0 + step
-        fine[s] = float_bler(pool, k, e, s, 2000, seed + 7 + int(s * 100))
-        log(f"  fine {s:+.2f} dB: {fine[s]:.4f}")
-    points = sorted((s, b) for s, b in fine.items() if b > 0)
-    for (s0, b0), (s1, b1) in zip(points, points[1:]):
-        if b0 >= TARGET_BLER >= b1:
-            t = (np.log10(b0) - np.log10(TARGET_BLER)) / (np.log10(b0) - np.log10(b1))
-            return s0 + t * (s1 - s0), fine
-    (s0, b0), (s1, b1) = points[-2], points[-1]
-    t = (np.log10(b0) - np.log10(TARGET_BLER)) / (np.log10(b0) - np.log10(b1))
-    return s0 + t * (s1 - s0), fine
+class Point:
+    """Per-frame arrays of one point for evaluating a stop table quickly."""
 
+    def __init__(self, point):
+        code = build_code(point["k"], point["e"])
+        self.name, self.n_log = point["name"], code.n_log
+        self.full = cycles.decode_cycles(_full_acct(code))
+        sig = point["signal"]
+        self.ok = np.array([r["ok"] for r in sig])
+        self.float_ok = np.array([bool(r["float_ok"]) for r in sig]) if sig[0]["float_ok"] is not None else None
+        self.margin = np.array([r["margin"] for r in sig])
+        self.need = np.stack([self._need(r) for r in sig])
 
-def _signal_arrays(rows):
-    ok = np.array([r["ok"] for r in rows])
-    margin = np.array([r["margin"] for r in rows])
-    peak = np.array([int(r["trace"][-1]) if len(r["trace"]) else 0 for r in rows])
-    mean = np.array([r["mean"] for r in rows])
-    ramp = np.array([_ramp_peak(r["trace"], r["mean"], len(r["trace"])) for r in rows])
-    return ok, margin, peak, mean, ramp
+        # Noise-only decodes, every normalization of every decode in one array
+        noise = point["noise"]
+        self.noise_margins = [np.array(r["margins"], dtype=np.int64) for r in noise]
+        self.noise_end = np.array([cycles.decode_cycles(r["final"], early=r["early"]) for r in noise])
+        lengths = np.array([len(r["norm"]) for r in noise])
+        assert lengths.min() > 0
+        self.offsets = np.concatenate([[0], np.cumsum(lengths)[:-1]])
+        self.norm = np.concatenate([r["norm"] for r in noise]).astype(np.int64)
+        self.step = np.concatenate([self._steps(r) for r in noise])
+        self.mean = np.repeat([r["mean"] for r in noise], lengths)
+        self.at_stop = np.concatenate([cycles.stop_cycles(r["acct"]) for r in noise])
+        self.index = np.arange(len(self.norm))
 
+    def _steps(self, row):
+        return np.array([mstop_step(int(end), self.n_log) for end in row["end"]], dtype=np.int64)
 
-def _ramp_ratio(trace, mean, n):
-    """Ramp form: stop once normsum x 4096 > MSTOP_THRESH x mean x i after i decided bit positions."""
-    steps = np.arange(1, len(trace) + 1)
-    return trace.astype(np.float64) * 4096.0 / (max(mean, 1) * steps)
+    def _need(self, row):
+        """Smallest table entry of each step that does not stop the decode."""
+        need = np.zeros(MSTOP_STEPS, dtype=np.int64)
+        if len(row["norm"]):
+            norm = row["norm"].astype(np.int64) << MSTOP_FRAC
+            want = -(-norm // row["mean"]) if row["mean"] else np.where(norm > 0, MSTOP_ENTRY_MAX + 1, 0)
+            np.maximum.at(need, self._steps(row), want)
+        return need
 
+    def lost(self, table, margin_thresh=0):
+        lost = ~self.ok | (self.margin < margin_thresh)
+        if table is not None:
+            lost |= (self.need > np.asarray(table)[None, :]).any(axis=1)
+        return lost
 
-def _ramp_peak(trace, mean, n):
-    return float(_ramp_ratio(trace, mean, n).max()) if len(trace) else 0.0
-
-
-def block_errors(arrays, margin_thresh, mstop, form="flat"):
-    """Lost frames: not found, margin below the threshold, or cut by the metric stop."""
-    ok, margin, peak, mean, ramp = arrays
-    lost = ~ok | (margin < margin_thresh)
-    if mstop is not None:
-        lost |= (peak > ((mstop * mean) >> 4)) if form == "flat" else (ramp > mstop)
-    return float(lost.mean())
-
-
-class NoiseStats:
-    def __init__(self, rows, grid):
-        self.grid = np.asarray(grid)
-        self.length = np.array([len(r["trace"]) for r in rows])
-        self.n = np.array([r["n"] for r in rows])
-        self.early = np.array([r["early"] for r in rows])
-        self.margins = [np.array(r["margins"], dtype=np.int64) for r in rows]
-        flat = np.empty((len(rows), len(grid)), dtype=np.int64)
-        ramp = np.empty((len(rows), len(grid)), dtype=np.int64)
-        for i, r in enumerate(rows):
-            trace = r["trace"].astype(np.int64)
-            limits = (self.grid * r["mean"]) >> 4
-            flat[i] = np.searchsorted(trace, limits, side="right")
-            over = _ramp_ratio(trace, r["mean"], r["n"])[None, :] > self.grid[:, None]
-            ramp[i] = np.where(over.any(axis=1), over.argmax(axis=1), len(trace))
-        self.flat, self.ramp = flat, ramp
-        self.work = [r.get("work") for r in rows]
-        self.full_work = np.array([r.get("full_work", 0) for r in rows])
-
-    def figures(self, margin_thresh, column=None, form="flat"):
-        """False alarms and mean fraction of steps; column None means no metric stop."""
-        if column is None:
-            stop = self.length
+    def noise_figures(self, table, margin_thresh=0):
+        """False alarms and each noise-only decode's share of a full decode's cycles."""
+        if table is None:
+            fired = np.zeros(len(self.noise_end), dtype=bool)
+            used = self.noise_end
         else:
-            stop = (self.flat if form == "flat" else self.ramp)[:, column]
-        stopped = stop < self.length
-        alarms = sum(int((m >= margin_thresh).sum()) for m, s, e in zip(self.margins, stopped, self.early)
-                     if not s and not e)
-        if self.work[0] is not None and self.full_work.all():
-            used = np.array([w[i] if s else (w[-1] if e else f)
-                             for w, i, s, e, f in zip(self.work, stop, stopped, self.early, self.full_work)])
-            return alarms, float((used / self.full_work).mean())
-        used = np.where(stopped, stop + 1, self.length)
-        return alarms, float((used / self.n).mean())
+            limit = (np.asarray(table)[self.step] * self.mean) >> MSTOP_FRAC
+            first = np.minimum.reduceat(np.where(self.norm > limit, self.index, len(self.norm)), self.offsets)
+            fired = first < np.append(self.offsets[1:], len(self.norm))
+            used = np.where(fired, self.at_stop[np.minimum(first, len(self.norm) - 1)], self.noise_end)
+        alarms = sum(int((m >= margin_thresh).sum()) for m, f in zip(self.noise_margins, fired) if not f)
+        return alarms, used / self.full
+
+
+def _full_acct(code):
+    job = DecodeJob(code.n_log, code.k, code.k - 24, code.info_mask, np.zeros(code.n, dtype=np.int64), fast=True)
+    return np.array(decode(job, record_events=False).acct)
+
+
+def fit_table(points, budgets, select=None):
+    """Greedy fit: every entry at the largest need of the frames kept, then frames given up one
+    step at a time where that saves the most noise-only cycles, within each point's budget."""
+    sel = [np.ones(len(p.ok), dtype=bool) if select is None else select[i] for i, p in enumerate(points)]
+    kept = [p.ok & s for p, s in zip(points, sel)]
+    spent = [0] * len(points)
+
+    def table_of(kept):
+        need = np.concatenate([p.need[k] for p, k in zip(points, kept)])
+        return need.max(axis=0) if len(need) else np.zeros(MSTOP_STEPS, dtype=np.int64)
+
+    def share(table):
+        return float(np.mean(np.concatenate([p.noise_figures(table)[1] for p in points])))
+
+    table = table_of(kept)
+    current = share(table)
+    while True:
+        best = None
+        for j in range(MSTOP_STEPS):
+            trial = [k & ~(p.need[:, j] >= table[j]) for p, k in zip(points, kept)]
+            cost = [int(k.sum() - t.sum()) for k, t in zip(kept, trial)]
+            if not sum(cost) or any(s + c > b for s, c, b in zip(spent, cost, budgets)):
+                continue
+            candidate = table_of(trial)
+            gain = (current - share(candidate)) / sum(cost)
+            if best is None or gain > best[0]:
+                best = (gain, trial, cost, candidate)
+        if best is None or best[0] <= 0:
+            return table
+        _, kept, cost, table = best
+        spent = [s + c for s, c in zip(spent, cost)]
+        current = share(table)
+
+
+def tune(points, log):
+    """Fit on one half of the tuning frames, pick the safety margin on the other half, refit on all."""
+    halves = [np.arange(len(p.ok)) % 2 == 0 for p in points]
+    budgets = [max(0, int(TUNE_LIMIT * len(p.ok)) // 2 - int((~p.ok[h]).sum())) for p, h in zip(points, halves)]
+    fitted = fit_table(points, budgets, halves)
+    chosen = None
+    for margin in range(0, 33, 2):
+        table = _finish(fitted, margin)
+        rates = [p.lost(table)[~h].mean() for p, h in zip(points, halves)]
+        log(f"  margin {margin}/64: held-out half block errors " + ", ".join(f"{r:.4f}" for r in rates)
+            + f", noise share {np.mean(np.concatenate([p.noise_figures(table)[1] for p in points])):.3f}")
+        if chosen is None and max(rates) <= TUNE_LIMIT:
+            chosen = margin
+    chosen = 32 if chosen is None else chosen
+    budgets = [max(0, int(TUNE_LIMIT * len(p.ok)) - int((~p.ok).sum())) for p in points]
+    table = _finish(fit_table(points, budgets), chosen)
+    log(f"margin {chosen}/64, tuned table: " + " ".join(str(int(v)) for v in table))
+    return table
+
+
+def _finish(table, margin):
+    """Raise by margin/64, make the table non-decreasing and clip it to the entry range."""
+    table = np.maximum.accumulate(np.asarray(table) * (64 + margin) // 64 + 1)
+    return np.minimum(table, MSTOP_ENTRY_MAX)
+
+
+def report(points, table, log):
+    for p in points:
+        base = p.lost(None).mean()
+        lost = p.lost(table).mean()
+        alarms, share = p.noise_figures(table)
+        paired = "" if p.float_ok is None else f"float CA-SCL {1 - p.float_ok.mean():.4f}, "
+        log(f"{p.name}: {paired}model {base:.4f}, with the metric stop "
+            f"{lost:.4f} over {len(p.ok)} frames; {len(share)} noise-only decodes, {alarms} false alarms, "
+            f"cycle share {share.mean():.3f} (without the stop {p.noise_figures(None)[1].mean():.3f})")
+    shares = np.concatenate([p.noise_figures(table)[1] for p in points])
+    log(f"all noise-only decodes: mean cycle share {shares.mean():.3f}")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--frames", type=int, default=4000)
     parser.add_argument("--noise", type=int, default=20000)
-    parser.add_argument("--out", default="build/model/figures.json")
+    parser.add_argument("--set", choices=tuple(SEEDS), default="report")
+    parser.add_argument("--out", default="build/model/figures")
     parser.add_argument("--rows", help="reuse the frames saved by an earlier run")
-    parser.add_argument("--fast", action="store_true", help="decode with the fast-node build")
-    parser.add_argument("--esn0", type=float, nargs=len(POINTS), help="skip the search and use these Es/N0 (dB)")
+    parser.add_argument("--tune", action="store_true", help="tune the stop table on these frames")
+    parser.add_argument("--points", default=str(POINTS_FILE), help="operating points file")
+    parser.add_argument("--paired", action="store_true", help="also run the floating-point decoder on each frame")
+    parser.add_argument("--workers", type=int, default=WORKERS)
     args = parser.parse_args()
     start = time.time()
     lines = []
@@ -195,69 +251,18 @@ def main():
         print(text, flush=True)
         lines.append(text)
 
-    out = pathlib.Path(args.out)
+    out = pathlib.Path(args.out + f"_{args.set}")
     out.parent.mkdir(parents=True, exist_ok=True)
     if args.rows:
-        signal, noise, summary = pickle.loads(pathlib.Path(args.rows).read_bytes())
+        data = pickle.loads(pathlib.Path(args.rows).read_bytes())
     else:
-        signal, noise, summary = simulate(args, log)
-        out.with_suffix(".pkl").write_bytes(pickle.dumps((signal, noise, summary)))
-    report(signal, noise, log)
+        data = simulate(read_points(args.points), args.frames, args.noise, args.set, log, args.paired, args.workers)
+        out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
+    points = [Point(p) for p in data]
+    table = tune(points, log) if args.tune else np.array(MSTOP_TABLE_RESET)
+    report(points, None if table is None else table, log)
     log(f"run time {time.time() - start:.0f} s on {WORKERS} workers")
-    out.write_text(json.dumps(dict(points=summary, log=lines), indent=1))
-
-
-def simulate(args, log):
-    signal, noise, summary = {}, [], []
-    with multiprocessing.Pool(WORKERS) as pool:
-        for index, (k, e, name) in enumerate(POINTS):
-            log(f"{name} (E = {e})")
-            if args.esn0:
-                esn0 = args.esn0[index]
-            else:
-                esn0, _ = find_snr(pool, k, e, 1000 * (index + 1), log)
-            chunks = _split(pool, _signal_chunk, k, e, esn0, args.frames, 77 + index, fast=args.fast)
-            rows = [row for chunk in chunks for row in chunk]
-            signal[name] = rows
-            float_rate = 1.0 - np.mean([r["float_ok"] for r in rows])
-            model_rate = 1.0 - np.mean([r["ok"] for r in rows])
-            log(f"  1% point {esn0:+.2f} dB, float CA-SCL {float_rate:.4f}, model {model_rate:.4f} "
-                f"over {len(rows)} frames")
-            share = args.noise // len(POINTS) + (1 if index < args.noise % len(POINTS) else 0)
-            chunks = _split(pool, _noise_chunk, k, e, esn0, share, 91 + index, fast=args.fast)
-            noise.extend(row for chunk in chunks for row in chunk)
-            summary.append(dict(name=name, k=k, e=e, esn0=esn0, float_bler=float_rate, model_bler=model_rate))
-    return signal, noise, summary
-
-
-def report(signal, noise, log):
-    arrays = {name: _signal_arrays(rows) for name, rows in signal.items()}
-    stats = NoiseStats(noise, MSTOP_GRID)
-    alarms, frac = stats.figures(0)
-    log(f"noise-only decodes: {len(noise)}, false alarms {alarms} with MARGIN_THRESH 0, "
-        f"distributed CRC alone uses {frac:.3f} of the steps")
-    for margin in (0, 4, 16, 64):
-        rates = [block_errors(a, margin, None) for a in arrays.values()]
-        log(f"  MARGIN_THRESH {margin:3d}: block errors " + ", ".join(f"{r:.4f}" for r in rates)
-            + f", false alarms {stats.figures(margin)[0]}")
-
-    # A stop may add at most STOP_LOSS to the block error rate of any point.
-    base = [block_errors(a, 0, None) for a in arrays.values()]
-    for form in ("flat", "ramp"):
-        log(f"metric stop, {form} form")
-        best = None
-        for column, mstop in enumerate(MSTOP_GRID):
-            rates = [block_errors(a, 0, mstop, form) for a in arrays.values()]
-            alarms, frac = stats.figures(0, column, form)
-            fits = max(r - b for r, b in zip(rates, base)) <= STOP_LOSS
-            if column % 32 == 0 or (best is None and fits):
-                log(f"  MSTOP_THRESH {mstop:5d}: block errors " + ", ".join(f"{r:.4f}" for r in rates)
-                    + f", false alarms {alarms}, noise steps {frac:.3f}")
-            if best is None and fits:
-                best = (mstop, rates, alarms, frac)
-        if best:
-            mstop, rates, alarms, frac = best
-            log(f"  lowest MSTOP_THRESH adding at most {STOP_LOSS:.3f}: {mstop}, noise steps {frac:.3f}")
+    out.with_suffix(".json").write_text(json.dumps(dict(log=lines), indent=1))
 
 
 if __name__ == "__main__":

@@ -67,6 +67,7 @@ import pathlib
 import numpy as np
 
 from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
+from .decoder import MSTOP_STEPS, MSTOP_TABLE_RESET
 from .top_model import (CLOSED, CUT, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
                         NUM_CARRIERS, TopModel, entry_word)
 
@@ -180,7 +181,8 @@ class Case:
         if margin is not None:
             self.w("MARGIN_THRESH", value=margin)
         if mstop is not None:
-            self.w("MSTOP_THRESH", value=mstop)
+            for i in range(MSTOP_STEPS // 2):
+                self.w("MSTOP_TABLE", i, value=mstop[2 * i] | (mstop[2 * i + 1] << 16))
         self.w("IRQ_ENABLE", value=irq)
         self.w("CTRL", value=1 | (int(et) << 1))
 
@@ -697,8 +699,10 @@ def case_reset():
     for reg, value in (("ID", 0x484E0100), ("BUILD", build_value()), ("CTRL", 2), ("SLOT_COUNT", 0),
                        ("DESC_WR_IDX", 0), ("STAT_WR_IDX", 0), ("TABLE_COUNT", 0), ("ERR_STROBE", 0),
                        ("ERR_FRAMING", 0), ("IRQ_PENDING", 0), ("STATUS", 0), ("MARGIN_THRESH", 0),
-                       ("MSTOP_THRESH", 0x0700), ("CNT_SLOT", 0)):
+                       ("CNT_SLOT", 0)):
         case.r(reg, value)
+    for i in range(MSTOP_STEPS // 2):
+        case.r("MSTOP_TABLE", MSTOP_TABLE_RESET[2 * i] | (MSTOP_TABLE_RESET[2 * i + 1] << 16), i=i)
     case.r("RAW", 0, i=0x44, err=1)
     case.r("RAW", 0, i=0x300, err=1)
     case.w("ID", value=0, err=1)

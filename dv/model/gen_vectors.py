@@ -6,7 +6,7 @@ import numpy as np
 
 from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import build_code, rate_recover
-from .decoder import NUM_RNTIS, DecodeJob, decode
+from .decoder import MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, NUM_RNTIS, DecodeJob, decode
 from .vectors import crc_block, engine_block
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -26,7 +26,7 @@ def rnti_set(rng, duplicates=False):
 
 
 def make_job(rng, k, e, *, kind="clean", esn0=None, rnti=None, valid=0xFF, tx_index=0,
-             et=False, mstop=0xFFFF, fast=False, zero=False):
+             et=False, mstop=MSTOP_TABLE_OFF, fast=False, zero=False):
     """kind: clean (noiseless), noisy (AWGN at esn0), noise (no codeword), zero (all-zero LLRs)."""
     code = build_code(k, e)
     a = k - 24
@@ -50,7 +50,7 @@ def dci_points():
                 yield al, k, e
 
 
-def plain_jobs(seed, et=False, fast=False, mstop=0xFFFF, corrections=True):
+def plain_jobs(seed, et=False, fast=False, mstop=MSTOP_TABLE_OFF, corrections=True):
     rng = np.random.default_rng(seed)
     jobs = []
     opts = dict(et=et, fast=fast, mstop=mstop)
@@ -123,12 +123,32 @@ def et_jobs(seed, fast=False):
     jobs.append(make_job(rng, 30, 32, kind="noise", esn0=0.0, **opts))
     jobs.append(make_job(rng, 36, AL_E[4], kind="zero", **opts))
 
-    # metric stop armed with a low threshold
-    for al, k, kind, mstop in ((1, 36, "noise", 0x0100), (4, 94, "noise", 0x0100), (8, 164, "noise", 0x0200),
-                               (2, 48, "clean", 0x0010), (4, 36, "noisy", 0x0080), (16, 36, "noise", 0x0000)):
-        jobs.append(make_job(rng, k, AL_E[al], kind=kind, esn0=-4.0 if kind == "noisy" else 0.0, mstop=mstop,
+    # metric stop with flat, rising and falling tables
+    def flat(value):
+        return (value,) * MSTOP_STEPS
+
+    rising = tuple(48 * (j + 1) for j in range(MSTOP_STEPS))
+    falling = tuple(0x400 if j < 6 else 0x020 for j in range(MSTOP_STEPS))
+    for al, k, kind, table in ((1, 36, "noise", flat(0x100)), (4, 94, "noise", flat(0x100)),
+                               (8, 164, "noise", flat(0x200)), (2, 48, "clean", flat(0x010)),
+                               (4, 36, "noisy", flat(0x080)), (16, 36, "noise", flat(0)),
+                               (2, 36, "noise", rising), (8, 100, "noise", rising), (4, 80, "noise", falling),
+                               (1, 60, "noisy", falling)):
+        jobs.append(make_job(rng, k, AL_E[al], kind=kind, esn0=-4.0 if kind == "noisy" else 0.0, mstop=table,
                              **opts))
+
+    # the reset table on noise and at the accuracy points
+    for al, k, kind in ((1, 48, "noise"), (2, 36, "noise"), (4, 80, "noise"), (8, 164, "noise"), (16, 140, "noise"),
+                        (2, 36, "noisy"), (4, 80, "noisy"), (8, 164, "noisy")):
+        esn0 = {2: -3.6, 4: -3.2, 8: -2.9}.get(al, 0.0) if kind == "noisy" else 0.0
+        jobs.append(make_job(rng, k, AL_E[al], kind=kind, esn0=esn0, mstop=MSTOP_TABLE_RESET, **opts))
     return jobs
+
+
+def fast_jobs():
+    """The jobs of engine_fast.txt, in file order."""
+    fast = plain_jobs(seed=3, fast=True)
+    return fast[:-10:2] + fast[-10:] + et_jobs(seed=4, fast=True)[::2]
 
 
 def write(path, blocks, title):
@@ -165,13 +185,12 @@ def main():
     jobs = et_jobs(seed=2)
     blocks, results = engine_set(jobs)
     write(out / "engine_et.txt", blocks, "plain build, early termination on")
-    crc = [crc_block(j, r) for j, r in zip(jobs, results) if r.early_cause != "metric" and j.mstop_thresh == 0xFFFF]
+    crc = [crc_block(j, r) for j, r in zip(jobs, results)
+           if r.early_cause != "metric" and j.mstop_table == MSTOP_TABLE_OFF]
     write(out / "crc_et.txt", crc, "early termination on, metric stop off")
     report("engine_et", results)
 
-    fast = plain_jobs(seed=3, fast=True)
-    jobs = fast[:-10:2] + fast[-10:] + et_jobs(seed=4, fast=True)[::2]
-    blocks, results = engine_set(jobs)
+    blocks, results = engine_set(fast_jobs())
     write(out / "engine_fast.txt", blocks, "fast-node build")
     report("engine_fast", results)
 

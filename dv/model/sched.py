@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .code import build_code, rate_recover
-from .decoder import DecodeJob, decode
+from .decoder import MSTOP_TABLE_OFF, DecodeJob, decode
 
 NUM_CARRIERS = 4
 NUM_SIZES = 4
@@ -170,13 +170,13 @@ def job_llrs(job: Job, store):
     return np.concatenate([np.asarray(store[job.store_cce + i][:CCE_LLRS]) for i in range(1 << job.al)])
 
 
-def decode_job(job: Job, table: SlotTable, store, *, et_enable=False, mstop_thresh=0xFFFF, fast=False,
+def decode_job(job: Job, table: SlotTable, store, *, et_enable=False, mstop_table=MSTOP_TABLE_OFF, fast=False,
                record_events=False):
     code = build_code(job.k, job.e)
     carrier = table.carriers[job.carrier]
     ch = rate_recover(code, job_llrs(job, store))
     djob = DecodeJob(code.n_log, job.k, job.a, code.info_mask, ch, tuple(carrier.rnti), carrier.rnti_valid,
-                     et_enable, mstop_thresh, fast)
+                     et_enable, tuple(mstop_table), fast)
     return decode(djob, record_events)
 
 
@@ -409,7 +409,7 @@ def slot_counters(records, job_results, merged, closed=False):
 
 
 def run_slot(table: SlotTable, store, valid_map, *, margin_thresh=0, et_enable=True, early_build=True,
-             mstop_thresh=0xFFFF, fast=True, dropped=frozenset(), cut=None):
+             mstop_table=MSTOP_TABLE_OFF, fast=True, dropped=frozenset(), cut=None):
     """Whole slot with no ring overflow: jobs, dispatch order, results, descriptors and records."""
     result = walk(table, valid_map)
     et = et_enable and early_build
@@ -418,7 +418,7 @@ def run_slot(table: SlotTable, store, valid_map, *, margin_thresh=0, et_enable=T
         if cut is not None or job.index in dropped:
             job_results[job.index] = None
             continue
-        decoded = decode_job(job, table, store, et_enable=et, mstop_thresh=mstop_thresh, fast=fast)
+        decoded = decode_job(job, table, store, et_enable=et, mstop_table=mstop_table, fast=fast)
         job_results[job.index] = job_result(decoded, margin_thresh)
     descs = {j.index: descriptors(table.slot, j, job_results[j.index], early_build=early_build, et_enabled=et_enable)
              for j in result.jobs if job_results[j.index] is not None}

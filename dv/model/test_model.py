@@ -10,7 +10,8 @@ from py3gpp.nrPolarDecode import nrPolarDecode
 from . import float_scl, sched
 from .candidate import crc_attach, exact_llr, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN, build_code, rate_recover
-from .decoder import DecodeJob, decode, polar_transform
+from .decoder import (MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode, mstop_limits, mstop_step,
+                      polar_transform)
 from .gen_vectors import AL_E, et_jobs, make_job, plain_jobs
 from .tables import (CRC_LEN, CRC_POLY_LOW, RELIABILITY, SUBBLOCK_PATTERN, crc_columns, crc_order_violations,
                      interleaver, subblock_map)
@@ -141,6 +142,25 @@ def test_et_keeps_list():
             assert [vars(m) for m in on.matches] == [vars(m) for m in off.matches]
         else:
             assert not [m for m in off.matches]
+
+
+def test_metric_stop_prefix():
+    """The metric stop leaves the list alone until the first normalization over its step's limit."""
+    rising = tuple(40 * (j + 1) for j in range(MSTOP_STEPS))
+    jobs = et_jobs(seed=51, fast=True)[::2] + et_jobs(seed=52)[::3]
+    for index, job in enumerate(jobs):
+        job.mstop_table = (MSTOP_TABLE_RESET, rising)[index % 2]
+        job.et_enable = False
+        off = decode(job, record_events=False, record_norm=True)
+        job.et_enable = True
+        on = decode(job, record_events=False, record_norm=True)
+        limits = mstop_limits(job.mstop_table, off.mean)
+        over = [v > limits[mstop_step(end, job.n_log)] for v, end in zip(off.norm_trace, off.end_trace)]
+        assert on.norm_trace == off.norm_trace[:len(on.norm_trace)]
+        if on.early_cause == "metric":
+            assert over.index(True) == len(on.norm_trace) - 1
+        else:
+            assert not any(over[:len(on.norm_trace)])
 
 
 def test_trace_replay():

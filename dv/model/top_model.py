@@ -2,7 +2,7 @@
 from dataclasses import dataclass, field
 
 from . import sched
-from .decoder import NUM_RNTIS
+from .decoder import MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_RESET, NUM_RNTIS
 
 NUM_CARRIERS = 4
 TABLE_DEPTH = 64
@@ -158,7 +158,7 @@ class TopModel:
         self.enable = False
         self.et_enable = True
         self.margin = 0
-        self.mstop = 0x0700
+        self.mstop = list(MSTOP_TABLE_RESET)
         self.irq_enable = 0
         self.slot_count = 0
         self.ingest = {}
@@ -182,8 +182,10 @@ class TopModel:
             bank.count = min(value & 0x7F, TABLE_DEPTH)
         elif name == "MARGIN_THRESH":
             self.margin = value & 0xFFF
-        elif name == "MSTOP_THRESH":
-            self.mstop = value & 0xFFFF
+        elif name == "MSTOP_TABLE":
+            if i < MSTOP_STEPS // 2:
+                self.mstop[2 * i] = value & MSTOP_ENTRY_MAX
+                self.mstop[2 * i + 1] = (value >> 16) & MSTOP_ENTRY_MAX
         elif name == "IRQ_ENABLE":
             self.irq_enable = value & 0x3F
         elif name in ("IRQ_PENDING", "BUS_ERR_STATUS"):
@@ -266,7 +268,7 @@ class TopModel:
             self.errors["framing"] += 1
             self.partial = None
         slot = Slot(self.slot_count, self.active.count, self.active.copy(), cces,
-                    dict(et=self.et_enable, mstop=self.mstop, margin=self.margin))
+                    dict(et=self.et_enable, mstop=tuple(self.mstop), margin=self.margin))
         waiting = len([s for s in self.unfinished[1:] if s.mode != LOST])
         if state == "stalled" and waiting >= QUEUE_DEPTH:
             slot.mode = LOST
@@ -316,7 +318,7 @@ class TopModel:
         results = {}
         for job in walked.jobs:
             decoded = sched.decode_job(job, table, store, et_enable=self.early_build and slot.ctrl["et"],
-                                       mstop_thresh=slot.ctrl["mstop"], fast=self.fast)
+                                       mstop_table=slot.ctrl["mstop"], fast=self.fast)
             results[job.index] = sched.job_result(decoded, slot.ctrl["margin"])
 
         jobs, descs, lost = [], [], set()

@@ -17,10 +17,10 @@ def engine_block(job, res):
     mask = sum(1 << i for i, b in enumerate(job.info_mask) if b)
     lines = [
         f"JOB {job.n_log} {job.k} {job.a} {job.rnti_valid:02x} {job_rntis(job)} "
-        f"{int(job.et_enable)} {job.mstop_thresh:04x} {int(job.fast)}",
+        f"{int(job.et_enable)} " + " ".join(f"{v:03x}" for v in job.mstop_table) + f" {int(job.fast)}",
         f"MASK {mask:0{n // 4}x}",
         "CH " + " ".join(f"{int(v) & 0xFF:02x}" for v in job.ch),
-        f"RES {int(res.early)} {len(res.matches)}",
+        f"RES {int(res.early)} {len(res.matches)} {int(res.early_cause == 'metric')}",
     ]
     for m in res.matches:
         lines.append(f"MATCH {m.rnti_idx} {m.rnti:04x} {m.metric} {m.margin} {m.path} {hex_payload(m.payload)}")

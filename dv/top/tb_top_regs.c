@@ -19,7 +19,6 @@ static const struct reg_name plain_regs[] = {
   {"COMMIT", HND_REG_COMMIT},
   {"TABLE_COUNT", HND_REG_TABLE_COUNT},
   {"MARGIN_THRESH", HND_REG_MARGIN_THRESH},
-  {"MSTOP_THRESH", HND_REG_MSTOP_THRESH},
   {"STATUS", HND_REG_STATUS},
   {"IRQ_ENABLE", HND_REG_IRQ_ENABLE},
   {"IRQ_PENDING", HND_REG_IRQ_PENDING},
@@ -52,7 +51,7 @@ static const struct reg_name plain_regs[] = {
 };
 
 /* Byte offset of a named register, or 0xFFFFFFFF for an unknown name.
-   ENTRY takes the entry index, CAR_* the carrier and the RNTI index, RAW the offset itself. */
+   ENTRY and MSTOP_TABLE take the register index, CAR_* the carrier and the RNTI index, RAW the offset itself. */
 unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   unsigned int k;
 
@@ -63,6 +62,7 @@ unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   }
   if (strcmp(name, "RAW") == 0) return (unsigned int)i;
   if (strcmp(name, "ENTRY") == 0) return HND_REG_ENTRY(i);
+  if (strcmp(name, "MSTOP_TABLE") == 0) return HND_REG_MSTOP_TABLE(i);
   if (strcmp(name, "CAR_RNTI") == 0) return HND_REG_CAR_RNTI(i, j);
   if (strcmp(name, "CAR_RNTI_VALID") == 0) return HND_REG_CAR_RNTI_VALID(i);
   if (strcmp(name, "CAR_SIZES") == 0) return HND_REG_CAR_SIZES(i);

@@ -9,7 +9,6 @@
 #define HND_REG_COMMIT             0x00Cu
 #define HND_REG_TABLE_COUNT        0x010u
 #define HND_REG_MARGIN_THRESH      0x014u
-#define HND_REG_MSTOP_THRESH       0x018u
 #define HND_REG_STATUS             0x01Cu
 #define HND_REG_IRQ_ENABLE         0x020u
 #define HND_REG_IRQ_PENDING        0x024u
@@ -45,6 +44,11 @@
 #define HND_REG_ERR_STAT_OVF       0x0ACu
 #define HND_REG_ERR_BUS            0x0B0u
 #define HND_REG_ERR_SLOT_LOST      0x0B4u
+
+/* Metric-stop table: register i holds entries 2i and 2i + 1 */
+#define HND_MSTOP_STEPS            16u
+#define HND_REG_MSTOP_TABLE_BASE   0x0C0u
+#define HND_REG_MSTOP_TABLE(i)     (HND_REG_MSTOP_TABLE_BASE + 4u * (unsigned)(i))
 
 /* Shadow configuration bank */
 #define HND_NUM_ENTRIES            64u
@@ -89,13 +93,15 @@
 #define HND_COMMIT_PENDING_SHIFT   0u
 #define HND_COMMIT_PENDING_MASK    0x00000001u
 
-/* TABLE_COUNT, MARGIN_THRESH, MSTOP_THRESH */
+/* TABLE_COUNT, MARGIN_THRESH, MSTOP_TABLE */
 #define HND_TABLE_COUNT_SHIFT      0u
 #define HND_TABLE_COUNT_MASK       0x0000007Fu
 #define HND_MARGIN_THRESH_SHIFT    0u
 #define HND_MARGIN_THRESH_MASK     0x00000FFFu
-#define HND_MSTOP_THRESH_SHIFT     0u
-#define HND_MSTOP_THRESH_MASK      0x0000FFFFu
+#define HND_MSTOP_EVEN_SHIFT       0u
+#define HND_MSTOP_EVEN_MASK        0x00000FFFu
+#define HND_MSTOP_ODD_SHIFT        16u
+#define HND_MSTOP_ODD_MASK         0x0FFF0000u
 
 /* STATUS */
 #define HND_STATUS_TURN_SHIFT      0u

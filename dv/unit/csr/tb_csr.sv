@@ -17,8 +17,7 @@ module tb_csr;
   localparam logic [31:0] CtrlReset = 32'h2;
   localparam logic [31:0] MarginMask = 32'hFFF;
   localparam logic [31:0] MarginReset = 32'h0;
-  localparam logic [31:0] MstopMask = 32'hFFFF;
-  localparam logic [31:0] MstopReset = 32'h0700;
+  localparam logic [31:0] MstopMask = 32'h0FFF_0FFF;
   localparam logic [31:0] IrqMask = 32'h3F;
   localparam logic [31:0] BaseHiMask = 32'hFF;
   localparam logic [31:0] SizeLogMask = 32'hF;
@@ -160,7 +159,7 @@ module tb_csr;
 
   logic [31:0] m_ctrl;
   logic [31:0] m_margin;
-  logic [31:0] m_mstop;
+  logic [31:0] m_mstop[MstopRegs];
   logic        m_commit;
   logic [31:0] m_irq_en;
   logic [31:0] m_irq_pend;
@@ -190,10 +189,26 @@ module tb_csr;
     return (old & ~strb_mask(strb)) | (data & strb_mask(strb));
   endfunction
 
+  // Reset values of the decoder specification, two entries a word
+  localparam int unsigned MstopResetValues[MstopSteps] = '{default: 'hFFF};
+
+  function automatic logic [31:0] mstop_reset(int unsigned i);
+    return (32'(MstopResetValues[2*i+1]) << 16) | 32'(MstopResetValues[2*i]);
+  endfunction
+
+  function automatic mstop_table_t mstop_model();
+    mstop_table_t t;
+    for (int i = 0; i < MstopRegs; i++) begin
+      t[2*i]   = m_mstop[i][MstopEntryW-1:0];
+      t[2*i+1] = m_mstop[i][16+:MstopEntryW];
+    end
+    return t;
+  endfunction
+
   task automatic model_reset();
     m_ctrl = CtrlReset;
     m_margin = MarginReset;
-    m_mstop = MstopReset;
+    for (int i = 0; i < MstopRegs; i++) m_mstop[i] = mstop_reset(i);
     m_commit = 1'b0;
     m_irq_en = '0;
     m_irq_pend = '0;
@@ -243,7 +258,8 @@ module tb_csr;
     if (w >= RegErrFraming && w <= RegErrSlotLost) return KRo;
     if (w inside {RegIrqPending, RegBusErrStatus}) return KW1c;
     if (w == RegCommit) return KCommit;
-    if (w inside {RegCtrl, RegMarginThresh, RegMstopThresh, RegIrqEnable}) return KRw;
+    if (w inside {RegCtrl, RegMarginThresh, RegIrqEnable}) return KRw;
+    if (w >= RegMstopTable && w < RegMstopTable + 12'(4 * MstopRegs)) return KRw;
     if (ring_of(w, slot) >= 0) return KRw;
     if (w == RegTableCount) return KBank;
     if (w >= 12'h100 && w < 12'h200) return KBank;
@@ -260,6 +276,7 @@ module tb_csr;
     if (w >= RegCntSlot && w <= RegCntMissing) return m_stats[(w-RegCntSlot)/4];
     if (w >= RegErrFraming && w <= RegErrSlotLost) return m_err[(w-RegErrFraming)/4];
     if (w >= 12'h100 && w < 12'h200) return m_sh_entry[(w-12'h100)/4];
+    if (w >= RegMstopTable && w < RegMstopTable + 12'(4 * MstopRegs)) return m_mstop[(w-RegMstopTable)/4];
     if (w >= 12'h200 && w < 12'h300 && w[5:2] < NumCarFields) return m_sh_car[w[7:6]][w[5:2]];
     case (w)
       RegId: return IdValue;
@@ -268,7 +285,6 @@ module tb_csr;
       RegCommit: return 32'(m_commit);
       RegTableCount: return m_sh_count;
       RegMarginThresh: return m_margin;
-      RegMstopThresh: return m_mstop;
       RegStatus: return {28'd0, ingest_half, in_flight, walking, turn_active};
       RegIrqEnable: return m_irq_en;
       RegIrqPending: return m_irq_pend;
@@ -294,6 +310,8 @@ module tb_csr;
         RingSizeLog: m_ring[r][slot] = value & SizeLogMask;
         default: m_ring[r][slot] = value & IdxMask;
       endcase
+    end else if (w >= RegMstopTable && w < RegMstopTable + 12'(4 * MstopRegs)) begin
+      m_mstop[(w-RegMstopTable)/4] = merged(m_mstop[(w-RegMstopTable)/4], data, strb) & MstopMask;
     end else if (w >= 12'h100 && w < 12'h200) begin
       m_sh_entry[(w-12'h100)/4] = merged(m_sh_entry[(w-12'h100)/4], data, strb) & EntryFieldMask;
     end else if (w >= 12'h200 && w < 12'h300 && w[5:2] < NumCarFields) begin
@@ -315,7 +333,6 @@ module tb_csr;
           m_sh_count = (value > TableDepth) ? TableDepth : value;
         end
         RegMarginThresh: m_margin = merged(m_margin, data, strb) & MarginMask;
-        RegMstopThresh: m_mstop = merged(m_mstop, data, strb) & MstopMask;
         RegIrqEnable: m_irq_en = merged(m_irq_en, data, strb) & IrqMask;
         RegIrqPending: m_irq_pend &= ~(data & strb_mask(strb));
         RegBusErrStatus: if (strb[0] && data[0]) m_bus_err = 1'b0;
@@ -347,7 +364,7 @@ module tb_csr;
                                  m_irq_pend, m_irq_en);
     if (irq) n_irq_high++;
     if (ctrl.enable !== m_ctrl[0] || ctrl.et_enable !== m_ctrl[1] ||
-        32'(ctrl.margin_thresh) !== m_margin || 32'(ctrl.mstop_thresh) !== m_mstop ||
+        32'(ctrl.margin_thresh) !== m_margin || ctrl.mstop_table !== mstop_model() ||
         ctrl.desc_base !== {m_ring[0][RingBaseHi][7:0], m_ring[0][RingBaseLo]} ||
         32'(ctrl.desc_size_log) !== m_ring[0][RingSizeLog] ||
         32'(ctrl.desc_rd_idx) !== m_ring[0][RingRdIdx] ||
@@ -585,7 +602,7 @@ module tb_csr;
   task automatic check_header();
     logic [11:0] pkg_offsets[$] = '{
         RegId, RegBuild, RegCtrl, RegCommit,
-        RegTableCount, RegMarginThresh, RegMstopThresh, RegStatus,
+        RegTableCount, RegMarginThresh, RegStatus,
         RegIrqEnable, RegIrqPending, RegSlotCount, RegBusErrStatus,
         RegDescBaseLo, RegDescBaseHi, RegDescSizeLog, RegDescWrIdx,
         RegDescRdIdx, RegStatBaseLo, RegStatBaseHi, RegStatSizeLog,
@@ -594,6 +611,7 @@ module tb_csr;
         RegCntEarly, RegCntDropped, RegCntInvalid, RegCntMissing,
         RegErrFraming, RegErrStrobe, RegErrDescOvf, RegErrStatOvf,
         RegErrBus, RegErrSlotLost,
+        RegMstopTable, RegMstopTable, RegMstopTable + 12'(4 * (MstopRegs - 1)),
         RegEntryBase, RegCarrierBase, 12'(CarrierStride),
         CarRnti0, CarRntiValid, CarSizes, CarCceBase, CarCceCount,
         RegEntryBase, RegEntryBase + 12'(4 * (TableDepth - 1)),
@@ -611,7 +629,7 @@ module tb_csr;
         0, 32'h1,
         0, 32'h7F,
         0, MarginMask,
-        0, MstopMask,
+        0, 32'hFFF, 16, 32'h0FFF_0000,
         0, 32'h1, 1, 32'h2, 2, 32'h4, 3, 32'h8,
         0, 32'h1,
         0, 32'hFF, EntryAlShift, 32'h7 << EntryAlShift,
@@ -664,8 +682,10 @@ module tb_csr;
     expect_value("ID", value, 32'h484E_0100);
     rd(RegCtrl, value);
     expect_value("CTRL after reset", value, 32'h2);
-    rd(RegMstopThresh, value);
-    expect_value("MSTOP_THRESH after reset", value, MstopReset);
+    for (int i = 0; i < MstopRegs; i++) begin
+      rd(RegMstopTable + 12'(4 * i), value);
+      expect_value($sformatf("MSTOP_TABLE[%0d] after reset", i), value, mstop_reset(i));
+    end
     rd(RegBuild, value);
     expect_value("BUILD", value, BuildValue);
   endtask

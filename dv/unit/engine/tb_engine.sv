@@ -24,11 +24,12 @@ module tb_engine;
     logic            [NumRntis-1:0] rnti_valid;
     logic            [   RntiW-1:0] rnti        [NumRntis];
     bit                             et;
-    logic            [        15:0] mstop;
+    mstop_table_t                   mstop;
     bit                             fast;
     logic            [    NMax-1:0] mask;
     logic            [    LlrW-1:0] ch          [    NMax];
     bit                             early;
+    bit                             metric_stop;
     int unsigned                    nmatch;
     int unsigned                    m_idx       [NumRntis];
     logic            [   RntiW-1:0] m_rnti      [NumRntis];
@@ -44,36 +45,27 @@ module tb_engine;
     job_t                           job;
     int unsigned                    beats;
     longint unsigned                load_cycle;
-
-    // Metric-stop threshold of the decoder specification
-    function automatic longint unsigned stop_threshold();
-      longint unsigned sum = 0;
-      for (int i = 0; i < (1 << n_log); i++) begin
-        sum += ch[i][LlrW-1] ? longint'(-$signed(ch[i])) : longint'(ch[i]);
-      end
-      return (longint'(mstop) * (sum >> n_log)) >> 4;
-    endfunction
   endclass
 
   // ------------------------------------------------------------------
   // DUT
   // ------------------------------------------------------------------
 
-  logic             clk = 1'b0;
-  logic             rst_n = 1'b0;
-  logic             abort = 1'b0;
-  logic             et_enable = 1'b0;
-  logic      [15:0] mstop_thresh = 16'hffff;
-  logic      [ 1:0] free_bufs;
-  logic             load_buf;
-  logic             chbuf_wr_valid = 1'b0;
-  chbuf_wr_t        chbuf_wr = '0;
-  logic             load_done = 1'b0;
-  logic             load_done_buf = 1'b0;
-  code_job_t        load_job = '0;
-  logic             res_valid;
-  logic             res_ready = 1'b0;
-  eng_res_t         res;
+  logic               clk = 1'b0;
+  logic               rst_n = 1'b0;
+  logic               abort = 1'b0;
+  logic               et_enable = 1'b0;
+  mstop_table_t       mstop_table = '1;
+  logic         [1:0] free_bufs;
+  logic               load_buf;
+  logic               chbuf_wr_valid = 1'b0;
+  chbuf_wr_t          chbuf_wr = '0;
+  logic               load_done = 1'b0;
+  logic               load_done_buf = 1'b0;
+  code_job_t          load_job = '0;
+  logic               res_valid;
+  logic               res_ready = 1'b0;
+  eng_res_t           res;
 
   always #(Period / 2) clk = ~clk;
 
@@ -85,7 +77,7 @@ module tb_engine;
       .rst_ni          (rst_n),
       .abort_i         (abort),
       .et_enable_i     (et_enable),
-      .mstop_thresh_i  (mstop_thresh),
+      .mstop_table_i   (mstop_table),
       .free_bufs_o     (free_bufs),
       .load_buf_o      (load_buf),
       .chbuf_wr_valid_i(chbuf_wr_valid),
@@ -123,7 +115,13 @@ module tb_engine;
         j = new();
         void'($fscanf(fd, "%d %d %d %h", j.n_log, j.k, j.a, j.rnti_valid));
         for (int r = 0; r < NumRntis; r++) void'($fscanf(fd, "%h", j.rnti[r]));
-        void'($fscanf(fd, "%d %h %d", j.et, j.mstop, j.fast));
+        void'($fscanf(fd, "%d", j.et));
+        for (int s = 0; s < MstopSteps; s++) begin
+          int unsigned entry;
+          void'($fscanf(fd, "%h", entry));
+          j.mstop[s] = MstopEntryW'(entry);
+        end
+        void'($fscanf(fd, "%d", j.fast));
         j.nmatch = 0;
       end else if (tok == "MASK") begin
         void'($fscanf(fd, "%h", j.mask));
@@ -131,7 +129,7 @@ module tb_engine;
         for (int i = 0; i < (1 << j.n_log); i++) void'($fscanf(fd, "%h", j.ch[i]));
       end else if (tok == "RES") begin
         int unsigned n;
-        void'($fscanf(fd, "%d %d", j.early, n));
+        void'($fscanf(fd, "%d %d %d", j.early, n, j.metric_stop));
       end else if (tok == "MATCH") begin
         int unsigned m = j.nmatch;
         void'($fscanf(
@@ -197,7 +195,7 @@ module tb_engine;
       j.rnti_valid = 8'h01;
       for (int r = 0; r < NumRntis; r++) j.rnti[r] = 16'($urandom);
       j.et = 0;
-      j.mstop = 16'hffff;
+      j.mstop = '1;
       j.fast = FastNodes;
       j.mask = mask;
       for (int i = 0; i < (1 << n); i++) j.ch[i] = LlrW'($urandom_range(0, 62) - 31);
@@ -238,6 +236,7 @@ module tb_engine;
   int unsigned stall_per_mille = 0;
   int unsigned resets = 0;
   bit serial = 0;
+  bit print_cycles = 0;
 
   // Counters
   longint unsigned cycle = 0;
@@ -292,6 +291,10 @@ module tb_engine;
         if (r.early !== j.early)
           $fatal(1, "job %0d: early %0b, expected %0b", j.id, r.early, j.early);
         checked_jobs++;
+        if (print_cycles) begin
+          $display("decode job=%0d N=%0d K=%0d early=%0b metric_stop=%0b cycles=%0d", j.id,
+                   1 << j.n_log, j.k, j.early, j.metric_stop, r.cycles);
+        end
         if (j.early) early_jobs++;
       end else begin
         perf_jobs++;
@@ -313,7 +316,7 @@ module tb_engine;
     if (j.perf) return;
     // A decode stopped by the CRC marks is seen late by the engine, so its list is not
     // the model's; a metric stop is exact.
-    compare = !j.early || (j.normsum > j.stop_threshold());
+    compare = !j.early || j.metric_stop;
     if (!compare) return;
     if (dut.u_list.active_q !== j.list_active || dut.u_list.normsum_q !== NormSumW'(j.normsum)) begin
       $fatal(1, "job %0d: list %h normalization sum %0d, expected %h %0d", j.id,
@@ -440,10 +443,10 @@ module tb_engine;
           LdIdle: begin
             if (pending.size() != 0 && free_bufs != 0) begin
               job_c j = pending[0];
-              bit   same = (et_enable == j.et) && (mstop_thresh == j.mstop);
+              bit   same = (et_enable == j.et) && (mstop_table == j.mstop);
               if ((same && !serial) || inflight.size() == 0) begin
                 et_enable = j.et;
-                mstop_thresh = j.mstop;
+                mstop_table = j.mstop;
                 ld_job = pending.pop_front();
                 ld_buf = load_buf;
                 ld_word = 0;
@@ -508,6 +511,7 @@ module tb_engine;
     void'($value$plusargs("abort_offer=%d", abort_offer_per_mille));
     void'($value$plusargs("resets=%d", resets));
     serial = $test$plusargs("serial");
+    print_cycles = $test$plusargs("print_cycles");
 
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors= given");
     read_vectors(vectors, FastNodes);

@@ -11,6 +11,7 @@ rtl/hnd_scl_llrmem.sv
 rtl/hnd_scl_psum.sv
 rtl/hnd_scl_pe.sv
 rtl/hnd_scl_list.sv
+rtl/hnd_scl_mstop.sv
 rtl/hnd_scl_nodeseq.sv
 rtl/hnd_scl_node.sv
 rtl/hnd_scl_ctrl.sv
