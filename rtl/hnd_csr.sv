@@ -68,7 +68,25 @@ module hnd_csr
 
   // Decoder-dependent reset values, to be fixed by the decoder specification
   localparam logic [PmW-1:0] MarginThreshReset = 12'd0;
-  localparam mstop_table_t MstopTableReset = '{default: 12'hFFF};
+  // Metric-stop entries 15 down to 0
+  localparam mstop_table_t MstopTableReset = {
+    12'd1908,
+    12'd1908,
+    12'd1762,
+    12'd1618,
+    12'd1480,
+    12'd1312,
+    12'd1169,
+    12'd978,
+    12'd875,
+    12'd686,
+    12'd549,
+    12'd463,
+    12'd393,
+    12'd246,
+    12'd166,
+    12'd166
+  };
 
   // Field positions
   localparam int unsigned CtrlEnableBit = 0;

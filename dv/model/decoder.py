@@ -10,7 +10,7 @@ MSTOP_STEPS = 16
 MSTOP_FRAC = 4
 MSTOP_ENTRY_MAX = 0xFFF
 # Reset values of the metric-stop table, tuned by python3 -m dv.model.figures --set tune --tune
-MSTOP_TABLE_RESET = (MSTOP_ENTRY_MAX,) * MSTOP_STEPS
+MSTOP_TABLE_RESET = (166, 166, 246, 393, 463, 549, 686, 875, 978, 1169, 1312, 1480, 1618, 1762, 1908, 1908)
 # Every entry at its maximum: the stop fires only far above any decode seen on the model
 MSTOP_TABLE_OFF = (MSTOP_ENTRY_MAX,) * MSTOP_STEPS
 LLR_MAX = 127

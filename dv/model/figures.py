@@ -19,6 +19,7 @@ TX_RNTI = 0x4E21
 WORKERS = 3
 ACCURACY_LIMIT = 0.0125
 TUNE_LIMIT = 0.0115
+MARGIN_MAX = 32
 
 # Frame sets: tuning and reporting never share a seed
 SEEDS = {"tune": (300, 400), "report": (77, 91)}
@@ -194,21 +195,32 @@ def fit_table(points, budgets, select=None):
 
 
 def tune(points, log):
-    """Fit on one half of the tuning frames, pick the safety margin on the other half, refit on all."""
-    halves = [np.arange(len(p.ok)) % 2 == 0 for p in points]
-    budgets = [max(0, int(TUNE_LIMIT * len(p.ok)) // 2 - int((~p.ok[h]).sum())) for p, h in zip(points, halves)]
-    fitted = fit_table(points, budgets, halves)
-    chosen = None
-    for margin in range(0, 33, 2):
-        table = _finish(fitted, margin)
-        rates = [p.lost(table)[~h].mean() for p, h in zip(points, halves)]
-        log(f"  margin {margin}/64: held-out half block errors " + ", ".join(f"{r:.4f}" for r in rates)
-            + f", noise share {np.mean(np.concatenate([p.noise_figures(table)[1] for p in points])):.3f}")
-        if chosen is None and max(rates) <= TUNE_LIMIT:
+    """Greedy fit on the tuning frames. A point may lose what separates its own block error rate
+    from TUNE_LIMIT. The margin that raises the entries against overfitting is the smallest that
+    keeps the added losses within those budgets when fitted on the even frames and checked on the
+    odd ones."""
+    even = [np.arange(len(p.ok)) % 2 == 0 for p in points]
+    allowed = [max(0.0, TUNE_LIMIT - float((~p.ok).mean())) for p in points]
+    for p, rate in zip(points, allowed):
+        log(f"  {p.name}: model {float((~p.ok).mean()):.4f} without the stop, may add {rate:.4f}")
+    half = fit_table(points, [int(r * e.sum()) for r, e in zip(allowed, even)], even)
+    chosen = MARGIN_MAX
+    for margin in range(0, MARGIN_MAX + 1, 2):
+        table = _finish(half, margin)
+        added = [float((p.lost(table) & p.ok)[~e].mean()) for p, e in zip(points, even)]
+        share = np.mean(np.concatenate([p.noise_figures(table)[1] for p in points]))
+        log(f"  margin {margin}/64: added on the odd frames " + ", ".join(f"{a:.4f}" for a in added)
+            + f", noise share {share:.3f}")
+        if all(a <= r for a, r in zip(added, allowed)):
             chosen = margin
-    chosen = 32 if chosen is None else chosen
-    budgets = [max(0, int(TUNE_LIMIT * len(p.ok)) - int((~p.ok).sum())) for p in points]
-    table = _finish(fit_table(points, budgets), chosen)
+            break
+    table = _finish(fit_table(points, [int(r * len(p.ok)) for p, r in zip(points, allowed)]), chosen)
+
+    # A step where no tuning point normalizes takes the entry of the next step, because other
+    # codes do normalize there and an entry near 0 would end their correct decodes
+    for j in reversed(range(MSTOP_STEPS - 1)):
+        if not any(p.need[:, j].any() for p in points):
+            table[j] = table[j + 1]
     log(f"margin {chosen}/64, tuned table: " + " ".join(str(int(v)) for v in table))
     return table
 

@@ -190,7 +190,9 @@ module tb_csr;
   endfunction
 
   // Reset values of the decoder specification, two entries a word
-  localparam int unsigned MstopResetValues[MstopSteps] = '{default: 'hFFF};
+  localparam int unsigned MstopResetValues[MstopSteps] = '{
+      166, 166, 246, 393, 463, 549, 686, 875, 978, 1169, 1312, 1480, 1618, 1762, 1908, 1908
+  };
 
   function automatic logic [31:0] mstop_reset(int unsigned i);
     return (32'(MstopResetValues[2*i+1]) << 16) | 32'(MstopResetValues[2*i]);

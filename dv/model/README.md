@@ -15,6 +15,8 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `candidate` | transmitted candidates, QPSK over AWGN and the 6-bit demodulator output |
 | `float_scl` | floating-point CA-SCL (L = 8), the accuracy reference |
 | `vectors`, `gen_vectors` | the engine and CRC vector files in `dv/tests/cases/` |
+| `gen_operating_points` | the Es/N0 of 1% block errors of the floating-point decoder at the three accuracy points (`dv/tests/cases/operating_points.txt`) |
+| `cycles` | fast-build engine cycles of a decode from the decoder's node account, and its check against the engine bench |
 | `test_model` | self-tests |
 | `figures` | accuracy, false-alarm and early-termination figures (`make model`) |
 
@@ -22,6 +24,9 @@ All commands run from the repository root:
 
 ```
 python3 -m dv.model.gen_vectors     # rewrites dv/tests/cases/engine_*.txt and crc_*.txt
+python3 -m dv.model.gen_top_cases   # rewrites dv/tests/cases/top_*.txt
+python3 -m dv.model.gen_top_cases --build no_fast --out dv/tests/cases/plain
+python3 -m dv.model.gen_operating_points   # rewrites dv/tests/cases/operating_points.txt
 python3 -m dv.model.test_model      # or: python3 -m pytest dv/model/test_model.py
 python3 -m dv.model.sched           # one small slot, records and descriptors as bytes
 python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
@@ -32,7 +37,7 @@ python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
 | File | Jobs |
 |---|---|
 | `engine_plain.txt` | plain build, early termination off: every aggregation level with K = 36, 47, 48, 94, 95, 100 and 164 where K <= E, noiseless, moderate SNR, noise only, duplicate and unconfigured RNTIs, N = 32 and 64, all-zero input, and three decodes where the best path fails the CRC and a worse path is found |
-| `engine_et.txt` | plain build, early termination on: marks only (MSTOP_THRESH = 0xFFFF) and six jobs with a low MSTOP_THRESH where the metric stop fires |
+| `engine_et.txt` | plain build, early termination on: marks only (every metric-stop entry at 0xFFF), ten jobs with flat, rising and falling tables, and eight with the reset table, on noise and at the accuracy points |
 | `engine_fast.txt` | fast-node build, early termination off and on |
 | `crc_plain.txt`, `crc_et.txt` | the CRC event traces of half of the plain jobs and of every early-termination job that the metric stop does not end |
 
