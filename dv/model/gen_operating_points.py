@@ -124,7 +124,7 @@ def main():
     for k, _, _ in POINTS:
         al, esn0, errors, frames, low, high = final[k]
         search = ", ".join(f"{s:+.2f} dB {e}/{f}" for s, e, f in samples[k][:-1])
-        lines.append(f"# K = {k}: search {search}; 95% interval {low:.4f} to {high:.4f}")
+        lines.append(f"# K = {k}: earlier runs {search}; 95% interval {low:.4f} to {high:.4f}")
         lines.append(f"{k} {al} {esn0:.2f} {errors / frames:.4f} {frames}")
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
     print(f"wrote {args.out} in {time.time() - begin:.0f} s")
