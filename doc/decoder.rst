@@ -280,14 +280,77 @@ The result writer drops a match whose margin is below MARGIN_THRESH.
 Threshold reset values
 ----------------------
 
-MARGIN_THRESH resets to 0 and MSTOP_THRESH to 1,792 (0x0700). They were chosen on
-the model's accuracy, false-alarm and early-termination runs (``make model``) at
-three points: K = 36 with AL2, K = 80 with AL4 and K = 164 with AL8, each at the SNR
-where the floating-point CA-SCL decoder reaches about 1% block errors. No false
-alarm was seen in 20,000 noise-only decodes with eight RNTIs at a margin threshold
-of 0, while a threshold of 4 already cost 4% to 8% block errors. MSTOP_THRESH =
-1,792 is the lowest value that adds at most 0.1% block errors at every point, and
-K = 80 with AL4 is the point that limits it. At that value noise-only decodes still
-run through about 88% of their bit positions, so the metric stop in this form does
-not reach the 40% early-termination target. A form whose threshold grows with the
-decided positions did no better on the model.
+MARGIN_THRESH resets to 0. No false alarm was seen in 20,000 noise-only decodes with
+eight RNTIs at a margin threshold of 0, while a threshold of 4 already cost 4% to 8%
+block errors at the accuracy points.
+
+The metric-stop table resets to the entries below (MSTOP[0] first).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Steps
+     - 0 to 3
+     - 4 to 7
+     - 8 to 11
+     - 12 to 15
+   * - MSTOP
+     - 166, 166, 246, 393
+     - 463, 549, 686, 875
+     - 978, 1169, 1312, 1480
+     - 1618, 1762, 1908, 1908
+
+They were tuned on the fast-build model at the three accuracy points (K = 36 with
+AL2, K = 80 with AL4 and K = 164 with AL8), on the tuning frames of ``python3 -m
+dv.model.figures --set tune --tune`` (6,000 frames and 2,000 noise-only decodes a
+point, seeds of the tuning set only). The tuning ran at -3.64, -3.24 and -2.88 dB,
+the first estimate of the 1% points. Each entry starts at the largest value that
+the correctly decoded tuning frames reach in its step, and frames are then given up
+one step at a time where that saves the most noise-only cycles, as long as no point
+exceeds 1.15% block errors. K = 36 with AL2 was already above that without the stop
+and gave up none. The entries were then raised by 2/64, the smallest margin that
+kept the losses within budget when the fit on the even frames was checked on the
+odd ones. In step 0 the normalization sum stayed at 0 in every tuning frame, so
+MSTOP[0] repeats MSTOP[1] rather than a value near 0 that would end the correct
+decodes of codes with metric there. No other (K, E) took part in the tuning.
+
+The reset values were checked on the report frames of ``make model``, whose seeds
+the tuning never used, at the 1% points of the floating-point decoder (-3.60, -3.27
+and -2.88 dB).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Model without the stop
+     - Model with the stop
+     - Noise-only cycles without the stop
+     - Noise-only cycles with the stop
+   * - K = 36, AL2
+     - 1.03%
+     - 1.03%
+     - 77%
+     - 77%
+   * - K = 80, AL4
+     - 0.90%
+     - 1.12%
+     - 90%
+     - 62%
+   * - K = 164, AL8
+     - 0.90%
+     - 1.03%
+     - 87%
+     - 75%
+
+Block errors are over 4,000 frames a point and cycles are the mean share of a full
+decode over 4,000 noise-only decodes a point, with eight RNTIs, as estimated from
+the model's node account. No noise-only decode gave a match. On average the
+noise-only decodes use 71% of a full decode's cycles, so the stop misses the 40%
+target. Two things limit it. At these SNRs the correct path's metric grows nearly
+as fast as the best noise path's, so the median noise decode passes the correct
+path's 99.9th percentile only about halfway through the code. And one table serves
+every code, while the metric per unit of mean magnitude differs between codes
+(K = 80 with AL4 collects about 1.7 times as much as K = 36 with AL2 at the same
+share of the code), so the entries that keep K = 80 within its budget never stop a
+K = 36 noise decode.
+

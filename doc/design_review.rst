@@ -64,12 +64,13 @@ Architecture review
        full decode.
      - serious
      - The distributed-CRC stop stays and a metric stop is added. The decode
-       ends when the best path's unnormalized metric passes a threshold
-       scaled from MSTOP_THRESH, whose value is set on the model so that the
+       ends when the best path's unnormalized metric passes a limit looked up
+       by the code sixteenth of the node (MSTOP_TABLE) and scaled by the mean
+       channel magnitude, with reset values tuned on the model so that the
        accuracy and false-alarm targets hold with the stop on.
-     - ``make model`` (model estimate: noise-only decodes still use about 88% of
-       their bit positions at the proposed MSTOP_THRESH). No RTL early-termination
-       cycle run exists yet. Partly covered, and the 40% target is missed.
+     - ``make model`` (model estimate: noise-only decodes use about 71% of a
+       full decode's fast-build cycles at the reset table). The RTL figure is
+       measured by ``make figures``. Partly covered, and the 40% target is missed.
    * - R4
      - The information bits of a Rate-1 node wait in the CRC queue while the
        engine forks at the next node. Applying the survivor map at once gives

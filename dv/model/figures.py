@@ -273,7 +273,7 @@ def main():
     points = [Point(p) for p in data]
     table = tune(points, log) if args.tune else np.array(MSTOP_TABLE_RESET)
     report(points, None if table is None else table, log)
-    log(f"run time {time.time() - start:.0f} s on {WORKERS} workers")
+    log(f"run time {time.time() - start:.0f} s on {args.workers} workers")
     out.with_suffix(".json").write_text(json.dumps(dict(log=lines), indent=1))
 
 

@@ -98,46 +98,75 @@ Several functions cover only part of what we need, and the model fills the gaps.
   first, and the mask lands on the last 16 CRC bits, which the candidate builder checks
   for every candidate.
 
+## Operating points
+
+`gen_operating_points` finds, for the three accuracy points, the Es/N0 at which the
+floating-point CA-SCL reaches 1% block errors. It decodes 5,000 frames at three Es/N0
+0.2 dB apart, fits log BLER against Es/N0 weighted by the error counts, and decodes
+20,000 fresh frames at the fitted value. When the 95% Wilson interval of that run
+misses 1%, it refits with that run included and decodes 20,000 frames once more. The
+result is `dv/tests/cases/operating_points.txt`, which `figures` and the RTL runs
+read. The last run took 3,610 s on 2 to 3 workers of a shared machine.
+
+| Point | Es/N0 (dB) | Float CA-SCL | 95% interval |
+|---|---|---|---|
+| K = 36, AL2 (E = 216) | -3.60 | 0.91% of 20,000 | 0.78% to 1.05% |
+| K = 80, AL4 (E = 432) | -3.27 | 1.01% of 20,000 | 0.89% to 1.16% |
+| K = 164, AL8 (E = 864) | -2.88 | 0.90% of 20,000 | 0.78% to 1.04% |
+
+## Engine cycles
+
+The early-termination figure is a share of engine cycles, so the model keeps a node
+account of each decode (f and g words, Rate-0, REP, Rate-1 and SPC nodes, forks inside
+a node) up to every normalization. `cycles` turns the account into fast-build cycles
+with per-item weights fitted to the cycles that the engine bench prints. The bench
+run is
+
+```
+build/test/unit-engine_fast/sim +seed=14 +vectors=dv/tests/cases/engine_fast.txt +serial \
+    +grid=dv/tests/cases/code_masks.txt +k_step=8 +print_cycles > cycles.log
+python3 -m dv.model.cycles cycles.log          # --fit prints new weights
+```
+
+On the 78 full decodes of the DCI grid the account is within 2.4% of the engine's
+count (0.9% on average). The metric-stopped decodes of the vector file are short,
+and there the account is off by up to 5 cycles.
+
 ## Accuracy and early-termination figures
 
-`figures` finds, for three (K, E) points, the Es/N0 at which the floating-point
-CA-SCL reaches 1% block errors (a coarse scan of 400 frames a step, then 2,000 frames a
-step at 0.25 dB, interpolated in log BLER). It then decodes 4,000 frames there with both
-decoders on the same received samples, and 20,000 noise-only candidates (a third at
-each point, eight random RNTIs each) with the plain build and early termination on.
-Every frame keeps its normalization-sum trace, so any MARGIN_THRESH and MSTOP_THRESH can
-be evaluated afterwards (`--rows`). `--fast` runs the fast-node build, and then the step
-fraction is an engine cycle estimate (64 PEs per f or g stage, four cycles a fork, three
-inside a Rate-1 or SPC node) rather than the fraction of bit positions. The last run
-took 2,678 s for the plain build and 321 s for a 1,000-frame, 3,000-decode fast-build
-run, on 8 workers of a machine shared with other jobs.
+`figures` reads the operating points, decodes frames there with the fast-build model
+and early termination on (the distributed-CRC stop only, so every normalization is
+recorded), and noise-only candidates with eight random RNTIs each. Any metric-stop
+table can then be evaluated from the recorded normalization sums, steps and node
+accounts without decoding again (`--rows`). Two frame sets never share a seed:
+`--set tune` (signal seeds 300 to 302, noise 400 to 402) and `--set report` (77 to 79
+and 91 to 93, the default of `make model`). `--tune` fits the table on the frames it
+is given, as the decoder specification describes, and `--paired` also runs the
+floating-point decoder on every frame.
 
-| Point | Es/N0 (dB) | Float CA-SCL | Model, plain | Model, fast (1,000 frames) |
+The reset table was tuned with
+
+```
+python3 -m dv.model.figures --set tune --frames 6000 --noise 6000 --tune
+```
+
+at -3.64, -3.24 and -2.88 dB, the Es/N0 first fitted by `gen_operating_points` (the
+final points moved to -3.60 and -3.27 dB for the first two). The model without the
+stop gave 1.37%, 0.83% and 0.97% there. The report run was
+
+```
+python3 -m dv.model.figures --frames 4000 --noise 12000 --workers 2
+```
+
+and took 875 s on 2 workers of a shared machine.
+
+| Point | Model | Model with the stop | Noise-only cycles | With the stop |
 |---|---|---|---|---|
-| K = 36, AL2 (E = 216) | -3.68 | 0.98% | 1.02% | 1.00% |
-| K = 80, AL4 (E = 432) | -3.06 | 0.50% | 0.55% | 0.70% |
-| K = 164, AL8 (E = 864) | -2.93 | 1.30% | 1.28% | 1.50% (at -2.95 dB) |
+| K = 36, AL2, -3.60 dB | 1.03% | 1.03% | 77% | 77% |
+| K = 80, AL4, -3.27 dB | 0.90% | 1.12% | 90% | 62% |
+| K = 164, AL8, -2.88 dB | 0.90% | 1.03% | 87% | 75% |
 
-The interpolated point of K = 80 landed where the floating-point decoder gives 0.50%
-rather than 1%, and that of K = 164 where it gives 1.30%. The model stays within 0.1%
-of the floating-point decoder on the same samples at all three points.
-
-No noise-only decode gave a match in 20,000, so the 24-bit CRC alone meets the
-false-alarm target. A margin threshold is costly at these SNRs, because the correct
-path often wins by a few units (MARGIN_THRESH = 4 raises the block error rate to 8.0%,
-3.7% and 5.6%). We therefore keep MARGIN_THRESH at 0.
-
-The distributed CRC alone ends noise-only decodes after 91% of the bit positions on
-average (82% of the estimated fast-build cycles). The metric stop in its present form,
-T_job = MSTOP_THRESH x mean / 16, adds at most 0.1% to any point's block error rate
-from MSTOP_THRESH = 1,712 up (1,648 in the shorter fast-build run), and there it saves
-little: noise-only decodes use 88% of the positions, or 68% to 74% of the estimated
-fast-build cycles for MSTOP_THRESH = 1,648 to 1,792. We propose a reset value of 1,792
-(0x0700), which costs 0.05% at K = 80 and nothing at the other points. The binding
-point is the AL4 code without repetition, whose correct path collects a larger metric
-per unit of mean LLR than the AL2 and AL8 codes. A threshold that grows with the
-decided positions (stop once normsum x 4096 > MSTOP_THRESH x mean x i after i
-positions, evaluated on the plain build only) does no better (90%), and neither does
-an affine form mean x (C0 + C1 x i / N) / 16 over a coarse grid (86%). The
-early-termination target of 40% is therefore not reached at the accuracy SNR by a stop
-on the best path's metric scaled by the mean LLR magnitude.
+No noise-only decode gave a match, with or without the stop, in 12,000 decodes. The
+mean share of a full decode's cycles over all noise-only decodes is 71% with the stop
+and 85% without it, against the 40% target. The decoder specification gives the
+reasons.
