@@ -116,7 +116,7 @@ def _clean_job(rng, k, e, fast, et=True):
     tx = int(rng.integers(0, 8))
     soft = quantize(qpsk_channel(transmit_bits(payload, rntis[tx], k, e), None, rng))
     job = DecodeJob(code.n_log, k, k - CRC_LEN, code.info_mask, rate_recover(code, soft), rntis, 0xFF, et,
-                    0xFFFF, fast)
+                    MSTOP_TABLE_RESET, fast)
     first = rntis.index(rntis[tx])
     return job, sum(int(b) << i for i, b in enumerate(payload)), first
 
