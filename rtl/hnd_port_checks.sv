@@ -111,9 +111,10 @@ module hnd_port_checks
 
   // The register map as the interface specification gives it, offsets in bytes
   function automatic logic mapped(logic [ApbAddrW-1:0] offset);
-    if (offset <= 12'h040) return 1'b1;
+    if (offset <= 12'h040) return offset[11:2] != 10'h006;
     if (offset >= 12'h050 && offset <= 12'h060) return 1'b1;
     if (offset >= 12'h080 && offset <= 12'h0B4) return 1'b1;
+    if (offset >= 12'h0C0 && offset <= 12'h0DC) return 1'b1;
     if (offset >= 12'h100 && offset <= 12'h1FC) return 1'b1;
     if (offset >= 12'h200 && offset <= 12'h2FF) return offset[5:0] <= 6'h2C;
     return 1'b0;
