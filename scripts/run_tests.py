@@ -6,9 +6,12 @@ import os
 import pathlib
 import subprocess
 import sys
+import time
+import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def read_list(path):
@@ -43,25 +46,35 @@ def top_module(bench):
     return named[0] if named else "tb_" + bench.name
 
 
-def build(bench, build_root, jobs):
+def build(bench, build_root, jobs, coverage):
     # Flat output folders, since a bench folder may hold another bench
     out = build_root / bench_name(bench).replace("/", "-")
     out.mkdir(parents=True, exist_ok=True)
+    for stale in out.glob("coverage_*.dat"):
+        stale.unlink()
     flags = read_list(bench / "flags")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-Wno-TIMESCALEMOD", "--x-assign", "unique", "--x-initial", "unique",
            "-O2", "-j", str(jobs), "-I" + str(ROOT / "rtl" / "include"),
            "-f", str(bench / "files.f"), "--top-module", top_module(bench),
            "-Mdir", str(out), "-o", "sim"] + flags
+    if coverage:
+        cmd += COVERAGE_FLAGS
     log = out / "build.log"
+    start = time.monotonic()
     with open(log, "w") as fh:
         result = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
+    print(f"built {bench_name(bench)} in {time.monotonic() - start:.0f} s", flush=True)
     return result.returncode == 0, out, log
 
 
-def run_one(bench, out, label, plusargs, timeout):
-    log = out / f"run_{label}.log"
-    cmd = [str(out / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{abs(hash(label)) % 100000 + 1}"] + plusargs
+def run_one(bench, out, label, plusargs, timeout, name=None):
+    name = name or label
+    log = out / f"run_{name}.log"
+    # Every run writes its own coverage file, and a build without coverage writes none
+    plusargs = plusargs + [f"+verilator+coverage+file+{out / f'coverage_{name}.dat'}"]
+    start = time.monotonic()
+    cmd = [str(out / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{zlib.crc32(label.encode()) % 100000 + 1}"] + plusargs
     try:
         with open(log, "w") as fh:
             result = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT, timeout=timeout)
@@ -71,7 +84,45 @@ def run_one(bench, out, label, plusargs, timeout):
         ok = False
         with open(log, "a") as fh:
             fh.write("\nwall-clock time-out\n")
+    print(f"ran {bench_name(bench)}:{name} in {time.monotonic() - start:.0f} s", flush=True)
     return ok, log
+
+
+def cost(bench):
+    """Rough build cost, to start the longest builds first."""
+    top_level = not bench_name(bench).startswith("unit/")
+    return (top_level, len(read_list(bench / "files.f")))
+
+
+def schedule(benches, build_root, args):
+    # One pool for builds and runs, so that the runs of a built bench fill the cores while
+    # the larger benches still build
+    results = []
+    with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for bench in sorted(benches, key=cost, reverse=True):
+            futures[pool.submit(build, bench, build_root, 2, args.coverage)] = ("build", bench)
+        while futures:
+            done, _ = cf.wait(futures, return_when=cf.FIRST_COMPLETED)
+            for fut in done:
+                kind, item = futures.pop(fut)
+                if kind == "run":
+                    ok, log = fut.result()
+                    results.append((item, ok, log))
+                    continue
+                ok, out, log = fut.result()
+                name = bench_name(item)
+                if not ok:
+                    results.append((name + ":build", False, log))
+                    continue
+                lines = read_list(item / "runs") or ["default"]
+                if args.first:
+                    lines = lines[:args.first]
+                for line in lines:
+                    label, *plusargs = line.split()
+                    run = pool.submit(run_one, item, out, label, plusargs + args.plusargs, args.timeout)
+                    futures[run] = ("run", f"{name}:{label}")
+    return results
 
 
 def main():
@@ -81,6 +132,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--first", type=int, default=0, help="run only the first N runs of each bench")
+    parser.add_argument("--coverage", action="store_true", help="build with line, branch and cover-point coverage")
+    parser.add_argument("--plusarg", dest="plusargs", action="append", default=[], help="added to every run")
     args = parser.parse_args()
 
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
@@ -91,33 +144,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    runs = []
-    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        built = list(pool.map(lambda b: (b,) + build(b, build_root, 2), benches))
-    for bench, ok, out, log in built:
-        name = bench_name(bench)
-        if not ok:
-            runs.append((name, None, False, log))
-            continue
-        lines = read_list(bench / "runs") or ["default"]
-        if args.first:
-            lines = lines[:args.first]
-        for line in lines:
-            label, *plusargs = line.split()
-            runs.append((name, (bench, out, label, plusargs), None, None))
-
-    results = []
-    with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for name, spec, ok, log in runs:
-            if spec is None:
-                results.append((name + ":build", ok, log))
-                continue
-            bench, out, label, plusargs = spec
-            futures[pool.submit(run_one, bench, out, label, plusargs, args.timeout)] = f"{name}:{label}"
-        for fut in cf.as_completed(futures):
-            ok, log = fut.result()
-            results.append((futures[fut], ok, log))
+    results = schedule(benches, build_root, args)
 
     passed = failed = known_failed = 0
     for test, ok, log in sorted(results):
@@ -131,8 +158,9 @@ def main():
             failed += 1
             status = "FAIL"
         print(f"{status:14s} {test}  ({os.path.relpath(log, ROOT)})")
+    # The coverage checks are listed beside the tests and reported by scripts/coverage.py
     for test in sorted(known) if not args.benches else []:
-        if test not in {r[0] for r in results}:
+        if not test.startswith("coverage:") and test not in {r[0] for r in results}:
             print(f"{'FAIL':14s} {test}  (listed as a known failure but not run)")
             failed += 1
     print(f"known failures (listed in dv/known_failures.txt): {known_failed}")
