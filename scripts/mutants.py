@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Draws and runs the one-line RTL mutants listed in dv/mutants/table.tsv."""
 import argparse
+import collections
 import concurrent.futures as cf
+import importlib.util
 import pathlib
 import re
 import shutil
@@ -139,35 +141,194 @@ def draw(args):
     return 0
 
 
-def run_mutant(row, build):
-    work = build / row["id"]
+# A bench's mutants share one build where their lines allow it: each mutated line becomes
+# a choice between the old and the new text on a run-time number, in a copy of the tree.
+# Lines that cannot carry the choice, and a shared build that does not build or fails its
+# run with no mutant chosen, fall back to one copy and one build per mutant.
+SELECT_PACKAGE = """// Run-time choice of the mutant in a shared mutant build, written by scripts/mutants.py
+package hnd_mutant_pkg;
+  function automatic int unsigned chosen();
+    int unsigned id;
+    if (!$value$plusargs("hnd_mutant=%d", id)) id = 0;
+    return id;
+  endfunction
+  int unsigned active = chosen();
+endpackage
+"""
+ASSIGNMENT = re.compile(r"^(assign\s+)?([A-Za-z_][\w.]*(?:\[(?:[^\[\]]|\[[^\]]*\])*\])*(?:\.\w+)*)\s*(<=|=)\s*(.+);$")
+CONDITION = re.compile(r"^((?:end\s+)?(?:else\s+)?if)\s*\((.*)\)(\s*begin(?:\s*:\s*(\w+))?)?$")
+
+
+def balanced(text):
+    depth = 0
+    for char in text:
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        if depth < 0:
+            return False
+    return depth == 0
+
+
+def choice(old, new, number, before):
+    """The line that behaves as old, or as new when mutant number is chosen, or None."""
+    pick = f"(hnd_mutant_pkg::active == {number})"
+    # Only a whole statement is rewritten, never the middle of a longer expression
+    if not re.search(r"(;|\bbegin|\bend|\belse|\)|:)$", before):
+        return None
+    old_match, new_match = ASSIGNMENT.match(old), ASSIGNMENT.match(new)
+    if old_match and new_match and old_match.group(1, 2, 3) == new_match.group(1, 2, 3):
+        head = (old_match[1] or "") + old_match[2] + " " + old_match[3]
+        return f"{head} {pick} ? ({new_match[4]}) : ({old_match[4]});"
+    old_match, new_match = CONDITION.match(old), CONDITION.match(new)
+    if (old_match and new_match and old_match.group(1, 3) == new_match.group(1, 3)
+            and not (old_match[4] or "").startswith("gen_")
+            and balanced(old_match[2]) and balanced(new_match[2])):
+        return f"{old_match[1]} ({pick} ? ({new_match[2]}) : ({old_match[2]})){old_match[3] or ''}"
+    return None
+
+
+def copy_tree(work):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     for folder in ("rtl", "dv", "scripts", "sw"):
         if (ROOT / folder).exists():
             shutil.copytree(ROOT / folder, work / folder)
+
+
+def apply(work, row, number=None):
+    """Puts the mutant into the copy, alone or as a run-time choice; False if it cannot."""
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True) if target.exists() else []
     # The line is found by its text, nearest to where it was drawn, since edits move it
     places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not places:
-        return row, "line-gone"
-    number = min(places, key=lambda i: abs(i + 1 - int(row["line"])))
-    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
+        return "line-gone"
+    index = min(places, key=lambda i: abs(i + 1 - int(row["line"])))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    if number is None:
+        text = row["new"]
+    else:
+        before = next((line.split("//", 1)[0].strip() for line in reversed(lines[:index])
+                       if line.split("//", 1)[0].strip()), ";")
+        text = choice(row["old"], row["new"], number, before)
+        if text is None:
+            return "no-choice"
+    lines[index] = indent + text + "\n"
     target.write_text("".join(lines))
+    return "applied"
+
+
+def load_runner(work):
+    spec = importlib.util.spec_from_file_location(f"run_tests_{work.name}", work / "scripts" / "run_tests.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+class Campaign:
+    """Builds and runs on one pool: shared builds first, then a fall-back build per mutant."""
+
+    def __init__(self, build, jobs):
+        self.build = build
+        self.pool = cf.ThreadPoolExecutor(max_workers=jobs)
+        self.futures = {}
+        self.verdicts = {}
+        self.runs = collections.defaultdict(list)
+
+    def submit(self, fn, *args, then=None):
+        self.futures[self.pool.submit(fn, *args)] = then
+
+    def start_shared(self, test, rows):
+        work = self.build / ("shared_" + test.replace("/", "-"))
+        copy_tree(work)
+        chosen, alone = [], []
+        for row in rows:
+            state = apply(work, row, int(row["id"][1:]))
+            if state == "applied":
+                chosen.append(row)
+            elif state == "line-gone":
+                self.verdicts[row["id"]] = "line-gone"
+            else:
+                alone.append(row)
+        for row in alone:
+            self.start_alone(row)
+        if not chosen:
+            return
+        (work / "rtl" / "hnd_mutant_pkg.sv").write_text(SELECT_PACKAGE)
+        runner = load_runner(work)
+        bench = [b for b in runner.discover([test]) if runner.bench_name(b) == test][0]
+        files = bench / "files.f"
+        files.write_text("rtl/hnd_mutant_pkg.sv\n" + files.read_text())
+        self.submit(runner.build, bench, work / "build", 2, False,
+                    then=lambda result: self.shared_built(result, runner, bench, chosen))
+
+    def shared_built(self, result, runner, bench, rows):
+        ok, out, _ = result
+        if not ok:
+            for row in rows:
+                self.start_alone(row)
+            return
+        lines = runner.read_list(bench / "runs")[:2] or ["default"]
+        group = {"pending": len(lines) * (len(rows) + 1), "outcomes": collections.defaultdict(list)}
+        for key, number in [("control", 0)] + [(row["id"], int(row["id"][1:])) for row in rows]:
+            for line in lines:
+                label, *plusargs = line.split()
+                self.submit(runner.run_one, bench, out, label, plusargs + [f"+hnd_mutant={number}"], 600,
+                            f"{key}_{label}",
+                            then=lambda result, key=key: self.shared_ran(result, key, rows, group))
+
+    def shared_ran(self, result, key, rows, group):
+        ok, log = result
+        timed_out = "wall-clock time-out" in log.read_text(errors="replace")
+        group["outcomes"][key].append("timeout" if timed_out else ("pass" if ok else "fail"))
+        group["pending"] -= 1
+        if group["pending"]:
+            return
+        if group["outcomes"]["control"] != ["pass"] * len(group["outcomes"]["control"]):
+            # The shared build is not the unmutated design, so every mutant is built alone
+            for row in rows:
+                self.start_alone(row)
+            return
+        for row in rows:
+            outcomes = group["outcomes"][row["id"]]
+            if "timeout" in outcomes:
+                self.verdicts[row["id"]] = "timeout"
+            elif "fail" in outcomes:
+                self.verdicts[row["id"]] = "killed"
+            else:
+                # A survivor is confirmed in its own build before it is reported
+                self.start_alone(row)
+
+    def start_alone(self, row):
+        work = self.build / row["id"]
+        copy_tree(work)
+        if apply(work, row) == "line-gone":
+            self.verdicts[row["id"]] = "line-gone"
+            return
+        self.submit(run_alone, work, row, then=lambda verdict, row=row: self.verdicts.update({row["id"]: verdict}))
+
+    def wait(self):
+        while self.futures:
+            done, _ = cf.wait(self.futures, return_when=cf.FIRST_COMPLETED)
+            for fut in done:
+                then = self.futures.pop(fut)
+                if then:
+                    then(fut.result())
+        self.pool.shutdown()
+
+
+def run_alone(work, row):
     result = subprocess.run([sys.executable, str(work / "scripts" / "run_tests.py"),
                              row["test"].split("/", 1)[1], "--build", str(work / "build"),
                              "--jobs", "2", "--timeout", "600", "--first", "2"],
                             cwd=work, capture_output=True, text=True)
     if not re.search(r"^\d+ passed, \d+ failed$", result.stdout, re.M):
-        return row, "no-result"
+        return "no-result"
     if any(line.startswith("FAIL") and ":build" in line for line in result.stdout.splitlines()):
-        return row, "build-error"
+        return "build-error"
     if "wall-clock time-out" in "".join(p.read_text(errors="replace") for p in (work / "build").rglob("run_*.log")):
-        return row, "timeout"
-    return row, "killed" if result.returncode != 0 else "survived"
+        return "timeout"
+    return "killed" if result.returncode != 0 else "survived"
 
 
 def run(args):
@@ -179,14 +340,26 @@ def run(args):
         return 1
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    campaign = Campaign(build, args.jobs)
+    by_test = collections.defaultdict(list)
+    for row in rows:
+        by_test[row["test"]].append(row)
+    # Benches with the most mutants first, since their builds are shared by the most runs
+    for test in sorted(by_test, key=lambda t: -len(by_test[t])):
+        if args.alone:
+            for row in by_test[test]:
+                campaign.start_alone(row)
+        else:
+            campaign.start_shared(test, by_test[test])
+    campaign.wait()
     killed = failed = 0
-    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for row, verdict in pool.map(lambda r: run_mutant(r, build), rows):
-            print(f"{row['id']} {row['file']}:{row['line']} -> {verdict}")
-            if verdict == "killed":
-                killed += 1
-            else:
-                failed += 1
+    for row in rows:
+        verdict = campaign.verdicts.get(row["id"], "no-result")
+        print(f"{row['id']} {row['file']}:{row['line']} -> {verdict}")
+        if verdict == "killed":
+            killed += 1
+        else:
+            failed += 1
     print(f"mutants: {killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
@@ -201,6 +374,7 @@ def main():
     p_run.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     p_run.add_argument("--jobs", type=int, default=4)
     p_run.add_argument("--only", default="", help="comma-separated mutant ids")
+    p_run.add_argument("--alone", action="store_true", help="one build per mutant, no shared builds")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
