@@ -1,4 +1,7 @@
 """Self-tests of the reference model (pytest, or python3 -m dv.model.test_model)."""
+import concurrent.futures as cf
+import multiprocessing as mp
+import os
 import sys
 import time
 
@@ -120,15 +123,21 @@ def _clean_job(rng, k, e, fast, et=True):
     return job, sum(int(b) << i for i, b in enumerate(payload)), first
 
 
+def _noiseless_case(case):
+    k, e, fast = case
+    job, want, index = _clean_job(np.random.default_rng((21, k, e, fast)), k, e, fast)
+    res = decode(job, record_events=False)
+    assert not res.early, (k, e, fast)
+    hits = [m for m in res.matches if m.rnti_idx == index]
+    assert len(hits) == 1 and hits[0].payload == want and hits[0].metric == 0, (k, e, fast)
+
+
 def test_noiseless_every_dci():
-    rng = np.random.default_rng(21)
-    for k, e in dci_codes():
-        for fast in (False, True):
-            job, want, index = _clean_job(rng, k, e, fast)
-            res = decode(job, record_events=False)
-            assert not res.early, (k, e, fast)
-            hits = [m for m in res.matches if m.rnti_idx == index]
-            assert len(hits) == 1 and hits[0].payload == want and hits[0].metric == 0, (k, e, fast)
+    # Over a thousand full decodes, spread over the cores
+    cases = [(k, e, fast) for k, e in dci_codes() for fast in (False, True)]
+    workers = int(os.environ.get("JOBS") or os.cpu_count() or 1)
+    with cf.ProcessPoolExecutor(max_workers=workers, mp_context=mp.get_context("fork")) as pool:
+        list(pool.map(_noiseless_case, cases, chunksize=16))
 
 
 def test_et_keeps_list():
