@@ -14,50 +14,79 @@ BUILDS := default one_engine no_fast no_et
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
   no_et) p="-GEarlyTerm=0";; *) p="";; esac
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants tables tables-check model model-test help
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test help
 
 all: lint test elab
 
-# Everything continuous integration runs
-ci: tables-check lint elab model-test test formal formal-sva mutants
+# Everything continuous integration runs, in three groups that keep two cores busy, each step
+# timed into its own log. The proofs stop at their own wall-clock limits, so they run last
+# with nothing beside them.
+ci:
+	@mkdir -p $(BUILD)/ci; \
+	step() { local start=$$(date +%s) status=0 log=$(BUILD)/ci/$${1// /_}.log; \
+	  $(MAKE) --no-print-directory $$1 > $$log 2>&1 || status=$$?; \
+	  { echo "== make $$1: $$(( $$(date +%s) - start )) s, exit $$status, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
+	    cat $$log; } > $$log.report; cat $$log.report; return $$status; }; \
+	group() { local pids="" fail=0; for s in "$$@"; do step "$$s" & pids="$$pids $$!"; done; \
+	  for p in $$pids; do wait $$p || fail=1; done; return $$fail; }; \
+	fail=0; \
+	group "test coverage" lint elab model-test tables-check || fail=1; \
+	group mutants formal-sva || fail=1; \
+	group formal || fail=1; \
+	exit $$fail
 
 help:
-	@echo "targets: ci lint elab test formal formal-sva mutants model-test tables tables-check model"
+	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model"
 
-lint: lint-verilator lint-slang
+# The builds are linted in parallel, each into its own log. Lint stops before Verilator's
+# data-flow optimizer, which finds no lint fault and takes half the conversion time.
+LINT_RUNS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 
-lint-verilator:
-	@set -e; for b in $(BUILDS); do \
-	  $(SET_PARAMS); echo "verilator -Wall: $$b"; \
-	  verilator --lint-only -Wall $(INC) rtl/lint/verilator_waivers.vlt -f $(RTL_F) \
-	    --top-module hnd_top $$p; \
-	done
-
-lint-slang:
-	@set -e; for b in $(BUILDS); do \
-	  $(SET_PARAMS); echo "slang: $$b"; \
-	  slang --quiet $(INC) -f $(RTL_F) --top hnd_top $${p/-G/-G }; \
-	done
-
-test:
-	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
-
-# The four builds elaborate in parallel, because the structural check takes minutes each
-elab:
-	@mkdir -p $(BUILD)/elab
-	@pids=""; for b in $(BUILDS); do \
-	  $(SET_PARAMS); HND_PARAMS="$$p" yosys -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl \
-	    > $(BUILD)/elab/$$b.out 2>&1 & pids="$$pids $$!"; \
-	done; \
-	fail=0; for p in $$pids; do wait $$p || fail=1; done; \
-	for b in $(BUILDS); do \
-	  if grep -q "Found and reported 0 problems" $(BUILD)/elab/$$b.log && ! grep -q "ERROR" $(BUILD)/elab/$$b.log; then \
-	    echo "elab $$b: clean"; \
-	  else \
-	    echo "elab $$b: FAILED (see $(BUILD)/elab/$$b.log)"; tail -20 $(BUILD)/elab/$$b.out; fail=1; \
-	  fi; \
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(LINT_RUNS) > /dev/null 2>&1; \
+	fail=0; for r in $(LINT_RUNS); do \
+	  if [ -f $(BUILD)/lint/$$r.ok ]; then echo "$$r: clean"; cat $(BUILD)/lint/$$r.log; \
+	  else echo "$$r: FAILED"; cat $(BUILD)/lint/$$r.log; fail=1; fi; \
 	done; \
 	exit $$fail
+
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	@mkdir -p $(BUILD)/lint; rm -f $(BUILD)/lint/$@.ok; b=$*; $(SET_PARAMS); \
+	verilator --lint-only -Wall -fno-dfg $(INC) rtl/lint/verilator_waivers.vlt -f $(RTL_F) \
+	  --top-module hnd_top -Mdir $(BUILD)/lint/$@ $$p > $(BUILD)/lint/$@.log 2>&1 \
+	  || { cat $(BUILD)/lint/$@.log; exit 1; }; touch $(BUILD)/lint/$@.ok
+
+lint-slang-%:
+	@mkdir -p $(BUILD)/lint; rm -f $(BUILD)/lint/$@.ok; b=$*; $(SET_PARAMS); \
+	slang --quiet $(INC) -f $(RTL_F) --top hnd_top $${p/-G/-G } > $(BUILD)/lint/$@.log 2>&1 \
+	  || { cat $(BUILD)/lint/$@.log; exit 1; }; touch $(BUILD)/lint/$@.ok
+
+# The test builds carry line, branch and cover-point coverage, so make coverage only merges
+test:
+	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --coverage
+
+coverage: test
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/test --out $(BUILD)/coverage
+
+# The builds elaborate in parallel, because the structural check takes minutes each
+ELAB_RUNS := $(addprefix elab-,$(BUILDS))
+
+elab:
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(ELAB_RUNS) > /dev/null 2>&1; \
+	fail=0; for b in $(BUILDS); do \
+	  if [ -f $(BUILD)/elab/$$b.ok ]; then echo "elab $$b: clean"; \
+	  else echo "elab $$b: FAILED (see $(BUILD)/elab/$$b.log)"; tail -20 $(BUILD)/elab/$$b.out; fail=1; fi; \
+	done; \
+	exit $$fail
+
+elab-%:
+	@mkdir -p $(BUILD)/elab; rm -f $(BUILD)/elab/$*.ok; b=$*; $(SET_PARAMS); \
+	HND_PARAMS="$$p" yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl > $(BUILD)/elab/$*.out 2>&1; \
+	grep -q "Found and reported 0 problems" $(BUILD)/elab/$*.log && ! grep -q "ERROR" $(BUILD)/elab/$*.log \
+	  && touch $(BUILD)/elab/$*.ok
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
