@@ -107,7 +107,7 @@ Units
        and counters.
      - Banks, counters
 
-Every RAM sits behind ``hnd_ram_1p`` or ``hnd_ram_1r1w`` and the reset
+The one RAM, the CCE store, sits behind ``hnd_ram_1p`` and the reset
 synchronizer behind ``hnd_rst_sync``. Types, widths, record layouts and register
 offsets come from ``hnd_pkg``.
 
@@ -205,6 +205,10 @@ Inside each engine, ``hnd_scl`` sends ``hnd_crc`` one ordered stream of events
 (``crc_evt_t``). A start, node bits, fork survivor maps and an end are applied
 strictly in order, so the CRC state is exact however far ``hnd_crc`` lags, and
 the engine waits for it only at the end of a decode or when its queue is full.
+The decode controller (``hnd_scl_ctrl``) hands its events to a two-entry queue
+(``hnd_scl_evtq``), which also sends the information bits of the last Rate-1 or
+SPC node in the background, eight to an event, whenever the controller itself
+has nothing to send.
 
 The turn itself is a short sequence. The scheduler raises ``turn_start`` in the
 strobe cycle T, pulses ``abort`` in T+1 at every turn, and pulses ``swap`` once
@@ -271,6 +275,13 @@ so one-port macros without a write mask are enough. Keeping the word address as
 stream side. The LLR memory is by far the largest block of flops, about 32,700
 bits per engine, so an engine holds some 47,000 flops and the full default build
 about 100,000.
+
+None of the flop arrays is a one-read, one-write RAM, so none of them maps onto
+a two-port register-file macro. The combine buffer is read through the
+deinterleaver several words at a time, the channel buffers serve two root reads
+and the wide read of a path that borrows every PE in one cycle, the LLR memory
+is read and written by all eight paths at once, and the code descriptor cache is
+compared in parallel and read at two indices.
 
 Cycle budgets
 -------------
