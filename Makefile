@@ -24,10 +24,10 @@ all: lint test elab
 ci:
 	@mkdir -p $(BUILD)/ci; \
 	step() { local start=$$(date +%s) status=0 log=$(BUILD)/ci/$${1// /_}.log; \
-	  ( $(MAKE) --no-print-directory $$1; status=$$?; times | tail -1 > $$log.cpu; exit $$status ) \
+	  ( $(MAKE) --no-print-directory $$1; status=$$?; times > $$log.cpu; exit $$status ) \
 	    > $$log 2>&1 || status=$$?; \
 	  { echo "== make $$1: $$(( $$(date +%s) - start )) s, exit $$status, CPU (user, system)" \
-	      "$$(cat $$log.cpu), load $$(cut -d' ' -f1-3 /proc/loadavg)"; cat $$log; } > $$log.report; \
+	      "$$(tail -1 $$log.cpu), load $$(cut -d' ' -f1-3 /proc/loadavg)"; cat $$log; } > $$log.report; \
 	  cat $$log.report; return $$status; }; \
 	group() { local pids="" fail=0; for s in "$$@"; do step "$$s" & pids="$$pids $$!"; done; \
 	  for p in $$pids; do wait $$p || fail=1; done; return $$fail; }; \

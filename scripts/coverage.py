@@ -102,11 +102,14 @@ def main():
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     data = sorted(build.glob("*/coverage_*.dat"))
-    checks = []
+    checks = {}
     known = set(read_list(KNOWN))
 
     def check(name, ok, detail):
-        checks.append((f"coverage:{name}", ok, detail))
+        # Several findings of one check are reported on one line
+        name = f"coverage:{name}"
+        was_ok, details = checks.get(name, (True, []))
+        checks[name] = (was_ok and ok, details + [detail])
 
     if not data:
         check("data", False, f"no coverage file under {build}")
@@ -195,7 +198,8 @@ def main():
 
 def report(checks, known):
     passed = failed = known_failed = 0
-    for name, ok, detail in checks:
+    for name, (ok, details) in checks.items():
+        detail = "; ".join(details)
         if ok:
             passed += 1
             status = "PASS" if name not in known else "PASS (listed as a known failure)"
