@@ -171,8 +171,11 @@ def balanced(text):
 def choice(old, new, number, before):
     """The line that behaves as old, or as new when mutant number is chosen, or None."""
     pick = f"(hnd_mutant_pkg::active == {number})"
-    # Only a whole statement is rewritten, never the middle of a longer expression
-    if not re.search(r"(;|\bbegin|\bend|\belse|\)|:)$", before):
+    # Only a whole statement is rewritten, never the middle of a longer expression such as
+    # the arm of a conditional operator
+    whole = (re.search(r"(;|\bbegin|\bbegin\s*:\s*\w+|\bend|\belse|\))$", before)
+             or (before.endswith(":") and "?" not in before))
+    if not whole:
         return None
     old_match, new_match = ASSIGNMENT.match(old), ASSIGNMENT.match(new)
     if old_match and new_match and old_match.group(1, 2, 3) == new_match.group(1, 2, 3):
@@ -196,7 +199,7 @@ def copy_tree(work):
 
 
 def apply(work, row, number=None):
-    """Puts the mutant into the copy, alone or as a run-time choice; False if it cannot."""
+    """Puts the mutant into the copy, alone or as a run-time choice: applied, line-gone or no-choice."""
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True) if target.exists() else []
     # The line is found by its text, nearest to where it was drawn, since edits move it
