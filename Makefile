@@ -43,9 +43,10 @@ help:
 # The builds are linted in parallel, each into its own log. Lint stops before Verilator's
 # data-flow optimizer, which finds no lint fault and takes half the conversion time.
 LINT_RUNS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_JOBS ?= $(shell n=$(JOBS); echo $$(( n < 4 ? n : 4 )))
 
 lint:
-	@$(MAKE) --no-print-directory -j$(JOBS) -k $(LINT_RUNS) > /dev/null 2>&1; \
+	@$(MAKE) --no-print-directory -j$(LINT_JOBS) -k $(LINT_RUNS) > /dev/null 2>&1; \
 	fail=0; for r in $(LINT_RUNS); do \
 	  if [ -f $(BUILD)/lint/$$r.ok ]; then echo "$$r: clean"; cat $(BUILD)/lint/$$r.log; \
 	  else echo "$$r: FAILED"; cat $(BUILD)/lint/$$r.log; fail=1; fi; \
@@ -73,11 +74,13 @@ test:
 coverage: test
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/test --out $(BUILD)/coverage
 
-# The builds elaborate in parallel, because the structural check takes minutes each
+# The builds elaborate in parallel, because the structural check takes minutes each. Each
+# takes about 3.6 GB, so at most two run at once beside the test builds.
 ELAB_RUNS := $(addprefix elab-,$(BUILDS))
+ELAB_JOBS ?= 2
 
 elab:
-	@$(MAKE) --no-print-directory -j$(JOBS) -k $(ELAB_RUNS) > /dev/null 2>&1; \
+	@$(MAKE) --no-print-directory -j$(ELAB_JOBS) -k $(ELAB_RUNS) > /dev/null 2>&1; \
 	fail=0; for b in $(BUILDS); do \
 	  if [ -f $(BUILD)/elab/$$b.ok ]; then echo "elab $$b: clean"; \
 	  else echo "elab $$b: FAILED (see $(BUILD)/elab/$$b.log)"; tail -20 $(BUILD)/elab/$$b.out; fail=1; fi; \
