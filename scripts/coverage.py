@@ -29,53 +29,60 @@ def shipped_files():
 
 
 def read_waivers():
-    """Each line: file:line kind reason, where kind is line (the line and its branches) or branch."""
-    waivers = {}
+    """Each line: file:line or file:first-last, a kind, and the reason. The kind is line (the
+    lines and every branch on them), branch (the branches of the lines that no run takes) or
+    file (a file that holds no coverage point)."""
+    waivers = []
     errors = []
     for number, text in enumerate(WAIVERS.read_text().splitlines() if WAIVERS.exists() else [], 1):
         if not text.strip() or text.startswith("#"):
             continue
-        match = re.match(r"(\S+):(\d+)\s+(line|branch)\s+(\S.*)$", text)
+        match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+(line|branch|file)\s+(\S.*)$", text)
         if not match:
             errors.append(f"{WAIVERS.relative_to(ROOT)}:{number}: not file:line kind reason")
             continue
-        waivers[(match[1], int(match[2]))] = (match[3], match[4], number)
+        first = int(match[2])
+        waivers.append({"file": match[1], "first": first, "last": int(match[3] or first),
+                        "kind": match[4], "reason": match[5], "number": number, "used": False})
     return waivers, errors
 
 
-def parse_info(path):
-    """lcov records of verilator_coverage: lines and branch arms per source file."""
+def waiver_for(waivers, file, line, kinds):
+    for waiver in waivers:
+        if waiver["file"] == file and waiver["kind"] in kinds and waiver["first"] <= line <= waiver["last"]:
+            return waiver
+    return None
+
+
+def parse_lines(path):
+    """Line counts per source file from the lcov export of verilator_coverage."""
     lines = collections.defaultdict(dict)
-    branches = collections.defaultdict(dict)
     current = None
-    arm = collections.Counter()
     for text in path.read_text().splitlines():
         if text.startswith("SF:"):
             current = text[3:]
-            arm = collections.Counter()
         elif text.startswith("DA:"):
             line, count = text[3:].split(",")[:2]
             lines[current][int(line)] = lines[current].get(int(line), 0) + int(count)
-        elif text.startswith("BRDA:"):
-            line, block, name, count = text[5:].split(",")
-            key = (int(line), block, name, arm[(line, block, name)])
-            arm[(line, block, name)] += 1
-            branches[current][key] = branches[current].get(key, 0) + (0 if count == "-" else int(count))
-    return lines, branches
+    return lines
 
 
-def parse_user_points(path):
-    """Cover-property counts from the merged data file, by the cover's own name."""
-    hits = collections.Counter()
+def parse_points(path):
+    """Branch arms and cover properties from the merged data file. An arm is named by its
+    line, column and arm, so the copies of a module in several instances or parameter sets
+    count as one."""
+    branches = collections.defaultdict(collections.Counter)
+    covers = collections.Counter()
     for text in path.read_text(errors="replace").splitlines():
         if not text.startswith("C '"):
             continue
         key, count = text[3:].rsplit("' ", 1)
         fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
-        if fields.get("t") != "user":
-            continue
-        hits[(fields.get("f", ""), fields.get("o", ""))] += int(count)
-    return hits
+        if fields.get("t") == "branch":
+            branches[fields["f"]][(int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))] += int(count)
+        elif fields.get("t") == "user":
+            covers[(fields.get("f", ""), fields.get("o", ""))] += int(count)
+    return branches, covers
 
 
 def cover_points():
@@ -126,24 +133,27 @@ def main():
     benches = sorted({d.parent.name for d in data})
     print(f"merged {len(data)} runs of {len(benches)} benches: {' '.join(benches)}")
 
-    lines, branches = parse_info(info)
+    lines = parse_lines(info)
+    branches, hits = parse_points(merged)
     waivers, errors = read_waivers()
     for error in errors:
         check("waivers", False, error)
-    used = set()
     total_lines = hit_lines = total_branches = hit_branches = 0
     table = []
     uncovered = []
     for file in shipped_files():
         if file not in lines:
-            check("data", False, f"{file} has no coverage point in any run")
+            waiver = waiver_for(waivers, file, 0, ("file",))
+            if waiver:
+                waiver["used"] = True
+            else:
+                check("data", False, f"{file} has no coverage point in any run")
             continue
         file_lines = file_hit = file_branches = file_branch_hit = 0
         for line, count in sorted(lines[file].items()):
-            waiver = waivers.get((file, line))
-            if waiver and waiver[0] == "line":
-                if count == 0:
-                    used.add((file, line))
+            waiver = waiver_for(waivers, file, line, ("line",))
+            if waiver:
+                waiver["used"] |= count == 0
                 continue
             file_lines += 1
             file_hit += count > 0
@@ -151,10 +161,9 @@ def main():
                 uncovered.append(f"{file}:{line} line")
         for key, count in sorted(branches[file].items()):
             line = key[0]
-            waiver = waivers.get((file, line))
-            if waiver and (waiver[0] == "line" or count == 0):
-                if count == 0:
-                    used.add((file, line))
+            waiver = waiver_for(waivers, file, line, ("line", "branch"))
+            if waiver and (waiver["kind"] == "line" or count == 0):
+                waiver["used"] |= count == 0
                 continue
             file_branches += 1
             file_branch_hit += count > 0
@@ -166,9 +175,10 @@ def main():
         total_branches += file_branches
         hit_branches += file_branch_hit
 
-    for (file, line), (_, _, number) in sorted(waivers.items()):
-        if (file, line) not in used:
-            check("waivers", False, f"{WAIVERS.relative_to(ROOT)}:{number}: {file}:{line} waives nothing uncovered")
+    for waiver in waivers:
+        if not waiver["used"]:
+            check("waivers", False, f"{WAIVERS.relative_to(ROOT)}:{waiver['number']}: "
+                  f"{waiver['file']}:{waiver['first']} waives nothing uncovered")
 
     (out / "uncovered.txt").write_text("".join(u + "\n" for u in uncovered))
     print(f"{'file':28s} {'lines':>15s} {'branches':>15s}")
@@ -178,11 +188,10 @@ def main():
     branch_pct = percent(hit_branches, total_branches)
     print(f"{'total':28s} {hit_lines:6d}/{total_lines:<6d}{line_pct:5.1f}% "
           f"{hit_branches:6d}/{total_branches:<6d}{branch_pct:5.1f}%")
-    print(f"{len(waivers)} waived points, uncovered points listed in {out / 'uncovered.txt'}")
+    print(f"{len(waivers)} waivers, uncovered points listed in {out / 'uncovered.txt'}")
     check("lines", line_pct >= THRESHOLD, f"{line_pct:.1f}% of lines, at least {THRESHOLD:.0f}% needed")
     check("branches", branch_pct >= THRESHOLD, f"{branch_pct:.1f}% of branches, at least {THRESHOLD:.0f}% needed")
 
-    hits = parse_user_points(merged)
     points = cover_points()
     missed = []
     for file, number, name in points:
