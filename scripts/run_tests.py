@@ -43,10 +43,18 @@ def top_module(bench):
     return named[0] if named else "tb_" + bench.name
 
 
-def build(bench, build_root, jobs):
+def build(bench, build_root, jobs, prepare=True):
     # Flat output folders, since a bench folder may hold another bench
     out = build_root / bench_name(bench).replace("/", "-")
     out.mkdir(parents=True, exist_ok=True)
+
+    # Inputs that a bench writes at test time, named in its prepare file
+    log = out / "prepare.log"
+    with open(log, "w") as fh:
+        for line in read_list(bench / "prepare") if prepare else []:
+            if subprocess.run(line, shell=True, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode:
+                return False, out, log
+
     flags = read_list(bench / "flags")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-Wno-TIMESCALEMOD", "--x-assign", "unique", "--x-initial", "unique",
