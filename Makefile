@@ -14,7 +14,7 @@ BUILDS := default one_engine no_fast no_et
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
   no_et) p="-GEarlyTerm=0";; *) p="";; esac
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants tables tables-check model model-test help
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants tables tables-check model model-test figures help
 
 all: lint test elab
 
@@ -22,7 +22,7 @@ all: lint test elab
 ci: tables-check lint elab model-test test formal formal-sva mutants
 
 help:
-	@echo "targets: ci lint elab test formal formal-sva mutants model-test tables tables-check model"
+	@echo "targets: ci lint elab test formal formal-sva mutants model-test tables tables-check model figures"
 
 lint: lint-verilator lint-slang
 
@@ -73,5 +73,10 @@ model-test:
 
 model:
 	$(PYTHON) -m dv.model.figures
+
+# Accuracy, false-alarm and early-termination figures of the RTL, outside CI
+FIGURES_JOBS ?= 3
+figures:
+	$(PYTHON) scripts/rtl_figures.py --build $(BUILD)/figures --jobs $(FIGURES_JOBS)
 
 include formal/formal.mk

@@ -1,0 +1,245 @@
+"""Frames, top-level cases and engine vectors for the accuracy, false-alarm and early-termination
+figures measured on the RTL (make figures, and a small sample in make test).
+
+Each chunk is drawn from its own seed and written to a build folder, never to the repository:
+
+  <name>.txt         top-level case (format in gen_top_cases), expected results from the model
+  <name>_truth.txt   one line a candidate: FRAME <slot> <entry> <point> <S|N> <rnti> <a> <payload>,
+                     what was transmitted (S) or N for a noise-only candidate, numbers hex
+                     except slot, entry, point and a
+  <name>_engine.txt  noise-only chunks: the same candidates as engine vectors (format in
+                     vectors), each once with early termination as after reset and once with
+                     it off
+
+The operating points come from dv/tests/cases/operating_points.txt, one line a point:
+K AL ESN0_DB FLOAT_BLER FRAMES. Register values, the build and every expected result come from
+the reference model as it stands.
+"""
+import argparse
+import pathlib
+from dataclasses import dataclass
+
+import numpy as np
+
+from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
+from .code import build_code, rate_recover
+from .decoder import NUM_RNTIS, DecodeJob, decode
+from .gen_top_cases import AL_CODE, Case
+from .top_model import NUM_CARRIERS, TopModel, entry_word
+from .vectors import engine_block
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
+GENERATOR = "dv/model/gen_figures.py"
+
+CCE_LLRS = 108
+STORE_CCES = 256
+TABLE_DEPTH = 64
+CARRIER_CCES = STORE_CCES // NUM_CARRIERS
+RNTI_VALID = (1 << NUM_RNTIS) - 1
+NOISE_DECODES = 20000
+CHUNK_FRAMES = 512
+SAMPLE_FRAMES = 100
+SAMPLE_NOISE = 500
+SLOT_CYCLES = 200_000
+
+# Chunk c of point p draws from seed BASE + 1000 p + c; the samples have their own seeds
+SIGNAL_SEED = 10_000
+NOISE_SEED = 20_000
+SAMPLE_SIGNAL_SEED = 31
+SAMPLE_NOISE_SEED = 32
+
+
+@dataclass(frozen=True)
+class Point:
+    k: int
+    al: int
+    esn0: float
+    float_bler: float
+    frames: int
+
+    @property
+    def e(self):
+        return CCE_LLRS * self.al
+
+    @property
+    def a(self):
+        return self.k - 24
+
+    def label(self):
+        return f"K = {self.k}, AL{self.al}, E = {self.e}, Es/N0 {self.esn0:+.2f} dB"
+
+
+def read_points(path=POINTS_FILE):
+    path = pathlib.Path(path)
+    points = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split("#", 1)[0].split()
+        if not fields:
+            continue
+        if len(fields) != 5:
+            raise ValueError(f"{path}:{number}: expected K AL ESN0_DB FLOAT_BLER FRAMES, got {line!r}")
+        k, al, esn0, bler, frames = int(fields[0]), int(fields[1]), float(fields[2]), float(fields[3]), int(fields[4])
+        if al not in AL_CODE or not 36 <= k <= min(164, CCE_LLRS * al) or frames <= 0:
+            raise ValueError(f"{path}:{number}: no DCI candidate for K = {k}, AL{al}, {frames} frames")
+        points.append(Point(k, al, esn0, bler, frames))
+    if not points:
+        raise ValueError(f"{path}: no operating point")
+    return points
+
+
+@dataclass(frozen=True)
+class Chunk:
+    name: str
+    noise: bool
+    seed: int
+    segments: tuple     # (point index, candidates), in slot order
+
+
+def plan(points, frames=None, noise=NOISE_DECODES, size=CHUNK_FRAMES):
+    """Chunks of the full run: signal and noise-only candidates of one point each."""
+    chunks = []
+    for p, point in enumerate(points):
+        total = point.frames if frames is None else frames
+        for i, start in enumerate(range(0, total, size)):
+            chunks.append(Chunk(f"signal_p{p}_c{i:02d}", False, SIGNAL_SEED + 1000 * p + i,
+                                ((p, min(size, total - start)),)))
+        share = noise // len(points) + (1 if p < noise % len(points) else 0)
+        for i, start in enumerate(range(0, share, size)):
+            chunks.append(Chunk(f"noise_p{p}_c{i:02d}", True, NOISE_SEED + 1000 * p + i,
+                                ((p, min(size, share - start)),)))
+    return chunks
+
+
+def sample_plan(points, frames=SAMPLE_FRAMES, noise=SAMPLE_NOISE):
+    """The make test sample: one signal and one noise-only case over every point."""
+    shares = [noise // len(points) + (1 if p < noise % len(points) else 0) for p in range(len(points))]
+    return [Chunk("signal", False, SAMPLE_SIGNAL_SEED, tuple((p, frames) for p in range(len(points)))),
+            Chunk("noise", True, SAMPLE_NOISE_SEED, tuple((p, n) for p, n in enumerate(shares) if n))]
+
+
+def slot_capacity(point):
+    return min(TABLE_DEPTH, STORE_CCES // point.al)
+
+
+def engine_job(code, point, ch, rntis, et_enable, reset):
+    return DecodeJob(n_log=code.n_log, k=point.k, a=point.a, info_mask=code.info_mask, ch=ch,
+                     rnti=tuple(rntis), rnti_valid=RNTI_VALID, et_enable=et_enable,
+                     mstop_thresh=reset.mstop, fast=reset.fast)
+
+
+def generate(chunk, points, out, top=True, engine=True):
+    """Writes the chunk's files. The random draws do not depend on which files are written, so
+    a noise-only chunk gives the same candidates to the top-level case and the engine vectors."""
+    out = pathlib.Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(chunk.seed)
+    reset = TopModel()
+    segments = ", ".join(f"{n} x {points[p].label()}" for p, n in chunk.segments)
+    head = f"# generated by {GENERATOR} (chunk {chunk.name}, seed {chunk.seed}: {segments})"
+
+    slots = sum(-(-n // slot_capacity(points[p])) for p, n in chunk.segments)
+    case = Case(chunk.name, chunk.seed)
+    case.lines[0] = head
+    case.watchdog(SLOT_CYCLES * (slots + 1))
+    case.r("MARGIN_THRESH", reset.margin)
+    case.r("MSTOP_THRESH", reset.mstop)
+    case.r("CTRL", int(reset.et_enable) << 1)
+    case.rings(desc_log=8, stat_log=9)
+    truth = [head]
+    vectors = [head]
+    slot = 0
+
+    for p, count in chunk.segments:
+        point = points[p]
+        code = build_code(point.k, point.e)
+        for c in range(NUM_CARRIERS):
+            case.w("CAR_RNTI_VALID", c, value=RNTI_VALID)
+            case.w("CAR_SIZES", c, value=sum(point.a << (8 * q) for q in range(4)))
+            case.w("CAR_CCE_BASE", c, value=CARRIER_CCES * c)
+            case.w("CAR_CCE_COUNT", c, value=CARRIER_CCES)
+        if slot == 0:
+            case.start(et=reset.et_enable)
+
+        for first_frame in range(0, count, slot_capacity(point)):
+            frames = min(slot_capacity(point), count - first_frame)
+            rntis = [[int(v) for v in rng.integers(1, 0x10000, NUM_RNTIS)] for _ in range(NUM_CARRIERS)]
+            for c in range(NUM_CARRIERS):
+                for j, value in enumerate(rntis[c]):
+                    case.w("CAR_RNTI", c, j, value)
+
+            entries, store, rows = [], {}, []
+            for n in range(frames):
+                carrier, first = n % NUM_CARRIERS, point.al * (n // NUM_CARRIERS)
+                entries.append(entry_word(first, AL_CODE[point.al], carrier, 0b0001, prio=int(rng.integers(0, 4))))
+                if chunk.noise:
+                    soft = quantize(noise_only(point.e, point.esn0, rng))
+                    rows.append((n, "N", 0, 0))
+                    if engine:
+                        ch = rate_recover(code, soft)
+                        for et in (reset.early_build and reset.et_enable, False):
+                            job = engine_job(code, point, ch, rntis[carrier], et, reset)
+                            vectors += engine_block(job, decode(job, record_events=False))
+                else:
+                    rnti = rntis[carrier][int(rng.integers(0, NUM_RNTIS))]
+                    payload = random_payload(point.a, rng)
+                    soft = quantize(qpsk_channel(transmit_bits(payload, rnti, point.k, point.e), point.esn0, rng))
+                    rows.append((n, "S", rnti, sum(int(b) << i for i, b in enumerate(payload))))
+                base = CARRIER_CCES * carrier + first
+                for i in range(point.al):
+                    store[base + i] = [int(v) for v in soft[CCE_LLRS * i:CCE_LLRS * (i + 1)]]
+
+            # The table and soft bits of this slot go in while the previous slot decodes
+            order = [int(addr) for addr in rng.permutation(sorted(store))]
+            slot += 1
+            if top:
+                case.table(entries)
+                for addr in order:
+                    case.cce(addr, store[addr])
+                if slot > 1:
+                    case.check()
+                case.sync()
+                case.strobe()
+                assert case.model.slot_count == slot
+            truth += [f"FRAME {slot} {n} {p} {kind} {rnti:04x} {point.a} {payload:x}" for n, kind, rnti, payload in rows]
+    written = []
+    if top:
+        case.check()
+        case.lines.append("END")
+        path = out / f"{chunk.name}.txt"
+        path.write_text("\n".join(case.lines) + "\n")
+        (out / f"{chunk.name}_truth.txt").write_text("\n".join(truth) + "\n")
+        written.append(path)
+    if engine and chunk.noise:
+        path = out / f"{chunk.name}_engine.txt"
+        path.write_text("\n".join(vectors) + "\n")
+        written.append(path)
+    return written
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--points", default=str(POINTS_FILE), help="operating points file")
+    parser.add_argument("--out", required=True, help="folder for the generated files")
+    parser.add_argument("--sample", action="store_true", help="the make test sample")
+    parser.add_argument("--chunk", help="one chunk of the full run, by name")
+    parser.add_argument("--frames", type=int, help="frames a point instead of the points file's")
+    parser.add_argument("--noise", type=int, default=NOISE_DECODES, help="noise-only decodes in all")
+    parser.add_argument("--top", action="store_true", help="top-level cases only")
+    parser.add_argument("--engine", action="store_true", help="engine vectors only")
+    args = parser.parse_args()
+    points = read_points(args.points)
+    chunks = sample_plan(points) if args.sample else plan(points, args.frames, args.noise)
+    if args.chunk:
+        chunks = [c for c in chunks if c.name == args.chunk]
+        if not chunks:
+            parser.error(f"no chunk named {args.chunk}")
+    top = args.top or not args.engine
+    engine = args.engine or not args.top
+    for chunk in chunks:
+        for path in generate(chunk, points, args.out, top, engine):
+            print(f"{path}: chunk {chunk.name}, seed {chunk.seed}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,231 @@
+#!/usr/bin/env python3
+"""Accuracy, false-alarm and early-termination figures of the RTL (make figures)."""
+import argparse
+import concurrent.futures as cf
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT))
+sys.path.insert(0, str(ROOT / "scripts"))
+
+import run_tests  # noqa: E402
+from dv.model import gen_figures  # noqa: E402
+
+# Targets of the requirements
+BLER_TARGET = 0.0125
+ALARM_RATE = 1e-4
+ET_TARGET = 0.40
+
+TOP_BENCH = ROOT / "dv" / "top" / "figures"
+ENGINE_BENCH = ROOT / "dv" / "unit" / "engine_figures"
+SIGNAL_RE = re.compile(r"^figures: signal point (\d+) frames (\d+) errors (\d+) wrong (\d+)$")
+NOISE_RE = re.compile(r"^figures: noise point (\d+) decodes (\d+) false_alarms (\d+) detected (\d+) early (\d+)$")
+CYCLES_RE = re.compile(r"^figures: cycles k (\d+) n (\d+) off jobs (\d+) early (\d+) rtl (\d+) own (\d+) "
+                       r"on jobs (\d+) early (\d+) rtl (\d+) own (\d+)$")
+
+
+def simulate(sim, log, plusargs, timeout):
+    cmd = [str(sim), "+verilator+rand+reset+2", "+verilator+seed+1"] + plusargs
+    try:
+        with open(log, "w") as fh:
+            result = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT, timeout=timeout)
+        text = log.read_text(errors="replace")
+        ok = result.returncode == 0 and run_tests.PASS_MARK in text and "%Error" not in text
+    except subprocess.TimeoutExpired:
+        text, ok = f"wall-clock time-out after {timeout} s", False
+    return ok, text
+
+
+def engine_block(path, job):
+    """Lines of job number job (0 first) of an engine vector file."""
+    blocks, block = [], []
+    for line in pathlib.Path(path).read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        block.append(line)
+        if line == "END":
+            blocks.append(block)
+            block = []
+    return blocks[job] if job < len(blocks) else []
+
+
+def short_case(chunk, files, bench, text):
+    """Stimulus, expected and seen values of a failed run, as far as its log names them."""
+    lines = [f"  chunk {chunk.name}, seed {chunk.seed}, {bench} run on {files[bench]}"]
+    tail = [t for t in text.splitlines() if t.strip() and not t.startswith("- ")][-12:]
+    lines += ["  log: " + t for t in tail]
+    if bench == "top":
+        for slot, entry in sorted(set(re.findall(r"slot (\d+) entry (\d+)", text)))[:4]:
+            for row in files["truth"].read_text().splitlines():
+                if row.startswith(f"FRAME {slot} {entry} "):
+                    lines.append(f"  transmitted: {row} (soft bits in the CCE lines of slot {slot})")
+    else:
+        for job in sorted({int(j) for j in re.findall(r"job (\d+)", text)})[:2]:
+            setting = "on" if job % 2 == 0 else "off"
+            lines.append(f"  engine job {job}: noise-only candidate {job // 2}, early termination {setting}, "
+                         f"expected:")
+            lines += ["    " + row[:160] for row in engine_block(files["engine"], job)]
+    return "\n".join(lines)
+
+
+def run_chunk(chunk, args, sims):
+    out = pathlib.Path(args.build) / "runs"
+    cmd = [sys.executable, "-m", "dv.model.gen_figures", "--points", args.points, "--out", str(out),
+           "--chunk", chunk.name, "--noise", str(args.noise)]
+    if args.frames:
+        cmd += ["--frames", str(args.frames)]
+    gen = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    if gen.returncode:
+        return chunk, False, [], f"  chunk {chunk.name}: generator failed\n{gen.stdout}{gen.stderr}"
+    files = dict(top=out / f"{chunk.name}.txt", truth=out / f"{chunk.name}_truth.txt",
+                 engine=out / f"{chunk.name}_engine.txt")
+    ok, text = simulate(sims["top"], out / f"{chunk.name}_top.log",
+                        [f"+case={files['top']}", f"+truth={files['truth']}"], args.timeout)
+    found = [t for t in text.splitlines() if t.startswith("figures:")]
+    if not ok:
+        return chunk, False, found, short_case(chunk, files, "top", text)
+    if chunk.noise:
+        ok, text = simulate(sims["engine"], out / f"{chunk.name}_engine.log",
+                            [f"+vectors={files['engine']}", "+serial", f"+seed={chunk.seed}"], args.timeout)
+        found += [t for t in text.splitlines() if t.startswith("figures:")]
+        if not ok:
+            return chunk, False, found, short_case(chunk, files, "engine", text)
+    return chunk, True, found, ""
+
+
+def verdict(met):
+    return "met" if met else "MISSED"
+
+
+def report(points, chunks, results, log):
+    signal = {p: [0, 0, 0] for p in range(len(points))}
+    noise = {p: [0, 0, 0, 0] for p in range(len(points))}
+    cycles = {}
+    for _, _, lines, _ in results:
+        for line in lines:
+            if m := SIGNAL_RE.match(line):
+                p, *counts = (int(v) for v in m.groups())
+                signal[p] = [a + b for a, b in zip(signal[p], counts)]
+            elif m := NOISE_RE.match(line):
+                p, *counts = (int(v) for v in m.groups())
+                noise[p] = [a + b for a, b in zip(noise[p], counts)]
+            elif m := CYCLES_RE.match(line):
+                k, n, *counts = (int(v) for v in m.groups())
+                old = cycles.get(k, [0] * 8)
+                cycles[k] = [a + b for a, b in zip(old, counts)]
+            else:
+                raise ValueError(f"unparsed figures line: {line}")
+
+    met = True
+    log("Accuracy (top level, default build, registers at reset values; a frame is right when its DCI is "
+        "reported once with its RNTI and payload and nothing else is reported for it)")
+    for p, point in enumerate(points):
+        frames, errors, wrong = signal[p]
+        seeds = sorted(c.seed for c in chunks if not c.noise and c.segments[0][0] == p)
+        if not frames:
+            log(f"  {point.label()}: no frame decoded")
+            met = False
+            continue
+        rate = errors / frames
+        met &= rate <= BLER_TARGET
+        log(f"  {point.label()}: {errors} block errors in {frames} frames = {100 * rate:.2f}% "
+            f"(floating-point CA-SCL {100 * point.float_bler:.2f}%, target 1.25%: {verdict(rate <= BLER_TARGET)}), "
+            f"{wrong} wrong DCIs reported, seeds {seeds[0]} to {seeds[-1]}")
+
+    decodes = sum(v[0] for v in noise.values())
+    alarms = sum(v[1] for v in noise.values())
+    limit = int(decodes * ALARM_RATE)
+    log(f"False alarms (top level, eight RNTIs per carrier, MARGIN_THRESH at reset): {alarms} in {decodes} "
+        f"noise-only decodes (target at most {limit}: {verdict(decodes > 0 and alarms <= limit)})")
+    met &= decodes > 0 and alarms <= limit
+    for p, point in enumerate(points):
+        count, found, detected, early = noise[p]
+        seeds = sorted(c.seed for c in chunks if c.noise and c.segments[0][0] == p)
+        log(f"  {point.label()}: {found} in {count}, status records {detected} detected and {early} "
+            f"terminated early, seeds {seeds[0] if seeds else '-'} to {seeds[-1] if seeds else '-'}")
+
+    log("Early termination (engine testbench on the same noise-only candidates, default build, MSTOP_THRESH "
+        "at reset; decode cycles with early termination on over off, from the engine's cycles field, with "
+        "the testbench's own load-to-done count in brackets)")
+    total = [0, 0, 0, 0]
+    for p, point in enumerate(points):
+        row = cycles.get(point.k)
+        if row is None or not row[0] or not row[4]:
+            log(f"  {point.label()}: no decode cycles")
+            met = False
+            continue
+        off_jobs, off_early, off_rtl, off_own, on_jobs, on_early, on_rtl, on_own = row
+        ratio = (on_rtl / on_jobs) / (off_rtl / off_jobs)
+        own = (on_own / on_jobs) / (off_own / off_jobs)
+        total = [total[0] + on_rtl, total[1] + off_rtl, total[2] + on_own, total[3] + off_own]
+        log(f"  {point.label()}: {on_jobs} decodes, {on_early} ended early, mean {on_rtl / on_jobs:.1f} "
+            f"cycles against {off_rtl / off_jobs:.1f} = {100 * ratio:.1f}% ({100 * own:.1f}%), "
+            f"target 40%: {verdict(ratio <= ET_TARGET)}")
+    if total[1]:
+        ratio = total[0] / total[1]
+        met &= ratio <= ET_TARGET
+        log(f"  mix of the points: {100 * ratio:.1f}% ({100 * total[2] / total[3]:.1f}%), "
+            f"target 40%: {verdict(ratio <= ET_TARGET)}")
+    return met
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--points", default=str(gen_figures.POINTS_FILE), help="operating points file")
+    parser.add_argument("--build", default=str(ROOT / "build" / "figures"))
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--frames", type=int, help="frames a point instead of the points file's")
+    parser.add_argument("--noise", type=int, default=gen_figures.NOISE_DECODES)
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds a simulation may take")
+    args = parser.parse_args()
+    start = time.time()
+
+    def log(text):
+        print(text, flush=True)
+
+    points = gen_figures.read_points(args.points)
+    chunks = gen_figures.plan(points, args.frames, args.noise)
+    build = pathlib.Path(args.build)
+    log(f"operating points from {args.points}:")
+    for p, point in enumerate(points):
+        log(f"  point {p}: {point.label()}, floating-point CA-SCL {100 * point.float_bler:.2f}%")
+    log(f"{len(chunks)} chunks of at most {gen_figures.CHUNK_FRAMES} candidates, {args.jobs} at a time")
+
+    sims = {}
+    for name, bench in (("top", TOP_BENCH), ("engine", ENGINE_BENCH)):
+        ok, out, build_log = run_tests.build(bench, build / "sim", args.jobs, prepare=False)
+        if not ok:
+            log(f"build of {run_tests.bench_name(bench)} failed, see {build_log}")
+            return 1
+        sims[name] = out / "sim"
+
+    results = []
+    with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_chunk, chunk, args, sims) for chunk in chunks]
+        for future in cf.as_completed(futures):
+            chunk, ok, lines, failure = future.result()
+            results.append((chunk, ok, lines, failure))
+            log(f"{'PASS' if ok else 'FAIL'} {chunk.name} (seed {chunk.seed}, {time.time() - start:.0f} s)")
+            if failure:
+                log(failure)
+
+    failed = [r for r in results if not r[1]]
+    log(f"runs: {len(results) - len(failed)} passed, {len(failed)} failed, every decode compared with the model")
+    met = report(points, chunks, [r for r in results if r[1]], log)
+    log(f"run time {time.time() - start:.0f} s with {args.jobs} jobs")
+    if failed:
+        log("figures FAILED: a run did not match the model")
+        return 1
+    if not met:
+        log("figures FAILED: a target is missed")
+        return 1
+    log("figures PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
