@@ -1,20 +1,6 @@
-"""Frames, top-level cases and engine vectors for the accuracy, false-alarm and early-termination
-figures measured on the RTL (make figures, and a small sample in make test).
-
-Each chunk is drawn from its own seed and written to a build folder, never to the repository:
-
-  <name>.txt         top-level case (format in gen_top_cases), expected results from the model
-  <name>_truth.txt   one line a candidate: FRAME <slot> <entry> <point> <S|N> <rnti> <a> <payload>,
-                     what was transmitted (S) or N for a noise-only candidate, numbers hex
-                     except slot, entry, point and a
-  <name>_engine.txt  noise-only chunks: the same candidates as engine vectors (format in
-                     vectors), each once with early termination as after reset and once with
-                     it off
-
-The operating points come from dv/tests/cases/operating_points.txt, one line a point:
-K AL ESN0_DB FLOAT_BLER FRAMES. Register values, the build and every expected result come from
-the reference model as it stands.
-"""
+"""Frames, top-level cases and engine vectors of the RTL accuracy, false-alarm and early-termination
+figures (make figures, and a sample in make test). The files are described in the model's README
+under RTL figures."""
 import argparse
 import pathlib
 from dataclasses import dataclass
