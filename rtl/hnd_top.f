@@ -3,7 +3,6 @@ rtl/hnd_pkg.sv
 rtl/hnd_tables.sv
 rtl/hnd_rst_sync.sv
 rtl/hnd_ram_1p.sv
-rtl/hnd_ram_1r1w.sv
 rtl/hnd_code.sv
 rtl/hnd_crc.sv
 rtl/hnd_crc_final.sv
@@ -22,6 +21,7 @@ rtl/hnd_sched_rob.sv
 rtl/hnd_sched_walk.sv
 rtl/hnd_scl.sv
 rtl/hnd_scl_chbuf.sv
+rtl/hnd_scl_evtq.sv
 rtl/hnd_scl_ctrl.sv
 rtl/hnd_scl_list.sv
 rtl/hnd_scl_node.sv
