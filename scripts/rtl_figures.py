@@ -26,6 +26,9 @@ SIGNAL_RE = re.compile(r"^figures: signal point (\d+) frames (\d+) errors (\d+) 
 NOISE_RE = re.compile(r"^figures: noise point (\d+) decodes (\d+) false_alarms (\d+) detected (\d+) early (\d+)$")
 CYCLES_RE = re.compile(r"^figures: cycles k (\d+) n (\d+) off jobs (\d+) early (\d+) rtl (\d+) own (\d+) "
                        r"on jobs (\d+) early (\d+) rtl (\d+) own (\d+)$")
+HEX = r"([0-9a-f]{32})"
+DESC_RE = re.compile(rf"descriptor \d+ not expected: {HEX} {HEX} {HEX} {HEX}")
+EXPECTED_RE = re.compile(rf"^\s+job (\d+) used (\d): {HEX} {HEX} {HEX} {HEX}", re.M)
 
 
 def simulate(sim, log, plusargs, timeout):
@@ -56,10 +59,19 @@ def engine_block(path, job):
 def short_case(chunk, files, bench, text):
     """Stimulus, expected and seen values of a failed run, as far as its log names them."""
     lines = [f"  chunk {chunk.name}, seed {chunk.seed}, {bench} run on {files[bench]}"]
-    tail = [t for t in text.splitlines() if t.strip() and not t.startswith("- ")][-12:]
+    tail = [t for t in text.splitlines() if t.strip() and not t.startswith("- ") and not EXPECTED_RE.match(t)][-8:]
     lines += ["  log: " + t for t in tail]
     if bench == "top":
-        for slot, entry in sorted(set(re.findall(r"slot (\d+) entry (\d+)", text)))[:4]:
+        frames = set(re.findall(r"slot (\d+) entry (\d+)", text))
+        for beats in DESC_RE.findall(text):
+            beat0 = int(beats[0], 16)
+            slot, entry = beat0 & 0xFFFF, (beat0 >> 16) & 0x3F
+            frames.add((str(slot), str(entry)))
+            lines.append(f"  seen descriptor of slot {slot} entry {entry}: {' '.join(beats)}")
+            for job, used, *want in EXPECTED_RE.findall(text):
+                if int(want[0], 16) & 0x3FFFFF == beat0 & 0x3FFFFF:
+                    lines.append(f"  expected for that entry (job {job}): {' '.join(want)}")
+        for slot, entry in sorted(frames)[:4]:
             for row in files["truth"].read_text().splitlines():
                 if row.startswith(f"FRAME {slot} {entry} "):
                     lines.append(f"  transmitted: {row} (soft bits in the CCE lines of slot {slot})")

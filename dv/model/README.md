@@ -17,6 +17,7 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `vectors`, `gen_vectors` | the engine and CRC vector files in `dv/tests/cases/` |
 | `test_model` | self-tests |
 | `figures` | accuracy, false-alarm and early-termination figures (`make model`) |
+| `gen_figures` | frames, top-level cases and engine vectors of the same figures measured on the RTL (`make figures`) |
 
 All commands run from the repository root:
 
@@ -136,3 +137,26 @@ positions, evaluated on the plain build only) does no better (90%), and neither 
 an affine form mean x (C0 + C1 x i / N) / 16 over a coarse grid (86%). The
 early-termination target of 40% is therefore not reached at the accuracy SNR by a stop
 on the best path's metric scaled by the mean LLR magnitude.
+
+## RTL figures
+
+`gen_figures` writes the inputs of `make figures` and of the sample that `make test`
+runs (benches `top/figures` and `unit/engine_figures`). It reads the operating points
+from `dv/tests/cases/operating_points.txt` and draws each chunk of up to 512 candidates
+from its own seed. The frames go to the build folder only, never to the repository.
+
+| File | Contents |
+|---|---|
+| `<chunk>.txt` | top-level case, one slot per 64 candidates (32 at AL8) on separate CCE sets of four carriers, eight random RNTIs per carrier and slot, expected results from `top_model` |
+| `<chunk>_truth.txt` | one `FRAME` line per candidate: slot, entry, point, `S` with the transmitted RNTI and payload or `N` for noise only |
+| `<chunk>_engine.txt` | noise-only chunks: the same candidates as engine vectors, each with early termination as after reset and again with it off |
+
+Signal frames are built by `candidate.transmit_bits` and sent through QPSK over AWGN at
+the point's Es/N0, and noise-only candidates are noise at the same Es/N0. Register reset
+values, the build and every expected value are taken from the model as it stands, so a
+change to the stop rule or a threshold reaches the figures without an edit here.
+
+```
+python3 -m dv.model.gen_figures --sample --out build/figures/sample     # the make test sample
+python3 -m dv.model.gen_figures --chunk noise_p1_c03 --out build/x      # one chunk of make figures
+```
