@@ -442,6 +442,87 @@ The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so
 the 30 cycles of set-up in the budget leave about 20 to spare. A code cache hit
 is checked to take at most 4 cycles, and its exact figure is not logged.
 
+Accuracy, false alarms and early termination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make figures`` measures the accuracy, false-alarm and early-termination
+targets on the RTL of the default build. Every register keeps its reset value
+except the enable bit, the rings and the interrupt enables, and the testbench
+reads MARGIN_THRESH, MSTOP_THRESH and CTRL back against the model's reset values
+first. The frames are drawn on fixed seeds at the operating points of
+``dv/tests/cases/operating_points.txt``, where the floating-point CA-SCL decoder
+reaches about 1% block errors, and are built with py3gpp as the model's
+candidate builder does. They are written to the build folder only. The run
+takes about 75 minutes on three shared cores and is not part of CI, and ``make test``
+runs a sample of 100 frames a point and 500 noise-only decodes through the same
+testbenches, where only the comparison with the model is judged.
+
+Accuracy and false alarms come from the top-level testbench
+(``dv/top/figures``), so the block's own rate recovery from the 6-bit soft bits,
+RNTI match and margin decision are in the loop. Each slot holds 64 candidates
+(32 at AL8) on separate CCE sets of four carriers, with eight random RNTIs per
+carrier. A frame is right when exactly one descriptor is written for its entry
+and it carries the transmitted RNTI and payload. Every descriptor written for a
+noise-only candidate is a false alarm.
+
+Noise-only decodes write no descriptor, so the early-termination figure comes
+from the engine testbench (``dv/unit/engine_figures``). It decodes the same
+noise-only candidates once with early termination as after reset and once with
+it off, and sums the cycles field of each result. Its own count from
+``load_done`` to the done beat agrees to within 0.5%.
+
+Every decode of the run is also compared with the reference model, the
+descriptors, status records and counters at the top level and the matches,
+early flags and final lists in the engine testbench, so ``make figures`` is a
+long random regression as well. A mismatch fails the run and prints the frame,
+the expected values and what was seen.
+
+The last full run used the points of the model run (``make model``) and took
+4,394 s. Its seeds are 10000 + 1000p + c for chunk c of the frames of
+point p and 20000 + 1000p + c for the noise-only candidates, with chunks of 512.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 14 20 18 22
+
+   * - Point
+     - Es/N0
+     - Floating-point CA-SCL
+     - RTL block errors, 4,000 frames (target 1.25%)
+     - False alarms (target 2 in 20,000)
+     - Noise-only cycles, early termination on over off (target 40%)
+   * - K = 36, AL2
+     - -3.68 dB
+     - 0.98%
+     - 1.20% (48)
+     - 0 in 6,667
+     - 76.1% (185.6 of 244 cycles)
+   * - K = 80, AL4
+     - -3.06 dB
+     - 0.50%
+     - 0.53% (21)
+     - 0 in 6,667
+     - 69.6% (372.5 of 535 cycles)
+   * - K = 164, AL8
+     - -2.93 dB
+     - 1.30%
+     - 1.15% (46)
+     - 0 in 6,666
+     - 86.8% (685.9 of 790 cycles)
+   * - All three
+     -
+     -
+     -
+     - 0 in 20,000
+     - 79.3%
+
+One of the 48 block errors at K = 36 is a wrong DCI reported for the frame, and
+every other error is a frame with no descriptor. Every noise-only candidate
+ended early, yet the decodes still take about three quarters of a full decode,
+so the early-termination target is missed on the RTL as it is on the model.
+With early termination off a decode takes the same number of cycles for every
+candidate of a point.
+
 Build options
 -------------
 

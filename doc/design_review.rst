@@ -53,9 +53,9 @@ Architecture review
        paths only.
      - ``dv/unit/engine`` run ``et`` and ``dv/unit/crc`` runs ``trace_et`` and
        ``trace_et_off`` (marks never change the list; the same traces with early
-       termination off give the same matches). The false-alarm run of ``make model``
-       (0 in 20,000 noise-only decodes) was made on the model only. No top-level run
-       compares early termination on and off. Partly covered.
+       termination off give the same matches). The false-alarm run of ``make figures``
+       gives 0 in 20,000 noise-only decodes on the RTL at the top level. No top-level
+       run compares early termination on and off. Partly covered.
    * - R3
      - On noise-only decodes the unscrambled CRC bits come at 40% to 90% of the
        decode order (the first check after about 50% of the cycles for K = 36
@@ -67,9 +67,9 @@ Architecture review
        ends when the best path's unnormalized metric passes a threshold
        scaled from MSTOP_THRESH, whose value is set on the model so that the
        accuracy and false-alarm targets hold with the stop on.
-     - ``make model`` (model estimate: noise-only decodes still use about 88% of
-       their bit positions at the proposed MSTOP_THRESH). No RTL early-termination
-       cycle run exists yet. Partly covered, and the 40% target is missed.
+     - ``make figures`` (engine testbench: noise-only decodes take 79% of the
+       cycles of the same decodes with early termination off, 70% to 87% by
+       point). Partly covered, and the 40% target is missed.
    * - R4
      - The information bits of a Rate-1 node wait in the CRC queue while the
        engine forks at the next node. Applying the survivor map at once gives
