@@ -132,9 +132,35 @@ beats and one done beat. ``hnd_result`` writes a descriptor for every match at
 or above the margin threshold and retires the job once every burst issued before
 its done beat, on either ring, has its write response. A slot end waits the same
 way, so one count of outstanding bursts serves both, at the cost of a retire
-sometimes waiting for a burst of another job. The retire clears the pending
+sometimes waiting for a burst of another job. BREADY is high while any burst
+awaits its response. A response that arrives while a retire or a slot end still
+holds the head of the burst tracker is counted and applied once its burst
+reaches the head. The retire clears the pending
 bits of every entry that names the job, and the status record of the oldest
 entry leaves as soon as it has none left.
+
+The scheduler's own part of a slot is bounded in cycles. We count from the cycle
+in which the slot becomes the oldest slot without a slot end, that is, the cycle
+after the previous slot end, or the cycle after the turn that queues it when no
+slot is outstanding. Take a slot with one entry and S selected sizes, engines
+that retire each job at most N cycles after its dispatch, ``job_ready`` and
+``stat_ready`` low for at most J and M cycles in a row while their valid is high,
+and ``rcv_idle`` low for at most R cycles in a row during a turn. Strobes may come
+in any cycle. Then the slot end is handed over within SlotBound = 19 + R + S + J +
+N + 2M cycles. The terms add up as follows:
+
+* the turn ends with its swap and the walk starts within 3 + R cycles,
+* the last request leaves the walk 4 + S cycles later, and the job table and link
+  stages take 3 more,
+* the bucket pass, the select stage and the output register take 3 more, and the
+  job is dispatched within 2 + J,
+* the job is retired within N,
+* the retire register and the pending bits take 2 cycles, and the record and the
+  slot end take 2 + 2M.
+
+For S = 1, N = 2 and R = J = M = 1 this gives 26 cycles. The scheduler proof
+(``make formal``) shows this bound unbounded in time, with the tables cut to 2
+entries and 2 jobs.
 
 Internal handshakes
 -------------------
@@ -173,7 +199,9 @@ assertions.
        only to a free buffer. ``load_done`` hands the buffer and the job over.
    * - engine to result
      - ``res_valid``, ``res_ready``, ``res`` (``eng_res_t``)
-     - Match beats and one done beat per job, contiguous per engine.
+     - Match beats and one done beat per job, contiguous per engine. Each beat
+       carries the ET_ENABLE value that the engine latched when it started the
+       decode, for the descriptor.
    * - engine to sched
      - ``res_valid``, ``res_job``
      - Lets the scheduler see which jobs have been handed off, for the cut point.
@@ -224,6 +252,14 @@ We keep one cut point for the abort, the engine-to-result handshake, because a
 result that has been offered may already have descriptors on the bus.
 Everything upstream of it can be dropped without a trace, and the scheduler
 retires those jobs itself through the one retire path.
+
+The ports of ``hnd_top`` are watched by ``hnd_port_checks``, which the top
+instantiates outside synthesis, so its assertions run in every top-level
+testbench. It checks the AXI4-Stream, APB4 and AXI4 rules and the reset
+behaviour that the interface specification gives, down to the PSLVERR of every
+offset and the burst length behind each WLAST. Its checks named ``a_env_`` are
+on the environment (the stream source, the APB master and the AXI4 slave), so a
+failure there points at the testbench.
 
 Memories
 --------
@@ -522,6 +558,51 @@ ended early, yet the decodes still take about three quarters of a full decode,
 so the early-termination target is missed on the RTL as it is on the model.
 With early termination off a decode takes the same number of cycles for every
 candidate of a point.
+
+Cover points
+------------
+
+The cover points of the test plan are ``HND_COVER`` statements in the unit that
+sees each event, and every name ends in ``_C``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Unit
+     - Points
+     - Event
+   * - ``hnd_result``
+     - ``Al1NotDetected_C`` to ``Al16Dropped_C``, one per aggregation level
+       and outcome
+     - A status record of a walked entry that is valid and has all its CCEs
+       is taken for writing.
+   * - ``hnd_result``
+     - ``DescRingWrap_C``, ``StatRingWrap_C``
+     - A record is issued to ring position 0 after at least one full lap.
+   * - ``hnd_code``
+     - ``ModeRepeat_C``, ``ModePuncture_C``, ``ModeShorten_C``
+     - A job leaves with that rate-matching mode.
+   * - ``hnd_code``
+     - ``CacheHit_C``, ``CacheMiss_C``
+     - A lookup hits or misses the descriptor cache.
+   * - ``hnd_scl_nodeseq``
+     - ``NodeRate0_C``, ``NodeRate1_C``, ``NodeRep_C``, ``NodeSpc_C``,
+       ``NodeSplit_C``
+     - The controller takes a node of that class (fast build only).
+       ``NodeSplit_C`` counts nodes below the root, whose parent was split.
+   * - ``hnd_scl_ctrl``
+     - ``MetricStop_C``, ``AllFailedStop_C``
+     - A decode ends early on the metric stop, or with every path marked
+       failed.
+   * - ``hnd_ingest``
+     - ``BothHalvesHeld_C``
+     - The stream waits while the ingest half is sealed and the decode side
+       still holds the other half.
+   * - ``hnd_csr``
+     - ``IrqSlotDone_C``, ``IrqDescWritten_C``, ``IrqRingOverflow_C``,
+       ``IrqBusError_C``, ``IrqStreamError_C``, ``IrqOverrun_C``
+     - The interrupt cause is set.
 
 Build options
 -------------
