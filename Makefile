@@ -14,7 +14,7 @@ BUILDS := default one_engine no_fast no_et
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
   no_et) p="-GEarlyTerm=0";; *) p="";; esac
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test help synth
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test figures help synth
 
 all: lint test elab
 
@@ -38,7 +38,7 @@ ci:
 	exit $$fail
 
 help:
-	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model synth"
+	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model figures synth"
 
 # The builds are linted in parallel, each into its own log. Lint stops before Verilator's
 # data-flow optimizer, which finds no lint fault and takes half the conversion time.
@@ -107,6 +107,11 @@ model-test:
 
 model:
 	$(PYTHON) -m dv.model.figures
+
+# Accuracy, false-alarm and early-termination figures of the RTL, outside CI
+FIGURES_JOBS ?= 3
+figures:
+	$(PYTHON) scripts/rtl_figures.py --build $(BUILD)/figures --jobs $(FIGURES_JOBS)
 
 # Full-size synthesis on ASAP7 with the OpenROAD flow, timed at the slow corner.
 # SYNTH_BUILDS picks the builds (one at a time, since each needs over 10 GB).

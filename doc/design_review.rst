@@ -53,9 +53,9 @@ Architecture review
        paths only.
      - ``dv/unit/engine`` run ``et`` and ``dv/unit/crc`` runs ``trace_et`` and
        ``trace_et_off`` (marks never change the list; the same traces with early
-       termination off give the same matches). The false-alarm run of ``make model``
-       (0 in 20,000 noise-only decodes) was made on the model only. No top-level run
-       compares early termination on and off. Partly covered.
+       termination off give the same matches). The false-alarm run of ``make figures``
+       gives 0 in 20,000 noise-only decodes on the RTL at the top level. No top-level
+       run compares early termination on and off. Partly covered.
    * - R3
      - On noise-only decodes the unscrambled CRC bits come at 40% to 90% of the
        decode order (the first check after about 50% of the cycles for K = 36

@@ -1,0 +1,2 @@
+-f dv/top/files.f
+dv/top/figures/tb_top_figures.sv
