@@ -479,3 +479,24 @@ default build. ``make pnr`` lays out the units that stand alone at full size
 layouts use one configuration and one SDC at 333 MHz, and the README names the
 reduced size. The reduced engine decodes only codes up to N_MAX, so it is a
 layout vehicle and not a shipped build.
+
+Synthesis
+---------
+
+``make synth`` runs the synthesis step of the stock OpenROAD flow on the ASAP7
+platform for each build in ``SYNTH_BUILDS`` (the default build unless set), one
+at a time, because a full-size run needs over 10 GB. Every build uses the one
+flow configuration in ``syn/config.mk`` and the one SDC in ``syn/hnd_top.sdc``.
+The CCE store is mapped to ``fakeram7_2048x39`` through ``hnd_ram_1p``, and the
+engine memories are flops. The units named in the report (``hnd_ingest``,
+``hnd_sched``, ``hnd_code``, ``hnd_ratercv``, ``hnd_scl`` with its
+``hnd_pmsort``, ``hnd_pathmem`` and ``hnd_crc``, ``hnd_result`` and ``hnd_csr``)
+keep their hierarchy, so their cells and area can be counted, and everything
+below them is flattened as usual.
+
+The netlist is then timed with OpenSTA at the slow corner (WC) against the SDC.
+Before placement the synchronized reset is one unbuffered net to every flop, so
+the recovery and removal checks are turned off and only data pins are timed.
+``scripts/synth_report.py`` prints the cells and area of each unit, the flop and
+macro counts, the worst and total negative slack and the ten worst end points.
+Flow output goes to ``build/synth``.

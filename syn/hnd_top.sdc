@@ -14,10 +14,13 @@ set io_min 20
 create_clock -name core_clock -period $clk_period [get_ports $clk_port_name]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
-set data_inputs [all_inputs -no_clocks]
+# OpenSTA has no remove_from_collection, so the reset is filtered out by name
 set reset_port [get_ports -quiet rst_ni]
-if {[llength $reset_port] > 0} {
-  set data_inputs [remove_from_collection $data_inputs $reset_port]
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] ne "rst_ni"} {
+    lappend data_inputs $port
+  }
 }
 
 set_input_delay -max $io_max -clock core_clock $data_inputs

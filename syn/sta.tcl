@@ -11,6 +11,7 @@ puts $report "corner: $::env(CORNER)"
 puts $report "period: [get_property [get_clocks core_clock] period]"
 puts $report "wns: [sta::format_time [sta::worst_slack_cmd max] 1]"
 puts $report "tns: [sta::format_time [sta::total_negative_slack_cmd max] 1]"
+puts $report "failing endpoints: [sta::endpoint_violation_count max]"
 close $report
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end \
