@@ -141,15 +141,18 @@ module hnd_scl_list
   logic [NumCands-1:0][1:0][PmW-1:0] child_q;
   logic [     PmW-1:0]               low_d;
 
+  // Smallest live candidate as a tree of pairwise minimums, four compares deep
   always_comb begin
-    logic [PmW-1:0] low;
-    low = '1;
+    logic [NumCands-1:0][PmW-1:0] low;
     for (int k = 0; k < NumCands; k++) begin
-      if (active_q[k/2] && cand_q[k] < low) begin
-        low = cand_q[k];
+      low[k] = active_q[k/2] ? cand_q[k] : '1;
+    end
+    for (int width = NumCands >> 1; width >= 1; width = width >> 1) begin
+      for (int k = 0; k < width; k++) begin
+        low[k] = (low[2*k+1] < low[2*k]) ? low[2*k+1] : low[2*k];
       end
     end
-    low_d = low;
+    low_d = low[0];
   end
 
   always_ff @(posedge clk_i) begin
