@@ -427,7 +427,12 @@ in their run lists.
 
 The engine and the whole slot are measured by the engine testbenches
 (``dv/unit/engine_fast`` for the default build, ``dv/unit/engine`` for the plain
-build) and by the top-level ``throughput`` case:
+build) and by the top-level ``throughput`` case, all run by ``make test``. The
+benches also judge the budgets: the ``cycles`` run fails if any decode of
+N = 512 (every DCI K in the default build) takes more than 800 cycles, and the
+``throughput`` case fails if its slot takes more than 41,600 cycles from the
+strobe to the last status record or one of its decodes more than 800. The plain
+build misses both, so its two runs are listed as known failures.
 
 .. list-table::
    :header-rows: 1
