@@ -450,7 +450,12 @@ in their run lists.
 
 The engine and the whole slot are measured by the engine testbenches
 (``dv/unit/engine_fast`` for the default build, ``dv/unit/engine`` for the plain
-build) and by the top-level ``throughput`` case:
+build) and by the top-level ``throughput`` case, all run by ``make test``. The
+benches also judge the budgets: the ``cycles`` run fails if any decode of
+N = 512 (every DCI K in the default build) takes more than 800 cycles, and the
+``throughput`` case fails if its slot takes more than 41,600 cycles from the
+strobe to the last status record or one of its decodes more than 800. The plain
+build misses both, so its two runs are listed as known failures.
 
 .. list-table::
    :header-rows: 1
@@ -477,6 +482,87 @@ build) and by the top-level ``throughput`` case:
 The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so
 the 30 cycles of set-up in the budget leave about 20 to spare. A code cache hit
 is checked to take at most 4 cycles, and its exact figure is not logged.
+
+Accuracy, false alarms and early termination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make figures`` measures the accuracy, false-alarm and early-termination
+targets on the RTL of the default build. Every register keeps its reset value
+except the enable bit, the rings and the interrupt enables, and the testbench
+reads MARGIN_THRESH, MSTOP_THRESH and CTRL back against the model's reset values
+first. The frames are drawn on fixed seeds at the operating points of
+``dv/tests/cases/operating_points.txt``, where the floating-point CA-SCL decoder
+reaches about 1% block errors, and are built with py3gpp as the model's
+candidate builder does. They are written to the build folder only. The run
+takes about 75 minutes on three shared cores and is not part of CI, and ``make test``
+runs a sample of 100 frames a point and 500 noise-only decodes through the same
+testbenches, where only the comparison with the model is judged.
+
+Accuracy and false alarms come from the top-level testbench
+(``dv/top/figures``), so the block's own rate recovery from the 6-bit soft bits,
+RNTI match and margin decision are in the loop. Each slot holds 64 candidates
+(32 at AL8) on separate CCE sets of four carriers, with eight random RNTIs per
+carrier. A frame is right when exactly one descriptor is written for its entry
+and it carries the transmitted RNTI and payload. Every descriptor written for a
+noise-only candidate is a false alarm.
+
+Noise-only decodes write no descriptor, so the early-termination figure comes
+from the engine testbench (``dv/unit/engine_figures``). It decodes the same
+noise-only candidates once with early termination as after reset and once with
+it off, and sums the cycles field of each result. Its own count from
+``load_done`` to the done beat agrees to within 0.5%.
+
+Every decode of the run is also compared with the reference model, the
+descriptors, status records and counters at the top level and the matches,
+early flags and final lists in the engine testbench, so ``make figures`` is a
+long random regression as well. A mismatch fails the run and prints the frame,
+the expected values and what was seen.
+
+The last full run used the points of the model run (``make model``) and took
+4,394 s. Its seeds are 10000 + 1000p + c for chunk c of the frames of
+point p and 20000 + 1000p + c for the noise-only candidates, with chunks of 512.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 14 20 18 22
+
+   * - Point
+     - Es/N0
+     - Floating-point CA-SCL
+     - RTL block errors, 4,000 frames (target 1.25%)
+     - False alarms (target 2 in 20,000)
+     - Noise-only cycles, early termination on over off (target 40%)
+   * - K = 36, AL2
+     - -3.68 dB
+     - 0.98%
+     - 1.20% (48)
+     - 0 in 6,667
+     - 76.1% (185.6 of 244 cycles)
+   * - K = 80, AL4
+     - -3.06 dB
+     - 0.50%
+     - 0.53% (21)
+     - 0 in 6,667
+     - 69.6% (372.5 of 535 cycles)
+   * - K = 164, AL8
+     - -2.93 dB
+     - 1.30%
+     - 1.15% (46)
+     - 0 in 6,666
+     - 86.8% (685.9 of 790 cycles)
+   * - All three
+     -
+     -
+     -
+     - 0 in 20,000
+     - 79.3%
+
+One of the 48 block errors at K = 36 is a wrong DCI reported for the frame, and
+every other error is a frame with no descriptor. Every noise-only candidate
+ended early, yet the decodes still take about three quarters of a full decode,
+so the early-termination target is missed on the RTL as it is on the model.
+With early termination off a decode takes the same number of cycles for every
+candidate of a point.
 
 Cover points
 ------------
@@ -567,8 +653,9 @@ one list engine (``hnd_scl`` with its sorter, path memory and CRC unit) with
 N_MAX = 128 and every other parameter as shipped. At 128 the LLR memory shrinks
 to 8 x 127 x 8 bits (N_MAX = 64 leaves the channel buffer's word index without a
 bit, so 128 is the smallest size that builds). The reduced size is set by the
-define ``HND_NMAX``, which overrides the package constant and nothing else. The reduced engine decodes only codes up to N_MAX, so
-it is a layout vehicle and not a shipped build.
+define ``HND_NMAX``, which overrides the package constant and nothing else. The
+reduced engine decodes only codes up to N_MAX, so it is a layout vehicle and not
+a shipped build.
 
 Note that ``hnd_sched`` alone comes to 75,795 cells after synthesis and
 ``hnd_code`` to 31,904 (``make pnr``, at the floorplan). The scheduler is past the
@@ -589,8 +676,29 @@ whole clock tree, so a unit with many ports and few flops (``hnd_ingest`` takes 
 
 ``make gate`` runs the synthesized top with the PDK's cell models and a model of
 the fakeram macro. Started from unknown state in Icarus, the netlist of the
-one-engine top with N_MAX = 128 must hold the six control outputs at 0 in reset and take the
-values that the interface specification gives after it (the reset logic does
+one-engine top with N_MAX = 128 must hold the six control outputs at 0 in reset
+and take the values that the interface specification gives after it (the reset logic does
 not depend on N_MAX). The top-level testbench then runs one case in Verilator
 against the netlist of the full default build, because the cases are written for
 that build.
+
+Synthesis
+---------
+
+``make synth`` runs the synthesis step of the stock OpenROAD flow on the ASAP7
+platform for each build in ``SYNTH_BUILDS`` (the default build unless set), one
+at a time, because a full-size run needs over 10 GB. Every build uses the one
+flow configuration in ``syn/config.mk`` and the one SDC in ``syn/hnd_top.sdc``.
+The CCE store is mapped to ``fakeram7_2048x39`` through ``hnd_ram_1p``, and the
+engine memories are flops. The units named in the report (``hnd_ingest``,
+``hnd_sched``, ``hnd_code``, ``hnd_ratercv``, ``hnd_scl`` with its
+``hnd_pmsort``, ``hnd_pathmem`` and ``hnd_crc``, ``hnd_result`` and ``hnd_csr``)
+keep their hierarchy, so their cells and area can be counted, and everything
+below them is flattened as usual.
+
+The netlist is then timed with OpenSTA at the slow corner (WC) against the SDC.
+Before placement the synchronized reset is one unbuffered net to every flop, so
+the recovery and removal checks are turned off and only data pins are timed.
+``scripts/synth_report.py`` prints the cells and area of each unit, the flop and
+macro counts, the worst and total negative slack and the ten worst end points.
+Flow output goes to ``build/synth``.

@@ -68,7 +68,25 @@ module hnd_csr
 
   // Decoder-dependent reset values, to be fixed by the decoder specification
   localparam logic [PmW-1:0] MarginThreshReset = 12'd0;
-  localparam logic [15:0] MstopThreshReset = 16'h0700;
+  // Metric-stop entries 15 down to 0
+  localparam mstop_table_t MstopTableReset = {
+    12'd1908,
+    12'd1908,
+    12'd1762,
+    12'd1618,
+    12'd1480,
+    12'd1312,
+    12'd1169,
+    12'd978,
+    12'd875,
+    12'd686,
+    12'd549,
+    12'd463,
+    12'd393,
+    12'd246,
+    12'd166,
+    12'd166
+  };
 
   // Field positions
   localparam int unsigned CtrlEnableBit = 0;
@@ -159,6 +177,12 @@ module hnd_csr
   localparam int unsigned ErrBus = widx(RegErrBus) - ErrFirst;
   localparam int unsigned ErrSlotLost = widx(RegErrSlotLost) - ErrFirst;
 
+  // Metric-stop table from MSTOP_TABLE, two entries a word
+  localparam int unsigned MstopFirst = widx(RegMstopTable);
+  localparam int unsigned MstopIdxW = $clog2(MstopRegs);
+  localparam int unsigned MstopEnd = MstopFirst + MstopRegs;
+  localparam int unsigned MstopOddLsb = 16;
+
   // The groups follow the package offsets, so a map change that breaks them stops here
   function automatic bit map_fits();
     bit fits;
@@ -168,7 +192,7 @@ module hnd_csr
     fits &= (widx(RegStatWrIdx) - widx(RegStatBaseLo) == int'(RingWrIdx));
     fits &= (widx(RegStatRdIdx) - widx(RegStatBaseLo) == int'(RingRdIdx));
     fits &= (RingEnd <= SlotCntFirst) && (SlotCntEnd <= ErrFirst);
-    fits &= (ErrEnd <= widx(RegEntryBase));
+    fits &= (ErrEnd <= MstopFirst) && (MstopEnd <= widx(RegEntryBase));
     fits &= ($bits(slot_stats_t) == NumSlotCounters * SlotCountW);
     return fits;
   endfunction
@@ -207,6 +231,8 @@ module hnd_csr
   logic [SlotCntIdxW-1:0] slot_cnt_sel;
   logic                   err_hit;
   logic [    ErrIdxW-1:0] err_sel;
+  logic                   mstop_hit;
+  logic [  MstopIdxW-1:0] mstop_sel;
   logic [   RingFieldW:0] ring_offset;
 
   assign ring_offset = (RingFieldW + 1)'(word_addr - WordW'(RingFirst));
@@ -218,6 +244,8 @@ module hnd_csr
   assign slot_cnt_sel = SlotCntIdxW'(word_addr - WordW'(SlotCntFirst));
   assign err_hit = (word_addr >= WordW'(ErrFirst)) && (word_addr < WordW'(ErrEnd));
   assign err_sel = ErrIdxW'(word_addr - WordW'(ErrFirst));
+  assign mstop_hit = (word_addr >= WordW'(MstopFirst)) && (word_addr < WordW'(MstopEnd));
+  assign mstop_sel = MstopIdxW'(word_addr - WordW'(MstopFirst));
 
   // ------------------------------------------------------------------
   // Registers
@@ -230,18 +258,18 @@ module hnd_csr
     logic [RingIdxW-1:0]     rd_idx;
   } ring_regs_t;
 
-  logic                                            enable_q;
-  logic                                            et_enable_q;
-  logic        [           PmW-1:0]                margin_q;
-  logic        [              15:0]                mstop_q;
-  logic                                            commit_q;
-  logic        [          IrqW-1:0]                irq_en_q;
-  logic        [          IrqW-1:0]                irq_pend_q;
-  logic                                            bus_err_q;
-  ring_regs_t  [      NumRings-1:0]                ring_q;
-  ring_regs_t  [      NumRings-1:0]                ring_d;
-  slot_stats_t                                     stats_q;
-  logic        [NumErrCounters-1:0][ErrCountW-1:0] err_cnt_q;
+  logic                                             enable_q;
+  logic                                             et_enable_q;
+  logic         [           PmW-1:0]                margin_q;
+  mstop_table_t                                     mstop_q;
+  logic                                             commit_q;
+  logic         [          IrqW-1:0]                irq_en_q;
+  logic         [          IrqW-1:0]                irq_pend_q;
+  logic                                             bus_err_q;
+  ring_regs_t   [      NumRings-1:0]                ring_q;
+  ring_regs_t   [      NumRings-1:0]                ring_d;
+  slot_stats_t                                      stats_q;
+  logic         [NumErrCounters-1:0][ErrCountW-1:0] err_cnt_q;
 
   // Access-phase write to one fixed register
   function automatic logic reg_write(logic en, logic [WordW-1:0] addr,
@@ -292,6 +320,21 @@ module hnd_csr
     ctrl_merged = merge(ctrl_word, apb_pwdata_i, apb_pstrb_i);
   end
 
+  // Addressed metric-stop word
+  word_t mstop_word;
+  word_t mstop_merged;
+  logic  unused_mstop;
+
+  always_comb begin
+    mstop_word = '0;
+    mstop_word[MstopEntryW-1:0] = mstop_q[{mstop_sel, 1'b0}];
+    mstop_word[MstopOddLsb+:MstopEntryW] = mstop_q[{mstop_sel, 1'b1}];
+    mstop_merged = merge(mstop_word, apb_pwdata_i, apb_pstrb_i);
+  end
+
+  assign unused_mstop = ^{mstop_merged[ApbDataW-1:MstopOddLsb+MstopEntryW],
+                          mstop_merged[MstopOddLsb-1:MstopEntryW]};
+
   // Ring registers
   always_comb begin
     ring_d = ring_q;
@@ -319,7 +362,7 @@ module hnd_csr
       enable_q <= 1'b0;
       et_enable_q <= 1'b1;
       margin_q <= MarginThreshReset;
-      mstop_q <= MstopThreshReset;
+      mstop_q <= MstopTableReset;
       commit_q <= 1'b0;
       irq_en_q <= '0;
       irq_pend_q <= '0;
@@ -339,8 +382,9 @@ module hnd_csr
       if (reg_write(wr_en, word_addr, RegMarginThresh)) begin
         margin_q <= PmW'(merge(word_t'(margin_q), apb_pwdata_i, apb_pstrb_i));
       end
-      if (reg_write(wr_en, word_addr, RegMstopThresh)) begin
-        mstop_q <= 16'(merge(word_t'(mstop_q), apb_pwdata_i, apb_pstrb_i));
+      if (wr_en && mstop_hit) begin
+        mstop_q[{mstop_sel, 1'b0}] <= mstop_merged[MstopEntryW-1:0];
+        mstop_q[{mstop_sel, 1'b1}] <= mstop_merged[MstopOddLsb+:MstopEntryW];
       end
       if (reg_write(wr_en, word_addr, RegIrqEnable)) begin
         irq_en_q <= IrqW'(merge(word_t'(irq_en_q), apb_pwdata_i, apb_pstrb_i));
@@ -456,6 +500,8 @@ module hnd_csr
     end else if (err_hit) begin
       reg_rdata = err_cnt_q[err_sel];
       reg_ro = 1'b1;
+    end else if (mstop_hit) begin
+      reg_rdata = mstop_word;
     end else begin
       reg_ro = (word_addr < WordW'(FixedWords)) && FixedReadOnly[FixedIdxW'(word_addr)];
       unique case (word_addr)
@@ -464,7 +510,6 @@ module hnd_csr
         word_of(RegCtrl): reg_rdata = ctrl_word;
         word_of(RegCommit): reg_rdata[CommitBit] = commit_q;
         word_of(RegMarginThresh): reg_rdata[PmW-1:0] = margin_q;
-        word_of(RegMstopThresh): reg_rdata[15:0] = mstop_q;
         word_of(RegStatus): reg_rdata = status_word;
         word_of(RegIrqEnable): reg_rdata[IrqW-1:0] = irq_en_q;
         word_of(RegIrqPending): reg_rdata[IrqW-1:0] = irq_pend_q;
@@ -504,7 +549,7 @@ module hnd_csr
     ctrl_o.enable = enable_q;
     ctrl_o.et_enable = et_enable_q;
     ctrl_o.margin_thresh = margin_q;
-    ctrl_o.mstop_thresh = mstop_q;
+    ctrl_o.mstop_table = mstop_q;
     ctrl_o.desc_base = {ring_q[RingDesc].base_hi, ring_q[RingDesc].base_lo};
     ctrl_o.desc_size_log = ring_q[RingDesc].size_log;
     ctrl_o.desc_rd_idx = ring_q[RingDesc].rd_idx;

@@ -12,7 +12,7 @@ import numpy as np
 
 from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import build_code, rate_recover
-from .decoder import NUM_RNTIS, DecodeJob, decode
+from .decoder import MSTOP_STEPS, MSTOP_TABLE_RESET, NUM_RNTIS, DecodeJob, decode
 from .vectors import engine_block
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -20,6 +20,7 @@ CASES = ROOT / "dv" / "tests" / "cases"
 GENERATOR = "dv/model/gen_vectors_no_et.py"
 
 AL_E = {1: 108, 2: 216, 4: 432, 8: 864, 16: 1728}
+ZERO_TABLE = (0,) * MSTOP_STEPS
 
 
 def make_job(rng, k, e, kind, esn0, mstop, tx=0):
@@ -40,13 +41,13 @@ def jobs(seed):
 
     # noiseless and moderate SNR, one size per aggregation level
     for al, k in ((1, 36), (2, 47), (4, 100), (8, 164), (16, 36), (16, 164)):
-        out.append(make_job(rng, k, AL_E[al], "clean", None, 0x0700, int(rng.integers(0, 8))))
+        out.append(make_job(rng, k, AL_E[al], "clean", None, MSTOP_TABLE_RESET, int(rng.integers(0, 8))))
     for al, k, esn0 in ((1, 36, -0.5), (2, 94, -1.5), (4, 36, -6.0), (8, 164, -5.0), (4, 100, -4.0)):
-        out.append(make_job(rng, k, AL_E[al], "noisy", esn0, 0x0000, int(rng.integers(0, 8))))
+        out.append(make_job(rng, k, AL_E[al], "noisy", esn0, ZERO_TABLE, int(rng.integers(0, 8))))
 
     # noise only, which early termination would end, most of them at the first normalization
     for al, k in ((1, 36), (1, 60), (2, 48), (2, 164), (4, 94), (4, 36), (8, 164), (16, 36), (16, 100)):
-        out.append(make_job(rng, k, AL_E[al], "noise", 0.0, 0x0000 if k % 2 == 0 else 0x0700))
+        out.append(make_job(rng, k, AL_E[al], "noise", 0.0, ZERO_TABLE if k % 2 == 0 else MSTOP_TABLE_RESET))
     return out
 
 
