@@ -9,7 +9,7 @@ import numpy as np
 
 from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import build_code, rate_recover
-from .decoder import NUM_RNTIS, DecodeJob, decode
+from .decoder import MSTOP_STEPS, NUM_RNTIS, DecodeJob, decode
 from .gen_top_cases import AL_CODE, Case
 from .top_model import NUM_CARRIERS, TopModel, entry_word
 from .vectors import engine_block
@@ -111,7 +111,7 @@ def slot_capacity(point):
 def engine_job(code, point, ch, rntis, et_enable, reset):
     return DecodeJob(n_log=code.n_log, k=point.k, a=point.a, info_mask=code.info_mask, ch=ch,
                      rnti=tuple(rntis), rnti_valid=RNTI_VALID, et_enable=et_enable,
-                     mstop_thresh=reset.mstop, fast=reset.fast)
+                     mstop_table=tuple(reset.mstop), fast=reset.fast)
 
 
 def generate(chunk, points, out, top=True, engine=True):
@@ -129,7 +129,8 @@ def generate(chunk, points, out, top=True, engine=True):
     case.lines[0] = head
     case.watchdog(SLOT_CYCLES * (slots + 1))
     case.r("MARGIN_THRESH", reset.margin)
-    case.r("MSTOP_THRESH", reset.mstop)
+    for i in range(MSTOP_STEPS // 2):
+        case.r("MSTOP_TABLE", reset.mstop[2 * i] | (reset.mstop[2 * i + 1] << 16), i=i)
     case.r("CTRL", int(reset.et_enable) << 1)
     case.rings(desc_log=8, stat_log=9)
     truth = [head]
