@@ -518,8 +518,11 @@ early flags and final lists in the engine testbench, so ``make figures`` is a
 long random regression as well. A mismatch fails the run and prints the frame,
 the expected values and what was seen.
 
-The last full run used the points of the model run (``make model``) and took
-4,394 s. Its seeds are 10000 + 1000p + c for chunk c of the frames of
+The last full run took 4,394 s. It was made on the RTL as it stood before the
+metric stop became a table (then one MSTOP_THRESH register, reset 0x0700,
+scaled by the mean channel magnitude), at the earlier points of ``make model``
+in the table below rather than those of the present points file, so its figures
+are not yet those of the present design. It has not been repeated since. Its seeds are 10000 + 1000p + c for chunk c of the frames of
 point p and 20000 + 1000p + c for the noise-only candidates, with chunks of 512.
 
 .. list-table::

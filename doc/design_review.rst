@@ -54,7 +54,8 @@ Architecture review
      - ``dv/unit/engine`` run ``et`` and ``dv/unit/crc`` runs ``trace_et`` and
        ``trace_et_off`` (marks never change the list; the same traces with early
        termination off give the same matches). The false-alarm run of ``make figures``
-       gives 0 in 20,000 noise-only decodes on the RTL at the top level. No top-level
+       gave 0 in 20,000 noise-only decodes on the RTL at the top level, on the RTL
+       before the metric-stop table. No top-level
        run compares early termination on and off. Partly covered.
    * - R3
      - On noise-only decodes the unscrambled CRC bits come at 40% to 90% of the
