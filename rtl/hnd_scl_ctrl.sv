@@ -578,6 +578,7 @@ module hnd_scl_ctrl
       fork_o        = 1'b0;
       upd_o         = 1'b0;
       rd_o          = 1'b0;
+      root_cap      = 1'b0;
       seq_pop_o     = 1'b0;
       node_begin_o  = 1'b0;
       evt_push      = 1'b0;
@@ -713,6 +714,7 @@ module hnd_scl_ctrl
   `HND_ASSERT_HANDSHAKE(evt, evt_valid_o && !flush_o, evt_ready_i, evt_o)
   `HND_ASSERT(a_start_clean, start_o |-> evt_idle)
   `HND_ASSERT(a_idle_no_bits, (state_q == StIdle) |-> !bits_pend)
+  `HND_ASSERT(a_abort_no_write, abort_i |=> !(pipe_valid_q || pipe_root_q || pipe_node_q))
   `HND_ASSERT(a_r0_alone, r0_launch |-> (state_q != StNodeFork && !list_chain_o))
   `HND_ASSERT(a_final_in_final, final_valid_i |-> (state_q == StFinal || state_q == StIdle))
   `HND_ASSERT(a_stage_range,

@@ -236,6 +236,7 @@ module tb_engine;
   int unsigned write_pct = 100;
   int unsigned abort_per_100k = 0;
   int unsigned abort_offer_per_mille = 0;
+  int unsigned abort_root_per_mille = 0;
   int unsigned resets_done = 0;
   int unsigned stall_per_mille = 0;
   int unsigned resets = 0;
@@ -250,6 +251,7 @@ module tb_engine;
   int unsigned early_jobs = 0;
   int unsigned aborts = 0;
   int unsigned aborts_with_offer = 0;
+  int unsigned aborts_at_root = 0;
   int unsigned stall_cycles = 0;
   int unsigned stalled_events = 0;
   int unsigned perf_jobs = 0;
@@ -364,6 +366,7 @@ module tb_engine;
   logic            ld_buf;
   int unsigned     ld_word;
   bit              stalled = 0;
+  bit              at_root = 0;
   int unsigned     reset_after       [$];
   longint unsigned reset_cycle = 0;
   int unsigned     done_jobs = 0;
@@ -447,10 +450,15 @@ module tb_engine;
         if (dut.u_ctrl.u_evtq.evt_valid_q) stalled_events++;
       end
 
+      // Directed aborts while the root's LLRs are read from the channel buffer. The fast
+      // build aims them at a fast node at the root, which captures the LLRs as they are read.
+      at_root = dut.u_ctrl.rd_o && dut.u_ctrl.rd_root_o && (!FastNodes || dut.u_ctrl.root_cap);
       if ((abort_per_100k != 0 && rare(
               abort_per_100k
           )) || (res_valid && abort_offer_per_mille != 0 && chance(
               abort_offer_per_mille
+          )) || (at_root && abort_root_per_mille != 0 && chance(
+              abort_root_per_mille
           ))) begin
         abort = 1'b1;
       end
@@ -502,6 +510,7 @@ module tb_engine;
       if (abort) begin
         aborts++;
         if (res_valid) aborts_with_offer++;
+        if (at_root) aborts_at_root++;
         requeue(res_valid ? 1 : 0);
       end
 
@@ -527,6 +536,7 @@ module tb_engine;
     void'($value$plusargs("abort=%d", abort_per_100k));
     void'($value$plusargs("stall=%d", stall_per_mille));
     void'($value$plusargs("abort_offer=%d", abort_offer_per_mille));
+    void'($value$plusargs("abort_root=%d", abort_root_per_mille));
     void'($value$plusargs("resets=%d", resets));
     serial = $test$plusargs("serial");
     print_cycles = $test$plusargs("print_cycles");
@@ -554,10 +564,11 @@ module tb_engine;
     if (resets_done != resets) $fatal(1, "%0d of %0d resets applied", resets_done, resets);
     if (abort_offer_per_mille != 0 && aborts_with_offer == 0)
       $fatal(1, "no abort met a result on offer");
+    if (abort_root_per_mille != 0 && aborts_at_root == 0) $fatal(1, "no abort met a root read");
     $display(
-        "engine: %0d jobs checked (%0d early), %0d matches, %0d lists, %0d aborts (%0d with a result on offer), %0d stall cycles (%0d with an event waiting), %0d measurement jobs, %0d resets, %0d cycles",
+        "engine: %0d jobs checked (%0d early), %0d matches, %0d lists, %0d aborts (%0d with a result on offer, %0d in a root read), %0d stall cycles (%0d with an event waiting), %0d measurement jobs, %0d resets, %0d cycles",
         checked_jobs, early_jobs, checked_matches, checked_lists, aborts, aborts_with_offer,
-        stall_cycles, stalled_events, perf_jobs, resets_done, cycle);
+        aborts_at_root, stall_cycles, stalled_events, perf_jobs, resets_done, cycle);
 
     // Decode budget
     if (grid != "") begin
