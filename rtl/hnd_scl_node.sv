@@ -123,6 +123,7 @@ module hnd_scl_node
       cap_q         <= 1'b0;
       bank_q        <= 1'b0;
       cap_bank_q    <= 1'b0;
+      rd_bank_q     <= 1'b0;
       detach_bank_q <= 1'b0;
       detach_lend_q <= 1'b0;
     end else if (clear_i) begin
