@@ -18,9 +18,10 @@ SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNode
 
 all: lint test elab
 
-# Everything continuous integration runs, in three groups that keep two cores busy, each step
-# timed into its own log. The proofs stop at their own wall-clock limits, so they run last
-# with nothing beside them.
+# Everything continuous integration runs, in groups, each step timed into its own log. The
+# test builds and the mutant builds each fill the memory of a 24 GB machine at eight jobs, so
+# neither shares its group with anything else. The proofs stop at their own wall-clock
+# limits, so they run last with nothing beside them.
 ci:
 	@mkdir -p $(BUILD)/ci; \
 	step() { local start=$$(date +%s) status=0 log=$(BUILD)/ci/$${1// /_}.log; \
@@ -32,8 +33,10 @@ ci:
 	group() { local pids="" fail=0; for s in "$$@"; do step "$$s" & pids="$$pids $$!"; done; \
 	  for p in $$pids; do wait $$p || fail=1; done; return $$fail; }; \
 	fail=0; \
-	group "test coverage" lint elab model-test tables-check || fail=1; \
-	group mutants formal-sva || fail=1; \
+	group tables-check lint elab model-test || fail=1; \
+	group "test coverage" || fail=1; \
+	group mutants || fail=1; \
+	group formal-sva || fail=1; \
 	group formal || fail=1; \
 	exit $$fail
 
