@@ -1,22 +1,2 @@
-rtl/hnd_pkg.sv
-rtl/hnd_tables.sv
-rtl/hnd_pmsort.sv
-rtl/hnd_pathmem.sv
-rtl/hnd_crc_pos.sv
-rtl/hnd_crc_final.sv
-rtl/hnd_fifo.sv
-rtl/hnd_crc.sv
-rtl/hnd_scl_chbuf.sv
-rtl/hnd_scl_llrmem.sv
-rtl/hnd_scl_psum.sv
-rtl/hnd_scl_pe.sv
-rtl/hnd_scl_list.sv
-rtl/hnd_scl_mstop.sv
-rtl/hnd_scl_nodeseq.sv
-rtl/hnd_scl_node.sv
-rtl/hnd_scl_evtq.sv
-rtl/hnd_scl_ctrl.sv
-rtl/hnd_scl_result.sv
-rtl/hnd_scl.sv
-dv/unit/engine/tb_engine.sv
+-f dv/unit/engine/files.f
 dv/unit/engine_fast/tb_engine_fast.sv
