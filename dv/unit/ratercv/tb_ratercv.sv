@@ -68,7 +68,8 @@ module tb_ratercv;
     return (int'(raw) == -32) ? -31 : int'(raw);
   endfunction
 
-  function automatic void model(input code_job_t job, output int ch[NMax]);
+  function automatic void model(input code_job_t job, output int ch[NMax], output int clip_high,
+                               output int clip_low);
     int big_n;
     int e_len;
     int e[];
@@ -80,10 +81,14 @@ module tb_ratercv;
     for (int k = 0; k < e_len; k++)
     e[k] = llr_in(int'(job.job.store_cce) + k / CceLlrs, k % CceLlrs);
     for (int m = 0; m < big_n; m++) y[m] = (job.mode == ModeShorten) ? 127 : 0;
+    clip_high = 0;
+    clip_low  = 0;
     if (job.mode == ModeRepeat) begin
       for (int k = 0; k < e_len; k++) begin
         int sum;
         sum = y[k%big_n] + e[k];
+        if (sum > 127) clip_high++;
+        if (sum < -127) clip_low++;
         y[k%big_n] = (sum > 127) ? 127 : (sum < -127) ? -127 : sum;
       end
     end else if (job.mode == ModePuncture) begin
@@ -117,6 +122,10 @@ module tb_ratercv;
   logic      active;
   code_job_t cur_job;
   int        cur_ch        [      NMax];
+  int        cur_clip_high;
+  int        cur_clip_low;
+  int        clip_high;
+  int        clip_low;
   longint    cur_fire;
   int        cur_reads;
   int        cur_writes;
@@ -240,6 +249,8 @@ module tb_ratercv;
         mark_full[cur_eng][cur_buf]   = 1'b1;
         buf_free_at[cur_eng][cur_buf] = int'(cycle) + $urandom_range(10, 300);
         if (cur_job.mode == ModeRepeat && big_n <= 64) sat_loads++;
+        clip_high += cur_clip_high;
+        clip_low += cur_clip_low;
         loads++;
         active        <= 1'b0;
         last_progress <= cycle;
@@ -257,7 +268,7 @@ module tb_ratercv;
         if (abort) $fatal(1, "job taken in the abort cycle");
         active  <= 1'b1;
         cur_job <= cjob;
-        model(cjob, cur_ch);
+        model(cjob, cur_ch, cur_clip_high, cur_clip_low);
         cur_fire <= cycle;
         cur_reads  = 0;
         cur_writes = 0;
@@ -317,7 +328,8 @@ module tb_ratercv;
     FillRandom,
     FillPlus,
     FillMinus,
-    FillMin
+    FillMin,
+    FillExtreme
   } fill_e;
 
   // A job on fresh CCEs, in the store half that the previous job did not use
@@ -350,6 +362,13 @@ module tb_ratercv;
             FillPlus:  word[l*LlrInW+:LlrInW] = LlrInW'(31);
             FillMinus: word[l*LlrInW+:LlrInW] = LlrInW'(-31);
             FillMin:   word[l*LlrInW+:LlrInW] = LlrInW'(-32);
+            FillExtreme: begin
+              unique case ($urandom_range(0, 2))
+                0: word[l*LlrInW+:LlrInW] = LlrInW'(31);
+                1: word[l*LlrInW+:LlrInW] = LlrInW'(-31);
+                default: word[l*LlrInW+:LlrInW] = LlrInW'(-32);
+              endcase
+            end
             default:   word[l*LlrInW+:LlrInW] = LlrInW'($urandom());
           endcase
         end
@@ -388,6 +407,8 @@ module tb_ratercv;
     loads         = 0;
     aborts        = 0;
     sat_loads     = 0;
+    clip_high     = 0;
+    clip_low      = 0;
     ties          = 0;
     abort_at      = 0;
     region        = 0;
@@ -424,6 +445,11 @@ module tb_ratercv;
       send(make_job(4, n, ModeRepeat, FillMin));
       send(make_job(4, n, ModeRepeat, FillRandom));
       send(make_job(3, n, ModeRepeat, FillMinus));
+      // Random signs at full scale: sums clip, then leave the clip again
+      for (int rep = 0; rep < 4; rep++) begin
+        send(make_job(4, n, ModeRepeat, FillExtreme));
+        send(make_job(3, n, ModeRepeat, FillExtreme));
+      end
     end
     wait_idle();
 
@@ -457,6 +483,10 @@ module tb_ratercv;
     if (loads == 0 || aborts == 0 || sat_loads == 0) begin
       $fatal(1, "coverage: %0d loads, %0d aborts, %0d saturating loads", loads, aborts, sat_loads);
     end
+    // Both clipping arms of the combining add, in checked loads
+    if (clip_high == 0 || clip_low == 0) begin
+      $fatal(1, "combining never clipped both ways: %0d high, %0d low", clip_high, clip_low);
+    end
     if (ties == 0 || picks[0] == 0 || picks[1] == 0) begin
       $fatal(1, "engine choice not covered: %0d ties, picks %0d/%0d", ties, picks[0], picks[1]);
     end
@@ -469,6 +499,8 @@ module tb_ratercv;
     end
     $display("%0d loads checked, %0d aborts with a job in hand, %0d ties, picks %0d/%0d", loads,
              aborts, ties, picks[0], picks[1]);
+    $display("%0d saturating loads, combining clipped %0d times high and %0d times low", sat_loads,
+             clip_high, clip_low);
     $display("TEST PASSED");
     $finish;
   end
