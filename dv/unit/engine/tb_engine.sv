@@ -73,6 +73,31 @@ module tb_engine;
 
   always #(Period / 2) clk = ~clk;
 
+  // Clipping of the g function in LLRs that reach the LLR memory. The sum is checked
+  // here against the decoder specification, and the decode results against the model.
+  always @(posedge clk) begin
+    if (rst_n && dut.wr && dut.u_pe.g_i) begin
+      for (int p = 0; p < ListSize; p++) begin
+        for (int j = 0; j < ListSize; j++) begin
+          int a;
+          int b;
+          int sum;
+          int want;
+          a    = int'($signed(dut.u_pe.a_i[p][j]));
+          b    = int'($signed(dut.u_pe.b_i[p][j]));
+          sum  = dut.u_pe.beta_i[p][j] ? b - a : b + a;
+          want = (sum > LlrMax) ? LlrMax : (sum < -LlrMax) ? -LlrMax : sum;
+          if (sum > LlrMax) g_clip_high++;
+          if (sum < -LlrMax) g_clip_low++;
+          if (int'($signed(dut.u_pe.llr_o[p][j])) != want) begin
+            $fatal(1, "g(%0d, %0d, %0b) = %0d, expected %0d", a, b, dut.u_pe.beta_i[p][j],
+                   $signed(dut.u_pe.llr_o[p][j]), want);
+          end
+        end
+      end
+    end
+  end
+
   hnd_scl #(
       .FastNodes(FastNodes),
       .EarlyTerm(EarlyTerm)
@@ -238,6 +263,7 @@ module tb_engine;
   int unsigned abort_offer_per_mille = 0;
   int unsigned resets_done = 0;
   int unsigned stall_per_mille = 0;
+  int unsigned crc_hold_per_mille = 0;
   int unsigned resets = 0;
   bit serial = 0;
   bit print_cycles = 0;
@@ -252,6 +278,10 @@ module tb_engine;
   int unsigned aborts_with_offer = 0;
   int unsigned stall_cycles = 0;
   int unsigned stalled_events = 0;
+  int unsigned crc_hold_cycles = 0;
+  int unsigned crc_full_cycles = 0;
+  int unsigned g_clip_high = 0;
+  int unsigned g_clip_low = 0;
   int unsigned perf_jobs = 0;
   int unsigned budget_jobs = 0;
   int unsigned budget_over = 0;
@@ -364,6 +394,7 @@ module tb_engine;
   logic            ld_buf;
   int unsigned     ld_word;
   bit              stalled = 0;
+  bit              crc_held = 0;
   int unsigned     reset_after       [$];
   longint unsigned reset_cycle = 0;
   int unsigned     done_jobs = 0;
@@ -423,6 +454,10 @@ module tb_engine;
           release dut.crc_evt_ready;
           stalled = 0;
         end
+        if (crc_held) begin
+          release dut.u_crc.queue_pop;
+          crc_held = 0;
+        end
         repeat (3) @(negedge clk);
         cycle += 3;
         rst_n = 1'b1;
@@ -446,6 +481,21 @@ module tb_engine;
         stall_cycles++;
         if (dut.u_ctrl.u_evtq.evt_valid_q) stalled_events++;
       end
+
+      // hnd_crc's apply stage held, so its own queue fills and drops evt_ready. The
+      // stall above forces the handshake pair instead, which hides it from the engine's
+      // stall cover point.
+      if (crc_hold_per_mille != 0) begin
+        if (crc_held && chance(10)) begin
+          release dut.u_crc.queue_pop;
+          crc_held = 0;
+        end else if (!crc_held && !stalled && chance(crc_hold_per_mille)) begin
+          force dut.u_crc.queue_pop = 1'b0;
+          crc_held = 1;
+        end
+      end
+      if (crc_held) crc_hold_cycles++;
+      if (dut.crc_evt_valid && !dut.crc_evt_ready && !dut.crc_flush) crc_full_cycles++;
 
       if ((abort_per_100k != 0 && rare(
               abort_per_100k
@@ -526,6 +576,7 @@ module tb_engine;
     void'($value$plusargs("write_pct=%d", write_pct));
     void'($value$plusargs("abort=%d", abort_per_100k));
     void'($value$plusargs("stall=%d", stall_per_mille));
+    void'($value$plusargs("crc_hold=%d", crc_hold_per_mille));
     void'($value$plusargs("abort_offer=%d", abort_offer_per_mille));
     void'($value$plusargs("resets=%d", resets));
     serial = $test$plusargs("serial");
@@ -554,6 +605,14 @@ module tb_engine;
     if (resets_done != resets) $fatal(1, "%0d of %0d resets applied", resets_done, resets);
     if (abort_offer_per_mille != 0 && aborts_with_offer == 0)
       $fatal(1, "no abort met a result on offer");
+    if (crc_hold_per_mille != 0 && crc_full_cycles == 0)
+      $fatal(1, "hnd_crc's queue never filled in %0d held cycles", crc_hold_cycles);
+    if (g_clip_high == 0 || g_clip_low == 0)
+      $fatal(1, "g never clipped both ways: %0d high, %0d low", g_clip_high, g_clip_low);
+    $display("engine: %0d cycles with hnd_crc's apply stage held, %0d with its queue full",
+             crc_hold_cycles, crc_full_cycles);
+    $display("engine: g clipped %0d times high and %0d times low in written LLRs", g_clip_high,
+             g_clip_low);
     $display(
         "engine: %0d jobs checked (%0d early), %0d matches, %0d lists, %0d aborts (%0d with a result on offer), %0d stall cycles (%0d with an event waiting), %0d measurement jobs, %0d resets, %0d cycles",
         checked_jobs, early_jobs, checked_matches, checked_lists, aborts, aborts_with_offer,
