@@ -489,7 +489,7 @@ Accuracy, false alarms and early termination
 ``make figures`` measures the accuracy, false-alarm and early-termination
 targets on the RTL of the default build. Every register keeps its reset value
 except the enable bit, the rings and the interrupt enables, and the testbench
-reads MARGIN_THRESH, MSTOP_THRESH and CTRL back against the model's reset values
+reads MARGIN_THRESH, the MSTOP_TABLE registers and CTRL back against the model's reset values
 first. The frames are drawn on fixed seeds at the operating points of
 ``dv/tests/cases/operating_points.txt``, where the floating-point CA-SCL decoder
 reaches about 1% block errors, and are built with py3gpp as the model's
