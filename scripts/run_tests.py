@@ -6,11 +6,17 @@ import os
 import pathlib
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
+
+# A coverage build of a top-level bench takes up to about 5 GB while it compiles, so at most
+# one build runs per two cores, and never more than three, to stay within 24 GB
+BUILD_LIMIT = 3
+BUILD_SLOTS = threading.BoundedSemaphore(max(1, min((os.cpu_count() or 2) // 2, BUILD_LIMIT)))
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
@@ -70,7 +76,7 @@ def build(bench, build_root, jobs, coverage=False, prepare=True):
         cmd += COVERAGE_FLAGS
     log = out / "build.log"
     start = time.monotonic()
-    with open(log, "w") as fh:
+    with BUILD_SLOTS, open(log, "w") as fh:
         result = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
     print(f"built {bench_name(bench)} in {time.monotonic() - start:.0f} s", flush=True)
     return result.returncode == 0, out, log
@@ -103,13 +109,15 @@ def cost(bench):
 
 
 def schedule(benches, build_root, args):
-    # One pool for builds and runs, so that the runs of a built bench fill the cores while
+    # Builds have their own smaller pool, and the runs of a built bench fill the cores while
     # the larger benches still build
     results = []
-    with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    slots = max(1, min(args.jobs // 2, BUILD_LIMIT))
+    with (cf.ThreadPoolExecutor(max_workers=slots) as builder,
+          cf.ThreadPoolExecutor(max_workers=args.jobs) as pool):
         futures = {}
         for bench in sorted(benches, key=cost, reverse=True):
-            futures[pool.submit(build, bench, build_root, 2, args.coverage)] = ("build", bench)
+            futures[builder.submit(build, bench, build_root, 2, args.coverage)] = ("build", bench)
         while futures:
             done, _ = cf.wait(futures, return_when=cf.FIRST_COMPLETED)
             for fut in done:
