@@ -42,10 +42,13 @@ into the other half of a ping-pong CCE store.
   with an eight-entry descriptor cache, and rate recovery with saturating combining.
 - Two list engines (L = 8, 64 f/g PEs, 8-bit LLRs, 12-bit normalized metrics) with a
   three-stage 8-of-16 sorter, lazy path copy through pointer tables, per-path CRC24C
-  syndromes through the input interleaver, distributed-CRC marks and a metric stop.
+  syndromes through the input interleaver, distributed-CRC marks and a metric stop
+  looked up in a 16-step threshold table by the decode's progress.
 - A 128-bit AXI4 write master for 64-byte descriptors and 16-byte status records, ring
   overflow accounting, a reliability-margin threshold and one interrupt.
 - Build options of `hnd_top`: `NumEngines` (1 or 2), `FastNodes` and `EarlyTerm`.
+- Port protocol assertions on every interface of `hnd_top` (`rtl/hnd_port_checks.sv`) and
+  cover points of the test plan in the units.
 
 The specification is in `doc/`: the interface (`doc/interface.rst`), the decoder algorithm
 (`doc/decoder.rst`), the architecture (`doc/architecture.rst`) and the design review table
@@ -60,26 +63,39 @@ py3gpp 0.6.0, and SymbiYosys for the proofs. The test command is
 make ci
 ```
 
-which runs, in order: `make tables-check` (the generated constant tables match their
-generator), `make lint` (Verilator `-Wall` and slang on the four shipped builds),
-`make elab` (Yosys elaborates each build and finds no latch, combinational loop,
-undriven or multiply driven net), `make model-test` (the reference model's self-tests),
-`make test` (every unit and top-level testbench) and `make mutants` (the deliberate test
-bugs of `dv/mutants/table.tsv`). `.ci/run` installs the Python packages and calls it.
+which runs `make tables-check` (the generated constant tables match their generator),
+`make lint` (Verilator `-Wall` and slang on the four shipped builds), `make elab` (Yosys
+elaborates each build and finds no latch, combinational loop, undriven or multiply driven
+net), `make model-test` (the reference model's self-tests), `make test` (every unit and
+top-level testbench, built with coverage), `make coverage` (merged line, branch and
+cover-point coverage against 90%, waivers in `dv/coverage_waivers.txt`), `make mutants`
+(the deliberate test bugs of `dv/mutants/table.tsv`), `make formal-sva` and `make formal`
+(SymbiYosys proofs, see `formal/README.rst`). The steps run in groups sized for the
+memory of a 24 GB machine, and each prints its wall time, CPU time and the machine's
+load. `.ci/run` installs the Python packages and calls it. Tests that fail on the design
+as it stands are listed in `dv/known_failures.txt` and reported as known failures.
 
-Other targets: `make formal` (SymbiYosys proofs, see `formal/README.rst`), `make model`
-(accuracy, false-alarm and early-termination figures of the model, about 45 minutes on
-eight cores), `make tables` (regenerates `rtl/hnd_tables.sv` from py3gpp's tables).
+Targets outside CI:
+
+| Target | What it does |
+|---|---|
+| `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py` |
+| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the engine at `HND_NMAX` = 128, reported by `scripts/pnr_report.py` |
+| `make gate` | the synthesized netlist from X in Icarus with the ASAP7 cell models, and a top-level case on it |
+| `make figures` | accuracy, false-alarm and early-termination figures measured on the RTL (`scripts/rtl_figures.py`) |
+| `make model` | the same figures on the reference model |
+| `make tables` | regenerates `rtl/hnd_tables.sv` from py3gpp's tables |
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | the RTL, `hnd_top.f` lists it in compile order, lint waivers in `rtl/lint/` |
 | `dv/unit/` | unit testbenches (ingest, csr, sched, code, ratercv, engine, pmsort, crc, result) |
-| `dv/top/` | top-level testbench of the default build, `dv/top/plain/` of the plain-decoder build |
+| `dv/top/` | top-level testbench of the default build, with folders for the plain-decoder, one-engine and no-early-termination builds and the figures runs |
+| `dv/gate/` | gate-level benches and the simulation model of the SRAM macro |
 | `dv/model/` | the Python reference model and the vector generators |
 | `dv/tests/cases/` | vector and case files written by the generators |
 | `formal/` | SymbiYosys harnesses |
-| `syn/` | the elaboration check |
+| `syn/` | the elaboration check, the flow configuration and the one SDC |
 
 ## Reference model and py3gpp
 
@@ -102,69 +118,111 @@ the block needs, and the model fills the gaps (details in `dv/model/README.md`):
 ## Measured results
 
 Each figure names the make target and the bench that measured it. Cycle figures are
-clock cycles at the one 333 MHz clock. No figure here comes from synthesis or layout,
-because neither has been run yet.
+clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 512 in the
+`cycles` run of `unit/engine_fast` passes 800 cycles, or when the default build's
+`throughput` case passes 41,600.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| One engine decode, N = 512, any DCI K, early termination off, default build | at most 800 | 326 to 790 (worst at K = 164) | `make test`, `unit/engine_fast` run `cycles` |
+| One engine decode, N = 512, every DCI K, early termination off, default build | at most 800 | 326 to 790 (worst at K = 164) | `make test`, `unit/engine_fast` run `cycles` |
 | One engine decode, N = 128 and 256, default build | | 168 to 357 and 244 to 566 | `make test`, `unit/engine_fast` run `cycles` |
-| One engine decode, N = 512, plain build (`FastNodes = 0`) | | 2,729 to 3,184 | `make test`, `unit/engine` run `cycles` |
+| One engine decode, N = 512, plain build (`FastNodes = 0`) | at most 800 | 2,729 to 3,184 (misses) | `make test`, `unit/engine` run `cycles` |
 | 64 decodes of N = 512, early termination off, strobe to last status record, default build | at most 41,600 | 18,074 | `make test`, `top` case `throughput` |
-| The same with the plain build | | 95,362 (misses the target) | `make test`, `top/plain` case `throughput` |
+| The same, no-early-termination build | at most 41,600 | 18,074 | `make test`, `top/no_et` case `throughput` |
+| The same, one-engine build | | 35,755 | `make test`, `top/one_engine` case `throughput` |
+| The same, plain build | at most 41,600 | 95,362 (misses) | `make test`, `top/plain` case `throughput` |
 | Strobe to first job offer, 64 entries x 4 sizes | 320 | 303 | `make test`, `unit/sched` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
 | Code descriptor miss | about 140 | 45 to 138 | `make test`, `unit/code` |
+| Line and branch coverage of the shipped RTL | 90% each | 99.7% of lines, 98.8% of branches, 52 of 52 cover points hit | `make coverage` |
 | Mutants killed | 30, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
-The accuracy, false-alarm and early-termination figures come from the reference model,
-which is bit-exact with the engine on every committed engine vector, and not from an
-RTL run (`make model`, 4,000 frames a point, 20,000 noise-only decodes with eight RNTIs):
+Accuracy is measured at the Es/N0 where the floating-point CA-SCL decoder (L = 8) gives
+1% block errors. `dv/tests/cases/operating_points.txt` holds those points, found by search
+on the floating-point model (`python3 -m dv.model.gen_operating_points`, 20,000 frames a
+point, 95% Wilson intervals in brackets): K = 36 at AL2 -3.60 dB (0.91%, 0.78% to 1.05%),
+K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 0.78% to
+1.04%).
 
-| Point | Es/N0 | Floating-point CA-SCL | Model, plain build | Model, fast build (1,000 frames) |
-|---|---|---|---|---|
-| K = 36, AL2 | -3.68 dB | 0.98% | 1.02% | 1.00% |
-| K = 80, AL4 | -3.06 dB | 0.50% | 0.55% | 0.70% |
-| K = 164, AL8 | -2.93 dB | 1.30% | 1.28% | 1.50% (at -2.95 dB) |
+| Figure | Target | Model, present design (`make model`, 4,000 frames a point) | RTL, last full run (`make figures`, 4,000 frames a point) |
+|---|---|---|---|
+| Block errors, K = 36, AL2 | at most 1.25% | 1.03% | 1.20% (at -3.68 dB) |
+| Block errors, K = 80, AL4 | at most 1.25% | 1.12% | 0.53% (at -3.06 dB) |
+| Block errors, K = 164, AL8 | at most 1.25% | 1.03% | 1.15% (at -2.93 dB) |
+| False alarms, eight RNTIs | at most 2 in 20,000 | 0 in 12,000 | 0 in 20,000 |
+| Noise-only decode cycles, early termination on over off | at most 40% | 71% | 79% (76%, 70%, 87% by point) |
 
-No noise-only decode gave a match (target: at most 1 in 10,000), so MARGIN_THRESH resets
-to 0. With MSTOP_THRESH at its reset value of 1,792, noise-only decodes still run through
-about 88% of their bit positions on the plain model, and an estimated 68% to 74% of the
-fast build's cycles, against a target of 40%.
+The RTL column comes from the only full `make figures` run, which was made before the
+metric stop became a table and before the operating points were pinned, so it measures
+the earlier single-threshold stop at the earlier points. Accuracy and false alarms are
+counted at the top level, from the descriptors the block writes, and the early-termination
+ratio on the engine testbench, from the engine's own cycle count, because noise-only
+decodes write no descriptor. Every frame of the run was also compared with the model and
+matched. `make test` runs a sample of 100 frames a point and 500 noise-only decodes on
+the present RTL (`top/figures`, `unit/engine_figures`) and judges only the match with the
+model.
 
-The proofs (`make formal`, details in `formal/README.rst`): the sorter (best 4 of 8
-under the tie rule) is proved by k-induction, soft-bit store ownership and path-pointer
-validity are proved unbounded with abc pdr, and the scheduler's job conservation,
-status order, record count and completion bound hold in bounded model checks to depth
-20 at full size and 26 to 29 at reduced table sizes.
+The proofs (`make formal`, details in `formal/README.rst`): the sorter (best 4 of 8 under
+the tie rule) is proved by k-induction, soft-bit store ownership and path-pointer validity
+are proved unbounded with abc pdr, the scheduler's job conservation and status order are
+proved unbounded by k-induction at 4 table entries and 4 jobs, its completion within 26
+cycles unbounded with abc pdr at 2 entries and 2 jobs, and the full-size scheduler is
+checked to depth 20.
+
+Synthesis and layout have not produced a full-design figure yet (see the known issues).
+Ten units were synthesized alone with the flow's synthesis step from `syn/config.mk`
+(`HND_TOP` set to the unit) and timed at the slow corner, and each meets 3.0 ns:
+`hnd_scl_node` +233 ps, `hnd_scl_list` +1,052 ps, `hnd_scl_ctrl` +1,273 ps, `hnd_result`
++1,323 ps, `hnd_crc` +1,526 ps, `hnd_code` +1,552 ps, `hnd_sched` +1,589 ps, `hnd_ratercv`
++1,612 ps, `hnd_csr` +1,828 ps and `hnd_pmsort` +1,839 ps. Paths between units are not
+timed in such runs, and these runs preceded the last engine changes.
 
 ## Known issues
 
-Every item is a failing test, a missed target or a feature not yet built.
+Every item is a failing test, a missed target or work not yet done.
 
-- Early termination misses its target: noise-only decodes use about 88% of their bit
-  positions on the model (estimated 68% to 74% of fast-build cycles) against 40%,
-  because no metric stop of the specified form keeps the accuracy at the same time
-  (`make model`). No RTL run measures early-termination cycles yet.
-- The accuracy and false-alarm targets are shown on the model only. The engine matches
-  the model bit for bit on the committed vectors, but no 4,000-frame RTL run exists.
+- Early termination misses its target. With the 16-step metric-stop table, noise-only
+  decodes use 71% of a full decode's cycles on the model (`make model`), and the last RTL
+  run measured 79% with the earlier stop (`make figures`). At the accuracy SNRs the
+  correct path's metric grows almost as fast as a noise decode's, one table serves every
+  code, and the stop never fires on K = 36 noise. A stop on the metric gap to the best path
+  that the distributed CRC has not marked was not tried. The reset table was tuned at the
+  three points only, other codes were checked noiseless only, and on its 6,000 tuning
+  frames K = 36 already stood at 1.37% on the model, so the stop has no accuracy budget
+  there.
+- `make figures` has not been run in full on the present RTL, so the accuracy,
+  false-alarm and early-termination figures on the RTL are those of the earlier stop at
+  the earlier points. It takes about 75 minutes on three cores.
+- `make synth` of the full default build has not finished. On a shared machine it was
+  ended for lack of memory after 66 minutes, so no full-design area, cell count or slack
+  exists, and the one-engine, plain and no-early-termination builds have not been
+  synthesized. The path from the list placement through the node's bit transform into the
+  partial sums, estimated at about 2.8 ns from the unit runs, is not timed. One failing
+  path was fixed (the smallest live candidate of the chained forks, 509 ps short, now a
+  tree of pairwise minimums).
+- `make pnr` has closed no layout. `hnd_ingest` reached global routing (+1,202 ps setup,
+  -2.9 ps hold) and `hnd_code` the clock tree (+1,020 ps, +0.02 ps) before memory ran out
+  on the shared machine. `hnd_sched` is 75,795 cells at full size, past what the flow
+  takes as one block, and has no reduced size. The engine at `HND_NMAX` = 128,
+  `hnd_ratercv`, `hnd_result` and `hnd_csr` have not been laid out, and `make gate` has
+  not been run to a result.
 - The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 95,362 cycles
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
-  option, and its figures are reported as measured.
-- `make synth`, `make pnr` and the gate-level run from X are not built. No timing figure
-  exists, and two fast-build paths are known to be deep: the placement that ends a node
-  goes into the partial-sum and pointer update in the same cycle, and the ranking of a
-  node's 32 positions does 32 compares and a 31-input count in one cycle.
-- The coverage target (90% of lines and branches with the test plan's cover points) is
-  not built.
-- The scheduler proofs are bounded (depth 20 at full size), so a whole slot of a full
-  table is not covered by a proof. An unbounded attempt did not finish in eight minutes.
-- No top-level case loses a descriptor at a full descriptor ring (`lost_desc`), because
-  which job loses it depends on engine timing. Framing errors reach the top level only
-  through the packet that straddles a strobe.
-- The one-engine and no-early-termination builds are linted and elaborated, but have no
-  top-level test. The engine's `EarlyTerm = 0` build has no unit run either.
-- The descriptor's et_enabled bit reports CTRL.ET_ENABLE when the result writer builds
-  the descriptor, not the value the decode ran with.
-- CI takes about half an hour, longer than the ten minutes aimed at for lint, test and
-  elaboration alone.
+  option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
+  failures.
+- Verilator 5.052 never counts an if arm that ends in a return inside a function, so the
+  clipping arms of `hnd_ratercv` (`sat_add`) and `hnd_scl_pe` show as uncovered in `make
+  coverage`, although `unit/ratercv` and `unit/engine` count both arms and fail without
+  them. The CRC event queue fills (cover point `c_evt_stall`) only in the engine
+  testbench's `crc_hold` run, which holds hnd_crc's apply stage by force; no run through
+  the ports fills it.
+- The full-size scheduler proof needs about 90 s of processor time and can pass its 300 s
+  limit on a two-core machine that is shared further. The simulation counterpart of the
+  completion bound sees a fair window in only 0 to 6 slots a seed.
+- CI time has not been measured on a quiet machine, on eight cores or on two. The test
+  builds with coverage take up to about 5 GB each, so the runner builds at most one
+  bench per two cores and three in all, and the mutants use half the jobs.
+- Gaps of the top-level tests: in `lost_desc` every job has one descriptor, so a job that
+  loses only some of its descriptors is not exercised; the model does not cover
+  MARGIN_THRESH or MSTOP_TABLE written while a slot is pending; and the no-early-termination
+  build's `et_switch` run cannot see a wrong et_enabled bit.
