@@ -334,7 +334,7 @@ Map
      - ID
      - RO
      - 0x484E0100
-     - Block identification.
+     - Block tag and release number (release 1.0).
    * - 0x004
      - BUILD
      - RO
@@ -523,6 +523,15 @@ Fields
    * - Register
      - Bits
      - Field
+   * - ID
+     - [31:16]
+     - TAG, 0x484E (ASCII "HN").
+   * -
+     - [15:8]
+     - MAJOR, release major number (1).
+   * -
+     - [7:0]
+     - MINOR, release minor number (0).
    * - BUILD
      - [1:0]
      - ``NumEngines`` (1 or 2).

@@ -99,8 +99,11 @@ package hnd_pkg;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
 
-  // Block identification
-  localparam logic [31:0] BlockId = 32'h484E_0100;
+  // Block identification, ASCII "HN" above the release number
+  localparam logic [15:0] BlockTag = 16'h484E;
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam logic [31:0] BlockId = {BlockTag, VersionMajor, VersionMinor};
 
   // ------------------------------------------------------------------
   // Enumerations

@@ -70,8 +70,19 @@
 #define HND_REG_CAR_CCE_BASE(c)    (HND_REG_CARRIER(c) + HND_CAR_CCE_BASE)
 #define HND_REG_CAR_CCE_COUNT(c)   (HND_REG_CARRIER(c) + HND_CAR_CCE_COUNT)
 
-/* ID value */
-#define HND_ID_VALUE               0x484E0100u
+/* ID: block tag and release 1.0 */
+#define HND_ID_TAG_SHIFT           16u
+#define HND_ID_TAG_MASK            0xFFFF0000u
+#define HND_ID_MAJOR_SHIFT         8u
+#define HND_ID_MAJOR_MASK          0x0000FF00u
+#define HND_ID_MINOR_SHIFT         0u
+#define HND_ID_MINOR_MASK          0x000000FFu
+#define HND_ID_TAG                 0x484Eu
+#define HND_VERSION_MAJOR          1u
+#define HND_VERSION_MINOR          0u
+#define HND_ID_VALUE               ((HND_ID_TAG << HND_ID_TAG_SHIFT) | \
+                                    (HND_VERSION_MAJOR << HND_ID_MAJOR_SHIFT) | \
+                                    (HND_VERSION_MINOR << HND_ID_MINOR_SHIFT))
 
 /* BUILD */
 #define HND_BUILD_ENGINES_SHIFT    0u

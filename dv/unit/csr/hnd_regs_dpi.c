@@ -64,7 +64,11 @@ static const unsigned int fields[] = {
   HND_IRQ_RING_OVERFLOW, HND_IRQ_BUS_ERROR,
   HND_IRQ_STREAM_ERROR, HND_IRQ_OVERRUN,
   HND_NUM_ENTRIES, HND_NUM_CARRIERS,
-  HND_NUM_RNTIS, HND_ID_VALUE
+  HND_NUM_RNTIS, HND_ID_VALUE,
+  HND_ID_TAG_SHIFT, HND_ID_TAG_MASK,
+  HND_ID_MAJOR_SHIFT, HND_ID_MAJOR_MASK,
+  HND_ID_MINOR_SHIFT, HND_ID_MINOR_MASK,
+  HND_ID_TAG, HND_VERSION_MAJOR, HND_VERSION_MINOR
 };
 
 #define COUNT_OF(a) ((unsigned int)(sizeof(a) / sizeof((a)[0])))
@@ -80,6 +84,8 @@ unsigned int hnd_c_field_count(void) { return COUNT_OF(fields); }
 unsigned int hnd_c_field(unsigned int index) {
   return index < COUNT_OF(fields) ? fields[index] : 0xFFFFFFFFu;
 }
+
+unsigned int hnd_c_id_value(void) { return HND_ID_VALUE; }
 
 #ifdef __cplusplus
 }

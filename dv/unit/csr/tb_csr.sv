@@ -10,7 +10,10 @@ module tb_csr;
   localparam int unsigned NumCarFields = 12;
 
   // Register map as specified, written out for the model
-  localparam logic [31:0] IdValue = 32'h484E_0100;
+  localparam logic [15:0] IdTag = 16'h484E;
+  localparam logic [7:0] IdMajor = 8'd1;
+  localparam logic [7:0] IdMinor = 8'd0;
+  localparam logic [31:0] IdValue = {IdTag, IdMajor, IdMinor};
   localparam logic [31:0] BuildValue = 32'(Engines) | (32'(Fast) << 4) | (32'(Early) << 5) |
       (32'd9 << 8);
   localparam logic [31:0] CtrlMask = 32'h3;
@@ -51,6 +54,7 @@ module tb_csr;
   import "DPI-C" function int unsigned hnd_c_reg_offset(input int unsigned index);
   import "DPI-C" function int unsigned hnd_c_field_count();
   import "DPI-C" function int unsigned hnd_c_field(input int unsigned index);
+  import "DPI-C" function int unsigned hnd_c_id_value();
 
   // Clock and reset
   logic clk = 1'b0;
@@ -642,7 +646,9 @@ module tb_csr;
         0, RntiMask, 0, RntiValidMask, 0, CceBaseMask, 0, 32'h1FF,
         0, BaseHiMask, 0, SizeLogMask, 0, IdxMask, 0, 32'hFFFF, 0, IrqMask,
         IrqSlotDone, IrqDescWritten, IrqRingOverflow, IrqBusError, IrqStreamError, IrqOverrun,
-        TableDepth, NumCarriers, NumRntis, BlockId
+        TableDepth, NumCarriers, NumRntis, BlockId,
+        16, 32'hFFFF_0000, 8, 32'h0000_FF00, 0, 32'h0000_00FF,
+        32'(IdTag), 32'(IdMajor), 32'(IdMinor)
     };
 
     if (hnd_c_reg_count() != pkg_offsets.size()) begin
@@ -681,7 +687,8 @@ module tb_csr;
     logic [31:0] value;
     read_all();
     rd(RegId, value);
-    expect_value("ID", value, 32'h484E_0100);
+    expect_value("ID", value, IdValue);
+    expect_value("ID against the C header", value, hnd_c_id_value());
     rd(RegCtrl, value);
     expect_value("CTRL after reset", value, 32'h2);
     for (int i = 0; i < MstopRegs; i++) begin
@@ -972,7 +979,7 @@ module tb_csr;
 
     // Transfer whose setup phase is the first cycle after reset
     rd(RegId, value);
-    expect_value("ID in the first transfer", value, 32'h484E_0100);
+    expect_value("ID in the first transfer", value, hnd_c_id_value());
 
     check_header();
     reset_values();
