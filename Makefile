@@ -102,8 +102,10 @@ mutants:
 tables:
 	$(PYTHON) scripts/gen_tables.py
 
+# The generated tables match their generator, and the design review names only tests that exist
 tables-check:
 	$(PYTHON) scripts/gen_tables.py --check
+	$(PYTHON) scripts/check_review.py
 
 model-test:
 	$(PYTHON) -m dv.model.test_model

@@ -9,11 +9,17 @@ reason. The interface specification (Hunedoara-SCL Interface) and the decoder
 specification (Hunedoara-SCL Decoder) state the fixed behaviour.
 
 The last column names the test or run that covers each case and says where a
-case is covered only in part or not yet. Unit testbenches are named by their
-folder (for example ``dv/unit/sched``), and top-level cases by their run name in
-``dv/top`` (the default build) or ``dv/top/plain`` (the plain-decoder build).
-Both builds run the same top-level cases, so a case named for ``dv/top/plain``
-below also runs in ``dv/top``.
+case is covered only in part or not at all. Tests are named as the test runner
+prints them. A testbench is named by its folder under ``dv`` (for example
+``unit/sched``), and one run of it as bench and run name (``top:straddle`` is the
+``straddle`` run of the default-build top-level testbench). Proofs are named by
+their folder and task under ``formal`` (``formal/sched:small``), assertions by
+their label, and other runs by their make target. The plain build
+(``top/plain``) runs the same case files as the default build under the same
+run names, except ``lost_desc``, ``framing`` and ``et_switch``.
+
+``make tables-check`` fails when a name in the last column does not exist, and
+when a case names nothing and does not say that it is not covered.
 
 Architecture review
 -------------------
@@ -36,9 +42,9 @@ Architecture review
      - Puncturing also freezes positions 0 to ceil(3N/4 - E/2) - 1 when E >=
        3N/4, or 0 to ceil(9N/16 - E/4) - 1 otherwise, which is one compare per
        scanned ROM entry.
-     - ``dv/unit/code`` (every DCI (K, E) and 2,029 cases at N = 32 and 64 against
-       the frozen set built from py3gpp's tables), ``dv/top`` and ``dv/top/plain``
-       cases ``al_levels`` and ``rm_boundary``. Covered.
+     - ``unit/code`` (every DCI (K, E) and 2,029 cases at N = 32 and 64 against
+       the frozen set built from py3gpp's tables), ``top:al_levels`` and
+       ``top:rm_boundary``. Covered.
    * - R2
      - Early termination removed a path at a failed CRC bit and refilled the
        list from the survivors. Paths that reached the end had passed the
@@ -51,12 +57,13 @@ Architecture review
        its children inherit the mark, the sorter ignores marks, the decode
        ends when every path is marked, and the final check tests unmarked
        paths only.
-     - ``dv/unit/engine`` run ``et`` and ``dv/unit/crc`` runs ``trace_et`` and
-       ``trace_et_off`` (marks never change the list; the same traces with early
-       termination off give the same matches). The false-alarm run of ``make figures``
-       gave 0 in 20,000 noise-only decodes on the RTL at the top level, on the RTL
-       before the metric-stop table. No top-level
-       run compares early termination on and off. Partly covered.
+     - ``unit/engine:et``, ``unit/crc:trace_et`` and ``unit/crc:trace_et_off``
+       (marks never change the list, and the same traces with early
+       termination off give the same matches). ``top:et_switch`` decodes with
+       early termination on and off against the model. The false-alarm run of
+       ``make figures`` gave 0 in 20,000 noise-only decodes at the top level,
+       on the RTL before the metric-stop table. No top-level run decodes the
+       same vectors with early termination on and off. Partly covered.
    * - R3
      - On noise-only decodes the unscrambled CRC bits come at 40% to 90% of the
        decode order (the first check after about 50% of the cycles for K = 36
@@ -70,8 +77,9 @@ Architecture review
        channel magnitude, with reset values tuned on the model so that the
        accuracy and false-alarm targets hold with the stop on.
      - ``make model`` (model estimate: noise-only decodes use about 71% of a
-       full decode's fast-build cycles at the reset table). The RTL figure is
-       measured by ``make figures``. Partly covered, and the 40% target is missed.
+       full decode's fast-build cycles at the reset table). ``make figures``
+       measures the RTL figure, and its last full run predates the table.
+       Partly covered, and the 40% target is missed.
    * - R4
      - The information bits of a Rate-1 node wait in the CRC queue while the
        engine forks at the next node. Applying the survivor map at once gives
@@ -80,9 +88,9 @@ Architecture review
      - serious
      - The engine sends one ordered stream of events (node bits and survivor
        maps) that ``hnd_crc`` applies strictly in order.
-     - ``dv/unit/crc`` (model traces with random event gaps), ``dv/unit/engine`` run
-       ``plain_stress`` (hnd_crc's queue held full), both bit-exact against the
-       model. Covered.
+     - ``unit/crc:trace_et`` and ``unit/crc:trace_plain`` (model traces with
+       random event gaps), ``unit/engine:crc_hold`` (hnd_crc's apply stage held
+       until its queue fills), both bit-exact against the model. Covered.
    * - R5
      - A strobe aborts an engine that holds a finished result behind a stalled
        bus. The engine drops it, the job never retires, the status records
@@ -92,11 +100,12 @@ Architecture review
      - The engine-to-result handshake is the one cut point. An offered result
        is never withdrawn, a handoff in the abort cycle wins, and every other
        dispatched job retires once, as dropped, through the one retire path.
-     - ``dv/top/plain`` case ``strobe_pending`` (strobe with AWREADY low and results
-       pending), ``dv/unit/sched`` (cut point with offered results), assertions
-       ``jobs_retire_once`` and ``jobs_conservation``, ``make formal`` scheduler
-       proof (bounded, depth 20 at full size, and unbounded with 4 table entries
-       and 4 jobs). Covered.
+     - ``top:strobe_pending`` (strobe with AWREADY low and results pending),
+       ``unit/sched`` (cut point with offered results), assertions
+       ``jobs_retire_once`` and ``jobs_conservation``, scheduler proofs
+       ``formal/sched:full`` (bounded, depth 20 at full size) and
+       ``formal/sched:small`` (unbounded with 4 table entries and 4 jobs).
+       Covered.
    * - R6
      - A second strobe comes shortly after a turn, while slot k's records
        still drain or while slot k+1 is walked. The entries of slot k+1 that
@@ -105,10 +114,9 @@ Architecture review
      - A strobe during a walk finishes it in drop mode, and a strobe before a
        slot's walk closes that slot. Both give a not-walked record to every
        remaining entry up to the slot's latched count.
-     - ``dv/top/plain`` cases ``close_strobes`` and ``stall_queue``,
-       ``dv/unit/sched`` (strobes in every phase), assertion ``sched_rec_count``,
-       ``make formal`` scheduler proof (bounded at full size, unbounded with 4
-       table entries and 4 jobs). Covered.
+     - ``top:close_strobes`` and ``top:stall_queue``, ``unit/sched`` (strobes
+       in every phase), assertion ``sched_rec_count``, scheduler proofs
+       ``formal/sched:full`` and ``formal/sched:small``. Covered.
    * - R7
      - A CCE of slot k+1 that starts right after the strobe and completes during
        the rate-recovery drain was written into slot k's half and overwrote
@@ -117,8 +125,8 @@ Architecture review
      - The ingest half is sealed in the strobe cycle. A beat in that cycle
        belongs to the ending slot, and TREADY is low from the next cycle until
        the swap.
-     - ``dv/unit/ingest``, ``dv/top/plain`` case ``straddle``, ``make formal`` ingest
-       ownership proof (unbounded). Covered.
+     - ``unit/ingest``, ``top:straddle``, ownership proof ``formal/ingest``
+       (unbounded). Covered.
    * - R8
      - A merged job kept the priority of the first entry that named it. A
        priority-0 entry sharing a CCE set and size with an earlier priority-3
@@ -126,7 +134,7 @@ Architecture review
      - serious
      - A job takes the lowest priority of all entries that name it, and the
        buckets are filled in a pass over the job table after the walk.
-     - ``dv/unit/sched``, ``dv/top/plain`` case ``same_set_prio``. Covered.
+     - ``unit/sched``, ``top:same_set_prio``. Covered.
    * - R9
      - Swapping the banks at commit left software that writes the RNTIs and
        carrier records once, and the table every slot, without RNTIs or CCE
@@ -136,16 +144,16 @@ Architecture review
      - A committed turn copies the shadow into the active bank and keeps the
        shadow. The commit bit is sampled in the strobe cycle, and a write in
        that cycle belongs to the next commit.
-     - ``dv/unit/csr`` (commit and writes in the strobe cycle), ``dv/top/plain`` case
-       ``commit_strobe`` (commit in the strobe cycle and a table-only rewrite each
-       slot). Covered.
+     - ``unit/csr`` (commit and writes in the strobe cycle),
+       ``top:commit_strobe`` (commit in the strobe cycle and a table-only
+       rewrite each slot). Covered.
    * - R10
      - Saturation while combining repetitions cannot happen through the top
        level. With 6-bit inputs and at most four copies of a position (AL16,
        N = 512) the sum stays within 124.
      - serious (a required corner case is unreachable)
      - Saturation is tested in the rate-recovery testbench at N = 32 and 64.
-     - ``dv/unit/ratercv`` (saturation at N = 32 and 64 with E = 1728). Covered.
+     - ``unit/ratercv`` (saturation at N = 32 and 64 with E = 1728). Covered.
    * - R11
      - The full design is about 100,000 flops (about 47,000 per engine, mostly
        the LLR memory), far past what the layout flow can route, and one
@@ -154,7 +162,8 @@ Architecture review
      - N_MAX is a package constant. The standalone units are laid out at full
        size and the engine at a reduced N_MAX set in one place, while the full
        build is synthesized and timed.
-     - ``make synth`` and ``make pnr`` are not built yet. Not yet covered.
+     - ``make synth`` and ``make pnr``. Not covered yet, because the full-size
+       synthesis has not finished and no layout has closed.
    * - R12
      - The soft bits are defined as descrambled per CCE, but NR scrambling
        restarts per candidate, and with interleaved or multi-symbol CORESETs a
@@ -165,23 +174,23 @@ Architecture review
        specification states the contract: the demodulator must deliver each
        candidate's LLRs descrambled and in CCE order, and software can give
        conflicting candidates separate store addresses.
-     - The interface specification states the contract. No test can show it at the
-       ports. Documentation only.
+     - Not covered. No test can show the contract at the ports, and the
+       interface specification states it.
    * - R13
      - AL1 entries with A above 84 (K > E) passed validation, and code
        construction cannot place K information bits in E positions.
      - minor
      - K > E makes the entry invalid (reason k_above_e).
-     - ``dv/unit/sched`` (every invalid field including K > E), ``dv/top/plain`` case
-       ``invalid``. Covered.
+     - ``unit/sched`` (every invalid field including K > E), ``top:invalid``.
+       Covered.
    * - R14
      - Counters latched at the turn missed the turn's own drops and late
        retires.
      - minor
      - The per-slot counters latch when the slot end is handed to the result
        writer.
-     - ``dv/unit/sched`` (statistics latched at the slot end), ``dv/unit/csr``
-       (counter registers), per-slot counter reads in every ``dv/top/plain`` case.
+     - ``unit/sched`` (statistics latched at the slot end), ``unit/csr``
+       (counter registers), per-slot counter reads in every case of ``top``.
        Covered.
    * - R15
      - Serving engine 0 on a tie gave it the first two jobs while engine 1
@@ -190,10 +199,10 @@ Architecture review
      - minor
      - Rate recovery serves the engine with more free buffers first, and the
        budget is 7 x AL + N/16 + 30 cycles.
-     - ``dv/unit/ratercv`` (engine choice with the tie rule and the 7 x AL + N/16 +
-       30 bound on every job). The slot throughput of ``dv/top/plain`` case
-       ``throughput`` misses its target with the plain engine. Covered for rate
-       recovery.
+     - ``unit/ratercv`` (engine choice with the tie rule and the 7 x AL + N/16
+       + 30 bound on every job), ``top:throughput`` (18,074 cycles for the slot
+       in the default build). ``top/plain:throughput`` misses its target with
+       the plain engine and is a known failure. Covered.
 
 Slot bookkeeping review
 -----------------------
@@ -218,7 +227,7 @@ hand, found four more faults.
      - serious
      - Each size position keeps its own job index and pending bit, and a retire
        clears every pending bit that holds the retired job.
-     - ``dv/unit/sched``, ``dv/top/plain`` case ``equal_sizes``. Covered.
+     - ``unit/sched``, ``top:equal_sizes``. Covered.
    * - S2
      - Slot k still has jobs and records to produce when turn k+1 copies a new
        table into the active bank. A job or record of slot k that reads the
@@ -228,8 +237,8 @@ hand, found four more faults.
        carries its RNTIs. Drop-mode and closed-slot records never read the
        bank and hold only slot, entry, outcome dropped and not_walked = 1, with
        every other field 0.
-     - ``dv/unit/sched`` (strobes during walks with changing tables),
-       ``dv/top/plain`` cases ``close_strobes`` and ``commit_strobe``. Covered.
+     - ``unit/sched`` (strobes during walks with changing tables),
+       ``top:close_strobes`` and ``top:commit_strobe``. Covered.
    * - S3
      - Slot done was tied to the write response of a slot's last status record.
        A slot with an empty table has no record, and a last record dropped at a
@@ -239,8 +248,8 @@ hand, found four more faults.
        once per slot when the slot end is reached and every record of the
        slot has its response or was dropped. The counters latch for empty
        slots too.
-     - ``dv/top/plain`` cases ``empty_table`` and ``full_ring``, ``dv/unit/result``
-       (slot end with no records). Covered.
+     - ``top:empty_table`` and ``top:full_ring``, ``unit/result`` (slot end
+       with no records). Covered.
    * - S4
      - The bus stalls while slot k's records drain, and several strobes pass.
        With no room to hold the closed slots, a slot closed by one strobe was
@@ -250,5 +259,5 @@ hand, found four more faults.
        strobe and given not-walked records when its turn comes. A turn that
        finds the queue full loses its own slot, counts it in ERR_SLOT_LOST and
        raises the overrun interrupt.
-     - ``dv/top/plain`` case ``stall_queue``, ``dv/unit/sched`` (long status stalls,
-       waiting-slot queue and its overflow). Covered.
+     - ``top:stall_queue``, ``unit/sched`` (long status stalls, waiting-slot
+       queue and its overflow). Covered.
