@@ -107,6 +107,14 @@ Units
        and counters.
      - Banks, counters
 
+The scheduler is split into ``hnd_sched_walk`` (table walk and validation),
+``hnd_sched_jobs`` (job table, buckets and dispatch) and ``hnd_sched_rob``
+(status reorder buffer) under ``hnd_sched``, and ``hnd_csr`` keeps both
+configuration banks in ``hnd_csr_bank``. The modules of an engine are listed
+under Decoding engine. ``hnd_fifo`` is the flop FIFO of ``hnd_result`` and
+``hnd_crc``. The constant tables and the reliability ROM are in
+``hnd_tables.sv``, which ``scripts/gen_tables.py`` generates from py3gpp.
+
 The one RAM, the CCE store, sits behind ``hnd_ram_1p`` and the reset
 synchronizer behind ``hnd_rst_sync``. Types, widths, record layouts and register
 offsets come from ``hnd_pkg``.
@@ -260,6 +268,86 @@ behaviour that the interface specification gives, down to the PSLVERR of every
 offset and the burst length behind each WLAST. Its checks named ``a_env_`` are
 on the environment (the stream source, the APB master and the AXI4 slave), so a
 failure there points at the testbench.
+
+Decoding engine
+---------------
+
+An engine is built from the modules below. The sorter, the pointer tables and
+the CRC unit are units of their own in the table above, and the rest sit only
+inside ``hnd_scl``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``hnd_scl_chbuf``
+     - Two channel buffers, and the LLR magnitude sum of each load for the
+       metric stop.
+   * - ``hnd_scl_nodeseq``
+     - Fast build only. Cuts the code into fast nodes and single bits from the
+       info mask, two cycles a node, and runs ahead of the walk.
+   * - ``hnd_scl_ctrl``
+     - Tree walk, list passes, CRC events and the end of a job.
+   * - ``hnd_scl_evtq``
+     - Two-entry CRC event queue, and the background bits of the last Rate-1
+       or SPC node.
+   * - ``hnd_scl_llrmem``
+     - LLR blocks per stage and path slot, read through the pointer tables and
+       registered in front of the PEs.
+   * - ``hnd_scl_pe``
+     - The 64 f/g PEs, 8 per path slot.
+   * - ``hnd_scl_node``
+     - Fast build only. Penalty sums of Rate-0 and REP nodes, reliability order
+       and fork costs of Rate-1 and SPC nodes.
+   * - ``hnd_scl_list``
+     - Path metrics, the sorter, slot placement, normalization and the
+       metric-stop compare.
+   * - ``hnd_scl_mstop``
+     - Metric-stop threshold of the node being decided.
+   * - ``hnd_scl_psum``
+     - Partial sums of every stage per path slot.
+   * - ``hnd_crc_pos``, ``hnd_crc_final``
+     - The input interleaver walk and the final check inside ``hnd_crc``.
+   * - ``hnd_scl_result``
+     - Result beats of a finished job, matches in RNTI index order and then the
+       done beat.
+
+The walk reaches the node at position i with one g at the stage above the
+trailing zeros of i and then f stages down to the node. Each stage takes one PE
+word a cycle, which is 8 LLR pairs per path. The operands are read through the
+pointer tables and registered in front of the PEs, so a stage that reads what
+the previous stage has just written needs one drain cycle. Two cases skip it: a
+stage of one word feeds the next f straight from the PE outputs, and a stage of
+four or more words is read only where the writes are at least a cycle old. In
+the fast build, while only one path is live (before the first fork), that path
+borrows the PEs of the seven idle slots and computes 64 LLR pairs a cycle.
+
+Every decision runs one pass of the list. The candidate metrics go into the
+three sorter stages, and in the fourth cycle the survivors are placed into slots
+and normalized. The placement goes out registered once more to the partial sums,
+the pointer tables and the CRC event, so a leaf or REP fork takes 4 cycles.
+Inside a Rate-1 or SPC node the next fork is launched in the placement cycle
+itself, because the child metrics of every candidate for the next fork are
+prepared a cycle ahead, so those forks take 3 cycles each. A frozen leaf or a
+Rate-0 node offers only the bit-0 candidates, and the walk goes on without
+waiting for its pass. The metric-stop threshold of a node is ready two cycles
+after the walk reaches it, and the room left under it is registered ahead of the
+placement, so the stop is a single compare against the best survivor.
+
+The fast build takes the placement that ends a node in the list's own cycle
+rather than from the register. That puts the placement and the partial-sum
+update in one cycle, which saves a cycle on every such node and is needed for
+the N = 512 budget. This path has not been timed in a full-size synthesis yet.
+
+Behind the two-entry queue of ``hnd_scl_evtq``, ``hnd_crc`` keeps its own
+eight-entry queue and applies one event a cycle. Its interleaver walk scans the
+164-entry pattern eight entries a cycle and supplies up to eight bit positions a
+cycle. After the end event the final check takes three stages, and the result
+stage offers its beats back to back. Once loaded, the result stage
+ignores the abort, which is what makes the engine-to-result handshake the cut
+point.
 
 Memories
 --------
@@ -571,7 +659,10 @@ Cover points
 ------------
 
 The cover points of the test plan are ``HND_COVER`` statements in the unit that
-sees each event, and every name ends in ``_C``.
+sees each event, and every name ends in ``_C``. The units also hold cover points
+of their own for corner cases of their internals, named ``c_`` and the event
+(for example ``c_evt_stall`` in ``hnd_scl_evtq``, a full CRC event queue).
+``make coverage`` requires every ``HND_COVER`` of both kinds to be hit.
 
 .. list-table::
    :header-rows: 1

@@ -993,7 +993,8 @@ words 4, 5 and 8 to 11 are 0.
      - 12, [20]
      - et_enabled
      - The CTRL.ET_ENABLE value the decode ran with, sampled when the engine
-       started it.
+       started it. It is recorded in every build, so with early_build = 0 it
+       shows the control bit although no early termination ran.
    * - [127:21]
      - 12 [31:21] to 15
      - reserved
