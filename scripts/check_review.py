@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Fails when the design review table names a test, run, proof, target or assertion that does not exist."""
+"""Fails when the design review names a test, run, proof, target or assertion that is missing."""
 import pathlib
 import re
 import sys
@@ -60,8 +60,8 @@ def formal_runs():
 
 def labels():
     found = set()
-    pattern = re.compile(r"`HND_(?:ASSERT\w*|COVER|ASSUME)\(\s*(\w+)|^\s*(\w+)\s*:\s*(?:assert|cover)\b",
-                         re.M)
+    pattern = re.compile(
+        r"`HND_(?:ASSERT\w*|COVER|ASSUME)\(\s*(\w+)|^\s*(\w+)\s*:\s*(?:assert|cover)\b", re.M)
     for path in ASSERT_SOURCES:
         for match in pattern.finditer(path.read_text()):
             found.add(match.group(1) or match.group(2))
