@@ -160,7 +160,7 @@ def report(points, chunks, results, log):
         log(f"  {point.label()}: {found} in {count}, status records {detected} detected and {early} "
             f"terminated early, seeds {seeds[0] if seeds else '-'} to {seeds[-1] if seeds else '-'}")
 
-    log("Early termination (engine testbench on the same noise-only candidates, default build, MSTOP_THRESH "
+    log("Early termination (engine testbench on the same noise-only candidates, default build, MSTOP_TABLE "
         "at reset; decode cycles with early termination on over off, from the engine's cycles field, with "
         "the testbench's own load-to-done count in brackets)")
     total = [0, 0, 0, 0]
