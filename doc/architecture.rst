@@ -326,8 +326,8 @@ borrows the PEs of the seven idle slots and computes 64 LLR pairs a cycle.
 
 Every decision runs one pass of the list. The candidate metrics go into the
 three sorter stages, and in the fourth cycle the survivors are placed into slots
-and normalized. The placement goes out registered once more to the partial sums,
-the pointer tables and the CRC event, so a leaf or REP fork takes 4 cycles.
+and normalized, so a leaf or REP fork takes 4 cycles. The placement also goes out
+registered once more, for the partial sums, the pointer tables and the CRC event.
 Inside a Rate-1 or SPC node the next fork is launched in the placement cycle
 itself, because the child metrics of every candidate for the next fork are
 prepared a cycle ahead, so those forks take 3 cycles each. A frozen leaf or a
