@@ -558,6 +558,11 @@ build misses both, so its two runs are listed as known failures.
      - 326 to 790 cycles
      - 800
      - ``dv/unit/engine_fast``
+   * - One decode, N = 128 and N = 256, DCI K, early termination off, default
+       build
+     - 168 to 357 and 244 to 566 cycles
+     - none
+     - ``dv/unit/engine_fast``
    * - One decode, N = 512, plain build
      - 2,729 to 3,184 cycles
      - none
