@@ -66,7 +66,7 @@ module hnd_csr
   localparam int unsigned SlotCountW = 16;
   localparam int unsigned BaseHiW = AxiAddrW - ApbDataW;
 
-  // Decoder-dependent reset values, to be fixed by the decoder specification
+  // Reset values from the decoder specification
   localparam logic [PmW-1:0] MarginThreshReset = 12'd0;
   // Metric-stop entries 15 down to 0
   localparam mstop_table_t MstopTableReset = {

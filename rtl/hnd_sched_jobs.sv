@@ -3,9 +3,9 @@
 // Each walk request is compared with every job key at once. A hit lowers the job's
 // priority to the best of its entries and a miss allocates the next job, so jobs are
 // numbered in creation order. After the walk one pass appends every job, two a
-// cycle, to one of 20 bucket lists, and dispatch pops the first non-empty bucket through a select stage
-// into the output register. In drop mode a scan retires every job that is neither
-// retired nor committed to the result writer.
+// cycle, to one of 20 bucket lists, and dispatch pops the first non-empty bucket
+// through a select stage into the output register. In drop mode a scan retires every
+// job that is neither retired nor committed to the result writer.
 
 `include "hnd_assert.svh"
 

@@ -62,19 +62,19 @@ module hnd_scl_ctrl
     output logic                           stop_en_o,
 
     // Node sequence and fast-node datapath
-    input  logic                                   seq_valid_i,
-    input  logic [    StageW-1:0]                  seq_stage_i,
-    input  logic [           2:0]                  seq_class_i,
-    output logic                                   seq_pop_o,
-    output logic                                   node_begin_o,
-    output logic [    StageW-1:0]                  node_stage_o,
-    output logic [           2:0]                  node_class_o,
-    output logic                                   node_cap_root_o,
-    input  logic                                   node_ready_i,
-    input  logic [     ForkW-1:0]                  node_forks_i,
-    input  logic [  ListSize-1:0][FastNodeMax-1:0] node_beta_i,
-    input  logic [  ListSize-1:0][FastNodeMax-1:0] node_info_i,
-    input  logic [InfoCountW-1:0]                  node_info_count_i,
+    input  logic                                          seq_valid_i,
+    input  logic        [    StageW-1:0]                  seq_stage_i,
+    input  node_class_e                                   seq_class_i,
+    output logic                                          seq_pop_o,
+    output logic                                          node_begin_o,
+    output logic        [    StageW-1:0]                  node_stage_o,
+    output node_class_e                                   node_class_o,
+    output logic                                          node_cap_root_o,
+    input  logic                                          node_ready_i,
+    input  logic        [     ForkW-1:0]                  node_forks_i,
+    input  logic        [  ListSize-1:0][FastNodeMax-1:0] node_beta_i,
+    input  logic        [  ListSize-1:0][FastNodeMax-1:0] node_info_i,
+    input  logic        [InfoCountW-1:0]                  node_info_count_i,
 
     // Operand reads; before the first fork the path borrows every slot's PEs
     output logic                rd_lend_o,
@@ -136,81 +136,81 @@ module hnd_scl_ctrl
     StEarly
   } state_e;
 
-  state_e                 state_q;
-  state_e                 state_d;
-  logic     [        3:0] n_log_q;
-  logic     [        3:0] n_log_d;
-  logic     [NMaxLog-1:0] leaf_q;
-  logic     [NMaxLog-1:0] leaf_d;
-  logic     [ StageW-1:0] stage_q;
-  logic     [ StageW-1:0] stage_d;
-  logic                   g_q;
-  logic                   g_d;
-  logic     [  WordW-1:0] word_q;
-  logic     [  WordW-1:0] word_d;
-  logic                   et_q;
-  logic                   et_d;
-  logic     [ CycleW-1:0] cycles_q;
-  logic     [ CycleW-1:0] cycles_d;
-  logic                   flush_q;
-  logic                   flush_d;
-  logic                   info_q;
-  logic                   fwd_q;
-  logic                   fwd_d;
+  state_e                    state_q;
+  state_e                    state_d;
+  logic        [        3:0] n_log_q;
+  logic        [        3:0] n_log_d;
+  logic        [NMaxLog-1:0] leaf_q;
+  logic        [NMaxLog-1:0] leaf_d;
+  logic        [ StageW-1:0] stage_q;
+  logic        [ StageW-1:0] stage_d;
+  logic                      g_q;
+  logic                      g_d;
+  logic        [  WordW-1:0] word_q;
+  logic        [  WordW-1:0] word_d;
+  logic                      et_q;
+  logic                      et_d;
+  logic        [ CycleW-1:0] cycles_q;
+  logic        [ CycleW-1:0] cycles_d;
+  logic                      flush_q;
+  logic                      flush_d;
+  logic                      info_q;
+  logic                      fwd_q;
+  logic                      fwd_d;
 
   // Current node
-  logic     [ StageW-1:0] node_stage_q;
-  logic     [ StageW-1:0] node_stage_d;
-  logic     [        2:0] node_class_q;
-  logic     [        2:0] node_class_d;
-  logic     [  ForkW-1:0] launched_q;
-  logic     [  ForkW-1:0] launched_d;
-  logic     [  ForkW-1:0] placed_q;
-  logic     [  ForkW-1:0] placed_d;
+  logic        [ StageW-1:0] node_stage_q;
+  logic        [ StageW-1:0] node_stage_d;
+  node_class_e               node_class_q;
+  node_class_e               node_class_d;
+  logic        [  ForkW-1:0] launched_q;
+  logic        [  ForkW-1:0] launched_d;
+  logic        [  ForkW-1:0] placed_q;
+  logic        [  ForkW-1:0] placed_d;
 
   // Read pipeline
-  logic                   pipe_valid_q;
-  logic                   pipe_root_q;
-  logic     [ StageW-1:0] pipe_stage_q;
-  logic     [  WordW-1:0] pipe_word_q;
-  logic                   pipe_g_q;
-  logic                   root_cap;
-  logic                   pipe_lend_q;
-  logic                   pipe_node_q;
-  logic                   lend;
+  logic                      pipe_valid_q;
+  logic                      pipe_root_q;
+  logic        [ StageW-1:0] pipe_stage_q;
+  logic        [  WordW-1:0] pipe_word_q;
+  logic                      pipe_g_q;
+  logic                      root_cap;
+  logic                      pipe_lend_q;
+  logic                      pipe_node_q;
+  logic                      lend;
 
   // CRC events
-  logic                   evt_push;
-  crc_evt_t               evt_new;
-  logic     [        1:0] evt_count;
-  logic                   evt_idle;
-  logic                   bits_load;
-  logic                   bits_pend;
+  logic                      evt_push;
+  crc_evt_t                  evt_new;
+  logic        [        1:0] evt_count;
+  logic                      evt_idle;
+  logic                      bits_load;
+  logic                      bits_pend;
 
   // Walk helpers
-  logic     [  NMaxLog:0] next_pos;
-  logic                   last_node;
-  logic     [NMaxLog-1:0] next_leaf;
-  logic     [ StageW-1:0] next_g_stage;
-  logic     [  WordW-1:0] last_word;
-  logic                   leaf_info;
-  logic                   et_on;
-  logic                   failed_now;
-  logic                   node_below;
-  logic                   stopped;
-  logic                   walk_on;
-  logic                   r0_pend_q;
-  logic                   r0_pend_d;
-  logic     [        1:0] r0_wait_q;
-  logic     [        1:0] r0_wait_d;
-  logic                   r0_launch;
+  logic        [  NMaxLog:0] next_pos;
+  logic                      last_node;
+  logic        [NMaxLog-1:0] next_leaf;
+  logic        [ StageW-1:0] next_g_stage;
+  logic        [  WordW-1:0] last_word;
+  logic                      leaf_info;
+  logic                      et_on;
+  logic                      failed_now;
+  logic                      node_below;
+  logic                      stopped;
+  logic                      walk_on;
+  logic                      r0_pend_q;
+  logic                      r0_pend_d;
+  logic        [        1:0] r0_wait_q;
+  logic        [        1:0] r0_wait_d;
+  logic                      r0_launch;
 
   assign next_pos = {1'b0, leaf_q} + ((NMaxLog + 1)'(1) << node_stage_q);
   assign last_node = (next_pos == ((NMaxLog + 1)'(1) << n_log_q));
   assign next_leaf = next_pos[NMaxLog-1:0];
   assign lend = FastNodes && (stage_q >= StageW'(LendStage)) && (list_active_i == ListSize'(1));
   assign last_word = lend ? WordW'((1 << (stage_q - StageW'(LendStage))) - 1) :
-      (stage_q >= StageW'(4)) ? WordW'((1 << (stage_q - StageW'(4))) - 1) : '0;
+      (stage_q >= StageW'(ChainStage)) ? WordW'((1 << (stage_q - StageW'(ChainStage))) - 1) : '0;
   assign leaf_info = FastNodes ? (node_class_q == ClsInfo) : info_q;
   assign list_info_o = !r0_launch && (leaf_info || (node_class_q == ClsRep) || (node_class_q == ClsRate1) ||
       (node_class_q == ClsSpc));

@@ -24,9 +24,9 @@ module hnd_scl_node
     input logic clear_i,
 
     // Node set-up when the walk heads for it
-    input logic              begin_i,
-    input logic [StageW-1:0] stage_i,
-    input logic [       2:0] class_i,
+    input logic                     begin_i,
+    input logic        [StageW-1:0] stage_i,
+    input node_class_e              class_i,
 
     // LLR capture from the PE writes or, at the root, from the channel operands
     input logic                                       cap_i,
@@ -79,12 +79,12 @@ module hnd_scl_node
   endfunction
 
   // Node set-up
-  logic [     StageW-1:0] stage_q;
-  logic [            2:0] class_q;
-  logic [ WordCountW-1:0] words_q;
-  logic [ WordCountW-1:0] words_need;
-  logic [FastNodeMax-1:0] lane_valid;
-  logic                   sorted_node;
+  logic        [     StageW-1:0] stage_q;
+  node_class_e                   class_q;
+  logic        [ WordCountW-1:0] words_q;
+  logic        [ WordCountW-1:0] words_need;
+  logic        [FastNodeMax-1:0] lane_valid;
+  logic                          sorted_node;
 
   assign words_need  = (stage_q <= StageW'(3)) ? WordCountW'(1) :
       WordCountW'(1) << (stage_q - StageW'(3));
@@ -118,7 +118,7 @@ module hnd_scl_node
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q       <= '0;
-      class_q       <= '0;
+      class_q       <= ClsFrozen;
       words_q       <= '0;
       cap_q         <= 1'b0;
       bank_q        <= 1'b0;
@@ -458,7 +458,7 @@ module hnd_scl_node
   end
 
   `HND_ASSERT(a_bank_free, begin_i |-> !(cap_q && (cap_bank_q != bank_q)))
-  `HND_ASSERT(a_lend_rate0, (take && own && cap_lend_i) |-> (class_q == 3'd2))
+  `HND_ASSERT(a_lend_rate0, (take && own && cap_lend_i) |-> (class_q == ClsRate0))
   `HND_ASSERT(a_root_small, (cap_i && cap_root_i) |-> (stage_q == StageW'($clog2(FastNodeMax))))
   `HND_ASSERT(a_capture_count, (take && own) |-> (words_q < words_need))
   `HND_ASSERT(a_late_word_rate0, (take && !own) |-> (detach_bank_q == rd_bank_q))

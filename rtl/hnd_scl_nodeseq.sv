@@ -22,10 +22,10 @@ module hnd_scl_nodeseq
     input logic [NMax-1:0] mask_i,
     input logic [     3:0] n_log_i,
 
-    input  logic              pop_i,
-    output logic              valid_o,
-    output logic [StageW-1:0] stage_o,
-    output logic [       2:0] class_o
+    input  logic                     pop_i,
+    output logic                     valid_o,
+    output logic        [StageW-1:0] stage_o,
+    output node_class_e              class_o
 );
 
   `include "hnd_assert.svh"
@@ -33,7 +33,7 @@ module hnd_scl_nodeseq
   typedef struct packed {
     logic [NMaxLog-1:0] pos;
     logic [StageW-1:0]  stage;
-    logic [2:0]         cls;
+    node_class_e        cls;
   } node_t;
 
   // Zero flags of the 32-bit mask chunks; the mask is held for the whole decode
@@ -77,10 +77,10 @@ module hnd_scl_nodeseq
   logic  [NMaxLog:0] next_pos;
 
   always_comb begin
-    logic [FastNodeMax-1:0] sub;
-    logic                   zero;
-    logic                   fits;
-    logic [            2:0] cls;
+    logic        [FastNodeMax-1:0] sub;
+    logic                          zero;
+    logic                          fits;
+    node_class_e                   cls;
     node_d       = '0;
     node_d.pos   = pos_q[NMaxLog-1:0];
     node_d.stage = '0;
