@@ -57,7 +57,8 @@ starting with # are comments. The first line says which generator wrote the file
         Beats as 32 hex digits. The job field of beat 0 and the cycles field of beat 3
         are not compared (the job numbering is checked for consistency only).
         written 2: written unless lost at a full ring (see LOSTDESC). A setting names
-        the ET_ENABLE value that the descriptor is expected under (see ETSWITCH).
+        the ET_ENABLE value that the descriptor is expected under (see ETSWITCH), or
+        the old (E0) or new (E1) register value (see SWITCH).
     LOSTDESC <count dec>
         count descriptors of the slot are lost at a full ring, which ones is open.
         The lost_desc bit of each record is then compared against the descriptors
@@ -65,13 +66,19 @@ starting with # are comments. The first line says which generator wrote the file
     ETSWITCH <old 0|1>
         CTRL.ET_ENABLE was written while the slot decoded. Each job ran with one
         value, the one its descriptors claim, and a job with a descriptor or record
-        in memory before the write ran with the old one.
+        in memory before the write, or whose decode began before it, ran with the
+        old one.
+    SWITCH <reg>
+        MARGIN_THRESH or one MSTOP_TABLE register was written while the slot
+        decoded. As for ETSWITCH, with setting 0 for the old value and 1 for the
+        new. The start of a decode does not bind a MARGIN_THRESH setting, because
+        the writer takes a match later.
     REC <entry dec> <written 0|1> <jobs dec> <job ids dec...> <alts dec>
     ALT <kind C|N|E> <mask> <record>
         One allowed record. Kind C: the jobs whose bit is set in mask were dropped,
         the others completed as the model says. Kind N: not walked, and every later
-        entry of the slot must be N as well. Kind E: bit k of mask is the ET_ENABLE
-        value that the entry's job k ran with.
+        entry of the slot must be N as well. Kind E: bit k of mask is the setting
+        that the entry's job k ran with.
     CNT <slot> <jobs> <merged> <detected> <early> <dropped> <invalid> <missing>
         Per-slot counters (dec), compared when CNT_SLOT names this slot. -1: count from
         the records seen, -2: not compared.
@@ -90,7 +97,7 @@ import numpy as np
 
 from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import build_code, rate_recover
-from .decoder import MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode
+from .decoder import MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, DecodeJob, decode
 from .top_model import (CLOSED, CUT, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
                         NUM_CARRIERS, TopModel, entry_word)
 
@@ -110,6 +117,17 @@ ET_SWITCH_MSTOP = (0x040,) * MSTOP_STEPS
 ET_SENSITIVE_ESN0 = (2.0, 1.0, 0.0, -1.0)
 ET_SENSITIVE_TRIES = 12
 ET_SWITCH_DELAY = 2000
+# Metric stop that only MSTOP_TABLE[7] (steps 14 and 15) arms, so that one register write
+# turns it on or off, and the Es/N0 steps tried for DCIs that only the armed stop ends
+MSTOP_SWITCH_REG = 7
+MSTOP_SWITCH_ENTRY = 0x040
+MSTOP_SWITCH_ARMED = MSTOP_SWITCH_ENTRY | MSTOP_SWITCH_ENTRY << 16
+MSTOP_SWITCH_OFF = MSTOP_ENTRY_MAX | MSTOP_ENTRY_MAX << 16
+MSTOP_SENSITIVE_ESN0 = (2.0, 1.0)
+# A margin threshold between the margins of the A = 24 DCIs (about 200 and up) and those of
+# the other sizes (about 130 and below) at DCI_ESN0
+MARGIN_SWITCH_HIGH = 0x0C0
+TWO_MATCH_TRIES = 200
 
 
 def llr_text(llrs):
@@ -264,17 +282,44 @@ class Case:
     def et_sensitive_dci(self, a, rntis, valid, tx, al, mstop):
         """CCEs of a DCI that the model detects with early termination off and ends early
         with it on, so the status record and descriptors tell which setting a decode ran with."""
+        return self.split_dci(a, rntis, valid, tx, al, (False, mstop), (True, mstop), ET_SENSITIVE_ESN0)
+
+    def split_dci(self, a, rntis, valid, tx, al, detects, ends, steps):
+        """CCEs of a DCI that the model detects under one (ET_ENABLE, metric-stop table) and
+        ends early under the other."""
         k, e = a + 24, 108 * al
         code = build_code(k, e)
-        for esn0 in ET_SENSITIVE_ESN0:
+        for esn0 in steps:
             for _ in range(ET_SENSITIVE_TRIES):
                 cces = self.dci(a, rntis[tx], al, esn0)
                 ch = rate_recover(code, [v for cce in cces for v in cce])
-                runs = {et: decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(rntis), valid, et, mstop,
-                                             BUILD["fast"]), record_events=False) for et in (False, True)}
-                if runs[True].early and any(m.rnti_idx == tx for m in runs[False].matches):
+                runs = [decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(rntis), valid, et, mstop,
+                                         BUILD["fast"]), record_events=False) for et, mstop in (detects, ends)]
+                if runs[1].early and any(m.rnti_idx == tx for m in runs[0].matches):
                     return cces
-        raise RuntimeError(f"no DCI with A = {a}, AL{al} found that only early termination ends")
+        raise RuntimeError(f"no DCI with A = {a}, AL{al} found that only one of the settings ends")
+
+    def two_match_dci(self, a, rntis, tx, other, al):
+        """CCEs of a DCI sent with RNTI index tx, and an RNTI for index other that a second
+        list path of its decode matches. Returns the CCEs and rntis with index other replaced."""
+        k, e = a + 24, 108 * al
+        code = build_code(k, e)
+        for _ in range(TWO_MATCH_TRIES):
+            cces = self.dci(a, rntis[tx], al)
+            ch = rate_recover(code, [v for cce in cces for v in cce])
+            plain = decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(rntis), 1 << tx, False,
+                                     MSTOP_TABLE_RESET, BUILD["fast"]), record_events=False)
+            for slot in range(8):
+                syndrome = plain.syndromes[slot]
+                if not (plain.active >> slot) & 1 or syndrome >= 0x10000 or syndrome in rntis:
+                    continue
+                trial = list(rntis)
+                trial[other] = syndrome
+                runs = [decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(trial), 0xFF, et,
+                                         MSTOP_TABLE_RESET, BUILD["fast"]), record_events=False) for et in (False, True)]
+                if all(sorted(m.rnti_idx for m in run.matches) == sorted((tx, other)) for run in runs):
+                    return cces, trial
+        raise RuntimeError(f"no DCI with A = {a}, AL{al} found with a second matching path")
 
     def fill(self, addrs, dcis=()):
         """Stream noise on every address, with the CCEs of each (first address, a, rnti, al) DCI."""
@@ -290,7 +335,7 @@ class Case:
     def check(self, measure=False):
         results = self.model.finish()
         walked = [r for r in results if r.mode != LOST]
-        cut = any(r.mode == CUT or r.et_old is not None for r in results)
+        cut = any(r.mode == CUT or r.old_setting is not None for r in results)
         desc_total = -1 if cut else self.model.desc_ring.wr
         # A cut check also gives the model's own descriptor count, which assumes every
         # cut job dropped (or, where ET_ENABLE changed, every job on the old value), so
@@ -316,13 +361,15 @@ class Case:
             if res.lost_descs:
                 irq |= 1 << IRQ_RING_OVERFLOW
                 self.lines.append(f"LOSTDESC {res.lost_descs}")
-            if res.et_old is not None:
-                self.lines.append(f"ETSWITCH {res.et_old}")
+            if res.switch == "CTRL":
+                self.lines.append(f"ETSWITCH {res.old_setting}")
+            elif res.switch is not None:
+                self.lines.append(f"SWITCH {res.switch}")
             for desc in res.descs:
                 if not desc.written:
                     irq |= 1 << IRQ_RING_OVERFLOW
                 written = 2 if desc.maybe_lost else int(desc.written)
-                setting = "" if desc.et is None else f" E{desc.et}"
+                setting = "" if desc.setting is None else f" E{desc.setting}"
                 self.lines.append(f"DESC {desc.job} {written} " + " ".join(hex128(b) for b in desc.beats) + setting)
             for rec in res.records:
                 if not rec.written:
@@ -944,6 +991,140 @@ def case_et_switch():
     return case
 
 
+def case_lost_part():
+    case = Case("lost_part", 122)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = four_carriers(case, sizes)
+
+    # DCIs that a second list path also matches under another configured RNTI
+    two = {}
+    for c, a in ((0, 40), (1, 60), (2, 24)):
+        cces, rntis = case.two_match_dci(a, cfg[c][0], 2, 5, 4)
+        cfg[c] = (rntis,) + cfg[c][1:]
+        two[c] = cces
+    base_setup(case, cfg, desc_log=0)
+
+    def slot_data(table, dcis):
+        data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+        data.update(dcis)
+        for addr in sorted(data, key=lambda _: case.rng.random()):
+            case.cce(addr, data[addr])
+        case.sync()
+
+    def placed(c, first, cces):
+        return {cfg[c][3] + first + i: llrs for i, llrs in enumerate(cces)}
+
+    # one job with two matches at a ring of one record: the RNTI 5 descriptor is lost, and
+    # both entries that name the job get lost_desc
+    table = [entry_word(0, AL_CODE[4], 0, 0b0001, prio=1), entry_word(8, AL_CODE[4], 1, 0b0010),
+             entry_word(0, AL_CODE[4], 0, 0b0011, prio=0), entry_word(16, AL_CODE[8], 2, 0b0100)]
+    case.table(table)
+    slot_data(table, placed(0, 0, two[0]))
+    case.strobe()
+    case.check()
+    case.r("ERR_DESC_OVF", 1)
+
+    # three detected jobs with five descriptors at a ring of four: one is lost, from either
+    # two-match job or the one-match job, depending on the order the engines finish in
+    case.w("CTRL", value=2)
+    case.w("DESC_SIZE_LOG", value=2)
+    case.w("CTRL", value=3)
+    table = [entry_word(0, AL_CODE[4], 1, 0b0010), entry_word(8, AL_CODE[4], 2, 0b0100, prio=2),
+             entry_word(4, AL_CODE[4], 3, 0b0001), entry_word(8, AL_CODE[4], 2, 0b0101, prio=1)]
+    case.table(table)
+    one = case.dci(40, cfg[3][0][6], 4)
+    slot_data(table, {**placed(1, 0, two[1]), **placed(2, 8, two[2]), **placed(3, 4, one)})
+    case.strobe()
+    case.check()
+    case.r("ERR_DESC_OVF", 2)
+
+    # the two two-match jobs alone fill the ring exactly, so nothing is lost
+    table = table[:2]
+    case.table(table)
+    slot_data(table, {**placed(1, 0, two[1]), **placed(2, 8, two[2])})
+    case.strobe()
+    case.check()
+    case.r("ERR_DESC_OVF", 2)
+    return case
+
+
+def switch_slots(case, table, cfg, slot_data, writes):
+    """Per write: a slot that meets it after ET_SWITCH_DELAY cycles, then a slot that runs
+    with the new value alone."""
+    case.table(table)
+    for reg, i, value in writes:
+        slot_data()
+        case.strobe()
+        case.idle(ET_SWITCH_DELAY)
+        case.w(reg, i, value=value)
+        case.check()
+        slot_data()
+        case.strobe()
+        case.check()
+
+
+def case_mstop_switch():
+    case = Case("mstop_switch", 123)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    sizes = [40, 60, 24, 100]
+    cfg = four_carriers(case, sizes)
+    case.rings()
+    for c, setting in cfg.items():
+        case.carrier(c, *setting)
+    armed = list(MSTOP_TABLE_OFF)
+    armed[2 * MSTOP_SWITCH_REG] = armed[2 * MSTOP_SWITCH_REG + 1] = MSTOP_SWITCH_ENTRY
+    case.start(et=True, mstop=armed)
+    table = slot_table(16)
+
+    # three of four entries carry a DCI that only the armed stop ends, the fourth a DCI
+    # that both tables detect
+    def slot_data():
+        data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+        for n, word in enumerate(table):
+            first, c, mask = word & 0xFF, (word >> 12) & 3, (word >> 16) & 0xF
+            a = sizes[mask.bit_length() - 1]
+            if n % 4 == 3:
+                cces = case.dci(a, cfg[c][0][n % 8], 4)
+            else:
+                cces = case.split_dci(a, cfg[c][0], cfg[c][1], n % 8, 4, (True, MSTOP_TABLE_OFF),
+                                      (True, tuple(armed)), MSTOP_SENSITIVE_ESN0)
+            for i, llrs in enumerate(cces):
+                data[cfg[c][3] + first + i] = llrs
+        for addr in sorted(data, key=lambda _: case.rng.random()):
+            case.cce(addr, data[addr])
+        case.sync()
+
+    switch_slots(case, table, cfg, slot_data, [("MSTOP_TABLE", MSTOP_SWITCH_REG, MSTOP_SWITCH_OFF),
+                                               ("MSTOP_TABLE", MSTOP_SWITCH_REG, MSTOP_SWITCH_ARMED)])
+    return case
+
+
+def case_margin_switch():
+    case = Case("margin_switch", 124)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    sizes = [40, 60, 24, 100]
+    cfg = four_carriers(case, sizes)
+    base_setup(case, cfg, margin=MARGIN_SWITCH_HIGH)
+    table = slot_table(16)
+
+    def slot_data():
+        for addr, llrs in slot_cces(case, table, cfg, sizes, every=1).items():
+            case.cce(addr, llrs)
+        case.sync()
+
+    switch_slots(case, table, cfg, slot_data, [("MARGIN_THRESH", 0, 0), ("MARGIN_THRESH", 0, MARGIN_SWITCH_HIGH)])
+    return case
+
+
+def slot_cces(case, table, cfg, sizes, every):
+    data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+    for first, a, rnti, al in dcis_for(table, cfg, sizes, every=every):
+        for i, llrs in enumerate(case.dci(a, rnti, al)):
+            data[first + i] = llrs
+    return {addr: data[addr] for addr in sorted(data, key=lambda _: case.rng.random())}
+
+
 # ----------------------------------------------------------------------------
 # Random slots
 # ----------------------------------------------------------------------------
@@ -1004,7 +1185,8 @@ def random_case(seed):
 CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set_prio, case_equal_sizes,
                   case_overlap, case_all_rntis, case_invalid, case_strobe_pending, case_close_strobes,
                   case_stall_queue, case_straddle, case_commit_strobe, case_empty_table, case_full_ring,
-                  case_bus_error, case_reset, case_throughput, case_lost_desc, case_framing, case_et_switch]
+                  case_bus_error, case_reset, case_throughput, case_lost_desc, case_framing, case_et_switch,
+                  case_lost_part, case_mstop_switch, case_margin_switch]
 RANDOM_SEEDS = (1, 2, 3)
 
 # Cases written for each build when no names are given

@@ -313,6 +313,72 @@ def test_rings_and_slots():
     assert [queue.start_next() for _ in range(4)] == [(s, 4, False) for s in (2, 3, 4, 5)]
 
 
+def _top_case(seed, desc_log=8, margin=None):
+    from .gen_top_cases import Case, base_setup, four_carriers
+    case = Case("self_test", seed)
+    cfg = four_carriers(case)
+    return case, cfg, lambda: base_setup(case, cfg, desc_log=desc_log, margin=margin)
+
+
+def test_top_lost_part():
+    from .gen_top_cases import entry_word
+    case, cfg, setup = _top_case(5, desc_log=0)
+    cces, rntis = case.two_match_dci(40, cfg[0][0], 2, 5, 4)
+    cfg[0] = (rntis,) + cfg[0][1:]
+    setup()
+    case.table([entry_word(0, 2, 0, 0b0001, prio=1), entry_word(4, 2, 0, 0b0001), entry_word(0, 2, 0, 0b0011)])
+    for i, llrs in enumerate(cces):
+        case.cce(i, llrs)
+    for addr in range(4, 8):
+        case.cce(addr, case.noise())
+    case.strobe()
+    (res,) = case.model.finish()
+    assert [(d.job, d.written, d.maybe_lost) for d in res.descs] == [(0, True, False), (0, False, False)]
+    assert res.lost_descs == 0 and case.model.errors["desc_ovf"] == 1 and case.model.desc_ring.wr == 1
+    lost = [(rec.alts[0][2] >> 28) & 1 for rec in res.records]
+    outcome = [(rec.alts[0][2] >> 24) & 3 for rec in res.records]
+    assert lost == [1, 0, 1] and outcome[0] == outcome[2] == 1
+
+
+def test_top_live_writes():
+    from .gen_top_cases import entry_word
+    case, cfg, setup = _top_case(6)
+    setup()
+    case.table([entry_word(0, 2, 0, 0b0001)])
+
+    def slot(esn0=10.0):
+        for i, llrs in enumerate(case.dci(40, cfg[0][0][1], 4, esn0)):
+            case.cce(i, llrs)
+        case.strobe()
+
+    # a threshold above every margin, written while the slot decodes
+    slot()
+    case.w("MARGIN_THRESH", value=0xFFF)
+    (res,) = case.model.finish()
+    assert res.switch == "MARGIN_THRESH" and res.old_setting == 0
+    assert [d.setting for d in res.descs] == [0]
+    assert sorted((rec.alts[m][1], (rec.alts[m][2] >> 24) & 3) for rec in res.records
+                  for m in range(len(rec.alts))) == [(0, 1), (1, 0)]
+
+    # the next slot runs with the new value alone, and rewriting it changes nothing
+    slot()
+    case.w("MARGIN_THRESH", value=0xFFF)
+    (res,) = case.model.finish()
+    assert res.switch is None and res.descs == []
+
+    # a metric-stop write that ends a decode at 2 dB in its last steps, and one that changes
+    # no entry
+    case.w("MARGIN_THRESH", value=0)
+    slot(2.0)
+    case.w("MSTOP_TABLE", 7, value=0)
+    (res,) = case.model.finish()
+    assert res.switch == "MSTOP_TABLE" and [d.setting for d in res.descs] == [0]
+    slot(2.0)
+    case.w("MSTOP_TABLE", 7, value=0)
+    (res,) = case.model.finish()
+    assert res.switch is None and res.descs == [] and (res.records[0].alts[0][2] >> 24) & 3 == 2
+
+
 def main():
     tests = [(name, fn) for name, fn in sorted(globals().items()) if name.startswith("test_") and callable(fn)]
     failed = 0

@@ -93,7 +93,7 @@ class Desc:
     beats: tuple
     written: bool = True
     maybe_lost: bool = False      # written unless it is among the ones lost at a full ring
-    et: int = None                # ET_ENABLE the decode ran with, where a write met the slot
+    setting: int = None           # label of the settings it is expected under, where a write met the slot
 
 
 @dataclass
@@ -114,7 +114,8 @@ class SlotResult:
     records: list
     counters: tuple
     lost_descs: int = 0
-    et_old: int = None
+    old_setting: int = None
+    switch: str = None
 
 
 @dataclass
@@ -125,7 +126,7 @@ class Slot:
     cces: dict
     ctrl: dict
     mode: str = WALKED
-    et_options: tuple = None
+    switch: tuple = None          # (register, old settings, new settings) of a write while it decodes
 
 
 def stat_record(slot, entry, outcome, not_walked=0):
@@ -179,26 +180,23 @@ class TopModel:
         bank = self.shadow
         if name == "CTRL":
             self.enable = bool(value & 1)
-            et = bool(value & 2)
-            # A decode runs with the ET_ENABLE seen at its start, and which decodes of an
-            # unfinished slot started before the write is not known here
-            for slot in self.unfinished:
-                if slot.mode == WALKED and et != slot.ctrl["et"]:
-                    slot.et_options = (slot.ctrl["et"], et)
-            self.et_enable = et
+            self._switch("CTRL", et=bool(value & 2))
+            self.et_enable = bool(value & 2)
         elif name == "COMMIT":
             if value & 1:
                 self.pending = True
         elif name == "TABLE_COUNT":
             bank.count = min(value & 0x7F, TABLE_DEPTH)
         elif name == "MARGIN_THRESH":
-            assert not self.unfinished, "no model of MARGIN_THRESH written while a slot is pending"
+            self._switch("MARGIN_THRESH", margin=value & 0xFFF)
             self.margin = value & 0xFFF
         elif name == "MSTOP_TABLE":
-            assert not self.unfinished, "no model of MSTOP_TABLE written while a slot is pending"
             if i < MSTOP_STEPS // 2:
-                self.mstop[2 * i] = value & MSTOP_ENTRY_MAX
-                self.mstop[2 * i + 1] = (value >> 16) & MSTOP_ENTRY_MAX
+                table = list(self.mstop)
+                table[2 * i] = value & MSTOP_ENTRY_MAX
+                table[2 * i + 1] = (value >> 16) & MSTOP_ENTRY_MAX
+                self._switch("MSTOP_TABLE", mstop=tuple(table))
+                self.mstop = table
         elif name == "IRQ_ENABLE":
             self.irq_enable = value & 0x3F
         elif name in ("IRQ_PENDING", "BUS_ERR_STATUS"):
@@ -233,6 +231,20 @@ class TopModel:
             bank.carriers[i].cce_count = min(value & 0x1FF, STORE_CCES)
         else:
             raise ValueError(f"no model of a write to {name}")
+
+    def _switch(self, register, **changed):
+        """A live setting written while slots are unfinished.
+
+        A decode runs with the ET_ENABLE and metric-stop table seen at its start, and a match is
+        compared with the MARGIN_THRESH seen when the writer takes it. Which decodes of a pending
+        slot started, and which matches were taken, before the write is not known here, so each
+        job of a walked slot may have run with the old or the new settings.
+        """
+        for slot in self.unfinished:
+            if slot.mode != WALKED or all(slot.ctrl[key] == value for key, value in changed.items()):
+                continue
+            assert slot.switch is None, "no model of two live-register writes while one slot decodes"
+            slot.switch = (register, dict(slot.ctrl), dict(slot.ctrl, **changed))
 
     # stream
     def packet(self, addr, llrs, good=True):
@@ -328,41 +340,63 @@ class TopModel:
         store = [slot.cces.get(addr, [0] * CCE_LLRS) for addr in range(STORE_CCES)]
         walked = sched.walk(table, valid)
 
-        # One decode per job, or one per ET_ENABLE value where a CTRL write met the slot
-        settings = slot.et_options if slot.et_options is not None else (slot.ctrl["et"],)
-        switched = len(settings) > 1
-        assert not (cut and switched), "no model of ET_ENABLE written while a cut slot decodes"
+        # One decode per job, or one per setting where a live-register write met the slot. A
+        # setting is labelled by its ET_ENABLE value for a CTRL write and 0 (old) or 1 (new) otherwise.
+        if slot.switch is None:
+            settings = {int(slot.ctrl["et"]): slot.ctrl}
+        else:
+            register, old, new = slot.switch
+            if register == "CTRL":
+                settings = {int(old["et"]): old, int(new["et"]): new}
+            else:
+                settings = {0: old, 1: new}
+        labels = list(settings)
+        switched = len(labels) > 1
+        assert not (cut and switched), "no model of a live-register write while a cut slot decodes"
         results = {}
-        for et in settings:
-            results[et] = {}
+        for label, ctrl in settings.items():
+            results[label] = {}
             for job in walked.jobs:
-                decoded = sched.decode_job(job, table, store, et_enable=self.early_build and et,
-                                           mstop_table=slot.ctrl["mstop"], fast=self.fast)
-                results[et][job.index] = sched.job_result(decoded, slot.ctrl["margin"])
-        first = results[settings[0]]
+                decoded = sched.decode_job(job, table, store, et_enable=self.early_build and ctrl["et"],
+                                           mstop_table=ctrl["mstop"], fast=self.fast)
+                results[label][job.index] = sched.job_result(decoded, ctrl["margin"])
+                # The matches of one job can be taken on either side of a MARGIN_THRESH write,
+                # and each may then use a different value, which the case format cannot express
+                assert not (switched and register == "MARGIN_THRESH" and len(decoded.matches) > 1), \
+                    "no model of a job with several matches meeting a MARGIN_THRESH write"
+        first = results[labels[0]]
 
         jobs, descs = [], []
         for job in walked.jobs:
-            for et in settings:
-                beats = [tuple(d.beats()) for d in sched.descriptors(slot.number, job, results[et][job.index],
+            for label, ctrl in settings.items():
+                beats = [tuple(d.beats()) for d in sched.descriptors(slot.number, job, results[label][job.index],
                                                                      early_build=self.early_build,
-                                                                     et_enabled=et)]
+                                                                     et_enabled=ctrl["et"])]
                 for b in beats:
-                    descs.append(Desc(job.index, b, et=int(et) if switched else None))
-                if et == settings[0]:
+                    descs.append(Desc(job.index, b, setting=label if switched else None))
+                if label == labels[0]:
                     jobs.append(Job(job.index, job.carrier, job.first_cce, job.al, job.a, job.entry, job.prio,
                                     sched.job_outcome(first[job.index]), beats))
 
         # Descriptors reach the writer in the order the engines finish, which the specification
-        # leaves open, so at a full ring only the number lost is known and each one may be lost
+        # leaves open. Within a job they are taken in RNTI index order while the ring stays full
+        # to the end of the slot, so the lost ones are known exactly when at most one job has
+        # descriptors, and otherwise only their number is.
         room = max(0, (1 << self.desc_ring.size_log) - u16(self.desc_ring.wr - self.desc_ring.rd))
         lost_descs = 0
+        lost_jobs = set()
         if cut:
             assert len(descs) <= room, "a cut slot must not be able to fill the descriptor ring"
         elif switched:
-            counts = [sum(1 for d in descs if d.et == int(et)) for et in settings]
-            assert max(counts) <= room, "a slot that meets an ET_ENABLE write must not fill the descriptor ring"
+            counts = [sum(1 for d in descs if d.setting == label) for label in labels]
+            assert max(counts) <= room, "a slot that meets a live-register write must not fill the descriptor ring"
             self.desc_ring.wr = u16(self.desc_ring.wr + counts[0])
+        elif len(descs) > room and (room == 0 or len({d.job for d in descs}) == 1):
+            for desc in descs[room:]:
+                desc.written = False
+                lost_jobs.add(desc.job)
+            self.desc_ring.wr = u16(self.desc_ring.wr + room)
+            self.errors["desc_ovf"] += len(descs) - room
         elif len(descs) > room:
             lost_descs = len(descs) - room
             for desc in descs:
@@ -372,7 +406,7 @@ class TopModel:
         else:
             self.desc_ring.wr = u16(self.desc_ring.wr + len(descs))
 
-        base = sched.entry_records(table, walked, first)
+        base = sched.entry_records(table, walked, first, lost_jobs=frozenset(lost_jobs))
         records = []
         for e, rec in enumerate(base):
             state = walked.entries[e]
@@ -388,11 +422,11 @@ class TopModel:
                 alts.append(("N", 0, sched.not_walked_records(slot.number, e + 1)[e].value()))
             elif switched:
                 alts = []
-                for et_mask in range(1 << len(names)):
+                for mask in range(1 << len(names)):
                     mixed = dict(first)
                     for i, j in enumerate(names):
-                        mixed[j] = results[bool((et_mask >> i) & 1)][j]
-                    alts.append(("E", et_mask, sched.entry_records(table, walked, mixed)[e].value()))
+                        mixed[j] = results[(mask >> i) & 1][j]
+                    alts.append(("E", mask, sched.entry_records(table, walked, mixed)[e].value()))
             else:
                 alts = [("C", 0, rec.value())]
             out = Record(e, names, alts)
@@ -411,7 +445,7 @@ class TopModel:
             counters = (slot.number, c["jobs"], c["merged"], c["detected"], c["early"], c["dropped"],
                         c["invalid"], c["missing"])
         return SlotResult(slot.number, slot.count, slot.mode, jobs, descs, records, counters, lost_descs,
-                          int(slot.ctrl["et"]) if switched else None)
+                          labels[0] if switched else None, register if switched else None)
 
     def consume(self):
         """Software has read both rings up to their write indices."""
