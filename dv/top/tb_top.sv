@@ -438,8 +438,8 @@ module tb_top
     string               name;
   } apb_req_t;
 
-  apb_req_t        apb_queue        [$];
-  longint          ctrl_write_cycle;
+  apb_req_t        apb_queue          [$];
+  longint          switch_write_cycle;
   apb_req_t        apb_current;
   int              apb_state;
   int              apb_wait;
@@ -474,8 +474,9 @@ module tb_top
         if (apb_current.with_strobe) begin
           slot_strobe <= 1'b0;
         end
-        if (apb_current.write && apb_current.name == "CTRL") begin
-          ctrl_write_cycle = cycle;
+        if (apb_current.write && (apb_current.name == "CTRL" || apb_current.name == "MARGIN_THRESH" ||
+                                  apb_current.name == "MSTOP_TABLE")) begin
+          switch_write_cycle = cycle;
         end
         apb_done++;
         apb_state = 0;
@@ -653,10 +654,23 @@ module tb_top
   // Descriptors written by cut slots beyond the model's count
   int desc_shift = 0;
 
-  // A ring word that was in memory before the last CTRL write took effect
+  // A ring word that was in memory before the last live-register write took effect
   function automatic bit landed_before(logic [AxiAddrW-1:0] addr);
     longint word = longint'(addr >> 4);
-    return mem_cycle.exists(word) && mem_cycle[word] + 2 <= ctrl_write_cycle;
+    return mem_cycle.exists(word) && mem_cycle[word] + 2 <= switch_write_cycle;
+  endfunction
+
+  // The decode of a descriptor began before the last live-register write. Its first result
+  // beat came at least three cycles before beat 3 landed, and the cycles field goes back from
+  // there to the first decode cycle. We allow the engine ten more cycles to sample its
+  // settings after that, since the specification only says it samples them at the start.
+  localparam int StartSlack = 8;
+
+  function automatic bit started_before(logic [AxiAddrW-1:0] beat3_addr, int cycles);
+    longint word = longint'(beat3_addr >> 4);
+    return mem_cycle.exists(
+        word
+    ) && mem_cycle[word] - longint'(cycles) + longint'(StartSlack) <= switch_write_cycle;
   endfunction
 
   task automatic run_check(check_t chk);
@@ -784,6 +798,7 @@ module tb_top
         job.next_desc++;
         if (exp.setting >= 0) job.claim = exp.setting;
         if (landed_before(addr + AxiAddrW'(48))) job.landed_before = 1'b1;
+        if (started_before(addr + AxiAddrW'(48), int'(beat[3][15:0]))) job.started_before = 1'b1;
         slot.bind_job(job, int'(beat[0][117:112]));
         exp.used = 1'b1;
         found = 1'b1;
@@ -877,14 +892,19 @@ module tb_top
     // every completed job wrote all its descriptors, but for those lost at a full ring
     foreach (chk.slots[s]) begin
       int lost_total = 0;
+      int switch_old = 0;
+      int switch_new = 0;
+      int switch_open = 0;
+      int switch_landed = 0;
+      int switch_started = 0;
       slot = chk.slots[s];
       foreach (slot.jobs[k]) begin
         job_exp_t job = slot.jobs[k];
         int       want = job.written_descs;
         int       lost = slot.lost_of(job.id);
         if (slot.et_old >= 0) begin
-          // a job that met the ET_ENABLE write ran with one value, the old one if any of
-          // its results was in memory before the write
+          // a job that met the write ran with one setting, the old one if any of its results
+          // was in memory before the write
           if (job.claim >= 0) begin
             want = job.written_by[job.claim];
           end else if (job.written_by[0] == 0 || job.written_by[1] == 0) begin
@@ -894,10 +914,22 @@ module tb_top
                    slot.number, job.id);
           end
           if (job.landed_before && job.claim >= 0 && job.claim != slot.et_old) begin
-            $fatal(1,
-                   "slot %0d job %0d: in memory before the CTRL write, but ran with ET_ENABLE %0d",
-                   slot.number, job.id, job.claim);
+            $fatal(1, "slot %0d job %0d: in memory before the %s write, but ran with the new value",
+                   slot.number, job.id, slot.switch_reg);
           end
+          // A match takes MARGIN_THRESH when the writer takes it, which can be after the write
+          // even for a decode that began before it
+          if (slot.switch_reg != "MARGIN_THRESH" && job.started_before && job.claim >= 0 &&
+              job.claim != slot.et_old) begin
+            $fatal(1,
+                   "slot %0d job %0d: decode began before the %s write, but ran with the new value",
+                   slot.number, job.id, slot.switch_reg);
+          end
+          if (job.claim < 0) switch_open++;
+          else if (job.claim == slot.et_old) switch_old++;
+          else switch_new++;
+          switch_landed += int'(job.landed_before);
+          switch_started += int'(job.started_before);
         end
         if (job.state != JobDropped && job.next_desc + lost != want &&
             (job.state == JobCompleted || slot.mode == "W")) begin
@@ -909,6 +941,12 @@ module tb_top
       if (lost_total != slot.lost_descs) begin
         $fatal(1, "slot %0d: %0d descriptors missing from the ring, %0d lost at the full ring",
                slot.number, lost_total, slot.lost_descs);
+      end
+      if (slot.et_old >= 0) begin
+        $display("slot %0d met a %s write: %0d jobs on the old value, %0d on the new, %0d either",
+                 slot.number, slot.switch_reg, switch_old, switch_new, switch_open);
+        $display("  %0d jobs began before the write and %0d were in memory before it",
+                 switch_started, switch_landed);
       end
     end
 
@@ -1141,7 +1179,7 @@ module tb_top
     irq_enable           = '0;
     max_decode_cycles    = 0;
     last_strobe_cycle    = 0;
-    ctrl_write_cycle     = 0;
+    switch_write_cycle   = 0;
 
     trace                = $test$plusargs("trace");
     if (!$value$plusargs("case=%s", path)) begin

@@ -31,10 +31,11 @@ package tb_top_pkg;
     job_state_e state             = JobUnknown;
     int         next_desc         = 0;
     int         hw                = -1;
-    // Slots that met an ET_ENABLE write: descriptors per setting and the setting seen
+    // Slots that met a live-register write: descriptors per setting and the setting seen
     int         written_by    [2] = '{0, 0};
     int         claim             = -1;
     bit         landed_before     = 1'b0;
+    bit         started_before    = 1'b0;
   endclass
 
   class desc_exp_t;
@@ -66,6 +67,7 @@ package tb_top_pkg;
     int        cnt            [8];
     int        lost_descs          = 0;
     int        et_old              = -1;
+    string     switch_reg          = "";
     bit        not_walked_seen     = 1'b0;
     int        seen_outcome   [4]  = '{0, 0, 0, 0};
     int        seen_invalid        = 0;
@@ -244,7 +246,14 @@ package tb_top_pkg;
           slot.descs.push_back(desc);
         end
         "LOSTDESC": slot.lost_descs = toks[1].atoi();
-        "ETSWITCH": slot.et_old = toks[1].atoi();
+        "ETSWITCH": begin
+          slot.et_old = toks[1].atoi();
+          slot.switch_reg = "CTRL";
+        end
+        "SWITCH": begin
+          slot.et_old = 0;
+          slot.switch_reg = toks[1];
+        end
         "REC": begin
           int njobs = toks[3].atoi();
           rec = new();
