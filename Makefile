@@ -117,17 +117,26 @@ figures:
 	$(PYTHON) scripts/rtl_figures.py --build $(BUILD)/figures --jobs $(FIGURES_JOBS)
 
 # Full-size synthesis on ASAP7 with the OpenROAD flow, timed at the slow corner.
-# SYNTH_BUILDS picks the builds (one at a time, since each needs over 10 GB).
+# SYNTH_BUILDS picks the builds (one at a time, since each needs over 10 GB). The
+# extra build "engine" is hnd_scl alone at a reduced mother code, with its own units
+# kept, so that the paths between them can be read.
 SYNTH_BUILDS ?= default
 SYNTH_KEEP := hnd_csr hnd_ingest hnd_sched hnd_code hnd_ratercv hnd_scl hnd_pmsort \
   hnd_pathmem hnd_crc hnd_result
+SYNTH_ENGINE_NMAX ?= 128
+SYNTH_ENGINE_KEEP := hnd_scl_chbuf hnd_scl_ctrl hnd_scl_mstop hnd_pathmem hnd_scl_llrmem \
+  hnd_scl_psum hnd_scl_pe hnd_scl_nodeseq hnd_scl_node hnd_scl_list hnd_crc hnd_scl_result
+SET_SYNTH_TOP = case $$b in \
+  engine) top=hnd_scl; defines="-D HND_NMAX=$(SYNTH_ENGINE_NMAX)"; keep="$(SYNTH_ENGINE_KEEP)";; \
+  *) top=hnd_top; defines=""; keep="$(SYNTH_KEEP)";; esac
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  WORK_HOME=$(BUILD)/synth FLOW_VARIANT=$$b HND_PARAMS="$${p//-G/}" HND_KEEP="$(SYNTH_KEEP)"
+  WORK_HOME=$(BUILD)/synth FLOW_VARIANT=$$b HND_TOP=$$top HND_PARAMS="$${p//-G/}" \
+  HND_DEFINES="$$defines" HND_KEEP="$$keep"
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@set -e; for b in $(SYNTH_BUILDS); do \
-	  $(SET_PARAMS); echo "synth: $$b"; start=$$(date +%s); \
+	  $(SET_PARAMS); $(SET_SYNTH_TOP); echo "synth: $$b"; start=$$(date +%s); \
 	  $(ORFS) synth; \
 	  rm -f $(BUILD)/synth/reports/asap7/hnd/$$b/synth_timing.txt; \
 	  $(ORFS) RUN_SCRIPT=$(ROOT)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run > /dev/null; \

@@ -705,3 +705,63 @@ the recovery and removal checks are turned off and only data pins are timed.
 ``scripts/synth_report.py`` prints the cells and area of each unit, the flop and
 macro counts, the worst and total negative slack and the ten worst end points.
 Flow output goes to ``build/synth``.
+
+Engine timing
+~~~~~~~~~~~~~
+
+The full build flattens each engine, so its report cannot tell which of the
+engine's units a path crosses. ``make synth SYNTH_BUILDS=engine`` therefore
+synthesizes ``hnd_scl`` alone at N_MAX = 128 (``SYNTH_ENGINE_NMAX``) with every
+other parameter as shipped, keeps the hierarchy of each of its units, and times
+it the same way. The cell names of a path then show the units it passes through
+(``u_list``, ``gen_fast.u_node``, ``u_ctrl``, ``u_psum`` and so on).
+
+The run met 3.0 ns at WC with no failing end point. The worst path of each
+kind is listed below, with its slack before placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Path
+     - Ends in
+     - Slack
+   * - Chained fork: the node's stage register sets the fork count, the
+       controller raises ``list_chain``, and the list selects the child
+       metrics for the sorter's first stage
+     - ``hnd_pmsort``
+     - +474 ps
+   * - Last placement of a Rate-1 or SPC node: the list placement picks
+       each slot's parent, the node applies the forked bit to the parent's
+       decisions, and the partial sums fold them in
+     - ``hnd_scl_psum``
+     - +564 ps
+   * - The same placement into the node's information bits in the CRC
+       event queue
+     - ``hnd_scl_ctrl``
+     - +586 ps
+   * - Into the list's own registers (candidate metrics of a chained fork)
+     - ``hnd_scl_list``
+     - +605 ps
+   * - Into the pointer tables
+     - ``hnd_pathmem``
+     - +816 ps
+   * - From an input port (``abort_i`` into the sorter)
+     - ``hnd_pmsort``
+     - +972 ps
+   * - To an output port (the result beat)
+     - port
+     - +1,994 ps
+
+All ten worst end points are sorter first-stage compares on the chained-fork
+path, between +474 and +521 ps. No path runs from an input port to an output
+port, so none of the engine's interfaces is combinational through it. The run took 32 minutes and peaked at 3.3 GB. The netlist has 420,181
+cells and 28,298 flops, of which the node datapath takes 193,542 cells
+(22,044 um2 of 50,653 um2), mostly in the magnitude ranks of its 32 node LLRs.
+
+Note that ABC buffers a net of high fanout before placement as a chain of
+``BUFx2`` cells, each driving ten pins. About 1.2 ns of the worst path is such a
+chain on the node's stage register, and about 0.4 ns of the partial-sum path is
+one on the parent select. The figures above include these chains as they are.
+At N_MAX = 512 the partial sums and pointer tables grow while the node and list
+logic stays the same, so the parent select drives four times as many loads.

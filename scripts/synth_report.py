@@ -8,6 +8,9 @@ import sys
 UNITS = ["hnd_ingest", "hnd_sched", "hnd_code", "hnd_ratercv", "hnd_scl", "hnd_pmsort",
          "hnd_pathmem", "hnd_crc", "hnd_result", "hnd_csr"]
 ENGINE_PARTS = ["hnd_pmsort", "hnd_pathmem", "hnd_crc"]
+# Kept only when the engine is synthesized alone
+ENGINE_UNITS = ["hnd_scl_chbuf", "hnd_scl_ctrl", "hnd_scl_mstop", "hnd_scl_llrmem", "hnd_scl_psum",
+                "hnd_scl_pe", "hnd_scl_nodeseq", "hnd_scl_node", "hnd_scl_list", "hnd_scl_result"]
 FLOP = re.compile(r"^(DFF|ASYNC_DFF|SDF)")
 MACRO = re.compile(r"^fakeram")
 
@@ -130,12 +133,12 @@ def main():
     shown = 0
     for name in sorted(modules, key=lambda n: unit_of(n)[1]):
         base, path = unit_of(name)
-        if base not in UNITS and name != path:
+        if base not in UNITS + ENGINE_UNITS and name != path:
             continue
         mod = modules[name]
         area = mod["area"] if mod["area"] is not None else 0.0
         label = f"{base} ({path})" if base != path else f"{base} (top level only)"
-        if base == "hnd_scl":
+        if base == "hnd_scl" and name != path:
             label = f"{base} ({path}, without {', '.join(p[4:] for p in ENGINE_PARTS)})"
         print(f"{label:58s} {mod['cells']:9d} {area:11.1f}")
         shown += 1
