@@ -755,13 +755,15 @@ kind is listed below, with its slack before placement.
 
 All ten worst end points are sorter first-stage compares on the chained-fork
 path, between +474 and +521 ps. No path runs from an input port to an output
-port, so none of the engine's interfaces is combinational through it. The run took 32 minutes and peaked at 3.3 GB. The netlist has 420,181
-cells and 28,298 flops, of which the node datapath takes 193,542 cells
-(22,044 um2 of 50,653 um2), mostly in the magnitude ranks of its 32 node LLRs.
+port, so none of the engine's interfaces is combinational through it. The run
+took 32 minutes and peaked at 3.3 GB. The netlist has 420,181 cells and 28,298
+flops, and the node datapath alone takes 193,542 of the cells (22,044 of
+50,653 um2).
 
 Note that ABC buffers a net of high fanout before placement as a chain of
 ``BUFx2`` cells, each driving ten pins. About 1.2 ns of the worst path is such a
-chain on the node's stage register, and about 0.4 ns of the partial-sum path is
+chain on the node's stage register, and about 0.6 ns of the partial-sum path is
 one on the parent select. The figures above include these chains as they are.
 At N_MAX = 512 the partial sums and pointer tables grow while the node and list
-logic stays the same, so the parent select drives four times as many loads.
+logic stays the same, so the parent select drives four times as many loads in
+the partial sums.
