@@ -144,23 +144,25 @@ point, 95% Wilson intervals in brackets): K = 36 at AL2 -3.60 dB (0.91%, 0.78% t
 K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 0.78% to
 1.04%).
 
-| Figure | Target | Model, present design (`make model`, 4,000 frames a point) | RTL, last full run (`make figures`, 4,000 frames a point) |
+| Figure | Target | RTL (`make figures`, 20,000 frames a point) | Model (`make model`, 4,000 frames a point) |
 |---|---|---|---|
-| Block errors, K = 36, AL2 | at most 1.25% | 1.03% | 1.20% (at -3.68 dB) |
-| Block errors, K = 80, AL4 | at most 1.25% | 1.12% | 0.53% (at -3.06 dB) |
-| Block errors, K = 164, AL8 | at most 1.25% | 1.03% | 1.15% (at -2.93 dB) |
-| False alarms, eight RNTIs | at most 2 in 20,000 | 0 in 12,000 | 0 in 20,000 |
-| Noise-only decode cycles, early termination on over off | at most 40% | 71% | 79% (76%, 70%, 87% by point) |
+| Block errors, K = 36, AL2, -3.60 dB | at most 1.25% | 1.10% (221 of 20,000) | 1.03% |
+| Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.22% (244 of 20,000) | 1.12% |
+| Block errors, K = 164, AL8, -2.88 dB | at most 1.25% | 1.14% (227 of 20,000) | 1.03% |
+| False alarms, eight RNTIs, MARGIN_THRESH at reset | at most 2 in 20,000 | 0 in 20,000 | 0 in 12,000 |
+| Noise-only decode cycles, early termination on over off | at most 40% | 70.7% over the mix (misses): 76.1%, 62.5% and 74.7% by point | 71% |
 
-The RTL column comes from the only full `make figures` run, which was made before the
-metric stop became a table and before the operating points were pinned, so it measures
-the earlier single-threshold stop at the earlier points. Accuracy and false alarms are
-counted at the top level, from the descriptors the block writes, and the early-termination
-ratio on the engine testbench, from the engine's own cycle count, because noise-only
-decodes write no descriptor. Every frame of the run was also compared with the model and
-matched. `make test` runs a sample of 100 frames a point and 500 noise-only decodes on
-the present RTL (`top/figures`, `unit/engine_figures`) and judges only the match with the
-model.
+The RTL figures come from one full `make figures` run of the default build with every
+register at its reset value (66 minutes on three cores). Accuracy and false alarms are
+counted at the top level, from the descriptors the block writes: a frame is right only
+when its DCI is reported once with its RNTI and payload and nothing else is reported for
+it (the block errors include 2, 1 and 1 wrong DCIs reported by point). The
+early-termination ratio is taken on the engine testbench from the engine's own cycle
+count over the same noise-only candidates, because noise-only decodes write no
+descriptor. All 162 runs of the figures run compared every decode with the model and
+matched, so the run is also a long random regression. `make test` runs a sample of 100
+frames a point and 500 noise-only decodes (`top/figures`, `unit/engine_figures`) and
+judges only the match with the model.
 
 The proofs (`make formal`, details in `formal/README.rst`): the sorter (best 4 of 8 under
 the tie rule) is proved by k-induction, soft-bit store ownership and path-pointer validity
@@ -182,17 +184,13 @@ timed in such runs, and these runs preceded the last engine changes.
 Every item is a failing test, a missed target or work not yet done.
 
 - Early termination misses its target. With the 16-step metric-stop table, noise-only
-  decodes use 71% of a full decode's cycles on the model (`make model`), and the last RTL
-  run measured 79% with the earlier stop (`make figures`). At the accuracy SNRs the
-  correct path's metric grows almost as fast as a noise decode's, one table serves every
-  code, and the stop never fires on K = 36 noise. A stop on the metric gap to the best path
-  that the distributed CRC has not marked was not tried. The reset table was tuned at the
-  three points only, other codes were checked noiseless only, and on its 6,000 tuning
-  frames K = 36 already stood at 1.37% on the model, so the stop has no accuracy budget
-  there.
-- `make figures` has not been run in full on the present RTL, so the accuracy,
-  false-alarm and early-termination figures on the RTL are those of the earlier stop at
-  the earlier points. It takes about 75 minutes on three cores.
+  decodes on the RTL take 70.7% of a full decode's cycles over the three points (76.1%,
+  62.5% and 74.7%, `make figures`) against at most 40%, and 71% on the model (`make
+  model`). Every noise-only decode of the run ended early, but late: at the accuracy SNRs
+  the correct path's metric grows almost as fast as a noise decode's, and one table
+  serves every code. A stop on the metric gap to the best path that the distributed CRC
+  has not marked was not tried. The reset table was tuned at the three points only, and
+  other codes were checked noiseless only.
 - `make synth` of the full default build has not finished. On a shared machine it was
   ended for lack of memory after 66 minutes, so no full-design area, cell count or slack
   exists, and the one-engine, plain and no-early-termination builds have not been
