@@ -339,7 +339,8 @@ placement, so the stop is a single compare against the best survivor.
 The fast build takes the placement that ends a node in the list's own cycle
 rather than from the register. That puts the placement and the partial-sum
 update in one cycle, which saves a cycle on every such node and is needed for
-the N = 512 budget. This path has not been timed in a full-size synthesis yet.
+the N = 512 budget. This path is timed in the engine build at N_MAX = 128 (see
+Engine timing) but not yet at full size.
 
 Behind the two-entry queue of ``hnd_scl_evtq``, ``hnd_crc`` keeps its own
 eight-entry queue and applies one event a cycle. Its interleaver walk scans the
