@@ -97,7 +97,7 @@ elab-%:
 	  && touch $(BUILD)/elab/$*.ok
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 ))
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 tables:
 	$(PYTHON) scripts/gen_tables.py

@@ -11,6 +11,10 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "state"]
 
@@ -222,24 +226,42 @@ def apply(work, row, number=None):
 
 
 def load_runner(work):
+    """The test runner of a copy, which builds from the copy but takes its build slots from ours."""
     spec = importlib.util.spec_from_file_location(f"run_tests_{work.name}", work / "scripts" / "run_tests.py")
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
+    module.BUILD_SLOTS = run_tests.BUILD_SLOTS
     return module
 
 
+def find_bench(runner, test):
+    return [b for b in runner.discover([test]) if runner.bench_name(b) == test][0]
+
+
+def outcome(result):
+    ok, log = result
+    if "wall-clock time-out" in log.read_text(errors="replace"):
+        return "timeout"
+    return "pass" if ok else "fail"
+
+
 class Campaign:
-    """Builds and runs on one pool: shared builds first, then a fall-back build per mutant."""
+    """Shared builds first, then a fall-back build per mutant. Builds wait for their slots on a
+    pool of their own, so the runs keep every job busy."""
 
     def __init__(self, build, jobs):
         self.build = build
+        run_tests.limit_builds(jobs)
+        self.builder = cf.ThreadPoolExecutor(max_workers=run_tests.build_slot_count)
         self.pool = cf.ThreadPoolExecutor(max_workers=jobs)
         self.futures = {}
         self.verdicts = {}
-        self.runs = collections.defaultdict(list)
 
     def submit(self, fn, *args, then=None):
         self.futures[self.pool.submit(fn, *args)] = then
+
+    def submit_build(self, runner, bench, work, then):
+        self.futures[self.builder.submit(runner.build, bench, work / "build", 2, False)] = then
 
     def start_shared(self, test, rows):
         work = self.build / ("shared_" + test.replace("/", "-"))
@@ -259,11 +281,10 @@ class Campaign:
             return
         (work / "rtl" / "hnd_mutant_pkg.sv").write_text(SELECT_PACKAGE)
         runner = load_runner(work)
-        bench = [b for b in runner.discover([test]) if runner.bench_name(b) == test][0]
+        bench = find_bench(runner, test)
         files = bench / "files.f"
         files.write_text("rtl/hnd_mutant_pkg.sv\n" + files.read_text())
-        self.submit(runner.build, bench, work / "build", 2, False,
-                    then=lambda result: self.shared_built(result, runner, bench, chosen))
+        self.submit_build(runner, bench, work, then=lambda result: self.shared_built(result, runner, bench, chosen))
 
     def shared_built(self, result, runner, bench, rows):
         ok, out, _ = result
@@ -281,9 +302,7 @@ class Campaign:
                             then=lambda result, key=key: self.shared_ran(result, key, rows, group))
 
     def shared_ran(self, result, key, rows, group):
-        ok, log = result
-        timed_out = "wall-clock time-out" in log.read_text(errors="replace")
-        group["outcomes"][key].append("timeout" if timed_out else ("pass" if ok else "fail"))
+        group["outcomes"][key].append(outcome(result))
         group["pending"] -= 1
         if group["pending"]:
             return
@@ -308,7 +327,30 @@ class Campaign:
         if apply(work, row) == "line-gone":
             self.verdicts[row["id"]] = "line-gone"
             return
-        self.submit(run_alone, work, row, then=lambda verdict, row=row: self.verdicts.update({row["id"]: verdict}))
+        runner = load_runner(work)
+        bench = find_bench(runner, row["test"])
+        self.submit_build(runner, bench, work, then=lambda result: self.alone_built(result, runner, bench, row))
+
+    def alone_built(self, result, runner, bench, row):
+        ok, out, _ = result
+        if not ok:
+            self.verdicts[row["id"]] = "build-error"
+            return
+        lines = runner.read_list(bench / "runs")[:2] or ["default"]
+        outcomes = []
+        for line in lines:
+            label, *plusargs = line.split()
+            self.submit(runner.run_one, bench, out, label, plusargs, 600,
+                        then=lambda result: self.alone_ran(result, row, outcomes, len(lines)))
+
+    def alone_ran(self, result, row, outcomes, total):
+        outcomes.append(outcome(result))
+        if len(outcomes) < total:
+            return
+        if "timeout" in outcomes:
+            self.verdicts[row["id"]] = "timeout"
+        else:
+            self.verdicts[row["id"]] = "killed" if "fail" in outcomes else "survived"
 
     def wait(self):
         while self.futures:
@@ -317,21 +359,8 @@ class Campaign:
                 then = self.futures.pop(fut)
                 if then:
                     then(fut.result())
+        self.builder.shutdown()
         self.pool.shutdown()
-
-
-def run_alone(work, row):
-    result = subprocess.run([sys.executable, str(work / "scripts" / "run_tests.py"),
-                             row["test"].split("/", 1)[1], "--build", str(work / "build"),
-                             "--jobs", "2", "--timeout", "600", "--first", "2"],
-                            cwd=work, capture_output=True, text=True)
-    if not re.search(r"^\d+ passed, \d+ failed$", result.stdout, re.M):
-        return "no-result"
-    if any(line.startswith("FAIL") and ":build" in line for line in result.stdout.splitlines()):
-        return "build-error"
-    if "wall-clock time-out" in "".join(p.read_text(errors="replace") for p in (work / "build").rglob("run_*.log")):
-        return "timeout"
-    return "killed" if result.returncode != 0 else "survived"
 
 
 def run(args):

@@ -14,10 +14,27 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 
 # A coverage build of a top-level bench takes up to about 5 GB while it compiles, so at most
-# one build runs per two cores, and never more than three, to stay within 24 GB
+# one build runs per two cores, and never more than three, to stay within 24 GB. Every
+# build() waits for a slot, whoever calls it.
 BUILD_LIMIT = 3
-BUILD_SLOTS = threading.BoundedSemaphore(max(1, min((os.cpu_count() or 2) // 2, BUILD_LIMIT)))
+CORES = len(os.sched_getaffinity(0))
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+
+def build_limit(jobs):
+    return max(1, min(jobs // 2, BUILD_LIMIT))
+
+
+build_slot_count = build_limit(CORES)
+BUILD_SLOTS = threading.BoundedSemaphore(build_slot_count)
+
+
+def limit_builds(jobs):
+    """Resizes the build slots for a caller given fewer jobs than there are cores. Call it
+    before the first build starts."""
+    global build_slot_count, BUILD_SLOTS
+    build_slot_count = build_limit(min(jobs, CORES))
+    BUILD_SLOTS = threading.BoundedSemaphore(build_slot_count)
 
 
 def read_list(path):
@@ -102,18 +119,28 @@ def run_one(bench, out, label, plusargs, timeout, name=None):
     return ok, log
 
 
+def source_count(files):
+    count = 0
+    for line in read_list(files):
+        if line.startswith("-f "):
+            count += source_count(ROOT / line[3:].strip())
+        else:
+            count += 1
+    return count
+
+
 def cost(bench):
     """Rough build cost, to start the longest builds first."""
     top_level = not bench_name(bench).startswith("unit/")
-    return (top_level, len(read_list(bench / "files.f")))
+    return (top_level, source_count(bench / "files.f"))
 
 
 def schedule(benches, build_root, args):
-    # Builds have their own smaller pool, and the runs of a built bench fill the cores while
-    # the larger benches still build
+    # Builds wait for their slots on threads of their own, so the runs of a built bench fill
+    # the cores while the larger benches still build. The pool is no larger than the slots,
+    # so the builds start in order of cost.
     results = []
-    slots = max(1, min(args.jobs // 2, BUILD_LIMIT))
-    with (cf.ThreadPoolExecutor(max_workers=slots) as builder,
+    with (cf.ThreadPoolExecutor(max_workers=build_slot_count) as builder,
           cf.ThreadPoolExecutor(max_workers=args.jobs) as pool):
         futures = {}
         for bench in sorted(benches, key=cost, reverse=True):
@@ -145,13 +172,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("benches", nargs="*", help="bench names to run (default: all)")
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=CORES)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--first", type=int, default=0, help="run only the first N runs of each bench")
     parser.add_argument("--coverage", action="store_true", help="build with line, branch and cover-point coverage")
     parser.add_argument("--plusarg", dest="plusargs", action="append", default=[], help="added to every run")
     args = parser.parse_args()
 
+    limit_builds(args.jobs)
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
     build_root = pathlib.Path(args.build)
     benches = discover(args.benches)
