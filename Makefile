@@ -78,7 +78,7 @@ coverage: test
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/test --out $(BUILD)/coverage
 
 # The builds elaborate in parallel, because the structural check takes minutes each. Each
-# takes about 3.6 GB, so at most two run at once beside the test builds.
+# takes up to about 5.4 GB (no_et the most), so at most two run at once.
 ELAB_RUNS := $(addprefix elab-,$(BUILDS))
 ELAB_JOBS ?= 2
 
