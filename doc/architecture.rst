@@ -110,10 +110,12 @@ Units
 The scheduler is split into ``hnd_sched_walk`` (table walk and validation),
 ``hnd_sched_jobs`` (job table, buckets and dispatch) and ``hnd_sched_rob``
 (status reorder buffer) under ``hnd_sched``, and ``hnd_csr`` keeps both
-configuration banks in ``hnd_csr_bank``. The modules of an engine are listed
-under Decoding engine. ``hnd_fifo`` is the flop FIFO of ``hnd_result`` and
-``hnd_crc``. The constant tables and the reliability ROM are in
-``hnd_tables.sv``, which ``scripts/gen_tables.py`` generates from py3gpp.
+configuration banks in ``hnd_csr_bank``. ``hnd_result`` hands the W channel to
+``hnd_result_beats``, which lays each queued record out as its descriptor or
+status beats. The modules of an engine are listed under Decoding engine.
+``hnd_fifo`` is the flop FIFO of ``hnd_result`` and ``hnd_crc``. The constant
+tables and the reliability ROM are in ``hnd_tables.sv``, which
+``scripts/gen_tables.py`` generates from py3gpp.
 
 The one RAM, the CCE store, sits behind ``hnd_ram_1p`` and the reset
 synchronizer behind ``hnd_rst_sync``. Types, widths, record layouts and register

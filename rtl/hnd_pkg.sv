@@ -336,6 +336,25 @@ package hnd_pkg;
     stat_rec_t  rec;
   } stat_req_t;
 
+  // Compact descriptor as it waits in the result writer's queues
+  typedef struct packed {
+    logic [JobW-1:0]     job;
+    logic [SlotNumW-1:0] slot;
+    logic [EntryW-1:0]   entry;
+    logic [CarrierW-1:0] carrier;
+    logic [CceW-1:0]     first_cce;
+    logic [2:0]          al;
+    logic [SizeW-1:0]    a;
+    logic [RntiIdxW-1:0] rnti_idx;
+    logic [RntiW-1:0]    rnti;
+    logic [PmW-1:0]      metric;
+    logic [PmW-1:0]      margin;
+    logic [SlotW-1:0]    path;
+    logic [CycleW-1:0]   cycles;
+    logic                et_enabled;
+    logic [AMax-1:0]     payload;
+  } desc_info_t;
+
   // Descriptor beat 0
   typedef struct packed {
     logic [9:0]          reserved_118;

@@ -73,31 +73,9 @@ module hnd_result
   localparam int unsigned DescShift = $clog2(DescBytes);
   localparam int unsigned StatShift = $clog2(StatBytes);
 
-  // Payload split over descriptor beats 1 and 2
-  localparam int unsigned PayloadHighW = AMax - AxiDataW;
-
   if (NumEngines < 1 || NumEngines > 2) begin : gen_bad_engines
     $error("hnd_result: NumEngines must be 1 or 2");
   end
-
-  // Compact descriptor as it waits in the queues
-  typedef struct packed {
-    logic [JobW-1:0]     job;
-    logic [SlotNumW-1:0] slot;
-    logic [EntryW-1:0]   entry;
-    logic [CarrierW-1:0] carrier;
-    logic [CceW-1:0]     first_cce;
-    logic [2:0]          al;
-    logic [SizeW-1:0]    a;
-    logic [RntiIdxW-1:0] rnti_idx;
-    logic [RntiW-1:0]    rnti;
-    logic [PmW-1:0]      metric;
-    logic [PmW-1:0]      margin;
-    logic [SlotW-1:0]    path;
-    logic [CycleW-1:0]   cycles;
-    logic                et_enabled;
-    logic [AMax-1:0]     payload;
-  } desc_info_t;
 
   localparam int unsigned CmdDataW = $bits(desc_info_t);
 
@@ -498,77 +476,20 @@ module hnd_result
   // W beats
   // ------------------------------------------------------------------
 
-  logic        [         1:0] beat_q;
-  logic                       w_handshake;
-  desc_info_t                 w_desc;
-  desc_beat0_t                w_beat0;
-  desc_beat3_t                w_beat3;
-  logic        [AxiDataW-1:0] w_beat1;
-  logic        [AxiDataW-1:0] w_beat2;
-
-  assign w_desc = wrec_head.data;
-
-  always_comb begin
-    w_beat0           = '0;
-    w_beat0.job       = w_desc.job;
-    w_beat0.margin    = w_desc.margin;
-    w_beat0.metric    = w_desc.metric;
-    w_beat0.rnti      = w_desc.rnti;
-    w_beat0.rnti_idx  = w_desc.rnti_idx;
-    w_beat0.a         = w_desc.a;
-    w_beat0.al        = w_desc.al;
-    w_beat0.first_cce = w_desc.first_cce;
-    w_beat0.carrier   = w_desc.carrier;
-    w_beat0.entry     = w_desc.entry;
-    w_beat0.slot      = w_desc.slot;
-  end
-
-  always_comb begin
-    w_beat3             = '0;
-    w_beat3.et_enabled  = w_desc.et_enabled;
-    w_beat3.early_build = EarlyTerm;
-    w_beat3.path        = w_desc.path;
-    w_beat3.cycles      = w_desc.cycles;
-  end
-
-  // Payload bit i lands at bit 127 - i of beat 1, then bit 255 - i of beat 2
-  always_comb begin
-    w_beat1 = '0;
-    w_beat2 = '0;
-    for (int i = 0; i < AxiDataW; i++) begin
-      w_beat1[AxiDataW-1-i] = w_desc.payload[i];
-    end
-    for (int i = 0; i < PayloadHighW; i++) begin
-      w_beat2[AxiDataW-1-i] = w_desc.payload[AxiDataW+i];
-    end
-  end
-
-  always_comb begin
-    m_axi_wdata_o = wrec_head.data[AxiDataW-1:0];
-    if (wrec_head.is_desc) begin
-      unique case (beat_q)
-        2'd0: m_axi_wdata_o = w_beat0;
-        2'd1: m_axi_wdata_o = w_beat1;
-        2'd2: m_axi_wdata_o = w_beat2;
-        default: m_axi_wdata_o = w_beat3;
-      endcase
-    end
-  end
-
-  assign m_axi_wvalid_o = !wrec_empty;
-  assign m_axi_wlast_o  = !wrec_head.is_desc || (beat_q == 2'(DescBeats - 1));
-  assign w_handshake    = m_axi_wvalid_o && m_axi_wready_i;
-  assign wrec_pop       = w_handshake && m_axi_wlast_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= '0;
-    end else if (wrec_pop) begin
-      beat_q <= '0;
-    end else if (w_handshake) begin
-      beat_q <= beat_q + 1'b1;
-    end
-  end
+  hnd_result_beats #(
+      .EarlyTerm(EarlyTerm)
+  ) u_beats (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rec_valid_i   (!wrec_empty),
+      .rec_ready_o   (wrec_pop),
+      .rec_is_desc_i (wrec_head.is_desc),
+      .rec_i         (desc_info_t'(wrec_head.data)),
+      .m_axi_wvalid_o(m_axi_wvalid_o),
+      .m_axi_wready_i(m_axi_wready_i),
+      .m_axi_wdata_o (m_axi_wdata_o),
+      .m_axi_wlast_o (m_axi_wlast_o)
+  );
 
   // ------------------------------------------------------------------
   // B responses, retires and events
@@ -691,10 +612,13 @@ module hnd_result
   `HND_ASSERT(a_b_needs_burst, b_handshake |-> (outstanding_q != '0))
 
   // Burst lengths as issued, checked against wlast
+  logic            w_handshake;
   logic [3:0][1:0] shadow_len_q;
   logic [1:0]      shadow_wr_q;
   logic [1:0]      shadow_rd_q;
   logic [1:0]      shadow_beat_q;
+
+  assign w_handshake = m_axi_wvalid_o && m_axi_wready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -14,6 +14,7 @@ rtl/hnd_pathmem.sv
 rtl/hnd_pmsort.sv
 rtl/hnd_ratercv.sv
 rtl/hnd_result.sv
+rtl/hnd_result_beats.sv
 rtl/hnd_fifo.sv
 rtl/hnd_sched.sv
 rtl/hnd_sched_jobs.sv
