@@ -111,18 +111,33 @@ module hnd_port_checks
 
   // The register map as the interface specification gives it, offsets in bytes
   function automatic logic mapped(logic [ApbAddrW-1:0] offset);
-    if (offset <= 12'h040) return offset[11:2] != 10'h006;
-    if (offset >= 12'h050 && offset <= 12'h060) return 1'b1;
-    if (offset >= 12'h080 && offset <= 12'h0B4) return 1'b1;
-    if (offset >= 12'h0C0 && offset <= 12'h0DC) return 1'b1;
-    if (offset >= 12'h100 && offset <= 12'h1FC) return 1'b1;
-    if (offset >= 12'h200 && offset <= 12'h2FF) return offset[5:0] <= 6'h2C;
-    return 1'b0;
+    logic result;
+    if (offset <= 12'h040) begin
+      result = offset[11:2] != 10'h006;
+    end else if (offset >= 12'h050 && offset <= 12'h060) begin
+      result = 1'b1;
+    end else if (offset >= 12'h080 && offset <= 12'h0B4) begin
+      result = 1'b1;
+    end else if (offset >= 12'h0C0 && offset <= 12'h0DC) begin
+      result = 1'b1;
+    end else if (offset >= 12'h100 && offset <= 12'h1FC) begin
+      result = 1'b1;
+    end else if (offset >= 12'h200 && offset <= 12'h2FF) begin
+      result = offset[5:0] <= 6'h2C;
+    end else begin
+      result = 1'b0;
+    end
+    return result;
   endfunction
 
   function automatic logic read_only(logic [ApbAddrW-1:0] offset);
-    if (offset inside {12'h000, 12'h004, 12'h01C, 12'h028, 12'h03C, 12'h05C}) return 1'b1;
-    return offset >= 12'h080 && offset <= 12'h0B4;
+    logic result;
+    if (offset inside {12'h000, 12'h004, 12'h01C, 12'h028, 12'h03C, 12'h05C}) begin
+      result = 1'b1;
+    end else begin
+      result = offset >= 12'h080 && offset <= 12'h0B4;
+    end
+    return result;
   endfunction
 
   logic [ApbAddrW-1:0] apb_offset;

@@ -88,13 +88,16 @@ module hnd_ratercv
   // Signed saturating add into the engine range
   function automatic logic [LlrW-1:0] sat_add(logic [LlrW-1:0] a, logic [LlrW-1:0] b);
     logic signed [LlrW:0] sum;
+    logic [LlrW-1:0] result;
     sum = $signed({a[LlrW-1], a}) + $signed({b[LlrW-1], b});
     if (sum > SumMax) begin
-      return SumMax[LlrW-1:0];
+      result = SumMax[LlrW-1:0];
     end else if (sum < SumMin) begin
-      return SumMin[LlrW-1:0];
+      result = SumMin[LlrW-1:0];
+    end else begin
+      result = sum[LlrW-1:0];
     end
-    return sum[LlrW-1:0];
+    return result;
   endfunction
 
   state_e                           state_q;

@@ -28,14 +28,17 @@ module hnd_scl_pe
 
   function automatic logic [LlrW-1:0] g_node(logic [LlrW-1:0] a, logic [LlrW-1:0] b, logic u);
     logic signed [SumW-1:0] sum;
+    logic [LlrW-1:0] result;
     sum = u ? $signed({b[LlrW-1], b}) - $signed({a[LlrW-1], a}) :
         $signed({b[LlrW-1], b}) + $signed({a[LlrW-1], a});
     if (sum > SumMax) begin
-      return LlrW'(LlrMax);
+      result = LlrW'(LlrMax);
     end else if (sum < SumMin) begin
-      return LlrW'(-LlrMax);
+      result = LlrW'(-LlrMax);
+    end else begin
+      result = sum[LlrW-1:0];
     end
-    return sum[LlrW-1:0];
+    return result;
   endfunction
 
   always_comb begin
