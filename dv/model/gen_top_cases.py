@@ -120,14 +120,16 @@ def hex128(value):
     return f"{value:032x}"
 
 
-# Build the expected values are for: the default build unless --build says otherwise
-BUILDS = {"default": (2, True, True), "no_fast": (2, False, True), "one_engine": (1, True, True),
-          "no_et": (2, True, False)}
-BUILD = dict(name="default", engines=2, fast=True, early=True)
+# Build the expected values are for: the default build unless --build says otherwise. The
+# reduced build is the one-engine top at N_MAX = 128 that the gate-level run simulates.
+BUILDS = {"default": (2, True, True, 9), "no_fast": (2, False, True, 9), "one_engine": (1, True, True, 9),
+          "no_et": (2, True, False, 9), "reduced": (1, True, True, 7)}
+BUILD = dict(name="default", engines=2, fast=True, early=True, nmax_log=9)
+ID_VALUE = 0x484E0100
 
 
 def build_value():
-    return BUILD["engines"] | int(BUILD["fast"]) << 4 | int(BUILD["early"]) << 5 | 9 << 8
+    return BUILD["engines"] | int(BUILD["fast"]) << 4 | int(BUILD["early"]) << 5 | BUILD["nmax_log"] << 8
 
 
 class Case:
@@ -1001,6 +1003,38 @@ def random_case(seed):
     return case
 
 
+def case_gate():
+    """Short case for the gate-level netlist: reset values, register read-back and two AL1
+    decodes, whose N = 128 fits the reduced build."""
+    case = Case("gate", 120)
+    case.r("ID", ID_VALUE)
+    case.r("CTRL", 0x2)
+    case.r("IRQ_ENABLE", 0)
+    case.r("SLOT_COUNT", 0)
+    case.r("STAT_WR_IDX", 0)
+    sizes = [40, 60, 24, 100]
+    rntis = case.random_rntis()
+    base_setup(case, {0: (rntis, 0xFF, sizes, 0, 8)})
+    case.r("DESC_BASE_LO", DESC_BASE & 0xFFFFFFFF)
+    case.r("DESC_BASE_HI", DESC_BASE >> 32)
+    case.r("STAT_SIZE_LOG", 9)
+    case.r("CAR_RNTI", rntis[5], 0, 5)
+    case.r("CAR_SIZES", sum(a << (8 * p) for p, a in enumerate(sizes)))
+    case.r("CAR_CCE_COUNT", 8)
+    case.r("CTRL", 0x3)
+    entries = [entry_word(0, AL_CODE[1], 0, 0b0001), entry_word(1, AL_CODE[1], 0, 0b0100, prio=1)]
+    case.table(entries)
+    case.r("ENTRY", entries[1], 1)
+    case.r("TABLE_COUNT", len(entries))
+    case.fill(range(0, 2), [(0, 40, rntis[2], 1)])
+    case.strobe()
+    case.check()
+    case.r("SLOT_COUNT", 1)
+    return case
+
+
+CASES_REDUCED = [case_gate]
+
 CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set_prio, case_equal_sizes,
                   case_overlap, case_all_rntis, case_invalid, case_strobe_pending, case_close_strobes,
                   case_stall_queue, case_straddle, case_commit_strobe, case_empty_table, case_full_ring,
@@ -1015,10 +1049,14 @@ BUILD_CASES = {
                 "empty_table", "full_ring", "bus_error", "reset", "throughput", "random1", "random2", "random3"],
     "one_engine": ["throughput", "strobe_pending", "reset", "random1"],
     "no_et": ["throughput", "strobe_pending", "et_switch", "random1"],
+    "reduced": ["gate"],
 }
 
 
 def all_cases():
+    if BUILD["name"] == "reduced":
+        yield from CASES_REDUCED
+        return
     for make in CASES_DIRECTED:
         yield make
     for seed in RANDOM_SEEDS:
@@ -1032,7 +1070,7 @@ def main():
     parser.add_argument("--out", default=str(CASES), help="folder for the case files")
     args = parser.parse_args()
     BUILD["name"] = args.build
-    BUILD["engines"], BUILD["fast"], BUILD["early"] = BUILDS[args.build]
+    BUILD["engines"], BUILD["fast"], BUILD["early"], BUILD["nmax_log"] = BUILDS[args.build]
     names = args.names or BUILD_CASES[args.build]
     folder = pathlib.Path(args.out)
     folder.mkdir(parents=True, exist_ok=True)
