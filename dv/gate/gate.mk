@@ -1,52 +1,76 @@
 # Gate-level runs of the synthesized top, included by the Makefile
 #
-# Netlists come from the flow's synthesis step with the layout config. The reset
-# run starts from unknown state in Icarus on the one-engine top with the layout's
-# reduced N_MAX, whose reset logic is that of the default build. The top-level run replays
-# one case of the top-level bench in Verilator on the full default build, since
-# the cases are written for it. Both use the PDK's cell models where they lie and
-# our own model of the fakeram macro.
+# Both runs default to the reduced netlist (one engine, N_MAX = 128), which the flow
+# synthesizes here in a few minutes. The full default netlist of make synth can be
+# given instead, for example:
+#   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
+#     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
 
 GATE_WORK ?= $(BUILD)/gate
-GATE_RESET_DEFINES ?= -D HND_NMAX=128
-GATE_RESET_PARAMS ?= NumEngines=1
-GATE_CASE ?= dv/tests/cases/top_al_levels.txt
-GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
-  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_CORES ?= 2
+GATE_TIMEOUT ?= 3600
+
+GATE_REDUCED_DEFINES := -DHND_NMAX=128
+GATE_REDUCED_PARAMS := NumEngines=1
+GATE_REDUCED_NETLIST := $(GATE_WORK)/reduced/results/asap7/hnd/base/1_2_yosys.v
+
+GATE_RESET_NETLIST ?= $(GATE_REDUCED_NETLIST)
+GATE_TOP_NETLIST ?= $(GATE_REDUCED_NETLIST)
+GATE_TOP_DEFINES ?= $(GATE_REDUCED_DEFINES)
+GATE_TOP_PARAMS ?= -GNumEngines=1
+GATE_CASE ?= dv/tests/cases/reduced/top_gate.txt
+
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS := $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(wildcard $(GATE_CELL_DIR)/empty.v)
+GATE_RAM := dv/gate/fakeram7_2048x39.sv
 GATE_TB_TOP := rtl/hnd_pkg.sv rtl/hnd_tables.sv dv/top/tb_top_pkg.sv dv/top/tb_top_checks.sv \
   dv/top/tb_top.sv dv/top/tb_top_regs.c
-gate_netlist = $(GATE_WORK)/$(1)/results/asap7/hnd/base/1_2_yosys.v
+
+# The five RVT model files and empty.v must all be found, or the netlist elaborates
+# with missing cells.
+gate_check = test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }; \
+  test $(words $(GATE_CELLS)) -eq 6 || { echo "gate: cell models missing in $(GATE_CELL_DIR)"; exit 1; }; \
+  test -s $(1) || { echo "gate: netlist $(1) missing"; exit 1; }
 
 .PHONY: gate gate-reset gate-top
 
+# Both gate-level runs
 gate: gate-reset gate-top
 
-$(call gate_netlist,reduced): HND_DEFINES_GATE = $(GATE_RESET_DEFINES)
-$(call gate_netlist,reduced): HND_PARAMS_GATE = $(GATE_RESET_PARAMS)
-$(call gate_netlist,full): HND_DEFINES_GATE =
-$(call gate_netlist,full): HND_PARAMS_GATE =
-$(call gate_netlist,%):
-	@mkdir -p $(GATE_WORK)/$*
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(GATE_WORK)/$* \
-	  NUM_CORES=$(PNR_CORES) HND_ROOT=$(ROOT) HND_TOP=hnd_top HND_DEFINES="$(HND_DEFINES_GATE)" \
-	  HND_PARAMS="$(HND_PARAMS_GATE)" \
-	  synth > $(GATE_WORK)/$*/synth.log 2>&1
+# Reduced netlist, synthesized with the layout config
+$(GATE_REDUCED_NETLIST): $(addprefix $(ROOT)/,$(filter %.sv,$(shell cat $(RTL_F)))) syn/config.mk
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GATE_WORK)/reduced
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(GATE_WORK)/reduced \
+	  NUM_CORES=$(GATE_CORES) HND_ROOT=$(ROOT) HND_TOP=hnd_top HND_DEFINES="$(GATE_REDUCED_DEFINES)" \
+	  HND_PARAMS="$(GATE_REDUCED_PARAMS)" synth > $(GATE_WORK)/reduced/synth.log 2>&1 \
+	  || { tail -n 20 $(GATE_WORK)/reduced/synth.log; echo "gate: synthesis FAILED"; exit 1; }
 
-gate-reset: $(call gate_netlist,reduced)
-	iverilog -g2012 -o $(GATE_WORK)/reset.vvp $(INC) rtl/hnd_pkg.sv \
-	  $(GATE_CELLS) dv/gate/fakeram7_2048x39.sv $< dv/gate/tb_gate_reset.sv
-	vvp -n $(GATE_WORK)/reset.vvp > $(GATE_WORK)/reset.log 2>&1; tail -n 3 $(GATE_WORK)/reset.log
-	@grep -q "TEST PASSED" $(GATE_WORK)/reset.log && ! grep -q "FAIL" $(GATE_WORK)/reset.log \
-	  && echo "gate reset: passed" || (echo "gate reset: FAILED"; exit 1)
+# Netlist from unknown state through reset in Icarus, control outputs checked
+gate-reset: $(GATE_RESET_NETLIST)
+	@$(call gate_check,$<)
+	@mkdir -p $(GATE_WORK)
+	iverilog -g2012 -s tb_gate_reset -o $(GATE_WORK)/reset.vvp $(INC) $(GATE_REDUCED_DEFINES) \
+	  rtl/hnd_pkg.sv $(GATE_CELLS) $(GATE_RAM) $< dv/gate/tb_gate_reset.sv \
+	  > $(GATE_WORK)/reset_build.log 2>&1 \
+	  || { grep -v "sorry: ifnone" $(GATE_WORK)/reset_build.log | tail -n 20; echo "gate reset: build FAILED"; exit 1; }
+	@status=0; timeout $(GATE_TIMEOUT) vvp -n $(GATE_WORK)/reset.vvp > $(GATE_WORK)/reset.log 2>&1 || status=$$?; \
+	tail -n 3 $(GATE_WORK)/reset.log; \
+	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/reset.log && ! grep -q "FAIL" $(GATE_WORK)/reset.log; \
+	then echo "gate reset: passed"; else echo "gate reset: FAILED (exit $$status)"; exit 1; fi
 
-# The netlist's hnd_top has no parameters, so the bench's parameter overrides are
-# let through (PINNOTFOUND); the bench keeps the default build's values.
-gate-top: $(call gate_netlist,full)
+# One top-level case on the netlist in Verilator
+gate-top: $(GATE_TOP_NETLIST)
+	@$(call gate_check,$<)
+	@test -f $(GATE_CASE) || { echo "gate: case $(GATE_CASE) missing"; exit 1; }
+	@mkdir -p $(GATE_WORK)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
-	  -Wno-TIMESCALEMOD --x-assign unique --x-initial unique -O1 -j $(PNR_CORES) $(INC) \
-	  --top-module tb_top -Mdir $(GATE_WORK)/top -o sim $(GATE_TB_TOP) $(GATE_CELLS) \
-	  dv/gate/fakeram7_2048x39.sv $< > $(GATE_WORK)/top_build.log 2>&1
-	$(GATE_WORK)/top/sim +verilator+rand+reset+2 +verilator+seed+7 +case=$(GATE_CASE) \
-	  > $(GATE_WORK)/top.log 2>&1; tail -n 3 $(GATE_WORK)/top.log
-	@grep -q "TEST PASSED" $(GATE_WORK)/top.log && ! grep -q "%Error" $(GATE_WORK)/top.log \
-	  && echo "gate top: passed ($(GATE_CASE))" || (echo "gate top: FAILED"; exit 1)
+	  -Wno-TIMESCALEMOD -Wno-SPECIFYIGN --x-assign unique --x-initial unique -O1 -j $(GATE_CORES) $(INC) \
+	  $(GATE_TOP_DEFINES) $(GATE_TOP_PARAMS) --top-module tb_top -Mdir $(GATE_WORK)/top -o sim \
+	  $(GATE_TB_TOP) $(GATE_CELLS) $(GATE_RAM) $< > $(GATE_WORK)/top_build.log 2>&1 \
+	  || { grep "%Error" $(GATE_WORK)/top_build.log | head -n 20; echo "gate top: build FAILED"; exit 1; }
+	@status=0; timeout $(GATE_TIMEOUT) $(GATE_WORK)/top/sim +verilator+rand+reset+2 +verilator+seed+7 \
+	  +case=$(GATE_CASE) > $(GATE_WORK)/top.log 2>&1 || status=$$?; \
+	tail -n 3 $(GATE_WORK)/top.log; \
+	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/top.log && ! grep -q "%Error" $(GATE_WORK)/top.log; \
+	then echo "gate top: passed ($(GATE_CASE))"; else echo "gate top: FAILED (exit $$status)"; exit 1; fi

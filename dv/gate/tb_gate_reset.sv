@@ -3,7 +3,7 @@ module tb_gate_reset;
   import hnd_pkg::*;
 
   localparam int ResetCycles = 8;
-  localparam int CheckCycles = 16;
+  localparam int CheckCycles = 64;
 
   logic                clk;
   logic                rst_n;
