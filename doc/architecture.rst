@@ -677,13 +677,41 @@ port has a 20 ps minimum delay against an ideal launch, while the flops see the
 whole clock tree, so a unit with many ports and few flops (``hnd_ingest`` takes a
 96-bit stream into one register) needs hold buffers on most of its inputs.
 
-``make gate`` runs the synthesized top with the PDK's cell models and a model of
-the fakeram macro. Started from unknown state in Icarus, the netlist of the
-one-engine top with N_MAX = 128 must hold the six control outputs at 0 in reset
-and take the values that the interface specification gives after it (the reset logic does
-not depend on N_MAX). The top-level testbench then runs one case in Verilator
-against the netlist of the full default build, because the cases are written for
-that build.
+``make gate`` runs the synthesized top with the PDK's cell models and our own
+model of the fakeram macro (one port, no write mask, read data one cycle after
+the address). Both runs use the netlist of the one-engine top with N_MAX = 128,
+which the flow synthesizes into ``build/gate/reduced``. The reset logic does not
+depend on N_MAX, and AL1 codes (N = 128) decode exactly as in the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Target
+     - Simulator
+     - Check
+   * - ``make gate-reset``
+     - Icarus
+     - Clock, reset and every flop start unknown. The six control outputs
+       (``s_axis_tready_o``, ``apb_pready_o``, ``m_axi_awvalid_o``,
+       ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``irq_o``) must be 0 in reset and in
+       the first cycle after it, then hold the idle values of the interface
+       specification (TREADY and PREADY 1, the rest 0) for 64 cycles.
+   * - ``make gate-top``
+     - Verilator
+     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` from
+       random initial state: BUILD (0x731 in this build), ID and reset values,
+       register write and read-back, and one slot of two AL1 decodes (one DCI,
+       one noise candidate) against the reference model.
+
+A target fails on a missing netlist, cell model or case file, a simulator error,
+a run past ``GATE_TIMEOUT`` seconds, or a failed check. Another netlist can be
+given through ``GATE_RESET_NETLIST`` or ``GATE_TOP_NETLIST``. For the full default
+build from ``make synth``, the defines and parameters of the reduced build must be
+cleared and a case of the default build named, for example::
+
+  make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
+    GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
 
 Synthesis
 ---------
