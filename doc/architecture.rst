@@ -776,9 +776,10 @@ whole clock tree, so a unit with many ports and few flops (``hnd_ingest`` takes 
 
 ``make gate`` runs the synthesized top with the PDK's cell models and our own
 model of the fakeram macro (one port, no write mask, read data one cycle after
-the address). Both runs use the netlist of the one-engine top with N_MAX = 128,
-which the flow synthesizes into ``build/gate/reduced``. The reset logic does not
-depend on N_MAX, and AL1 codes (N = 128) decode exactly as in the default build.
+the address). Every run uses the netlist of the one-engine top with
+N_MAX = 128, which the flow synthesizes into ``build/gate/reduced``. The reset
+logic does not depend on N_MAX, and AL1 codes (N = 128) decode exactly as in the
+default build.
 
 .. list-table::
    :header-rows: 1
@@ -794,21 +795,35 @@ depend on N_MAX, and AL1 codes (N = 128) decode exactly as in the default build.
        ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``irq_o``) must be 0 in reset and in
        the first cycle after it, then hold the idle values of the interface
        specification (TREADY and PREADY 1, the rest 0) for 64 cycles.
+   * - ``make gate-regs``
+     - Icarus
+     - Reset values of ID, BUILD (0x731 in this build), CTRL, TABLE_COUNT, STATUS,
+       IRQ_ENABLE, SLOT_COUNT and DESC_BASE_LO, then nine registers written and
+       read back. Every access must complete without wait states or PSLVERR, and
+       the AXI4 and interrupt outputs must stay idle.
    * - ``make gate-top``
      - Verilator
      - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` from
-       random initial state: BUILD (0x731 in this build), ID and reset values,
-       register write and read-back, and one slot of two AL1 decodes (one DCI,
-       one noise candidate) against the reference model.
+       random initial state: reset values, register read-back and one slot of
+       two AL1 decodes (one DCI, one noise candidate) against the reference model.
 
 A target fails on a missing netlist, cell model or case file, a simulator error,
 a run past ``GATE_TIMEOUT`` seconds, or a failed check. Another netlist can be
-given through ``GATE_RESET_NETLIST`` or ``GATE_TOP_NETLIST``. For the full default
-build from ``make synth``, the defines and parameters of the reduced build must be
-cleared and a case of the default build named, for example::
+given through ``GATE_NETLIST`` (Icarus) or ``GATE_TOP_NETLIST`` (Verilator). For
+the full default build from ``make synth``, the defines and parameters of the
+reduced build must be cleared and a case of the default build named, for
+example::
 
   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
+
+The reduced netlist has 546,728 cells (48,551 flops and six macros) and
+87,588 um2 of cell area. Its synthesis took 41 minutes with a peak of 4.6 GB.
+Each Icarus bench takes about two minutes and 5.8 GB, mostly to compile the
+netlist. Verilator 5.052 had not finished elaborating the netlist for
+``make gate-top`` after 17 minutes at 5.6 GB, so that run has no result yet.
+Both Icarus benches passed on the netlist of an earlier revision of the engine
+RTL, and the netlist of the current RTL has not been synthesized or simulated.
 
 Synthesis
 ---------

@@ -1,8 +1,10 @@
 # Gate-level runs of the synthesized top, included by the Makefile
 #
-# Both runs default to the reduced netlist (one engine, N_MAX = 128), which the flow
-# synthesizes here in a few minutes. The full default netlist of make synth can be
-# given instead, for example:
+# Every run defaults to the reduced netlist (one engine, N_MAX = 128), which the flow
+# synthesizes here in about 40 minutes and 5 GB. The Icarus benches take about two
+# minutes and 6 GB on it. The Verilator run of a top-level case has not finished its
+# build on a netlist of this size (547,000 cells). Another netlist can be given by path,
+# for example the full default build of make synth:
 #   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
 #     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
 
@@ -14,7 +16,7 @@ GATE_REDUCED_DEFINES := -DHND_NMAX=128
 GATE_REDUCED_PARAMS := NumEngines=1
 GATE_REDUCED_NETLIST := $(GATE_WORK)/reduced/results/asap7/hnd/base/1_2_yosys.v
 
-GATE_RESET_NETLIST ?= $(GATE_REDUCED_NETLIST)
+GATE_NETLIST ?= $(GATE_REDUCED_NETLIST)
 GATE_TOP_NETLIST ?= $(GATE_REDUCED_NETLIST)
 GATE_TOP_DEFINES ?= $(GATE_REDUCED_DEFINES)
 GATE_TOP_PARAMS ?= -GNumEngines=1
@@ -32,10 +34,10 @@ gate_check = test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit
   test $(words $(GATE_CELLS)) -eq 6 || { echo "gate: cell models missing in $(GATE_CELL_DIR)"; exit 1; }; \
   test -s $(1) || { echo "gate: netlist $(1) missing"; exit 1; }
 
-.PHONY: gate gate-reset gate-top
+.PHONY: gate gate-reset gate-regs gate-top
 
-# Both gate-level runs
-gate: gate-reset gate-top
+# All gate-level runs
+gate: gate-reset gate-regs gate-top
 
 # Reduced netlist, synthesized with the layout config
 $(GATE_REDUCED_NETLIST): $(addprefix $(ROOT)/,$(filter %.sv,$(shell cat $(RTL_F)))) syn/config.mk
@@ -46,18 +48,27 @@ $(GATE_REDUCED_NETLIST): $(addprefix $(ROOT)/,$(filter %.sv,$(shell cat $(RTL_F)
 	  HND_PARAMS="$(GATE_REDUCED_PARAMS)" synth > $(GATE_WORK)/reduced/synth.log 2>&1 \
 	  || { tail -n 20 $(GATE_WORK)/reduced/synth.log; echo "gate: synthesis FAILED"; exit 1; }
 
-# Netlist from unknown state through reset in Icarus, control outputs checked
-gate-reset: $(GATE_RESET_NETLIST)
-	@$(call gate_check,$<)
+# One Icarus bench on a netlist: $(1) bench name, $(2) netlist
+define gate_icarus
+	@$(call gate_check,$(2))
 	@mkdir -p $(GATE_WORK)
-	iverilog -g2012 -s tb_gate_reset -o $(GATE_WORK)/reset.vvp $(INC) $(GATE_REDUCED_DEFINES) \
-	  rtl/hnd_pkg.sv $(GATE_CELLS) $(GATE_RAM) $< dv/gate/tb_gate_reset.sv \
-	  > $(GATE_WORK)/reset_build.log 2>&1 \
-	  || { grep -v "sorry: ifnone" $(GATE_WORK)/reset_build.log | tail -n 20; echo "gate reset: build FAILED"; exit 1; }
-	@status=0; timeout $(GATE_TIMEOUT) vvp -n $(GATE_WORK)/reset.vvp > $(GATE_WORK)/reset.log 2>&1 || status=$$?; \
-	tail -n 3 $(GATE_WORK)/reset.log; \
-	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/reset.log && ! grep -q "FAIL" $(GATE_WORK)/reset.log; \
-	then echo "gate reset: passed"; else echo "gate reset: FAILED (exit $$status)"; exit 1; fi
+	iverilog -g2012 -s tb_gate_$(1) -o $(GATE_WORK)/$(1).vvp $(INC) $(GATE_REDUCED_DEFINES) \
+	  rtl/hnd_pkg.sv $(GATE_CELLS) $(GATE_RAM) $(2) dv/gate/tb_gate_$(1).sv \
+	  > $(GATE_WORK)/$(1)_build.log 2>&1 \
+	  || { grep -v "sorry: ifnone" $(GATE_WORK)/$(1)_build.log | tail -n 20; echo "gate $(1): build FAILED"; exit 1; }
+	@status=0; timeout $(GATE_TIMEOUT) vvp -n $(GATE_WORK)/$(1).vvp > $(GATE_WORK)/$(1).log 2>&1 || status=$$?; \
+	tail -n 3 $(GATE_WORK)/$(1).log; \
+	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/$(1).log && ! grep -q "FAIL" $(GATE_WORK)/$(1).log; \
+	then echo "gate $(1): passed"; else echo "gate $(1): FAILED (exit $$status)"; exit 1; fi
+endef
+
+# Netlist from unknown state through reset in Icarus, control outputs checked
+gate-reset: $(GATE_NETLIST)
+	$(call gate_icarus,reset,$<)
+
+# Register reset values, write and read-back over APB on the reduced netlist in Icarus
+gate-regs: $(GATE_NETLIST)
+	$(call gate_icarus,apb,$<)
 
 # One top-level case on the netlist in Verilator
 gate-top: $(GATE_TOP_NETLIST)
