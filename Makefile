@@ -78,7 +78,7 @@ coverage: test
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/test --out $(BUILD)/coverage
 
 # The builds elaborate in parallel, because the structural check takes minutes each. Each
-# takes about 3.6 GB, so at most two run at once beside the test builds.
+# takes up to about 5.4 GB (no_et the most), so at most two run at once.
 ELAB_RUNS := $(addprefix elab-,$(BUILDS))
 ELAB_JOBS ?= 2
 
@@ -97,13 +97,15 @@ elab-%:
 	  && touch $(BUILD)/elab/$*.ok
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 ))
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 tables:
 	$(PYTHON) scripts/gen_tables.py
 
+# The generated tables match their generator, and the design review names only tests that exist
 tables-check:
 	$(PYTHON) scripts/gen_tables.py --check
+	$(PYTHON) scripts/check_review.py
 
 model-test:
 	$(PYTHON) -m dv.model.test_model

@@ -107,6 +107,14 @@ Units
        and counters.
      - Banks, counters
 
+The scheduler is split into ``hnd_sched_walk`` (table walk and validation),
+``hnd_sched_jobs`` (job table, buckets and dispatch) and ``hnd_sched_rob``
+(status reorder buffer) under ``hnd_sched``, and ``hnd_csr`` keeps both
+configuration banks in ``hnd_csr_bank``. The modules of an engine are listed
+under Decoding engine. ``hnd_fifo`` is the flop FIFO of ``hnd_result`` and
+``hnd_crc``. The constant tables and the reliability ROM are in
+``hnd_tables.sv``, which ``scripts/gen_tables.py`` generates from py3gpp.
+
 The one RAM, the CCE store, sits behind ``hnd_ram_1p`` and the reset
 synchronizer behind ``hnd_rst_sync``. Types, widths, record layouts and register
 offsets come from ``hnd_pkg``.
@@ -260,6 +268,87 @@ behaviour that the interface specification gives, down to the PSLVERR of every
 offset and the burst length behind each WLAST. Its checks named ``a_env_`` are
 on the environment (the stream source, the APB master and the AXI4 slave), so a
 failure there points at the testbench.
+
+Decoding engine
+---------------
+
+An engine is built from the modules below. The sorter, the pointer tables and
+the CRC unit are units of their own in the table above, and the rest sit only
+inside ``hnd_scl``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``hnd_scl_chbuf``
+     - Two channel buffers, and the LLR magnitude sum of each load for the
+       metric stop.
+   * - ``hnd_scl_nodeseq``
+     - Fast build only. Cuts the code into fast nodes and single bits from the
+       info mask, two cycles a node, and runs ahead of the walk.
+   * - ``hnd_scl_ctrl``
+     - Tree walk, list passes, CRC events and the end of a job.
+   * - ``hnd_scl_evtq``
+     - Two-entry CRC event queue, and the background bits of the last Rate-1
+       or SPC node.
+   * - ``hnd_scl_llrmem``
+     - LLR blocks per stage and path slot, read through the pointer tables and
+       registered in front of the PEs.
+   * - ``hnd_scl_pe``
+     - The 64 f/g PEs, 8 per path slot.
+   * - ``hnd_scl_node``
+     - Fast build only. Penalty sums of Rate-0 and REP nodes, reliability order
+       and fork costs of Rate-1 and SPC nodes.
+   * - ``hnd_scl_list``
+     - Path metrics, the sorter, slot placement, normalization and the
+       metric-stop compare.
+   * - ``hnd_scl_mstop``
+     - Metric-stop threshold of the node being decided.
+   * - ``hnd_scl_psum``
+     - Partial sums of every stage per path slot.
+   * - ``hnd_crc_pos``, ``hnd_crc_final``
+     - The input interleaver walk and the final check inside ``hnd_crc``.
+   * - ``hnd_scl_result``
+     - Result beats of a finished job, matches in RNTI index order and then the
+       done beat.
+
+The walk reaches the node at position i with one g at the stage above the
+trailing zeros of i and then f stages down to the node. Each stage takes one PE
+word a cycle, which is 8 LLR pairs per path. The operands are read through the
+pointer tables and registered in front of the PEs, so a stage that reads what
+the previous stage has just written needs one drain cycle. Two cases skip it: a
+stage of one word feeds the next f straight from the PE outputs, and a stage of
+four or more words is read only where the writes are at least a cycle old. In
+the fast build, while only one path is live (before the first fork), that path
+borrows the PEs of the seven idle slots and computes 64 LLR pairs a cycle.
+
+Every decision runs one pass of the list. The candidate metrics go into the
+three sorter stages, and in the fourth cycle the survivors are placed into slots
+and normalized, so a leaf or REP fork takes 4 cycles. The placement also goes out
+registered once more, for the partial sums, the pointer tables and the CRC event.
+Inside a Rate-1 or SPC node the next fork is launched in the placement cycle
+itself, because the child metrics of every candidate for the next fork are
+prepared a cycle ahead, so those forks take 3 cycles each. A frozen leaf or a
+Rate-0 node offers only the bit-0 candidates, and the walk goes on without
+waiting for its pass. The metric-stop threshold of a node is ready two cycles
+after the walk reaches it, and the room left under it is registered ahead of the
+placement, so the stop is a single compare against the best survivor.
+
+The fast build takes the placement that ends a node in the list's own cycle
+rather than from the register. That puts the placement and the partial-sum
+update in one cycle, which saves a cycle on every such node and is needed for
+the N = 512 budget. This path is timed in the engine build at N_MAX = 128 (see
+Engine timing) but not yet at full size.
+
+Behind the two-entry queue of ``hnd_scl_evtq``, ``hnd_crc`` keeps its own
+eight-entry queue and applies one event a cycle. Its interleaver walk scans the
+164-entry pattern eight entries a cycle and supplies up to eight bit positions a
+cycle. After the end event the final check takes three stages, and the result
+stage offers its beats back to back. Once loaded, the result stage
+ignores the abort, which is what makes the engine-to-result handshake the cut
+point.
 
 Memories
 --------
@@ -470,6 +559,11 @@ build misses both, so its two runs are listed as known failures.
      - 326 to 790 cycles
      - 800
      - ``dv/unit/engine_fast``
+   * - One decode, N = 128 and N = 256, DCI K, early termination off, default
+       build
+     - 168 to 357 and 244 to 566 cycles
+     - none
+     - ``dv/unit/engine_fast``
    * - One decode, N = 512, plain build
      - 2,729 to 3,184 cycles
      - none
@@ -571,7 +665,10 @@ Cover points
 ------------
 
 The cover points of the test plan are ``HND_COVER`` statements in the unit that
-sees each event, and every name ends in ``_C``.
+sees each event, and every name ends in ``_C``. The units also hold cover points
+of their own for corner cases of their internals, named ``c_`` and the event
+(for example ``c_evt_stall`` in ``hnd_scl_evtq``, a full CRC event queue).
+``make coverage`` requires every ``HND_COVER`` of both kinds to be hit.
 
 .. list-table::
    :header-rows: 1
@@ -677,13 +774,56 @@ port has a 20 ps minimum delay against an ideal launch, while the flops see the
 whole clock tree, so a unit with many ports and few flops (``hnd_ingest`` takes a
 96-bit stream into one register) needs hold buffers on most of its inputs.
 
-``make gate`` runs the synthesized top with the PDK's cell models and a model of
-the fakeram macro. Started from unknown state in Icarus, the netlist of the
-one-engine top with N_MAX = 128 must hold the six control outputs at 0 in reset
-and take the values that the interface specification gives after it (the reset logic does
-not depend on N_MAX). The top-level testbench then runs one case in Verilator
-against the netlist of the full default build, because the cases are written for
-that build.
+``make gate`` runs the synthesized top with the PDK's cell models and our own
+model of the fakeram macro (one port, no write mask, read data one cycle after
+the address). Every run uses the netlist of the one-engine top with
+N_MAX = 128, which the flow synthesizes into ``build/gate/reduced``. The reset
+logic does not depend on N_MAX, and AL1 codes (N = 128) decode exactly as in the
+default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Target
+     - Simulator
+     - Check
+   * - ``make gate-reset``
+     - Icarus
+     - Clock, reset and every flop start unknown. The six control outputs
+       (``s_axis_tready_o``, ``apb_pready_o``, ``m_axi_awvalid_o``,
+       ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``irq_o``) must be 0 in reset and in
+       the first cycle after it, then hold the idle values of the interface
+       specification (TREADY and PREADY 1, the rest 0) for 64 cycles.
+   * - ``make gate-regs``
+     - Icarus
+     - Reset values of ID, BUILD (0x731 in this build), CTRL, TABLE_COUNT, STATUS,
+       IRQ_ENABLE, SLOT_COUNT and DESC_BASE_LO, then nine registers written and
+       read back. Every access must complete without wait states or PSLVERR, and
+       the AXI4 and interrupt outputs must stay idle.
+   * - ``make gate-top``
+     - Verilator
+     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` from
+       random initial state: reset values, register read-back and one slot of
+       two AL1 decodes (one DCI, one noise candidate) against the reference model.
+
+A target fails on a missing netlist, cell model or case file, a simulator error,
+a run past ``GATE_TIMEOUT`` seconds, or a failed check. Another netlist can be
+given through ``GATE_NETLIST`` (Icarus) or ``GATE_TOP_NETLIST`` (Verilator). For
+the full default build from ``make synth``, the defines and parameters of the
+reduced build must be cleared and a case of the default build named, for
+example::
+
+  make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
+    GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
+
+The reduced netlist has 546,728 cells (48,551 flops and six macros) and
+87,588 um2 of cell area. Its synthesis took 41 minutes with a peak of 4.6 GB.
+Each Icarus bench takes about two minutes and 5.8 GB, mostly to compile the
+netlist. Verilator 5.052 had not finished elaborating the netlist for
+``make gate-top`` after 17 minutes at 5.6 GB, so that run has no result yet.
+Both Icarus benches passed on the netlist of an earlier revision of the engine
+RTL, and the netlist of the current RTL has not been synthesized or simulated.
 
 Synthesis
 ---------
