@@ -58,7 +58,12 @@ package hnd_pkg;
   localparam int unsigned NumRntis = 8;
   localparam int unsigned RntiIdxW = $clog2(NumRntis);
   localparam int unsigned NumSizes = 4;
+  // The scheduler's layout build may shrink the table and the job count
+`ifdef HND_TABLE_DEPTH
+  localparam int unsigned TableDepth = `HND_TABLE_DEPTH;
+`else
   localparam int unsigned TableDepth = 64;
+`endif
   localparam int unsigned EntryW = $clog2(TableDepth);
   localparam int unsigned TableCountW = $clog2(TableDepth + 1);
   localparam int unsigned CceCountW = $clog2(CcesPerHalf + 1);
@@ -68,7 +73,11 @@ package hnd_pkg;
   localparam int unsigned SlotNumW = 16;
 
   // Scheduler
+`ifdef HND_NUM_JOBS
+  localparam int unsigned NumJobs = `HND_NUM_JOBS;
+`else
   localparam int unsigned NumJobs = 64;
+`endif
   localparam int unsigned JobW = $clog2(NumJobs);
   localparam int unsigned MaxInFlight = 16;
   localparam int unsigned NumPrios = 4;
