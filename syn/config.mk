@@ -60,3 +60,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# The last hold repair runs after global routing, and the routed clock nets add a
+# few picoseconds of skew (hnd_csr ended at -3.1 ps at BC with no margin), so we
+# repair hold to a 20 ps margin.
+export HOLD_SLACK_MARGIN ?= 20
