@@ -649,21 +649,42 @@ Layout plan
 
 The full default build, some 100,000 flops, is far past the 40,000 cells that
 the layout flow takes as one block, so we split the work. ``make synth``
-synthesizes and times the full default build. ``make pnr`` lays out each unit of
-the slot path alone at full size (``hnd_ingest`` with its six macros,
-``hnd_sched``, ``hnd_code``, ``hnd_ratercv``, ``hnd_result`` and ``hnd_csr``) and
-one list engine (``hnd_scl`` with its sorter, path memory and CRC unit) with
-N_MAX = 128 and every other parameter as shipped. At 128 the LLR memory shrinks
-to 8 x 127 x 8 bits (N_MAX = 64 leaves the channel buffer's word index without a
-bit, so 128 is the smallest size that builds). The reduced size is set by the
-define ``HND_NMAX``, which overrides the package constant and nothing else. The
-reduced engine decodes only codes up to N_MAX, so it is a layout vehicle and not
-a shipped build.
+synthesizes and times the full default build. ``make pnr`` lays out the units
+one by one, smallest first, each alone with its ports as the block boundary.
+``hnd_csr``, ``hnd_result``, ``hnd_ratercv``, ``hnd_code`` and ``hnd_ingest``
+(with its six macros) are laid out at full size. Two units are laid out at a
+reduced size, set by a define that only their layout build passes and that
+overrides one package constant and nothing else:
 
-Note that ``hnd_sched`` alone comes to 75,795 cells after synthesis and
-``hnd_code`` to 31,904 (``make pnr``, at the floorplan). The scheduler is past the
-40,000 cells the flow takes as one block and has no size knob like ``HND_NMAX``,
-so its layout does not complete here.
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Define
+     - Shipped
+     - Layout
+   * - ``hnd_sched``
+     - ``HND_TABLE_DEPTH``, ``HND_NUM_JOBS``
+     - 64 entries, 64 jobs
+     - 16 entries, 16 jobs
+   * - ``hnd_scl``
+     - ``HND_NMAX``
+     - N_MAX = 512
+     - N_MAX = 128
+
+The scheduler comes to 75,795 cells at full size (``make pnr``, at the
+floorplan). Its reorder buffer holds a job link and four flags per entry and
+size, and its job table compares every job key at each link, so both grow
+linearly with their depths. At 16 and 16 every structure is still there (the
+walk, the merge of entries that name the same CCE set, the priority buckets, the
+drop path and the reorder buffer), and the in-flight limit of 16 is unchanged.
+The engine is laid out with its sorter, path memory and CRC unit and every other
+parameter as shipped. At 128 the LLR memory shrinks to 8 x 127 x 8 bits, while
+the fast-node units, sized by the 32-leaf limit, stay as shipped (N_MAX = 64
+leaves the channel buffer's word index without a bit, so 128 is the smallest
+size that builds). Both reduced builds are layout vehicles and not shipped
+builds, because the reduced engine decodes only codes up to N_MAX and the
+reduced scheduler takes only 16 entries a slot.
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
@@ -672,10 +693,41 @@ negative setup or hold slack. ``scripts/pnr_report.py`` prints these figures wit
 the cell count, area, utilization and flow run time, one line each, and fails on
 a missing report or a line it cannot read.
 
-The timing repair of the flow is allowed as many buffers as it needs. Every input
-port has a 20 ps minimum delay against an ideal launch, while the flops see the
-whole clock tree, so a unit with many ports and few flops (``hnd_ingest`` takes a
-96-bit stream into one register) needs hold buffers on most of its inputs.
+The timing repair of the flow is allowed as many buffers as it needs. Every
+input port has a 20 ps minimum delay against an ideal launch, while the flops
+see the whole clock tree, so a unit with many ports and few flops
+(``hnd_ingest`` takes a 96-bit stream into one register) needs hold buffers on
+most of its inputs. Hold is repaired to a 20 ps margin rather than to zero,
+because the last repair runs after global routing and the routed clock nets
+still add a few picoseconds of skew. Each build starts from an empty folder
+under ``build/pnr``, so a rerun never reports the results of an earlier
+configuration.
+
+The table gives the layouts run so far (``make pnr``). The ``hnd_csr`` run was
+made before the hold margin was set, and its one failure is the hold slack at
+BC, on register-to-register paths of the table bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area (um^2)
+     - Utilization
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Router DRC
+     - Routed
+     - Run time
+   * - ``hnd_csr``
+     - 35,353
+     - 4,146
+     - 49.7%
+     - +1,135.8 / +1,796.8
+     - +55.4 / -3.1
+     - 0
+     - all 33,903 nets
+     - 80.5 min
 
 ``make gate`` runs the synthesized top with the PDK's cell models and a model of
 the fakeram macro. Started from unknown state in Icarus, the netlist of the

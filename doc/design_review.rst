@@ -152,9 +152,12 @@ Architecture review
        engine alone is over 40,000 cells.
      - serious (release gate)
      - N_MAX is a package constant. The standalone units are laid out at full
-       size and the engine at a reduced N_MAX set in one place, while the full
-       build is synthesized and timed.
-     - ``make synth`` and ``make pnr`` are not built yet. Not yet covered.
+       size, the scheduler at a reduced table depth and job count and the
+       engine at a reduced N_MAX, each set in one place, while the full build
+       is synthesized and timed.
+     - ``make pnr`` has routed ``hnd_csr`` with no DRC violation and -3.1 ps of
+       hold slack at BC. The other units have not been laid out. Not yet
+       covered.
    * - R12
      - The soft bits are defined as descrambled per CCE, but NR scrambling
        restarts per candidate, and with interleaved or multi-symbol CORESETs a
