@@ -675,16 +675,25 @@ overrides one package constant and nothing else:
 The scheduler comes to 75,795 cells at full size (``make pnr``, at the
 floorplan). Its reorder buffer holds a job link and four flags per entry and
 size, and its job table compares every job key at each link, so both grow
-linearly with their depths. At 16 and 16 every structure is still there (the
-walk, the merge of entries that name the same CCE set, the priority buckets, the
-drop path and the reorder buffer), and the in-flight limit of 16 is unchanged.
-The engine is laid out with its sorter, path memory and CRC unit and every other
-parameter as shipped. At 128 the LLR memory shrinks to 8 x 127 x 8 bits, while
-the fast-node units, sized by the 32-leaf limit, stay as shipped (N_MAX = 64
-leaves the channel buffer's word index without a bit, so 128 is the smallest
-size that builds). Both reduced builds are layout vehicles and not shipped
-builds, because the reduced engine decodes only codes up to N_MAX and the
-reduced scheduler takes only 16 entries a slot.
+linearly with their depths. At 16 and 16 it synthesizes to 24,146 cells with
+3,616 flops (synthesis step of ``make pnr-sched``). Every structure is still
+there (the walk, the merge of entries that name the same CCE set, the priority
+buckets, the drop path and the reorder buffer), and the in-flight limit of 16 is
+unchanged. The engine is laid out with its sorter, path memory and CRC unit and
+every other parameter as shipped. At 128 the LLR memory shrinks to 8 x 127 x 8
+bits, while the fast-node units, sized by the 32-leaf limit, stay as shipped
+(N_MAX = 64 leaves the channel buffer's word index without a bit, so 128 is the
+smallest size that builds). Both reduced builds are layout vehicles and not
+shipped builds, because the reduced engine decodes only codes up to N_MAX and
+the reduced scheduler takes only 16 entries a slot.
+
+Note that the engine build does not fit the flow here even at N_MAX = 128. Its
+netlist has 420,181 cells (``make synth SYNTH_BUILDS=engine``), and the node
+datapath alone takes 193,542 of them. The node is sized by the 32-leaf limit and
+not by N_MAX, so no smaller N_MAX brings the engine near the 30,000 cells that
+route in about an hour on this flow. Its layout needs the engine's units laid
+out one by one or a layout size for the fast-node limit, and neither is in
+place.
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when

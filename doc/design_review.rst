@@ -156,8 +156,9 @@ Architecture review
        engine at a reduced N_MAX, each set in one place, while the full build
        is synthesized and timed.
      - ``make pnr`` has routed ``hnd_csr`` with no DRC violation and -3.1 ps of
-       hold slack at BC. The other units have not been laid out. Not yet
-       covered.
+       hold slack at BC. The other units have not been laid out, and the
+       engine at N_MAX = 128 synthesizes to 420,181 cells, far past what the
+       flow routes. Not yet covered.
    * - R12
      - The soft bits are defined as descrambled per CCE, but NR scrambling
        restarts per candidate, and with interleaved or multi-symbol CORESETs a

@@ -3,9 +3,11 @@
 # Each build is a shipped module laid out alone. The slot-path units are laid out at
 # full size, except the scheduler. Its entry table and job table both scale with
 # their depths of 64, which puts it at about 76,000 cells, so its build shrinks both
-# to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS. The list engine is laid out at a
-# reduced mother code (HND_NMAX), with every other parameter as shipped, because at
-# 512 it is far past what the flow routes here. No other build sets these defines.
+# to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS. The list engine is built at a
+# reduced mother code (HND_NMAX), with every other parameter as shipped. Note that
+# even at 128 it synthesizes to about 420,000 cells, most of them in the node
+# datapath that the 32-leaf limit sizes, so its layout does not complete here.
+# No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
