@@ -56,14 +56,19 @@ The specification is in `doc/`: the interface (`doc/interface.rst`), the decoder
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with NumPy and
-py3gpp 0.6.0, and SymbiYosys for the proofs. The test command is
+This is release 1.0 of the block. The ID register reads 0x484E_0100 (tag "HN", version
+1.0), as `HND_VERSION_MAJOR` and `HND_VERSION_MINOR` in `sw/include/hnd_regs.h` say, and the
+csr testbench checks the one against the other. The release was built and measured with
+Verilator 5.052, slang 11.0.0, Yosys 0.69 with `read_slang`, SymbiYosys 0.68, Icarus
+Verilog 13.0, OpenROAD 26Q2 with OpenSTA 3.1.0 and the OpenROAD flow scripts' ASAP7
+platform, and Python 3.11 with NumPy and py3gpp 0.6.0. The test command is
 
 ```
 make ci
 ```
 
-which runs `make tables-check` (the generated constant tables match their generator),
+which runs `make tables-check` (the generated constant tables match their generator, and every
+test, run, proof and make target named in `doc/design_review.rst` exists),
 `make lint` (Verilator `-Wall` and slang on the four shipped builds), `make elab` (Yosys
 elaborates each build and finds no latch, combinational loop, undriven or multiply driven
 net), `make model-test` (the reference model's self-tests), `make test` (every unit and
@@ -79,9 +84,9 @@ Targets outside CI:
 
 | Target | What it does |
 |---|---|
-| `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py` |
-| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the engine at `HND_NMAX` = 128, reported by `scripts/pnr_report.py` |
-| `make gate` | the synthesized netlist from X in Icarus with the ASAP7 cell models, and a top-level case on it |
+| `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py`; `SYNTH_BUILDS=engine` synthesizes `hnd_scl` alone at `HND_NMAX` = 128 with its units kept |
+| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine at `HND_NMAX` = 128, reported by `scripts/pnr_report.py` |
+| `make gate` | gate-level runs on the reduced netlist (one engine, `HND_NMAX` = 128): `gate-reset` from X in Icarus with the ASAP7 cell models, `gate-regs` register access through APB, `gate-top` a top-level case in Verilator (`dv/gate/gate.mk`) |
 | `make figures` | accuracy, false-alarm and early-termination figures measured on the RTL (`scripts/rtl_figures.py`) |
 | `make model` | the same figures on the reference model |
 | `make tables` | regenerates `rtl/hnd_tables.sv` from py3gpp's tables |
@@ -171,13 +176,50 @@ proved unbounded by k-induction at 4 table entries and 4 jobs, its completion wi
 cycles unbounded with abc pdr at 2 entries and 2 jobs, and the full-size scheduler is
 checked to depth 20.
 
-Synthesis and layout have not produced a full-design figure yet (see the known issues).
-Ten units were synthesized alone with the flow's synthesis step from `syn/config.mk`
-(`HND_TOP` set to the unit) and timed at the slow corner, and each meets 3.0 ns:
-`hnd_scl_node` +233 ps, `hnd_scl_list` +1,052 ps, `hnd_scl_ctrl` +1,273 ps, `hnd_result`
-+1,323 ps, `hnd_crc` +1,526 ps, `hnd_code` +1,552 ps, `hnd_sched` +1,589 ps, `hnd_ratercv`
-+1,612 ps, `hnd_csr` +1,828 ps and `hnd_pmsort` +1,839 ps. Paths between units are not
-timed in such runs, and these runs preceded the last engine changes.
+Synthesis of the full default build (`make synth`, one run of 8,374 s, that is 2 h 20 min
+on a shared machine, with a peak of 8.7 GB in Yosys) meets 3.0 ns at the slow corner (WC)
+with no failing end point. The run was made on the RTL as it stood before the last
+changes of this release, which typed the engine's node-class signals and gave the
+clipping and register-map functions a single return. Those changes keep the logic, and
+every bench still matches the model bit for bit, but the netlist was not made again.
+
+| Unit (`make synth`, default build, WC) | Cells | Area (um2) |
+|---|---|---|
+| `hnd_scl`, each of two, without the three parts below | 585,017 and 585,927 | 71,734 and 71,815 |
+| `hnd_crc`, each of two | 76,311 and 76,290 | 9,174 and 9,182 |
+| `hnd_pmsort`, each of two | 10,228 | 1,273 |
+| `hnd_pathmem`, each of two | 3,468 | 388 |
+| `hnd_sched` | 73,532 | 9,472 |
+| `hnd_ratercv` | 45,477 | 5,923 |
+| `hnd_code` | 32,561 | 4,634 |
+| `hnd_csr` | 23,621 | 3,351 |
+| `hnd_result` | 8,529 | 1,125 |
+| `hnd_ingest` with its six fakeram7_2048x39 macros | 2,892 | 20,557 |
+| `hnd_top` in all | 1,537,587 (153,301 flops, 6 macros) | 210,292 |
+
+The worst slack is +1,043.6 ps, total negative slack 0, and the ten worst end points are
+all first-stage compares of the path-metric sorter (`u_pmsort.beats_q`, +1,044 to
++1,067 ps). Before placement the reset net is not timed (see the SDC). The engine alone
+at `HND_NMAX` = 128 with its units kept (`make synth SYNTH_BUILDS=engine`, 420,181 cells,
+32 minutes, 3.3 GB) also meets 3.0 ns, worst +474 ps on the same sorter path, and times the
+paths between its units: the list placement through the node into the partial sums is
++564 ps, and no path runs from an input port to an output port (details in the
+architecture specification, Engine timing). The one-engine option was synthesized at
+`HND_NMAX` = 128 for the gate-level runs (546,728 cells, 41 minutes, 4.6 GB).
+
+The layout (`make pnr`) is done unit by unit. `hnd_csr` routed every net with no router
+DRC violation (35,353 cells, 4,146 um2, 49.7% utilization), setup +1,135.8 ps at WC and
++1,796.8 ps at BC, hold +55.4 ps at WC and -3.1 ps at BC (80 minutes). The hold miss
+comes from clock skew added by routing after the last hold repair, so the flow now
+repairs hold to a 20 ps margin.
+
+The gate-level runs (`make gate-reset`, `make gate-regs`) passed on the reduced netlist
+(one engine, `HND_NMAX` = 128) in Icarus with the ASAP7 cell models, started from X: every
+control output (`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`, `m_axi_wvalid_o`,
+`m_axi_bready_o`, `irq_o`) is known after reset, and nine registers read back their reset
+values and written values over APB with no wait state and no error. Each run takes about
+two minutes and 6 GB. A netlist with a missing reset flop and one with `irq_o` forced to X
+both failed `gate-reset`.
 
 ## Known issues
 
@@ -191,36 +233,42 @@ Every item is a failing test, a missed target or work not yet done.
   serves every code. A stop on the metric gap to the best path that the distributed CRC
   has not marked was not tried. The reset table was tuned at the three points only, and
   other codes were checked noiseless only.
-- `make synth` of the full default build has not finished. On a shared machine it was
-  ended for lack of memory after 66 minutes, so no full-design area, cell count or slack
-  exists, and the one-engine, plain and no-early-termination builds have not been
-  synthesized. The path from the list placement through the node's bit transform into the
-  partial sums, estimated at about 2.8 ns from the unit runs, is not timed. One failing
-  path was fixed (the smallest live candidate of the chained forks, 509 ps short, now a
-  tree of pairwise minimums).
-- `make pnr` has closed no layout. `hnd_ingest` reached global routing (+1,202 ps setup,
-  -2.9 ps hold) and `hnd_code` the clock tree (+1,020 ps, +0.02 ps) before memory ran out
-  on the shared machine. `hnd_sched` is 75,795 cells at full size, past what the flow
-  takes as one block, and has no reduced size. The engine at `HND_NMAX` = 128,
-  `hnd_ratercv`, `hnd_result` and `hnd_csr` have not been laid out, and `make gate` has
-  not been run to a result.
+- The no-early-termination and plain builds have not been synthesized, and the
+  one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
+  and about 9 GB, so one run a session was all the machine allowed next to the other work.
+- The layout misses its pass. Only `hnd_csr` has been laid out, and it misses hold at BC
+  by 3.1 ps (`make pnr`); its second run with the 20 ps hold margin was not finished.
+  `hnd_result`, `hnd_ratercv`, `hnd_code`, `hnd_ingest` and the reduced `hnd_sched`
+  (24,146 cells after synthesis) have not been laid out, because a layout of this size
+  takes about 80 minutes here and memory allowed one at a time. The engine cannot be laid
+  out on this machine at any mother code: at `HND_NMAX` = 128 it is 420,181 cells, 193,542
+  of them in the node datapath that the 32-leaf fast-node limit sizes, and the engine does
+  not build at 64. Laying out its units one by one, or a layout-only define for the
+  fast-node limit, would be needed.
+- `make gate-top` has no result. Verilator did not finish building the 547,000-cell
+  reduced netlist within 17 minutes, and the full netlist is three times larger. The
+  gate-level runs that pass check reset and register access, not a decode.
 - The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 95,362 cycles
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
   failures.
-- Verilator 5.052 never counts an if arm that ends in a return inside a function, so the
-  clipping arms of `hnd_ratercv` (`sat_add`) and `hnd_scl_pe` show as uncovered in `make
-  coverage`, although `unit/ratercv` and `unit/engine` count both arms and fail without
-  them. The CRC event queue fills (cover point `c_evt_stall`) only in the engine
-  testbench's `crc_hold` run, which holds hnd_crc's apply stage by force; no run through
-  the ports fills it.
-- The full-size scheduler proof needs about 90 s of processor time and can pass its 300 s
-  limit on a two-core machine that is shared further. The simulation counterpart of the
-  completion bound sees a fair window in only 0 to 6 slots a seed.
-- CI time has not been measured on a quiet machine, on eight cores or on two. The test
-  builds with coverage take up to about 5 GB each, so the runner builds at most one
-  bench per two cores and three in all, and the mutants use half the jobs.
-- Gaps of the top-level tests: in `lost_desc` every job has one descriptor, so a job that
-  loses only some of its descriptors is not exercised; the model does not cover
-  MARGIN_THRESH or MSTOP_TABLE written while a slot is pending; and the no-early-termination
-  build's `et_switch` run cannot see a wrong et_enabled bit.
+- The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
+  `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
+  fills it.
+- The full-size scheduler proof needs about 90 s of processor time against its 300 s
+  limit, and took 174 s on two cores of a loaded machine, so a slower machine could pass
+  the limit. The simulation counterpart of the completion bound sees a fair window in
+  only 0 to 6 slots a seed.
+- CI may not fit a two-core machine with margin. On two cores of a shared machine (load
+  average about 16) lint took 350 s, elab 696 s, model-test 157 s (the three in parallel
+  697 s), mutants 444 s, formal-sva 167 s and formal 207 s, and the test and coverage step
+  was stopped after its first build: the coverage build of the top-level bench alone took
+  1,164 s, against about 140 s without coverage, because coverage triples the generated
+  C++ of the engine. The two-core total is estimated at about two hours on such a loaded
+  machine. Building the build-option and figures benches without coverage would save
+  about a quarter of it, but needs one full coverage run to show that nothing is lost.
+- The ports cannot show whether a decode started after a live write of MSTOP_TABLE or
+  MARGIN_THRESH, so the top-level cases check the old value only for decodes that
+  provably began before the write, and accept either value for the rest. The interface
+  specification does not pin how a decode's start relates to its cycles field; the
+  testbench allows the engine ten cycles after that point to sample its settings.
