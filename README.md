@@ -139,6 +139,9 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 | Strobe to first job offer, 64 entries x 4 sizes | 320 | 303 | `make test`, `unit/sched` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
 | Code descriptor miss | about 140 | 45 to 138 | `make test`, `unit/code` |
+| Worst setup slack at WC before placement, full default build, 3.0 ns clock | at least 0 | +1,043.6 ps, no failing end point; 1,537,587 cells, 210,292 um2 | `make synth` |
+| Layout of `hnd_csr`: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +1,135.8 and +1,796.8 ps, +55.4 and -3.1 ps (misses hold at BC) | `make pnr`, build `csr` |
+| Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Line and branch coverage of the shipped RTL | 90% each | 99.7% of lines, 98.8% of branches, 52 of 52 cover points hit | `make coverage` |
 | Mutants killed | 30, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
