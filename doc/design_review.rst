@@ -163,7 +163,7 @@ Architecture review
        size, the scheduler at a reduced table depth and job count and the
        engine at a reduced N_MAX, each set in one place, while the full build
        is synthesized and timed.
-     - ``make synth`` and ``make pnr``. ``make pnr`` has routed ``hnd_csr``
+     - ``make synth`` and ``make pnr``. ``make pnr`` has routed the CSR unit
        with no DRC violation and -3.1 ps of hold slack at BC. The other units have not been laid out, and the
        engine at N_MAX = 128 synthesizes to 420,181 cells, far past what the
        flow routes. Not yet covered.
