@@ -748,21 +748,51 @@ Layout plan
 
 The full default build, some 100,000 flops, is far past the 40,000 cells that
 the layout flow takes as one block, so we split the work. ``make synth``
-synthesizes and times the full default build. ``make pnr`` lays out each unit of
-the slot path alone at full size (``hnd_ingest`` with its six macros,
-``hnd_sched``, ``hnd_code``, ``hnd_ratercv``, ``hnd_result`` and ``hnd_csr``) and
-one list engine (``hnd_scl`` with its sorter, path memory and CRC unit) with
-N_MAX = 128 and every other parameter as shipped. At 128 the LLR memory shrinks
-to 8 x 127 x 8 bits (N_MAX = 64 leaves the channel buffer's word index without a
-bit, so 128 is the smallest size that builds). The reduced size is set by the
-define ``HND_NMAX``, which overrides the package constant and nothing else. The
-reduced engine decodes only codes up to N_MAX, so it is a layout vehicle and not
-a shipped build.
+synthesizes and times the full default build. ``make pnr`` lays out the units
+one by one, smallest first, each alone with its ports as the block boundary.
+``hnd_csr``, ``hnd_result``, ``hnd_ratercv``, ``hnd_code`` and ``hnd_ingest``
+(with its six macros) are laid out at full size. Two units are laid out at a
+reduced size, set by a define that only their layout build passes and that
+overrides one package constant and nothing else:
 
-Note that ``hnd_sched`` alone comes to 75,795 cells after synthesis and
-``hnd_code`` to 31,904 (``make pnr``, at the floorplan). The scheduler is past the
-40,000 cells the flow takes as one block and has no size knob like ``HND_NMAX``,
-so its layout does not complete here.
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Define
+     - Shipped
+     - Layout
+   * - ``hnd_sched``
+     - ``HND_TABLE_DEPTH``, ``HND_NUM_JOBS``
+     - 64 entries, 64 jobs
+     - 16 entries, 16 jobs
+   * - ``hnd_scl``
+     - ``HND_NMAX``
+     - N_MAX = 512
+     - N_MAX = 128
+
+The scheduler comes to 75,795 cells at full size (``make pnr``, at the
+floorplan). Its reorder buffer holds a job link and four flags per entry and
+size, and its job table compares every job key at each link, so both grow
+linearly with their depths. At 16 and 16 it synthesizes to 24,146 cells with
+3,616 flops (synthesis step of ``make pnr-sched``). Every structure is still
+there (the walk, the merge of entries that name the same CCE set, the priority
+buckets, the drop path and the reorder buffer), and the in-flight limit of 16 is
+unchanged. The engine is laid out with its sorter, path memory and CRC unit and
+every other parameter as shipped. At 128 the LLR memory shrinks to 8 x 127 x 8
+bits, while the fast-node units, sized by the 32-leaf limit, stay as shipped
+(N_MAX = 64 leaves the channel buffer's word index without a bit, so 128 is the
+smallest size that builds). Both reduced builds are layout vehicles and not
+shipped builds, because the reduced engine decodes only codes up to N_MAX and
+the reduced scheduler takes only 16 entries a slot.
+
+Note that the engine build does not fit the flow here even at N_MAX = 128. Its
+netlist has 420,181 cells (``make synth SYNTH_BUILDS=engine``), and the node
+datapath alone takes 193,542 of them. The node is sized by the 32-leaf limit and
+not by N_MAX, so no smaller N_MAX brings the engine near the 30,000 cells that
+route in about an hour on this flow. Its layout needs the engine's units laid
+out one by one or a layout size for the fast-node limit, and neither is in
+place.
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
@@ -771,18 +801,92 @@ negative setup or hold slack. ``scripts/pnr_report.py`` prints these figures wit
 the cell count, area, utilization and flow run time, one line each, and fails on
 a missing report or a line it cannot read.
 
-The timing repair of the flow is allowed as many buffers as it needs. Every input
-port has a 20 ps minimum delay against an ideal launch, while the flops see the
-whole clock tree, so a unit with many ports and few flops (``hnd_ingest`` takes a
-96-bit stream into one register) needs hold buffers on most of its inputs.
+The timing repair of the flow is allowed as many buffers as it needs. Every
+input port has a 20 ps minimum delay against an ideal launch, while the flops
+see the whole clock tree, so a unit with many ports and few flops
+(``hnd_ingest`` takes a 96-bit stream into one register) needs hold buffers on
+most of its inputs. Hold is repaired to a 20 ps margin rather than to zero,
+because the last repair runs after global routing and the routed clock nets
+still add a few picoseconds of skew. Each build starts from an empty folder
+under ``build/pnr``, so a rerun never reports the results of an earlier
+configuration.
 
-``make gate`` runs the synthesized top with the PDK's cell models and a model of
-the fakeram macro. Started from unknown state in Icarus, the netlist of the
-one-engine top with N_MAX = 128 must hold the six control outputs at 0 in reset
-and take the values that the interface specification gives after it (the reset logic does
-not depend on N_MAX). The top-level testbench then runs one case in Verilator
-against the netlist of the full default build, because the cases are written for
-that build.
+The table gives the layouts run so far (``make pnr``). The ``hnd_csr`` run was
+made before the hold margin was set, and its one failure is the hold slack at
+BC, on register-to-register paths of the table bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area (um^2)
+     - Utilization
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Router DRC
+     - Routed
+     - Run time
+   * - ``hnd_csr``
+     - 35,353
+     - 4,146
+     - 49.7%
+     - +1,135.8 / +1,796.8
+     - +55.4 / -3.1
+     - 0
+     - all 33,903 nets
+     - 80.5 min
+
+``make gate`` runs the synthesized top with the PDK's cell models and our own
+model of the fakeram macro (one port, no write mask, read data one cycle after
+the address). Every run uses the netlist of the one-engine top with
+N_MAX = 128, which the flow synthesizes into ``build/gate/reduced``. The reset
+logic does not depend on N_MAX, and AL1 codes (N = 128) decode exactly as in the
+default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Target
+     - Simulator
+     - Check
+   * - ``make gate-reset``
+     - Icarus
+     - Clock, reset and every flop start unknown. The six control outputs
+       (``s_axis_tready_o``, ``apb_pready_o``, ``m_axi_awvalid_o``,
+       ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``irq_o``) must be 0 in reset and in
+       the first cycle after it, then hold the idle values of the interface
+       specification (TREADY and PREADY 1, the rest 0) for 64 cycles.
+   * - ``make gate-regs``
+     - Icarus
+     - Reset values of ID, BUILD (0x731 in this build), CTRL, TABLE_COUNT, STATUS,
+       IRQ_ENABLE, SLOT_COUNT and DESC_BASE_LO, then nine registers written and
+       read back. Every access must complete without wait states or PSLVERR, and
+       the AXI4 and interrupt outputs must stay idle.
+   * - ``make gate-top``
+     - Verilator
+     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` from
+       random initial state: reset values, register read-back and one slot of
+       two AL1 decodes (one DCI, one noise candidate) against the reference model.
+
+A target fails on a missing netlist, cell model or case file, a simulator error,
+a run past ``GATE_TIMEOUT`` seconds, or a failed check. Another netlist can be
+given through ``GATE_NETLIST`` (Icarus) or ``GATE_TOP_NETLIST`` (Verilator). For
+the full default build from ``make synth``, the defines and parameters of the
+reduced build must be cleared and a case of the default build named, for
+example::
+
+  make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
+    GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
+
+The reduced netlist has 546,728 cells (48,551 flops and six macros) and
+87,588 um2 of cell area. Its synthesis took 41 minutes with a peak of 4.6 GB.
+Each Icarus bench takes about two minutes and 5.8 GB, mostly to compile the
+netlist. Verilator 5.052 had not finished elaborating the netlist for
+``make gate-top`` after 17 minutes at 5.6 GB, so that run has no result yet.
+Both Icarus benches passed on the netlist of an earlier revision of the engine
+RTL, and the netlist of the current RTL has not been synthesized or simulated.
 
 Synthesis
 ---------

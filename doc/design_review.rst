@@ -160,10 +160,13 @@ Architecture review
        engine alone is over 40,000 cells.
      - serious (release gate)
      - N_MAX is a package constant. The standalone units are laid out at full
-       size and the engine at a reduced N_MAX set in one place, while the full
-       build is synthesized and timed.
-     - ``make synth`` and ``make pnr``. Not covered yet, because the full-size
-       synthesis has not finished and no layout has closed.
+       size, the scheduler at a reduced table depth and job count and the
+       engine at a reduced N_MAX, each set in one place, while the full build
+       is synthesized and timed.
+     - ``make synth`` and ``make pnr``. ``make pnr`` has routed the CSR unit
+       with no DRC violation and -3.1 ps of hold slack at BC. The other units have not been laid out, and the
+       engine at N_MAX = 128 synthesizes to 420,181 cells, far past what the
+       flow routes. Not yet covered.
    * - R12
      - The soft bits are defined as descrambled per CCE, but NR scrambling
        restarts per candidate, and with interleaved or multi-symbol CORESETs a
