@@ -255,6 +255,10 @@ Every item is a failing test, a missed target or work not yet done.
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
   failures.
+- `rtl/hnd_scl_ctrl.sv` has 638 lines of logic, past the house limit of about 600 for one
+  module a file. Most of it is one next-state block of the engine's walk, and every
+  self-contained part that could move out needs about as many port lines as it saves, so
+  a split means dividing the state machine (for example the fast-node states).
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
   `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
   fills it.
