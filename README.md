@@ -142,8 +142,10 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 | Worst setup slack at WC before placement, full default build, 3.0 ns clock | at least 0 | +1,043.6 ps, no failing end point; 1,537,587 cells, 210,292 um2 | `make synth` |
 | Layout of `hnd_csr`: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +1,135.8 and +1,796.8 ps, +55.4 and -3.1 ps (misses hold at BC) | `make pnr`, build `csr` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
-| Line and branch coverage of the shipped RTL | 90% each | 99.7% of lines, 98.8% of branches, 52 of 52 cover points hit | `make coverage` |
+| Register reset values and read-back over APB, reduced netlist | nine registers | nine registers, no wait state, no error | `make gate-regs` |
+| Line and branch coverage of the shipped RTL | 90% each | 99.9% of lines, 99.8% of branches, 52 of 52 cover points hit | `make coverage` |
 | Mutants killed | 30, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
+| `.ci/run` on a clean clone, eight cores shared with a layout and a synthesis run | about 60 minutes on two cores | 2,776 s on eight cores: lint 67 s, elab 319 s, model-test 33 s, test and coverage 2,064 s (103 passed, 2 known failures), mutants 193 s, formal-sva 114 s, formal 86 s; two cores not measured in full | `.ci/run` (`make ci`) |
 
 Accuracy is measured at the Es/N0 where the floating-point CA-SCL decoder (L = 8) gives
 1% block errors. `dv/tests/cases/operating_points.txt` holds those points, found by search
@@ -216,13 +218,14 @@ DRC violation (35,353 cells, 4,146 um2, 49.7% utilization), setup +1,135.8 ps at
 comes from clock skew added by routing after the last hold repair, so the flow now
 repairs hold to a 20 ps margin.
 
-The gate-level runs (`make gate-reset`, `make gate-regs`) passed on the reduced netlist
-(one engine, `HND_NMAX` = 128) in Icarus with the ASAP7 cell models, started from X: every
-control output (`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`, `m_axi_wvalid_o`,
-`m_axi_bready_o`, `irq_o`) is known after reset, and nine registers read back their reset
-values and written values over APB with no wait state and no error. Each run takes about
-two minutes and 6 GB. A netlist with a missing reset flop and one with `irq_o` forced to X
-both failed `gate-reset`.
+The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
+(one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
+result writer was split into two files, in Icarus with the ASAP7 cell models, started
+from X: every control output (`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`,
+`m_axi_wvalid_o`, `m_axi_bready_o`, `irq_o`) is known after reset, and nine registers read
+back their reset values and written values over APB with no wait state and no error.
+Synthesis and both runs took 51 minutes with a peak of 5.9 GB. A netlist with a missing
+reset flop and one with `irq_o` forced to X both failed `gate-reset`.
 
 ## Known issues
 
