@@ -253,7 +253,9 @@ Every item is a failing test, a missed target or work not yet done.
   fast-node limit, would be needed.
 - `make gate-top` has no result. Verilator did not finish building the 547,000-cell
   reduced netlist within 17 minutes, and the full netlist is three times larger. The
-  gate-level runs that pass check reset and register access, not a decode.
+  gate-level runs that pass check reset and register access, not a decode, and
+  `gate-regs` has not yet been shown to fail on a planted fault (its probe run was ended
+  for lack of memory).
 - The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 95,362 cycles
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
