@@ -292,11 +292,10 @@ class Campaign:
             for row in rows:
                 self.start_alone(row)
             return
-        lines = runner.read_list(bench / "runs")[:2] or ["default"]
-        group = {"pending": len(lines) * (len(rows) + 1), "outcomes": collections.defaultdict(list)}
+        runs = runner.bench_runs(bench, 2)
+        group = {"pending": len(runs) * (len(rows) + 1), "outcomes": collections.defaultdict(list)}
         for key, number in [("control", 0)] + [(row["id"], int(row["id"][1:])) for row in rows]:
-            for line in lines:
-                label, *plusargs = line.split()
+            for label, plusargs in runs:
                 self.submit(runner.run_one, bench, out, label, plusargs + [f"+hnd_mutant={number}"], 600,
                             f"{key}_{label}",
                             then=lambda result, key=key: self.shared_ran(result, key, rows, group))
@@ -336,12 +335,11 @@ class Campaign:
         if not ok:
             self.verdicts[row["id"]] = "build-error"
             return
-        lines = runner.read_list(bench / "runs")[:2] or ["default"]
+        runs = runner.bench_runs(bench, 2)
         outcomes = []
-        for line in lines:
-            label, *plusargs = line.split()
+        for label, plusargs in runs:
             self.submit(runner.run_one, bench, out, label, plusargs, 600,
-                        then=lambda result: self.alone_ran(result, row, outcomes, len(lines)))
+                        then=lambda result: self.alone_ran(result, row, outcomes, len(runs)))
 
     def alone_ran(self, result, row, outcomes, total):
         outcomes.append(outcome(result))

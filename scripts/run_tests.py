@@ -119,6 +119,14 @@ def run_one(bench, out, label, plusargs, timeout, name=None):
     return ok, log
 
 
+def bench_runs(bench, first=0):
+    """Label and plusargs of each run a bench lists, only the first ones when first is set."""
+    lines = read_list(bench / "runs") or ["default"]
+    if first:
+        lines = lines[:first]
+    return [(line.split()[0], line.split()[1:]) for line in lines]
+
+
 def source_count(files):
     count = 0
     for line in read_list(files):
@@ -158,11 +166,7 @@ def schedule(benches, build_root, args):
                 if not ok:
                     results.append((name + ":build", False, log))
                     continue
-                lines = read_list(item / "runs") or ["default"]
-                if args.first:
-                    lines = lines[:args.first]
-                for line in lines:
-                    label, *plusargs = line.split()
+                for label, plusargs in bench_runs(item, args.first):
                     run = pool.submit(run_one, item, out, label, plusargs + args.plusargs, args.timeout)
                     futures[run] = ("run", f"{name}:{label}")
     return results
