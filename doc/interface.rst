@@ -635,6 +635,92 @@ every job carries its carrier's RNTIs from then on. A later commit therefore
 never changes what a job or a result of an older slot uses, and records written
 for entries that were never walked do not read the bank at all.
 
+Live registers
+~~~~~~~~~~~~~~
+
+CTRL.ET_ENABLE, MSTOP_TABLE and MARGIN_THRESH act on decodes and results that are
+already under way, so the cycle in which each one is read is fixed here. Let t
+be the access cycle of a write, the cycle in which PSEL, PENABLE and PREADY are
+all high. The register holds the new value from cycle t + 1, and the engines and
+the result writer read it straight from the register with no copy in between.
+
+An engine reads ET_ENABLE and all sixteen metric-stop entries once per decode,
+in the cycle in which it takes the job, and keeps them to the end of the
+decode. We call the cycle after that F. It is the first cycle that the
+descriptor's cycles field counts. The result writer compares a match with
+MARGIN_THRESH once, in the cycle m in which it takes the match from the engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 30 38
+
+   * - Register
+     - Read in cycle
+     - The new value applies if
+   * - CTRL.ET_ENABLE, MSTOP_TABLE[i]
+     - F - 1, once per decode
+     - t <= F - 2
+   * - MARGIN_THRESH
+     - m, once per match
+     - t <= m - 1
+
+F and m are not seen at the ports, but the following bounds place them. In the
+table, T is the strobe cycle that started the turn of the job's slot, C is the
+cycles field of a descriptor of the job, t_first is the earlier of the AW
+handshake and the first W handshake of that descriptor, and t_beat3 is the W
+handshake of its beat 3. t_rec is the AW handshake or the W handshake of the
+status record of an entry that names the job, where the job is not dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bound
+     - Holds for
+   * - F >= T + 5
+     - Every decode of the slot.
+   * - m >= F + C + 1
+     - Every match of the decode.
+   * - m <= t_first - 2 and m <= t_beat3 - 5
+     - The match that the descriptor reports.
+   * - F <= t_rec - 9 and m <= t_rec - 9
+     - The decode of the job and every match of it, whether the match passed
+       the threshold or not.
+
+F >= T + 5 holds because the walk of a slot starts only after its swap. The
+walk, code construction and rate recovery add many more cycles, so it is a safe
+limit rather than a tight one. The limits m <= t_first - 2 and m <= t_beat3 - 5
+are met exactly when the writer has nothing queued ahead and the bus does not
+stall. There is no bound in the other direction, because an engine holds its
+result until the writer takes it, and the writer waits for the records queued
+ahead, for AWREADY and WREADY, and for write responses while four bursts are
+outstanding.
+
+Put together, a write with access cycle t reaches a decode or a match of a slot
+as follows. Between the two limits of each row either value is correct, and the
+et_enabled field of a descriptor tells which ET_ENABLE value its decode ran
+with.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Register
+     - New value if
+     - Old value if
+   * - ET_ENABLE, MSTOP_TABLE[i]
+     - t <= T + 3
+     - t >= t_first - C - 4 for a descriptor of the job, or t >= t_rec - 10
+   * - MARGIN_THRESH
+     - t <= T + 5
+     - t >= t_first - 2 for the match's descriptor, or t >= t_rec - 9
+
+For example, take a descriptor with cycles 1500 whose AW handshake is in cycle
+10,000 and whose beat 0 is accepted in cycle 10,001, so t_first is 10,000. Its
+engine took the job in cycle 8496 or earlier (F <= 8497). An ET_ENABLE write
+with access cycle 8496 or later therefore did not reach the decode, and a
+MARGIN_THRESH write with access cycle 9998 or later did not reach the match.
+
 Slot turn
 ---------
 
@@ -979,8 +1065,11 @@ words 4, 5 and 8 to 11 are 0.
    * - [15:0]
      - 12, [15:0]
      - cycles
-     - Engine cycles spent on the job, from its first decode cycle to its first
-       result beat, saturating at 65,535.
+     - Engine cycles spent on the job, saturating at 65,535. The count starts
+       in cycle F, the cycle after the engine takes the job, and stops before
+       the engine loads its result, so an unsaturated count C puts the first
+       result beat on offer to the writer in cycle F + C + 1 (see Live
+       registers).
    * - [18:16]
      - 12, [18:16]
      - path
@@ -992,9 +1081,11 @@ words 4, 5 and 8 to 11 are 0.
    * - [20]
      - 12, [20]
      - et_enabled
-     - The CTRL.ET_ENABLE value the decode ran with, sampled when the engine
-       started it. It is recorded in every build, so with early_build = 0 it
-       shows the control bit although no early termination ran.
+     - The CTRL.ET_ENABLE value the decode ran with, as it stood in cycle
+       F - 1, the cycle in which the engine took the job. The metric-stop
+       table is read in the same cycle. The bit is recorded in every build,
+       so with early_build = 0 it shows the control bit although no early
+       termination ran.
    * - [127:21]
      - 12 [31:21] to 15
      - reserved
@@ -1215,9 +1306,13 @@ Requests that meet
      - A record in flight can use the old or the new values. Software changes
        them only while ENABLE is clear and no slot is pending.
    * - ET_ENABLE or MSTOP_TABLE written during a decode
-     - A decode uses the values seen at its start.
+     - A decode uses the values of cycle F - 1, the cycle in which its engine
+       takes the job, so a write with access cycle t reaches the decodes with
+       F >= t + 2 and no other (see Live registers).
    * - MARGIN_THRESH written while results are pending
-     - A match uses the value seen when the writer takes it.
+     - A match uses the value of the cycle m in which the writer takes it from
+       the engine, so a write with access cycle t reaches the matches with
+       m >= t + 1 and no other (see Live registers).
    * - ENABLE cleared while a slot decodes
      - The slot completes normally, and later strobes are ignored.
 
