@@ -666,10 +666,11 @@ MARGIN_THRESH once, in the cycle m in which it takes the match from the engine.
 
 F and m are not seen at the ports, but the following bounds place them. In the
 table, T is the strobe cycle that started the turn of the job's slot, C is the
-cycles field of a descriptor of the job, t_first is the earlier of the AW
-handshake and the first W handshake of that descriptor, and t_beat3 is the W
-handshake of its beat 3. t_rec is the AW handshake or the W handshake of the
-status record of an entry that names the job, where the job is not dropped.
+cycles field of a descriptor of the job, t_first is the cycle of the AW
+handshake or of the first W handshake of that descriptor (the bounds hold for
+either), and t_beat3 is the W handshake of its beat 3. t_rec is the AW handshake
+or the W handshake of the status record of an entry that names the job, where
+the job is not dropped.
 
 .. list-table::
    :header-rows: 1
@@ -710,16 +711,18 @@ with.
      - Old value if
    * - ET_ENABLE, MSTOP_TABLE[i]
      - t <= T + 3
-     - t >= t_first - C - 4 for a descriptor of the job, or t >= t_rec - 10
+     - t >= t_first - C - 4 or t >= t_beat3 - C - 7 for a descriptor of the
+       job, or t >= t_rec - 10
    * - MARGIN_THRESH
      - t <= T + 5
-     - t >= t_first - 2 for the match's descriptor, or t >= t_rec - 9
+     - t >= t_first - 2 or t >= t_beat3 - 5 for the match's descriptor, or
+       t >= t_rec - 9
 
 For example, take a descriptor with cycles 1500 whose AW handshake is in cycle
-10,000 and whose beat 0 is accepted in cycle 10,001, so t_first is 10,000. Its
-engine took the job in cycle 8496 or earlier (F <= 8497). An ET_ENABLE write
-with access cycle 8496 or later therefore did not reach the decode, and a
-MARGIN_THRESH write with access cycle 9998 or later did not reach the match.
+10,000. Its engine took the job in cycle 8496 or earlier (F <= 8497). An
+ET_ENABLE write with access cycle 8496 or later therefore did not reach the
+decode, and a MARGIN_THRESH write with access cycle 9998 or later did not reach
+the match.
 
 Slot turn
 ---------
