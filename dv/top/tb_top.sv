@@ -53,6 +53,14 @@ module tb_top
     settling <= in_reset;
   end
 
+  // Cycle of each port event, read at the clock edge that samples it. The counter moves
+  // with a nonblocking update, so every process at that edge reads the same number.
+  longint port_cycle = 0;
+
+  always @(posedge clk) begin
+    port_cycle <= port_cycle + 1;
+  end
+
   initial begin
     cycle = 0;
     watchdog_limit = DefaultWatchdog;
@@ -216,11 +224,13 @@ module tb_top
   typedef struct {
     logic [AxiAddrW-1:0] addr;
     int                  len;
+    longint              accepted;
   } aw_t;
 
   typedef struct {
     logic [AxiDataW-1:0] data;
     logic                last;
+    longint              accepted;
   } w_t;
 
   typedef struct {
@@ -230,6 +240,8 @@ module tb_top
 
   logic   [AxiDataW-1:0] mem                  [longint];
   longint                mem_cycle            [longint];
+  longint                mem_aw_cycle         [longint];
+  longint                mem_w_cycle          [longint];
   aw_t                   aw_queue             [$];
   w_t                    w_queue              [$];
   b_t                    b_queue              [$];
@@ -268,14 +280,14 @@ module tb_top
 
       // handshakes of this edge
       if (m_axi_awvalid && m_axi_awready) begin
-        aw_queue.push_back('{addr: m_axi_awaddr, len: int'(m_axi_awlen)});
+        aw_queue.push_back('{addr: m_axi_awaddr, len: int'(m_axi_awlen), accepted: port_cycle});
         outstanding++;
         if (outstanding > AxiMaxOutstanding) begin
           $fatal(1, "%0d bursts outstanding, at most %0d allowed", outstanding, AxiMaxOutstanding);
         end
       end
       if (m_axi_wvalid && m_axi_wready) begin
-        w_queue.push_back('{data: m_axi_wdata, last: m_axi_wlast});
+        w_queue.push_back('{data: m_axi_wdata, last: m_axi_wlast, accepted: port_cycle});
         w_open = m_axi_wlast ? 0 : w_open + 1;
       end
       if (m_axi_bvalid && m_axi_bready) begin
@@ -298,6 +310,8 @@ module tb_top
           word = longint'(burst.addr >> 4) + b;
           mem[word] = beat.data;
           mem_cycle[word] = cycle;
+          mem_aw_cycle[word] = burst.accepted;
+          mem_w_cycle[word] = beat.accepted;
         end
         resp.due  = cycle + longint'($urandom_range(b_delay));
         resp.resp = 2'b00;
@@ -433,13 +447,13 @@ module tb_top
     logic [ApbAddrW-1:0] addr;
     logic [31:0]         wdata;
     bit                  with_strobe;
+    bit                  timed;
     bit                  expect_err;
     bit                  check_err;
     string               name;
   } apb_req_t;
 
-  apb_req_t        apb_queue          [$];
-  longint          switch_write_cycle;
+  apb_req_t        apb_queue   [$];
   apb_req_t        apb_current;
   int              apb_state;
   int              apb_wait;
@@ -474,10 +488,6 @@ module tb_top
         if (apb_current.with_strobe) begin
           slot_strobe <= 1'b0;
         end
-        if (apb_current.write && (apb_current.name == "CTRL" || apb_current.name == "MARGIN_THRESH" ||
-                                  apb_current.name == "MSTOP_TABLE")) begin
-          switch_write_cycle = cycle;
-        end
         apb_done++;
         apb_state = 0;
         apb_wait  = apb_gap > 0 ? int'($urandom_range(apb_gap)) : 0;
@@ -491,7 +501,7 @@ module tb_top
         apb_state = 2;
       end
       if (apb_state == 0) begin
-        if (apb_queue.size() != 0 && (apb_wait == 0 || apb_queue[0].with_strobe)) begin
+        if (apb_queue.size() != 0 && (apb_wait == 0 || apb_queue[0].with_strobe || apb_queue[0].timed)) begin
           apb_current = apb_queue.pop_front();
           apb_psel    <= 1'b1;
           apb_penable <= 1'b0;
@@ -521,6 +531,7 @@ module tb_top
     req.addr = addr;
     req.wdata = wdata;
     req.with_strobe = with_strobe;
+    req.timed = 1'b0;
     req.check_err = 1'b0;
     req.expect_err = 1'b0;
     req.name = "";
@@ -533,12 +544,13 @@ module tb_top
 
   // A write that nobody waits for; the driver checks its PSLVERR
   task automatic apb_post(string name, logic [ApbAddrW-1:0] addr, logic [31:0] wdata,
-                          bit expect_err);
+                          bit expect_err, bit timed = 1'b0);
     apb_req_t req;
     req.write = 1'b1;
     req.addr = addr;
     req.wdata = wdata;
     req.with_strobe = 1'b0;
+    req.timed = timed;
     req.check_err = 1'b1;
     req.expect_err = expect_err;
     req.name = name;
@@ -631,6 +643,45 @@ module tb_top
   end
 
   // ------------------------------------------------------------------
+  // Strobes and live-register writes at the ports
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    string name;
+    longint access;
+  } live_write_t;
+
+  logic        [ApbAddrW-1:0] ctrl_offset;
+  logic        [ApbAddrW-1:0] margin_offset;
+  logic        [ApbAddrW-1:0] mstop_first;
+  logic        [ApbAddrW-1:0] mstop_last;
+  live_write_t                live_writes   [$];
+  longint                     strobe_cycles [$];
+
+  initial begin
+    ctrl_offset   = offset_of("CTRL", 0, 0);
+    margin_offset = offset_of("MARGIN_THRESH", 0, 0);
+    mstop_first   = offset_of("MSTOP_TABLE", 0, 0);
+    mstop_last    = offset_of("MSTOP_TABLE", MstopRegs - 1, 0);
+  end
+
+  // Both lists are emptied at the end of each check
+  always @(posedge clk) begin
+    logic [ApbAddrW-1:0] word;
+    word = {apb_paddr[ApbAddrW-1:2], 2'b00};
+    if (slot_strobe && !in_reset) strobe_cycles.push_back(port_cycle);
+    if (apb_psel && apb_penable && apb_pready && apb_pwrite && !in_reset) begin
+      if (word == ctrl_offset) begin
+        live_writes.push_back('{name: "CTRL", access : port_cycle});
+      end else if (word == margin_offset) begin
+        live_writes.push_back('{name: "MARGIN_THRESH", access : port_cycle});
+      end else if (word >= mstop_first && word <= mstop_last) begin
+        live_writes.push_back('{name: "MSTOP_TABLE", access : port_cycle});
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
   // Scoreboard
   // ------------------------------------------------------------------
 
@@ -654,24 +705,201 @@ module tb_top
   // Descriptors written by cut slots beyond the model's count
   int desc_shift = 0;
 
-  // A ring word that was in memory before the last live-register write took effect
-  function automatic bit landed_before(logic [AxiAddrW-1:0] addr);
+  // Handshake cycles of a ring word
+  function automatic longint first_handshake(logic [AxiAddrW-1:0] addr);
     longint word = longint'(addr >> 4);
-    return mem_cycle.exists(word) && mem_cycle[word] + 2 <= switch_write_cycle;
+    if (!mem_aw_cycle.exists(word)) begin
+      $fatal(1, "ring word at %h has no handshake cycles", addr);
+    end
+    return earliest(mem_aw_cycle[word], mem_w_cycle[word]);
   endfunction
 
-  // The decode of a descriptor began before the last live-register write. Its first result
-  // beat came at least three cycles before beat 3 landed, and the cycles field goes back from
-  // there to the first decode cycle. We allow the engine ten more cycles to sample its
-  // settings after that, since the specification only says it samples them at the start.
-  localparam int StartSlack = 8;
-
-  function automatic bit started_before(logic [AxiAddrW-1:0] beat3_addr, int cycles);
-    longint word = longint'(beat3_addr >> 4);
-    return mem_cycle.exists(
-        word
-    ) && mem_cycle[word] - longint'(cycles) + longint'(StartSlack) <= switch_write_cycle;
+  function automatic longint data_handshake(logic [AxiAddrW-1:0] addr);
+    longint word = longint'(addr >> 4);
+    if (!mem_w_cycle.exists(word)) begin
+      $fatal(1, "ring word at %h has no handshake cycles", addr);
+    end
+    return mem_w_cycle[word];
   endfunction
+
+  function automatic bit desc_matches(logic [127:0] beat[4], desc_exp_t exp);
+    return (beat[0] & Beat0Mask) === (exp.beat[0] & Beat0Mask) && beat[1] === exp.beat[1] &&
+        beat[2] === exp.beat[2] && (beat[3] & Beat3Mask) === (exp.beat[3] & Beat3Mask);
+  endfunction
+
+  // A descriptor of a slot that met a live-register write names its job. For each setting we
+  // note whether it is the next descriptor that the job writes under that setting, and we
+  // narrow the write cycles from which the old value is due.
+  function automatic bit switch_desc(slot_exp_t slot, logic [AxiAddrW-1:0] addr,
+                                     logic [127:0] beat[4]);
+    job_exp_t job = null;
+    longint   cycles = longint'(beat[3][15:0]);
+    longint   first = first_handshake(addr);
+    longint   last = data_handshake(addr + AxiAddrW'(48));
+    bit       hit                                         [2] = '{1'b0, 1'b0};
+    foreach (slot.descs[d]) begin
+      if (slot.descs[d].written && desc_matches(beat, slot.descs[d])) begin
+        job = slot.find_job(slot.descs[d].job);
+        break;
+      end
+    end
+    if (job == null) return 1'b0;
+    foreach (slot.descs[d]) begin
+      desc_exp_t exp = slot.descs[d];
+      if (exp.job == job.id && exp.written && exp.order == job.next_desc && desc_matches(
+              beat, exp
+          )) begin
+        hit[exp.setting] = 1'b1;
+      end
+    end
+    for (int s = 0; s < 2; s++) job.fits[s] &= hit[s];
+    if (job.state == JobDropped) begin
+      $fatal(1, "slot %0d job %0d: descriptor of a dropped job", slot.number, job.id);
+    end
+    job.state = JobCompleted;
+    job.next_desc++;
+    job.et_seen |= 1 << beat[3][20];
+    job.decode_bound = earliest(job.decode_bound, earliest(first - cycles - 4, last - cycles - 7));
+    job.match_bound  = earliest(job.match_bound, earliest(first - 2, last - 5));
+    slot.bind_job(job, int'(beat[0][117:112]));
+    if (int'(cycles) > max_decode_cycles) max_decode_cycles = int'(cycles);
+    if (cycles == 0) begin
+      $fatal(1, "slot %0d job %0d: descriptor with zero decode cycles", slot.number, job.id);
+    end
+    return 1'b1;
+  endfunction
+
+  // The turn and the write that a slot met, placed at the ports
+  task automatic place_write(slot_exp_t slot, check_t chk, output longint turn,
+                             output longint write);
+    int walked = 0;
+    int writes = 0;
+    foreach (chk.slots[s]) walked += int'(chk.slots[s].mode != "L");
+    if (walked != 1 || strobe_cycles.size() != 1) begin
+      $fatal(1, "slot %0d met a %s write, but %0d slots and %0d strobe cycles share its check",
+             slot.number, slot.switch_reg, walked, strobe_cycles.size());
+    end
+    turn = strobe_cycles[0];
+    foreach (live_writes[w]) begin
+      if (live_writes[w].name == slot.switch_reg && live_writes[w].access >= turn) begin
+        write = live_writes[w].access;
+        writes++;
+      end
+    end
+    if (writes != 1) begin
+      $fatal(1, "slot %0d: %0d writes of %s since its turn, expected one", slot.number, writes,
+             slot.switch_reg);
+    end
+  endtask
+
+  // Classes of the live-register rule over the whole run, with the jobs whose old and new
+  // results differ
+  int live_jobs                [LiveClasses] = '{default: 0};
+  int live_descs               [LiveClasses] = '{default: 0};
+  int live_recs                [LiveClasses] = '{default: 0};
+  int live_telling             [LiveClasses] = '{default: 0};
+  int live_mixed_recs = 0;
+  bit live_declared            [LiveClasses] = '{default: 1'b0};
+  bit live_declared_any = 1'b0;
+
+  // Every job of a slot that met a write gets the class that the interface specification's
+  // table gives it, and what it wrote must fit the setting that the class demands
+  task automatic judge_live(slot_exp_t slot, check_t chk);
+    longint turn;
+    longint write;
+    bit     margin = slot.switch_reg == "MARGIN_THRESH";
+    int     old_label = slot.et_old;
+    int     new_label = slot.switch_reg == "CTRL" ? 1 - slot.et_old : 1;
+    int     jobs                                                        [LiveClasses] = '{0, 0, 0};
+    int     descs                                                       [LiveClasses] = '{0, 0, 0};
+    int     recs                                                        [LiveClasses] = '{0, 0, 0};
+    int     telling                                                     [LiveClasses] = '{0, 0, 0};
+    int     mixed = 0;
+
+    place_write(slot, chk, turn, write);
+    foreach (slot.jobs[k]) begin
+      job_exp_t job = slot.jobs[k];
+      longint   bound = margin ? job.match_bound : job.decode_bound;
+      bit       new_due = write <= turn + (margin ? 5 : 3);
+      bit       old_due = write >= bound;
+      if (new_due && old_due) begin
+        $fatal(
+            1,
+            "slot %0d job %0d: %s write in cycle %0d is both before T + %0d (T = %0d) and after the bound %0d from its records",
+            slot.number, job.id, slot.switch_reg, write, margin ? 5 : 3, turn, bound);
+      end
+      job.live = new_due ? LiveNew : old_due ? LiveOld : LiveEither;
+      job.allowed = job.live == LiveNew ? 1 << new_label : job.live == LiveOld ? 1 << old_label : 3;
+      for (int s = 0; s < 2; s++) begin
+        if (!job.fits[s] || job.next_desc != job.written_by[s]) job.allowed &= ~(1 << s);
+      end
+      if (job.allowed == 0) begin
+        $fatal(
+            1,
+            "slot %0d job %0d (%s, write %0d, T %0d, bound %0d): its %0d descriptors fit the old value %0b and the new value %0b",
+            slot.number, job.id, live_name(job.live), write, turn, bound, job.next_desc,
+            job.fits[old_label] && job.next_desc == job.written_by[old_label],
+            job.fits[new_label] && job.next_desc == job.written_by[new_label]);
+      end
+      // the et_enabled field names the ET_ENABLE value of the decode
+      if (slot.switch_reg == "CTRL" && job.live != LiveEither && job.et_seen != 0 &&
+          job.et_seen != 1 << (job.live == LiveNew ? new_label : old_label)) begin
+        $fatal(1, "slot %0d job %0d (%s): et_enabled values %b seen", slot.number, job.id,
+               live_name(job.live), job.et_seen);
+      end
+      job.telling = slot.descs_differ(job);
+    end
+
+    slot.narrow_by_records();
+    foreach (slot.recs[r]) begin
+      rec_exp_t    rec = slot.recs[r];
+      live_class_e value;
+      bit          same = 1'b1;
+      if (!rec.written || rec.jobs.size() == 0) continue;
+      foreach (rec.jobs[k]) begin
+        job_exp_t job = slot.find_job(rec.jobs[k]);
+        if (job.allowed == 0) begin
+          $fatal(1, "slot %0d entry %0d: status record %h does not fit job %0d (%s)", slot.number,
+                 rec.entry, rec.seen, job.id, live_name(job.live));
+        end
+        if (slot.record_differs(rec, k)) job.telling = 1'b1;
+      end
+      value = slot.find_job(rec.jobs[0]).live;
+      foreach (rec.jobs[k]) begin
+        job_exp_t job = slot.find_job(rec.jobs[k]);
+        if (job.live != value) same = 1'b0;
+      end
+      if (same) recs[value]++;
+      else mixed++;
+    end
+
+    foreach (slot.jobs[k]) begin
+      job_exp_t job = slot.jobs[k];
+      if ($test$plusargs("live_detail")) begin
+        $display(
+            "  job %0d: %s, %0d descriptors, old value due from T + %0d, telling %0b, fits %b",
+            job.id, live_name(job.live), job.next_desc,
+            (margin ? job.match_bound : job.decode_bound) - turn, job.telling, job.allowed[1:0]);
+      end
+      jobs[job.live]++;
+      descs[job.live] += job.next_desc;
+      telling[job.live] += int'(job.telling);
+    end
+    for (int c = 0; c < LiveClasses; c++) begin
+      live_jobs[c] += jobs[c];
+      live_descs[c] += descs[c];
+      live_recs[c] += recs[c];
+      live_telling[c] += telling[c];
+    end
+    live_mixed_recs += mixed;
+    $display("slot %0d met a %s write in cycle T + %0d (T = %0d):", slot.number, slot.switch_reg,
+             write - turn, turn);
+    for (int c = LiveClasses - 1; c >= 0; c--) begin
+      $display("  %-12s %2d jobs (%0d telling the values apart), %2d descriptors, %2d records",
+               live_name(live_class_e'(c)), jobs[c], telling[c], descs[c], recs[c]);
+    end
+    if (mixed != 0) $display("  %0d records of jobs in different classes", mixed);
+  endtask
 
   task automatic run_check(check_t chk);
     logic      [31:0] value;
@@ -777,17 +1005,15 @@ module tb_top
       end
       slot  = chk.slots[slot_pos];
       found = 1'b0;
+      if (slot.et_old >= 0) begin
+        found = switch_desc(slot, addr, beat);
+      end
       foreach (slot.descs[d]) begin
         desc_exp_t exp = slot.descs[d];
         job_exp_t  job;
-        if (exp.used || !exp.written) continue;
-        if ((beat[0] & Beat0Mask) !== (exp.beat[0] & Beat0Mask) || beat[1] !== exp.beat[1] ||
-            beat[2] !== exp.beat[2] || (beat[3] & Beat3Mask) !== (exp.beat[3] & Beat3Mask))
-          continue;
+        if (found || exp.used || !exp.written) continue;
+        if (!desc_matches(beat, exp)) continue;
         job = slot.find_job(exp.job);
-        if (exp.setting >= 0 && job.claim >= 0 && job.claim != exp.setting) begin
-          $fatal(1, "slot %0d job %0d: descriptors claim both ET_ENABLE values", number, exp.job);
-        end
         if (job.next_desc != exp.order) begin
           $fatal(1, "slot %0d job %0d: descriptors not in RNTI index order", number, exp.job);
         end
@@ -796,9 +1022,6 @@ module tb_top
         end
         job.state = JobCompleted;
         job.next_desc++;
-        if (exp.setting >= 0) job.claim = exp.setting;
-        if (landed_before(addr + AxiAddrW'(48))) job.landed_before = 1'b1;
-        if (started_before(addr + AxiAddrW'(48), int'(beat[3][15:0]))) job.started_before = 1'b1;
         slot.bind_job(job, int'(beat[0][117:112]));
         exp.used = 1'b1;
         found = 1'b1;
@@ -846,7 +1069,6 @@ module tb_top
             // which jobs lost a descriptor follows from the ring itself
             if (slot.lost_descs != 0) want[28] = slot.record_lost(rec);
             if (seen !== want) continue;
-            if (rec.kinds[a] == "E" && !slot.claims_fit(rec, rec.masks[a])) continue;
             hit = a;
             break;
           end
@@ -872,11 +1094,13 @@ module tb_top
                        slot.number, rec.entry, rec.jobs[k]);
               end
               job.state = state;
+              // the settings behind a record are judged once all of the slot is in
               if (rec.kinds[hit] == "E") begin
-                job.claim = int'(rec.masks[hit][k]);
-                if (landed_before(addr)) job.landed_before = 1'b1;
+                job.decode_bound = earliest(job.decode_bound, first_handshake(addr) - 10);
+                job.match_bound  = earliest(job.match_bound, first_handshake(addr) - 9);
               end
             end
+            rec.seen = seen;
           end
           slot.count_record(seen);
           if (seen[25:24] == OutDropped || seen[29]) drop_seen = 1'b1;
@@ -892,45 +1116,13 @@ module tb_top
     // every completed job wrote all its descriptors, but for those lost at a full ring
     foreach (chk.slots[s]) begin
       int lost_total = 0;
-      int switch_old = 0;
-      int switch_new = 0;
-      int switch_open = 0;
-      int switch_landed = 0;
-      int switch_started = 0;
       slot = chk.slots[s];
+      if (slot.et_old >= 0) judge_live(slot, chk);
       foreach (slot.jobs[k]) begin
         job_exp_t job = slot.jobs[k];
         int       want = job.written_descs;
         int       lost = slot.lost_of(job.id);
-        if (slot.et_old >= 0) begin
-          // a job that met the write ran with one setting, the old one if any of its results
-          // was in memory before the write
-          if (job.claim >= 0) begin
-            want = job.written_by[job.claim];
-          end else if (job.written_by[0] == 0 || job.written_by[1] == 0) begin
-            want = 0;
-          end else begin
-            $fatal(1, "slot %0d job %0d: no descriptor, though it has one under either value",
-                   slot.number, job.id);
-          end
-          if (job.landed_before && job.claim >= 0 && job.claim != slot.et_old) begin
-            $fatal(1, "slot %0d job %0d: in memory before the %s write, but ran with the new value",
-                   slot.number, job.id, slot.switch_reg);
-          end
-          // A match takes MARGIN_THRESH when the writer takes it, which can be after the write
-          // even for a decode that began before it
-          if (slot.switch_reg != "MARGIN_THRESH" && job.started_before && job.claim >= 0 &&
-              job.claim != slot.et_old) begin
-            $fatal(1,
-                   "slot %0d job %0d: decode began before the %s write, but ran with the new value",
-                   slot.number, job.id, slot.switch_reg);
-          end
-          if (job.claim < 0) switch_open++;
-          else if (job.claim == slot.et_old) switch_old++;
-          else switch_new++;
-          switch_landed += int'(job.landed_before);
-          switch_started += int'(job.started_before);
-        end
+        if (slot.et_old >= 0) continue;
         if (job.state != JobDropped && job.next_desc + lost != want &&
             (job.state == JobCompleted || slot.mode == "W")) begin
           $fatal(1, "slot %0d job %0d: %0d of %0d descriptors written, %0d lost", slot.number,
@@ -941,12 +1133,6 @@ module tb_top
       if (lost_total != slot.lost_descs) begin
         $fatal(1, "slot %0d: %0d descriptors missing from the ring, %0d lost at the full ring",
                slot.number, lost_total, slot.lost_descs);
-      end
-      if (slot.et_old >= 0) begin
-        $display("slot %0d met a %s write: %0d jobs on the old value, %0d on the new, %0d either",
-                 slot.number, slot.switch_reg, switch_old, switch_new, switch_open);
-        $display("  %0d jobs began before the write and %0d were in memory before it",
-                 switch_started, switch_landed);
       end
     end
 
@@ -1020,6 +1206,8 @@ module tb_top
     // hand the rings back
     reg_write("DESC_RD_IDX", 0, 0, 32'(desc_wr));
     reg_write("STAT_RD_IDX", 0, 0, 32'(stat_wr));
+    strobe_cycles.delete();
+    live_writes.delete();
     $display("[%0d] check of %0d slot(s) passed: %0d descriptors, %0d status records", cycle,
              chk.slots.size(), descs_seen, int'(stat_wr - stat_first));
     foreach (chk.slots[s]) begin
@@ -1087,6 +1275,8 @@ module tb_top
     repeat (2) @(posedge clk);
     mem.delete();
     mem_cycle.delete();
+    mem_aw_cycle.delete();
+    mem_w_cycle.delete();
     slverr_left = 0;
     injected_total = 0;
     injected_since_clear = 0;
@@ -1179,7 +1369,6 @@ module tb_top
     irq_enable           = '0;
     max_decode_cycles    = 0;
     last_strobe_cycle    = 0;
-    switch_write_cycle   = 0;
 
     trace                = $test$plusargs("trace");
     if (!$value$plusargs("case=%s", path)) begin
@@ -1268,6 +1457,43 @@ module tb_top
         end
         "IDLE": repeat (toks[1].atoi()) @(posedge clk);
         "STROBE": strobe_pulse(toks[1].atoi());
+        "WAT": begin
+          longint target;
+          // past the edge, so the port monitor has seen it
+          #1;
+          if (strobe_cycles.size() == 0) begin
+            $fatal(1, "line %0d: no strobe since the last check to time the write from", line_no);
+          end
+          target = strobe_cycles[$] + longint'(toks[5].atoi());
+          // A write posted between two edges is taken at the next edge, which makes the
+          // following cycle its setup phase
+          if (port_cycle > target - 2) begin
+            $fatal(1, "line %0d: too late for an access in cycle T + %s", line_no, toks[5]);
+          end
+          while (port_cycle < target - 2) begin
+            @(posedge clk);
+            #1;
+          end
+          apb_post(toks[1], offset_of(toks[1], toks[2].atoi(), toks[3].atoi()), toks[4].atohex(),
+                   1'b0, 1'b1);
+          checks++;
+          apb_drain();
+          #1;
+          if (live_writes.size() == 0 || live_writes[$].access != target) begin
+            $fatal(1, "line %0d: write of %s not in cycle T + %s", line_no, toks[1], toks[5]);
+          end
+        end
+        "LIVECLASSES": begin
+          for (int n = 1; n < toks.size(); n++) begin
+            case (toks[n])
+              "new":    live_declared[LiveNew] = 1'b1;
+              "old":    live_declared[LiveOld] = 1'b1;
+              "either": live_declared[LiveEither] = 1'b1;
+              default:  $fatal(1, "line %0d: no class %s", line_no, toks[n]);
+            endcase
+          end
+          live_declared_any = 1'b1;
+        end
         "STROBEW": begin
           logic [31:0] value;
           bit          err;
@@ -1298,6 +1524,25 @@ module tb_top
 
     if (checks == 0) begin
       $fatal(1, "nothing was checked");
+    end
+
+    // A class that the case is meant to exercise must have a descriptor and a job whose
+    // results tell the old and the new value apart
+    if (live_declared_any || live_jobs.sum() != 0) begin
+      $display("live-register classes over the run:");
+      for (int c = LiveClasses - 1; c >= 0; c--) begin
+        $display("  %-12s %3d jobs (%0d telling the values apart), %3d descriptors, %3d records",
+                 live_name(live_class_e'(c)), live_jobs[c], live_telling[c], live_descs[c],
+                 live_recs[c]);
+      end
+      if (live_mixed_recs != 0)
+        $display("  %0d records of jobs in different classes", live_mixed_recs);
+    end
+    for (int c = 0; c < LiveClasses; c++) begin
+      if (live_declared[c] && (live_descs[c] == 0 || live_telling[c] == 0)) begin
+        $fatal(1, "class %s is declared but has %0d descriptors and %0d telling jobs", live_name(
+               live_class_e'(c)), live_descs[c], live_telling[c]);
+      end
     end
     $display("measure: largest decode cycles seen in the case %0d", max_decode_cycles);
     $display("%0d checks in %0d cycles", checks, cycle);

@@ -25,17 +25,45 @@ package tb_top_pkg;
     JobDropped
   } job_state_e;
 
+  // What the live-register rule demands of a decode or match that met a write
+  typedef enum int {
+    LiveEither,
+    LiveOld,
+    LiveNew
+  } live_class_e;
+
+  localparam int LiveClasses = 3;
+  localparam longint NoBound = 64'sh3FFF_FFFF_FFFF_FFFF;
+
+  function automatic string live_name(live_class_e value);
+    case (value)
+      LiveOld: return "old required";
+      LiveNew: return "new required";
+      default: return "either";
+    endcase
+  endfunction
+
+  function automatic longint earliest(longint a, longint b);
+    return a < b ? a : b;
+  endfunction
+
   class job_exp_t;
-    int         id;
-    int         written_descs;
-    job_state_e state             = JobUnknown;
-    int         next_desc         = 0;
-    int         hw                = -1;
-    // Slots that met a live-register write: descriptors per setting and the setting seen
-    int         written_by    [2] = '{0, 0};
-    int         claim             = -1;
-    bit         landed_before     = 1'b0;
-    bit         started_before    = 1'b0;
+    int          id;
+    int          written_descs;
+    job_state_e  state             = JobUnknown;
+    int          next_desc         = 0;
+    int          hw                = -1;
+    // Slots that met a live-register write: expected descriptors per setting, which settings
+    // the descriptors seen so far fit, the et_enabled values seen, and the earliest write
+    // cycles from which the rule demands the old value of the decode and of its match
+    int          written_by    [2] = '{0, 0};
+    bit          fits          [2] = '{1'b1, 1'b1};
+    int          et_seen           = 0;
+    longint      decode_bound      = NoBound;
+    longint      match_bound       = NoBound;
+    live_class_e live              = LiveEither;
+    int          allowed           = 3;
+    bit          telling           = 1'b0;
   endclass
 
   class desc_exp_t;
@@ -49,12 +77,20 @@ package tb_top_pkg;
   endclass
 
   class rec_exp_t;
-    int            entry;
-    bit            written;
-    int            jobs    [$];
-    string         kinds   [$];
-    logic  [ 15:0] masks   [$];
-    logic  [127:0] words   [$];
+    int             entry;
+    bit             written;
+    int             jobs       [$];
+    string          kinds      [$];
+    logic   [ 15:0] masks      [$];
+    logic   [127:0] words      [$];
+    logic   [127:0] seen;
+    longint         written_at;
+
+    function logic [127:0] word_of(logic [15:0] mask);
+      foreach (masks[a]) if (masks[a] == mask) return words[a];
+      $fatal(1, "entry %0d has no alternative for mask %h", entry, mask);
+      return '0;
+    endfunction
   endclass
 
   class slot_exp_t;
@@ -123,13 +159,57 @@ package tb_top_pkg;
       return 1'b0;
     endfunction
 
-    // The ET_ENABLE values of an alternative record fit what the job's descriptors claim
-    function bit claims_fit(rec_exp_t rec, logic [15:0] mask);
-      foreach (rec.jobs[k]) begin
-        job_exp_t job = find_job(rec.jobs[k]);
-        if (job.claim >= 0 && job.claim != int'(mask[k])) return 1'b0;
+    function bit descs_differ(job_exp_t job);
+      if (job.written_by[0] != job.written_by[1]) return 1'b1;
+      foreach (descs[d]) begin
+        if (descs[d].job != job.id || !descs[d].written || descs[d].setting != 0) continue;
+        foreach (descs[e]) begin
+          if (descs[e].job == job.id && descs[e].written && descs[e].setting == 1 &&
+              descs[e].order == descs[d].order && descs[e].beat != descs[d].beat)
+            return 1'b1;
+        end
       end
-      return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The record of rec changes with the setting of its job k
+    function bit record_differs(rec_exp_t rec, int k);
+      foreach (rec.masks[a]) begin
+        if (!rec.masks[a][k] && rec.words[a] != rec.word_of(rec.masks[a] | (16'(1) << k)))
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Narrows each job's allowed settings to those that some allowed record of each of its
+    // entries supports, until nothing changes
+    function void narrow_by_records();
+      bit changed;
+      do begin
+        changed = 1'b0;
+        foreach (recs[r]) begin
+          rec_exp_t rec = recs[r];
+          int       support       [$];
+          if (!rec.written || rec.jobs.size() == 0) continue;
+          foreach (rec.jobs[k]) support.push_back(0);
+          foreach (rec.words[a]) begin
+            bit fits_all = rec.words[a] == rec.seen;
+            foreach (rec.jobs[k]) begin
+              job_exp_t job = find_job(rec.jobs[k]);
+              if (!job.allowed[rec.masks[a][k]]) fits_all = 1'b0;
+            end
+            if (!fits_all) continue;
+            foreach (rec.jobs[k]) support[k] |= 1 << rec.masks[a][k];
+          end
+          foreach (rec.jobs[k]) begin
+            job_exp_t job = find_job(rec.jobs[k]);
+            if ((job.allowed & support[k]) != job.allowed) begin
+              job.allowed &= support[k];
+              changed = 1'b1;
+            end
+          end
+        end
+      end while (changed);
     endfunction
   endclass
 
