@@ -31,6 +31,13 @@ starting with # are comments. The first line says which generator wrote the file
   STROBE <length dec>         Slot strobe held for length cycles.
   STROBEW <reg> <i dec> <j dec> <value>
       Strobe whose cycle is the access cycle of this APB write.
+  WAT <reg> <i dec> <j dec> <value> <offset dec>
+      APB write whose access cycle is offset cycles after the last strobe cycle (3 or
+      more), with PSLVERR expected low.
+  LIVECLASSES <class...>
+      Classes of the live-register rule (new, old, either) that the case must fill. At
+      the end each named class must hold a descriptor and a job whose results differ
+      between the old and the new value.
   AWHOLD <0|1>                Hold AWREADY low from now on, or release it.
   SLVERR <count dec>          The next count write responses are SLVERR.
   RESET <addr> <llrs> [<when> <tail 0|1> <reg> <value>]
@@ -64,15 +71,14 @@ starting with # are comments. The first line says which generator wrote the file
         The lost_desc bit of each record is then compared against the descriptors
         that the ring really lacks.
     ETSWITCH <old 0|1>
-        CTRL.ET_ENABLE was written while the slot decoded. Each job ran with one
-        value, the one its descriptors claim, and a job with a descriptor or record
-        in memory before the write, or whose decode began before it, ran with the
-        old one.
+        CTRL.ET_ENABLE was written once after the strobe of the slot, the only
+        strobe since the previous check. Each job ran with one value. The testbench
+        places the write, the strobe and the job's descriptors and records at the
+        ports and demands the new value, the old one or either, as the live-register
+        rule of the interface specification gives them.
     SWITCH <reg>
-        MARGIN_THRESH or one MSTOP_TABLE register was written while the slot
-        decoded. As for ETSWITCH, with setting 0 for the old value and 1 for the
-        new. The start of a decode does not bind a MARGIN_THRESH setting, because
-        the writer takes a match later.
+        MARGIN_THRESH or one MSTOP_TABLE register was written in the same way. As
+        for ETSWITCH, with setting 0 for the old value and 1 for the new.
     REC <entry dec> <written 0|1> <jobs dec> <job ids dec...> <alts dec>
     ALT <kind C|N|E> <mask> <record>
         One allowed record. Kind C: the jobs whose bit is set in mask were dropped,
@@ -116,7 +122,16 @@ MODE_LETTER = {"walked": "W", CUT: "C", CLOSED: "N", LOST: "L"}
 ET_SWITCH_MSTOP = (0x040,) * MSTOP_STEPS
 ET_SENSITIVE_ESN0 = (2.0, 1.0, 0.0, -1.0)
 ET_SENSITIVE_TRIES = 12
-ET_SWITCH_DELAY = 2000
+# Write cycles after the strobe of a live-register switch: the latest cycle at which every
+# decode must see ET_ENABLE or MSTOP_TABLE, and the same for the matches and MARGIN_THRESH.
+# The mid-slot cycles of each case were picked from a run of the default build so that one
+# write lands exactly on the old-value limit of a decode or match, and in margin_switch a
+# second one two cycles before such a limit.
+SWITCH_EARLY_DECODE = 3
+SWITCH_EARLY_MATCH = 5
+ET_SWITCH_MID = (600, 947)
+MSTOP_SWITCH_MID = (1959, 2000)
+MARGIN_SWITCH_MID = (1958, 2021)
 # Metric stop that only MSTOP_TABLE[7] (steps 14 and 15) arms, so that one register write
 # turns it on or off, and the Es/N0 steps tried for DCIs that only the armed stop ends
 MSTOP_SWITCH_REG = 7
@@ -191,6 +206,14 @@ class Case:
         self.model.strobe(state)
         for _ in range(length - 1):
             self.model.strobe_error()
+
+    def timed_write(self, reg, i, value, offset):
+        """A write in cycle T + offset of the turn that the last strobe started."""
+        self.lines.append(f"WAT {reg} {i} 0 {value:x} {offset}")
+        self.model.write(reg, i, 0, value)
+
+    def live_classes(self, *names):
+        self.lines.append("LIVECLASSES " + " ".join(names))
 
     def strobe_write(self, reg, i, j, value, state="idle"):
         self.lines.append(f"STROBEW {reg} {i} {j} {value:x}")
@@ -978,18 +1001,8 @@ def case_et_switch():
             case.cce(addr, data[addr])
         case.sync()
 
-    # early termination turned on, then off, while a slot decodes; the slots strobed after
-    # each write decode with the new value only
-    case.table(table)
-    for et in (True, False):
-        slot_data()
-        case.strobe()
-        case.idle(ET_SWITCH_DELAY)
-        case.w("CTRL", value=1 | int(et) << 1)
-        case.check()
-        slot_data()
-        case.strobe()
-        case.check()
+    # early termination turned on and off while slots decode
+    switch_slots(case, table, slot_data, "CTRL", 0, (1, 3), SWITCH_EARLY_DECODE, ET_SWITCH_MID)
     return case
 
 
@@ -1051,19 +1064,20 @@ def case_lost_part():
     return case
 
 
-def switch_slots(case, table, cfg, slot_data, writes):
-    """Per write: a slot that meets it after ET_SWITCH_DELAY cycles, then a slot that runs
-    with the new value alone."""
+def switch_slots(case, table, slot_data, reg, i, values, early, mid):
+    """Four slots that meet a write of values[1], values[0], values[1] and values[0]. The
+    first and the last write come early enough that the whole slot must see them, the others
+    in mid-slot. A last slot runs with values[0] alone."""
+    case.live_classes("new", "old", "either")
     case.table(table)
-    for reg, i, value in writes:
+    for value, offset in ((values[1], early), (values[0], mid[0]), (values[1], mid[1]), (values[0], early)):
         slot_data()
         case.strobe()
-        case.idle(ET_SWITCH_DELAY)
-        case.w(reg, i, value=value)
+        case.timed_write(reg, i, value, offset)
         case.check()
-        slot_data()
-        case.strobe()
-        case.check()
+    slot_data()
+    case.strobe()
+    case.check()
 
 
 def case_mstop_switch():
@@ -1097,8 +1111,8 @@ def case_mstop_switch():
             case.cce(addr, data[addr])
         case.sync()
 
-    switch_slots(case, table, cfg, slot_data, [("MSTOP_TABLE", MSTOP_SWITCH_REG, MSTOP_SWITCH_OFF),
-                                               ("MSTOP_TABLE", MSTOP_SWITCH_REG, MSTOP_SWITCH_ARMED)])
+    switch_slots(case, table, slot_data, "MSTOP_TABLE", MSTOP_SWITCH_REG, (MSTOP_SWITCH_ARMED, MSTOP_SWITCH_OFF),
+                 SWITCH_EARLY_DECODE, MSTOP_SWITCH_MID)
     return case
 
 
@@ -1115,7 +1129,8 @@ def case_margin_switch():
             case.cce(addr, llrs)
         case.sync()
 
-    switch_slots(case, table, cfg, slot_data, [("MARGIN_THRESH", 0, 0), ("MARGIN_THRESH", 0, MARGIN_SWITCH_HIGH)])
+    switch_slots(case, table, slot_data, "MARGIN_THRESH", 0, (MARGIN_SWITCH_HIGH, 0), SWITCH_EARLY_MATCH,
+                 MARGIN_SWITCH_MID)
     return case
 
 

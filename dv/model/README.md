@@ -61,12 +61,11 @@ FAILED shows the marks of active slots only.
 - The fast-node classes apply to the root too, so at N = 32 a code with K = 32 is one
   Rate-1 node and one with K = 31 one SPC node.
 - A write of CTRL.ET_ENABLE, MARGIN_THRESH or one MSTOP_TABLE register while a slot is
-  pending gives every job of that slot two allowed results, one with the old and one with
-  the new value, because the ports do not show when a decode starts or when the writer
-  takes a match. The testbench then holds a job to the old value where its descriptor or
-  record was in memory before the write, or, except for MARGIN_THRESH, where its
-  descriptor shows that the decode began before it. Only one such write per slot is
-  modelled, and a MARGIN_THRESH write needs at most one match per job.
+  pending gives every job of that slot two results, one with the old and one with the new
+  value. The testbench demands the one that the live-register rule of the interface
+  specification gives, from the cycles of the strobe, the write and the job's descriptors
+  and records at the ports, and accepts either where the rule allows both. Only one such
+  write per slot is modelled, and a MARGIN_THRESH write needs at most one match per job.
 - Descriptors that meet a full ring are known exactly when at most one job of the slot
   has descriptors, since a job's descriptors are taken in RNTI index order and the ring
   stays full to the end of the slot. Otherwise only their number is known.
