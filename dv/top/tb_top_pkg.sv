@@ -77,14 +77,13 @@ package tb_top_pkg;
   endclass
 
   class rec_exp_t;
-    int             entry;
-    bit             written;
-    int             jobs       [$];
-    string          kinds      [$];
-    logic   [ 15:0] masks      [$];
-    logic   [127:0] words      [$];
-    logic   [127:0] seen;
-    longint         written_at;
+    int            entry;
+    bit            written;
+    int            jobs    [$];
+    string         kinds   [$];
+    logic  [ 15:0] masks   [$];
+    logic  [127:0] words   [$];
+    logic  [127:0] seen;
 
     function logic [127:0] word_of(logic [15:0] mask);
       foreach (masks[a]) if (masks[a] == mask) return words[a];
