@@ -7,6 +7,18 @@ module tb_sched;
   localparam int unsigned NumEngines = 2;
   localparam int NoJob = -1;
 
+  // Fair environment of the completion bound, with the values the scheduler harness is bound
+  // with in this testbench
+  localparam int unsigned FairCount = 1;
+  localparam int unsigned FairSizes = 1;
+  localparam int unsigned RetireWait = 2;
+  localparam int unsigned StatWait = 1;
+  localparam int unsigned JobWait = 1;
+  localparam int unsigned IdleWait = 1;
+  localparam int unsigned SlotBound = 26;
+  // Slot ends inside a fair window that a run with fair slots must reach
+  localparam int FairEndsMin = 50;
+
   // Job states in the downstream model
   localparam int StWait = 0;
   localparam int StOffer = 1;
@@ -26,6 +38,7 @@ module tb_sched;
     longint         turn_cycle;
     bit             quiet;
     bit             modeled;
+    bit             fair;
 
     // Walk model
     int             reason           [64];
@@ -68,6 +81,7 @@ module tb_sched;
       map = '1;
       turn_hit = 0;
       modeled = 0;
+      fair = 0;
       next_dispatch = 0;
       first_dispatch = -1;
       first_offer = -1;
@@ -194,6 +208,7 @@ module tb_sched;
     bit      lost;
     longint  disp_cycle;
     longint  ret_cycle;
+    bit      fair;
   endclass
 
   // ------------------------------------------------------------------
@@ -267,6 +282,105 @@ module tb_sched;
   always #5 clk = ~clk;
 
   // ------------------------------------------------------------------
+  // Fair windows at the ports
+  // ------------------------------------------------------------------
+  // A slot is in a fair window from the cycle it reaches the head of the queue for as long as
+  // every wait stays within the limits above, the tables stay within FairCount entries of
+  // FairSizes sizes, and the engines hold and retire only jobs of their own. The window and the
+  // head age follow the scheduler harness cycle by cycle, so the bound is also checked where
+  // the harness is not bound.
+  logic                      end_token;
+  logic        [NumJobs-1:0] offered_now;
+  logic        [NumJobs-1:0] engine_owned;
+  logic                      fair_now;
+  logic                      contract_ok;
+  logic        [NumJobs-1:0] owned_dispatched_q;
+  logic        [NumJobs-1:0] owned_retired_q;
+  logic        [NumJobs-1:0] owned_offered_q;
+  logic        [NumJobs-1:0] owned_dead_q;
+  int unsigned               job_age_q          [NumJobs];
+  int unsigned               stat_wait_q;
+  int unsigned               job_wait_q;
+  int unsigned               idle_wait_q;
+  logic                      turn_q;
+  int                        queue_fill_q;
+  int unsigned               head_age_q;
+  logic                      fair_window_q;
+
+  assign end_token = stat_valid && stat_ready && stat.kind == StatSlotEnd;
+  assign engine_owned = owned_dispatched_q & ~owned_retired_q & ~owned_dead_q;
+
+  always_comb begin
+    offered_now = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      if (res_valid[e]) offered_now[res_job[e]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    fair_now = (stat_wait_q < StatWait || stat_ready) && (job_wait_q < JobWait || job_ready)
+        && (idle_wait_q < IdleWait || rcv_idle) && int'(bank.count) <= FairCount;
+    for (int j = 0; j < NumJobs; j++) begin
+      if (job_age_q[j] > RetireWait) fair_now = 1'b0;
+    end
+    for (int e = 0; e < FairCount; e++) begin
+      if ($countones(bank.entry[e].size_mask) > FairSizes) fair_now = 1'b0;
+    end
+    contract_ok = !retire_valid || (engine_owned[retire.job] && owned_offered_q[retire.job]);
+    for (int e = 0; e < NumEngines; e++) begin
+      if (res_valid[e] && !engine_owned[res_job[e]]) contract_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_dispatched_q <= '0;
+      owned_retired_q    <= '0;
+      owned_offered_q    <= '0;
+      owned_dead_q       <= '0;
+      for (int j = 0; j < NumJobs; j++) job_age_q[j] <= 0;
+      stat_wait_q   <= 0;
+      job_wait_q    <= 0;
+      idle_wait_q   <= 0;
+      turn_q        <= 1'b0;
+      queue_fill_q  <= 0;
+      head_age_q    <= 0;
+      fair_window_q <= 1'b1;
+    end else begin
+      // Jobs of the decoding slot
+      if (end_token) begin
+        owned_dispatched_q <= '0;
+        owned_retired_q    <= '0;
+        owned_offered_q    <= '0;
+        owned_dead_q       <= '0;
+      end else begin
+        if (job_valid && job_ready) owned_dispatched_q[job.job] <= 1'b1;
+        if (retire_valid) owned_retired_q[retire.job] <= 1'b1;
+        owned_offered_q <= owned_offered_q | offered_now;
+        // The engines drop at the abort every job that has offered no result
+        if (abort) owned_dead_q <= owned_dead_q | (engine_owned & ~owned_offered_q & ~offered_now);
+      end
+      for (int j = 0; j < NumJobs; j++) job_age_q[j] <= engine_owned[j] ? job_age_q[j] + 1 : 0;
+
+      // Waits
+      stat_wait_q <= (stat_valid && !stat_ready) ? stat_wait_q + 1 : 0;
+      job_wait_q <= (job_valid && !job_ready) ? job_wait_q + 1 : 0;
+      idle_wait_q <= (turn_active && !rcv_idle) ? idle_wait_q + 1 : 0;
+
+      // Head of the slot queue, pushed one cycle after a turn unless the slot is lost
+      turn_q <= turn_start;
+      queue_fill_q <= queue_fill_q + int'(turn_q && !evt_slot_lost) - int'(end_token);
+      if (end_token || queue_fill_q == 0) begin
+        head_age_q    <= 0;
+        fair_window_q <= 1'b1;
+      end else begin
+        head_age_q <= head_age_q + 1;
+        if (!fair_now || !contract_ok) fair_window_q <= 1'b0;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
   // Testbench state
   // ------------------------------------------------------------------
   int                seed;
@@ -310,6 +424,9 @@ module tb_sched;
   int                job_ready_pct;
   int                retire_pct;
   int                full_table_pct;
+  int                fair_pct;
+  bit                next_fair;
+  bit                turn_fair;
   longint            reset_at          [         $];
   int                reset_left;
   bit                draining;
@@ -346,6 +463,12 @@ module tb_sched;
   longint            lat_full_max;
   int                lat_full_n;
   longint            last_progress;
+  int                n_fair_pushed;
+  int                n_fair_ends;
+  int                n_fair_own_ends;
+  int                n_fair_decoded;
+  longint            fair_age_min;
+  longint            fair_age_max;
 
   function automatic int urand(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -424,6 +547,40 @@ module tb_sched;
       end
       b.entry[e].size_mask = chance(4) ? 4'h0 : 4'(urand(1, 15));
       b.entry[e].prio = 2'($urandom);
+    end
+    return b;
+  endfunction
+
+  // A table within the fair environment, mostly of entries that make a job
+  function automatic bank_t fair_bank();
+    bank_t b;
+    b = random_bank(0);
+    b.count = chance(10) ? 7'(urand(0, FairCount - 1)) : 7'(FairCount);
+    for (int e = 0; e < FairCount; e++) begin
+      int c;
+      int cces;
+      int room;
+      b.entry[e].size_mask = '0;
+      if (!chance(4)) begin
+        for (int n = urand(1, FairSizes); n > 0; n--) b.entry[e].size_mask[urand(0, 3)] = 1'b1;
+      end
+      if (chance(10)) continue;
+      c = int'(b.entry[e].carrier);
+      b.entry[e].al = 3'(urand(0, 4));
+      cces = 1 << b.entry[e].al;
+      room = int'(b.carrier[c].cce_count);
+      if (256 - int'(b.carrier[c].cce_base) < room) room = 256 - int'(b.carrier[c].cce_base);
+      if (room < cces) begin
+        b.carrier[c].cce_base = '0;
+        b.carrier[c].cce_count = 9'(256);
+        room = 256;
+      end
+      b.entry[e].first_cce = 8'(cces * urand(0, room / cces - 1));
+      for (int p = 0; p < 4; p++) begin
+        if (b.entry[e].size_mask[p]) begin
+          b.carrier[c].size_a[p] = 8'(urand(12, (108 * cces - 24 < 140) ? 108 * cces - 24 : 140));
+        end
+      end
     end
     return b;
   endfunction
@@ -580,6 +737,12 @@ module tb_sched;
     return dec_slot == null && waiting.size() == 0 && jobs.size() == 0 && !tb_turn_active;
   endfunction
 
+  function automatic bit fair_outstanding();
+    if (dec_slot != null && dec_slot.fair) return 1;
+    foreach (waiting[i]) if (waiting[i].fair) return 1;
+    return 0;
+  endfunction
+
   task automatic plan_next_strobe();
     strobe_mode = urand(0, 9);
     wait_idle = 0;
@@ -620,12 +783,14 @@ module tb_sched;
     if (!$value$plusargs("resets=%d", resets_wanted)) resets_wanted = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
     if (!$value$plusargs("full=%d", full_table_pct)) full_table_pct = 15;
+    if (!$value$plusargs("fair=%d", fair_pct)) fair_pct = 0;
     void'($urandom(seed));
     stat_ready_pct = urand(40, 100);
     job_ready_pct = urand(30, 100);
     retire_pct = urand(20, 80);
     $display("seed %0d: turns %0d, stat ready %0d%%, job ready %0d%%, retire %0d%%", seed,
              turns_wanted, stat_ready_pct, job_ready_pct, retire_pct);
+    if (fair_pct > 0) $display("fair slots %0d%%", fair_pct);
 
     now = 0;
     n_records = 0;
@@ -656,6 +821,14 @@ module tb_sched;
     stall_until = 0;
     draining = 0;
     last_progress = 0;
+    next_fair = 0;
+    turn_fair = 0;
+    n_fair_pushed = 0;
+    n_fair_ends = 0;
+    n_fair_own_ends = 0;
+    n_fair_decoded = 0;
+    fair_age_min = 0;
+    fair_age_max = 0;
     bank_due = 0;
     map_due = 0;
     reset_left = 0;
@@ -730,14 +903,14 @@ module tb_sched;
       res_job[e] = JobW'($urandom);
       if (engine_job[e] != null && now > engine_job[e].offer_end) begin
         engine_job[e].state = StHanded;
-        engine_job[e].retire_at = now + urand(0, 90);
+        engine_job[e].retire_at = engine_job[e].fair ? now : now + urand(0, 90);
         engine_job[e] = null;
       end
       if (engine_job[e] == null) begin
         foreach (jobs[i]) begin
           if (jobs[i].state == StWait && jobs[i].ready_at <= now) begin
             jobs[i].state = StOffer;
-            jobs[i].offer_end = now + urand(0, 7);
+            jobs[i].offer_end = jobs[i].fair ? now : now + urand(0, 7);
             engine_job[e] = jobs[i];
             break;
           end
@@ -749,15 +922,21 @@ module tb_sched;
       end
     end
 
-    // Retire in random order
+    // Retire in random order, a job of a fair slot at once
     retire_valid = 1'b0;
     retire = '0;
     retire.job = JobW'($urandom);
-    if (rst_n && chance(retire_pct)) begin
+    begin
       int cand[$];
-      foreach (jobs[i])
-      if (jobs[i].state == StHanded && jobs[i].retire_at <= now) cand.push_back(i);
-      if (cand.size() > 0) begin
+      foreach (jobs[i]) begin
+        if (jobs[i].fair && jobs[i].state == StHanded && jobs[i].retire_at <= now)
+          cand.push_back(i);
+      end
+      if (cand.size() == 0 && rst_n && chance(retire_pct)) begin
+        foreach (jobs[i])
+        if (jobs[i].state == StHanded && jobs[i].retire_at <= now) cand.push_back(i);
+      end
+      if (rst_n && cand.size() > 0) begin
         djob d;
         d = jobs[cand[urand(0, cand.size()-1)]];
         d.state = StRetired;
@@ -781,23 +960,33 @@ module tb_sched;
       end
     end
 
-    job_ready = chance(job_ready_pct) || draining;
+    job_ready  = chance(job_ready_pct) || draining;
     stat_ready = (now < stall_until) ? 1'b0 : (chance(stat_ready_pct) || draining);
-    rcv_idle = chance(75) || turns_done <= 1;
+    rcv_idle   = chance(75) || turns_done <= 1;
+    // A fair slot at the head gets every wait cut at its limit, also in a status stall
+    if (dec_slot != null && dec_slot.fair) begin
+      if (job_wait_q >= JobWait) job_ready = 1'b1;
+      if (stat_wait_q >= StatWait) stat_ready = 1'b1;
+      else if (now < stall_until) stat_ready = chance(stat_ready_pct);
+      if (idle_wait_q >= IdleWait) rcv_idle = 1'b1;
+    end
 
     // Strobes
     slot_strobe = 1'b0;
     enable = 1'b1;
     if (rst_n && !draining) begin
       bit fire;
+      bit cut_offer;
       fire = 0;
+      cut_offer = 0;
       if (wait_idle) begin
         if (!system_idle()) idle_since = now;
         else if (now - idle_since > 5) fire = 1;
       end else if (wait_offer) begin
         // Strobe while the first job of the slot is offered and not taken
-        if (job_valid && dec_slot != null && dec_slot.first_dispatch < 0) begin
-          job_ready = 1'b0;
+        if (job_valid && dec_slot != null && dec_slot.first_dispatch < 0
+            && !(dec_slot.fair && job_wait_q >= JobWait)) begin
+          cut_offer = 1;
           fire = 1;
         end
         if (system_idle() && now - idle_since > 200) fire = 1;
@@ -815,8 +1004,12 @@ module tb_sched;
       end else if (strobe_at >= 0 && now >= strobe_at) begin
         fire = 1;
       end
+      // A turn that commits a larger table waits until every fair slot has ended, so that
+      // the active bank stays within the fair environment while such a slot is at the head
+      if (!next_fair && fair_outstanding()) fire = 0;
       if (fire) begin
         slot_strobe = 1'b1;
+        if (cut_offer) job_ready = 1'b0;
         if (chance(4)) enable = 1'b0;
       end
     end
@@ -874,6 +1067,9 @@ module tb_sched;
       d.state = StWait;
       d.ready_at = now + urand(1, 40);
       d.disp_cycle = now;
+      // An engine of a fair slot takes the job at once, offers for one cycle and retires it
+      d.fair = dec_slot.fair;
+      if (d.fair) d.ready_at = now + 1;
       case (urand(
           0, 9
       ))
@@ -895,6 +1091,19 @@ module tb_sched;
     // The offer is withdrawn after the strobe cycle and the abort tells the downstream
     prev_job_hold = job_valid && !job_ready && !(slot_strobe && enable && !tb_turn_active);
     prev_job = job;
+
+    // Completion bound inside a fair window
+    if (fair_window_q && head_age_q > SlotBound) begin
+      $fatal(1, "slot at the head for %0d cycles in a fair window, bound %0d", head_age_q,
+             SlotBound);
+    end
+    if (fair_window_q && end_token) begin
+      if (n_fair_ends == 0 || head_age_q < fair_age_min) fair_age_min = head_age_q;
+      if (n_fair_ends == 0 || head_age_q > fair_age_max) fair_age_max = head_age_q;
+      n_fair_ends++;
+      if (dec_slot != null && dec_slot.fair) n_fair_own_ends++;
+      if (dec_slot != null && dec_slot.ext_retires > 0) n_fair_decoded++;
+    end
 
     // Status records and slot ends
     if (stat_valid && stat_ready) begin
@@ -923,6 +1132,8 @@ module tb_sched;
         s = new(tb_slot_count, (bank.count > 64) ? 64 : int'(bank.count), bank);
         s.turn_cycle = turn_cycle;
         s.quiet = dec_slot == null && waiting.size() == 0;
+        s.fair = turn_fair;
+        if (s.fair) n_fair_pushed++;
         if (s.count == 64 && s.tbl.entry[0].size_mask == 4'hF && s.tbl.carrier[0].size_a[0] == 12) begin
           n_full_slots++;
         end
@@ -998,11 +1209,17 @@ module tb_sched;
       end
       foreach (waiting[i]) waiting[i].turn_hit = 1;
       last_pushed = null;
+      turn_fair   = next_fair;
       // The first turn commits a full table: 64 entries, four distinct sizes each
-      if (chance(85) || turns_done == 1) begin
+      if (turn_fair) begin
+        bank_next = fair_bank();
+        bank_due  = 1;
+      end else if (chance(85) || turns_done == 1) begin
         bank_next = random_bank(turns_done == 1);
         bank_due  = 1;
       end
+      next_fair = 0;
+      if (fair_pct > 0) next_fair = chance(fair_pct);
       if (turns_done >= turns_wanted) draining = 1;
       else plan_next_strobe();
       // The first slot runs undisturbed, for the dispatch latency of a full table
@@ -1147,6 +1364,14 @@ module tb_sched;
     if (lat_full_min > 320)
       $fatal(1, "full-table offer latency %0d cycles, budget 320", lat_full_min);
     if (n_resets != resets_wanted) $fatal(1, "%0d of %0d resets applied", n_resets, resets_wanted);
+    $display(
+        "slot ends in a fair window %0d (%0d of the %0d fair slots queued, %0d with a job retired by an engine), %0d to %0d cycles at the head, bound %0d",
+        n_fair_ends, n_fair_own_ends, n_fair_pushed, n_fair_decoded, fair_age_min, fair_age_max,
+        SlotBound);
+    // Without enough fair windows the bound would be checked in name only
+    if (fair_pct > 0 && n_fair_ends < FairEndsMin) begin
+      $fatal(1, "%0d slot ends in a fair window, at least %0d needed", n_fair_ends, FairEndsMin);
+    end
     if (n_records == 0 || n_ends == 0 || n_dispatch == 0 || n_retire == 0) begin
       $fatal(1, "nothing checked");
     end
