@@ -430,6 +430,7 @@ module tb_sched;
   longint            reset_at          [         $];
   int                reset_left;
   bit                draining;
+  int                drained_cycles;
 
   // Previous-cycle samples for handshake checks
   bit                prev_job_hold;
@@ -820,6 +821,7 @@ module tb_sched;
     turns_done = 0;
     stall_until = 0;
     draining = 0;
+    drained_cycles = 0;
     last_progress = 0;
     next_fair = 0;
     turn_fair = 0;
@@ -861,7 +863,11 @@ module tb_sched;
       drive();
       #1;
       if (rst_n) sample ();
-      if (draining && system_idle() && rst_n) break;
+      // Four more idle cycles, so that the checks at the clock edge also see the last slot end
+      if (draining && system_idle() && rst_n) begin
+        if (drained_cycles == 4) break;
+        drained_cycles++;
+      end
     end
 
     finish_test();
