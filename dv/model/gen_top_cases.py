@@ -125,12 +125,12 @@ ET_SENSITIVE_TRIES = 12
 # Write cycles after the strobe of a live-register switch: the latest cycle at which every
 # decode must see ET_ENABLE or MSTOP_TABLE, and the same for the matches and MARGIN_THRESH.
 # The mid-slot cycles of each case were picked from a run of the default build so that one
-# write lands exactly on the old-value limit of a decode or match, and in margin_switch a
-# second one two cycles before such a limit.
+# write lands exactly on the old-value limit of a decode or match whose results tell the
+# values apart, and in margin_switch a second one two cycles before such a limit.
 SWITCH_EARLY_DECODE = 3
 SWITCH_EARLY_MATCH = 5
 ET_SWITCH_MID = (600, 947)
-MSTOP_SWITCH_MID = (1959, 2000)
+MSTOP_SWITCH_MID = (1399, 2000)
 MARGIN_SWITCH_MID = (1958, 2021)
 # Metric stop that only MSTOP_TABLE[7] (steps 14 and 15) arms, so that one register write
 # turns it on or off, and the Es/N0 steps tried for DCIs that only the armed stop ends
