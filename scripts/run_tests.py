@@ -69,6 +69,15 @@ def top_module(bench):
     return named[0] if named else "tb_" + bench.name
 
 
+def carries_coverage(bench):
+    """A bench whose coverage file says off is built without coverage under --coverage. Its
+    runs are still judged; make coverage merges only the other benches."""
+    setting = read_list(bench / "coverage") or ["on"]
+    if setting not in (["on"], ["off"]):
+        raise SystemExit(f"{bench_name(bench)}/coverage: expected on or off, found {' '.join(setting)}")
+    return setting == ["on"]
+
+
 def build(bench, build_root, jobs, coverage=False, prepare=True):
     # Flat output folders, since a bench folder may hold another bench
     out = build_root / bench_name(bench).replace("/", "-")
@@ -95,7 +104,8 @@ def build(bench, build_root, jobs, coverage=False, prepare=True):
     start = time.monotonic()
     with BUILD_SLOTS, open(log, "w") as fh:
         result = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
-    print(f"built {bench_name(bench)} in {time.monotonic() - start:.0f} s", flush=True)
+    kind = "with coverage" if coverage else "without coverage"
+    print(f"built {bench_name(bench)} {kind} in {time.monotonic() - start:.0f} s", flush=True)
     return result.returncode == 0, out, log
 
 
@@ -152,7 +162,8 @@ def schedule(benches, build_root, args):
           cf.ThreadPoolExecutor(max_workers=args.jobs) as pool):
         futures = {}
         for bench in sorted(benches, key=cost, reverse=True):
-            futures[builder.submit(build, bench, build_root, 2, args.coverage)] = ("build", bench)
+            coverage = args.coverage and carries_coverage(bench)
+            futures[builder.submit(build, bench, build_root, 2, coverage)] = ("build", bench)
         while futures:
             done, _ = cf.wait(futures, return_when=cf.FIRST_COMPLETED)
             for fut in done:
