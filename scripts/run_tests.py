@@ -13,16 +13,18 @@ import zlib
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 
-# A coverage build of a top-level bench takes up to about 5 GB while it compiles, so at most
-# one build runs per two cores, and never more than three, to stay within 24 GB. Every
-# build() waits for a slot, whoever calls it.
+# A coverage build of a top-level bench takes up to about 5 GB while it compiles, so never
+# more than three builds run at once, to stay within 24 GB. Above four cores one build runs
+# per two cores. With two, two builds still run, because Verilator converts on one core and
+# another build's compile then fills the other. Every build() waits for a slot, whoever
+# calls it.
 BUILD_LIMIT = 3
 CORES = len(os.sched_getaffinity(0))
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def build_limit(jobs):
-    return max(1, min(jobs // 2, BUILD_LIMIT))
+    return max(min(jobs, 2), min(jobs // 2, BUILD_LIMIT))
 
 
 build_slot_count = build_limit(CORES)
@@ -92,12 +94,14 @@ def build(bench, build_root, jobs, coverage=False, prepare=True):
             if subprocess.run(line, shell=True, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode:
                 return False, out, log
 
+    # The C++ is compiled at -O1 rather than Verilator's -Os, which halves the compile of the
+    # top-level coverage build and leaves the run times unchanged
     flags = read_list(bench / "flags")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-Wno-TIMESCALEMOD", "--x-assign", "unique", "--x-initial", "unique",
            "-O2", "-j", str(jobs), "-I" + str(ROOT / "rtl" / "include"),
            "-f", str(bench / "files.f"), "--top-module", top_module(bench),
-           "-Mdir", str(out), "-o", "sim"] + flags
+           "-Mdir", str(out), "-o", "sim", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1"] + flags
     if coverage:
         cmd += COVERAGE_FLAGS
     log = out / "build.log"
@@ -147,10 +151,11 @@ def source_count(files):
     return count
 
 
-def cost(bench):
-    """Rough build cost, to start the longest builds first."""
+def cost(bench, coverage):
+    """Rough build cost, to start the longest builds first. Coverage triples the generated
+    code, so the coverage builds go first."""
     top_level = not bench_name(bench).startswith("unit/")
-    return (top_level, source_count(bench / "files.f"))
+    return (coverage and carries_coverage(bench), top_level, source_count(bench / "files.f"))
 
 
 def schedule(benches, build_root, args):
@@ -161,7 +166,7 @@ def schedule(benches, build_root, args):
     with (cf.ThreadPoolExecutor(max_workers=build_slot_count) as builder,
           cf.ThreadPoolExecutor(max_workers=args.jobs) as pool):
         futures = {}
-        for bench in sorted(benches, key=cost, reverse=True):
+        for bench in sorted(benches, key=lambda b: cost(b, args.coverage), reverse=True):
             coverage = args.coverage and carries_coverage(bench)
             futures[builder.submit(build, bench, build_root, 2, coverage)] = ("build", bench)
         while futures:
