@@ -4,7 +4,9 @@ mode prove
 timeout 300
 
 [engines]
-abc pdr
+# The second -l switches off the anytime schedule that sby adds, so that pdr takes the same
+# path under any load
+abc pdr -l
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I include --blackboxed-module hnd_ram_1p hnd_pkg.sv hnd_ram_1p.sv hnd_ingest.sv fv_ingest.sv --top fv_ingest

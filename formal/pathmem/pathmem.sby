@@ -8,7 +8,9 @@ mode prove
 timeout 300
 
 [engines]
-abc pdr
+# The second -l switches off the anytime schedule that sby adds, so that pdr takes the same
+# path under any load
+abc pdr -l
 
 [script]
 small: read_slang -D FORMAL -D SYNTHESIS -I include hnd_pkg.sv hnd_pathmem.sv fv_pathmem.sv --top fv_pathmem
