@@ -18,10 +18,14 @@ live: mode prove
 timeout 300
 
 [engines]
-full: smtbmc bitwuzla
+# Rewrite level 1 needs less solver time at full size than the default level 2
+full: smtbmc bitwuzla --rewrite-level=1
 small: smtbmc bitwuzla
 tiny: smtbmc bitwuzla
-live: abc pdr
+# sby always adds -l, the anytime schedule of pdr, and the second -l switches it off. That
+# schedule gives each property a slice of elapsed time, so under load pdr takes another path,
+# which once ran past the time-out.
+live: abc pdr -l
 
 [script]
 reduced: tcl reduce.tcl hnd_pkg_reduced.sv TableDepth 4 NumJobs 4 MaxInFlight 2 ClosedSlotDepth 2 SlotNumW 3
