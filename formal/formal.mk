@@ -3,12 +3,14 @@
 FORMAL_DIR := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
 
-# proof:task, an empty task for a proof without tasks. The full-size run goes first, next to the
-# pdr runs, because k-induction runs its base case and its induction step as two processes.
+# proof:task, an empty task for a proof without tasks, longest first. The k-induction runs go
+# last, because each of them checks its base case and its induction step in two processes.
 FORMAL_RUNS := sched:full sched:live pathmem:full ingest: pathmem:small sched:small pmsort: sched:tiny
 
-# One run a core, at most four, because each run must decide within its own time-out
-FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+# One run per two cores, at most four. Each run must decide within its own time-out, so a run
+# that shares its cores with another run, or with the second process of a k-induction, is
+# slower against its limit while the whole target finishes sooner.
+FORMAL_JOBS ?= $(shell n=$$(nproc); j=$$(( n / 2 )); echo $$(( j < 1 ? 1 : j < 4 ? j : 4 )))
 
 # Unit testbenches that bind the harnesses for their concurrent assertions
 FORMAL_SVA := pmsort:pmsort ingest:ingest engine:pathmem sched:sched
@@ -24,8 +26,9 @@ formal:
 	fail=0; for r in $(FORMAL_RUNS); do \
 	  proof=$${r%%:*}; task=$${r#*:}; out=$(FORMAL_BUILD)/$$proof$${task:+_$$task}; \
 	  secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$out.log | head -1); \
+	  cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' $$out.log | head -1); \
 	  if grep -q "DONE (PASS" $$out.log; then \
-	    echo "formal $$proof$${task:+ $$task}: pass in $${secs}s"; \
+	    echo "formal $$proof$${task:+ $$task}: pass in $${secs} s, $${cpu} s processor time"; \
 	  else \
 	    echo "formal $$proof$${task:+ $$task}: FAILED (see $$out.log)"; grep "summary" $$out.log | tail -5; fail=1; \
 	  fi; \
