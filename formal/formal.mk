@@ -45,6 +45,7 @@ formal-sva:
 	  flags=$$(cat dv/unit/$$bench/flags 2>/dev/null); \
 	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	    --x-assign unique --x-initial unique -O2 -j $(JOBS) $(INC) \
+	    -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
 	    -f dv/unit/$$bench/files.f formal/$$proof/fv_$$proof.sv formal/$$proof/bind_$$proof.sv \
 	    --top-module tb_$$bench -Mdir $$out -o sim $$flags > $$out.build.log 2>&1 \
 	  && $$out/sim +verilator+rand+reset+2 $${args:-+seed=1} > $$out.run.log 2>&1 \
