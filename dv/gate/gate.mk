@@ -52,7 +52,7 @@ $(GATE_REDUCED_NETLIST): $(addprefix $(ROOT)/,$(filter %.sv,$(shell cat $(RTL_F)
 define gate_icarus
 	@$(call gate_check,$(2))
 	@mkdir -p $(GATE_WORK)
-	iverilog -g2012 -s tb_gate_$(1) -o $(GATE_WORK)/$(1).vvp $(INC) $(GATE_REDUCED_DEFINES) \
+	iverilog -g2012 -s tb_gate_$(1) -o $(GATE_WORK)/$(1).vvp $(INC) -Idv/gate $(GATE_REDUCED_DEFINES) \
 	  rtl/hnd_pkg.sv $(GATE_CELLS) $(GATE_RAM) $(2) dv/gate/tb_gate_$(1).sv \
 	  > $(GATE_WORK)/$(1)_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE_WORK)/$(1)_build.log | tail -n 20; echo "gate $(1): build FAILED"; exit 1; }
