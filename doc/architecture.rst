@@ -863,12 +863,17 @@ default build.
      - Reset values of ID, BUILD (0x731 in this build), CTRL, TABLE_COUNT, STATUS,
        IRQ_ENABLE, SLOT_COUNT and DESC_BASE_LO, then nine registers written and
        read back. Every access must complete without wait states or PSLVERR, and
-       the AXI4 and interrupt outputs must stay idle.
+       the six control outputs must hold their idle values.
    * - ``make gate-top``
      - Verilator
      - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` from
        random initial state: reset values, register read-back and one slot of
        two AL1 decodes (one DCI, one noise candidate) against the reference model.
+
+The two Icarus benches share the netlist instance, clock and reset through
+``dv/gate/tb_gate_dut.svh``. Clock and reset start unknown, reset is asserted
+before the first clock edge and released between edges. The register testbench
+then drives APB, while the reset testbench only watches the control outputs.
 
 A target fails on a missing netlist, cell model or case file, a simulator error,
 a run past ``GATE_TIMEOUT`` seconds, or a failed check. Another netlist can be
@@ -885,8 +890,8 @@ The reduced netlist has 546,728 cells (48,551 flops and six macros) and
 Each Icarus bench takes about two minutes and 5.8 GB, mostly to compile the
 netlist. Verilator 5.052 had not finished elaborating the netlist for
 ``make gate-top`` after 17 minutes at 5.6 GB, so that run has no result yet.
-Both Icarus benches passed on the netlist of an earlier revision of the engine
-RTL, and the netlist of the current RTL has not been synthesized or simulated.
+Both Icarus benches pass (``make gate-reset``, ``make gate-regs``) on the reduced
+netlist of the RTL as it stood before the result writer was split into two files.
 
 Synthesis
 ---------
