@@ -861,9 +861,11 @@ default build.
    * - ``make gate-regs``
      - Icarus
      - Reset values of ID, BUILD (0x731 in this build), CTRL, TABLE_COUNT, STATUS,
-       IRQ_ENABLE, SLOT_COUNT and DESC_BASE_LO, then nine registers written and
-       read back. Every access must complete without wait states or PSLVERR, and
-       the six control outputs must hold their idle values.
+       IRQ_ENABLE, SLOT_COUNT, DESC_BASE_LO and STAT_BASE_LO, then ten registers
+       written and read back. STAT_BASE_LO takes all ones and two alternating
+       patterns, so every read data bit is seen at 1 and at 0. Every access must
+       complete without wait states or PSLVERR, and the six control outputs must
+       hold their idle values.
    * - ``make gate-top``
      - Verilator
      - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` from

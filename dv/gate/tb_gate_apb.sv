@@ -17,6 +17,7 @@ module tb_gate_apb;
   localparam logic [ApbAddrW-1:0] RegSlotCount = 'h028;
   localparam logic [ApbAddrW-1:0] RegDescBaseLo = 'h030;
   localparam logic [ApbAddrW-1:0] RegDescBaseHi = 'h034;
+  localparam logic [ApbAddrW-1:0] RegStatBaseLo = 'h050;
   localparam logic [ApbAddrW-1:0] RegStatSizeLog = 'h058;
   localparam logic [ApbAddrW-1:0] RegEntry1 = 'h104;
   localparam logic [ApbAddrW-1:0] RegCar0Rnti5 = 'h214;
@@ -99,6 +100,12 @@ module tb_gate_apb;
     read_check(RegIrqEnable, '0);
     read_check(RegSlotCount, '0);
     read_check(RegDescBaseLo, '0);
+    read_check(RegStatBaseLo, '0);
+
+    // Every read data bit at 1 and at 0, next to a bit of the other value
+    write_back(RegStatBaseLo, '1);
+    write_back(RegStatBaseLo, 32'hA5A5_5A5A);
+    write_back(RegStatBaseLo, 32'h5A5A_A5A5);
 
     // Configuration written and read back
     write_back(RegDescBaseLo, 32'h0004_0000);
