@@ -890,8 +890,10 @@ example::
 The reduced netlist has 546,728 cells (48,551 flops and six macros) and
 87,588 um2 of cell area. Its synthesis took 41 minutes with a peak of 4.6 GB.
 Each Icarus bench takes about two minutes and 5.8 GB, mostly to compile the
-netlist. Verilator 5.052 had not finished elaborating the netlist for
-``make gate-top`` after 17 minutes at 5.6 GB, so that run has no result yet.
+netlist. Verilator 5.052 had not finished building the netlist for
+``make gate-top`` after 66 minutes (33 minutes of processor time on two shared
+cores) at a flat 5.5 GB. It had read every source and written no C++ when the
+run was ended, so that run has no result yet.
 Both Icarus benches pass (``make gate-reset``, ``make gate-regs``) on the reduced
 netlist of the RTL as it stood before the result writer was split into two files.
 
