@@ -72,13 +72,22 @@ test, run, proof and make target named in `doc/design_review.rst` exists),
 `make lint` (Verilator `-Wall` and slang on the four shipped builds), `make elab` (Yosys
 elaborates each build and finds no latch, combinational loop, undriven or multiply driven
 net), `make model-test` (the reference model's self-tests), `make test` (every unit and
-top-level testbench, built with coverage), `make coverage` (merged line, branch and
+top-level testbench), `make coverage` (merged line, branch and
 cover-point coverage against 90%, waivers in `dv/coverage_waivers.txt`), `make mutants`
 (the deliberate test bugs of `dv/mutants/table.tsv`), `make formal-sva` and `make formal`
 (SymbiYosys proofs, see `formal/README.rst`). The steps run in groups sized for the
 memory of a 24 GB machine, and each prints its wall time, CPU time and the machine's
 load. `.ci/run` installs the Python packages and calls it. Tests that fail on the design
 as it stands are listed in `dv/known_failures.txt` and reported as known failures.
+
+The benches are built with coverage, except the build-option benches (`top/no_et`,
+`top/one_engine`, `top/plain`, `unit/engine_no_et`) and the figures benches (`top/figures`,
+`unit/engine_figures`), whose `coverage` file says off. Their runs are judged as every
+other run, but they add no line, branch or cover point: merging the coverage of the last
+full run with and without them gave the same 3,033 of 3,036 lines, 870 of 872 branches and
+52 of 52 cover points. Leaving them out, together with compiling the generated C++ at -O1
+rather than Verilator's -Os, which halves the top-level coverage build, cut the processor
+time of `make test` from 135 to 52 minutes.
 
 Targets outside CI:
 
@@ -140,9 +149,12 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
 | Code descriptor miss | about 140 | 45 to 138 | `make test`, `unit/code` |
 | Worst setup slack at WC before placement, full default build, 3.0 ns clock | at least 0 | +1,043.6 ps, no failing end point; 1,537,587 cells, 210,292 um2 | `make synth` |
-| Layout of `hnd_csr`: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +1,135.8 and +1,796.8 ps, +55.4 and -3.1 ps (misses hold at BC) | `make pnr`, build `csr` |
+| Layout of `hnd_csr`: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +1,075.2 and +1,744.8 ps, +79.5 and +12.1 ps | `make pnr`, build `csr` |
+| Layout of `hnd_result`, the same figures | all, 0, at least 0 | all, 0, +794.8 and +1,373.5 ps, +99.4 and +17.4 ps | `make pnr`, build `result` |
+| Layout of `hnd_ratercv` and `hnd_code` | routed, 0 DRC, at least 0 | not routed (misses) | `make pnr`, builds `ratercv` and `code` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
-| Register reset values and read-back over APB, reduced netlist | nine registers | nine registers, no wait state, no error | `make gate-regs` |
+| Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
+| Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
 | Line and branch coverage of the shipped RTL | 90% each | 99.9% of lines, 99.8% of branches, 52 of 52 cover points hit | `make coverage` |
 | Mutants killed | 30, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 | `.ci/run` on a clean clone, eight cores shared with a layout and a synthesis run | about 60 minutes on two cores | 2,776 s on eight cores: lint 67 s, elab 319 s, model-test 33 s, test and coverage 2,064 s (103 passed, 2 known failures), mutants 193 s, formal-sva 114 s, formal 86 s; two cores not measured in full | `.ci/run` (`make ci`) |
@@ -212,20 +224,30 @@ paths between its units: the list placement through the node into the partial su
 architecture specification, Engine timing). The one-engine option was synthesized at
 `HND_NMAX` = 128 for the gate-level runs (546,728 cells, 41 minutes, 4.6 GB).
 
-The layout (`make pnr`) is done unit by unit. `hnd_csr` routed every net with no router
-DRC violation (35,353 cells, 4,146 um2, 49.7% utilization), setup +1,135.8 ps at WC and
-+1,796.8 ps at BC, hold +55.4 ps at WC and -3.1 ps at BC (80 minutes). The hold miss
-comes from clock skew added by routing after the last hold repair, so the flow now
-repairs hold to a 20 ps margin.
+The layout (`make pnr`) is done unit by unit, each build on four cores of a shared
+machine. With the hold repair margin of 20 ps, `hnd_csr` routed every net with no router
+DRC violation (44,716 cells, 4,828 um2, 57.9% utilization), setup +1,075.2 ps at WC and
++1,744.8 ps at BC, hold +79.5 ps at WC and +12.1 ps at BC (53 minutes). `hnd_result`
+passed the same checks (15,918 cells, 1,666 um2, 60.5% utilization), setup +794.8 and
++1,373.5 ps, hold +99.4 and +17.4 ps (25 minutes). `hnd_ratercv` stopped in clock tree
+synthesis, where detailed placement could not fit the hold buffers (about 22,000) that
+its input ports need against the 20 ps minimum input delay, and `hnd_code` stopped in
+global routing with congestion. Both ran at the configured 40% core utilization.
 
 The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
 (one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
 result writer was split into two files, in Icarus with the ASAP7 cell models, started
-from X: every control output (`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`,
-`m_axi_wvalid_o`, `m_axi_bready_o`, `irq_o`) is known after reset, and nine registers read
-back their reset values and written values over APB with no wait state and no error.
-Synthesis and both runs took 51 minutes with a peak of 5.9 GB. A netlist with a missing
-reset flop and one with `irq_o` forced to X both failed `gate-reset`.
+from X. Both benches share one include for the netlist instance, clock, reset and verdict.
+Every control output (`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`,
+`m_axi_wvalid_o`, `m_axi_bready_o`, `irq_o`) is known after reset, and ten registers read
+back their reset values and written values over APB with no wait state and no error, with
+every read-data bit seen at 0 and at 1. Each bench takes about four minutes and 5.9 GB. A
+netlist with a missing reset flop and one with `irq_o` forced to X both failed
+`gate-reset`. Copies of the netlist with one fault each, planted by cell name with
+`scripts/plant_fault.py`, all failed `gate-regs`: the reset value of `et_enable_q` or of
+`irq_en_q[3]` inverted, read-data bit 0 or bit 7 stuck at 0, and the write enable of
+IRQ_ENABLE stuck inactive. The first, third and fourth of these were run before the bench
+gained its read-data patterns and were not run again on the present bench.
 
 ## Known issues
 
@@ -242,20 +264,23 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
-- The layout misses its pass. Only `hnd_csr` has been laid out, and it misses hold at BC
-  by 3.1 ps (`make pnr`); its second run with the 20 ps hold margin was not finished.
-  `hnd_result`, `hnd_ratercv`, `hnd_code`, `hnd_ingest` and the reduced `hnd_sched`
-  (24,146 cells after synthesis) have not been laid out, because a layout of this size
-  takes about 80 minutes here and memory allowed one at a time. The engine cannot be laid
-  out on this machine at any mother code: at `HND_NMAX` = 128 it is 420,181 cells, 193,542
-  of them in the node datapath that the 32-leaf fast-node limit sizes, and the engine does
+- The layout misses its pass. `hnd_csr` and `hnd_result` pass (`make pnr`), but
+  `hnd_ratercv` failed in clock tree synthesis, because detailed placement could not fit
+  the hold buffers its input ports need, and `hnd_code` failed global routing with
+  congestion, both at 40% core utilization. A lower utilization for these two builds, or
+  a minimum input delay that counts the launching flop's clock latency (a change of the
+  constraint, not made), are the next steps. `hnd_ingest` and the reduced `hnd_sched`
+  (24,146 cells after synthesis) have not been laid out. The engine cannot be laid out on
+  this machine at any mother code: at `HND_NMAX` = 128 it is 420,181 cells, 193,542 of
+  them in the node datapath that the 32-leaf fast-node limit sizes, and the engine does
   not build at 64. Laying out its units one by one, or a layout-only define for the
   fast-node limit, would be needed.
-- `make gate-top` has no result. Verilator did not finish building the 547,000-cell
-  reduced netlist within 17 minutes, and the full netlist is three times larger. The
-  gate-level runs that pass check reset and register access, not a decode, and
-  `gate-regs` has not yet been shown to fail on a planted fault (its probe run was ended
-  for lack of memory).
+- `make gate-top` has no result. Verilator had not finished building the 547,000-cell
+  reduced netlist after 66 minutes at 5.5 GB (it had read the netlist and written no C++),
+  and the full netlist is three times larger. The gate-level runs that pass check reset
+  and register access, not a decode. `gate-regs` keeps every APB byte strobe set, so byte
+  strobes are not tested at gate level, and `gate-reset` checks only the six control
+  outputs.
 - The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 95,362 cycles
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
@@ -267,20 +292,16 @@ Every item is a failing test, a missed target or work not yet done.
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
   `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
   fills it.
-- The full-size scheduler proof needs about 90 s of processor time against its 300 s
-  limit, and took 174 s on two cores of a loaded machine, so a slower machine could pass
-  the limit. The simulation counterpart of the completion bound sees a fair window in
-  only 0 to 6 slots a seed.
-- CI may not fit a two-core machine with margin. On two cores of a shared machine (load
-  average about 16) lint took 350 s, elab 696 s, model-test 157 s (the three in parallel
-  697 s), mutants 444 s, formal-sva 167 s and formal 207 s, and the test and coverage step
-  was stopped after its first build: the coverage build of the top-level bench alone took
-  1,164 s, against about 140 s without coverage, because coverage triples the generated
-  C++ of the engine. The two-core total is estimated at about two hours on such a loaded
-  machine. Building the build-option and figures benches without coverage would save
-  about a quarter of it, but needs one full coverage run to show that nothing is lost.
-- The ports cannot show whether a decode started after a live write of MSTOP_TABLE or
-  MARGIN_THRESH, so the top-level cases check the old value only for decodes that
-  provably began before the write, and accept either value for the rest. The interface
-  specification does not pin how a decode's start relates to its cycles field; the
-  testbench allows the engine ten cycles after that point to sample its settings.
+- The full-size scheduler check (depth 20, 300 s limit) needs 63 to 86 s of processor
+  time, so it decides within a third of its limit only with a core to itself. On two
+  cores shared with other builds it took 205 to 229 s run alone, and it ran out of time
+  twice with two proofs sharing those cores, so `make formal` runs one proof per two
+  cores. The simulation counterpart of the completion bound is checked only for tables of
+  one entry with one size, the environment of the bound.
+- Live-register writes are checked against the interface specification's table (new
+  value required, old value required, either allowed) by `top:et_switch`,
+  `top:mstop_switch`, `top:margin_switch` and `top/no_et:et_switch`. Their mid-slot write
+  cycles were chosen from one run of the default build, so they land on a decode's or a
+  match's old-value limit only while the design's timing stays as it is, and the
+  new-value side is tested only at its limit after the strobe, which the specification
+  gives as safe rather than tight.
