@@ -8,7 +8,8 @@
 // updates the partial sums and pointers and queues the fork event for hnd_crc.
 // Rate-1 and SPC nodes fork back to back, and their bits go out behind the walk. A
 // Rate-0 node is left at once and its pass runs when its sums are in. We wait for
-// hnd_crc only when its two-entry event queue is full or at the end.
+// hnd_crc only when its two-entry event queue is full or at the end. The walk position
+// and the operand addresses are kept in hnd_scl_walk.
 module hnd_scl_ctrl
   import hnd_pkg::*;
 #(
@@ -18,8 +19,6 @@ module hnd_scl_ctrl
     localparam int unsigned StageW = $clog2(NMaxLog + 2),
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
     localparam int unsigned ChWordW8 = $clog2(NMax / PeLanes),
-    localparam int unsigned ChainStage = $clog2(2 * PeLanes),
-    localparam int unsigned LendStage = $clog2(2 * PeLanes * PeLanes),
     localparam int unsigned ForkW = $clog2(ListSize + 1),
     localparam int unsigned InfoCountW = $clog2(FastNodeMax + 1)
 ) (
@@ -136,82 +135,57 @@ module hnd_scl_ctrl
     StEarly
   } state_e;
 
-  state_e                    state_q;
-  state_e                    state_d;
-  logic        [        3:0] n_log_q;
-  logic        [        3:0] n_log_d;
-  logic        [NMaxLog-1:0] leaf_q;
-  logic        [NMaxLog-1:0] leaf_d;
-  logic        [ StageW-1:0] stage_q;
-  logic        [ StageW-1:0] stage_d;
-  logic                      g_q;
-  logic                      g_d;
-  logic        [  WordW-1:0] word_q;
-  logic        [  WordW-1:0] word_d;
-  logic                      et_q;
-  logic                      et_d;
-  logic        [ CycleW-1:0] cycles_q;
-  logic        [ CycleW-1:0] cycles_d;
-  logic                      flush_q;
-  logic                      flush_d;
-  logic                      info_q;
-  logic                      fwd_q;
-  logic                      fwd_d;
+  state_e                   state_q;
+  state_e                   state_d;
+  logic                     et_q;
+  logic                     et_d;
+  logic        [CycleW-1:0] cycles_q;
+  logic        [CycleW-1:0] cycles_d;
+  logic                     flush_q;
+  logic                     flush_d;
 
   // Current node
-  logic        [ StageW-1:0] node_stage_q;
-  logic        [ StageW-1:0] node_stage_d;
-  node_class_e               node_class_q;
-  node_class_e               node_class_d;
-  logic        [  ForkW-1:0] launched_q;
-  logic        [  ForkW-1:0] launched_d;
-  logic        [  ForkW-1:0] placed_q;
-  logic        [  ForkW-1:0] placed_d;
+  logic        [StageW-1:0] node_stage_q;
+  logic        [StageW-1:0] node_stage_d;
+  node_class_e              node_class_q;
+  node_class_e              node_class_d;
+  logic        [ ForkW-1:0] launched_q;
+  logic        [ ForkW-1:0] launched_d;
+  logic        [ ForkW-1:0] placed_q;
+  logic        [ ForkW-1:0] placed_d;
 
-  // Read pipeline
-  logic                      pipe_valid_q;
-  logic                      pipe_root_q;
-  logic        [ StageW-1:0] pipe_stage_q;
-  logic        [  WordW-1:0] pipe_word_q;
-  logic                      pipe_g_q;
-  logic                      root_cap;
-  logic                      pipe_lend_q;
-  logic                      pipe_node_q;
-  logic                      lend;
+  // Walk position
+  logic        [       3:0] n_log;
+  logic                     walk_load;
+  logic                     info;
+  logic                     last_word;
+  logic                     node_below;
+  logic                     last_node;
+  logic                     op_drain;
+  logic                     bottom;
+  logic                     root_cap;
 
   // CRC events
-  logic                      evt_push;
-  crc_evt_t                  evt_new;
-  logic        [        1:0] evt_count;
-  logic                      evt_idle;
-  logic                      bits_load;
-  logic                      bits_pend;
+  logic                     evt_push;
+  crc_evt_t                 evt_new;
+  logic        [       1:0] evt_count;
+  logic                     evt_idle;
+  logic                     bits_load;
+  logic                     bits_pend;
 
   // Walk helpers
-  logic        [  NMaxLog:0] next_pos;
-  logic                      last_node;
-  logic        [NMaxLog-1:0] next_leaf;
-  logic        [ StageW-1:0] next_g_stage;
-  logic        [  WordW-1:0] last_word;
-  logic                      leaf_info;
-  logic                      et_on;
-  logic                      failed_now;
-  logic                      node_below;
-  logic                      stopped;
-  logic                      walk_on;
-  logic                      r0_pend_q;
-  logic                      r0_pend_d;
-  logic        [        1:0] r0_wait_q;
-  logic        [        1:0] r0_wait_d;
-  logic                      r0_launch;
+  logic                     leaf_info;
+  logic                     et_on;
+  logic                     failed_now;
+  logic                     stopped;
+  logic                     walk_on;
+  logic                     r0_pend_q;
+  logic                     r0_pend_d;
+  logic        [       1:0] r0_wait_q;
+  logic        [       1:0] r0_wait_d;
+  logic                     r0_launch;
 
-  assign next_pos = {1'b0, leaf_q} + ((NMaxLog + 1)'(1) << node_stage_q);
-  assign last_node = (next_pos == ((NMaxLog + 1)'(1) << n_log_q));
-  assign next_leaf = next_pos[NMaxLog-1:0];
-  assign lend = FastNodes && (stage_q >= StageW'(LendStage)) && (list_active_i == ListSize'(1));
-  assign last_word = lend ? WordW'((1 << (stage_q - StageW'(LendStage))) - 1) :
-      (stage_q >= StageW'(ChainStage)) ? WordW'((1 << (stage_q - StageW'(ChainStage))) - 1) : '0;
-  assign leaf_info = FastNodes ? (node_class_q == ClsInfo) : info_q;
+  assign leaf_info = FastNodes ? (node_class_q == ClsInfo) : info;
   assign list_info_o = !r0_launch && (leaf_info || (node_class_q == ClsRep) || (node_class_q == ClsRate1) ||
       (node_class_q == ClsSpc));
 
@@ -233,18 +207,7 @@ module hnd_scl_ctrl
   assign unused_mode = ^job_i.mode;
   assign et_on = EarlyTerm && et_q;
   assign failed_now = et_on && all_failed_i;
-  assign node_below = (stage_q - StageW'(1) == node_stage_q);
   assign stopped = !list_busy_i && list_stop_i;
-
-  // Stage of the g that leads to the next node
-  always_comb begin
-    next_g_stage = StageW'(1);
-    for (int b = NMaxLog - 1; b >= 0; b--) begin
-      if (next_leaf[b]) begin
-        next_g_stage = StageW'(b + 1);
-      end
-    end
-  end
 
   // Event fields common to every kind
   function automatic crc_evt_t job_event(logic [KW-1:0] k, logic [SizeW-1:0] a,
@@ -262,14 +225,9 @@ module hnd_scl_ctrl
 
   always_comb begin
     state_d = state_q;
-    n_log_d = n_log_q;
-    leaf_d = leaf_q;
-    stage_d = stage_q;
-    g_d = g_q;
-    word_d = word_q;
     et_d = et_q;
     flush_d = 1'b0;
-    fwd_d = 1'b0;
+    walk_load = 1'b0;
     node_stage_d = node_stage_q;
     node_class_d = node_class_q;
     launched_d = launched_q;
@@ -310,11 +268,7 @@ module hnd_scl_ctrl
         if (job_valid_i && !flush_q) begin
           start_o = 1'b1;
           list_init_o = 1'b1;
-          n_log_d = job_i.n_log;
-          leaf_d = '0;
-          stage_d = StageW'(job_i.n_log);
-          g_d = 1'b0;
-          word_d = '0;
+          walk_load = 1'b1;
           et_d = et_enable_i;
           evt_push = 1'b1;
           evt_new =
@@ -334,7 +288,7 @@ module hnd_scl_ctrl
           node_begin_o = 1'b1;
           node_stage_d = seq_stage_i;
           node_class_d = seq_class_i;
-          state_d      = (seq_stage_i == StageW'(n_log_q)) ? StRoot : StOp;
+          state_d      = (seq_stage_i == StageW'(n_log)) ? StRoot : StOp;
         end
       end
 
@@ -342,55 +296,30 @@ module hnd_scl_ctrl
       StRoot: begin
         rd_o     = 1'b1;
         root_cap = 1'b1;
-        if (word_q == last_word) begin
+        if (last_word) begin
           state_d = StNode;
-        end else begin
-          word_d = word_q + WordW'(1);
         end
       end
 
       StOp: begin
         rd_o = 1'b1;
-        if (word_q == last_word && node_below && node_stage_q != '0 &&
+        if (last_word && node_below && node_stage_q != '0 &&
             node_class_q == ClsRate0 && !r0_pend_q && !failed_now && !stopped) begin
           // A Rate-0 node is left with the last read of its LLRs, which still reach its sums
           upd_o     = 1'b1;
           walk_on   = 1'b1;
           r0_pend_d = 1'b1;
-          r0_wait_d = lend ? 2'd3 : 2'd2;
-        end else if (word_q == last_word && node_below && node_stage_q != '0) begin
+          r0_wait_d = rd_lend_o ? 2'd3 : 2'd2;
+        end else if (last_word && node_below && node_stage_q != '0) begin
           // The PE writes of this op are the node's LLRs
           state_d = StNode;
-        end else if (word_q == last_word && stage_q >= StageW'(2) &&
-                     stage_q <= StageW'(ChainStage) && !node_below) begin
-          // A one-word node feeds the next f straight from the PEs, so no drain
-          stage_d = stage_q - StageW'(1);
-          g_d     = 1'b0;
-          word_d  = '0;
-          fwd_d   = 1'b1;
-        end else if (word_q == last_word && stage_q >= StageW'(ChainStage + 2) && !node_below &&
-                     !lend) begin
-          // With four or more words the next f reads only words written at least a
-          // cycle ago, so it follows without a drain
-          stage_d = stage_q - StageW'(1);
-          g_d     = 1'b0;
-          word_d  = '0;
-        end else if (word_q == last_word) begin
+        end else if (op_drain) begin
           state_d = StDrain;
-        end else begin
-          word_d = word_q + WordW'(1);
         end
       end
 
       StDrain: begin
-        if (stage_q == StageW'(1)) begin
-          state_d = StLeaf;
-        end else begin
-          stage_d = stage_q - StageW'(1);
-          g_d     = 1'b0;
-          word_d  = '0;
-          state_d = StOp;
-        end
+        state_d = bottom ? StLeaf : StOp;
       end
 
       StLeaf: begin
@@ -419,7 +348,7 @@ module hnd_scl_ctrl
             upd_o     = 1'b1;
             walk_on   = 1'b1;
             r0_pend_d = 1'b1;
-            r0_wait_d = pipe_lend_q ? 2'd2 : 2'd1;
+            r0_wait_d = wr_lend_o ? 2'd2 : 2'd1;
           end
         end else if (node_ready_i && !list_busy_i && !r0_pend_q && !bits_pend) begin
           if (node_class_q == ClsRep) begin
@@ -548,10 +477,6 @@ module hnd_scl_ctrl
       if (last_node) begin
         state_d = StEnd;
       end else begin
-        leaf_d  = next_leaf;
-        stage_d = next_g_stage;
-        g_d     = 1'b1;
-        word_d  = '0;
         state_d = StOp;
         if (FastNodes) begin
           state_d = StSeek;
@@ -618,85 +543,75 @@ module hnd_scl_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= StIdle;
-      n_log_q      <= 4'(NMinLog);
-      leaf_q       <= '0;
-      stage_q      <= '0;
-      g_q          <= 1'b0;
-      word_q       <= '0;
       et_q         <= 1'b0;
       cycles_q     <= '0;
       flush_q      <= 1'b0;
-      fwd_q        <= 1'b0;
       node_stage_q <= '0;
       node_class_q <= ClsFrozen;
       launched_q   <= '0;
       placed_q     <= '0;
       r0_pend_q    <= 1'b0;
       r0_wait_q    <= '0;
-      pipe_valid_q <= 1'b0;
-      pipe_root_q  <= 1'b0;
-      pipe_lend_q  <= 1'b0;
-      pipe_node_q  <= 1'b0;
-      pipe_stage_q <= '0;
-      pipe_word_q  <= '0;
-      pipe_g_q     <= 1'b0;
     end else begin
       state_q      <= state_d;
-      n_log_q      <= n_log_d;
-      leaf_q       <= leaf_d;
-      stage_q      <= stage_d;
-      g_q          <= g_d;
-      word_q       <= word_d;
       et_q         <= et_d;
       cycles_q     <= cycles_d;
       flush_q      <= flush_d;
-      fwd_q        <= fwd_d && !abort_i;
       node_stage_q <= FastNodes ? node_stage_d : '0;
       node_class_q <= FastNodes ? node_class_d : ClsFrozen;
       launched_q   <= launched_d;
       placed_q     <= placed_d;
       r0_pend_q    <= FastNodes && r0_pend_d;
       r0_wait_q    <= r0_wait_d;
-      pipe_valid_q <= rd_o;
-      pipe_root_q  <= root_cap;
-      pipe_lend_q  <= lend && rd_o;
-      pipe_node_q  <= rd_o && (root_cap || node_below);
-      pipe_stage_q <= stage_q;
-      pipe_word_q  <= word_q;
-      pipe_g_q     <= g_q;
     end
   end
 
-  // The mask lookup is registered; a leaf is reached at least two cycles after its index
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      info_q <= 1'b0;
-    end else begin
-      info_q <= job_i.info_mask[leaf_q];
-    end
-  end
+  // Walk position, operand reads and PE writes
+  hnd_scl_walk #(
+      .FastNodes(FastNodes)
+  ) u_walk (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .abort_i(abort_i),
+      .load_i(walk_load),
+      .n_log_i(job_i.n_log),
+      .info_mask_i(job_i.info_mask),
+      .root_i(state_q == StRoot),
+      .op_i(state_q == StOp),
+      .drain_i(state_q == StDrain),
+      .next_i(walk_on),
+      .node_stage_i(node_stage_q),
+      .list_active_i(list_active_i),
+      .n_log_o(n_log),
+      .leaf_o(upd_pos_o),
+      .info_o(info),
+      .last_word_o(last_word),
+      .node_below_o(node_below),
+      .last_node_o(last_node),
+      .op_drain_o(op_drain),
+      .bottom_o(bottom),
+      .rd_i(rd_o),
+      .rd_root_cap_i(root_cap),
+      .rd_lend_o(rd_lend_o),
+      .rd_root_o(rd_root_o),
+      .rd_fwd_o(rd_fwd_o),
+      .rd_stage_o(rd_stage_o),
+      .rd_word_o(rd_word_o),
+      .ch_word_a_o(ch_word_a_o),
+      .ch_word_b_o(ch_word_b_o),
+      .wr_o(wr_o),
+      .wr_lend_o(wr_lend_o),
+      .wr_stage_o(wr_stage_o),
+      .wr_word_o(wr_word_o),
+      .pe_g_o(pe_g_o),
+      .node_cap_o(node_cap_o),
+      .node_cap_root_o(node_cap_root_o)
+  );
 
-  // Operand reads and PE writes
-  assign rd_root_o = (stage_q == StageW'(n_log_q));
-  assign rd_fwd_o = fwd_q;
-  assign rd_stage_o = stage_q;
-  assign rd_word_o = word_q;
-  assign ch_word_a_o = lend ? ChWordW8'({word_q, 3'b000}) : ChWordW8'(word_q);
-  assign ch_word_b_o = ChWordW8'(1 << (n_log_q - 4'd4)) +
-      (lend ? ChWordW8'({word_q, 3'b000}) : ChWordW8'(word_q));
-  assign rd_lend_o = lend;
-  assign wr_lend_o = pipe_lend_q;
-  assign node_detach_lend_o = (state_q == StOp) ? lend : pipe_lend_q;
-  assign node_cap_o = pipe_node_q;
-  assign wr_o = pipe_valid_q && !pipe_root_q && !abort_i;
-  assign wr_stage_o = pipe_stage_q - StageW'(1);
-  assign wr_word_o = pipe_word_q;
-  assign pe_g_o = pipe_g_q;
-  assign upd_pos_o = leaf_q;
+  assign node_detach_lend_o = (state_q == StOp) ? rd_lend_o : wr_lend_o;
   assign upd_stage_o = node_stage_q;
   assign node_stage_o = node_stage_d;
   assign node_class_o = node_class_d;
-  assign node_cap_root_o = pipe_root_q;
   assign list_node_cost_o = (node_stage_q != '0);
   assign list_prev_cost_o = r0_launch;
   assign node_forking_o = (state_q == StNodeFork);
@@ -714,14 +629,13 @@ module hnd_scl_ctrl
   `HND_ASSERT_HANDSHAKE(evt, evt_valid_o && !flush_o, evt_ready_i, evt_o)
   `HND_ASSERT(a_start_clean, start_o |-> evt_idle)
   `HND_ASSERT(a_idle_no_bits, (state_q == StIdle) |-> !bits_pend)
-  `HND_ASSERT(a_abort_no_write, abort_i |=> !(pipe_valid_q || pipe_root_q || pipe_node_q))
   `HND_ASSERT(a_r0_alone, r0_launch |-> (state_q != StNodeFork && !list_chain_o))
   `HND_ASSERT(a_final_in_final, final_valid_i |-> (state_q == StFinal || state_q == StIdle))
   `HND_ASSERT(a_stage_range,
-              (state_q == StOp) |-> (stage_q >= StageW'(1) && stage_q <= StageW'(n_log_q)))
-  `HND_ASSERT(a_n_range, (state_q != StIdle) |-> (n_log_q >= 4'(NMinLog) && n_log_q <= 4'(NMaxLog)))
+              (state_q == StOp) |-> (rd_stage_o >= StageW'(1) && rd_stage_o <= StageW'(n_log)))
+  `HND_ASSERT(a_n_range, (state_q != StIdle) |-> (n_log >= 4'(NMinLog) && n_log <= 4'(NMaxLog)))
   if (!FastNodes) begin : gen_plain_checks
-    `HND_ASSERT(a_info_current, (state_q == StLeaf) |-> (info_q == job_i.info_mask[leaf_q]))
+    `HND_ASSERT(a_info_current, (state_q == StLeaf) |-> (info == job_i.info_mask[upd_pos_o]))
     `HND_ASSERT(a_plain_leaves, node_stage_q == '0)
     `HND_ASSERT(a_no_seek, state_q != StSeek)
   end
@@ -730,9 +644,7 @@ module hnd_scl_ctrl
   `HND_COVER(c_abort_decoding, abort_i && (state_q != StIdle))
   `HND_COVER(MetricStop_C, (state_q != StEarly) && (state_d == StEarly) && stopped && !failed_now)
   `HND_COVER(AllFailedStop_C, (state_q != StEarly) && (state_d == StEarly) && failed_now)
-  `HND_ASSERT(
-      a_fwd_one_word,
-      fwd_q |-> ((state_q == StOp) && (stage_q < StageW'(ChainStage)) && (word_q == '0) && !g_q))
+  `HND_ASSERT(a_fwd_in_op, rd_fwd_o |-> (state_q == StOp))
   `HND_ASSERT(a_known, !$isunknown({state_q, evt_valid_o, abort_i, job_valid_i}))
 
 endmodule

@@ -23,6 +23,7 @@ rtl/hnd_sched_walk.sv
 rtl/hnd_scl.sv
 rtl/hnd_scl_chbuf.sv
 rtl/hnd_scl_evtq.sv
+rtl/hnd_scl_walk.sv
 rtl/hnd_scl_ctrl.sv
 rtl/hnd_scl_list.sv
 rtl/hnd_scl_mstop.sv

@@ -15,6 +15,7 @@ rtl/hnd_scl_mstop.sv
 rtl/hnd_scl_nodeseq.sv
 rtl/hnd_scl_node.sv
 rtl/hnd_scl_evtq.sv
+rtl/hnd_scl_walk.sv
 rtl/hnd_scl_ctrl.sv
 rtl/hnd_scl_result.sv
 rtl/hnd_scl.sv
