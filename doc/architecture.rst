@@ -292,6 +292,10 @@ inside ``hnd_scl``.
        info mask, two cycles a node, and runs ahead of the walk.
    * - ``hnd_scl_ctrl``
      - Tree walk, list passes, CRC events and the end of a job.
+   * - ``hnd_scl_walk``
+     - Inside ``hnd_scl_ctrl``. Walk position, the choice between the next
+       f and a drain cycle, operand read addresses and the registered PE
+       write address.
    * - ``hnd_scl_evtq``
      - Two-entry CRC event queue, and the background bits of the last Rate-1
        or SPC node.
@@ -322,7 +326,9 @@ word a cycle, which is 8 LLR pairs per path. The operands are read through the
 pointer tables and registered in front of the PEs, so a stage that reads what
 the previous stage has just written needs one drain cycle. Two cases skip it: a
 stage of one word feeds the next f straight from the PE outputs, and a stage of
-four or more words is read only where the writes are at least a cycle old. In
+four or more words is read only where the writes are at least a cycle old.
+``hnd_scl_walk`` makes this choice at the last word of every stage, and the
+controller only runs the drain cycle that it asks for. In
 the fast build, while only one path is live (before the first fork), that path
 borrows the PEs of the seven idle slots and computes 64 LLR pairs a cycle.
 
