@@ -197,8 +197,12 @@ Synthesis of the full default build (`make synth`, one run of 8,374 s, that is 2
 on a shared machine, with a peak of 8.7 GB in Yosys) meets 3.0 ns at the slow corner (WC)
 with no failing end point. The run was made on the RTL as it stood before the last
 changes of this release, which typed the engine's node-class signals and gave the
-clipping and register-map functions a single return. Those changes keep the logic, and
-every bench still matches the model bit for bit, but the netlist was not made again.
+clipping and register-map functions a single return, and before the walk position and
+operand addressing of the engine controller moved into `hnd_scl_walk`. Those changes keep
+the logic (the controller move was shown equivalent by a Yosys equivalence check of the
+old and new controller in the default, plain and no-early-termination builds, a check that
+is not part of the project), and every bench still matches the model bit for bit with
+unchanged cycle counts, but the netlist was not made again.
 
 | Unit (`make synth`, default build, WC) | Cells | Area (um2) |
 |---|---|---|
@@ -236,7 +240,7 @@ global routing with congestion. Both ran at the configured 40% core utilization.
 
 The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
 (one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
-result writer was split into two files, in Icarus with the ASAP7 cell models, started
+result writer and the engine controller were each split into two files, in Icarus with the ASAP7 cell models, started
 from X. Both benches share one include for the netlist instance, clock, reset and verdict.
 Every control output (`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`,
 `m_axi_wvalid_o`, `m_axi_bready_o`, `irq_o`) is known after reset, and ten registers read
@@ -285,10 +289,6 @@ Every item is a failing test, a missed target or work not yet done.
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
   failures.
-- `rtl/hnd_scl_ctrl.sv` has 638 lines of logic, past the house limit of about 600 for one
-  module a file. Most of it is one next-state block of the engine's walk, and every
-  self-contained part that could move out needs about as many port lines as it saves, so
-  a split means dividing the state machine (for example the fast-node states).
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
   `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
   fills it.
