@@ -233,10 +233,13 @@ machine. With the hold repair margin of 20 ps, `hnd_csr` routed every net with n
 DRC violation (44,716 cells, 4,828 um2, 57.9% utilization), setup +1,075.2 ps at WC and
 +1,744.8 ps at BC, hold +79.5 ps at WC and +12.1 ps at BC (53 minutes). `hnd_result`
 passed the same checks (15,918 cells, 1,666 um2, 60.5% utilization), setup +794.8 and
-+1,373.5 ps, hold +99.4 and +17.4 ps (25 minutes). `hnd_ratercv` stopped in clock tree
-synthesis, where detailed placement could not fit the hold buffers (about 22,000) that
-its input ports need against the 20 ps minimum input delay, and `hnd_code` stopped in
-global routing with congestion. Both ran at the configured 40% core utilization.
++1,373.5 ps, hold +99.4 and +17.4 ps (25 minutes). At the configured 40% core
+utilization, `hnd_ratercv` stopped in clock tree synthesis, where detailed placement
+could not fit the hold buffers (about 22,000) that its input ports need against the 20 ps
+minimum input delay, and `hnd_code` stopped in global routing with congestion. A second
+run of each at 25% (`make pnr PNR_BUILDS=ratercv CORE_UTILIZATION=25`, and the same for
+`code`) got both through clock tree synthesis, and both then stopped in global routing
+with congestion. Where the congestion sits was not analyzed.
 
 The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
 (one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
@@ -269,11 +272,11 @@ Every item is a failing test, a missed target or work not yet done.
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
 - The layout misses its pass. `hnd_csr` and `hnd_result` pass (`make pnr`), but
-  `hnd_ratercv` failed in clock tree synthesis, because detailed placement could not fit
-  the hold buffers its input ports need, and `hnd_code` failed global routing with
-  congestion, both at 40% core utilization. A lower utilization for these two builds, or
-  a minimum input delay that counts the launching flop's clock latency (a change of the
-  constraint, not made), are the next steps. `hnd_ingest` and the reduced `hnd_sched`
+  `hnd_ratercv` and `hnd_code` stop in global routing with congestion at 25% core
+  utilization, and at 40% `hnd_ratercv` already stops in clock tree synthesis, because
+  detailed placement cannot fit the hold buffers its input ports need. Finding where the
+  congestion sits, or a minimum input delay that counts the launching flop's clock
+  latency (a change of the constraint, not made), are the next steps. `hnd_ingest` and the reduced `hnd_sched`
   (24,146 cells after synthesis) have not been laid out. The engine cannot be laid out on
   this machine at any mother code: at `HND_NMAX` = 128 it is 420,181 cells, 193,542 of
   them in the node datapath that the 32-leaf fast-node limit sizes, and the engine does
