@@ -83,11 +83,13 @@ as it stands are listed in `dv/known_failures.txt` and reported as known failure
 The benches are built with coverage, except the build-option benches (`top/no_et`,
 `top/one_engine`, `top/plain`, `unit/engine_no_et`) and the figures benches (`top/figures`,
 `unit/engine_figures`), whose `coverage` file says off. Their runs are judged as every
-other run, but they add no line, branch or cover point: merging the coverage of the last
-full run with and without them gave the same 3,033 of 3,036 lines, 870 of 872 branches and
-52 of 52 cover points. Leaving them out, together with compiling the generated C++ at -O1
-rather than Verilator's -Os, which halves the top-level coverage build, cut the processor
-time of `make test` from 135 to 52 minutes.
+other run. In the coverage of the last run with every bench built with coverage, they
+added no line, branch or cover point (the merge with and without them gave the same
+3,033 of 3,036 lines, 870 of 872 branches and 52 of 52 cover points). Since then one
+branch of the LLR memory, which that run reached once by chance, is reached by no run,
+with or without these benches (see the known issues). Leaving them out, and compiling the
+generated C++ at -O1 rather than Verilator's -Os, which halves the top-level coverage
+build, cut the processor time of `make test coverage` in CI from 135 to 44 minutes.
 
 Targets outside CI:
 
@@ -155,9 +157,9 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
-| Line and branch coverage of the shipped RTL | 90% each | 99.9% of lines, 99.8% of branches, 52 of 52 cover points hit | `make coverage` |
+| Line and branch coverage of the shipped RTL | 90% each | 99.9% of lines (3,027 of 3,030), 99.7% of branches (879 of 882), 52 of 52 cover points hit | `make coverage` |
 | Mutants killed | 30, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
-| `.ci/run` on a clean clone, eight cores shared with a layout and a synthesis run | about 60 minutes on two cores | 2,776 s on eight cores: lint 67 s, elab 319 s, model-test 33 s, test and coverage 2,064 s (103 passed, 2 known failures), mutants 193 s, formal-sva 114 s, formal 86 s; two cores not measured in full | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 1,171 s on eight cores shared with a layout run: lint 77 s, elab 365 s, model-test 38 s, test and coverage 493 s (102 passed, 4 known failures), mutants 150 s, formal-sva 101 s, formal 62 s. 2,564 s on two cores (`taskset` to two, machine shared with a layout run), on the tree before `unit/sched:fair` and `unit/sched:seed6` were listed as known failures, so the test step ended on those two failures without its coverage merge of a few seconds: lint 217 s, elab 491 s, model-test 84 s, test 1,409 s, mutants 362 s, formal-sva 162 s, formal 140 s | `.ci/run` (`make ci`) |
 
 Accuracy is measured at the Es/N0 where the floating-point CA-SCL decoder (L = 8) gives
 1% block errors. `dv/tests/cases/operating_points.txt` holds those points, found by search
@@ -292,6 +294,12 @@ Every item is a failing test, a missed target or work not yet done.
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
   failures.
+- One branch of the LLR memory (`rtl/hnd_scl_llrmem.sv`, the `else` of the wide-lane test
+  of a lent write) is reached by no run, so branch coverage is 99.7% (`make coverage`).
+  An earlier run reached it once each in `top:et_switch`, `top/no_et:et_switch` and
+  `unit/engine_no_et:no_et_abort`. Since then the switch cases were rewritten and the
+  engine gained a module, which changes the random sequences, and the abort run built
+  with coverage no longer reaches it either. No directed case for it was written.
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
   `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
   fills it.
