@@ -3,8 +3,9 @@
 FORMAL_DIR := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
 
-# proof:task, an empty task for a proof without tasks, longest first. The k-induction runs go
-# last, because each of them checks its base case and its induction step in two processes.
+# proof:task, an empty task for a proof without tasks. The full-size bounded run and the pdr
+# runs go first, and the k-induction runs last, because each of them checks its base case and
+# its induction step in two processes.
 FORMAL_RUNS := sched:full sched:live pathmem:full ingest: pathmem:small sched:small pmsort: sched:tiny
 
 # One run per two cores, at most four. Each run must decide within its own time-out, so a run

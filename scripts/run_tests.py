@@ -155,7 +155,7 @@ def cost(bench, coverage):
     """Rough build cost, to start the longest builds first. Coverage triples the generated
     code, so the coverage builds go first."""
     top_level = not bench_name(bench).startswith("unit/")
-    return (coverage and carries_coverage(bench), top_level, source_count(bench / "files.f"))
+    return (coverage, top_level, source_count(bench / "files.f"))
 
 
 def schedule(benches, build_root, args):
@@ -166,9 +166,9 @@ def schedule(benches, build_root, args):
     with (cf.ThreadPoolExecutor(max_workers=build_slot_count) as builder,
           cf.ThreadPoolExecutor(max_workers=args.jobs) as pool):
         futures = {}
-        for bench in sorted(benches, key=lambda b: cost(b, args.coverage), reverse=True):
-            coverage = args.coverage and carries_coverage(bench)
-            futures[builder.submit(build, bench, build_root, 2, coverage)] = ("build", bench)
+        coverage = {bench: args.coverage and carries_coverage(bench) for bench in benches}
+        for bench in sorted(benches, key=lambda b: cost(b, coverage[b]), reverse=True):
+            futures[builder.submit(build, bench, build_root, 2, coverage[bench])] = ("build", bench)
         while futures:
             done, _ = cf.wait(futures, return_when=cf.FIRST_COMPLETED)
             for fut in done:
