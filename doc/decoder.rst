@@ -10,7 +10,10 @@ the interface specification (Hunedoara-SCL Interface).
 A job is one (CCE set, payload size) pair. It is described by the carrier, the
 aggregation level AL, the store address of its first CCE and the payload size A. We
 use K = A + 24 for the code's information length and E = 108 x AL for its rate-matched
-length.
+length. A job also carries a DCI flag and a PBCH flag, which say whether PDCCH
+entries, PBCH entries or both name it. The PBCH code of TS 38.212 section 7.1 (A =
+32, K = 56, E = 864) is the code of a DCI with A = 32 at AL8, so everything up to
+the CRC is the same for both, and only the checks below depend on the flags.
 
 Number formats
 --------------
@@ -212,24 +215,42 @@ Information bit k in decode order (ascending u index) is bit c[Pi_K(k)] of the
 code's input c[0..K-1], where Pi_K is the input interleaver of TS 38.212 section
 5.3.1.1 for K (the 164-entry pattern of Table 5.3.1.1-1 with entries below 164 - K
 removed and 164 - K subtracted from the rest). c[0..A-1] is the payload a and
-c[A..K-1] the 24 CRC bits, whose last 16 are scrambled with the RNTI.
+c[A..K-1] the 24 CRC bits. A DCI computes its CRC24C over 24 ones followed by a and
+scrambles the last 16 CRC bits with the RNTI. A PBCH computes it over a alone, with
+no ones in front and no scrambling.
 
-Each path keeps a 24-bit syndrome S, an 8-bit RNTI mask M and a failed mark. With
-col[d] = x^d mod g(x) for the CRC24C generator g, a decided bit of value 1 at input
-position p adds col[K - 1 - p] to S (exclusive or), and the bit is written into the
-payload when p < A. The 24 leading ones of the DCI CRC are folded into the start
-value S_0 = col[K] xor col[K+1] xor ... xor col[K+23]. M starts as the carrier's RNTI
-valid mask. A transmitted codeword with RNTI r ends with S = r (the RNTI in bits 15 to
-0, bits 23 to 16 zero).
+Each path keeps a 24-bit syndrome S, a 9-bit hypothesis mask M and a failed mark.
+With col[d] = x^d mod g(x) for the CRC24C generator g, S starts at 0 for every
+job, and a decided bit of value 1 at input position p adds col[K - 1 - p] to S
+(exclusive or). The bit is written into the payload when p < A.
+
+There are nine hypotheses. Hypothesis h = 0 to 7 is RNTI index h, and h = 8 is the
+PBCH. Each has an expected final syndrome:
+
+* X_h = T_K xor RNTI[h] for h < 8, with the ones term T_K = col[K] xor col[K+1] xor
+  ... xor col[K+23] and the RNTI in bits 15 to 0 (bits 23 to 16 zero);
+* X_8 = 0.
+
+A transmitted DCI codeword with RNTI r ends with S = T_K xor r, and a transmitted
+PBCH codeword ends with S = 0. Hypothesis h < 8 is valid when the job's DCI flag
+and bit h of the carrier's RNTI_VALID are set, and h = 8 is valid when the job's
+PBCH flag is set. M starts as the set of valid hypotheses.
 
 In the early-termination build with early termination enabled, each CRC bit is checked
 as it is applied. For CRC bit j (input position p = A + j) the syndrome bit d = 23 - j
 is final at that point, because the input interleaver places every CRC bit after all
-payload bits it depends on. When j < 8 and S[d] = 1 the path is marked failed. When
-j >= 8 every RNTI r in M with bit d of r different from S[d] is removed from M, and an
-empty M marks the path failed. A path placed into a new slot inherits the mark. Marks
+payload bits it depends on. Every hypothesis h in M with X_h[d] different from S[d]
+is removed from M. After the check a path whose M is empty is marked failed. For j <
+8 bit d of T_K xor RNTI[h] is T_K[d] for every h, so an unscrambled bit removes
+either all RNTI hypotheses or none of them, and the PBCH hypothesis on its own
+(against 0). A scrambled bit removes the hypotheses it contradicts. A job with no
+valid hypothesis at all (DCI flag alone and RNTI_VALID = 0) has its paths marked at
+the first CRC bit. A path placed into a new slot inherits its mask and mark. Marks
 never change metrics, ranking or survivors, so the list is the same with early
 termination on and off.
+
+When one event applies several CRC bits, checking them one by one or together
+gives the same mask and mark, because a hypothesis once removed stays removed.
 
 Bits reach the CRC state in decode order. A leaf or REP fork applies its bit with the
 fork. A Rate-1 or SPC node applies its information bits in ascending u order after
@@ -266,14 +287,18 @@ Final check
 -----------
 
 At the end of the code tree every active path that is not marked failed is checked
-against the carrier's RNTIs. RNTI index r matches path s when r is valid, no lower
-valid index holds the same RNTI value, and S_s equals the RNTI value. For every
-matching index the winner is the matching path with the lowest metric, and the lowest
-slot among equal metrics. Its margin is the lowest metric among all other active
+against the valid hypotheses. RNTI index r < 8 matches path s when hypothesis r is
+valid, no lower valid index holds the same RNTI value, and S_s = X_r. The PBCH
+hypothesis matches path s when it is valid and S_s = 0. The check does not read M,
+so it is the same with early termination on and off. For every matching hypothesis
+the winner is the matching path with the lowest metric, and the lowest slot among
+equal metrics. Its margin is the lowest metric among all other active
 paths, marked or not, minus the winner's metric, or 4095 when the winner is the only
 active path. A better path that fails the check can make that difference negative,
-and the margin is then 0. A match is reported with the RNTI index and value, the winner's metric,
-margin, slot and payload a, in ascending RNTI index order.
+and the margin is then 0. A match is reported with the winner's metric, margin, slot
+and payload a, in ascending hypothesis order, so the PBCH match of a job comes
+after its RNTI matches. An RNTI match carries kind 0 with its RNTI index and value,
+and the PBCH match carries kind 1 with RNTI index and value 0.
 
 The result writer drops a match whose margin is below MARGIN_THRESH.
 

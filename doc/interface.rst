@@ -2,12 +2,12 @@ Hunedoara-SCL Interface
 =======================
 
 Hunedoara-SCL blind-decodes the PDCCH candidates of up to four NR component
-carriers. During a slot the demodulator streams that slot's soft bits into the
+carriers, and it decodes their PBCH with the same engines. During a slot the demodulator streams that slot's soft bits into the
 block, and software writes the slot's candidate table into a shadow
 configuration bank. The slot strobe at the end of the slot hands both to the
 decode side. The block decodes every distinct (CCE set, payload size) of the
-table once, tests each decode against the carrier's RNTIs, and writes a result
-descriptor for every match and one status record for every table entry into two
+table once, tests each decode against the carrier's RNTIs or the PBCH CRC, and
+writes a result descriptor for every match and one status record for every table entry into two
 rings in system memory. It raises one interrupt.
 
 This document gives everything that is seen at the ports and registers of
@@ -292,6 +292,20 @@ every candidate, software can give candidates separate copies, because the first
 CCE of an entry is an index into the carrier's store region and need not be the
 NR CCE index. The 256 addresses of a half then limit the number of copies.
 
+PBCH soft bits
+~~~~~~~~~~~~~~
+
+A PBCH occasion is 864 soft bits, which the demodulator delivers as eight
+CCE-sized packets into eight consecutive addresses of the carrier's store
+region, descrambled with the cell-specific sequence of TS 38.211 section
+7.3.3.1. Packet j carries rate-matched bits 108j to 108j + 107, so the occasion
+reads exactly like an AL8 candidate. Software reserves these addresses, and the
+carrier's CCE_COUNT must include them. For example, a carrier whose CORESET has
+48 CCEs and whose PBCH sits at CCEs 48 to 55 has CCE_COUNT = 56, and its PBCH
+entry has FIRST_CCE = 48. Carrier regions must not overlap. The block checks
+neither rule, but an entry that runs past CCE_COUNT is invalid (see
+Validation).
+
 Registers
 ---------
 
@@ -333,8 +347,8 @@ Map
    * - 0x000
      - ID
      - RO
-     - 0x484E0100
-     - Block tag and release number (release 1.0).
+     - 0x484E0101
+     - Block tag and release number (release 1.1).
    * - 0x004
      - BUILD
      - RO
@@ -531,7 +545,7 @@ Fields
      - MAJOR, release major number (1).
    * -
      - [7:0]
-     - MINOR, release minor number (0).
+     - MINOR, release minor number (1).
    * - BUILD
      - [1:0]
      - ``NumEngines`` (1 or 2).
@@ -580,6 +594,9 @@ Fields
    * -
      - [25:24]
      - PRIO, search-space priority, 0 is the most urgent.
+   * -
+     - [28]
+     - KIND, 0 for a PDCCH entry and 1 for a PBCH entry.
 
 A carrier record holds the following registers, at offsets from 0x200 + 0x40c.
 
@@ -821,31 +838,49 @@ Validation
 ~~~~~~~~~~
 
 The walk reads the entries of the active bank in table order and issues one
-request a cycle for each selected size of each entry, in ascending size
-position. An entry is invalid if any of the following holds, and its record sets
-every reason that applies.
+request a cycle for each selected size position of each entry, in ascending
+position. The selected positions of a PDCCH entry are the set bits of its
+SIZE_MASK, and their sizes are the carrier's A0 to A3. A PBCH entry has position
+0 alone selected, with the size A = 32 of the PBCH payload (TS 38.212 section
+7.1.1), whatever the carrier's sizes are. So a carrier keeps its four DCI sizes
+when it also decodes PBCH.
+
+An entry is invalid if any of the following holds, and its record sets every
+reason that applies.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 82
+   :widths: 18 14 68
 
    * - Reason
+     - Kind
      - Condition
    * - bad_al
+     - both
      - AL code above 4.
    * - empty_mask
+     - PDCCH
      - SIZE_MASK is 0.
    * - size_range
+     - PDCCH
      - A selected size A is below 12 or above 140.
    * - k_above_e
+     - PDCCH
      - A selected size has K = A + 24 above E = 108 x 2^AL.
    * - cce_range
+     - both
      - FIRST_CCE + 2^AL is above the carrier's CCE_COUNT, or CCE_BASE +
        FIRST_CCE + 2^AL is above 256.
+   * - pbch_form
+     - PBCH
+     - AL code other than 3 (AL8), or SIZE_MASK other than 0.
 
-k_above_e and cce_range are checked only for an AL code of 4 or less. For
-example an AL1 entry with A = 85 is invalid (K = 109 > 108). An invalid entry
-creates no job.
+k_above_e and cce_range are checked only for an AL code of 4 or less, and
+cce_range uses the entry's own AL for both kinds. For example an AL1 PDCCH entry
+with A = 85 is invalid (K = 109 > 108), a PBCH entry with AL code 5 sets bad_al
+and pbch_form, and a PBCH entry at AL4 with SIZE_MASK = 1 sets pbch_form alone
+(and cce_range if its four CCEs leave the region). An invalid entry creates no
+job.
 
 A valid entry whose CCE set contains an address with a clear valid bit in the
 decode half is missing a CCE. It creates no job, so stale soft bits are never
@@ -858,7 +893,12 @@ A job is one decode of a key {carrier, first CCE, AL, A}. A request whose key
 matches an existing job of the slot is merged into it and counted in
 CNT_MERGED, and other requests create a job. Two entries that name the same CCE
 set and size, or two size positions of one entry with equal sizes, therefore
-share one job. The slot has room for 64 jobs. A request that finds the job table
+share one job. The kind is not part of the key, so a PBCH entry and an AL8 PDCCH
+entry with a 32-bit size over the same CCEs also share one job, and the merge is
+counted as any other. A job carries two flags, DCI and PBCH, which are set when
+at least one PDCCH entry or PBCH entry names it. The DCI flag enables the RNTI
+checks of the decode and the PBCH flag its PBCH check (see Result descriptor).
+The slot has room for 64 jobs. A request that finds the job table
 full gets outcome dropped for its size position and sets
 ``IRQ_PENDING.OVERRUN``. When the table fills in the middle of an entry, the
 entry's higher size positions are the ones dropped.
@@ -870,18 +910,23 @@ issued once no pending bit of it is left and every earlier entry's record has
 been issued, so records leave in table order whatever order the engines finish
 in.
 
-A job takes the lowest PRIO of all entries that name it. Jobs are dispatched in
-this order: PRIO 0 first, then the larger AL first (AL16 down to AL1), then the
+A job takes the lowest PRIO of all entries that name it, of either kind. PBCH
+jobs are ordered, dispatched, dropped and retired like every other job. Jobs are
+dispatched in this order: PRIO 0 first, then the larger AL first (AL16 down to AL1), then the
 order in which the walk created them. At most 16 jobs are in flight. Dispatch of
 a slot starts after its walk.
 
 Entry outcome
 ~~~~~~~~~~~~~
 
-A job's outcome is detected if at least one of its descriptors passed the
-margin threshold (written, or lost at a full ring), otherwise terminated early
-if the engine ended it early, otherwise not detected. An aborted job, and a
-request that found the job table full, count as dropped.
+A job has an outcome for each kind of entry. For PDCCH entries it is detected if
+at least one of its RNTI descriptors passed the margin threshold (written, or
+lost at a full ring), and for PBCH entries if its PBCH descriptor did.
+Otherwise the outcome is terminated early if the engine ended the job early,
+and not detected if it did not. An aborted job, and a request that found the
+job table full, count as dropped for both kinds. Every entry uses the outcome
+of its own kind, so a PBCH match never makes a PDCCH entry detected, nor the
+other way round.
 
 .. list-table::
    :header-rows: 1
@@ -897,14 +942,15 @@ request that found the job table full, count as dropped.
      - outcome detected.
    * - else any job dropped
      - outcome dropped.
-   * - else every job terminated early
+   * - else the job of every selected position terminated early
      - outcome terminated early.
    * - otherwise
      - outcome not detected.
 
-The bits size_detected, size_early and size_dropped give each selected size
-position's own job outcome, and lost_desc is set if any of the entry's jobs lost
-a descriptor at a full ring. An entry that the walk reached in a slot whose
+The bits size_detected, size_early and size_dropped give the outcome of each
+selected position's job, for the entry's kind. A PBCH entry reports on bit 0 of
+each. lost_desc is set if a descriptor of the entry's own kind was lost at a
+full ring for any of its jobs. An entry that the walk reached in a slot whose
 walk was cut by a strobe has every job dropped, so its outcome is dropped
 unless it is invalid or missing a CCE.
 
@@ -967,11 +1013,22 @@ of every descriptor of its entry's jobs.
 Result descriptor
 ~~~~~~~~~~~~~~~~~
 
-A descriptor reports one RNTI match of one job whose margin is at least
-MARGIN_THRESH. A match below the threshold is dropped without count. A job
-gives at most one descriptor per distinct valid RNTI value. When two valid RNTI
+A descriptor reports one match of one job whose margin is at least
+MARGIN_THRESH. A match below the threshold is dropped without count. A match is
+either an RNTI match (kind 0), which needs the job's DCI flag, or a PBCH match
+(kind 1), which needs its PBCH flag. A job gives at most one RNTI descriptor per
+distinct valid RNTI value and at most one PBCH descriptor. When two valid RNTI
 indices hold the same value, the lower index is reported. The descriptors of a
-job are written in increasing RNTI index.
+job are written in increasing RNTI index, followed by its PBCH descriptor.
+
+A PBCH descriptor has kind = 1, rnti_idx = 0, rnti = 0 and a = 32, and its
+payload is the 32 bits a' of TS 38.212 section 7.1.1 in their transmitted order
+(the order in which they enter the CRC). Undoing the payload interleaving and
+scrambling of TS 38.212 sections 7.1.1 and 7.1.2 is left to software, because
+the scrambling depends on SFN bits that the payload itself carries. Its other
+fields have the same meaning as for an RNTI match. The entry field of either
+kind names the lowest table index that names the job, whatever the kind of
+that entry.
 
 Beat b of a descriptor is bytes 16b to 16b+15, and beat bit j is bit (j mod 32)
 of 32-bit word 4b + floor(j/32). Reserved bits are written as 0.
@@ -1015,15 +1072,19 @@ of 32-bit word 4b + floor(j/32). Reserved bits are written as 0.
    * - [50:48]
      - 1, [18:16]
      - rnti_idx
-     - Index of the matching RNTI.
-   * - [63:51]
-     - 1, [31:19]
+     - Index of the matching RNTI, 0 for a PBCH match.
+   * - [51]
+     - 1, [19]
+     - kind
+     - 0 for an RNTI match, 1 for a PBCH match.
+   * - [63:52]
+     - 1, [31:20]
      - reserved
      -
    * - [79:64]
      - 2, [15:0]
      - rnti
-     - RNTI value.
+     - RNTI value, 0 for a PBCH match.
    * - [91:80]
      - 2, [27:16]
      - metric
@@ -1050,7 +1111,7 @@ of 32-bit word 4b + floor(j/32). Reserved bits are written as 0.
      -
 
 Beats 1 and 2 hold the payload a_0 to a_(A-1), where a_0 is the first payload
-bit (the first bit of the first DCI field). Bit a_i is placed at beat 1 bit
+bit (the first bit of the first DCI field, or a'_0 of a PBCH). Bit a_i is placed at beat 1 bit
 127-i for i < 128 and at beat 2 bit 255-i for i >= 128. All other bits of the
 two beats are 0. In words, word 7 holds a_0 to a_31 from bit 31 down, word 6
 holds a_32 to a_63, and so on, and word 11 bits [31:20] hold a_128 to a_139.
@@ -1150,7 +1211,7 @@ reserved bits are written as 0.
    * - [35:32]
      - 1, [3:0]
      - size_mask
-     - SIZE_MASK of the entry.
+     - SIZE_MASK of the entry (0 for a valid PBCH entry).
    * - [39:36]
      - 1, [7:4]
      - size_detected
@@ -1173,8 +1234,8 @@ reserved bits are written as 0.
      - AL code of the entry.
    * - [59]
      - 1, [27]
-     - reserved
-     -
+     - kind
+     - KIND of the entry.
    * - [61:60]
      - 1, [29:28]
      - carrier
@@ -1203,8 +1264,12 @@ reserved bits are written as 0.
      - 2, [4]
      - cce_range
      - Invalid reason.
-   * - [127:69]
-     - 2 [31:5] and 3
+   * - [69]
+     - 2, [5]
+     - pbch_form
+     - Invalid reason.
+   * - [127:70]
+     - 2 [31:6] and 3
      - reserved
      -
 
@@ -1252,7 +1317,9 @@ Counters
 The per-slot counters CNT_SLOT to CNT_MISSING are latched together, in one cycle,
 when a slot end is handed to the result writer. They count the records and jobs
 of the slot named in CNT_SLOT. An empty slot latches its number and zeros, and a
-closed slot latches its count in CNT_DROPPED and zeros elsewhere. Because the
+closed slot latches its count in CNT_DROPPED and zeros elsewhere. PBCH entries,
+their records and their jobs are counted like all others, and a job named by
+both kinds counts once in CNT_JOBS. Because the
 next slot can latch between two reads, software reads CNT_SLOT before and after
 the others and reads again if it changed.
 
@@ -1275,6 +1342,10 @@ Requests that meet
    * - Two entries, or two sizes of one entry, naming one job
      - One decode. Each names the job in its own pending bit, one retire clears
        them all, and the descriptor names the lowest entry.
+   * - A PBCH entry and a PDCCH entry with a 32-bit size at AL8 over the same
+       CCEs
+     - One decode with both flags. Each entry's record counts only the
+       matches of its own kind.
    * - Retire and abort in the same cycle
      - The retire is applied normally and the job is not dropped.
    * - Engine handoff and abort in the same cycle
@@ -1304,7 +1375,8 @@ Requests that meet
      - Which descriptors are lost follows the order in which the jobs hand over
        their results, and that order is not fixed. Each descriptor is written or
        lost whole, ERR_DESC_OVF counts the lost ones, and lost_desc is set in the
-       records of exactly those entries with a job that lost one.
+       records of exactly those entries with a job that lost one of the
+       entry's kind.
    * - Ring base or size written while records are in flight
      - A record in flight can use the old or the new values. Software changes
        them only while ENABLE is clear and no slot is pending.

@@ -70,7 +70,7 @@
 #define HND_REG_CAR_CCE_BASE(c)    (HND_REG_CARRIER(c) + HND_CAR_CCE_BASE)
 #define HND_REG_CAR_CCE_COUNT(c)   (HND_REG_CARRIER(c) + HND_CAR_CCE_COUNT)
 
-/* ID: block tag and release 1.0 */
+/* ID: block tag and release 1.1 */
 #define HND_ID_TAG_SHIFT           16u
 #define HND_ID_TAG_MASK            0xFFFF0000u
 #define HND_ID_MAJOR_SHIFT         8u
@@ -79,7 +79,7 @@
 #define HND_ID_MINOR_MASK          0x000000FFu
 #define HND_ID_TAG                 0x484Eu
 #define HND_VERSION_MAJOR          1u
-#define HND_VERSION_MINOR          0u
+#define HND_VERSION_MINOR          1u
 #define HND_ID_VALUE               ((HND_ID_TAG << HND_ID_TAG_SHIFT) | \
                                     (HND_VERSION_MAJOR << HND_ID_MAJOR_SHIFT) | \
                                     (HND_VERSION_MINOR << HND_ID_MINOR_SHIFT))
@@ -156,6 +156,12 @@
 #define HND_ENTRY_SIZE_MASK_MASK   0x000F0000u
 #define HND_ENTRY_PRIO_SHIFT       24u
 #define HND_ENTRY_PRIO_MASK        0x03000000u
+#define HND_ENTRY_KIND_SHIFT       28u
+#define HND_ENTRY_KIND_MASK        0x10000000u
+#define HND_ENTRY_KIND_PDCCH       0u
+#define HND_ENTRY_KIND_PBCH        1u
+#define HND_ENTRY_PBCH_AL          3u
+#define HND_PBCH_A                 32u
 
 /* Carrier record */
 #define HND_CAR_RNTI_MASK          0x0000FFFFu
@@ -164,5 +170,29 @@
 #define HND_CAR_SIZE_MASK(n)       (0xFFu << HND_CAR_SIZE_SHIFT(n))
 #define HND_CAR_CCE_BASE_MASK      0x000000FFu
 #define HND_CAR_CCE_COUNT_MASK     0x000001FFu
+
+/* Descriptor word 1 */
+#define HND_DESC_W1_AL_SHIFT       0u
+#define HND_DESC_W1_AL_MASK        0x00000007u
+#define HND_DESC_W1_A_SHIFT        8u
+#define HND_DESC_W1_A_MASK         0x0000FF00u
+#define HND_DESC_W1_RNTI_IDX_SHIFT 16u
+#define HND_DESC_W1_RNTI_IDX_MASK  0x00070000u
+#define HND_DESC_W1_KIND_SHIFT     19u
+#define HND_DESC_W1_KIND_MASK      0x00080000u
+#define HND_DESC_KIND_RNTI         0u
+#define HND_DESC_KIND_PBCH         1u
+
+/* Status record word 1: entry kind */
+#define HND_STAT_W1_KIND_SHIFT     27u
+#define HND_STAT_W1_KIND_MASK      0x08000000u
+
+/* Status record word 2: invalid-entry reasons */
+#define HND_STAT_W2_BAD_AL         0x00000001u
+#define HND_STAT_W2_EMPTY_MASK     0x00000002u
+#define HND_STAT_W2_SIZE_RANGE     0x00000004u
+#define HND_STAT_W2_K_ABOVE_E      0x00000008u
+#define HND_STAT_W2_CCE_RANGE      0x00000010u
+#define HND_STAT_W2_PBCH_FORM      0x00000020u
 
 #endif

@@ -5,7 +5,8 @@ soft bits of up to four component carriers, builds every distinct (CCE set, payl
 of a slot's candidate table once, decodes it with a CRC-aided successive-cancellation list
 decoder (L = 8), tests every configured RNTI against that one decode, and writes a result
 descriptor for each DCI found and a status record for each table entry into two rings in
-system memory. The soft bits of slot n are decoded during slot n+1 while slot n+1 streams
+system memory. PBCH table entries (A = 32 at AL8, checked against the unscrambled CRC) are
+decoded by the same engines and reported in the same rings. The soft bits of slot n are decoded during slot n+1 while slot n+1 streams
 into the other half of a ping-pong CCE store.
 
 ```
@@ -56,8 +57,8 @@ The specification is in `doc/`: the interface (`doc/interface.rst`), the decoder
 
 ## Building and testing
 
-This is release 1.0 of the block. The ID register reads 0x484E_0100 (tag "HN", version
-1.0), as `HND_VERSION_MAJOR` and `HND_VERSION_MINOR` in `sw/include/hnd_regs.h` say, and the
+This is release 1.1 of the block, which adds the PBCH decode to release 1.0. The ID
+register reads 0x484E_0101 (tag "HN", version 1.1), as `HND_VERSION_MAJOR` and `HND_VERSION_MINOR` in `sw/include/hnd_regs.h` say, and the
 csr testbench checks the one against the other. The release was built and measured with
 Verilator 5.052, slang 11.0.0, Yosys 0.69 with `read_slang`, SymbiYosys 0.68, Icarus
 Verilog 13.0, OpenROAD 26Q2 with OpenSTA 3.1.0 and the OpenROAD flow scripts' ASAP7
