@@ -86,8 +86,8 @@ def short_case(chunk, files, bench, text):
 
 def run_chunk(chunk, args, sims):
     out = pathlib.Path(args.build) / "runs"
-    cmd = [sys.executable, "-m", "dv.model.gen_figures", "--points", args.points, "--out", str(out),
-           "--chunk", chunk.name, "--noise", str(args.noise)]
+    cmd = [sys.executable, "-m", "dv.model.gen_figures", "--points", args.points, "--pbch-points", args.pbch_points,
+           "--out", str(out), "--chunk", chunk.name, "--noise", str(args.noise), "--pbch-noise", str(args.pbch_noise)]
     if args.frames:
         cmd += ["--frames", str(args.frames)]
     gen = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
@@ -133,8 +133,8 @@ def report(points, chunks, results, log):
                 raise ValueError(f"unparsed figures line: {line}")
 
     met = True
-    log("Accuracy (top level, default build, registers at reset values; a frame is right when its DCI is "
-        "reported once with its RNTI and payload and nothing else is reported for it)")
+    log("Accuracy (top level, default build, registers at reset values; a frame is right when its DCI or "
+        "PBCH is reported once with its kind, RNTI and payload and nothing else is reported for it)")
     for p, point in enumerate(points):
         frames, errors, wrong = signal[p]
         seeds = sorted(c.seed for c in chunks if not c.noise and c.segments[0][0] == p)
@@ -148,12 +148,18 @@ def report(points, chunks, results, log):
             f"(floating-point CA-SCL {100 * point.float_bler:.2f}%, target 1.25%: {verdict(rate <= BLER_TARGET)}), "
             f"{wrong} wrong DCIs reported, seeds {seeds[0]} to {seeds[-1]}")
 
-    decodes = sum(v[0] for v in noise.values())
-    alarms = sum(v[1] for v in noise.values())
-    limit = int(decodes * ALARM_RATE)
-    log(f"False alarms (top level, eight RNTIs per carrier, MARGIN_THRESH at reset): {alarms} in {decodes} "
-        f"noise-only decodes (target at most {limit}: {verdict(decodes > 0 and alarms <= limit)})")
-    met &= decodes > 0 and alarms <= limit
+    # DCI decodes are judged together, and the PBCH decodes on their own
+    for pbch in (False, True):
+        kind = [p for p, point in enumerate(points) if point.pbch == pbch]
+        if not kind:
+            continue
+        decodes = sum(noise[p][0] for p in kind)
+        alarms = sum(noise[p][1] for p in kind)
+        limit = int(decodes * ALARM_RATE)
+        what = "PBCH entries" if pbch else "eight RNTIs per carrier"
+        log(f"False alarms (top level, {what}, MARGIN_THRESH at reset): {alarms} in {decodes} "
+            f"noise-only decodes (target at most {limit}: {verdict(decodes > 0 and alarms <= limit)})")
+        met &= decodes > 0 and alarms <= limit
     for p, point in enumerate(points):
         count, found, detected, early = noise[p]
         seeds = sorted(c.seed for c in chunks if c.noise and c.segments[0][0] == p)
@@ -173,14 +179,16 @@ def report(points, chunks, results, log):
         off_jobs, off_early, off_rtl, off_own, on_jobs, on_early, on_rtl, on_own = row
         ratio = (on_rtl / on_jobs) / (off_rtl / off_jobs)
         own = (on_own / on_jobs) / (off_own / off_jobs)
-        total = [total[0] + on_rtl, total[1] + off_rtl, total[2] + on_own, total[3] + off_own]
+        # The 40% target is a DCI figure, so the PBCH point is shown beside it and left out of the mix
+        target = "no target" if point.pbch else f"target 40%: {verdict(ratio <= ET_TARGET)}"
         log(f"  {point.label()}: {on_jobs} decodes, {on_early} ended early, mean {on_rtl / on_jobs:.1f} "
-            f"cycles against {off_rtl / off_jobs:.1f} = {100 * ratio:.1f}% ({100 * own:.1f}%), "
-            f"target 40%: {verdict(ratio <= ET_TARGET)}")
+            f"cycles against {off_rtl / off_jobs:.1f} = {100 * ratio:.1f}% ({100 * own:.1f}%), {target}")
+        if not point.pbch:
+            total = [total[0] + on_rtl, total[1] + off_rtl, total[2] + on_own, total[3] + off_own]
     if total[1]:
         ratio = total[0] / total[1]
         met &= ratio <= ET_TARGET
-        log(f"  mix of the points: {100 * ratio:.1f}% ({100 * total[2] / total[3]:.1f}%), "
+        log(f"  mix of the DCI points: {100 * ratio:.1f}% ({100 * total[2] / total[3]:.1f}%), "
             f"target 40%: {verdict(ratio <= ET_TARGET)}")
     return met
 
@@ -192,6 +200,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--frames", type=int, help="frames a point instead of the points file's")
     parser.add_argument("--noise", type=int, default=gen_figures.NOISE_DECODES)
+    parser.add_argument("--pbch-points", default=str(gen_figures.PBCH_POINTS_FILE), help="PBCH operating point file")
+    parser.add_argument("--pbch-noise", type=int, default=gen_figures.PBCH_NOISE_DECODES)
     parser.add_argument("--timeout", type=int, default=3600, help="seconds a simulation may take")
     args = parser.parse_args()
     start = time.time()
@@ -199,8 +209,8 @@ def main():
     def log(text):
         print(text, flush=True)
 
-    points = gen_figures.read_points(args.points)
-    chunks = gen_figures.plan(points, args.frames, args.noise)
+    points = gen_figures.read_points(args.points, args.pbch_points)
+    chunks = gen_figures.plan(points, args.frames, args.noise, pbch_noise=args.pbch_noise)
     build = pathlib.Path(args.build)
     log(f"operating points from {args.points}:")
     for p, point in enumerate(points):

@@ -12,6 +12,11 @@ from .tables import CRC_LEN, interleaver, subblock_map
 LLR_AMPLITUDE = 8
 LLR_CLIP = 31
 
+# PBCH code of TS 38.212 section 7.1
+PBCH_A = 32
+PBCH_K = PBCH_A + CRC_LEN
+PBCH_E = 864
+
 
 def crc_attach(payload, rnti):
     """c = payload followed by CRC24C over 24 ones and the payload, RNTI on the last 16 bits."""
@@ -24,6 +29,13 @@ def crc_attach(payload, rnti):
     assert np.array_equal(crc[:8], crc_plain[:8])
     assert np.array_equal(crc[8:] ^ crc_plain[8:], mask_bits)
     return np.concatenate([payload, crc]).astype(np.int64)
+
+
+def pbch_crc_attach(payload):
+    """c = payload followed by CRC24C over the payload alone (no leading ones, no RNTI)."""
+    payload = np.asarray(payload, dtype=np.int64)
+    assert len(payload) == PBCH_A
+    return np.asarray(nrCRCEncode(payload, "24C")[:, 0], dtype=np.int64)
 
 
 def polar_encode(c, code):
@@ -53,6 +65,12 @@ def transmit_bits(payload, rnti, k, e):
     c = crc_attach(payload, rnti)
     assert len(c) == k
     return rate_match(polar_encode(c, code), code)
+
+
+def pbch_transmit_bits(payload):
+    """The 864 rate-matched bits of one PBCH occasion, bit 108j + i in packet j."""
+    code = build_code(PBCH_K, PBCH_E)
+    return rate_match(polar_encode(pbch_crc_attach(payload), code), code)
 
 
 def noise_sigma(esn0_db):

@@ -18,6 +18,9 @@ PM_MAX = 4095
 NORM_MAX = 65535
 FAST_NODE_MAX = 32
 NUM_RNTIS = 8
+# The PBCH check is hypothesis 8 of each path's mask, after the eight RNTIs
+PBCH_HYP = NUM_RNTIS
+DCI_HYPS = (1 << NUM_RNTIS) - 1
 
 # Node classes
 LEAF = "leaf"
@@ -62,6 +65,8 @@ class DecodeJob:
     et_enable: bool = False
     mstop_table: tuple = MSTOP_TABLE_RESET
     fast: bool = False
+    dci: bool = True
+    pbch: bool = False
 
 
 @dataclass
@@ -72,6 +77,7 @@ class Match:
     margin: int
     path: int
     payload: int
+    pbch: bool = False
 
 
 @dataclass
@@ -121,6 +127,19 @@ def mstop_limits(table, mean):
     if table is None:
         return None
     return [(entry * mean) >> MSTOP_FRAC for entry in table]
+
+
+def ones_term(k):
+    """CRC24C syndrome of the 24 leading ones of a DCI with K - 24 payload bits."""
+    cols = crc_columns()
+    term = 0
+    for d in range(k, k + CRC_LEN):
+        term ^= cols[d]
+    return term
+
+
+def start_mask(job):
+    return (job.rnti_valid & DCI_HYPS if job.dci else 0) | (int(job.pbch) << PBCH_HYP)
 
 
 def satpm(value):
@@ -207,11 +226,9 @@ class Decoder:
         cols = crc_columns()
         self.cols = cols
         self.pi = interleaver(k)
-        start = 0
-        for d in range(k, k + CRC_LEN):
-            start ^= cols[d]
-        self.syn = [start] * LIST_SIZE
-        self.rmask = [job.rnti_valid & 0xFF] * LIST_SIZE
+        self.ones = ones_term(k)
+        self.syn = [0] * LIST_SIZE
+        self.rmask = [start_mask(job)] * LIST_SIZE
         self.failed = [False] * LIST_SIZE
         self.payload = [0] * LIST_SIZE
         self.bit_index = 0
@@ -302,15 +319,18 @@ class Decoder:
             j = p - a
             d = CRC_LEN - 1 - j
             sbit = (self.syn[slot] >> d) & 1
+            ones = (self.ones >> d) & 1
+            if sbit:
+                self.rmask[slot] &= ~(1 << PBCH_HYP)
             if j < 8:
-                if sbit:
-                    self.failed[slot] = True
+                if sbit != ones:
+                    self.rmask[slot] &= ~DCI_HYPS
             else:
                 for r in range(NUM_RNTIS):
-                    if (self.rmask[slot] >> r) & 1 and ((self.job.rnti[r] >> d) & 1) != sbit:
+                    if (self.rmask[slot] >> r) & 1 and ones ^ ((self.job.rnti[r] >> d) & 1) != sbit:
                         self.rmask[slot] &= ~(1 << r)
-                if self.rmask[slot] == 0:
-                    self.failed[slot] = True
+            if self.rmask[slot] == 0:
+                self.failed[slot] = True
 
     def _check_failed(self):
         act = [s for s in range(LIST_SIZE) if self.active[s]]
@@ -475,19 +495,24 @@ class Decoder:
             if self.record_events:
                 self.events.append(Event("END", active=self._active_byte(), metric=metrics))
             job = self.job
-            for r in range(NUM_RNTIS):
-                if not (job.rnti_valid >> r) & 1:
-                    continue
-                value = job.rnti[r] & 0xFFFF
-                if any((job.rnti_valid >> q) & 1 and job.rnti[q] == job.rnti[r] for q in range(r)):
-                    continue
-                passing = [s for s in act if not self.failed[s] and self.syn[s] == value]
+            hyps = []
+            if job.dci:
+                for r in range(NUM_RNTIS):
+                    if not (job.rnti_valid >> r) & 1:
+                        continue
+                    if any((job.rnti_valid >> q) & 1 and job.rnti[q] == job.rnti[r] for q in range(r)):
+                        continue
+                    hyps.append((r, job.rnti[r] & 0xFFFF, self.ones ^ (job.rnti[r] & 0xFFFF)))
+            if job.pbch:
+                hyps.append((PBCH_HYP, 0, 0))
+            for r, value, expected in hyps:
+                passing = [s for s in act if not self.failed[s] and self.syn[s] == expected]
                 if not passing:
                     continue
                 win = min(passing, key=lambda s: (metrics[s], s))
                 others = [metrics[s] for s in act if s != win]
                 margin = max(0, min(others) - metrics[win]) if others else PM_MAX
-                matches.append(Match(r, value, metrics[win], margin, win, self.payload[win]))
+                matches.append(Match(r, value, metrics[win], margin, win, self.payload[win], r == PBCH_HYP))
         return DecodeResult(early, self.early_cause, matches, self._active_byte(), metrics, self.normsum,
                             marks, self.all_failed, self.events, tuple(self.syn), tuple(self.payload),
                             self.tie16, self.forks, self.steps, norm_trace=self.norm_trace,

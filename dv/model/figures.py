@@ -9,12 +9,14 @@ import time
 import numpy as np
 
 from . import cycles, float_scl
-from .candidate import exact_llr, noise_only, qpsk_channel, quantize, random_payload, transmit_bits
+from .candidate import (PBCH_E, PBCH_K, exact_llr, noise_only, pbch_transmit_bits, qpsk_channel, quantize,
+                        random_payload, transmit_bits)
 from .code import build_code, rate_recover
 from .decoder import MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode, mstop_step
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
+PBCH_POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points_pbch.txt"
 TX_RNTI = 0x4E21
 WORKERS = 3
 ACCURACY_LIMIT = 0.0125
@@ -25,13 +27,18 @@ MARGIN_MAX = 32
 SEEDS = {"tune": (300, 400), "report": (77, 91)}
 
 
-def read_points(path=POINTS_FILE):
+def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE):
+    """DCI points, then the PBCH point when pbch_path is given: (k, e, esn0, name, pbch)."""
     points = []
-    for line in pathlib.Path(path).read_text().splitlines():
-        line = line.split("#", 1)[0].split()
-        if line:
-            k, al, esn0 = int(line[0]), int(line[1]), float(line[2])
-            points.append((k, 108 * al, esn0, f"K = {k}, AL{al}"))
+    for file, pbch in ((path, False), (pbch_path, True)):
+        if file is None:
+            continue
+        for line in pathlib.Path(file).read_text().splitlines():
+            line = line.split("#", 1)[0].split()
+            if line:
+                k, al, esn0 = int(line[0]), int(line[1]), float(line[2])
+                assert not pbch or (k, 108 * al) == (PBCH_K, PBCH_E), "the PBCH point is K = 56, E = 864"
+                points.append((k, 108 * al, esn0, f"PBCH, K = {k}, AL{al}" if pbch else f"K = {k}, AL{al}", pbch))
     return points
 
 
@@ -43,43 +50,47 @@ def _trace(res):
 
 
 def _signal_chunk(args):
-    """Paired frames: float CA-SCL and the model on the same received samples."""
-    k, e, esn0, frames, seed, paired = args
+    """Paired frames: float CA-SCL and the model on the same received samples. A PBCH job is named
+    by PBCH entries alone, so only its PBCH hypothesis is checked."""
+    k, e, esn0, frames, seed, paired, pbch = args
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
     rntis = (TX_RNTI,) + tuple(int(v) for v in rng.integers(0, 0x10000, 7))
     rows = []
     for _ in range(frames):
         payload = random_payload(k - 24, rng)
-        received = qpsk_channel(transmit_bits(payload, TX_RNTI, k, e), esn0, rng)
-        ref = float_scl.decode(code, exact_llr(received, esn0), TX_RNTI) if paired else None
+        bits = pbch_transmit_bits(payload) if pbch else transmit_bits(payload, TX_RNTI, k, e)
+        received = qpsk_channel(bits, esn0, rng)
+        ref = float_scl.decode(code, exact_llr(received, esn0), None if pbch else TX_RNTI) if paired else None
         ch = rate_recover(code, quantize(received))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, None, True)
+        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0 if pbch else 0xFF, True, None, True,
+                        not pbch, pbch)
         res = decode(job, record_events=False, record_norm=True)
         want = sum(int(b) << i for i, b in enumerate(payload))
-        hit = [m for m in res.matches if m.rnti_idx == 0 and m.payload == want]
-        wrong = [m.margin for m in res.matches if not (m.rnti_idx == 0 and m.payload == want)]
+        hit = [m for m in res.matches if m.pbch == pbch and (pbch or m.rnti_idx == 0) and m.payload == want]
+        wrong = [m.margin for m in res.matches if not hit or m is not hit[0]]
         rows.append(dict(float_ok=(ref is not None and np.array_equal(ref, payload)) if paired else None, ok=bool(hit),
                          margin=hit[0].margin if hit else -1, wrong=wrong, **_trace(res)))
     return rows
 
 
 def _noise_chunk(args):
-    k, e, esn0, frames, seed, _ = args
+    k, e, esn0, frames, seed, _, pbch = args
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
     rows = []
     for _ in range(frames):
         rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
         ch = rate_recover(code, quantize(noise_only(e, esn0, rng)))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, None, True)
+        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0 if pbch else 0xFF, True, None, True,
+                        not pbch, pbch)
         res = decode(job, record_events=False, record_norm=True)
         rows.append(dict(margins=[m.margin for m in res.matches], **_trace(res)))
     return rows
 
 
-def _split(pool, fn, k, e, esn0, frames, seed, paired=False, chunk=100):
-    jobs = [(k, e, esn0, min(chunk, frames - start), seed * 100003 + start, paired)
+def _split(pool, fn, k, e, esn0, frames, seed, paired=False, pbch=False, chunk=100):
+    jobs = [(k, e, esn0, min(chunk, frames - start), seed * 100003 + start, paired, pbch)
             for start in range(0, frames, chunk)]
     return [row for rows in pool.map(fn, jobs) for row in rows]
 
@@ -87,12 +98,14 @@ def _split(pool, fn, k, e, esn0, frames, seed, paired=False, chunk=100):
 def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKERS):
     signal_seed, noise_seed = SEEDS[frame_set]
     data = []
+    dci = [p for p in points if not p[4]]
     with multiprocessing.Pool(workers) as pool:
-        for index, (k, e, esn0, name) in enumerate(points):
-            rows = _split(pool, _signal_chunk, k, e, esn0, frames, signal_seed + index, paired)
-            share = noise // len(points) + (1 if index < noise % len(points) else 0)
-            noise_rows = _split(pool, _noise_chunk, k, e, esn0, share, noise_seed + index)
-            data.append(dict(k=k, e=e, esn0=esn0, name=name, signal=rows, noise=noise_rows))
+        for index, (k, e, esn0, name, pbch) in enumerate(points):
+            rows = _split(pool, _signal_chunk, k, e, esn0, frames, signal_seed + index, paired, pbch)
+            # the PBCH point takes as many noise-only decodes as one DCI point
+            share = noise // len(dci) + (1 if index < noise % len(dci) else 0)
+            noise_rows = _split(pool, _noise_chunk, k, e, esn0, share, noise_seed + index, pbch=pbch)
+            data.append(dict(k=k, e=e, esn0=esn0, name=name, pbch=pbch, signal=rows, noise=noise_rows))
             log(f"{name}: {esn0:+.2f} dB, {frames} frames and {share} noise-only decodes simulated")
     return data
 
@@ -103,6 +116,7 @@ class Point:
     def __init__(self, point):
         code = build_code(point["k"], point["e"])
         self.name, self.n_log = point["name"], code.n_log
+        self.pbch = point.get("pbch", False)
         self.full = cycles.decode_cycles(_full_acct(code))
         sig = point["signal"]
         self.ok = np.array([r["ok"] for r in sig])
@@ -232,6 +246,7 @@ def _finish(table, margin):
 
 
 def report(points, table, log):
+    """The mean cycle share is over the DCI points, as the early-termination target is."""
     for p in points:
         base = p.lost(None).mean()
         lost = p.lost(table).mean()
@@ -240,8 +255,8 @@ def report(points, table, log):
         log(f"{p.name}: {paired}model {base:.4f}, with the metric stop "
             f"{lost:.4f} over {len(p.ok)} frames; {len(share)} noise-only decodes, {alarms} false alarms, "
             f"cycle share {share.mean():.3f} (without the stop {p.noise_figures(None)[1].mean():.3f})")
-    shares = np.concatenate([p.noise_figures(table)[1] for p in points])
-    log(f"all noise-only decodes: mean cycle share {shares.mean():.3f}")
+    shares = np.concatenate([p.noise_figures(table)[1] for p in points if not p.pbch])
+    log(f"all noise-only DCI decodes: mean cycle share {shares.mean():.3f}")
 
 
 def main():
@@ -253,6 +268,8 @@ def main():
     parser.add_argument("--rows", help="reuse the frames saved by an earlier run")
     parser.add_argument("--tune", action="store_true", help="tune the stop table on these frames")
     parser.add_argument("--points", default=str(POINTS_FILE), help="operating points file")
+    parser.add_argument("--pbch-points", default=str(PBCH_POINTS_FILE), help="PBCH operating point file")
+    parser.add_argument("--no-pbch", action="store_true", help="leave the PBCH point out")
     parser.add_argument("--paired", action="store_true", help="also run the floating-point decoder on each frame")
     parser.add_argument("--workers", type=int, default=WORKERS)
     args = parser.parse_args()
@@ -268,10 +285,12 @@ def main():
     if args.rows:
         data = pickle.loads(pathlib.Path(args.rows).read_bytes())
     else:
-        data = simulate(read_points(args.points), args.frames, args.noise, args.set, log, args.paired, args.workers)
+        points = read_points(args.points, None if args.no_pbch else args.pbch_points)
+        data = simulate(points, args.frames, args.noise, args.set, log, args.paired, args.workers)
         out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
     points = [Point(p) for p in data]
-    table = tune(points, log) if args.tune else np.array(MSTOP_TABLE_RESET)
+    # the stop table is tuned on the DCI points only
+    table = tune([p for p in points if not p.pbch], log) if args.tune else np.array(MSTOP_TABLE_RESET)
     report(points, None if table is None else table, log)
     log(f"run time {time.time() - start:.0f} s on {args.workers} workers")
     out.with_suffix(".json").write_text(json.dumps(dict(log=lines), indent=1))

@@ -81,13 +81,17 @@ class _ListDecoder:
 
 
 def crc_ok(c, a_len, rnti):
+    """DCI check for an RNTI, or the PBCH check (no leading ones, no mask) when rnti is None."""
+    if rnti is None:
+        crc = nrCRCEncode(np.asarray(c[:a_len]), "24C")[-CRC_LEN:, 0]
+        return np.array_equal(crc, c[a_len:])
     block = np.concatenate([np.ones(CRC_LEN, dtype=np.int64), c[:a_len]])
     crc = nrCRCEncode(block, "24C", int(rnti))[-CRC_LEN:, 0]
     return np.array_equal(crc, c[a_len:])
 
 
 def decode(code, llr_e, rnti):
-    """Returns the payload bits of the best CRC-passing path, or None."""
+    """Returns the payload bits of the best CRC-passing path, or None. rnti None means PBCH."""
     llr = recover(code, llr_e)
     paths = _ListDecoder(code, llr).run()
     info = np.flatnonzero(code.info_mask)

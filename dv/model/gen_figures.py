@@ -7,15 +7,17 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
+from .candidate import (PBCH_E, PBCH_K, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload,
+                        transmit_bits)
 from .code import build_code, rate_recover
 from .decoder import MSTOP_STEPS, NUM_RNTIS, DecodeJob, decode
 from .gen_top_cases import AL_CODE, Case
-from .top_model import NUM_CARRIERS, TopModel, entry_word
+from .top_model import NUM_CARRIERS, TopModel, entry_word, pbch_word
 from .vectors import engine_block
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
+PBCH_POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points_pbch.txt"
 GENERATOR = "dv/model/gen_figures.py"
 
 CCE_LLRS = 108
@@ -24,6 +26,8 @@ TABLE_DEPTH = 64
 CARRIER_CCES = STORE_CCES // NUM_CARRIERS
 RNTI_VALID = (1 << NUM_RNTIS) - 1
 NOISE_DECODES = 20000
+PBCH_FRAMES = 4000
+PBCH_NOISE_DECODES = 20000
 CHUNK_FRAMES = 512
 SAMPLE_FRAMES = 100
 SAMPLE_NOISE = 500
@@ -43,6 +47,7 @@ class Point:
     esn0: float
     float_bler: float
     frames: int
+    pbch: bool = False
 
     @property
     def e(self):
@@ -53,24 +58,33 @@ class Point:
         return self.k - 24
 
     def label(self):
-        return f"K = {self.k}, AL{self.al}, E = {self.e}, Es/N0 {self.esn0:+.2f} dB"
+        kind = "PBCH, " if self.pbch else ""
+        return f"{kind}K = {self.k}, AL{self.al}, E = {self.e}, Es/N0 {self.esn0:+.2f} dB"
 
 
-def read_points(path=POINTS_FILE):
-    path = pathlib.Path(path)
+def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE):
+    """The DCI points, then the PBCH point when pbch_path is given. The PBCH point runs PBCH_FRAMES
+    frames, whatever number of frames its floating-point figure took."""
     points = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        fields = line.split("#", 1)[0].split()
-        if not fields:
+    for path, pbch in ((path, False), (pbch_path, True)):
+        if path is None:
             continue
-        if len(fields) != 5:
-            raise ValueError(f"{path}:{number}: expected K AL ESN0_DB FLOAT_BLER FRAMES, got {line!r}")
-        k, al, esn0, bler, frames = int(fields[0]), int(fields[1]), float(fields[2]), float(fields[3]), int(fields[4])
-        if al not in AL_CODE or not 36 <= k <= min(164, CCE_LLRS * al) or frames <= 0:
-            raise ValueError(f"{path}:{number}: no DCI candidate for K = {k}, AL{al}, {frames} frames")
-        points.append(Point(k, al, esn0, bler, frames))
-    if not points:
-        raise ValueError(f"{path}: no operating point")
+        path = pathlib.Path(path)
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            if len(fields) != 5:
+                raise ValueError(f"{path}:{number}: expected K AL ESN0_DB FLOAT_BLER FRAMES, got {line!r}")
+            k, al, esn0, bler, frames = (int(fields[0]), int(fields[1]), float(fields[2]), float(fields[3]),
+                                         int(fields[4]))
+            if pbch and (k, CCE_LLRS * al) != (PBCH_K, PBCH_E):
+                raise ValueError(f"{path}:{number}: the PBCH point is K = {PBCH_K}, AL8")
+            if al not in AL_CODE or not 36 <= k <= min(164, CCE_LLRS * al) or frames <= 0:
+                raise ValueError(f"{path}:{number}: no DCI candidate for K = {k}, AL{al}, {frames} frames")
+            points.append(Point(k, al, esn0, bler, PBCH_FRAMES if pbch else frames, pbch))
+        if not any(p.pbch == pbch for p in points):
+            raise ValueError(f"{path}: no operating point")
     return points
 
 
@@ -82,15 +96,17 @@ class Chunk:
     segments: tuple     # (point index, candidates), in slot order
 
 
-def plan(points, frames=None, noise=NOISE_DECODES, size=CHUNK_FRAMES):
-    """Chunks of the full run: signal and noise-only candidates of one point each."""
+def plan(points, frames=None, noise=NOISE_DECODES, size=CHUNK_FRAMES, pbch_noise=PBCH_NOISE_DECODES):
+    """Chunks of the full run: signal and noise-only candidates of one point each. The DCI points
+    share noise, and the PBCH point has pbch_noise decodes of its own."""
     chunks = []
+    dci = sum(1 for point in points if not point.pbch)
     for p, point in enumerate(points):
         total = point.frames if frames is None else frames
         for i, start in enumerate(range(0, total, size)):
             chunks.append(Chunk(f"signal_p{p}_c{i:02d}", False, SIGNAL_SEED + 1000 * p + i,
                                 ((p, min(size, total - start)),)))
-        share = noise // len(points) + (1 if p < noise % len(points) else 0)
+        share = pbch_noise if point.pbch else noise // dci + (1 if p < noise % dci else 0)
         for i, start in enumerate(range(0, share, size)):
             chunks.append(Chunk(f"noise_p{p}_c{i:02d}", True, NOISE_SEED + 1000 * p + i,
                                 ((p, min(size, share - start)),)))
@@ -111,7 +127,7 @@ def slot_capacity(point):
 def engine_job(code, point, ch, rntis, et_enable, reset):
     return DecodeJob(n_log=code.n_log, k=point.k, a=point.a, info_mask=code.info_mask, ch=ch,
                      rnti=tuple(rntis), rnti_valid=RNTI_VALID, et_enable=et_enable,
-                     mstop_table=tuple(reset.mstop), fast=reset.fast)
+                     mstop_table=tuple(reset.mstop), fast=reset.fast, dci=not point.pbch, pbch=point.pbch)
 
 
 def generate(chunk, points, out, top=True, engine=True):
@@ -158,7 +174,11 @@ def generate(chunk, points, out, top=True, engine=True):
             entries, store, rows = [], {}, []
             for n in range(frames):
                 carrier, first = n % NUM_CARRIERS, point.al * (n // NUM_CARRIERS)
-                entries.append(entry_word(first, AL_CODE[point.al], carrier, 0b0001, prio=int(rng.integers(0, 4))))
+                prio = int(rng.integers(0, 4))
+                if point.pbch:
+                    entries.append(pbch_word(first, carrier, prio=prio))
+                else:
+                    entries.append(entry_word(first, AL_CODE[point.al], carrier, 0b0001, prio=prio))
                 if chunk.noise:
                     soft = quantize(noise_only(point.e, point.esn0, rng))
                     rows.append((n, "N", 0, 0))
@@ -167,6 +187,10 @@ def generate(chunk, points, out, top=True, engine=True):
                         for et in (reset.early_build and reset.et_enable, False):
                             job = engine_job(code, point, ch, rntis[carrier], et, reset)
                             vectors += engine_block(job, decode(job, record_events=False))
+                elif point.pbch:
+                    payload = random_payload(point.a, rng)
+                    soft = quantize(qpsk_channel(pbch_transmit_bits(payload), point.esn0, rng))
+                    rows.append((n, "P", 0, sum(int(b) << i for i, b in enumerate(payload))))
                 else:
                     rnti = rntis[carrier][int(rng.integers(0, NUM_RNTIS))]
                     payload = random_payload(point.a, rng)
@@ -207,16 +231,19 @@ def generate(chunk, points, out, top=True, engine=True):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--points", default=str(POINTS_FILE), help="operating points file")
+    parser.add_argument("--pbch-points", default=str(PBCH_POINTS_FILE), help="PBCH operating point file")
     parser.add_argument("--out", required=True, help="folder for the generated files")
     parser.add_argument("--sample", action="store_true", help="the make test sample")
     parser.add_argument("--chunk", help="one chunk of the full run, by name")
     parser.add_argument("--frames", type=int, help="frames a point instead of the points file's")
-    parser.add_argument("--noise", type=int, default=NOISE_DECODES, help="noise-only decodes in all")
+    parser.add_argument("--noise", type=int, default=NOISE_DECODES, help="noise-only DCI decodes in all")
+    parser.add_argument("--pbch-noise", type=int, default=PBCH_NOISE_DECODES, help="noise-only PBCH decodes")
     parser.add_argument("--top", action="store_true", help="top-level cases only")
     parser.add_argument("--engine", action="store_true", help="engine vectors only")
     args = parser.parse_args()
-    points = read_points(args.points)
-    chunks = sample_plan(points) if args.sample else plan(points, args.frames, args.noise)
+    points = read_points(args.points, args.pbch_points)
+    chunks = sample_plan(points) if args.sample else plan(points, args.frames, args.noise,
+                                                           pbch_noise=args.pbch_noise)
     if args.chunk:
         chunks = [c for c in chunks if c.name == args.chunk]
         if not chunks:

@@ -8,15 +8,17 @@ import time
 import numpy as np
 
 from . import float_scl
-from .candidate import exact_llr, qpsk_channel, random_payload, transmit_bits
+from .candidate import PBCH_A, PBCH_K, exact_llr, pbch_transmit_bits, qpsk_channel, random_payload, transmit_bits
 from .code import build_code
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
+OUT_PBCH = ROOT / "dv" / "tests" / "cases" / "operating_points_pbch.txt"
 COMMAND = "python3 -m dv.model.gen_operating_points"
 
 # K, AL and a starting Es/N0 (dB) near the 1% point
 POINTS = ((36, 2, -3.68), (80, 4, -3.25), (164, 8, -2.88))
+PBCH_POINTS = ((PBCH_K, 8, -7.8),)
 TX_RNTI = 0x4E21
 TARGET = 0.01
 SEARCH_STEP = 0.2
@@ -28,24 +30,28 @@ Z95 = 1.959964
 
 
 def _chunk(args):
-    k, e, esn0, frames, seed = args
+    k, e, esn0, frames, seed, pbch = args
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
     errors = 0
     for _ in range(frames):
-        payload = random_payload(k - 24, rng)
-        received = qpsk_channel(transmit_bits(payload, TX_RNTI, k, e), esn0, rng)
-        out = float_scl.decode(code, exact_llr(received, esn0), TX_RNTI)
+        if pbch:
+            payload = random_payload(PBCH_A, rng)
+            received = qpsk_channel(pbch_transmit_bits(payload), esn0, rng)
+        else:
+            payload = random_payload(k - 24, rng)
+            received = qpsk_channel(transmit_bits(payload, TX_RNTI, k, e), esn0, rng)
+        out = float_scl.decode(code, exact_llr(received, esn0), None if pbch else TX_RNTI)
         errors += out is None or not np.array_equal(out, payload)
     return errors
 
 
-def run_batch(pool, requests):
+def run_batch(pool, requests, pbch=False):
     """requests: (k, al, esn0, frames, seed) tuples. Returns the error count of each."""
     tasks, owner = [], []
     for index, (k, al, esn0, frames, seed) in enumerate(requests):
         for start in range(0, frames, CHUNK):
-            tasks.append((k, 108 * al, esn0, min(CHUNK, frames - start), seed * 1000003 + start))
+            tasks.append((k, 108 * al, esn0, min(CHUNK, frames - start), seed * 1000003 + start, pbch))
             owner.append(index)
     counts = [0] * len(requests)
     for index, errors in zip(owner, pool.map(_chunk, tasks)):
@@ -76,35 +82,40 @@ def main():
     parser.add_argument("--out", default=str(OUT))
     parser.add_argument("--workers", type=int, default=WORKERS)
     parser.add_argument("--search-log", help="take the search runs from the output of an earlier run")
+    parser.add_argument("--pbch", action="store_true", help="the PBCH point (K = 56, E = 864) instead")
     args = parser.parse_args()
     begin = time.time()
+    points = PBCH_POINTS if args.pbch else POINTS
+    out = OUT_PBCH if args.pbch and args.out == str(OUT) else args.out
+    # PBCH seeds sit apart from the DCI ones so that no frame is shared
+    seed_base = 50000 if args.pbch else 0
 
     with multiprocessing.Pool(args.workers) as pool:
-        samples = {k: [] for k, _, _ in POINTS}
+        samples = {k: [] for k, _, _ in points}
         requests = []
-        for index, (k, al, start) in enumerate(POINTS):
+        for index, (k, al, start) in enumerate(points):
             for step in (-1, 0, 1):
                 requests.append((k, al, round(start + step * SEARCH_STEP, 2), SEARCH_FRAMES,
-                                 5000 + 10 * index + step + 1))
+                                 seed_base + 5000 + 10 * index + step + 1))
         if args.search_log:
             found = re.findall(r"K = (\d+): ([-+.\d]+) dB, (\d+) errors in (\d+) frames",
                                pathlib.Path(args.search_log).read_text())
             results = {(int(k), float(s)): int(e) for k, s, e, _ in found}
             counts = [results[(k, esn0)] for k, _, esn0, _, _ in requests]
         else:
-            counts = run_batch(pool, requests)
+            counts = run_batch(pool, requests, args.pbch)
         for (k, _, esn0, frames, _), errors in zip(requests, counts):
             samples[k].append((esn0, errors, frames))
             print(f"K = {k}: {esn0:+.2f} dB, {errors} errors in {frames} frames", flush=True)
 
         # Final runs on fresh seeds, one refinement when the interval misses 1%
         final = {}
-        pending = [(k, al, round(fit_target(samples[k]), 2)) for k, al, _ in POINTS]
+        pending = [(k, al, round(fit_target(samples[k]), 2)) for k, al, _ in points]
         for attempt in range(2):
-            requests = [(k, al, esn0, FINAL_FRAMES, 6000 + 10 * attempt + index)
+            requests = [(k, al, esn0, FINAL_FRAMES, seed_base + 6000 + 10 * attempt + index)
                         for index, (k, al, esn0) in enumerate(pending)]
             retry = []
-            for (k, al, esn0, frames, _), errors in zip(requests, run_batch(pool, requests)):
+            for (k, al, esn0, frames, _), errors in zip(requests, run_batch(pool, requests, args.pbch)):
                 samples[k].append((esn0, errors, frames))
                 low, high = wilson(errors, frames)
                 final[k] = (al, esn0, errors, frames, low, high)
@@ -116,18 +127,20 @@ def main():
                 break
             pending = retry
 
-    lines = [f"# generated by {COMMAND}",
+    lines = [f"# generated by {COMMAND}" + (" --pbch" if args.pbch else ""),
              "# Es/N0 (dB) where the floating-point CA-SCL decoder (L = 8) gives 1% block errors",
-             f"# QPSK over AWGN, exact LLRs, transmitted RNTI 0x{TX_RNTI:04X}, fresh seeds for the final run",
+             ("# PBCH (A = 32, CRC over the payload alone, no RNTI), QPSK over AWGN, exact LLRs, fresh seeds"
+              " for the final run" if args.pbch else
+              f"# QPSK over AWGN, exact LLRs, transmitted RNTI 0x{TX_RNTI:04X}, fresh seeds for the final run"),
              "# FLOAT_BLER is a fraction over FRAMES frames at ESN0_DB; the 95% Wilson interval follows",
              "# K AL ESN0_DB FLOAT_BLER FRAMES"]
-    for k, _, _ in POINTS:
+    for k, _, _ in points:
         al, esn0, errors, frames, low, high = final[k]
         search = ", ".join(f"{s:+.2f} dB {e}/{f}" for s, e, f in samples[k][:-1])
         lines.append(f"# K = {k}: earlier runs {search}; 95% interval {low:.4f} to {high:.4f}")
         lines.append(f"{k} {al} {esn0:.2f} {errors / frames:.4f} {frames}")
-    pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
-    print(f"wrote {args.out} in {time.time() - begin:.0f} s")
+    pathlib.Path(out).write_text("\n".join(lines) + "\n")
+    print(f"wrote {out} in {time.time() - begin:.0f} s")
 
 
 if __name__ == "__main__":

@@ -101,11 +101,12 @@ import pathlib
 
 import numpy as np
 
-from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
+from .candidate import (PBCH_A, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload,
+                        transmit_bits)
 from .code import build_code, rate_recover
-from .decoder import MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, DecodeJob, decode
+from .decoder import MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, DecodeJob, decode, ones_term
 from .top_model import (CLOSED, CUT, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
-                        NUM_CARRIERS, TopModel, entry_word)
+                        NUM_CARRIERS, TopModel, entry_word, pbch_word)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -158,7 +159,7 @@ def hex128(value):
 BUILDS = {"default": (2, True, True, 9), "no_fast": (2, False, True, 9), "one_engine": (1, True, True, 9),
           "no_et": (2, True, False, 9), "reduced": (1, True, True, 7)}
 BUILD = dict(name="default", engines=2, fast=True, early=True, nmax_log=9)
-ID_VALUE = 0x484E0100
+ID_VALUE = 0x484E0101
 
 
 def build_value():
@@ -304,6 +305,11 @@ class Case:
         soft = quantize(qpsk_channel(bits, esn0, self.rng))
         return [[int(v) for v in soft[108 * i:108 * (i + 1)]] for i in range(al)]
 
+    def pbch(self, esn0=DCI_ESN0):
+        """The eight packets of one PBCH occasion."""
+        soft = quantize(qpsk_channel(pbch_transmit_bits(random_payload(PBCH_A, self.rng)), esn0, self.rng))
+        return [[int(v) for v in soft[108 * i:108 * (i + 1)]] for i in range(8)]
+
     def et_sensitive_dci(self, a, rntis, valid, tx, al, mstop):
         """CCEs of a DCI that the model detects with early termination off and ends early
         with it on, so the status record and descriptors tell which setting a decode ran with."""
@@ -335,7 +341,7 @@ class Case:
             plain = decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(rntis), 1 << tx, False,
                                      MSTOP_TABLE_RESET, BUILD["fast"]), record_events=False)
             for slot in range(8):
-                syndrome = plain.syndromes[slot]
+                syndrome = plain.syndromes[slot] ^ ones_term(k)
                 if not (plain.active >> slot) & 1 or syndrome >= 0x10000 or syndrome in rntis:
                     continue
                 trial = list(rntis)
@@ -346,11 +352,15 @@ class Case:
                     return cces, trial
         raise RuntimeError(f"no DCI with A = {a}, AL{al} found with a second matching path")
 
-    def fill(self, addrs, dcis=()):
-        """Stream noise on every address, with the CCEs of each (first address, a, rnti, al) DCI."""
+    def fill(self, addrs, dcis=(), pbchs=()):
+        """Stream noise on every address, with the CCEs of each (first address, a, rnti, al) DCI
+        and the eight packets of a PBCH from each address in pbchs."""
         data = {addr: self.noise() for addr in addrs}
         for first, a, rnti, al in dcis:
             for i, llrs in enumerate(self.dci(a, rnti, al)):
+                data[first + i] = llrs
+        for first in pbchs:
+            for i, llrs in enumerate(self.pbch()):
                 data[first + i] = llrs
         for addr in sorted(data, key=lambda _: self.rng.random()):
             self.cce(addr, data[addr])
@@ -838,7 +848,7 @@ def case_reset():
     first = cfg[0][3]
     dci = case.dci(40, cfg[0][0][0], 4)
     case.reset(first, dci[0], when="BURST")
-    for reg, value in (("ID", 0x484E0100), ("BUILD", build_value()), ("CTRL", 2), ("SLOT_COUNT", 0),
+    for reg, value in (("ID", ID_VALUE), ("BUILD", build_value()), ("CTRL", 2), ("SLOT_COUNT", 0),
                        ("DESC_WR_IDX", 0), ("STAT_WR_IDX", 0), ("TABLE_COUNT", 0), ("ERR_STROBE", 0),
                        ("ERR_FRAMING", 0), ("IRQ_PENDING", 0), ("STATUS", 0), ("MARGIN_THRESH", 0),
                        ("CNT_SLOT", 0)):
@@ -1229,13 +1239,248 @@ def case_gate():
     return case
 
 
+# ----------------------------------------------------------------------------
+# PBCH entries
+# ----------------------------------------------------------------------------
+
+def pbch_carriers(case, sizes=(40, 60, 24, 100)):
+    """Four carriers with a 48-CCE CORESET each and their PBCH at CCEs 48 to 55."""
+    return {c: (case.random_rntis(), 0xFF, list(sizes), 64 * c, 56) for c in range(NUM_CARRIERS)}
+
+
+def pbch_slot(cfg, sizes, detect, prio_shift=0):
+    """Six AL4 PDCCH entries and one PBCH entry a carrier, PBCH entries in the middle of the table.
+    Returns the entries, the DCIs and the first addresses of the PBCHs that are sent."""
+    entries, dcis, pbchs = [], [], []
+    for c in range(NUM_CARRIERS):
+        base, rntis = cfg[c][3], cfg[c][0]
+        for n in range(6):
+            first = 4 * n + 8 * (c & 1)
+            entries.append(entry_word(first, AL_CODE[4], c, 1 << ((n + c) % 4), prio=(n + prio_shift) % 4))
+            if (n + c) % 3 == 0:
+                dcis.append((base + first, sizes[(n + c) % 4], rntis[(n + 2 * c) % 8], 4))
+        entries.insert(len(entries) - 3, pbch_word(48, c, prio=(c + prio_shift) % 4))
+        if (detect >> c) & 1:
+            pbchs.append(base + 48)
+    return entries, dcis, pbchs
+
+
+def case_pbch_mix():
+    """PBCH and PDCCH entries of four carriers in one slot, early termination on and then off."""
+    case = Case("pbch_mix", 121)
+    case.bus(aw=20, w=20, b=6, gap=20, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = pbch_carriers(case, sizes)
+    base_setup(case, cfg)
+    for slot, (detect, et) in enumerate(((0b1011, True), (0b0110, True), (0b1101, False))):
+        if slot == 2:
+            case.w("CTRL", value=1)
+        entries, dcis, pbchs = pbch_slot(cfg, sizes, detect, prio_shift=slot)
+        case.table(entries)
+        case.fill(used_addrs(entries, cfg), dcis, pbchs)
+        case.strobe()
+        case.check()
+    case.r("SLOT_COUNT", 3)
+    return case
+
+
+def case_pbch_four_sizes():
+    """A carrier monitoring four DCI sizes keeps all of them when it also decodes its PBCH."""
+    case = Case("pbch_four_sizes", 122)
+    case.bus(aw=20, w=20, b=6, gap=20, apb=3)
+    sizes = [40, 44, 57, 60]
+    rntis = case.random_rntis()
+    base_setup(case, {2: (rntis, 0xFF, sizes, 128, 56)})
+    entries = [entry_word(0, AL_CODE[4], 2, 0b1111), entry_word(4, AL_CODE[4], 2, 0b1111, prio=1),
+               pbch_word(48, 2, prio=1), entry_word(8, AL_CODE[8], 2, 0b0101), entry_word(16, AL_CODE[8], 2, 0b1010),
+               entry_word(24, AL_CODE[2], 2, 0b0001, prio=2)]
+    dcis = [(128, 40, rntis[0], 4), (132, 44, rntis[1], 4), (136, 57, rntis[2], 8), (144, 60, rntis[3], 8)]
+    case.table(entries)
+    case.fill(range(128, 184), dcis, [128 + 48])
+    case.strobe()
+    case.check()
+    # the same carrier with noise on the PBCH
+    case.fill(range(128, 184), dcis[1:3])
+    case.strobe()
+    case.check()
+    case.r("CAR_SIZES", sum(a << (8 * p) for p, a in enumerate(sizes)), 2)
+    return case
+
+
+def case_pbch_shared():
+    """A PBCH entry and an AL8 PDCCH entry with A = 32 over the same CCEs share one decode, and each
+    entry's record counts only its own kind of match."""
+    case = Case("pbch_shared", 123)
+    case.bus(aw=20, w=20, b=6, gap=20, apb=3)
+    sizes = [40, 32, 24, 100]
+    rntis = case.random_rntis()
+    base_setup(case, {1: (rntis, 0xFF, sizes, 64, 64)})
+    # the PBCH entry first in one pair and second in the other, so the descriptor names the
+    # lowest entry of either kind
+    entries = [pbch_word(0, 1, prio=2), entry_word(0, AL_CODE[8], 1, 0b0010, prio=3),
+               entry_word(8, AL_CODE[8], 1, 0b0011, prio=1), pbch_word(8, 1, prio=0),
+               entry_word(16, AL_CODE[8], 1, 0b0010), pbch_word(16, 1), pbch_word(24, 1), pbch_word(24, 1, prio=3)]
+    case.table(entries)
+    # slot 1: a PBCH in the first pair, 32-bit DCIs in the second and third, and a PBCH named twice
+    case.fill(range(64, 96), [(72, 32, rntis[5], 8), (80, 32, rntis[2], 8)], [64, 88])
+    case.r("CNT_SLOT", 0)
+    case.strobe()
+    case.check()
+    # slot 2: the kinds swapped over the same entries
+    case.fill(range(64, 96), [(64, 32, rntis[1], 8)], [72, 80])
+    case.strobe()
+    case.check()
+    # slot 3: noise everywhere, with early termination off
+    case.w("CTRL", value=1)
+    case.fill(range(64, 96))
+    case.strobe()
+    case.check()
+    return case
+
+
+def case_pbch_region_end():
+    """PBCH regions at the end of a carrier's CCE range and at the end of the store."""
+    case = Case("pbch_region_end", 124)
+    case.bus(aw=20, w=20, b=6, gap=20, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = {0: (case.random_rntis(), 0xFF, sizes, 0, 56), 1: (case.random_rntis(), 0x3F, sizes, 56, 48),
+           3: (case.random_rntis(), 0xFF, sizes, 240, 16)}
+    base_setup(case, cfg)
+    entries = [entry_word(0, AL_CODE[16], 0, 0b0001), entry_word(32, AL_CODE[16], 0, 0b0010),
+               pbch_word(48, 0),         # ends exactly at CCE_COUNT = 56
+               pbch_word(49, 0),         # one CCE past it
+               pbch_word(48, 1),         # a 48-CCE count that leaves out the PBCH CCEs
+               pbch_word(0, 1),          # inside the 48-CCE region
+               pbch_word(8, 3),          # ends at store address 256
+               entry_word(0, AL_CODE[8], 3, 0b0001, prio=1)]
+    case.table(entries)
+    case.fill(range(0, 104), [(0, 40, cfg[0][0][3], 16)], [48, 56])
+    case.fill(range(240, 256), [(240, 40, cfg[3][0][6], 8)], [248])
+    case.strobe()
+    case.check()
+    return case
+
+
+def case_pbch_invalid():
+    """PBCH entries with a bad form: AL other than 8, a size mask, and reasons of both kinds."""
+    case = Case("pbch_invalid", 125)
+    case.bus(aw=20, w=20, b=6, gap=20, apb=3)
+    rntis = case.random_rntis()
+    base_setup(case, {0: (rntis, 0xFF, [40, 10, 141, 85], 0, 64)})
+    entries = [
+        pbch_word(0, 0, al=AL_CODE[1]),                   # pbch_form
+        pbch_word(0, 0, al=AL_CODE[4]),                   # pbch_form
+        pbch_word(0, 0, al=AL_CODE[16]),                  # pbch_form
+        pbch_word(0, 0, al=5),                            # bad_al and pbch_form
+        pbch_word(0, 0, al=7, size_mask=0b1111),          # bad_al and pbch_form
+        pbch_word(8, 0, size_mask=0b0001),                # pbch_form
+        pbch_word(8, 0, size_mask=0b1110),                # pbch_form, no size reasons for PBCH
+        pbch_word(62, 0, al=AL_CODE[4], size_mask=0b0001),  # pbch_form and cce_range
+        pbch_word(58, 0),                                 # cce_range
+        pbch_word(16, 0),                                 # missing CCE
+        pbch_word(8, 0),                                  # valid
+        entry_word(0, AL_CODE[8], 0, 0b0000),             # empty_mask of a PDCCH entry
+        entry_word(0, AL_CODE[1], 0, 0b1000),             # k_above_e of a PDCCH entry
+        pbch_word(24, 0, al=AL_CODE[8]),                  # valid, noise
+        entry_word(0, AL_CODE[8], 0, 0b0001),             # valid PDCCH entry
+    ]
+    case.table(entries)
+    case.r("ENTRY", entries[5], 5)
+    addrs = [a for a in range(0, 32) if a != 19]
+    case.fill(addrs, [(0, 40, rntis[2], 8)], [8])
+    case.strobe()
+    case.check()
+    return case
+
+
+def case_pbch_strobe_pending():
+    """A strobe while PBCH jobs are queued behind a stalled bus."""
+    case = Case("pbch_strobe_pending", 126)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = pbch_carriers(case, sizes)
+    base_setup(case, cfg)
+    entries, dcis, pbchs = pbch_slot(cfg, sizes, 0b1111)
+    case.table(entries)
+    case.fill(used_addrs(entries, cfg), dcis, pbchs)
+    case.awhold(True)
+    case.strobe()
+    case.idle(3000)
+    entries, dcis, pbchs = pbch_slot(cfg, sizes, 0b0101, prio_shift=1)
+    case.table(entries)
+    case.fill(used_addrs(entries, cfg), dcis, pbchs)
+    case.strobe("cut")
+    case.idle(200)
+    case.awhold(False)
+    case.check()
+    case.fill(used_addrs(entries, cfg), dcis, pbchs)
+    case.strobe()
+    case.check()
+    case.r("SLOT_COUNT", 3)
+    return case
+
+
+def case_pbch_reset():
+    """Resets while PBCH jobs decode: once the first PBCH descriptor burst is part-way out, and
+    a few hundred cycles after a strobe."""
+    case = Case("pbch_reset", 127)
+    case.bus(aw=30, w=30, b=8, gap=10, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = pbch_carriers(case, sizes)
+    base_setup(case, cfg)
+    table = [pbch_word(48, c, prio=c % 2) for c in range(NUM_CARRIERS)]
+    case.table(table)
+    case.fill(used_addrs(table, cfg), pbchs=[64 * c + 48 for c in range(NUM_CARRIERS)])
+    case.strobe()
+
+    first = cfg[0][3] + 48
+    pbch = case.pbch()
+    case.reset(first, pbch[0], when="BURST")
+    for reg, value in (("ID", ID_VALUE), ("CTRL", 2), ("SLOT_COUNT", 0), ("DESC_WR_IDX", 0),
+                       ("STAT_WR_IDX", 0), ("TABLE_COUNT", 0), ("STATUS", 0), ("ENTRY", 0)):
+        case.r(reg, value)
+    base_setup(case, cfg)
+    table = [pbch_word(48, 0), entry_word(0, AL_CODE[4], 1, 0b0001), pbch_word(48, 1)]
+    case.table(table)
+    for i in range(1, 8):
+        case.cce(first + i, pbch[i])
+    case.fill([a for a in used_addrs(table, cfg) if a not in range(first, first + 8)], [(64, 40, cfg[1][0][4], 4)],
+              [64 + 48])
+    case.strobe()
+    case.check()
+
+    # reset in the middle of the decodes of a PBCH-only slot
+    table = [pbch_word(48, c) for c in range(NUM_CARRIERS)]
+    case.table(table)
+    case.fill(used_addrs(table, cfg), pbchs=[64 * c + 48 for c in range(NUM_CARRIERS)])
+    case.strobe()
+    case.idle(400)
+    second = cfg[2][3] + 48
+    pbch = case.pbch()
+    case.reset(second, pbch[0])
+    case.r("ENTRY", 0, 0)
+    base_setup(case, cfg)
+    table = [pbch_word(48, 2, prio=3), pbch_word(48, 3)]
+    case.table(table)
+    for i in range(1, 8):
+        case.cce(second + i, pbch[i])
+    case.fill(range(64 * 3 + 48, 64 * 3 + 56), pbchs=[64 * 3 + 48])
+    case.strobe()
+    case.check()
+    case.r("SLOT_COUNT", 1)
+    return case
+
+
+CASES_PBCH = [case_pbch_mix, case_pbch_four_sizes, case_pbch_shared, case_pbch_region_end, case_pbch_invalid,
+              case_pbch_strobe_pending, case_pbch_reset]
+
 CASES_REDUCED = [case_gate]
 
 CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set_prio, case_equal_sizes,
                   case_overlap, case_all_rntis, case_invalid, case_strobe_pending, case_close_strobes,
                   case_stall_queue, case_straddle, case_commit_strobe, case_empty_table, case_full_ring,
                   case_bus_error, case_reset, case_throughput, case_lost_desc, case_framing, case_et_switch,
-                  case_lost_part, case_mstop_switch, case_margin_switch]
+                  case_lost_part, case_mstop_switch, case_margin_switch] + CASES_PBCH
 RANDOM_SEEDS = (1, 2, 3)
 
 # Cases written for each build when no names are given
@@ -1244,20 +1489,22 @@ BUILD_CASES = {
     "no_fast": ["carriers", "al_levels", "rm_boundary", "same_set_prio", "equal_sizes", "overlap", "all_rntis",
                 "invalid", "strobe_pending", "close_strobes", "stall_queue", "straddle", "commit_strobe",
                 "empty_table", "full_ring", "bus_error", "reset", "throughput", "random1", "random2", "random3"],
-    "one_engine": ["throughput", "strobe_pending", "reset", "random1"],
-    "no_et": ["throughput", "strobe_pending", "et_switch", "random1"],
+    "one_engine": ["throughput", "strobe_pending", "reset", "random1", "pbch_mix", "pbch_reset"],
+    "no_et": ["throughput", "strobe_pending", "et_switch", "random1", "pbch_mix", "pbch_shared"],
     "reduced": ["gate"],
 }
 
 
 def all_cases():
+    """(name, maker) of every case of the build."""
     if BUILD["name"] == "reduced":
-        yield from CASES_REDUCED
+        for make in CASES_REDUCED:
+            yield make.__name__[len("case_"):], make
         return
     for make in CASES_DIRECTED:
-        yield make
+        yield make.__name__[len("case_"):], make
     for seed in RANDOM_SEEDS:
-        yield lambda seed=seed: random_case(seed)
+        yield f"random{seed}", lambda seed=seed: random_case(seed)
 
 
 def main():
@@ -1271,10 +1518,11 @@ def main():
     names = args.names or BUILD_CASES[args.build]
     folder = pathlib.Path(args.out)
     folder.mkdir(parents=True, exist_ok=True)
-    for make in all_cases():
-        case = make()
-        if names and case.name not in names:
+    for name, make in all_cases():
+        if names and name not in names:
             continue
+        case = make()
+        assert case.name == name
         path = case.write(folder)
         print(f"{path}: {len(case.lines)} lines")
 

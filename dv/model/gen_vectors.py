@@ -4,7 +4,8 @@ import pathlib
 
 import numpy as np
 
-from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
+from .candidate import (PBCH_A, PBCH_E, PBCH_K, noise_only, pbch_transmit_bits, qpsk_channel, quantize,
+                        random_payload, transmit_bits)
 from .code import build_code, rate_recover
 from .decoder import MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, NUM_RNTIS, DecodeJob, decode
 from .vectors import crc_block, engine_block
@@ -26,12 +27,16 @@ def rnti_set(rng, duplicates=False):
 
 
 def make_job(rng, k, e, *, kind="clean", esn0=None, rnti=None, valid=0xFF, tx_index=0,
-             et=False, mstop=MSTOP_TABLE_OFF, fast=False, zero=False):
-    """kind: clean (noiseless), noisy (AWGN at esn0), noise (no codeword), zero (all-zero LLRs)."""
+             et=False, mstop=MSTOP_TABLE_OFF, fast=False, zero=False, dci=True, pbch=False, sent="dci"):
+    """kind: clean (noiseless), noisy (AWGN at esn0), noise (no codeword), zero (all-zero LLRs).
+    sent: the codeword is a DCI with RNTI index tx_index, or a PBCH."""
     code = build_code(k, e)
     a = k - 24
     rnti = rnti if rnti is not None else rnti_set(rng)
-    if kind in ("clean", "noisy"):
+    if kind in ("clean", "noisy") and sent == "pbch":
+        bits = pbch_transmit_bits(random_payload(PBCH_A, rng))
+        soft = quantize(qpsk_channel(bits, esn0 if kind == "noisy" else None, rng))
+    elif kind in ("clean", "noisy"):
         bits = transmit_bits(random_payload(a, rng), rnti[tx_index], k, e)
         received = qpsk_channel(bits, esn0 if kind == "noisy" else None, rng)
         soft = quantize(received)
@@ -40,7 +45,7 @@ def make_job(rng, k, e, *, kind="clean", esn0=None, rnti=None, valid=0xFF, tx_in
     else:
         soft = np.zeros(e, dtype=np.int64)
     ch = rate_recover(code, soft)
-    return DecodeJob(code.n_log, k, a, code.info_mask, ch, rnti, valid, et, mstop, fast)
+    return DecodeJob(code.n_log, k, a, code.info_mask, ch, rnti, valid, et, mstop, fast, dci, pbch)
 
 
 def dci_points():
@@ -145,6 +150,36 @@ def et_jobs(seed, fast=False):
     return jobs
 
 
+def pbch_jobs(seed, fast=False):
+    """PBCH jobs, and A = 32 AL8 jobs that both kinds name, with early termination off and on."""
+    rng = np.random.default_rng(seed)
+    jobs = []
+    pbch_only = dict(dci=False, pbch=True)
+    both = dict(dci=True, pbch=True)
+    for et, mstop in ((False, MSTOP_TABLE_OFF), (True, MSTOP_TABLE_OFF), (True, MSTOP_TABLE_RESET)):
+        opts = dict(et=et, mstop=mstop, fast=fast)
+        # noiseless PBCH, named by PBCH entries alone and by both kinds
+        jobs.append(make_job(rng, PBCH_K, PBCH_E, sent="pbch", valid=0, **pbch_only, **opts))
+        jobs.append(make_job(rng, PBCH_K, PBCH_E, sent="pbch", **both, **opts))
+        # a 32-bit DCI under both kinds, and under DCI alone
+        jobs.append(make_job(rng, PBCH_K, PBCH_E, tx_index=int(rng.integers(0, 8)), **both, **opts))
+        jobs.append(make_job(rng, PBCH_K, PBCH_E, tx_index=3, valid=0x0F, **opts))
+        # noisy PBCH near the accuracy point and a little above it
+        for esn0 in (-7.8, -7.8, -6.5, -5.0):
+            jobs.append(make_job(rng, PBCH_K, PBCH_E, kind="noisy", esn0=esn0, sent="pbch", valid=0, **pbch_only,
+                                 **opts))
+        jobs.append(make_job(rng, PBCH_K, PBCH_E, kind="noisy", esn0=-7.0, sent="pbch", valid=0x81, **both, **opts))
+        # noise only
+        for valid in (0x00, 0xFF):
+            jobs.append(make_job(rng, PBCH_K, PBCH_E, kind="noise", esn0=0.0, valid=valid, **both, **opts))
+        jobs.append(make_job(rng, PBCH_K, PBCH_E, kind="noise", esn0=0.0, valid=0xFF, **pbch_only, **opts))
+        # all-zero soft bits are the all-zero PBCH codeword
+        jobs.append(make_job(rng, PBCH_K, PBCH_E, kind="zero", valid=0, **pbch_only, **opts))
+        # DCI flag set with no valid RNTI beside the PBCH hypothesis
+        jobs.append(make_job(rng, PBCH_K, PBCH_E, sent="pbch", valid=0x00, **both, **opts))
+    return jobs
+
+
 def fast_jobs():
     """The jobs of engine_fast.txt, in file order."""
     fast = plain_jobs(seed=3, fast=True)
@@ -193,6 +228,17 @@ def main():
     blocks, results = engine_set(fast_jobs())
     write(out / "engine_fast.txt", blocks, "fast-node build")
     report("engine_fast", results)
+
+    jobs = pbch_jobs(seed=5)
+    blocks, results = engine_set(jobs)
+    write(out / "engine_pbch.txt", blocks, "plain build, PBCH jobs, early termination off and on")
+    crc = [crc_block(j, r) for j, r in zip(jobs, results) if r.early_cause != "metric"]
+    write(out / "crc_pbch.txt", crc, "PBCH jobs, metric-stopped decodes left out")
+    report("engine_pbch", results)
+
+    blocks, results = engine_set(pbch_jobs(seed=6, fast=True))
+    write(out / "engine_pbch_fast.txt", blocks, "fast-node build, PBCH jobs")
+    report("engine_pbch_fast", results)
 
 
 def report(name, results):

@@ -23,7 +23,12 @@ OUT_EARLY = 2
 OUT_DROPPED = 3
 
 # invalid_t bit positions, bad_al is bit 0
-BAD_AL, EMPTY_MASK, SIZE_RANGE, K_ABOVE_E, CCE_RANGE = (1 << i for i in range(5))
+BAD_AL, EMPTY_MASK, SIZE_RANGE, K_ABOVE_E, CCE_RANGE, PBCH_FORM = (1 << i for i in range(6))
+
+KIND_PDCCH = 0
+KIND_PBCH = 1
+PBCH_A = 32
+PBCH_AL = 3
 
 
 @dataclass
@@ -33,6 +38,13 @@ class Entry:
     carrier: int
     size_mask: int
     prio: int
+    kind: int = KIND_PDCCH
+
+    def sizes(self, carrier):
+        """Selected size positions and their payload sizes, in ascending position."""
+        if self.kind == KIND_PBCH:
+            return [(0, PBCH_A)]
+        return [(p, carrier.size_a[p]) for p in range(NUM_SIZES) if (self.size_mask >> p) & 1]
 
 
 @dataclass
@@ -65,6 +77,14 @@ class Job:
     prio: int
     entry: int
     store_cce: int
+    dci: bool = False
+    pbch: bool = False
+
+    def name(self, kind):
+        if kind == KIND_PBCH:
+            self.pbch = True
+        else:
+            self.dci = True
 
     @property
     def key(self):
@@ -101,9 +121,14 @@ def validate(entry: Entry, carrier: Carrier):
     reason = 0
     if entry.al > 4:
         reason |= BAD_AL
-    if entry.size_mask == 0:
-        reason |= EMPTY_MASK
-    sizes = [carrier.size_a[p] for p in range(NUM_SIZES) if (entry.size_mask >> p) & 1]
+    if entry.kind == KIND_PBCH:
+        if entry.al != PBCH_AL or entry.size_mask:
+            reason |= PBCH_FORM
+        sizes = []
+    else:
+        if entry.size_mask == 0:
+            reason |= EMPTY_MASK
+        sizes = [a for _, a in entry.sizes(carrier)]
     if any(a < A_MIN or a > A_MAX for a in sizes):
         reason |= SIZE_RANGE
     if entry.al <= 4:
@@ -128,10 +153,8 @@ def walk(table: SlotTable, valid_map):
         if not all(valid_map[base + i] for i in range(1 << entry.al)):
             state.missing = True
             continue
-        for pos in range(NUM_SIZES):
-            if not (entry.size_mask >> pos) & 1:
-                continue
-            key = (entry.carrier, entry.first_cce, entry.al, carrier.size_a[pos])
+        for pos, a in entry.sizes(carrier):
+            key = (entry.carrier, entry.first_cce, entry.al, a)
             if key in by_key:
                 job = jobs[by_key[key]]
                 job.prio = min(job.prio, entry.prio)
@@ -140,10 +163,10 @@ def walk(table: SlotTable, valid_map):
                 state.full.add(pos)
                 continue
             else:
-                job = Job(len(jobs), entry.carrier, entry.first_cce, entry.al, carrier.size_a[pos], entry.prio,
-                          index, base)
+                job = Job(len(jobs), entry.carrier, entry.first_cce, entry.al, a, entry.prio, index, base)
                 by_key[key] = job.index
                 jobs.append(job)
+            job.name(entry.kind)
             state.jobs[pos] = job.index
     return Walk(jobs, entries, merged)
 
@@ -176,7 +199,7 @@ def decode_job(job: Job, table: SlotTable, store, *, et_enable=False, mstop_tabl
     carrier = table.carriers[job.carrier]
     ch = rate_recover(code, job_llrs(job, store))
     djob = DecodeJob(code.n_log, job.k, job.a, code.info_mask, ch, tuple(carrier.rnti), carrier.rnti_valid,
-                     et_enable, tuple(mstop_table), fast)
+                     et_enable, tuple(mstop_table), fast, job.dci, job.pbch)
     return decode(djob, record_events)
 
 
@@ -191,10 +214,15 @@ def job_result(decoded, margin_thresh):
     return JobResult(decoded.early, decoded.matches, [m for m in decoded.matches if m.margin >= margin_thresh])
 
 
-def job_outcome(result: JobResult):
+def match_kind(match):
+    return KIND_PBCH if match.pbch else KIND_PDCCH
+
+
+def job_outcome(result: JobResult, kind=KIND_PDCCH):
+    """Outcome of a job for the entries of one kind: only matches of that kind count."""
     if result is None:
         return OUT_DROPPED
-    if result.passed:
+    if any(match_kind(m) == kind for m in result.passed):
         return OUT_DETECTED
     return OUT_EARLY if result.early else OUT_NOT_DETECTED
 
@@ -217,6 +245,7 @@ class StatusRecord:
     carrier: int = 0
     prio: int = 0
     reason: int = 0
+    kind: int = KIND_PDCCH
 
     def value(self):
         v = self.slot & 0xFFFF
@@ -232,9 +261,10 @@ class StatusRecord:
         v |= (self.size_dropped & 0xF) << 44
         v |= (self.first_cce & 0xFF) << 48
         v |= (self.al & 7) << 56
+        v |= (self.kind & 1) << 59
         v |= (self.carrier & 3) << 60
         v |= (self.prio & 3) << 62
-        v |= (self.reason & 0x1F) << 64
+        v |= (self.reason & 0x3F) << 64
         return v
 
     def to_bytes(self):
@@ -248,9 +278,9 @@ def not_walked_records(slot, count):
 def entry_records(table: SlotTable, result: Walk, job_results, lost_jobs=frozenset(), cut=None):
     """Records in table order.
 
-    job_results[j] is a JobResult, or None for a job dropped at the abort. lost_jobs holds the jobs that lost a
-    descriptor at a full ring. With cut set, the walk was cut by a strobe: entries from cut on were never
-    walked and every job of the slot is dropped.
+    job_results[j] is a JobResult, or None for a job dropped at the abort. lost_jobs holds a (job, kind) pair
+    for each kind of descriptor that a job lost at a full ring. With cut set, the walk was cut by a strobe:
+    entries from cut on were never walked and every job of the slot is dropped.
     """
     records = []
     for index, entry in enumerate(table.entries):
@@ -259,7 +289,7 @@ def entry_records(table: SlotTable, result: Walk, job_results, lost_jobs=frozens
             continue
         walked = result.entries[index]
         rec = StatusRecord(table.slot, index, size_mask=entry.size_mask, first_cce=entry.first_cce, al=entry.al,
-                           carrier=entry.carrier, prio=entry.prio, reason=walked.reason)
+                           carrier=entry.carrier, prio=entry.prio, reason=walked.reason, kind=entry.kind)
         records.append(rec)
         if walked.reason:
             rec.invalid = True
@@ -268,15 +298,13 @@ def entry_records(table: SlotTable, result: Walk, job_results, lost_jobs=frozens
             rec.missing_cce = True
             continue
         outcomes = []
-        for pos in range(NUM_SIZES):
-            if not (entry.size_mask >> pos) & 1:
-                continue
+        for pos, _ in entry.sizes(table.carriers[entry.carrier]):
             if pos in walked.full:
                 out = OUT_DROPPED
             else:
                 j = walked.jobs[pos]
-                out = OUT_DROPPED if cut is not None else job_outcome(job_results[j])
-                rec.lost_desc |= j in lost_jobs
+                out = OUT_DROPPED if cut is not None else job_outcome(job_results[j], entry.kind)
+                rec.lost_desc |= (j, entry.kind) in lost_jobs
             outcomes.append(out)
             rec.size_detected |= int(out == OUT_DETECTED) << pos
             rec.size_early |= int(out == OUT_EARLY) << pos
@@ -310,11 +338,13 @@ class Descriptor:
     early_build: bool
     et_enabled: bool
     cycles: int = 0
+    kind: int = KIND_PDCCH
 
     def beats(self):
         b0 = (self.slot & 0xFFFF) | (self.entry & 0x3F) << 16 | (self.carrier & 3) << 22
         b0 |= (self.first_cce & 0xFF) << 24 | (self.al & 7) << 32 | (self.a & 0xFF) << 40
-        b0 |= (self.rnti_idx & 7) << 48 | (self.rnti & 0xFFFF) << 64 | (self.metric & 0xFFF) << 80
+        b0 |= (self.rnti_idx & 7) << 48 | (self.kind & 1) << 51
+        b0 |= (self.rnti & 0xFFFF) << 64 | (self.metric & 0xFFF) << 80
         b0 |= (self.margin & 0xFFF) << 96 | (self.job & 0x3F) << 112
         b1 = b2 = 0
         for i in range(self.a):
@@ -332,8 +362,9 @@ class Descriptor:
 
 
 def descriptors(slot, job: Job, result: JobResult, *, early_build, et_enabled):
-    return [Descriptor(slot, job.entry, job.carrier, job.first_cce, job.al, job.a, m.rnti_idx, m.rnti, m.metric,
-                       m.margin, job.index, m.payload, m.path, early_build, et_enabled) for m in result.passed]
+    return [Descriptor(slot, job.entry, job.carrier, job.first_cce, job.al, job.a, 0 if m.pbch else m.rnti_idx,
+                       m.rnti, m.metric, m.margin, job.index, m.payload, m.path, early_build, et_enabled,
+                       kind=match_kind(m)) for m in result.passed]
 
 
 class Ring:

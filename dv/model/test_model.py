@@ -7,14 +7,16 @@ import time
 
 import numpy as np
 from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
+from py3gpp.nrCRCDecode import nrCRCDecode
 from py3gpp.nrCRCEncode import nrCRCEncode
 from py3gpp.nrPolarDecode import nrPolarDecode
 
 from . import float_scl, sched
-from .candidate import crc_attach, exact_llr, qpsk_channel, quantize, random_payload, transmit_bits
+from .candidate import (PBCH_A, PBCH_E, PBCH_K, crc_attach, exact_llr, pbch_crc_attach, pbch_transmit_bits,
+                        polar_encode, qpsk_channel, quantize, random_payload, rate_match, transmit_bits)
 from .code import MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN, build_code, rate_recover
-from .decoder import (MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode, mstop_limits, mstop_step,
-                      polar_transform)
+from .decoder import (MSTOP_STEPS, MSTOP_TABLE_RESET, PBCH_HYP, DecodeJob, decode, mstop_limits, mstop_step,
+                      ones_term, polar_transform)
 from .gen_vectors import AL_E, et_jobs, make_job, plain_jobs
 from .tables import (CRC_LEN, CRC_POLY_LOW, RELIABILITY, SUBBLOCK_PATTERN, crc_columns, crc_order_violations,
                      interleaver, subblock_map)
@@ -377,6 +379,132 @@ def test_top_live_writes():
     case.w("MSTOP_TABLE", 7, value=0)
     (res,) = case.model.finish()
     assert res.switch is None and res.descs == [] and (res.records[0].alts[0][2] >> 24) & 3 == 2
+
+
+# PBCH
+
+def pbch_job(soft, *, et=False, fast=True, dci=False, rnti=(0,) * 8, valid=0, mstop=MSTOP_TABLE_RESET):
+    code = build_code(PBCH_K, PBCH_E)
+    ch = rate_recover(code, soft)
+    return DecodeJob(code.n_log, PBCH_K, PBCH_A, code.info_mask, ch, tuple(rnti), valid, et, mstop, fast, dci, True)
+
+
+def test_pbch_code():
+    code = build_code(PBCH_K, PBCH_E)
+    assert (code.n, code.mode) == (512, MODE_REPEAT)
+    assert ones_term(PBCH_K) >> 16, "a DCI RNTI hypothesis must never expect the PBCH syndrome 0"
+    rng = np.random.default_rng(41)
+    payload = random_payload(PBCH_A, rng)
+    c = pbch_crc_attach(payload)
+    assert np.array_equal(c[:PBCH_A], payload) and len(c) == PBCH_K
+    assert np.array_equal(c[PBCH_A:], nrCRCEncode(payload, "24C")[PBCH_A:, 0])
+    # the DCI of the same code differs only in the CRC
+    dci = transmit_bits(payload, 0x1234, PBCH_K, PBCH_E)
+    assert len(pbch_transmit_bits(payload)) == PBCH_E and not np.array_equal(dci, pbch_transmit_bits(payload))
+
+
+def test_pbch_clean_decode():
+    rng = np.random.default_rng(42)
+    for et, fast in ((False, False), (False, True), (True, False), (True, True)):
+        payload = random_payload(PBCH_A, rng)
+        rntis = tuple(int(v) for v in rng.integers(1, 0x10000, 8))
+        soft = quantize(qpsk_channel(pbch_transmit_bits(payload), None, rng))
+        for dci in (False, True):
+            res = decode(pbch_job(soft, et=et, fast=fast, dci=dci, rnti=rntis, valid=0xFF), record_events=False)
+            want = sum(int(b) << i for i, b in enumerate(payload))
+            assert not res.early, (et, fast, dci)
+            assert [(m.rnti_idx, m.pbch, m.rnti, m.payload) for m in res.matches] == [(PBCH_HYP, True, 0, want)]
+            assert res.metrics[res.matches[0].path] == 0 and res.syndromes[res.matches[0].path] == 0
+        # a PBCH decoded as a DCI only finds nothing, and with early termination every path fails
+        job = pbch_job(soft, et=et, fast=fast, rnti=rntis, valid=0xFF)
+        job.dci, job.pbch = True, False
+        res = decode(job, record_events=False)
+        assert res.matches == [] and res.early == et
+
+
+def test_pbch_crc_against_py3gpp():
+    """The model's zero-start syndrome passes exactly the blocks that nrCRCDecode passes."""
+    rng = np.random.default_rng(43)
+    code = build_code(PBCH_K, PBCH_E)
+    blocks = []
+    for _ in range(3):
+        c = pbch_crc_attach(random_payload(PBCH_A, rng))
+        blocks.append(c)
+        bad = c.copy()
+        bad[int(rng.integers(0, PBCH_K))] ^= 1
+        blocks.append(bad)
+        blocks.append(rng.integers(0, 2, PBCH_K).astype(np.int64))
+    for c in blocks:
+        # noiseless, so the best path carries exactly c
+        soft = quantize(qpsk_channel(rate_match(polar_encode(c, code), code), None, rng))
+        res = decode(pbch_job(soft, fast=False), record_events=False)
+        best = min((s for s in range(8) if (res.active >> s) & 1), key=lambda s: (res.metrics[s], s))
+        assert res.metrics[best] == 0 and res.payloads[best] == sum(int(b) << i for i, b in enumerate(c[:PBCH_A]))
+        remainder = int(np.asarray(nrCRCDecode(c, "24C")[1]).ravel()[0])
+        assert (remainder == 0) == (res.syndromes[best] == 0)
+        assert any(m.path == best for m in res.matches) == (remainder == 0)
+
+
+def test_dci_syndrome_zero_start():
+    rng = np.random.default_rng(44)
+    for k, e in ((56, 864), (36, 108), (164, 1728)):
+        rnti = int(rng.integers(0, 0x10000))
+        payload = random_payload(k - 24, rng)
+        soft = quantize(qpsk_channel(transmit_bits(payload, rnti, k, e), None, rng))
+        code = build_code(k, e)
+        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, rate_recover(code, soft), (rnti,) * 8, 0x01, True,
+                        MSTOP_TABLE_RESET, True)
+        res = decode(job, record_events=False)
+        win = res.matches[0].path
+        assert res.syndromes[win] == ones_term(k) ^ rnti and not res.matches[0].pbch
+
+
+def test_pbch_shared_job():
+    rng = np.random.default_rng(45)
+    rntis = tuple(int(v) for v in rng.integers(1, 0x10000, 8))
+    carriers = [sched.Carrier(rntis, 0xFF, (40, 32, 57, 60), 64 * c, 64) for c in range(4)]
+    pdcch, pbch = sched.KIND_PDCCH, sched.KIND_PBCH
+    entries = [sched.Entry(8, 3, 0, 0b0010, 2, pdcch), sched.Entry(8, 3, 0, 0, 1, pbch),
+               sched.Entry(16, 3, 0, 0, 0, pbch), sched.Entry(16, 3, 0, 0b0010, 3, pdcch),
+               sched.Entry(24, 3, 0, 0b0001, 0, pdcch), sched.Entry(24, 3, 0, 0, 0, pbch),
+               sched.Entry(56, 3, 0, 0, 0, pbch), sched.Entry(60, 3, 0, 0, 0, pbch),
+               sched.Entry(0, 2, 0, 0b0001, 0, pbch), sched.Entry(0, 3, 0, 0b0001, 0, pbch),
+               sched.Entry(0, 5, 0, 0, 0, pbch)]
+    table = sched.SlotTable(9, entries, carriers)
+    store = [np.zeros(108, dtype=np.int64) for _ in range(256)]
+    payloads = [random_payload(PBCH_A, rng) for _ in range(3)]
+    signals = {8: pbch_transmit_bits(payloads[0]), 16: transmit_bits(payloads[1], rntis[3], PBCH_K, PBCH_E),
+               24: pbch_transmit_bits(payloads[2])}
+    for first, bits in signals.items():
+        soft = quantize(qpsk_channel(bits, None, rng))
+        for i in range(8):
+            store[first + i] = soft[108 * i:108 * (i + 1)]
+    out = sched.run_slot(table, store, [True] * 256)
+    walk = out["walk"]
+    assert [(j.key, j.dci, j.pbch, j.entry, j.prio) for j in walk.jobs] == [
+        ((0, 8, 3, 32), True, True, 0, 1), ((0, 16, 3, 32), True, True, 2, 0), ((0, 24, 3, 40), True, False, 4, 0),
+        ((0, 24, 3, 32), False, True, 5, 0), ((0, 56, 3, 32), False, True, 6, 0)]
+    assert walk.merged == 2 and out["counters"]["jobs"] == 5
+    reasons = [w.reason for w in walk.entries]
+    assert reasons[7] == sched.CCE_RANGE and reasons[8] == sched.PBCH_FORM
+    assert reasons[9] == sched.PBCH_FORM and reasons[10] == sched.BAD_AL | sched.PBCH_FORM
+    recs = out["records"]
+    det, nod, early = sched.OUT_DETECTED, sched.OUT_NOT_DETECTED, sched.OUT_EARLY
+    # All-zero soft bits are the all-zero PBCH codeword, whose CRC over the payload alone is zero, so
+    # entry 6 is detected with margin 0 (every path ties).
+    assert [r.outcome for r in recs[:7]] == [nod, det, nod, det, early, det, det]
+    assert [r.size_detected for r in recs[:7]] == [0, 1, 0, 2, 0, 1, 1]
+    assert [(d.margin, d.payload) for d in out["descriptors"][4]] == [(0, 0)]
+    assert [r.kind for r in recs] == [e.kind for e in entries]
+    assert recs[1].value() >> 59 & 1 and recs[8].value() >> 69 & 1 and recs[8].size_mask == 1
+    descs = {j: d for j, d in out["descriptors"].items() if d}
+    assert sorted(descs) == [0, 1, 3, 4]
+    pbch_desc, dci_desc = descs[0][0], descs[1][0]
+    b0 = pbch_desc.beats()[0]
+    assert (b0 >> 51) & 1 and (b0 >> 48) & 7 == 0 and (b0 >> 64) & 0xFFFF == 0 and (b0 >> 40) & 0xFF == 32
+    assert (b0 >> 16) & 0x3F == 0 and pbch_desc.beats()[1] >> 96 == int("".join(str(b) for b in payloads[0]), 2)
+    b0 = dci_desc.beats()[0]
+    assert not (b0 >> 51) & 1 and (b0 >> 48) & 7 == 3 and (b0 >> 64) & 0xFFFF == rntis[3] and (b0 >> 16) & 0x3F == 2
 
 
 def main():

@@ -60,18 +60,24 @@ class Entry:
     carrier: int
     size_mask: int
     prio: int
+    kind: int = sched.KIND_PDCCH
 
     @classmethod
     def decode_word(cls, word):
-        return cls(word & 0xFF, (word >> 8) & 7, (word >> 12) & 3, (word >> 16) & 0xF, (word >> 24) & 3)
+        return cls(word & 0xFF, (word >> 8) & 7, (word >> 12) & 3, (word >> 16) & 0xF, (word >> 24) & 3,
+                   (word >> 28) & 1)
 
     def word(self):
         return (self.first_cce | (self.al << 8) | (self.carrier << 12) | (self.size_mask << 16)
-                | (self.prio << 24))
+                | (self.prio << 24) | (self.kind << 28))
 
 
-def entry_word(first_cce, al, carrier, size_mask, prio=0):
-    return Entry(first_cce, al, carrier, size_mask, prio).word()
+def entry_word(first_cce, al, carrier, size_mask, prio=0, kind=sched.KIND_PDCCH):
+    return Entry(first_cce, al, carrier, size_mask, prio, kind).word()
+
+
+def pbch_word(first_cce, carrier, prio=0, al=sched.PBCH_AL, size_mask=0):
+    return entry_word(first_cce, al, carrier, size_mask, prio, sched.KIND_PBCH)
 
 
 @dataclass
@@ -131,6 +137,10 @@ class Slot:
 
 def stat_record(slot, entry, outcome, not_walked=0):
     return sched.StatusRecord(slot, entry, outcome, not_walked=bool(not_walked)).value()
+
+
+def desc_kind(desc):
+    return (desc.beats[0] >> 51) & 1
 
 
 class Ring:
@@ -218,7 +228,7 @@ class TopModel:
         elif name == "STAT_RD_IDX":
             self.stat_ring.rd = u16(value)
         elif name == "ENTRY":
-            bank.entries[i] = value & 0x030F37FF
+            bank.entries[i] = value & 0x130F37FF
         elif name == "CAR_RNTI":
             bank.carriers[i].rnti[j] = u16(value)
         elif name == "CAR_RNTI_VALID":
@@ -334,7 +344,7 @@ class TopModel:
         entries = []
         for e in range(slot.count):
             ent = Entry.decode_word(bank.entries[e])
-            entries.append(sched.Entry(ent.first_cce, ent.al, ent.carrier, ent.size_mask, ent.prio))
+            entries.append(sched.Entry(ent.first_cce, ent.al, ent.carrier, ent.size_mask, ent.prio, ent.kind))
         table = sched.SlotTable(slot.number, entries, carriers)
         valid = [addr in slot.cces for addr in range(STORE_CCES)]
         store = [slot.cces.get(addr, [0] * CCE_LLRS) for addr in range(STORE_CCES)]
@@ -394,7 +404,7 @@ class TopModel:
         elif len(descs) > room and (room == 0 or len({d.job for d in descs}) == 1):
             for desc in descs[room:]:
                 desc.written = False
-                lost_jobs.add(desc.job)
+                lost_jobs.add((desc.job, desc_kind(desc)))
             self.desc_ring.wr = u16(self.desc_ring.wr + room)
             self.errors["desc_ovf"] += len(descs) - room
         elif len(descs) > room:

@@ -692,6 +692,28 @@ module tb_top
   localparam logic [127:0] Beat0Mask = ~(128'h3F << 112);
   localparam logic [127:0] Beat3Mask = ~128'hFFFF;
 
+  // Descriptor kind and the fields that a PBCH match fixes
+  localparam int DescKindBit = 51;
+  localparam int PbchPayloadBits = 32;
+  localparam int PbchAlCode = 3;
+
+  function automatic string desc_kind_name(logic [127:0] beat0);
+    return beat0[DescKindBit] ? "PBCH" : "RNTI";
+  endfunction
+
+  // A PBCH descriptor carries RNTI index and value 0, A = 32 and AL8, and nothing in the
+  // reserved bits beside the kind. This is checked apart from the model so that a wrong kind
+  // is reported as such rather than as an unexpected descriptor.
+  function automatic void check_desc_form(logic [15:0] idx, logic [127:0] beat0);
+    if (beat0[63:52] != '0) begin
+      $fatal(1, "descriptor %0d: reserved bits [63:52] set: %h", idx, beat0);
+    end
+    if (beat0[DescKindBit] && (beat0[50:48] != '0 || beat0[79:64] != '0 ||
+        int'(beat0[47:40]) != PbchPayloadBits || int'(beat0[34:32]) != PbchAlCode)) begin
+      $fatal(1, "descriptor %0d: PBCH match with RNTI fields, size or AL of a DCI: %h", idx, beat0);
+    end
+  endfunction
+
   int max_decode_cycles;
 
   function automatic logic [127:0] mem_word(logic [AxiAddrW-1:0] addr);
@@ -996,6 +1018,7 @@ module tb_top
       addr = (desc_base & ~AxiAddrW'(63)) + AxiAddrW'((int'(idx) % (1 << desc_size_log)) * DescBytes);
       for (int b = 0; b < DescBeats; b++) beat[b] = mem_word(addr + AxiAddrW'(16 * b));
       number = int'(beat[0][15:0]);
+      check_desc_form(idx, beat[0]);
       while (slot_pos < chk.slots.size() && chk.slots[slot_pos].number != number) slot_pos++;
       if (slot_pos == chk.slots.size()) begin
         $fatal(
@@ -1037,6 +1060,11 @@ module tb_top
           $display("  job %0d used %0b: %h %h %h %h", slot.descs[d].job, slot.descs[d].used,
                    slot.descs[d].beat[0], slot.descs[d].beat[1], slot.descs[d].beat[2],
                    slot.descs[d].beat[3]);
+          if (!slot.descs[d].used && (beat[0] & Beat0Mask) ==
+              ((slot.descs[d].beat[0] ^ (128'b1 << DescKindBit)) & Beat0Mask)) begin
+            $display("  the descriptor seen differs from this one in its kind only (%s seen)",
+                     desc_kind_name(beat[0]));
+          end
         end
         $fatal(1, "descriptor %0d not expected: %h %h %h %h", idx, beat[0], beat[1], beat[2],
                beat[3]);

@@ -5,6 +5,7 @@ module tb_top_figures
 
   localparam int MaxPoints = 8;
   localparam int DescBeatCount = 4;
+  localparam int DescKindBit = 51;
 
   // The case script, the bus models and the checks against the model
   tb_top u_tb ();
@@ -12,6 +13,7 @@ module tb_top_figures
   // Transmitted frames by slot and entry, and what the block reported for each
   int               point      [longint];
   bit               noise      [longint];
+  bit               pbch       [longint];
   logic [RntiW-1:0] rnti       [longint];
   int               size_a     [longint];
   logic [ AMax-1:0] payload    [longint];
@@ -50,11 +52,12 @@ module tb_top_figures
           ) != 7) begin
         $fatal(1, "%s: bad line %s", path, line);
       end
-      if (p < 0 || p >= MaxPoints || !(kind inside {"S", "N"}))
+      if (p < 0 || p >= MaxPoints || !(kind inside {"S", "P", "N"}))
         $fatal(1, "%s: bad line %s", path, line);
       key = frame_key(slot, entry);
       point[key] = p;
       noise[key] = kind == "N";
+      pbch[key] = kind == "P";
       rnti[key] = value;
       size_a[key] = a;
       payload[key] = bits;
@@ -88,7 +91,8 @@ module tb_top_figures
     longint             key = frame_key(slot, entry);
     if (!point.exists(key))
       $fatal(1, "descriptor for slot %0d entry %0d, no frame sent there", slot, entry);
-    if (!noise[key] && a == size_a[key] && value == rnti[key] && desc_payload(
+    if (!noise[key] && beat[0][DescKindBit] == pbch[key] && a == size_a[key] && value == rnti[key] &&
+        desc_payload(
             beat[1], beat[2], a
         ) == payload[key]) begin
       right[key]++;
@@ -125,7 +129,8 @@ module tb_top_figures
     end
   end
 
-  // Figures of the run, one line a point and kind; a frame is right only with exactly its DCI
+  // Figures of the run, one line a point and kind; a frame is right only with exactly its DCI or
+  // PBCH, reported with its own kind
   final begin
     int signal[MaxPoints];
     int errors[MaxPoints];
