@@ -264,3 +264,55 @@ hand, found four more faults.
        raises the overrun interrupt.
      - ``top:stall_queue``, ``unit/sched`` (long status stalls, waiting-slot
        queue and its overflow). Covered.
+
+PBCH decode review
+------------------
+
+The PBCH decode was reviewed before its design work in the same way, with the
+requirements and the whole architecture in hand. The review traced mixed
+slots, strobes with PBCH jobs pending, the build options, resets and the
+budgets without a fault, and found the three below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - P1
+     - A carrier monitors four DCI sizes (40, 44, 57 and 60). A PBCH entry had
+       to select its size of 32 from the carrier's four, so software had to
+       give up one DCI size for the whole slot to decode the PBCH.
+     - serious
+     - A PBCH entry takes A = 32 from a package constant, needs a zero
+       SIZE_MASK and reports on size bit 0. The carrier's sizes serve PDCCH
+       entries only.
+     - ``top:pbch_four_sizes`` (four sizes and a PBCH entry on one carrier),
+       ``top:pbch_invalid`` (nonzero SIZE_MASK and AL other than 8 give
+       pbch_form). Covered.
+   * - P2
+     - A PDCCH entry with A = 32 at AL8 and a PBCH entry over the same CCEs
+       made two jobs with different keys, so one (CCE set, size) pair was
+       decoded twice.
+     - serious
+     - The kind stays out of the merge key, and the job carries a DCI flag and
+       a PBCH flag. Each path keeps one zero-start syndrome with eight RNTI
+       hypotheses and a ninth PBCH hypothesis, each valid only when its kind
+       names the job, and every entry's outcome counts only matches of its own
+       kind.
+     - ``top:pbch_shared`` and ``top/no_et:pbch_shared`` (one job, one decode,
+       a PBCH, a 32-bit DCI and noise under both kinds, each entry's record
+       checked). Covered.
+   * - P3
+     - Following the architecture's example, a PBCH region placed after a
+       48-CCE CORESET with a carrier CCE_COUNT of 48 fails the range check, so
+       the PBCH is never decoded.
+     - minor
+     - The interface specification states that CCE_COUNT includes the
+       reserved PBCH CCEs and that carrier regions do not overlap.
+     - ``top:pbch_region_end`` (PBCH ending exactly at CCE_COUNT and at store
+       address 256, one CCE past CCE_COUNT, and the 48-CCE count of the
+       failing case). Covered.
