@@ -3,8 +3,10 @@
 // The engine's events wait in an eight-entry queue and are applied strictly in order,
 // one event a cycle, so the path state is exact however far we lag. The fetch stage
 // pairs each event with its bits' interleaver positions and CRC columns from hnd_crc_pos,
-// and the apply stage updates all eight slots from the old state at once. After EvtEnd
-// the apply stage holds until hnd_crc_final has delivered its result.
+// and the apply stage updates all eight slots from the old state at once. Every syndrome
+// starts from zero, and each of the nine hypotheses (eight RNTIs, then PBCH) compares it
+// with its own expected value. After EvtEnd the apply stage holds until hnd_crc_final has
+// delivered its result.
 module hnd_crc
   import hnd_pkg::*;
 #(
@@ -31,8 +33,6 @@ module hnd_crc
   localparam int unsigned BitLanes = ListSize;
   localparam int unsigned PopW = $clog2(BitLanes + 1);
   localparam int unsigned PosCountW = $clog2(2 * BitLanes + 1);
-  localparam int unsigned ScrambledW = RntiW;
-  localparam int unsigned PlainW = CrcLen - RntiW;
 
   typedef logic [ListSize-1:0] slot_mask_t;
 
@@ -41,6 +41,8 @@ module hnd_crc
     logic [KW-1:0]                  k;
     logic [NumRntis-1:0][RntiW-1:0] rnti;
     logic [NumRntis-1:0]            rnti_valid;
+    logic                           dci;
+    logic                           pbch;
   } start_body_t;
 
   localparam int unsigned BodyW = $bits(start_body_t);
@@ -64,17 +66,16 @@ module hnd_crc
     logic [BitLanes-1:0][CrcLen-1:0]   col;
     logic [BitLanes-1:0]               write;
     logic [BitLanes-1:0][KW-1:0]       pos;
-    logic [PlainW-1:0]                 check_plain;
-    logic [ScrambledW-1:0]             check_scrambled;
-    logic [CrcLen-1:0]                 start_syndrome;
+    logic [CrcLen-1:0]                 checks;
+    logic [CrcLen-1:0]                 ones_term;
     logic [NumRntis-1:0][RntiW-1:0]    rnti;
-    logic [NumRntis-1:0]               rnti_valid;
-    logic [NumRntis-1:0]               rnti_first;
+    logic [NumHyps-1:0]                hyp_valid;
+    logic [NumHyps-1:0]                hyp_first;
     logic [ListSize-1:0][PmW-1:0]      metric;
   } batch_t;
 
-  // S_0 for every K, folded at elaboration
-  function automatic logic [CrcLen-1:0] start_value(int unsigned k);
+  // Syndrome of the 24 leading ones of a DCI for every K, folded at elaboration
+  function automatic logic [CrcLen-1:0] ones_value(int unsigned k);
     logic [CrcLen-1:0] value;
     value = '0;
     for (int unsigned i = 0; i < CrcLen; i++) begin
@@ -83,10 +84,10 @@ module hnd_crc
     return value;
   endfunction
 
-  logic [KMax:0][CrcLen-1:0] start_table;
+  logic [KMax:0][CrcLen-1:0] ones_table;
 
-  for (genvar k = 0; k <= KMax; k++) begin : gen_start_table
-    assign start_table[k] = start_value(k);
+  for (genvar k = 0; k <= KMax; k++) begin : gen_ones_table
+    assign ones_table[k] = ones_value(k);
   end
 
   logic et_on;
@@ -115,6 +116,8 @@ module hnd_crc
     start_body.k = evt_i.k;
     start_body.rnti = evt_i.rnti;
     start_body.rnti_valid = evt_i.rnti_valid;
+    start_body.dci = evt_i.dci;
+    start_body.pbch = evt_i.pbch;
 
     queue_in.kind = evt_i.kind;
     queue_in.active = evt_i.active;
@@ -211,7 +214,7 @@ module hnd_crc
       batch_d.bits = head.body[BitsW-1:0];
     end
 
-    // Bit lanes
+    // Bit lanes; a CRC bit's column is one-hot on the syndrome bit it finalizes
     checks = '0;
     for (int i = 0; i < BitLanes; i++) begin
       lane_on[i] = (i < int'(need));
@@ -222,20 +225,22 @@ module hnd_crc
         checks = checks | pos_col[i];
       end
     end
-    {batch_d.check_plain, batch_d.check_scrambled} = checks;
+    batch_d.checks = checks;
 
     // Job set-up; an RNTI value is tested at its lowest valid index only
-    batch_d.start_syndrome = start_table[start_body.k];
+    batch_d.ones_term = ones_table[start_body.k];
     batch_d.rnti = start_body.rnti;
-    batch_d.rnti_valid = start_body.rnti_valid;
     for (int r = 0; r < NumRntis; r++) begin
-      batch_d.rnti_first[r] = start_body.rnti_valid[r];
+      batch_d.hyp_valid[r] = start_body.dci && start_body.rnti_valid[r];
+      batch_d.hyp_first[r] = batch_d.hyp_valid[r];
       for (int q = 0; q < r; q++) begin
         if (start_body.rnti_valid[q] && (start_body.rnti[q] == start_body.rnti[r])) begin
-          batch_d.rnti_first[r] = 1'b0;
+          batch_d.hyp_first[r] = 1'b0;
         end
       end
     end
+    batch_d.hyp_valid[PbchHyp] = start_body.pbch;
+    batch_d.hyp_first[PbchHyp] = start_body.pbch;
 
     batch_d.metric = head.body[EndW-1:0];
   end
@@ -267,23 +272,23 @@ module hnd_crc
   // Apply: every slot from the old state in parallel
   // ------------------------------------------------------------------
 
-  logic       [ListSize-1:0][  CrcLen-1:0] syndrome_q;
-  logic       [ListSize-1:0][NumRntis-1:0] mask_q;
-  logic       [ListSize-1:0][    AMax-1:0] payload_q;
-  slot_mask_t                              failed_q;
-  slot_mask_t                              active_q;
-  logic                                    all_failed_q;
-  logic       [NumRntis-1:0][   RntiW-1:0] rnti_q;
-  logic       [NumRntis-1:0]               rnti_first_q;
+  logic       [ListSize-1:0][ CrcLen-1:0] syndrome_q;
+  logic       [ListSize-1:0][NumHyps-1:0] mask_q;
+  logic       [ListSize-1:0][   AMax-1:0] payload_q;
+  slot_mask_t                             failed_q;
+  slot_mask_t                             active_q;
+  logic                                   all_failed_q;
+  logic       [ NumHyps-1:0][ CrcLen-1:0] expect_q;
+  logic       [ NumHyps-1:0]              first_q;
 
-  logic       [ListSize-1:0][  CrcLen-1:0] syndrome_d;
-  logic       [ListSize-1:0][NumRntis-1:0] mask_d;
-  logic       [ListSize-1:0][    AMax-1:0] payload_d;
-  slot_mask_t                              failed_d;
-  logic       [BitLanes-1:0][    AMax-1:0] hit;
-  logic       [    AMax-1:0]               hit_any;
-  logic                                    apply_bits;
-  logic                                    apply_start;
+  logic       [ListSize-1:0][ CrcLen-1:0] syndrome_d;
+  logic       [ListSize-1:0][NumHyps-1:0] mask_d;
+  logic       [ListSize-1:0][   AMax-1:0] payload_d;
+  slot_mask_t                             failed_d;
+  logic       [BitLanes-1:0][   AMax-1:0] hit;
+  logic       [    AMax-1:0]              hit_any;
+  logic                                   apply_bits;
+  logic                                   apply_start;
 
   assign apply_bits  = batch_valid_q && ((batch_q.kind == EvtFork) || (batch_q.kind == EvtBits));
   assign apply_start = batch_valid_q && (batch_q.kind == EvtStart);
@@ -303,9 +308,8 @@ module hnd_crc
     for (int s = 0; s < ListSize; s++) begin
       logic [SlotW-1:0] parent;
       logic [CrcLen-1:0] syndrome;
-      logic [NumRntis-1:0] mask;
+      logic [NumHyps-1:0] mask;
       logic [AMax-1:0] written;
-      logic plain_fail;
       logic mask_fail;
 
       parent   = batch_q.parent[s];
@@ -322,25 +326,27 @@ module hnd_crc
 
       // Checks of the CRC bits in this event, whose syndrome bits are final by now
       mask = mask_q[parent];
-      for (int r = 0; r < NumRntis; r++) begin
-        if (((syndrome[ScrambledW-1:0] ^ rnti_q[r]) & batch_q.check_scrambled) != '0) begin
-          mask[r] = 1'b0;
+      for (int h = 0; h < NumHyps; h++) begin
+        if (((syndrome ^ expect_q[h]) & batch_q.checks) != '0) begin
+          mask[h] = 1'b0;
         end
       end
-      plain_fail = (syndrome[CrcLen-1-:PlainW] & batch_q.check_plain) != '0;
-      mask_fail = (batch_q.check_scrambled != '0) && (mask == '0);
-      mask_d[s] = et_on ? mask : mask_q[parent];
-      failed_d[s] = batch_q.active[s] && (failed_q[parent] || (et_on && (plain_fail || mask_fail)));
+      mask_fail   = (batch_q.checks != '0) && (mask == '0);
+      mask_d[s]   = et_on ? mask : mask_q[parent];
+      failed_d[s] = batch_q.active[s] && (failed_q[parent] || (et_on && mask_fail));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (apply_start) begin
-      syndrome_q[0] <= batch_q.start_syndrome;
-      mask_q[0] <= batch_q.rnti_valid;
+      syndrome_q[0] <= '0;
+      mask_q[0] <= batch_q.hyp_valid;
       payload_q[0] <= '0;
-      rnti_q <= batch_q.rnti;
-      rnti_first_q <= batch_q.rnti_first;
+      for (int r = 0; r < NumRntis; r++) begin
+        expect_q[r] <= batch_q.ones_term ^ CrcLen'(batch_q.rnti[r]);
+      end
+      expect_q[PbchHyp] <= '0;
+      first_q <= batch_q.hyp_first;
     end else if (apply_bits) begin
       syndrome_q <= syndrome_d;
       mask_q <= mask_d;
@@ -391,8 +397,8 @@ module hnd_crc
       .failed_i     (failed_q),
       .syndrome_i   (syndrome_q),
       .payload_i    (payload_q),
-      .rnti_i       (rnti_q),
-      .first_i      (rnti_first_q),
+      .expect_i     (expect_q),
+      .first_i      (first_q),
       .busy_o       (final_busy),
       .final_valid_o(final_valid_o),
       .final_ready_i(final_ready_i),

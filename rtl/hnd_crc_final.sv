@@ -1,6 +1,6 @@
-// Final CRC check of one decode, eight RNTIs against eight paths
+// Final CRC check of one decode, nine hypotheses against eight paths
 //
-// The first stage compares every syndrome with every RNTI and every metric pair, the
+// The first stage compares every syndrome with every expected value and every metric pair, the
 // second turns the compares into one-hot winners and the best other path of each slot,
 // and the third selects the metric and margin of each winner. The path state stays still
 // from EvtEnd until the result is taken, because the apply stage holds, so we read the
@@ -17,8 +17,8 @@ module hnd_crc_final
     input  logic       [ListSize-1:0]             failed_i,
     input  logic       [ListSize-1:0][CrcLen-1:0] syndrome_i,
     input  logic       [ListSize-1:0][  AMax-1:0] payload_i,
-    input  logic       [NumRntis-1:0][ RntiW-1:0] rnti_i,
-    input  logic       [NumRntis-1:0]             first_i,
+    input  logic       [ NumHyps-1:0][CrcLen-1:0] expect_i,
+    input  logic       [ NumHyps-1:0]             first_i,
     output logic                                  busy_o,
     output logic                                  final_valid_o,
     input  logic                                  final_ready_i,
@@ -31,32 +31,32 @@ module hnd_crc_final
 
   // Compare stage
   logic                                 compare_valid_q;
-  slot_mask_t [NumRntis-1:0]            match_q;
+  slot_mask_t [ NumHyps-1:0]            match_q;
   slot_mask_t [ListSize-1:0]            beats_q;
   slot_mask_t                           active_q;
   logic       [ListSize-1:0][  PmW-1:0] metric_q;
 
   // Select stage
   logic                                 select_valid_q;
-  slot_mask_t [NumRntis-1:0]            winner_q;
+  slot_mask_t [ NumHyps-1:0]            winner_q;
   logic       [ListSize-1:0][  PmW-1:0] other_q;
   slot_mask_t                           alone_q;
 
   // Output register
   logic                                 final_valid_q;
-  logic       [NumRntis-1:0]            result_match_q;
-  logic       [NumRntis-1:0][SlotW-1:0] result_path_q;
-  logic       [NumRntis-1:0][  PmW-1:0] result_metric_q;
-  logic       [NumRntis-1:0][  PmW-1:0] result_margin_q;
-  slot_mask_t [NumRntis-1:0]            result_winner_q;
+  logic       [ NumHyps-1:0]            result_match_q;
+  logic       [ NumHyps-1:0][SlotW-1:0] result_path_q;
+  logic       [ NumHyps-1:0][  PmW-1:0] result_metric_q;
+  logic       [ NumHyps-1:0][  PmW-1:0] result_margin_q;
+  slot_mask_t [ NumHyps-1:0]            result_winner_q;
 
   // Syndrome and metric compares; beats[s][t] means s ranks ahead of t
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      for (int r = 0; r < NumRntis; r++) begin
+      for (int h = 0; h < NumHyps; h++) begin
         for (int s = 0; s < ListSize; s++) begin
-          match_q[r][s] <= first_i[r] && active_i[s] && !failed_i[s] &&
-              (syndrome_i[s] == {{(CrcLen - RntiW) {1'b0}}, rnti_i[r]});
+          match_q[h][s] <= first_i[h] && active_i[s] && !failed_i[s] &&
+              (syndrome_i[s] == expect_i[h]);
         end
       end
       for (int s = 0; s < ListSize; s++) begin
@@ -78,7 +78,7 @@ module hnd_crc_final
   // Winner per RNTI and best other path per slot, both one-hot
   always_ff @(posedge clk_i) begin
     if (compare_valid_q) begin
-      for (int r = 0; r < NumRntis; r++) begin
+      for (int r = 0; r < NumHyps; r++) begin
         for (int s = 0; s < ListSize; s++) begin
           winner_q[r][s] <= match_q[r][s] && (&(beats_q[s] | ~match_q[r] | (ListSize'(1) << s)));
         end
@@ -102,7 +102,7 @@ module hnd_crc_final
   // Metric, margin and payload of each winner
   always_ff @(posedge clk_i) begin
     if (select_valid_q) begin
-      for (int r = 0; r < NumRntis; r++) begin
+      for (int r = 0; r < NumHyps; r++) begin
         logic [PmW-1:0] metric;
         logic [PmW-1:0] other;
         logic alone;
@@ -167,7 +167,7 @@ module hnd_crc_final
     final_o.path   = result_path_q;
     final_o.metric = result_metric_q;
     final_o.margin = result_margin_q;
-    for (int r = 0; r < NumRntis; r++) begin
+    for (int r = 0; r < NumHyps; r++) begin
       final_o.payload[r] = '0;
       for (int s = 0; s < ListSize; s++) begin
         if (result_winner_q[r][s]) begin
@@ -177,10 +177,10 @@ module hnd_crc_final
     end
   end
 
-  function automatic logic winners_sound(slot_mask_t [NumRntis-1:0] winner,
-                                         slot_mask_t [NumRntis-1:0] match);
+  function automatic logic winners_sound(slot_mask_t [NumHyps-1:0] winner,
+                                         slot_mask_t [NumHyps-1:0] match);
     winners_sound = 1'b1;
-    for (int r = 0; r < NumRntis; r++) begin
+    for (int r = 0; r < NumHyps; r++) begin
       if (((winner[r] & (winner[r] - 1'b1)) != '0) || ((winner[r] & ~match[r]) != '0) ||
           ((|winner[r]) != (|match[r]))) begin
         winners_sound = 1'b0;

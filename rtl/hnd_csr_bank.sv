@@ -34,6 +34,7 @@ module hnd_csr_bank
   localparam int unsigned EntryCarrierLsb = 12;
   localparam int unsigned EntryMaskLsb = 16;
   localparam int unsigned EntryPrioLsb = 24;
+  localparam int unsigned EntryKindLsb = 28;
 
   // Carrier fields
   localparam logic [CarrierFieldW-1:0] FieldRntiValid = CarrierFieldW'(CarRntiValid);
@@ -68,6 +69,7 @@ module hnd_csr_bank
     word[EntryCarrierLsb+:CarrierW] = entry.carrier;
     word[EntryMaskLsb+:NumSizes] = entry.size_mask;
     word[EntryPrioLsb+:2] = entry.prio;
+    word[EntryKindLsb] = entry.kind;
     return word;
   endfunction
 
@@ -80,6 +82,7 @@ module hnd_csr_bank
     entry.carrier = word[EntryCarrierLsb+:CarrierW];
     entry.size_mask = word[EntryMaskLsb+:NumSizes];
     entry.prio = word[EntryPrioLsb+:2];
+    entry.kind = kind_e'(word[EntryKindLsb]);
     return entry;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

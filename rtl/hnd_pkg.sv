@@ -24,6 +24,10 @@ package hnd_pkg;
   localparam int unsigned RntiW = 16;
   localparam int unsigned FastNodeMax = 32;
 
+  // PBCH code of TS 38.212 section 7.1, decoded as an AL8 job
+  localparam int unsigned PbchA = 32;
+  localparam logic [2:0] PbchAl = 3'd3;
+
   // Number formats
   localparam int unsigned LlrInW = 6;
   localparam int unsigned LlrW = 8;
@@ -57,6 +61,11 @@ package hnd_pkg;
   localparam int unsigned CarrierW = $clog2(NumCarriers);
   localparam int unsigned NumRntis = 8;
   localparam int unsigned RntiIdxW = $clog2(NumRntis);
+
+  // CRC hypotheses: the RNTI indices, then the PBCH check
+  localparam int unsigned NumHyps = NumRntis + 1;
+  localparam int unsigned PbchHyp = NumRntis;
+
   localparam int unsigned NumSizes = 4;
   // The scheduler's layout build may shrink the table and the job count
 `ifdef HND_TABLE_DEPTH
@@ -111,7 +120,7 @@ package hnd_pkg;
   // Block identification, ASCII "HN" above the release number
   localparam logic [15:0] BlockTag = 16'h484E;
   localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam logic [7:0] VersionMinor = 8'd1;
   localparam logic [31:0] BlockId = {BlockTag, VersionMajor, VersionMinor};
 
   // ------------------------------------------------------------------
@@ -126,6 +135,13 @@ package hnd_pkg;
     Al8  = 3'd3,
     Al16 = 3'd4
   } al_e;
+
+  // Table entry and match kinds, also the index of per-kind outcomes
+  typedef enum logic {
+    KindPdcch = 1'b0,
+    KindPbch  = 1'b1
+  } kind_e;
+  localparam int unsigned NumKinds = 2;
 
   // Rate-matching mode
   typedef enum logic [1:0] {
@@ -177,6 +193,7 @@ package hnd_pkg;
   // ------------------------------------------------------------------
 
   typedef struct packed {
+    kind_e               kind;
     logic [1:0]          prio;
     logic [NumSizes-1:0] size_mask;
     logic [CarrierW-1:0] carrier;
@@ -230,6 +247,8 @@ package hnd_pkg;
     logic [EW-1:0]                  e;
     logic [NumRntis-1:0][RntiW-1:0] rnti;
     logic [NumRntis-1:0]            rnti_valid;
+    logic                           dci;
+    logic                           pbch;
   } job_t;
 
   // A job with its code built; info_mask[i] set when u_i carries an information bit
@@ -251,6 +270,7 @@ package hnd_pkg;
   typedef struct packed {
     job_t                job;
     res_kind_e           kind;
+    kind_e               match_kind;
     logic                early;
     logic [RntiIdxW-1:0] rnti_idx;
     logic [RntiW-1:0]    rnti;
@@ -262,18 +282,18 @@ package hnd_pkg;
     logic                et_enabled;
   } eng_res_t;
 
-  // Retire of one job into the scheduler
+  // Retire of one job into the scheduler, with the outcome each entry kind sees
   typedef struct packed {
-    logic [JobW-1:0] job;
-    outcome_e        outcome;
-    logic            lost_desc;
+    logic [JobW-1:0]         job;
+    outcome_e [NumKinds-1:0] outcome;
+    logic [NumKinds-1:0]     lost_desc;
   } retire_t;
 
   // ------------------------------------------------------------------
   // Engine to CRC event stream
   // ------------------------------------------------------------------
 
-  // EvtStart: k, a, rnti and rnti_valid are valid; slot 0 alone is active.
+  // EvtStart: k, a, rnti, rnti_valid, dci and pbch are valid; slot 0 alone is active.
   // EvtFork: new slot s takes the state of parent[s]; with count = 1 it then applies
   //          bits[s][0] as its next information bit, with count = 0 no bit. Slots with
   //          active[s] clear are dropped.
@@ -290,15 +310,17 @@ package hnd_pkg;
     logic [SizeW-1:0]                  a;
     logic [NumRntis-1:0][RntiW-1:0]    rnti;
     logic [NumRntis-1:0]               rnti_valid;
+    logic                              dci;
+    logic                              pbch;
   } crc_evt_t;
 
-  // Final check of one job: one entry per RNTI index, reported once per RNTI value
+  // Final check of one job: one entry per hypothesis, an RNTI value reported once
   typedef struct packed {
-    logic [NumRntis-1:0]            match;
-    logic [NumRntis-1:0][SlotW-1:0] path;
-    logic [NumRntis-1:0][PmW-1:0]   metric;
-    logic [NumRntis-1:0][PmW-1:0]   margin;
-    logic [NumRntis-1:0][AMax-1:0]  payload;
+    logic [NumHyps-1:0]            match;
+    logic [NumHyps-1:0][SlotW-1:0] path;
+    logic [NumHyps-1:0][PmW-1:0]   metric;
+    logic [NumHyps-1:0][PmW-1:0]   margin;
+    logic [NumHyps-1:0][AMax-1:0]  payload;
   } crc_final_t;
 
   // ------------------------------------------------------------------
@@ -307,6 +329,7 @@ package hnd_pkg;
 
   // Invalid-entry reasons
   typedef struct packed {
+    logic pbch_form;
     logic cce_range;
     logic k_above_e;
     logic size_range;
@@ -317,11 +340,11 @@ package hnd_pkg;
   // 16-byte status record, bit 0 is the first bit in memory
   typedef struct packed {
     logic [31:0]         word3_reserved;
-    logic [26:0]         word2_reserved;
+    logic [25:0]         word2_reserved;
     invalid_t            reason;
     logic [1:0]          prio;
     logic [1:0]          carrier;
-    logic                word1_reserved;
+    kind_e               kind;
     logic [2:0]          al;
     logic [CceW-1:0]     first_cce;
     logic [NumSizes-1:0] size_dropped;
@@ -354,6 +377,7 @@ package hnd_pkg;
     logic [CceW-1:0]     first_cce;
     logic [2:0]          al;
     logic [SizeW-1:0]    a;
+    kind_e               kind;
     logic [RntiIdxW-1:0] rnti_idx;
     logic [RntiW-1:0]    rnti;
     logic [PmW-1:0]      metric;
@@ -373,7 +397,8 @@ package hnd_pkg;
     logic [3:0]          reserved_92;
     logic [PmW-1:0]      metric;
     logic [RntiW-1:0]    rnti;
-    logic [12:0]         reserved_51;
+    logic [11:0]         reserved_52;
+    kind_e               kind;
     logic [RntiIdxW-1:0] rnti_idx;
     logic [SizeW-1:0]    a;
     logic [4:0]          reserved_35;

@@ -114,23 +114,23 @@ module hnd_result
   // Input arbitration
   // ------------------------------------------------------------------
 
-  logic                  live_q;
-  logic [NumSources-1:0] request;
-  logic [NumSources-1:0] last_grant_q;
-  logic [NumSources-1:0] above_last;
-  logic [NumSources-1:0] request_above;
-  logic [NumSources-1:0] grant;
-  logic                  take;
+  logic                                live_q;
+  logic [NumSources-1:0]               request;
+  logic [NumSources-1:0]               last_grant_q;
+  logic [NumSources-1:0]               above_last;
+  logic [NumSources-1:0]               request_above;
+  logic [NumSources-1:0]               grant;
+  logic                                take;
 
-  logic                  cmd_push;
-  cmd_t                  cmd_in;
-  logic                  cmd_pop;
-  cmd_t                  cmd_head;
-  logic                  cmd_empty;
-  logic                  cmd_full;
+  logic                                cmd_push;
+  cmd_t                                cmd_in;
+  logic                                cmd_pop;
+  cmd_t                                cmd_head;
+  logic                                cmd_empty;
+  logic                                cmd_full;
 
-  logic [NumEngines-1:0] detected_q;
-  logic [NumEngines-1:0] detected_d;
+  logic [NumEngines-1:0][NumKinds-1:0] detected_q;
+  logic [NumEngines-1:0][NumKinds-1:0] detected_d;
 
   // The ready outputs stay low until the first edge after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,6 +207,7 @@ module hnd_result
     sel_desc.first_cce  = sel_res.job.first_cce;
     sel_desc.al         = sel_res.job.al;
     sel_desc.a          = sel_res.job.a;
+    sel_desc.kind       = sel_res.match_kind;
     sel_desc.rnti_idx   = sel_res.rnti_idx;
     sel_desc.rnti       = sel_res.rnti;
     sel_desc.metric     = sel_res.metric;
@@ -217,17 +218,19 @@ module hnd_result
     sel_desc.payload    = sel_payload;
   end
 
-  // Outcome of a job whose done beat is granted
+  // Outcome of a job whose done beat is granted, for each kind of entry
   always_comb begin
     sel_retire           = '0;
     sel_retire.job       = sel_res.job.job;
-    sel_retire.lost_desc = 1'b0;
-    if (detected_q[sel_engine]) begin
-      sel_retire.outcome = OutDetected;
-    end else if (sel_res.early) begin
-      sel_retire.outcome = OutEarlyTerm;
-    end else begin
-      sel_retire.outcome = OutNotDetected;
+    sel_retire.lost_desc = '0;
+    for (int k = 0; k < NumKinds; k++) begin
+      if (detected_q[sel_engine][k]) begin
+        sel_retire.outcome[k] = OutDetected;
+      end else if (sel_res.early) begin
+        sel_retire.outcome[k] = OutEarlyTerm;
+      end else begin
+        sel_retire.outcome[k] = OutNotDetected;
+      end
     end
   end
 
@@ -248,13 +251,13 @@ module hnd_result
           cmd_in.kind = CmdDesc;
           cmd_in.data = sel_desc;
           if (sel_pass) begin
-            detected_d[sel_engine] = 1'b1;
+            detected_d[sel_engine][sel_res.match_kind] = 1'b1;
           end
         end else begin
           cmd_push    = 1'b1;
           cmd_in.kind = CmdRetire;
           cmd_in.data = CmdDataW'(sel_retire);
-          detected_d[sel_engine] = 1'b0;
+          detected_d[sel_engine] = '0;
         end
       end
     end
@@ -287,52 +290,55 @@ module hnd_result
   // Ring check and issue
   // ------------------------------------------------------------------
 
-  logic   [   RingIdxW-1:0] desc_wr_q;
-  logic   [   RingIdxW-1:0] stat_wr_q;
-  logic   [   RingIdxW-1:0] desc_alloc_q;
-  logic   [   RingIdxW-1:0] stat_alloc_q;
-  logic   [   RingIdxW-1:0] desc_fill;
-  logic   [   RingIdxW-1:0] stat_fill;
-  logic                     desc_full;
-  logic                     stat_full;
-  logic   [   RingIdxW-1:0] desc_mask;
-  logic   [   RingIdxW-1:0] stat_mask;
-  logic   [   AxiAddrW-1:0] desc_addr;
-  logic   [   AxiAddrW-1:0] stat_addr;
+  logic       [   RingIdxW-1:0]               desc_wr_q;
+  logic       [   RingIdxW-1:0]               stat_wr_q;
+  logic       [   RingIdxW-1:0]               desc_alloc_q;
+  logic       [   RingIdxW-1:0]               stat_alloc_q;
+  logic       [   RingIdxW-1:0]               desc_fill;
+  logic       [   RingIdxW-1:0]               stat_fill;
+  logic                                       desc_full;
+  logic                                       stat_full;
+  logic       [   RingIdxW-1:0]               desc_mask;
+  logic       [   RingIdxW-1:0]               stat_mask;
+  logic       [   AxiAddrW-1:0]               desc_addr;
+  logic       [   AxiAddrW-1:0]               stat_addr;
 
-  logic                     awvalid_q;
-  logic   [   AxiAddrW-1:0] awaddr_q;
-  logic                     aw_desc_q;
-  logic                     aw_handshake;
-  logic                     aw_free;
+  logic                                       awvalid_q;
+  logic       [   AxiAddrW-1:0]               awaddr_q;
+  logic                                       aw_desc_q;
+  logic                                       aw_handshake;
+  logic                                       aw_free;
 
-  logic                     wrec_push;
-  wrec_t                    wrec_in;
-  logic                     wrec_pop;
-  wrec_t                    wrec_head;
-  logic                     wrec_empty;
-  logic                     wrec_full;
+  logic                                       wrec_push;
+  wrec_t                                      wrec_in;
+  logic                                       wrec_pop;
+  wrec_t                                      wrec_head;
+  logic                                       wrec_empty;
+  logic                                       wrec_full;
 
-  logic                     track_push;
-  track_t                   track_in;
-  logic                     track_pop;
-  track_t                   track_head;
-  logic                     track_empty;
-  logic                     track_full;
+  logic                                       track_push;
+  track_t                                     track_in;
+  logic                                       track_pop;
+  track_t                                     track_head;
+  logic                                       track_empty;
+  logic                                       track_full;
 
-  logic   [BurstCountW-1:0] bursts_q;
-  logic                     b_handshake;
+  logic       [BurstCountW-1:0]               bursts_q;
+  logic                                       b_handshake;
 
-  logic   [ NumEngines-1:0] lost_q;
-  logic   [ NumEngines-1:0] lost_d;
+  logic       [ NumEngines-1:0][NumKinds-1:0] lost_q;
+  logic       [ NumEngines-1:0][NumKinds-1:0] lost_d;
 
-  logic                     head_valid;
-  logic                     head_is_rec;
-  logic                     head_is_desc;
-  logic                     head_full;
-  logic                     issue;
-  logic                     drop;
-  logic                     pass_marker;
+  logic                                       head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_info_t                                 head_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       head_is_rec;
+  logic                                       head_is_desc;
+  logic                                       head_full;
+  logic                                       issue;
+  logic                                       drop;
+  logic                                       pass_marker;
 
   // The alloc index counts a record from the cycle it enters the AW register, so the
   // next record of the same ring is checked against the index it will really get.
@@ -351,6 +357,7 @@ module hnd_result
 
   // Queue head
   assign head_valid = !cmd_empty;
+  assign head_desc = desc_info_t'(cmd_head.data);
   assign head_is_desc = (cmd_head.kind == CmdDesc);
   assign head_is_rec = (cmd_head.kind == CmdDesc) || (cmd_head.kind == CmdStat);
   assign head_full = head_is_desc ? desc_full : stat_full;
@@ -368,10 +375,10 @@ module hnd_result
   always_comb begin
     lost_d = lost_q;
     if (drop && head_is_desc) begin
-      lost_d[cmd_head.engine] = 1'b1;
+      lost_d[cmd_head.engine][head_desc.kind] = 1'b1;
     end
     if (pass_marker && (cmd_head.kind == CmdRetire)) begin
-      lost_d[cmd_head.engine] = 1'b0;
+      lost_d[cmd_head.engine] = '0;
     end
   end
 

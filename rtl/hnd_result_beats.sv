@@ -40,6 +40,7 @@ module hnd_result_beats
     w_beat0.margin    = rec_i.margin;
     w_beat0.metric    = rec_i.metric;
     w_beat0.rnti      = rec_i.rnti;
+    w_beat0.kind      = rec_i.kind;
     w_beat0.rnti_idx  = rec_i.rnti_idx;
     w_beat0.a         = rec_i.a;
     w_beat0.al        = rec_i.al;

@@ -218,6 +218,7 @@ module hnd_sched
   logic     [       CceW-1:0] req_first_cce;
   logic     [            2:0] req_al;
   logic     [      SizeW-1:0] req_a;
+  kind_e                      req_kind;
   logic     [            1:0] req_prio;
   logic     [       CceW-1:0] req_store_cce;
 
@@ -246,6 +247,7 @@ module hnd_sched
       .req_first_cce_o(req_first_cce),
       .req_al_o       (req_al),
       .req_a_o        (req_a),
+      .req_kind_o     (req_kind),
       .req_prio_o     (req_prio),
       .req_store_cce_o(req_store_cce)
   );
@@ -274,7 +276,7 @@ module hnd_sched
     if (retire_valid_i) begin
       ret_q <= retire_i;
     end else if (drop_valid) begin
-      ret_q <= '{job: drop_job, outcome: OutDropped, lost_desc: 1'b0};
+      ret_q <= '{job: drop_job, outcome: {NumKinds{OutDropped}}, lost_desc: '0};
     end
   end
 
@@ -307,6 +309,7 @@ module hnd_sched
       .req_first_cce_i(req_first_cce),
       .req_al_i       (req_al),
       .req_a_i        (req_a),
+      .req_kind_i     (req_kind),
       .req_prio_i     (req_prio),
       .req_store_cce_i(req_store_cce),
       .busy_o         (jobs_busy),
@@ -398,7 +401,7 @@ module hnd_sched
       invalid_q  <= '0;
       missing_q  <= '0;
     end else begin
-      if (ret_valid_q && ret_q.outcome != OutDropped) begin
+      if (ret_valid_q && ret_q.outcome[KindPdcch] != OutDropped) begin
         jobs_q <= jobs_q + 1'b1;
       end
       if (merged) begin

@@ -22,20 +22,21 @@ module hnd_sched_jobs
     input logic     [   SlotNumW-1:0] slot_i,
     input carrier_t [NumCarriers-1:0] carrier_i,
 
-    input  logic                req_valid_i,
-    input  logic                req_job_i,
-    input  logic                req_last_i,
-    input  logic [  EntryW-1:0] req_entry_i,
-    input  logic [         1:0] req_pos_i,
-    input  logic [CarrierW-1:0] req_carrier_i,
-    input  logic [    CceW-1:0] req_first_cce_i,
-    input  logic [         2:0] req_al_i,
-    input  logic [   SizeW-1:0] req_a_i,
-    input  logic [         1:0] req_prio_i,
-    input  logic [    CceW-1:0] req_store_cce_i,
-    output logic                busy_o,
-    output logic                merged_o,
-    output logic                overrun_o,
+    input  logic                 req_valid_i,
+    input  logic                 req_job_i,
+    input  logic                 req_last_i,
+    input  logic  [  EntryW-1:0] req_entry_i,
+    input  logic  [         1:0] req_pos_i,
+    input  logic  [CarrierW-1:0] req_carrier_i,
+    input  logic  [    CceW-1:0] req_first_cce_i,
+    input  logic  [         2:0] req_al_i,
+    input  logic  [   SizeW-1:0] req_a_i,
+    input  kind_e                req_kind_i,
+    input  logic  [         1:0] req_prio_i,
+    input  logic  [    CceW-1:0] req_store_cce_i,
+    output logic                 busy_o,
+    output logic                 merged_o,
+    output logic                 overrun_o,
 
     output logic              link_valid_o,
     output logic              link_last_o,
@@ -80,14 +81,15 @@ module hnd_sched_jobs
   } key_t;
 
   // Request register
-  logic              j_valid_q;
-  logic              j_job_q;
-  logic              j_last_q;
-  logic [EntryW-1:0] j_entry_q;
-  logic [       1:0] j_pos_q;
-  key_t              j_key_q;
-  logic [       1:0] j_prio_q;
-  logic [  CceW-1:0] j_store_q;
+  logic               j_valid_q;
+  logic               j_job_q;
+  logic               j_last_q;
+  logic  [EntryW-1:0] j_entry_q;
+  logic  [       1:0] j_pos_q;
+  key_t               j_key_q;
+  kind_e              j_kind_q;
+  logic  [       1:0] j_prio_q;
+  logic  [  CceW-1:0] j_store_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,23 +106,25 @@ module hnd_sched_jobs
       j_entry_q <= req_entry_i;
       j_pos_q   <= req_pos_i;
       j_key_q   <= '{req_carrier_i, req_first_cce_i, req_al_i, req_a_i};
+      j_kind_q  <= req_kind_i;
       j_prio_q  <= req_prio_i;
       j_store_q <= req_store_cce_i;
     end
   end
 
   // Job table
-  logic [  NumJobs-1:0]             used_q;
-  key_t [  NumJobs-1:0]             key_q;
-  logic [  NumJobs-1:0][       1:0] prio_q;
-  logic [  NumJobs-1:0][EntryW-1:0] owner_q;
-  logic [  NumJobs-1:0][  CceW-1:0] store_q;
-  logic [JobCountW-1:0]             alloc_q;
-  logic [  NumJobs-1:0]             hit;
-  logic                             any_hit;
-  logic                             full;
-  logic                             want;
-  logic                             allocate;
+  logic [  NumJobs-1:0]               used_q;
+  key_t [  NumJobs-1:0]               key_q;
+  logic [  NumJobs-1:0][         1:0] prio_q;
+  logic [  NumJobs-1:0][NumKinds-1:0] named_q;
+  logic [  NumJobs-1:0][  EntryW-1:0] owner_q;
+  logic [  NumJobs-1:0][    CceW-1:0] store_q;
+  logic [JobCountW-1:0]               alloc_q;
+  logic [  NumJobs-1:0]               hit;
+  logic                               any_hit;
+  logic                               full;
+  logic                               want;
+  logic                               allocate;
 
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
@@ -151,10 +155,14 @@ module hnd_sched_jobs
       if (allocate && alloc_q[JobW-1:0] == JobW'(j)) begin
         key_q[j]   <= j_key_q;
         prio_q[j]  <= j_prio_q;
+        named_q[j] <= NumKinds'(1) << j_kind_q;
         owner_q[j] <= j_entry_q;
         store_q[j] <= j_store_q;
-      end else if (want && hit[j] && j_prio_q < prio_q[j]) begin
-        prio_q[j] <= j_prio_q;
+      end else if (want && hit[j]) begin
+        named_q[j][j_kind_q] <= 1'b1;
+        if (j_prio_q < prio_q[j]) begin
+          prio_q[j] <= j_prio_q;
+        end
       end
     end
   end
@@ -366,6 +374,8 @@ module hnd_sched_jobs
     sel_job.e          = al_e_bits(sel_key.al);
     sel_job.rnti       = carrier_i[sel_key.carrier].rnti;
     sel_job.rnti_valid = carrier_i[sel_key.carrier].rnti_valid;
+    sel_job.dci        = named_q[sel_job_q][KindPdcch];
+    sel_job.pbch       = named_q[sel_job_q][KindPbch];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -479,6 +489,9 @@ module hnd_sched_jobs
   `HND_ASSERT(jobs_retire_dispatched, (ret_valid_i && ret_ext_i) |-> dispatched_q[ret_job_i])
   `HND_ASSERT(jobs_dispatch_once, handshake |-> !dispatched_q[job_q.job] && used_q[job_q.job])
   `HND_ASSERT(jobs_hit_unique, j_valid_q |-> $onehot0(hit))
+  `HND_ASSERT(jobs_named, job_valid_o |-> (job_o.dci || job_o.pbch))
+  `HND_ASSERT(jobs_pbch_shape,
+              (job_valid_o && job_o.pbch) |-> (job_o.al == PbchAl) && (job_o.a == SizeW'(PbchA)))
   `HND_ASSERT(jobs_clear_idle, clear_i |-> in_flight_q == '0 && !out_valid_q)
   `HND_ASSERT(jobs_no_append_pop, !(append && pop))
   `HND_ASSERT(jobs_pass_in_order, b_valid_q[1] |-> b_valid_q[0])

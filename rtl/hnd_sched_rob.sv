@@ -88,22 +88,22 @@ module hnd_sched_rob
       lost_q     <= '0;
       walked_q   <= '0;
     end else begin
-      // Retire
+      // Retire, each entry taking the outcome of its own kind
       if (ret_valid_i) begin
         for (int e = 0; e < TableDepth; e++) begin
           for (int p = 0; p < NumSizes; p++) begin
             if (pending_q[e][p] && job_q[e][p] == ret_i.job) begin
               pending_q[e][p] <= 1'b0;
-              if (ret_i.outcome == OutDetected) begin
+              if (ret_i.outcome[entry_q[e].kind] == OutDetected) begin
                 detected_q[e][p] <= 1'b1;
               end
-              if (ret_i.outcome == OutEarlyTerm) begin
+              if (ret_i.outcome[entry_q[e].kind] == OutEarlyTerm) begin
                 early_q[e][p] <= 1'b1;
               end
-              if (ret_i.outcome == OutDropped) begin
+              if (ret_i.outcome[entry_q[e].kind] == OutDropped) begin
                 dropped_q[e][p] <= 1'b1;
               end
-              if (ret_i.lost_desc) begin
+              if (ret_i.lost_desc[entry_q[e].kind]) begin
                 lost_q[e] <= 1'b1;
               end
             end
@@ -144,6 +144,7 @@ module hnd_sched_rob
   logic      [   NumSizes-1:0] head_detected;
   logic      [   NumSizes-1:0] head_early;
   logic      [   NumSizes-1:0] head_dropped;
+  logic      [   NumSizes-1:0] head_selected;
 
   assign head          = head_q[EntryW-1:0];
   assign head_walked   = (head_q < walked_q) && (pending_q[head] == '0);
@@ -158,6 +159,7 @@ module hnd_sched_rob
   assign head_detected = detected_q[head];
   assign head_early    = early_q[head];
   assign head_dropped  = dropped_q[head];
+  assign head_selected = (head_entry.kind == KindPbch) ? NumSizes'(1) : head_entry.size_mask;
 
   // Record of the head entry
   always_comb begin
@@ -181,6 +183,7 @@ module hnd_sched_rob
         head_rec.rec.size_dropped  = head_dropped;
         head_rec.rec.first_cce     = head_entry.first_cce;
         head_rec.rec.al            = head_entry.al;
+        head_rec.rec.kind          = head_entry.kind;
         head_rec.rec.carrier       = head_entry.carrier;
         head_rec.rec.prio          = head_entry.prio;
         head_rec.rec.reason        = reason_q[head];
@@ -190,7 +193,7 @@ module hnd_sched_rob
           head_rec.rec.outcome = OutDetected;
         end else if (head_dropped != '0) begin
           head_rec.rec.outcome = OutDropped;
-        end else if (head_early == head_entry.size_mask) begin
+        end else if (head_early == head_selected) begin
           head_rec.rec.outcome = OutEarlyTerm;
         end else begin
           head_rec.rec.outcome = OutNotDetected;

@@ -30,17 +30,18 @@ module hnd_sched_walk
     output invalid_t              info_reason_o,
     output logic                  info_missing_o,
 
-    output logic                req_valid_o,
-    output logic                req_job_o,
-    output logic                req_last_o,
-    output logic [  EntryW-1:0] req_entry_o,
-    output logic [         1:0] req_pos_o,
-    output logic [CarrierW-1:0] req_carrier_o,
-    output logic [    CceW-1:0] req_first_cce_o,
-    output logic [         2:0] req_al_o,
-    output logic [   SizeW-1:0] req_a_o,
-    output logic [         1:0] req_prio_o,
-    output logic [    CceW-1:0] req_store_cce_o
+    output logic                 req_valid_o,
+    output logic                 req_job_o,
+    output logic                 req_last_o,
+    output logic  [  EntryW-1:0] req_entry_o,
+    output logic  [         1:0] req_pos_o,
+    output logic  [CarrierW-1:0] req_carrier_o,
+    output logic  [    CceW-1:0] req_first_cce_o,
+    output logic  [         2:0] req_al_o,
+    output logic  [   SizeW-1:0] req_a_o,
+    output kind_e                req_kind_o,
+    output logic  [         1:0] req_prio_o,
+    output logic  [    CceW-1:0] req_store_cce_o
 );
 
   localparam int unsigned WordW = 16;
@@ -126,11 +127,15 @@ module hnd_sched_walk
   assign s1_store_end = (CceCountW + 1)'(s1_start) + (CceCountW + 1)'(s1_cces);
 
   always_comb begin
-    s1_reason            = '0;
-    s1_reason.bad_al     = !s1_al_ok;
-    s1_reason.empty_mask = s1_entry_q.size_mask == '0;
+    s1_reason        = '0;
+    s1_reason.bad_al = !s1_al_ok;
+    if (s1_entry_q.kind == KindPbch) begin
+      s1_reason.pbch_form = (s1_entry_q.al != PbchAl) || (s1_entry_q.size_mask != '0);
+    end else begin
+      s1_reason.empty_mask = s1_entry_q.size_mask == '0;
+    end
     for (int p = 0; p < NumSizes; p++) begin
-      if (s1_entry_q.size_mask[p]) begin
+      if (s1_entry_q.size_mask[p] && (s1_entry_q.kind == KindPdcch)) begin
         if (s1_size_a[p] < SizeW'(AMin) || s1_size_a[p] > SizeW'(AMax)) begin
           s1_reason.size_range = 1'b1;
         end
@@ -259,7 +264,7 @@ module hnd_sched_walk
     end else if (advance) begin
       r_valid_q <= s3_valid_q;
       r_first_q <= s3_valid_q;
-      r_rem_q   <= s3_entry_q.size_mask;
+      r_rem_q   <= (s3_entry_q.kind == KindPbch) ? NumSizes'(1) : s3_entry_q.size_mask;
     end else begin
       r_first_q <= 1'b0;
       r_rem_q   <= r_rest;
@@ -294,7 +299,8 @@ module hnd_sched_walk
   assign req_carrier_o   = r_entry_q.carrier;
   assign req_first_cce_o = r_entry_q.first_cce;
   assign req_al_o        = r_entry_q.al;
-  assign req_a_o         = r_size_a[r_pos];
+  assign req_a_o         = (r_entry_q.kind == KindPbch) ? SizeW'(PbchA) : r_size_a[r_pos];
+  assign req_kind_o      = r_entry_q.kind;
   assign req_prio_o      = r_entry_q.prio;
   assign req_store_cce_o = r_cce_base + r_entry_q.first_cce;
 

@@ -210,18 +210,20 @@ module hnd_scl_ctrl
   assign stopped = !list_busy_i && list_stop_i;
 
   // Event fields common to every kind
-  function automatic crc_evt_t job_event(logic [KW-1:0] k, logic [SizeW-1:0] a,
-                                         logic [NumRntis-1:0][RntiW-1:0] rnti,
-                                         logic [NumRntis-1:0] rnti_valid, crc_evt_e kind);
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic crc_evt_t job_event(job_t job, crc_evt_e kind);
     crc_evt_t evt;
     evt            = '0;
     evt.kind       = kind;
-    evt.k          = k;
-    evt.a          = a;
-    evt.rnti       = rnti;
-    evt.rnti_valid = rnti_valid;
+    evt.k          = job.k;
+    evt.a          = job.a;
+    evt.rnti       = job.rnti;
+    evt.rnti_valid = job.rnti_valid;
+    evt.dci        = job.dci;
+    evt.pbch       = job.pbch;
     return evt;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     state_d = state_q;
@@ -238,7 +240,7 @@ module hnd_scl_ctrl
     r0_launch = 1'b0;
     bits_load = 1'b0;
     evt_push = 1'b0;
-    evt_new = job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtFork);
+    evt_new = job_event(job_i.job, EvtFork);
     start_o = 1'b0;
     end_o = 1'b0;
     list_init_o = 1'b0;
@@ -271,8 +273,7 @@ module hnd_scl_ctrl
           walk_load = 1'b1;
           et_d = et_enable_i;
           evt_push = 1'b1;
-          evt_new =
-              job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtStart);
+          evt_new = job_event(job_i.job, EvtStart);
           evt_new.active = ListSize'(1);
           node_stage_d = '0;
           node_class_d = ClsFrozen;
@@ -430,8 +431,7 @@ module hnd_scl_ctrl
           state_d = StEarly;
         end else if (!list_busy_i && !r0_pend_q && !bits_pend && evt_count <= 2'd1) begin
           evt_push = 1'b1;
-          evt_new =
-              job_event(job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtEnd);
+          evt_new = job_event(job_i.job, EvtEnd);
           evt_new.active = list_active_i;
           evt_new.metric = list_metric_i;
           state_d = StFinal;
@@ -531,9 +531,7 @@ module hnd_scl_ctrl
       .bits_count_i(node_info_count_i),
       .bits_active_i(list_place_now_active_i),
       .bits_en_i(state_q != StEarly && state_q != StIdle),
-      .bits_evt_i(job_event(
-          job_i.job.k, job_i.job.a, job_i.job.rnti, job_i.job.rnti_valid, EvtBits
-      )),
+      .bits_evt_i(job_event(job_i.job, EvtBits)),
       .bits_pend_o(bits_pend),
       .evt_valid_o(evt_valid_o),
       .evt_ready_i(evt_ready_i),

@@ -1,4 +1,5 @@
-// Result beats of one finished job: matches in RNTI index order, then the done beat
+// Result beats of one finished job: RNTI matches in index order, the PBCH match, then
+// the done beat
 //
 // The stage takes the final check of a job and offers its beats back to back. Once
 // loaded it no longer listens to the abort, so a result that has been offered is
@@ -24,15 +25,15 @@ module hnd_scl_result
 
   `include "hnd_assert.svh"
 
-  logic                      valid_q;
-  logic       [NumRntis-1:0] left_q;
-  logic       [NumRntis-1:0] left_d;
-  logic                      early_q;
-  logic       [  CycleW-1:0] cycles_q;
-  logic                      et_q;
-  job_t                      job_q;
-  crc_final_t                final_q;
-  eng_res_t                  beat;
+  logic                     valid_q;
+  logic       [NumHyps-1:0] left_q;
+  logic       [NumHyps-1:0] left_d;
+  logic                     early_q;
+  logic       [ CycleW-1:0] cycles_q;
+  logic                     et_q;
+  job_t                     job_q;
+  crc_final_t               final_q;
+  eng_res_t                 beat;
 
   // Matches still to send
   always_comb begin
@@ -40,7 +41,7 @@ module hnd_scl_result
     if (load_i) begin
       left_d = early_i ? '0 : final_i.match;
     end else if (valid_q && res_ready_i) begin
-      left_d = left_q & (left_q - NumRntis'(1));
+      left_d = left_q & (left_q - NumHyps'(1));
     end
   end
 
@@ -76,15 +77,22 @@ module hnd_scl_result
     beat.cycles     = cycles_q;
     beat.et_enabled = et_q;
     beat.kind       = ResDone;
-    for (int r = NumRntis - 1; r >= 0; r--) begin
+    for (int r = NumHyps - 1; r >= 0; r--) begin
       if (left_q[r]) begin
-        beat.kind     = ResMatch;
-        beat.rnti_idx = RntiIdxW'(r);
-        beat.rnti     = job_q.rnti[r];
-        beat.metric   = final_q.metric[r];
-        beat.margin   = final_q.margin[r];
-        beat.path     = final_q.path[r];
-        beat.payload  = final_q.payload[r];
+        beat.kind = ResMatch;
+        if (r == PbchHyp) begin
+          beat.match_kind = KindPbch;
+          beat.rnti_idx   = '0;
+          beat.rnti       = '0;
+        end else begin
+          beat.match_kind = KindPdcch;
+          beat.rnti_idx   = RntiIdxW'(r);
+          beat.rnti       = job_q.rnti[RntiIdxW'(r)];
+        end
+        beat.metric  = final_q.metric[r];
+        beat.margin  = final_q.margin[r];
+        beat.path    = final_q.path[r];
+        beat.payload = final_q.payload[r];
       end
     end
   end
