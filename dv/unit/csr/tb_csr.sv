@@ -12,7 +12,7 @@ module tb_csr;
   // Register map as specified, written out for the model
   localparam logic [15:0] IdTag = 16'h484E;
   localparam logic [7:0] IdMajor = 8'd1;
-  localparam logic [7:0] IdMinor = 8'd0;
+  localparam logic [7:0] IdMinor = 8'd1;
   localparam logic [31:0] IdValue = {IdTag, IdMajor, IdMinor};
   localparam logic [31:0] BuildValue = 32'(Engines) | (32'(Fast) << 4) | (32'(Early) << 5) |
       (32'd9 << 8);
@@ -25,7 +25,7 @@ module tb_csr;
   localparam logic [31:0] BaseHiMask = 32'hFF;
   localparam logic [31:0] SizeLogMask = 32'hF;
   localparam logic [31:0] IdxMask = 32'hFFFF;
-  localparam logic [31:0] EntryFieldMask = 32'h030F_37FF;
+  localparam logic [31:0] EntryFieldMask = 32'h130F_37FF;
   localparam logic [31:0] RntiMask = 32'hFFFF;
   localparam logic [31:0] RntiValidMask = 32'hFF;
   localparam logic [31:0] CceBaseMask = 32'hFF;
@@ -33,6 +33,9 @@ module tb_csr;
   localparam int unsigned EntryCarrierShift = 12;
   localparam int unsigned EntryMaskShift = 16;
   localparam int unsigned EntryPrioShift = 24;
+  localparam int unsigned EntryKindShift = 28;
+  localparam int unsigned PbchPayload = 32;
+  localparam int unsigned PbchAlCode = 3;
   localparam int unsigned FieldRntiValid = 8;
   localparam int unsigned FieldSizes = 9;
   localparam int unsigned FieldCceBase = 10;
@@ -349,7 +352,16 @@ module tb_csr;
 
   function automatic logic [31:0] entry_word(entry_t e);
     return 32'(e.first_cce) | (32'(e.al) << EntryAlShift) | (32'(e.carrier) << EntryCarrierShift) |
-        (32'(e.size_mask) << EntryMaskShift) | (32'(e.prio) << EntryPrioShift);
+        (32'(e.size_mask) << EntryMaskShift) | (32'(e.prio) << EntryPrioShift) |
+        (32'(e.kind) << EntryKindShift);
+  endfunction
+
+  // Bit index of the one set bit of a record, as laid out by the package
+  function automatic int unsigned one_bit(logic [127:0] bits);
+    for (int i = 0; i < 128; i++) begin
+      if (bits[i]) return i;
+    end
+    return 0;
   endfunction
 
   function automatic logic [31:0] car_field(carrier_t car, int f);
@@ -606,6 +618,10 @@ module tb_csr;
   // ------------------------------------------------------------------
 
   task automatic check_header();
+    desc_beat0_t desc_kind;
+    stat_rec_t stat_kind;
+    stat_rec_t stat_form;
+    logic [31:0] fields[$];
     logic [11:0] pkg_offsets[$] = '{
         RegId, RegBuild, RegCtrl, RegCommit,
         RegTableCount, RegMarginThresh, RegStatus,
@@ -628,8 +644,16 @@ module tb_csr;
         RegCarrierBase + 12'(3 * CarrierStride) + CarCceBase,
         RegCarrierBase + 12'(3 * CarrierStride) + CarCceCount
     };
+
+    desc_kind = '0;
+    desc_kind.kind = KindPbch;
+    stat_kind = '0;
+    stat_kind.kind = KindPbch;
+    stat_form = '0;
+    stat_form.reason.pbch_form = 1'b1;
+
     // Field shifts and in-place masks as the model above uses them
-    logic [31:0] fields[$] = '{
+    fields = '{
         0, 32'h3, 4, 32'h10, 5, 32'h20, 8, 32'hF00,
         0, 32'h1, 1, 32'h2,
         0, 32'h1,
@@ -642,6 +666,13 @@ module tb_csr;
         EntryCarrierShift, 32'h3 << EntryCarrierShift,
         EntryMaskShift, 32'hF << EntryMaskShift,
         EntryPrioShift, 32'h3 << EntryPrioShift,
+        EntryKindShift, 32'h1 << EntryKindShift,
+        32'(KindPdcch), 32'(KindPbch), PbchAlCode, PbchPayload,
+        32'(PbchAl), PbchA,
+        one_bit(desc_kind) - 32, 32'h1 << (one_bit(desc_kind) - 32),
+        32'(KindPdcch), 32'(KindPbch),
+        one_bit(stat_kind) - 32, 32'h1 << (one_bit(stat_kind) - 32),
+        32'h1 << (one_bit(stat_form) - 64),
         0, 32'hFF, 24, 32'hFF00_0000,
         0, RntiMask, 0, RntiValidMask, 0, CceBaseMask, 0, 32'h1FF,
         0, BaseHiMask, 0, SizeLogMask, 0, IdxMask, 0, 32'hFFFF, 0, IrqMask,
@@ -831,6 +862,15 @@ module tb_csr;
     wr(RegEntryBase + 12'(4 * 9), 32'hFFFF_FFFF, 4'b0100);
     rd(RegEntryBase + 12'(4 * 9), value);
     expect_value("entry under PSTRB", value, (sw_entry[9] & 32'hFF00_FFFF) | 32'h000F_0000);
+
+    // Kind bit, with the reserved bits above it
+    old_entry = value;
+    wr(RegEntryBase + 12'(4 * 9), 32'hF000_0000, 4'b1000);
+    rd(RegEntryBase + 12'(4 * 9), value);
+    expect_value("entry kind bit", value, (old_entry & 32'h00FF_FFFF) | 32'h1000_0000);
+    wr(RegEntryBase + 12'(4 * 9), 32'hE000_0000, 4'b1000);
+    rd(RegEntryBase + 12'(4 * 9), value);
+    expect_value("entry kind bit cleared", value, old_entry & 32'h00FF_FFFF);
     wr(RegCarrierBase + CarCceCount, 32'h0000_0101);
     rd(RegCarrierBase + CarCceCount, value);
     expect_value("CCE_COUNT above 256", value, 256);
