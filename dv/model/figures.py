@@ -98,7 +98,7 @@ def _split(pool, fn, k, e, esn0, frames, seed, paired=False, pbch=False, chunk=1
 def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKERS):
     signal_seed, noise_seed = SEEDS[frame_set]
     data = []
-    dci = [p for p in points if not p[4]]
+    dci = [p for p in points if not p[4]] or points
     with multiprocessing.Pool(workers) as pool:
         for index, (k, e, esn0, name, pbch) in enumerate(points):
             rows = _split(pool, _signal_chunk, k, e, esn0, frames, signal_seed + index, paired, pbch)
@@ -255,8 +255,9 @@ def report(points, table, log):
         log(f"{p.name}: {paired}model {base:.4f}, with the metric stop "
             f"{lost:.4f} over {len(p.ok)} frames; {len(share)} noise-only decodes, {alarms} false alarms, "
             f"cycle share {share.mean():.3f} (without the stop {p.noise_figures(None)[1].mean():.3f})")
-    shares = np.concatenate([p.noise_figures(table)[1] for p in points if not p.pbch])
-    log(f"all noise-only DCI decodes: mean cycle share {shares.mean():.3f}")
+    shares = [p.noise_figures(table)[1] for p in points if not p.pbch]
+    if shares:
+        log(f"all noise-only DCI decodes: mean cycle share {np.concatenate(shares).mean():.3f}")
 
 
 def main():

@@ -12,10 +12,10 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `code` | mother code length, rate-matching mode, frozen set and rate recovery |
 | `decoder` | the list decoder of both builds, CRC state, early termination, final check and the engine's CRC events |
 | `sched` | table walk, validation, job merging, dispatch order, entry outcomes, status records, descriptors, rings and the slot queue |
-| `candidate` | transmitted candidates, QPSK over AWGN and the 6-bit demodulator output |
+| `candidate` | transmitted DCI and PBCH candidates, QPSK over AWGN and the 6-bit demodulator output |
 | `float_scl` | floating-point CA-SCL (L = 8), the accuracy reference |
 | `vectors`, `gen_vectors` | the engine and CRC vector files in `dv/tests/cases/` |
-| `gen_operating_points` | the Es/N0 of 1% block errors of the floating-point decoder at the three accuracy points (`dv/tests/cases/operating_points.txt`) |
+| `gen_operating_points` | the Es/N0 of 1% block errors of the floating-point decoder at the three accuracy points (`dv/tests/cases/operating_points.txt`) and at the PBCH point (`operating_points_pbch.txt`) |
 | `cycles` | fast-build engine cycles of a decode from the decoder's node account, and its check against the engine bench |
 | `test_model` | self-tests |
 | `figures` | accuracy, false-alarm and early-termination figures (`make model`) |
@@ -28,6 +28,7 @@ python3 -m dv.model.gen_vectors     # rewrites dv/tests/cases/engine_*.txt and c
 python3 -m dv.model.gen_top_cases   # rewrites dv/tests/cases/top_*.txt
 python3 -m dv.model.gen_top_cases --build no_fast --out dv/tests/cases/plain
 python3 -m dv.model.gen_operating_points   # rewrites dv/tests/cases/operating_points.txt
+python3 -m dv.model.gen_operating_points --pbch   # rewrites dv/tests/cases/operating_points_pbch.txt
 python3 -m dv.model.test_model      # or: python3 -m pytest dv/model/test_model.py
 python3 -m dv.model.sched           # one small slot, records and descriptors as bytes
 python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
@@ -41,10 +42,20 @@ python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
 | `engine_et.txt` | plain build, early termination on: marks only (every metric-stop entry at 0xFFF), ten jobs with flat, rising and falling tables, and eight with the reset table, on noise and at the accuracy points |
 | `engine_fast.txt` | fast-node build, early termination off and on |
 | `crc_plain.txt`, `crc_et.txt` | the CRC event traces of half of the plain jobs and of every early-termination job that the metric stop does not end |
+| `engine_pbch.txt` | plain build, PBCH jobs (K = 56, E = 864) with early termination off, on with the stop off, and on with the reset table: noiseless PBCHs named by PBCH entries alone and by both kinds, 32-bit DCIs under both kinds and under DCI alone, noisy PBCHs from -7.8 to -5 dB, noise only, all-zero input, and the DCI flag with no valid RNTI |
+| `engine_pbch_fast.txt` | the same jobs for the fast-node build, from another seed |
+| `crc_pbch.txt` | the CRC event traces of every PBCH job that the metric stop does not end |
 
 The jobs at N = 32 and 64 use payloads of 2 to 20 bits, below the table's range of 12
 to 140, because no DCI size fits a 32-bit mother code. The all-zero jobs make all
 sixteen candidate metrics equal at every fork once the list is full.
+
+A job's DCI and PBCH flags follow the last token of its JOB line as `<dci> <pbch>` (engine
+files after the fast-node bit, CRC files after the early-termination bit). They are written
+only for jobs other than a plain DCI job, so a JOB line without them means DCI flag 1 and
+PBCH flag 0, and the older files keep their form. A PBCH match is written as MATCH with
+hypothesis index 8 and RNTI 0000, and in a CRC file a job with the PBCH flag has a line
+`PBCH <hit> <path> <metric> <margin> <payload>` after FINAL (all 0 without a hit).
 
 Fields that the specification leaves undefined are written as 0: the metric of an
 inactive slot in LIST and ENDEVT, and the parent and bits of an inactive slot in FORK.
@@ -58,6 +69,9 @@ FAILED shows the marks of active slots only.
   bits), so a fork that drops the last unmarked path ends the decode even when it
   applies a payload bit or no bit. The LIST of an early job is the list after that
   event, or after the normalization that fired the metric stop.
+- All-zero soft bits are a valid PBCH codeword, because the PBCH CRC has no leading ones.
+  A PBCH job over zeros therefore matches with payload 0 and margin 0, every path tied.
+  The `zero` jobs of the PBCH vector files and `test_pbch_shared_job` hold this.
 - The fast-node classes apply to the root too, so at N = 32 a code with K = 32 is one
   Rate-1 node and one with K = 31 one SPC node.
 - A write of CTRL.ET_ENABLE, MARGIN_THRESH or one MSTOP_TABLE register while a slot is
@@ -84,8 +98,9 @@ floating-point reference gets the exact LLR 2 sqrt(2) y / N0 instead.
 | `helper.frozen_pos_table` | reliability sequence |
 | `helper.polar_precode_interleave` | input interleaver (the 164-entry pattern, truncated for K by the model and checked against py3gpp's own truncation) |
 | `nrRateMatchPolar.subblock_interleaving` | sub-block pattern, from `subblock_interleaving(np.arange(32))` |
-| `nrCRCEncode` | CRC of the candidates (24 ones prepended and stripped, RNTI as mask), the CRC24C polynomial for the column table, and the CRC check of the floating-point decoder |
-| `nrPolarEncode` | polar encoding of repetition codes (N = 512) |
+| `nrCRCEncode` | CRC of the candidates (24 ones prepended and stripped, RNTI as mask, or for a PBCH over the payload alone), the CRC24C polynomial for the column table, and the CRC check of the floating-point decoder |
+| `nrCRCDecode` | cross-check of the model's zero-start syndrome on PBCH blocks in the self-tests |
+| `nrPolarEncode` | polar encoding of repetition codes (N = 512), the PBCH code among them |
 | `nrRateMatchPolar` | rate matching of repetition codes |
 | `nrRateRecoverPolar` | rate recovery of repetition codes in the floating-point decoder, with `discardRepetition=False` |
 | `nrPolarDecode`, `helper.generate_5g_ranking` | cross-checks in the self-tests at N = 512 |
@@ -154,6 +169,11 @@ and 91 to 93, the default of `make model`). `--tune` fits the table on the frame
 is given, as the decoder specification describes, and `--paired` also runs the
 floating-point decoder on every frame.
 
+The PBCH point comes after the three DCI points (seeds 303 and 403 in the tuning set, 80
+and 94 in the report set). Its jobs carry the PBCH flag alone, its noise-only decodes are
+as many as one DCI point's, and it takes no part in tuning the table or in the mean cycle
+share, which are DCI figures. `--no-pbch` leaves it out.
+
 The reset table was tuned with
 
 ```
@@ -185,13 +205,20 @@ reasons.
 
 `gen_figures` writes the inputs of `make figures` and of the sample that `make test`
 runs (benches `top/figures` and `unit/engine_figures`). It reads the operating points
-from `dv/tests/cases/operating_points.txt` and draws each chunk of up to 512 candidates
-from its own seed. The frames go to the build folder only, never to the repository.
+from `dv/tests/cases/operating_points.txt` and the PBCH point from
+`operating_points_pbch.txt`, and draws each chunk of up to 512 candidates from its own
+seed. The frames go to the build folder only, never to the repository.
+
+The three DCI points run the frames that their line names and share 20,000 noise-only
+decodes. The PBCH point, placed after them, runs 4,000 frames and 20,000 noise-only
+decodes of its own, with PBCH entries at AL8 (32 a slot), so its false-alarm figure is
+judged on its own against 2 in 20,000. The sample of `make test` holds 100 frames of every
+point, the PBCH point included, and 500 noise-only decodes shared by the four.
 
 | File | Contents |
 |---|---|
 | `<chunk>.txt` | top-level case, one slot per 64 candidates (32 at AL8) on separate CCE sets of four carriers, eight random RNTIs per carrier and slot, expected results from `top_model` |
-| `<chunk>_truth.txt` | one `FRAME` line per candidate: slot, entry, point, `S` with the transmitted RNTI and payload or `N` for noise only |
+| `<chunk>_truth.txt` | one `FRAME` line per candidate: slot, entry, point, `S` with the transmitted RNTI and payload, `P` with RNTI 0 and the PBCH payload, or `N` for noise only |
 | `<chunk>_engine.txt` | noise-only chunks: the same candidates as engine vectors, each with early termination as after reset and again with it off |
 
 Signal frames are built by `candidate.transmit_bits` and sent through QPSK over AWGN at
