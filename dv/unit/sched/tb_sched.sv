@@ -49,6 +49,8 @@ module tb_sched;
     int             job_prio[int];
     int             job_owner[int];
     int             job_store[int];
+    bit             job_dci[int];
+    bit             job_pbch[int];
     int             merged_upto      [65];
     int             overrun_upto     [65];
     int             requests;
@@ -59,6 +61,8 @@ module tb_sched;
     int             key_state[int];
     int             key_outcome[int];
     bit             key_lost[int];
+    int             key_outcome_pbch[int];
+    bit             key_lost_pbch[int];
     int             idx_key[int];
     longint         first_dispatch;
     longint         first_offer;
@@ -104,6 +108,11 @@ module tb_sched;
       return (key >> 8) & 7;
     endfunction
 
+    // Size positions an entry decodes: its mask, or position 0 alone for PBCH
+    static function logic [3:0] selected(entry_t en);
+      return (en.kind == KindPbch) ? 4'b0001 : en.size_mask;
+    endfunction
+
     // Walk every entry from the rules, in tbl and size order
     function void model();
       int made;
@@ -132,11 +141,15 @@ module tb_sched;
         cces = al_ok ? (1 << en.al) : 0;
         base = int'(c.cce_base);
         if (!al_ok) r |= 1;
-        if (en.size_mask == 0) r |= 2;
+        if (en.kind == KindPbch) begin
+          if (en.al != 3 || en.size_mask != 0) r |= 32;
+        end else if (en.size_mask == 0) begin
+          r |= 2;
+        end
         for (int p = 0; p < 4; p++) begin
           size_key[e][p]  = NoJob;
           size_full[e][p] = 0;
-          if (en.size_mask[p]) begin
+          if (en.size_mask[p] && en.kind == KindPdcch) begin
             int a;
             a = int'(c.size_a[p]);
             if (a < 12 || a > 140) r |= 4;
@@ -156,14 +169,18 @@ module tb_sched;
         end
         if (r == 0 && !missing[e]) begin
           for (int p = 0; p < 4; p++) begin
-            if (en.size_mask[p]) begin
+            if (selected(en)[p]) begin
               int key;
+              int a;
               requests++;
-              key = key_of(en.carrier, en.first_cce, en.al, c.size_a[p]);
+              a = (en.kind == KindPbch) ? 32 : int'(c.size_a[p]);
+              key = key_of(en.carrier, en.first_cce, en.al, a);
               if (keymap.exists(key)) begin
                 size_key[e][p] = key;
                 merged++;
                 if (int'(en.prio) < job_prio[key]) job_prio[key] = en.prio;
+                if (en.kind == KindPbch) job_pbch[key] = 1;
+                else job_dci[key] = 1;
               end else if (made < 64) begin
                 keymap[key] = made;
                 made++;
@@ -171,6 +188,8 @@ module tb_sched;
                 job_prio[key]  = en.prio;
                 job_owner[key] = e;
                 job_store[key] = (base + int'(en.first_cce)) & 255;
+                job_dci[key]   = en.kind == KindPdcch;
+                job_pbch[key]  = en.kind == KindPbch;
                 size_key[e][p] = key;
               end else begin
                 size_full[e][p] = 1;
@@ -206,6 +225,8 @@ module tb_sched;
     longint  retire_at;
     int      outcome;
     bit      lost;
+    int      outcome_pbch;
+    bit      lost_pbch;
     longint  disp_cycle;
     longint  ret_cycle;
     bit      fair;
@@ -447,6 +468,10 @@ module tb_sched;
   int                n_aborts;
   int                n_lost;
   int                n_strobe_err;
+  int                n_pbch_jobs;
+  int                n_both_kinds;
+  int                n_pbch_records;
+  int                n_pbch_invalid;
   int                n_overrun;
   int                n_full_slots;
   int                n_cut_walks;
@@ -549,6 +574,28 @@ module tb_sched;
       b.entry[e].size_mask = chance(4) ? 4'h0 : 4'(urand(1, 15));
       b.entry[e].prio = 2'($urandom);
     end
+    // PBCH entries, most of them well formed and some over the CCEs of an AL8 DCI entry
+    for (int e = 0; e < 64; e++) begin
+      if (!chance(15)) continue;
+      b.entry[e].kind = KindPbch;
+      if (chance(80)) begin
+        b.entry[e].al = 3'(PbchAl);
+        b.entry[e].size_mask = '0;
+        if (b.entry[e].first_cce[2:0] != 0 && chance(70)) b.entry[e].first_cce[2:0] = '0;
+      end
+      if (chance(50)) begin
+        int other;
+        other = urand(0, 63);
+        if (b.entry[other].kind == KindPdcch && b.entry[other].size_mask != 0) begin
+          b.entry[other].al = 3'(PbchAl);
+          b.entry[other].carrier = b.entry[e].carrier;
+          b.entry[other].first_cce = b.entry[e].first_cce;
+          for (int p = 0; p < 4; p++) begin
+            if (b.entry[other].size_mask[p] && chance(50)) b.carrier[b.entry[e].carrier].size_a[p] = 8'(PbchA);
+          end
+        end
+      end
+    end
     return b;
   endfunction
 
@@ -562,6 +609,7 @@ module tb_sched;
       int cces;
       int room;
       b.entry[e].size_mask = '0;
+      b.entry[e].kind = KindPdcch;
       if (!chance(4)) begin
         for (int n = urand(1, FairSizes); n > 0; n--) b.entry[e].size_mask[urand(0, 3)] = 1'b1;
       end
@@ -617,6 +665,7 @@ module tb_sched;
     r.rec.al = en.al;
     r.rec.carrier = en.carrier;
     r.rec.prio = en.prio;
+    r.rec.kind = en.kind;
     r.rec.reason = invalid_t'(s.reason[e]);
     r.rec.invalid = s.reason[e] != 0;
     r.rec.missing_cce = s.missing[e];
@@ -625,7 +674,7 @@ module tb_sched;
       return r;
     end
     for (int p = 0; p < 4; p++) begin
-      if (!en.size_mask[p]) continue;
+      if (!slot_exp::selected(en)[p]) continue;
       if (s.size_full[e][p]) begin
         r.rec.size_dropped[p] = 1'b1;
       end else begin
@@ -639,12 +688,16 @@ module tb_sched;
         end else begin
           case (s.key_state[key])
             StRetired: begin
-              case (s.key_outcome[key])
+              int  outcome;
+              bit  lost;
+              outcome = (en.kind == KindPbch) ? s.key_outcome_pbch[key] : s.key_outcome[key];
+              lost = (en.kind == KindPbch) ? s.key_lost_pbch[key] : s.key_lost[key];
+              case (outcome)
                 OutDetected: r.rec.size_detected[p] = 1'b1;
                 OutEarlyTerm: r.rec.size_early[p] = 1'b1;
                 default: ;
               endcase
-              if (s.key_lost[key]) r.rec.lost_desc = 1'b1;
+              if (lost) r.rec.lost_desc = 1'b1;
             end
             StDropped: r.rec.size_dropped[p] = 1'b1;
             default:
@@ -657,7 +710,7 @@ module tb_sched;
     drop = r.rec.size_dropped != '0;
     if (det) r.rec.outcome = OutDetected;
     else if (drop) r.rec.outcome = OutDropped;
-    else if (r.rec.size_early == en.size_mask) r.rec.outcome = OutEarlyTerm;
+    else if (r.rec.size_early == slot_exp::selected(en)) r.rec.outcome = OutEarlyTerm;
     else r.rec.outcome = OutNotDetected;
     return r;
   endfunction
@@ -687,6 +740,11 @@ module tb_sched;
     if (int'(j.e) != (108 << j.al)) $fatal(1, "job e %0d for al %0d", j.e, j.al);
     if (j.rnti != c.rnti || j.rnti_valid != c.rnti_valid)
       $fatal(1, "job RNTIs differ from the carrier record");
+    if (j.dci != s.job_dci[key] || j.pbch != s.job_pbch[key])
+      $fatal(1, "job %h flags dci %0b pbch %0b, expected %0b %0b", key, j.dci, j.pbch,
+             s.job_dci[key], s.job_pbch[key]);
+    if (j.dci && j.pbch) n_both_kinds++;
+    else if (j.pbch) n_pbch_jobs++;
     if (s.idx_key.exists(int'(j.job))) $fatal(1, "job index %0d dispatched twice", j.job);
     s.idx_key[int'(j.job)] = key;
     s.key_state[key] = StWait;
@@ -802,6 +860,10 @@ module tb_sched;
     n_aborts = 0;
     n_lost = 0;
     n_strobe_err = 0;
+    n_pbch_jobs = 0;
+    n_both_kinds = 0;
+    n_pbch_records = 0;
+    n_pbch_invalid = 0;
     n_overrun = 0;
     n_full_slots = 0;
     n_cut_walks = 0;
@@ -949,11 +1011,15 @@ module tb_sched;
         d.ret_cycle = now;
         retire_valid = 1'b1;
         retire.job = JobW'(d.idx);
-        retire.outcome = outcome_e'(d.outcome);
-        retire.lost_desc = d.lost;
+        retire.outcome[KindPdcch] = outcome_e'(d.outcome);
+        retire.outcome[KindPbch] = outcome_e'(d.outcome_pbch);
+        retire.lost_desc[KindPdcch] = d.lost;
+        retire.lost_desc[KindPbch] = d.lost_pbch;
         d.slot.key_state[d.key] = StRetired;
         d.slot.key_outcome[d.key] = d.outcome;
         d.slot.key_lost[d.key] = d.lost;
+        d.slot.key_outcome_pbch[d.key] = d.outcome_pbch;
+        d.slot.key_lost_pbch[d.key] = d.lost_pbch;
         d.slot.ext_retires++;
         n_retire++;
         last_progress = now;
@@ -1087,6 +1153,15 @@ module tb_sched;
         default: d.outcome = OutNotDetected;
       endcase
       if (d.outcome != OutDetected) d.lost = 0;
+      // The PBCH view differs only where a PBCH match passed, which rules out an early end
+      d.lost_pbch = 0;
+      if (chance(30)) begin
+        d.outcome_pbch = OutDetected;
+        d.lost_pbch = chance(20);
+        if (d.outcome == OutEarlyTerm) d.outcome = OutNotDetected;
+      end else begin
+        d.outcome_pbch = (d.outcome == OutDetected) ? OutNotDetected : d.outcome;
+      end
       jobs.push_back(d);
       n_dispatch++;
       last_progress = now;
@@ -1341,6 +1416,10 @@ module tb_sched;
     endcase
     if (stat.rec.invalid) s.cnt_invalid++;
     if (stat.rec.missing_cce) s.cnt_missing++;
+    if (stat.rec.kind == KindPbch && !stat.rec.not_walked) begin
+      if (stat.rec.invalid) n_pbch_invalid++;
+      else n_pbch_records++;
+    end
     s.next_rec++;
     n_records++;
   endtask
@@ -1380,6 +1459,11 @@ module tb_sched;
     end
     if (n_records == 0 || n_ends == 0 || n_dispatch == 0 || n_retire == 0) begin
       $fatal(1, "nothing checked");
+    end
+    $display("PBCH jobs %0d, jobs of both kinds %0d, PBCH records %0d valid and %0d invalid",
+             n_pbch_jobs, n_both_kinds, n_pbch_records, n_pbch_invalid);
+    if (n_pbch_jobs == 0 || n_both_kinds == 0 || n_pbch_records == 0 || n_pbch_invalid == 0) begin
+      $fatal(1, "PBCH entries not exercised");
     end
     $display("TEST PASSED");
     $finish;
