@@ -88,6 +88,8 @@ module tb_crc;
   int unsigned ready_pct = 70;
   bit hold_ready = 0;
   int unsigned finals_flushed = 0;
+  int unsigned pbch_matches = 0;
+  int unsigned pbch_jobs = 0;
 
   // ------------------------------------------------------------------
   // Independent CRC24C and interleaver
@@ -115,15 +117,17 @@ module tb_crc;
     end
   endfunction
 
-  // DCI codeword c[0..K-1]: payload, then CRC24C over 24 ones and the payload, RNTI on the last 16
+  // Codeword c[0..K-1]: payload, then CRC24C. A DCI takes the CRC over 24 ones and the payload
+  // and scrambles the last 16 bits with the RNTI, a PBCH over the payload alone.
   function automatic void encode(int a, logic [AMax-1:0] payload, logic [RntiW-1:0] rnti,
-                                 ref bit c[$]);
+                                 ref bit c[$], input bit pbch = 0);
     logic [CrcLen-1:0] reg24;
     reg24 = '0;
     c.delete();
     for (int i = 0; i < CrcLen + a; i++) begin
       bit b;
       bit fb;
+      if (pbch && i < CrcLen) continue;
       b = (i < CrcLen) ? 1'b1 : payload[i-CrcLen];
       fb = b ^ reg24[CrcLen-1];
       reg24 = reg24 << 1;
@@ -133,7 +137,7 @@ module tb_crc;
     for (int j = 0; j < CrcLen; j++) begin
       bit p;
       p = reg24[CrcLen-1-j];
-      if (j >= CrcLen - RntiW) p = p ^ rnti[CrcLen-1-j];
+      if (!pbch && j >= CrcLen - RntiW) p = p ^ rnti[CrcLen-1-j];
       c.push_back(p);
     end
   endfunction
@@ -144,7 +148,7 @@ module tb_crc;
 
   logic [CrcLen-1:0] ref_col[KMax+CrcLen];
   logic [ListSize-1:0][CrcLen-1:0] ref_syn;
-  logic [ListSize-1:0][NumRntis-1:0] ref_mask;
+  logic [ListSize-1:0][NumHyps-1:0] ref_mask;
   logic [ListSize-1:0] ref_fail;
   logic [ListSize-1:0][AMax-1:0] ref_pay;
   logic [ListSize-1:0] ref_active;
@@ -154,22 +158,31 @@ module tb_crc;
   bit ref_et;
   logic [NumRntis-1:0][RntiW-1:0] ref_rnti;
   logic [NumRntis-1:0] ref_valid;
+  logic [NumHyps-1:0][CrcLen-1:0] ref_expect;
+  bit ref_dci;
+  bit ref_pbch;
 
+  // Syndromes start at zero. RNTI hypothesis r expects the ones term xor the RNTI, the PBCH
+  // hypothesis expects zero.
   function automatic void ref_start(int k, bit et, logic [NumRntis-1:0][RntiW-1:0] rnti,
-                                    logic [NumRntis-1:0] valid);
-    logic [CrcLen-1:0] s0;
+                                    logic [NumRntis-1:0] valid, bit dci = 1, bit pbch = 0);
+    logic [CrcLen-1:0] ones;
     ref_k = k;
     ref_et = et;
     ref_rnti = rnti;
     ref_valid = valid;
+    ref_dci = dci;
+    ref_pbch = pbch;
     ref_bit = 0;
     interleaver(k, ref_pi);
-    s0 = '0;
-    for (int d = k; d < k + CrcLen; d++) s0 = s0 ^ ref_col[d];
+    ones = '0;
+    for (int d = k; d < k + CrcLen; d++) ones = ones ^ ref_col[d];
+    for (int r = 0; r < NumRntis; r++) ref_expect[r] = ones ^ {8'h00, rnti[r]};
+    ref_expect[PbchHyp] = '0;
     ref_active = 8'h01;
     ref_fail = '0;
-    ref_syn[0] = s0;
-    ref_mask[0] = valid;
+    ref_syn[0] = '0;
+    ref_mask[0] = {pbch, dci ? valid : 8'h00};
     ref_pay[0] = '0;
   endfunction
 
@@ -183,18 +196,12 @@ module tb_crc;
       if (p < a) ref_pay[s][p] = 1'b1;
     end
     if (ref_et && p >= a) begin
-      int j;
       int d;
-      j = p - a;
-      d = CrcLen - 1 - j;
-      if (j < 8) begin
-        if (ref_syn[s][d]) ref_fail[s] = 1'b1;
-      end else begin
-        for (int r = 0; r < NumRntis; r++) begin
-          if (ref_rnti[r][d] != ref_syn[s][d]) ref_mask[s][r] = 1'b0;
-        end
-        if (ref_mask[s] == '0) ref_fail[s] = 1'b1;
+      d = CrcLen - 1 - (p - a);
+      for (int h = 0; h < NumHyps; h++) begin
+        if (ref_expect[h][d] != ref_syn[s][d]) ref_mask[s][h] = 1'b0;
       end
+      if (ref_mask[s] == '0) ref_fail[s] = 1'b1;
     end
   endfunction
 
@@ -202,7 +209,7 @@ module tb_crc;
                                    logic [ListSize-1:0][SlotW-1:0] parent,
                                    logic [ListSize-1:0] bits, bit count);
     logic [ListSize-1:0][CrcLen-1:0] syn;
-    logic [ListSize-1:0][NumRntis-1:0] mask;
+    logic [ListSize-1:0][NumHyps-1:0] mask;
     logic [ListSize-1:0] fail;
     logic [ListSize-1:0][AMax-1:0] pay;
     syn  = ref_syn;
@@ -236,17 +243,21 @@ module tb_crc;
   function automatic crc_final_t ref_final(logic [ListSize-1:0][PmW-1:0] metric);
     crc_final_t f;
     f = '0;
-    for (int r = 0; r < NumRntis; r++) begin
+    for (int r = 0; r < NumHyps; r++) begin
       bit first;
       int win;
-      first = ref_valid[r];
-      for (int q = 0; q < r; q++) begin
-        if (ref_valid[q] && ref_rnti[q] == ref_rnti[r]) first = 0;
+      if (r == PbchHyp) begin
+        first = ref_pbch;
+      end else begin
+        first = ref_dci && ref_valid[r];
+        for (int q = 0; q < r; q++) begin
+          if (ref_valid[q] && ref_rnti[q] == ref_rnti[r]) first = 0;
+        end
       end
       if (!first) continue;
       win = -1;
       for (int s = 0; s < ListSize; s++) begin
-        if (ref_active[s] && !ref_fail[s] && ref_syn[s] == {8'h00, ref_rnti[r]}) begin
+        if (ref_active[s] && !ref_fail[s] && ref_syn[s] == ref_expect[r]) begin
           if (win < 0 || metric[s] < metric[win]) win = s;
         end
       end
@@ -457,7 +468,7 @@ module tb_crc;
           if (final_expect.size() == 0) $fatal(1, "unexpected final result at cycle %0d", cycle);
           job = final_expect.pop_front();
           if (final_res !== job.fin) begin
-            for (int r = 0; r < NumRntis; r++) begin
+            for (int r = 0; r < NumHyps; r++) begin
               $display("r%0d got match %0b path %0d metric %0d margin %0d payload %035h", r,
                        final_res.match[r], final_res.path[r], final_res.metric[r],
                        final_res.margin[r], final_res.payload[r]);
@@ -474,6 +485,7 @@ module tb_crc;
           checks++;
           finals_checked++;
           matches_seen += $countones(job.fin.match);
+          pbch_matches += int'(job.fin.match[PbchHyp]);
           final_ready = 1'b1;
           delay = ($urandom_range(99) < ready_pct) ? 0 : $urandom_range(1, 12);
         end else begin
@@ -491,7 +503,8 @@ module tb_crc;
   // ------------------------------------------------------------------
 
   function automatic crc_evt_t make_start(int k, logic [NumRntis-1:0][RntiW-1:0] rnti,
-                                          logic [NumRntis-1:0] valid);
+                                          logic [NumRntis-1:0] valid, bit dci = 1,
+                                          bit pbch = 0);
     crc_evt_t e;
     e = crc_evt_t'({
       $urandom,
@@ -512,6 +525,8 @@ module tb_crc;
     e.a = KW'(k - CrcLen);
     e.rnti = rnti;
     e.rnti_valid = valid;
+    e.dci = dci;
+    e.pbch = pbch;
     return e;
   endfunction
 
@@ -596,8 +611,9 @@ module tb_crc;
   endfunction
 
   // One path carrying a codeword encoded here, as FORK count-1 events or BITS events.
-  // A flipped bit must give no match and, with early termination, a failed mark.
-  function automatic job_c self_job(bit et, bit flip, bit use_bits, int k);
+  // A flipped bit must give no match and, with early termination, a failed mark. A PBCH
+  // codeword (kind 1) or a job named by both kinds (kind 2 and 3) tests the PBCH hypothesis.
+  function automatic job_c self_job(bit et, bit flip, bit use_bits, int k, int kind = 0);
     job_c job;
     int a;
     int pi[$];
@@ -609,10 +625,17 @@ module tb_crc;
     int rt;
     int first;
     logic [PmW-1:0] metric;
+    bit pbch_word;
+    bit dci;
+    bit pbch;
+    logic [CrcLen-1:0] ones;
 
     job = new();
     a = k - CrcLen;
     payload = random_payload(a);
+    pbch_word = (kind == 1) || (kind == 3);
+    dci = (kind != 1) && !(flip && pbch_word);
+    pbch = (kind != 0) && !(flip && !pbch_word);
     for (int r = 0; r < NumRntis; r++) rnti[r] = RntiW'($urandom);
     rt = $urandom_range(NumRntis - 1);
     valid = flip ? (NumRntis'(1) << rt) : (NumRntis'($urandom) | (NumRntis'(1) << rt));
@@ -627,12 +650,18 @@ module tb_crc;
         if (rnti[q] == rnti[r] && rnti[r] != rnti[rt]) rnti[r] = rnti[r] ^ RntiW'(r);
       end
     end
+    // No RNTI may expect the all-zero syndrome of the PBCH check
+    ones = '0;
+    for (int d = k; d < k + CrcLen; d++) ones = ones ^ column(d);
+    for (int r = 0; r < NumRntis; r++) begin
+      if ((ones ^ {8'h00, rnti[r]}) == '0) rnti[r] = rnti[r] ^ RntiW'(1);
+    end
     first = rt;
     for (int r = NumRntis - 1; r >= 0; r--) begin
       if (valid[r] && rnti[r] == rnti[rt]) first = r;
     end
 
-    encode(a, payload, rnti[rt], c);
+    encode(a, payload, rnti[rt], c, pbch_word);
     interleaver(k, pi);
     foreach (pi[i]) seq.push_back(c[pi[i]]);
     if (flip) begin
@@ -641,9 +670,10 @@ module tb_crc;
       seq[at] = !seq[at];
     end
 
-    job.tag = $sformatf("self K=%0d et=%0b flip=%0b bits=%0b", k, et, flip, use_bits);
+    job.tag = $sformatf("self K=%0d et=%0b flip=%0b bits=%0b kind=%0d", k, et, flip, use_bits,
+                        kind);
     job.et  = et;
-    job.evts.push_back(make_start(k, rnti, valid));
+    job.evts.push_back(make_start(k, rnti, valid, dci, pbch));
     if (use_bits) begin
       int i;
       i = 0;
@@ -670,12 +700,18 @@ module tb_crc;
 
     job.has_final = 1;
     job.fin = '0;
-    if (!flip) begin
+    if (!flip && pbch_word) begin
+      job.fin.match[PbchHyp]   = 1'b1;
+      job.fin.metric[PbchHyp]  = metric;
+      job.fin.margin[PbchHyp]  = PmW'(PmMax);
+      job.fin.payload[PbchHyp] = payload;
+    end else if (!flip) begin
       job.fin.match[first]   = 1'b1;
       job.fin.metric[first]  = metric;
       job.fin.margin[first]  = PmW'(PmMax);
       job.fin.payload[first] = payload;
     end
+    if (pbch) pbch_jobs++;
     job.marks = (flip && et) ? 8'h01 : 8'h00;
     job.all_failed = flip && et;
     return job;
@@ -694,23 +730,36 @@ module tb_crc;
     logic [ListSize-1:0] truth;
     int rt;
     bit stopped;
+    bit dci;
+    bit pbch;
+    bit pbch_word;
 
     job = new();
     k   = $urandom_range(4) == 0 ? KMax : $urandom_range(AMin + CrcLen, KMax);
+    if ($urandom_range(4) == 0) k = PbchA + CrcLen;
     a   = k - CrcLen;
+    // Named by DCI entries, PBCH entries or both, and now and then by neither
+    case ($urandom_range(9))
+      0, 1: {dci, pbch} = 2'b01;
+      2, 3: {dci, pbch} = 2'b11;
+      4: {dci, pbch} = 2'b00;
+      default: {dci, pbch} = 2'b10;
+    endcase
+    pbch_word = pbch ? ($urandom_range(3) != 0) : ($urandom_range(9) == 0);
+    if (pbch) pbch_jobs++;
     for (int r = 0; r < NumRntis; r++) rnti[r] = RntiW'($urandom);
     rt = $urandom_range(NumRntis - 1);
     valid = NumRntis'($urandom) | (NumRntis'(1) << rt);
     if ($urandom_range(4) == 0) rnti[$urandom_range(NumRntis-1)] = rnti[rt];
     if ($urandom_range(19) == 0) valid = '0;
-    encode(a, random_payload(a), rnti[rt], c);
+    encode(a, random_payload(a), rnti[rt], c, pbch_word);
     interleaver(k, pi);
     foreach (pi[i]) seq.push_back(c[pi[i]]);
 
-    job.tag = $sformatf("random K=%0d et=%0b", k, et);
+    job.tag = $sformatf("random K=%0d et=%0b dci=%0b pbch=%0b", k, et, dci, pbch);
     job.et  = et;
-    job.evts.push_back(make_start(k, rnti, valid));
-    ref_start(k, et, rnti, valid);
+    job.evts.push_back(make_start(k, rnti, valid, dci, pbch));
+    ref_start(k, et, rnti, valid, dci, pbch);
     job.step_marks.push_back('0);
     job.step_all_failed.push_back(1'b0);
     truth   = 8'h01;
@@ -848,7 +897,14 @@ module tb_crc;
         for (int r = 0; r < NumRntis; r++) rnti[r] = RntiW'(tok[4+r].atohex());
         job.et  = et_off ? 1'b0 : 1'(tok[12].atoi());
         job.tag = $sformatf("%s line %0d", path, lineno);
-        job.evts.push_back(make_start(k, rnti, NumRntis'(tok[3].atohex())));
+        // A job named by PBCH entries carries its DCI and PBCH flags after the et flag
+        if (tok.size() > 13) begin
+          job.evts.push_back(make_start(k, rnti, NumRntis'(tok[3].atohex()), 1'(tok[13].atoi()),
+                                        1'(tok[14].atoi())));
+          if (tok[14].atoi() != 0) pbch_jobs++;
+        end else begin
+          job.evts.push_back(make_start(k, rnti, NumRntis'(tok[3].atohex())));
+        end
         job.has_final = 0;
         job.fin = '0;
         last_active = 8'h01;
@@ -879,6 +935,12 @@ module tb_crc;
           job.fin.margin[r] = PmW'(tok[4+4*r].atoi());
           job.fin.payload[r] = hex140(tok[5+4*r]);
         end
+      end else if (tok[0] == "PBCH") begin
+        job.fin.match[PbchHyp] = 1'(tok[1].atoi());
+        job.fin.path[PbchHyp] = SlotW'(tok[2].atoi());
+        job.fin.metric[PbchHyp] = PmW'(tok[3].atoi());
+        job.fin.margin[PbchHyp] = PmW'(tok[4].atoi());
+        job.fin.payload[PbchHyp] = hex140(tok[5]);
       end else if (tok[0] == "END") begin
         // A trace cut short by early termination ends with every path failed. Without early
         // termination we close it with EvtEnd, and no failed path can match.
@@ -992,8 +1054,9 @@ module tb_crc;
           1'($urandom_range(
               1
           )),
-          (i < 2) ? AMin + CrcLen + i * (KMax - AMin - CrcLen) : $urandom_range(
-              AMin + CrcLen, KMax)
+          (i < 2) ? AMin + CrcLen + i * (KMax - AMin - CrcLen) :
+              ((i % 3 == 0) ? PbchA + CrcLen : $urandom_range(AMin + CrcLen, KMax)),
+          (i < 2) ? 0 : int'($urandom_range(3))
       );
       run_job(job, first_at, last_at);
     end
@@ -1027,6 +1090,10 @@ module tb_crc;
     $display(
         "checks %0d, final results %0d, matches %0d, early-terminated jobs %0d, flushed results %0d",
         checks, finals_checked, matches_seen, early_seen, finals_flushed);
+    $display("jobs with the PBCH flag %0d, PBCH matches %0d", pbch_jobs, pbch_matches);
+    if ($test$plusargs("pbch") && (pbch_jobs == 0 || pbch_matches == 0)) begin
+      $fatal(1, "no PBCH hypothesis was checked");
+    end
     $display("TEST PASSED");
     $finish;
   end
