@@ -134,6 +134,7 @@ module tb_result_env
   logic        [4*AxiDataW-1:0] desc_data      [NumEngines] [ MaxDesc];
   int unsigned                  desc_job       [NumEngines] [ MaxDesc];
   int unsigned                  desc_state     [NumEngines] [ MaxDesc];
+  kind_e                        desc_kind      [NumEngines] [ MaxDesc];
   int unsigned                  desc_count     [NumEngines];
   int unsigned                  desc_head      [NumEngines];
 
@@ -153,6 +154,7 @@ module tb_result_env
   int unsigned                  job_engine     [   NumJobs];
   int unsigned                  job_first      [   NumJobs];
   int unsigned                  job_ndesc      [   NumJobs];
+  int unsigned                  job_ndesc_kind [   NumJobs] [NumKinds];
 
   // Ring side: records by hardware index, and the software read index
   logic        [4*AxiDataW-1:0] ring_data      [         2] [RingSpan];
@@ -255,6 +257,9 @@ module tb_result_env
   int unsigned                n_retire;
   int unsigned                n_retire_lost;
   int unsigned                n_retire_outcome     [         4];
+  int unsigned                n_retire_pbch_detected;
+  int unsigned                n_retire_split;
+  int unsigned                n_retire_lost_pbch;
   int unsigned                n_below_thresh;
   int unsigned                n_slot_done;
   int unsigned                n_empty_slot_done;
@@ -304,6 +309,7 @@ module tb_result_env
     b0.margin = r.margin;
     b0.metric = r.metric;
     b0.rnti = r.rnti;
+    b0.kind = r.match_kind;
     b0.rnti_idx = r.rnti_idx;
     b0.a = r.job.a;
     b0.al = r.job.al;
@@ -355,6 +361,7 @@ module tb_result_env
       job_engine[j] = 0;
       job_first[j]  = 0;
       job_ndesc[j]  = 0;
+      job_ndesc_kind[j] = '{0, 0};
     end
     for (int k = 0; k < 2; k++) begin
       aw_count[k] = 0;
@@ -485,6 +492,7 @@ module tb_result_env
     job_engine[j] = e;
     job_first[j] = desc_count[e];
     job_ndesc[j] = 0;
+    job_ndesc_kind[j] = '{0, 0};
     return 1;
   endfunction
 
@@ -579,7 +587,8 @@ module tb_result_env
     int unsigned e;
     int unsigned last;
     int unsigned lost;
-    outcome_e    expected;
+    bit          lost_kind [NumKinds];
+    outcome_e    expected  [NumKinds];
     if (!retire_valid) begin
       return;
     end
@@ -594,33 +603,42 @@ module tb_result_env
     end
     drop_desc_until(e, last);
     lost = 0;
+    lost_kind = '{0, 0};
     for (int unsigned k = job_first[j]; k < last; k++) begin
       if (desc_state[e][k] == Written) begin
         fail($sformatf("job %0d retired before the B response of its descriptor", j));
       end
       if (desc_state[e][k] == Dropped) begin
         lost = 1;
+        lost_kind[desc_kind[e][k]] = 1;
       end
     end
-    if (job_ndesc[j] != 0) begin
-      expected = OutDetected;
-    end else if (job_early[j]) begin
-      expected = OutEarlyTerm;
-    end else begin
-      expected = OutNotDetected;
-    end
-    if (retire.outcome != expected || retire.lost_desc != lost[0]) begin
-      fail($sformatf(
-           "job %0d retired with outcome %0d lost %0b, expected %0d lost %0b",
-           j,
-           retire.outcome,
-           retire.lost_desc,
-           expected,
-           lost[0]
-           ));
+    // Each kind of entry counts only the descriptors of its own kind
+    for (int k = 0; k < NumKinds; k++) begin
+      if (job_ndesc_kind[j][k] != 0) begin
+        expected[k] = OutDetected;
+      end else if (job_early[j]) begin
+        expected[k] = OutEarlyTerm;
+      end else begin
+        expected[k] = OutNotDetected;
+      end
+      if (retire.outcome[k] != expected[k] || retire.lost_desc[k] != lost_kind[k]) begin
+        fail($sformatf(
+             "job %0d retired with kind %0d outcome %0d lost %0b, expected %0d lost %0b",
+             j,
+             k,
+             retire.outcome[k],
+             retire.lost_desc[k],
+             expected[k],
+             lost_kind[k]
+             ));
+      end
     end
     n_retire++;
-    n_retire_outcome[retire.outcome]++;
+    n_retire_outcome[retire.outcome[KindPdcch]]++;
+    if (retire.outcome[KindPbch] == OutDetected) n_retire_pbch_detected++;
+    if (retire.outcome[KindPbch] != retire.outcome[KindPdcch]) n_retire_split++;
+    if (lost_kind[KindPbch]) n_retire_lost_pbch++;
     if (lost != 0) begin
       n_retire_lost++;
     end
@@ -892,8 +910,10 @@ module tb_result_env
             desc_data[e][desc_count[e]]  = expect_desc(beat, beat.et_enabled);
             desc_job[e][desc_count[e]]   = j;
             desc_state[e][desc_count[e]] = Pending;
+            desc_kind[e][desc_count[e]]  = beat.match_kind;
             desc_count[e]++;
             job_ndesc[j]++;
+            job_ndesc_kind[j][beat.match_kind]++;
           end else begin
             n_below_thresh++;
           end
@@ -1111,12 +1131,15 @@ module tb_result_env
     $display("[env%0d] %0d retires (%0d detected, %0d early, %0d not detected, %0d lost)", EnvId,
              n_retire, n_retire_outcome[OutDetected], n_retire_outcome[OutEarlyTerm],
              n_retire_outcome[OutNotDetected], n_retire_lost);
+    $display("[env%0d] PBCH view: %0d detected, %0d differing from the PDCCH view, %0d lost", EnvId,
+             n_retire_pbch_detected, n_retire_split, n_retire_lost_pbch);
     $display("[env%0d] %0d bus errors, %0d records read back, %0d resets in traffic, %0d drains",
              EnvId, n_bus_err, n_consumed, n_mid_resets, n_drains);
     $display("[env%0d] max outstanding %0d, both engines busy %0d cycles", EnvId, max_outstanding,
              n_both_engines);
     if (n_desc_written < 50 || n_stat_written < 50 || n_desc_dropped == 0 || n_stat_dropped == 0 ||
         n_retire < 50 || n_retire_lost == 0 || n_slot_done < 10 || n_empty_slot_done == 0 ||
+        n_retire_pbch_detected == 0 || n_retire_split == 0 || n_retire_lost_pbch == 0 ||
         n_bus_err == 0 || n_consumed < 50 || n_mid_resets == 0 || n_drains == 0 ||
         n_below_thresh == 0 || n_retire_outcome[OutEarlyTerm] == 0 ||
         n_retire_outcome[OutNotDetected] == 0 || max_outstanding != AxiMaxOutstanding ||
@@ -1159,6 +1182,9 @@ module tb_result_env
     n_stat_dropped = 0;
     n_retire = 0;
     n_retire_lost = 0;
+    n_retire_pbch_detected = 0;
+    n_retire_split = 0;
+    n_retire_lost_pbch = 0;
     for (int k = 0; k < 4; k++) n_retire_outcome[k] = 0;
     n_below_thresh = 0;
     n_slot_done = 0;
