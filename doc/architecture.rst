@@ -94,9 +94,9 @@ Units
      - Pointer tables
    * - ``hnd_crc``
      - Per-path CRC24C syndromes through the input interleaver, early
-       termination checks, the final check of 8 RNTIs on 8 paths and payload
-       extraction. One per engine.
-     - Syndromes, RNTI masks, payloads
+       termination checks, the final check of 8 RNTIs and the PBCH check on 8
+       paths and payload extraction. One per engine.
+     - Syndromes, hypothesis masks, payloads
    * - ``hnd_result``
      - Applies the margin threshold, writes descriptors and status records over
        AXI4, keeps the ring indices and retires jobs after their write
@@ -148,6 +148,25 @@ holds the head of the burst tracker is counted and applied once its burst
 reaches the head. The retire clears the pending
 bits of every entry that names the job, and the status record of the oldest
 entry leaves as soon as it has none left.
+
+PBCH entries take the same path. The walk gives a PBCH entry one request at
+size position 0 with A = 32 (``PbchA`` in ``hnd_pkg``), so a PBCH at CCE 48 of
+carrier 0 is the key {0, 48, AL8, 32}. If an AL8 PDCCH entry with a 32-bit size
+names the same CCEs, both requests land on one job. Each job keeps a two-bit
+kind set, which goes out with the job as its ``dci`` and ``pbch`` flags and on
+to ``hnd_crc`` in the start event. The code, rate recovery and decode are those
+of any DCI job with A = 32 at AL8, because the PBCH code is exactly that code.
+
+``hnd_crc`` starts every syndrome at zero and compares it with nine expected
+values, which it registers at the start event: the ones term of K xor each RNTI,
+and zero for the PBCH. A CRC bit's column is one-hot on the syndrome bit it
+finalizes, so one masked compare per hypothesis covers the distributed checks of
+both kinds, and a path is marked once its nine-bit mask is empty. The final
+check compares each syndrome with all nine values, and the result stage sends
+the PBCH match last with its kind set. ``hnd_result`` keeps its detected and
+lost flags per engine and per kind, and the retire carries one outcome and one
+lost flag for each kind. The reorder buffer picks the pair that matches the
+kind of each entry, so an entry never counts a match of the other kind.
 
 The scheduler's own part of a slot is bounded in cycles. We count from the cycle
 in which the slot becomes the oldest slot without a slot end, that is, the cycle

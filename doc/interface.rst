@@ -306,6 +306,14 @@ entry has FIRST_CCE = 48. Carrier regions must not overlap. The block checks
 neither rule, but an entry that runs past CCE_COUNT is invalid (see
 Validation).
 
+Note that an all-zero block passes the PBCH check, because the PBCH CRC has no
+leading ones. A PBCH entry over addresses that were delivered with every LLR 0
+(for example an erased region) is therefore reported as a PBCH match with
+payload 0 and margin 0, which passes MARGIN_THRESH at its reset value. The DCI
+check is not open to this, because of its ones term. Software that cannot rule
+such blocks out sets MARGIN_THRESH to 1 or more, or ignores PBCH descriptors
+with margin 0.
+
 Registers
 ---------
 

@@ -27,6 +27,8 @@ module tb_engine;
     int unsigned                    a;
     logic            [NumRntis-1:0] rnti_valid;
     logic            [   RntiW-1:0] rnti        [NumRntis];
+    bit                             dci;
+    bit                             pbch;
     bit                             et;
     mstop_table_t                   mstop;
     bit                             fast;
@@ -35,12 +37,12 @@ module tb_engine;
     bit                             early;
     bit                             metric_stop;
     int unsigned                    nmatch;
-    int unsigned                    m_idx       [NumRntis];
-    logic            [   RntiW-1:0] m_rnti      [NumRntis];
-    int unsigned                    m_metric    [NumRntis];
-    int unsigned                    m_margin    [NumRntis];
-    int unsigned                    m_path      [NumRntis];
-    logic            [    AMax-1:0] m_payload   [NumRntis];
+    int unsigned                    m_idx       [ NumHyps];
+    logic            [   RntiW-1:0] m_rnti      [ NumHyps];
+    int unsigned                    m_metric    [ NumHyps];
+    int unsigned                    m_margin    [ NumHyps];
+    int unsigned                    m_path      [ NumHyps];
+    logic            [    AMax-1:0] m_payload   [ NumHyps];
     logic            [ListSize-1:0] list_active;
     int unsigned                    list_metric [ListSize];
     int unsigned                    normsum;
@@ -151,6 +153,12 @@ module tb_engine;
           j.mstop[s] = MstopEntryW'(entry);
         end
         void'($fscanf(fd, "%d", j.fast));
+        // A job named by PBCH entries ends its line with its DCI and PBCH flags
+        void'($fgets(line, fd));
+        if ($sscanf(line, "%d %d", j.dci, j.pbch) != 2) begin
+          j.dci  = 1;
+          j.pbch = 0;
+        end
         j.nmatch = 0;
       end else if (tok == "MASK") begin
         void'($fscanf(fd, "%h", j.mask));
@@ -222,6 +230,8 @@ module tb_engine;
       j.a = k - CrcLen;
       j.e = e;
       j.rnti_valid = 8'h01;
+      j.dci = 1;
+      j.pbch = 0;
       for (int r = 0; r < NumRntis; r++) j.rnti[r] = 16'($urandom);
       j.et = 0;
       j.mstop = '1;
@@ -249,6 +259,8 @@ module tb_engine;
     j.job.e = EW'(j.e);
     for (int r = 0; r < NumRntis; r++) j.job.rnti[r] = j.rnti[r];
     j.job.rnti_valid = j.rnti_valid;
+    j.job.dci = j.dci;
+    j.job.pbch = j.pbch;
     pending.push_back(j);
   endfunction
 
@@ -273,6 +285,7 @@ module tb_engine;
   longint unsigned cycle = 0;
   int unsigned checked_jobs = 0;
   int unsigned checked_matches = 0;
+  int unsigned pbch_matches = 0;
   int unsigned checked_lists = 0;
   int unsigned early_jobs = 0;
   int unsigned aborts = 0;
@@ -308,17 +321,21 @@ module tb_engine;
         int unsigned m = j.beats;
         if (m >= j.nmatch)
           $fatal(1, "job %0d: unexpected match beat (RNTI index %0d)", j.id, r.rnti_idx);
-        if (r.rnti_idx !== RntiIdxW'(j.m_idx[m]) || r.rnti !== j.m_rnti[m] ||
+        // Hypothesis 8 is the PBCH check, reported with RNTI index 0
+        if ((r.match_kind !== ((j.m_idx[m] == PbchHyp) ? KindPbch : KindPdcch)) ||
+            r.rnti_idx !== ((j.m_idx[m] == PbchHyp) ? '0 : RntiIdxW'(j.m_idx[m])) ||
+            r.rnti !== j.m_rnti[m] ||
             r.metric !== PmW'(j.m_metric[m]) || r.margin !== PmW'(j.m_margin[m]) ||
             r.path !== SlotW'(j.m_path[m]) || r.payload !== j.m_payload[m]) begin
           $fatal(
               1, {
-              "job %0d match %0d: got index %0d RNTI %h metric %0d margin %0d path %0d payload %h, ",
-              "expected %0d %h %0d %0d %0d %h"}, j.id, m, r.rnti_idx, r.rnti, r.metric, r.margin,
+              "job %0d match %0d: got kind %0d index %0d RNTI %h metric %0d margin %0d path %0d payload %h, ",
+              "expected hypothesis %0d %h %0d %0d %0d %h"}, j.id, m, r.match_kind, r.rnti_idx, r.rnti, r.metric, r.margin,
               r.path, r.payload, j.m_idx[m], j.m_rnti[m], j.m_metric[m], j.m_margin[m],
               j.m_path[m], j.m_payload[m]);
         end
         checked_matches++;
+        if (r.match_kind == KindPbch) pbch_matches++;
       end
       j.beats++;
     end else begin
@@ -618,6 +635,7 @@ module tb_engine;
     if (abort_root_per_mille != 0 && aborts_at_root == 0) $fatal(1, "no abort met a root read");
     if (crc_hold_per_mille != 0 && crc_full_cycles == 0)
       $fatal(1, "hnd_crc's queue never filled in %0d held cycles", crc_hold_cycles);
+    if ($test$plusargs("pbch") && pbch_matches == 0) $fatal(1, "no PBCH match checked");
     if (g_clip_high == 0 || g_clip_low == 0)
       $fatal(1, "g never clipped both ways: %0d high, %0d low", g_clip_high, g_clip_low);
     $display("engine: %0d cycles with hnd_crc's apply stage held, %0d with its queue full",
@@ -628,6 +646,7 @@ module tb_engine;
         "engine: %0d jobs checked (%0d early), %0d matches, %0d lists, %0d aborts (%0d with a result on offer, %0d in a root read), %0d stall cycles (%0d with an event waiting), %0d measurement jobs, %0d resets, %0d cycles",
         checked_jobs, early_jobs, checked_matches, checked_lists, aborts, aborts_with_offer,
         aborts_at_root, stall_cycles, stalled_events, perf_jobs, resets_done, cycle);
+    $display("engine: %0d PBCH matches", pbch_matches);
 
     // Decode budget
     if (grid != "") begin
