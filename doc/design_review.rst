@@ -292,7 +292,8 @@ budgets without a fault, and found the three below.
        entries only.
      - ``top:pbch_four_sizes`` (four sizes and a PBCH entry on one carrier),
        ``top:pbch_invalid`` (nonzero SIZE_MASK and AL other than 8 give
-       pbch_form). Covered.
+       pbch_form), ``unit/sched`` (random PBCH entries against the bench's
+       reference walk, well formed and not). Covered.
    * - P2
      - A PDCCH entry with A = 32 at AL8 and a PBCH entry over the same CCEs
        made two jobs with different keys, so one (CCE set, size) pair was
@@ -305,7 +306,10 @@ budgets without a fault, and found the three below.
        kind.
      - ``top:pbch_shared`` and ``top/no_et:pbch_shared`` (one job, one decode,
        a PBCH, a 32-bit DCI and noise under both kinds, each entry's record
-       checked). Covered.
+       checked), ``unit/sched`` (merges across kinds, job flags, per-kind
+       records), ``unit/crc:self_random_et`` and ``unit/crc:trace_pbch``
+       (zero-start syndrome, the ninth hypothesis and its marks),
+       ``unit/result`` (descriptor kind, per-kind retire outcome). Covered.
    * - P3
      - Following the architecture's example, a PBCH region placed after a
        48-CCE CORESET with a carrier CCE_COUNT of 48 fails the range check, so

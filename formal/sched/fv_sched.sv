@@ -533,9 +533,9 @@ module fv_sched
                - TableCountW'(u_dut.u_walk.s2_valid_q) - TableCountW'(u_dut.u_walk.s3_valid_q))
         && (!u_dut.u_walk.r_valid_q || !u_dut.u_walk.r_job || u_dut.u_walk.r_rem_q != '0)
         && (!u_dut.u_walk.s2_valid_q || u_dut.u_walk.s2_reason_q != '0
-            || u_dut.u_walk.s2_entry_q.size_mask != '0)
+            || u_dut.u_walk.s2_entry_q.size_mask != '0 || u_dut.u_walk.s2_entry_q.kind == KindPbch)
         && (!u_dut.u_walk.s3_valid_q || u_dut.u_walk.s3_reason_q != '0
-            || u_dut.u_walk.s3_entry_q.size_mask != '0)
+            || u_dut.u_walk.s3_entry_q.size_mask != '0 || u_dut.u_walk.s3_entry_q.kind == KindPbch)
         && (!u_dut.u_jobs.l_valid_q || TableCountW'(u_dut.u_jobs.l_entry_q) == walked)
         && (!u_dut.u_jobs.l_valid_q || u_dut.u_jobs.l_last_q
             || (u_dut.u_jobs.j_valid_q && u_dut.u_jobs.j_entry_q == u_dut.u_jobs.l_entry_q))
