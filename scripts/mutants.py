@@ -53,6 +53,22 @@ def unit_of(path):
     return None
 
 
+def changed_lines(rev):
+    """file:line of every RTL line added or rewritten since rev, from git's zero-context diff."""
+    diff = subprocess.run(["git", "diff", "-U0", rev, "--", "rtl"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    file = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            file = text[len("+++ b/"):] if text != "+++ /dev/null" else None
+        elif text.startswith("@@") and file:
+            start, _, count = re.match(r"@@ -\S+ \+(\d+)(,(\d+))? @@", text).groups()
+            count = 1 if count is None else int(count)
+            lines.update(f"{file}:{n}" for n in range(int(start), int(start) + count))
+    return lines
+
+
 def candidate_lines(units):
     lines = []
     for path in sorted((ROOT / "rtl").glob("hnd_*.sv")):
@@ -124,8 +140,10 @@ def draw(args):
     taken = {(r["file"], r["line"]) for r in rows}
     half = args.count // 2
     picks = []
+    changed = changed_lines(args.changed_since) if args.changed_since else None
     for units, count, seed in ((CONTROL_UNITS, half, args.seed), (DATAPATH_UNITS, args.count - half, args.seed + 1)):
-        pool = [c for c in candidate_lines(units) if tuple(c.split(":")) not in taken]
+        pool = [c for c in candidate_lines(units) if tuple(c.split(":")) not in taken
+                and (changed is None or c in changed)]
         picks += shuf(pool, count, seed)
     # Ids of rows that left the table are named in its comments and never reused
     used = [int(r["id"][1:]) for r in rows]
@@ -400,6 +418,8 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=20261220)
+    p_draw.add_argument("--changed-since", default="",
+                        help="draw only from RTL lines added or rewritten since this git revision")
     p_run = sub.add_parser("run")
     p_run.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     p_run.add_argument("--jobs", type=int, default=4)

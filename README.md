@@ -307,10 +307,13 @@ Every item is a failing test, a missed target or work not yet done.
 - In the coverage build of `make test`, the scheduler testbench's port-level check of the
   completion bound reports a slot at the head for 27 cycles inside a fair window, against
   the bound of 26, in the runs `fair` and `seed6`, so `unit/sched:fair` and
-  `unit/sched:seed6` are listed as known failures. Built without coverage, as in `make
-  formal-sva` and `make mutants`, every run of the bench passes. The two builds draw
-  different random sequences from the same seed, so the coverage build runs other
-  stimulus. Whether the scheduler misses the bound there, or the testbench's window,
+  `unit/sched:seed6` are listed as known failures. Since the bench's random tables gained
+  PBCH entries, `seed6` reports the same 27 cycles also when built without coverage, while
+  `fair` passes there (the coverage build has not been run since). In a trial build with
+  the PBCH entries left out of the tables, `seed1`, `fair` and `seed6` all reported it. No
+  scheduler path gained a cycle with the PBCH logic, so we take the miss to follow the
+  random sequence, as before. The builds draw different random
+  sequences from the same seed, so each runs other stimulus. Whether the scheduler misses the bound there, or the testbench's window,
   which it follows at the ports, is looser than the proof harness's, is not yet known.
   The proof of the bound (abc pdr, 2 entries and 2 jobs) passes.
 - The full-size scheduler check (depth 20, 300 s limit) needs 63 to 86 s of processor
