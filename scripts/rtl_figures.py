@@ -146,7 +146,7 @@ def report(points, chunks, results, log):
         met &= rate <= BLER_TARGET
         log(f"  {point.label()}: {errors} block errors in {frames} frames = {100 * rate:.2f}% "
             f"(floating-point CA-SCL {100 * point.float_bler:.2f}%, target 1.25%: {verdict(rate <= BLER_TARGET)}), "
-            f"{wrong} wrong DCIs reported, seeds {seeds[0]} to {seeds[-1]}")
+            f"{wrong} wrong {'PBCHs' if point.pbch else 'DCIs'} reported, seeds {seeds[0]} to {seeds[-1]}")
 
     # DCI decodes are judged together, and the PBCH decodes on their own
     for pbch in (False, True):
