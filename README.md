@@ -167,7 +167,10 @@ Accuracy is measured at the Es/N0 where the floating-point CA-SCL decoder (L = 8
 on the floating-point model (`python3 -m dv.model.gen_operating_points`, 20,000 frames a
 point, 95% Wilson intervals in brackets): K = 36 at AL2 -3.60 dB (0.91%, 0.78% to 1.05%),
 K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 0.78% to
-1.04%).
+1.04%). The PBCH point (K = 56, E = 864) is in `dv/tests/cases/operating_points_pbch.txt`
+(`gen_operating_points --pbch`, the same search): -7.92 dB (1.14%, 1.00% to 1.29%). Its
+final run sits above 1% inside its interval, so the point errs towards the noisy side,
+and the search was not refined further.
 
 | Figure | Target | RTL (`make figures`, 20,000 frames a point) | Model (`make model`, 4,000 frames a point) |
 |---|---|---|---|
@@ -175,6 +178,8 @@ K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 
 | Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.22% (244 of 20,000) | 1.12% |
 | Block errors, K = 164, AL8, -2.88 dB | at most 1.25% | 1.14% (227 of 20,000) | 1.03% |
 | False alarms, eight RNTIs, MARGIN_THRESH at reset | at most 2 in 20,000 | 0 in 20,000 | 0 in 12,000 |
+| Block errors, PBCH, K = 56, AL8, -7.92 dB | at most 1.25% | not run | 92.0% with the metric stop at reset (misses), 3.52% with the distributed-CRC stop alone (misses) |
+| False PBCH results, PBCH entries alone, MARGIN_THRESH at reset | at most 2 in 20,000 | not run | 0 in 20,000, with and without the metric stop |
 | Noise-only decode cycles, early termination on over off | at most 40% | 70.7% over the mix (misses): 76.1%, 62.5% and 74.7% by point | 71% |
 
 The RTL figures come from one full `make figures` run of the default build with every
@@ -186,8 +191,8 @@ early-termination ratio is taken on the engine testbench from the engine's own c
 count over the same noise-only candidates, because noise-only decodes write no
 descriptor. All 162 runs of the figures run compared every decode with the model and
 matched, so the run is also a long random regression. `make test` runs a sample of 100
-frames a point and 500 noise-only decodes (`top/figures`, `unit/engine_figures`) and
-judges only the match with the model.
+frames a point, the PBCH point included, and 500 noise-only decodes shared by the four
+points (`top/figures`, `unit/engine_figures`), and judges only the match with the model.
 
 The proofs (`make formal`, details in `formal/README.rst`): the sorter (best 4 of 8 under
 the tie rule) is proved by k-induction, soft-bit store ownership and path-pointer validity
@@ -322,6 +327,26 @@ Every item is a failing test, a missed target or work not yet done.
   twice with two proofs sharing those cores, so `make formal` runs one proof per two
   cores. The simulation counterpart of the completion bound is checked only for tables of
   one entry with one size, the environment of the bound.
+- The PBCH figures have not been measured on the RTL. `make figures` now holds the PBCH
+  point (4,000 frames and 20,000 noise-only decodes of PBCH entries, `top/figures` and
+  `unit/engine_figures`), and `make test` runs its sample, but the full run takes over an
+  hour and was not made. The PBCH model figures come from a run of
+  `python3 -m dv.model.figures` on the PBCH point alone, not from a full `make model`.
+- PBCH decodes miss the accuracy target on the model, so `make figures` is expected to
+  report the PBCH point as missed. At -7.92 dB the model loses 92.0% of 4,000 PBCH frames
+  with MSTOP_TABLE at its reset values, and 3.52% with the metric stop out of the way,
+  against 1.25% (float CA-SCL 1.14%). The reset table was tuned on the three DCI points,
+  and the correct PBCH path grows its metric past the entries of steps 5 to 7 in about half
+  the frames. One table serves every job, so a PBCH-only job cannot have a table of its
+  own. The 3.52% without the stop comes from the testbench's demodulator model, whose
+  fixed scale (a noiseless bit at 8) clips the soft bits at about 1.6 noise standard
+  deviations at this SNR. In a trial of 1,500 frames outside the project's scripts, the
+  model without the stop lost 3.9% at that scale and 0.8% with the scale halved, against
+  1.0% of 500 for the float decoder on the same frames. Scaling the soft bits with the SNR
+  in the demodulator model would change the stimulus of every figure, so it was not done.
+- No case writes CTRL.ET_ENABLE in the middle of a slot with PBCH jobs. The PBCH cases
+  switch early termination only between slots (`top:pbch_mix`, `top:pbch_shared`), and
+  `top/no_et` runs them without it.
 - Live-register writes are checked against the interface specification's table (new
   value required, old value required, either allowed) by `top:et_switch`,
   `top:mstop_switch`, `top:margin_switch` and `top/no_et:et_switch`. Their mid-slot write
