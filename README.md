@@ -338,7 +338,8 @@ Every item is a failing test, a missed target or work not yet done.
   against 1.25% (float CA-SCL 1.14%). The reset table was tuned on the three DCI points,
   and the correct PBCH path grows its metric past the entries of steps 5 to 7 in about half
   the frames. One table serves every job, so a PBCH-only job cannot have a table of its
-  own. The 3.52% without the stop comes from the testbench's demodulator model, whose
+  own. The RTL agrees: in the `make test` sample, `top/figures:signal` loses 93 of its
+  100 PBCH frames, as the model says. The 3.52% without the stop comes from the testbench's demodulator model, whose
   fixed scale (a noiseless bit at 8) clips the soft bits at about 1.6 noise standard
   deviations at this SNR. In a trial of 1,500 frames outside the project's scripts, the
   model without the stop lost 3.9% at that scale and 0.8% with the scale halved, against
