@@ -138,6 +138,11 @@ read. The last run took 3,610 s on 2 to 3 workers of a shared machine.
 | K = 36, AL2 (E = 216) | -3.60 | 0.91% of 20,000 | 0.78% to 1.05% |
 | K = 80, AL4 (E = 432) | -3.27 | 1.01% of 20,000 | 0.89% to 1.16% |
 | K = 164, AL8 (E = 864) | -2.88 | 0.90% of 20,000 | 0.78% to 1.04% |
+| PBCH, K = 56, AL8 (E = 864) | -7.92 | 1.14% of 20,000 | 1.00% to 1.29% |
+
+The PBCH point (`--pbch`) was found the same way from -7.8 dB, in 3,259 s on 2 workers.
+Its search runs gave 1.34%, 0.62% and 0.38% at -8.0, -7.8 and -7.6 dB, and the fitted
+point landed above 1% inside its interval, so no refinement was run.
 
 ## Engine cycles
 
@@ -195,6 +200,13 @@ and took 875 s on 2 workers of a shared machine.
 | K = 36, AL2, -3.60 dB | 1.03% | 1.03% | 77% | 77% |
 | K = 80, AL4, -3.27 dB | 0.90% | 1.12% | 90% | 62% |
 | K = 164, AL8, -2.88 dB | 0.90% | 1.03% | 87% | 75% |
+| PBCH, K = 56, AL8, -7.92 dB | 3.52% | 92.0% | 88% | 5% |
+
+The PBCH row comes from a run on the PBCH point alone (an empty DCI points file, 4,000
+frames and 20,000 noise-only decodes, 820 s on 2 workers). The reset table stops the
+correct PBCH path in most frames, and the soft-bit scale of the demodulator model costs
+the rest (the README's known issues give the details). No PBCH noise-only decode gave a
+match.
 
 No noise-only decode gave a match, with or without the stop, in 12,000 decodes. The
 mean share of a full decode's cycles over all noise-only decodes is 71% with the stop
