@@ -310,6 +310,20 @@ class Case:
         soft = quantize(qpsk_channel(pbch_transmit_bits(random_payload(PBCH_A, self.rng)), esn0, self.rng))
         return [[int(v) for v in soft[108 * i:108 * (i + 1)]] for i in range(8)]
 
+    def et_sensitive_pbch(self, mstop):
+        """Packets of a PBCH that the model detects with early termination off and ends early
+        with it on."""
+        code = build_code(PBCH_A + 24, 864)
+        for esn0 in ET_SENSITIVE_ESN0:
+            for _ in range(ET_SENSITIVE_TRIES):
+                cces = self.pbch(esn0)
+                ch = rate_recover(code, [v for cce in cces for v in cce])
+                runs = [decode(DecodeJob(code.n_log, code.k, PBCH_A, code.info_mask, ch, (0,) * 8, 0, et, mstop,
+                                         BUILD["fast"], False, True), record_events=False) for et in (False, True)]
+                if runs[1].early and any(m.pbch for m in runs[0].matches):
+                    return cces
+        raise RuntimeError("no PBCH found that only one early-termination setting ends")
+
     def et_sensitive_dci(self, a, rntis, valid, tx, al, mstop):
         """CCEs of a DCI that the model detects with early termination off and ends early
         with it on, so the status record and descriptors tell which setting a decode ran with."""
@@ -1471,8 +1485,35 @@ def case_pbch_reset():
     return case
 
 
+def case_pbch_et_switch():
+    """CTRL.ET_ENABLE written while PBCH jobs decode, at the write cycles of et_switch."""
+    case = Case("pbch_et_switch", 128)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    cfg = pbch_carriers(case)
+    case.rings()
+    for c, setting in cfg.items():
+        case.carrier(c, *setting)
+    case.start(et=False, mstop=ET_SWITCH_MSTOP)
+    table = [pbch_word(8 * (n // NUM_CARRIERS), n % NUM_CARRIERS, prio=n % 3) for n in range(16)]
+
+    def slot_data():
+        data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+        for n, word in enumerate(table):
+            if n % 4 == 3:
+                continue
+            base = cfg[n % NUM_CARRIERS][3] + (word & 0xFF)
+            for i, llrs in enumerate(case.et_sensitive_pbch(ET_SWITCH_MSTOP)):
+                data[base + i] = llrs
+        for addr in sorted(data, key=lambda _: case.rng.random()):
+            case.cce(addr, data[addr])
+        case.sync()
+
+    switch_slots(case, table, slot_data, "CTRL", 0, (1, 3), SWITCH_EARLY_DECODE, ET_SWITCH_MID)
+    return case
+
+
 CASES_PBCH = [case_pbch_mix, case_pbch_four_sizes, case_pbch_shared, case_pbch_region_end, case_pbch_invalid,
-              case_pbch_strobe_pending, case_pbch_reset]
+              case_pbch_strobe_pending, case_pbch_reset, case_pbch_et_switch]
 
 CASES_REDUCED = [case_gate]
 
@@ -1490,7 +1531,7 @@ BUILD_CASES = {
                 "invalid", "strobe_pending", "close_strobes", "stall_queue", "straddle", "commit_strobe",
                 "empty_table", "full_ring", "bus_error", "reset", "throughput", "random1", "random2", "random3"],
     "one_engine": ["throughput", "strobe_pending", "reset", "random1", "pbch_mix", "pbch_reset"],
-    "no_et": ["throughput", "strobe_pending", "et_switch", "random1", "pbch_mix", "pbch_shared"],
+    "no_et": ["throughput", "strobe_pending", "et_switch", "random1", "pbch_mix", "pbch_shared", "pbch_et_switch"],
     "reduced": ["gate"],
 }
 

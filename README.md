@@ -345,12 +345,11 @@ Every item is a failing test, a missed target or work not yet done.
   model without the stop lost 3.9% at that scale and 0.8% with the scale halved, against
   1.0% of 500 for the float decoder on the same frames. Scaling the soft bits with the SNR
   in the demodulator model would change the stimulus of every figure, so it was not done.
-- No case writes CTRL.ET_ENABLE in the middle of a slot with PBCH jobs. The PBCH cases
-  switch early termination only between slots (`top:pbch_mix`, `top:pbch_shared`), and
-  `top/no_et` runs them without it.
 - Live-register writes are checked against the interface specification's table (new
   value required, old value required, either allowed) by `top:et_switch`,
-  `top:mstop_switch`, `top:margin_switch` and `top/no_et:et_switch`. Their mid-slot write
+  `top:mstop_switch`, `top:margin_switch`, `top/no_et:et_switch`, and for PBCH jobs by
+  `top:pbch_et_switch` and `top/no_et:pbch_et_switch`, which reuse the write cycles of
+  `et_switch`. Their mid-slot write
   cycles were chosen from one run of the default build, so they land on a decode's or a
   match's old-value limit only while the design's timing stays as it is, and the
   new-value side is tested only at its limit after the strobe, which the specification
