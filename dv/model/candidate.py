@@ -11,6 +11,7 @@ from .tables import CRC_LEN, interleaver, subblock_map
 # Demodulator output: a noiseless QPSK component lands at +-LLR_AMPLITUDE
 LLR_AMPLITUDE = 8
 LLR_CLIP = 31
+FIGURES_NOISE = 10
 
 # PBCH code of TS 38.212 section 7.1
 PBCH_A = 32
@@ -102,6 +103,13 @@ def quantize(received, amplitude=LLR_AMPLITUDE):
     """6-bit soft bits: round(clip(amplitude x sqrt(2) x y, -31, 31))."""
     scaled = np.clip(np.asarray(received) * np.sqrt(2.0) * amplitude, -LLR_CLIP, LLR_CLIP)
     return np.rint(scaled).astype(np.int64)
+
+
+def figures_amplitude(esn0_db):
+    """Soft-bit amplitude of the accuracy, false-alarm and early-termination runs. The demodulator's
+    gain control holds the noise at a standard deviation of FIGURES_NOISE soft-bit units, so that
+    low Es/N0 points are not clipped as they are at the fixed amplitude."""
+    return FIGURES_NOISE * 10.0 ** (esn0_db / 20.0)
 
 
 def random_payload(a, rng):

@@ -9,8 +9,8 @@ import time
 import numpy as np
 
 from . import cycles, float_scl
-from .candidate import (PBCH_E, PBCH_K, exact_llr, noise_only, pbch_transmit_bits, qpsk_channel, quantize,
-                        random_payload, transmit_bits)
+from .candidate import (PBCH_E, PBCH_K, exact_llr, figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel,
+                        quantize, random_payload, transmit_bits)
 from .code import build_code, rate_recover
 from .decoder import MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode, mstop_step
 
@@ -62,7 +62,7 @@ def _signal_chunk(args):
         bits = pbch_transmit_bits(payload) if pbch else transmit_bits(payload, TX_RNTI, k, e)
         received = qpsk_channel(bits, esn0, rng)
         ref = float_scl.decode(code, exact_llr(received, esn0), None if pbch else TX_RNTI) if paired else None
-        ch = rate_recover(code, quantize(received))
+        ch = rate_recover(code, quantize(received, figures_amplitude(esn0)))
         job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0 if pbch else 0xFF, True, None, True,
                         not pbch, pbch)
         res = decode(job, record_events=False, record_norm=True)
@@ -81,7 +81,7 @@ def _noise_chunk(args):
     rows = []
     for _ in range(frames):
         rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
-        ch = rate_recover(code, quantize(noise_only(e, esn0, rng)))
+        ch = rate_recover(code, quantize(noise_only(e, esn0, rng), figures_amplitude(esn0)))
         job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0 if pbch else 0xFF, True, None, True,
                         not pbch, pbch)
         res = decode(job, record_events=False, record_norm=True)

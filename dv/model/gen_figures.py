@@ -7,8 +7,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .candidate import (PBCH_E, PBCH_K, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload,
-                        transmit_bits)
+from .candidate import (PBCH_E, PBCH_K, figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel, quantize,
+                        random_payload, transmit_bits)
 from .code import build_code, rate_recover
 from .decoder import MSTOP_STEPS, NUM_RNTIS, DecodeJob, decode
 from .gen_top_cases import AL_CODE, Case
@@ -180,7 +180,7 @@ def generate(chunk, points, out, top=True, engine=True):
                 else:
                     entries.append(entry_word(first, AL_CODE[point.al], carrier, 0b0001, prio=prio))
                 if chunk.noise:
-                    soft = quantize(noise_only(point.e, point.esn0, rng))
+                    soft = quantize(noise_only(point.e, point.esn0, rng), figures_amplitude(point.esn0))
                     rows.append((n, "N", 0, 0))
                     if engine:
                         ch = rate_recover(code, soft)
@@ -189,12 +189,14 @@ def generate(chunk, points, out, top=True, engine=True):
                             vectors += engine_block(job, decode(job, record_events=False))
                 elif point.pbch:
                     payload = random_payload(point.a, rng)
-                    soft = quantize(qpsk_channel(pbch_transmit_bits(payload), point.esn0, rng))
+                    soft = quantize(qpsk_channel(pbch_transmit_bits(payload), point.esn0, rng),
+                                    figures_amplitude(point.esn0))
                     rows.append((n, "P", 0, sum(int(b) << i for i, b in enumerate(payload))))
                 else:
                     rnti = rntis[carrier][int(rng.integers(0, NUM_RNTIS))]
                     payload = random_payload(point.a, rng)
-                    soft = quantize(qpsk_channel(transmit_bits(payload, rnti, point.k, point.e), point.esn0, rng))
+                    soft = quantize(qpsk_channel(transmit_bits(payload, rnti, point.k, point.e), point.esn0, rng),
+                                   figures_amplitude(point.esn0))
                     rows.append((n, "S", rnti, sum(int(b) << i for i, b in enumerate(payload))))
                 base = CARRIER_CCES * carrier + first
                 for i in range(point.al):
