@@ -2,13 +2,14 @@ Hunedoara-SCL Interface
 =======================
 
 Hunedoara-SCL blind-decodes the PDCCH candidates of up to four NR component
-carriers, and it decodes their PBCH with the same engines. During a slot the demodulator streams that slot's soft bits into the
-block, and software writes the slot's candidate table into a shadow
-configuration bank. The slot strobe at the end of the slot hands both to the
-decode side. The block decodes every distinct (CCE set, payload size) of the
-table once, tests each decode against the carrier's RNTIs or the PBCH CRC, and
-writes a result descriptor for every match and one status record for every table entry into two
-rings in system memory. It raises one interrupt.
+carriers, and it decodes their PBCH with the same engines. During a slot the
+demodulator streams that slot's soft bits into the block, and software writes
+the slot's candidate table into a shadow configuration bank. The slot strobe at
+the end of the slot hands both to the decode side. The block decodes every
+distinct (CCE set, payload size) of the table once, tests each decode against
+the carrier's RNTIs or the PBCH CRC, and writes a result descriptor for every
+match and one status record for every table entry into two rings in system
+memory. It raises one interrupt.
 
 This document gives everything that is seen at the ports and registers of
 ``hnd_top``. The decoding algorithm, the path metric, the reliability margin and
@@ -906,10 +907,10 @@ entry with a 32-bit size over the same CCEs also share one job, and the merge is
 counted as any other. A job carries two flags, DCI and PBCH, which are set when
 at least one PDCCH entry or PBCH entry names it. The DCI flag enables the RNTI
 checks of the decode and the PBCH flag its PBCH check (see Result descriptor).
-The slot has room for 64 jobs. A request that finds the job table
-full gets outcome dropped for its size position and sets
-``IRQ_PENDING.OVERRUN``. When the table fills in the middle of an entry, the
-entry's higher size positions are the ones dropped.
+The slot has room for 64 jobs. A request that finds the job table full gets
+outcome dropped for its size position and sets ``IRQ_PENDING.OVERRUN``. When the
+table fills in the middle of an entry, the entry's higher size positions are the
+ones dropped.
 
 Each entry keeps, per size position, the index of its job and a pending bit. A
 retire clears every pending bit that holds the retired job index, including
@@ -920,9 +921,9 @@ in.
 
 A job takes the lowest PRIO of all entries that name it, of either kind. PBCH
 jobs are ordered, dispatched, dropped and retired like every other job. Jobs are
-dispatched in this order: PRIO 0 first, then the larger AL first (AL16 down to AL1), then the
-order in which the walk created them. At most 16 jobs are in flight. Dispatch of
-a slot starts after its walk.
+dispatched in this order: PRIO 0 first, then the larger AL first (AL16 down to
+AL1), then the order in which the walk created them. At most 16 jobs are in
+flight. Dispatch of a slot starts after its walk.
 
 Entry outcome
 ~~~~~~~~~~~~~
@@ -1119,12 +1120,12 @@ of 32-bit word 4b + floor(j/32). Reserved bits are written as 0.
      -
 
 Beats 1 and 2 hold the payload a_0 to a_(A-1), where a_0 is the first payload
-bit (the first bit of the first DCI field, or a'_0 of a PBCH). Bit a_i is placed at beat 1 bit
-127-i for i < 128 and at beat 2 bit 255-i for i >= 128. All other bits of the
-two beats are 0. In words, word 7 holds a_0 to a_31 from bit 31 down, word 6
-holds a_32 to a_63, and so on, and word 11 bits [31:20] hold a_128 to a_139.
-For example, a 40-bit payload fills word 7 and bits [31:24] of word 6, and
-words 4, 5 and 8 to 11 are 0.
+bit (the first bit of the first DCI field, or a'_0 of a PBCH). Bit a_i is placed
+at beat 1 bit 127-i for i < 128 and at beat 2 bit 255-i for i >= 128. All other
+bits of the two beats are 0. In words, word 7 holds a_0 to a_31 from bit 31
+down, word 6 holds a_32 to a_63, and so on, and word 11 bits [31:20] hold a_128
+to a_139. For example, a 40-bit payload fills word 7 and bits [31:24] of word 6,
+and words 4, 5 and 8 to 11 are 0.
 
 .. list-table:: Beat 3
    :header-rows: 1
