@@ -45,6 +45,10 @@ into the other half of a ping-pong CCE store.
   three-stage 8-of-16 sorter, lazy path copy through pointer tables, per-path CRC24C
   syndromes through the input interleaver, distributed-CRC marks and a metric stop
   looked up in a 16-step threshold table by the decode's progress.
+- PBCH decode (release 1.1): a PBCH table entry (A = 32, AL8) is a job like any other and
+  merges with an AL8 DCI job of 32 bits over the same CCEs. The CRC unit keeps one
+  zero-start syndrome per path with eight RNTI hypotheses and a ninth PBCH hypothesis, and
+  each entry's status record counts only matches of its own kind.
 - A 128-bit AXI4 write master for 64-byte descriptors and 16-byte status records, ring
   overflow accounting, a reliability-margin threshold and one interrupt.
 - Build options of `hnd_top`: `NumEngines` (1 or 2), `FastNodes` and `EarlyTerm`.
@@ -137,7 +141,9 @@ the block needs, and the model fills the gaps (details in `dv/model/README.md`):
 Each figure names the make target and the bench that measured it. Cycle figures are
 clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 512 in the
 `cycles` run of `unit/engine_fast` passes 800 cycles, or when the default build's
-`throughput` case passes 41,600.
+`throughput` case passes 41,600. The synthesis, layout and gate-level rows were measured
+on the RTL of release 1.0 and have not been repeated since the PBCH decode was added. The
+simulation rows above them give the same figures on release 1.1.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
