@@ -142,8 +142,8 @@ Each figure names the make target and the bench that measured it. Cycle figures 
 clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 512 in the
 `cycles` run of `unit/engine_fast` passes 800 cycles, or when the default build's
 `throughput` case passes 41,600. The synthesis, layout and gate-level rows were measured
-on the RTL of release 1.0 and have not been repeated since the PBCH decode was added. The
-simulation rows above them give the same figures on release 1.1.
+on the RTL of release 1.0 and have not been repeated since the PBCH decode was added, nor
+have the rate-recovery and code-descriptor rows, whose units it left unchanged.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -153,7 +153,7 @@ simulation rows above them give the same figures on release 1.1.
 | 64 decodes of N = 512, early termination off, strobe to last status record, default build | at most 41,600 | 18,074 | `make test`, `top` case `throughput` |
 | The same, no-early-termination build | at most 41,600 | 18,074 | `make test`, `top/no_et` case `throughput` |
 | The same, one-engine build | | 35,755 | `make test`, `top/one_engine` case `throughput` |
-| The same, plain build | at most 41,600 | 95,362 (misses) | `make test`, `top/plain` case `throughput` |
+| The same, plain build | at most 41,600 | 94,402 (misses) | `make test`, `top/plain` case `throughput` |
 | Strobe to first job offer, 64 entries x 4 sizes | 320 | 303 | `make test`, `unit/sched` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
 | Code descriptor miss | about 140 | 45 to 138 | `make test`, `unit/code` |
