@@ -297,7 +297,7 @@ Every item is a failing test, a missed target or work not yet done.
   and register access, not a decode. `gate-regs` keeps every APB byte strobe set, so byte
   strobes are not tested at gate level, and `gate-reset` checks only the six control
   outputs.
-- The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 95,362 cycles
+- The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 94,402 cycles
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
   failures.
