@@ -45,6 +45,10 @@ into the other half of a ping-pong CCE store.
   three-stage 8-of-16 sorter, lazy path copy through pointer tables, per-path CRC24C
   syndromes through the input interleaver, distributed-CRC marks and a metric stop
   looked up in a 16-step threshold table by the decode's progress.
+- PBCH decode (release 1.1): a PBCH table entry (A = 32, AL8) is a job like any other and
+  merges with an AL8 DCI job of 32 bits over the same CCEs. The CRC unit keeps one
+  zero-start syndrome per path with eight RNTI hypotheses and a ninth PBCH hypothesis, and
+  each entry's status record counts only matches of its own kind.
 - A 128-bit AXI4 write master for 64-byte descriptors and 16-byte status records, ring
   overflow accounting, a reliability-margin threshold and one interrupt.
 - Build options of `hnd_top`: `NumEngines` (1 or 2), `FastNodes` and `EarlyTerm`.
@@ -137,7 +141,9 @@ the block needs, and the model fills the gaps (details in `dv/model/README.md`):
 Each figure names the make target and the bench that measured it. Cycle figures are
 clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 512 in the
 `cycles` run of `unit/engine_fast` passes 800 cycles, or when the default build's
-`throughput` case passes 41,600.
+`throughput` case passes 41,600. The synthesis, layout and gate-level rows were measured
+on the RTL of release 1.0 and have not been repeated since the PBCH decode was added, nor
+have the rate-recovery and code-descriptor rows, whose units it left unchanged.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -147,7 +153,7 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 | 64 decodes of N = 512, early termination off, strobe to last status record, default build | at most 41,600 | 18,074 | `make test`, `top` case `throughput` |
 | The same, no-early-termination build | at most 41,600 | 18,074 | `make test`, `top/no_et` case `throughput` |
 | The same, one-engine build | | 35,755 | `make test`, `top/one_engine` case `throughput` |
-| The same, plain build | at most 41,600 | 95,362 (misses) | `make test`, `top/plain` case `throughput` |
+| The same, plain build | at most 41,600 | 94,402 (misses) | `make test`, `top/plain` case `throughput` |
 | Strobe to first job offer, 64 entries x 4 sizes | 320 | 303 | `make test`, `unit/sched` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
 | Code descriptor miss | about 140 | 45 to 138 | `make test`, `unit/code` |
@@ -296,7 +302,7 @@ Every item is a failing test, a missed target or work not yet done.
   and register access, not a decode. `gate-regs` keeps every APB byte strobe set, so byte
   strobes are not tested at gate level, and `gate-reset` checks only the six control
   outputs.
-- The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 95,362 cycles
+- The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 94,402 cycles
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
   failures.
