@@ -14,7 +14,7 @@ BUILDS := default one_engine no_fast no_et
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
   no_et) p="-GEarlyTerm=0";; *) p="";; esac
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test figures help synth
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test et-study figures help synth
 
 all: lint test elab
 
@@ -41,7 +41,7 @@ ci:
 	exit $$fail
 
 help:
-	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model figures synth"
+	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model et-study figures synth"
 
 # The builds are linted in parallel, each into its own log. Lint stops before Verilator's
 # data-flow optimizer, which finds no lint fault and takes half the conversion time.
@@ -112,6 +112,10 @@ model-test:
 
 model:
 	$(PYTHON) -m dv.model.figures
+
+# Stop-rule curves and per-class table fit on the tuning frames, outside CI
+et-study:
+	$(PYTHON) -m dv.model.et_study
 
 # Accuracy, false-alarm and early-termination figures of the RTL, outside CI
 FIGURES_JOBS ?= 3

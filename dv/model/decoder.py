@@ -11,6 +11,16 @@ MSTOP_FRAC = 4
 MSTOP_ENTRY_MAX = 0xFFF
 # Reset values of the metric-stop table, tuned by python3 -m dv.model.figures --set tune --tune
 MSTOP_TABLE_RESET = (166, 166, 246, 393, 463, 549, 686, 875, 978, 1169, 1312, 1480, 1618, 1762, 1908, 1908)
+# Reset values of the per-class metric-stop tables, one for each aggregation level (1, 2, 4, 8, 16),
+# tuned by python3 -m dv.model.et_study. AL1 and AL16 had no tuning point and keep the shared table.
+MSTOP_CLASSES = (1, 2, 4, 8, 16)
+MSTOP_CLASS_RESET = (
+    MSTOP_TABLE_RESET,
+    (183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109),
+    (288, 288, 288, 288, 569, 569, 736, 877, 981, 1174, 1317, 1467, 1624, 1747, 1910, 1917),
+    (163, 163, 242, 396, 464, 567, 636, 673, 782, 854, 932, 966, 1027, 1039, 1045, 1045),
+    MSTOP_TABLE_RESET,
+)
 # Every entry at its maximum: the stop fires only far above any decode seen on the model
 MSTOP_TABLE_OFF = (MSTOP_ENTRY_MAX,) * MSTOP_STEPS
 LLR_MAX = 127
@@ -62,6 +72,8 @@ class DecodeJob:
     et_enable: bool = False
     mstop_table: tuple = MSTOP_TABLE_RESET
     fast: bool = False
+    al: int = 0
+    mstop_tables: tuple = None
 
 
 @dataclass
@@ -103,6 +115,7 @@ class DecodeResult:
     norm_trace: list = None
     acct_trace: list = None
     end_trace: list = None
+    stat_trace: list = None
     acct: tuple = ()
     mean: int = 0
 
@@ -114,6 +127,18 @@ class _Stop(Exception):
 def mstop_step(end, n_log):
     """Table step of a node that ends before bit position end: the sixteenth holding its last bit."""
     return ((end - 1) << 4) >> n_log
+
+
+def mstop_class(al):
+    """Class of a job: log2 of its aggregation level."""
+    return MSTOP_CLASSES.index(al)
+
+
+def job_table(job):
+    """Metric-stop table of a job: its class's table when the job carries the per-class tables."""
+    if job.mstop_tables is None:
+        return job.mstop_table
+    return job.mstop_tables[mstop_class(job.al)]
 
 
 def mstop_limits(table, mean):
@@ -200,7 +225,7 @@ class Decoder:
         self.beta_left = [np.zeros((LIST_SIZE, 1 << max(s - 1, 0)), dtype=np.int64)
                           for s in range(job.n_log + 1)]
         mean = int(np.abs(ch).sum()) >> job.n_log
-        self.mstop_limits = mstop_limits(job.mstop_table, mean)
+        self.mstop_limits = mstop_limits(job_table(job), mean)
 
         # CRC state per slot
         k = job.k
@@ -224,6 +249,11 @@ class Decoder:
         self.end_trace = [] if record_norm else None
         self.node_end = 0
         self.early_cause = ""
+
+        # Frozen penalty and magnitude per slot, and their traces at each normalization
+        self.frozen_pen = np.zeros(LIST_SIZE, dtype=np.int64)
+        self.frozen_mag = np.zeros(LIST_SIZE, dtype=np.int64)
+        self.stat_trace = [] if record_norm else None
         self.all_failed = False
 
     # list operations
@@ -237,6 +267,8 @@ class Decoder:
         self.rmask = [self.rmask[p] for p in parent]
         self.failed = [self.failed[p] for p in parent]
         self.payload = [self.payload[p] for p in parent]
+        self.frozen_pen = self.frozen_pen[idx]
+        self.frozen_mag = self.frozen_mag[idx]
 
     def _normalize(self):
         low = int(self.pm[self.active].min())
@@ -247,10 +279,19 @@ class Decoder:
             self.norm_trace.append(self.normsum)
             self.acct_trace.append(self.acct.copy())
             self.end_trace.append(self.node_end)
+            self.stat_trace.append(self._stats())
         if (self.job.et_enable and self.mstop_limits is not None
                 and self.normsum > self.mstop_limits[mstop_step(self.node_end, self.job.n_log)]):
             self.early_cause = "metric"
             raise _Stop()
+
+    def _stats(self):
+        """Best slot's frozen penalty and magnitude, the lowest unmarked metric and the live slot count."""
+        act = [s for s in range(LIST_SIZE) if self.active[s]]
+        best = min(act, key=lambda s: (self.pm[s], s))
+        unmarked = [int(self.pm[s]) for s in act if not self.failed[s]]
+        return (int(self.frozen_pen[best]), int(self.frozen_mag[best]),
+                min(unmarked) if unmarked else PM_MAX + 1, len(unmarked))
 
     def _fork(self, cost0, cost1):
         """Rank the 2L candidates, place survivors, normalize. Returns (parent, bits)."""
@@ -370,6 +411,8 @@ class Decoder:
                 for slot in range(LIST_SIZE):
                     if self.active[slot]:
                         self.pm[slot] = satpm(self.pm[slot] + cost(x[slot], 0))
+                self.frozen_pen += cost(x, 0)
+                self.frozen_mag += np.abs(x)
                 self._normalize()
                 return np.zeros((LIST_SIZE, 1), dtype=np.int64)
             parent, bits = self._fork(cost(x, 0), cost(x, 1))
@@ -384,6 +427,8 @@ class Decoder:
             for slot in range(LIST_SIZE):
                 if self.active[slot]:
                     self.pm[slot] = satpm(self.pm[slot] + add[slot])
+            self.frozen_pen += add
+            self.frozen_mag += np.abs(alpha).sum(axis=1)
             self._normalize()
             return np.zeros((LIST_SIZE, size), dtype=np.int64)
         if kind == REP:
@@ -491,7 +536,8 @@ class Decoder:
         return DecodeResult(early, self.early_cause, matches, self._active_byte(), metrics, self.normsum,
                             marks, self.all_failed, self.events, tuple(self.syn), tuple(self.payload),
                             self.tie16, self.forks, self.steps, norm_trace=self.norm_trace,
-                            acct_trace=self.acct_trace, end_trace=self.end_trace, acct=tuple(self.acct),
+                            acct_trace=self.acct_trace, end_trace=self.end_trace,
+                            stat_trace=self.stat_trace, acct=tuple(self.acct),
                             mean=int(np.abs(self.job.ch).sum()) >> self.job.n_log)
 
 

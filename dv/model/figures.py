@@ -11,15 +11,14 @@ import numpy as np
 from . import cycles, float_scl
 from .candidate import exact_llr, noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import build_code, rate_recover
-from .decoder import MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode, mstop_step
+from .decoder import (MSTOP_CLASS_RESET, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob,
+                      decode, mstop_class, mstop_step)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
 TX_RNTI = 0x4E21
 WORKERS = 3
 ACCURACY_LIMIT = 0.0125
-TUNE_LIMIT = 0.0115
-MARGIN_MAX = 32
 
 # Frame sets: tuning and reporting never share a seed
 SEEDS = {"tune": (300, 400), "report": (77, 91)}
@@ -35,10 +34,23 @@ def read_points(path=POINTS_FILE):
     return points
 
 
-def _trace(res):
-    return dict(mean=res.mean, norm=np.array(res.norm_trace, dtype=np.int32),
+def _job(k, e, ch, rntis, tables, al=0):
+    """Fast build with early termination on. Without tables only the distributed-CRC stop applies,
+    so every normalization of the decode is recorded."""
+    code = build_code(k, e)
+    if tables is None:
+        return DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, None, True)
+    return DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, fast=True, al=al,
+                     mstop_tables=tables)
+
+
+def _trace(res, ch=None, rntis=None):
+    """Channel and RNTIs are kept only for a single-frame chunk, the case of the stop check."""
+    extra = {} if ch is None else dict(ch=ch, rntis=rntis)
+    return dict(**extra, mean=res.mean, norm=np.array(res.norm_trace, dtype=np.int32),
                 end=np.array(res.end_trace, dtype=np.int32),
                 acct=np.array(res.acct_trace, dtype=np.int32).reshape(-1, len(res.acct)),
+                stats=np.array(res.stat_trace, dtype=np.int32).reshape(-1, 4),
                 final=np.array(res.acct, dtype=np.int32), early=res.early)
 
 
@@ -54,13 +66,13 @@ def _signal_chunk(args):
         received = qpsk_channel(transmit_bits(payload, TX_RNTI, k, e), esn0, rng)
         ref = float_scl.decode(code, exact_llr(received, esn0), TX_RNTI) if paired else None
         ch = rate_recover(code, quantize(received))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, None, True)
-        res = decode(job, record_events=False, record_norm=True)
+        res = decode(_job(k, e, ch, rntis, None), record_events=False, record_norm=True)
         want = sum(int(b) << i for i, b in enumerate(payload))
         hit = [m for m in res.matches if m.rnti_idx == 0 and m.payload == want]
         wrong = [m.margin for m in res.matches if not (m.rnti_idx == 0 and m.payload == want)]
         rows.append(dict(float_ok=(ref is not None and np.array_equal(ref, payload)) if paired else None, ok=bool(hit),
-                         margin=hit[0].margin if hit else -1, wrong=wrong, **_trace(res)))
+                         margin=hit[0].margin if hit else -1, wrong=wrong,
+                         **_trace(res, ch if frames == 1 else None, rntis)))
     return rows
 
 
@@ -72,9 +84,8 @@ def _noise_chunk(args):
     for _ in range(frames):
         rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
         ch = rate_recover(code, quantize(noise_only(e, esn0, rng)))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0xFF, True, None, True)
-        res = decode(job, record_events=False, record_norm=True)
-        rows.append(dict(margins=[m.margin for m in res.matches], **_trace(res)))
+        res = decode(_job(k, e, ch, rntis, None), record_events=False, record_norm=True)
+        rows.append(dict(margins=[m.margin for m in res.matches], **_trace(res, ch if frames == 1 else None, rntis)))
     return rows
 
 
@@ -100,9 +111,10 @@ def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKER
 class Point:
     """Per-frame arrays of one point for evaluating a stop table quickly."""
 
-    def __init__(self, point):
+    def __init__(self, point, index, frame_set):
         code = build_code(point["k"], point["e"])
         self.name, self.n_log = point["name"], code.n_log
+        self.data, self.order, self.frame_set, self.al = point, index, frame_set, point["e"] // 108
         self.full = cycles.decode_cycles(_full_acct(code))
         sig = point["signal"]
         self.ok = np.array([r["ok"] for r in sig])
@@ -160,79 +172,43 @@ def _full_acct(code):
     return np.array(decode(job, record_events=False).acct)
 
 
-def fit_table(points, budgets, select=None):
-    """Greedy fit: every entry at the largest need of the frames kept, then frames given up one
-    step at a time where that saves the most noise-only cycles, within each point's budget."""
-    sel = [np.ones(len(p.ok), dtype=bool) if select is None else select[i] for i, p in enumerate(points)]
-    kept = [p.ok & s for p, s in zip(points, sel)]
-    spent = [0] * len(points)
-
-    def table_of(kept):
-        need = np.concatenate([p.need[k] for p, k in zip(points, kept)])
-        return need.max(axis=0) if len(need) else np.zeros(MSTOP_STEPS, dtype=np.int64)
-
-    def share(table):
-        return float(np.mean(np.concatenate([p.noise_figures(table)[1] for p in points])))
-
-    table = table_of(kept)
-    current = share(table)
-    while True:
-        best = None
-        for j in range(MSTOP_STEPS):
-            trial = [k & ~(p.need[:, j] >= table[j]) for p, k in zip(points, kept)]
-            cost = [int(k.sum() - t.sum()) for k, t in zip(kept, trial)]
-            if not sum(cost) or any(s + c > b for s, c, b in zip(spent, cost, budgets)):
-                continue
-            candidate = table_of(trial)
-            gain = (current - share(candidate)) / sum(cost)
-            if best is None or gain > best[0]:
-                best = (gain, trial, cost, candidate)
-        if best is None or best[0] <= 0:
-            return table
-        _, kept, cost, table = best
-        spent = [s + c for s, c in zip(spent, cost)]
-        current = share(table)
-
-
-def tune(points, log):
-    """Greedy fit on the tuning frames. A point may lose what separates its own block error rate
-    from TUNE_LIMIT. The margin that raises the entries against overfitting is the smallest that
-    keeps the added losses within those budgets when fitted on the even frames and checked on the
-    odd ones."""
-    even = [np.arange(len(p.ok)) % 2 == 0 for p in points]
-    allowed = [max(0.0, TUNE_LIMIT - float((~p.ok).mean())) for p in points]
-    for p, rate in zip(points, allowed):
-        log(f"  {p.name}: model {float((~p.ok).mean()):.4f} without the stop, may add {rate:.4f}")
-    half = fit_table(points, [int(r * e.sum()) for r, e in zip(allowed, even)], even)
-    chosen = MARGIN_MAX
-    for margin in range(0, MARGIN_MAX + 1, 2):
-        table = _finish(half, margin)
-        added = [float((p.lost(table) & p.ok)[~e].mean()) for p, e in zip(points, even)]
-        share = np.mean(np.concatenate([p.noise_figures(table)[1] for p in points]))
-        log(f"  margin {margin}/64: added on the odd frames " + ", ".join(f"{a:.4f}" for a in added)
-            + f", noise share {share:.3f}")
-        if all(a <= r for a, r in zip(added, allowed)):
-            chosen = margin
-            break
-    table = _finish(fit_table(points, [int(r * len(p.ok)) for p, r in zip(points, allowed)]), chosen)
-
-    # A step where no tuning point normalizes takes the entry of the next step, because other
-    # codes do normalize there and an entry near 0 would end their correct decodes
-    for j in reversed(range(MSTOP_STEPS - 1)):
-        if not any(p.need[:, j].any() for p in points):
-            table[j] = table[j + 1]
-    log(f"margin {chosen}/64, tuned table: " + " ".join(str(int(v)) for v in table))
-    return table
-
-
-def _finish(table, margin):
-    """Raise by margin/64, make the table non-decreasing and clip it to the entry range."""
-    table = np.maximum.accumulate(np.asarray(table) * (64 + margin) // 64 + 1)
-    return np.minimum(table, MSTOP_ENTRY_MAX)
-
-
-def report(points, table, log):
+def class_tables(points, log):
+    """Tune the table of every class that has a point; the other classes keep their reset tables."""
+    from .et_study import Point as StudyPoint, tune_class
+    tables = list(MSTOP_CLASS_RESET)
     for p in points:
+        tables[mstop_class(p.al)] = tune_class(StudyPoint(p.data), log)
+    return tuple(tables)
+
+
+def check_exact(points, tables, log, count=3):
+    """Decode the first frame of a few chunks again with the stop on and compare with the evaluation
+    from the recorded normalizations."""
+    for p in points:
+        table = tables[mstop_class(p.al)]
+        d = p.data
+        signal_seed, noise_seed = SEEDS[p.frame_set]
+        for chunk in range(count):
+            for fn, seed, kind in ((_signal_chunk, signal_seed, "signal"), (_noise_chunk, noise_seed, "noise")):
+                if 100 * chunk >= len(d[kind]):
+                    continue
+                args = (d["k"], d["e"], d["esn0"], 1, (seed + p.order) * 100003 + 100 * chunk, False)
+                row = fn(args)[0]
+                stop = row["norm"].astype(np.int64) > (np.asarray(table)[p._steps(row)] * row["mean"] >> MSTOP_FRAC)
+                recorded = (d["signal"] if kind == "signal" else d["noise"])[100 * chunk]
+                assert np.array_equal(recorded["norm"], row["norm"]), f"{p.name}: {kind} frame not reproduced"
+                job = _job(d["k"], d["e"], row["ch"], row["rntis"], tables, p.al)
+                res = decode(job, record_events=False)
+                want_stop = bool(stop.any())
+                if (res.early_cause == "metric") != want_stop or (
+                        want_stop and res.steps != int(np.argmax(stop)) + 1):
+                    raise AssertionError(f"{p.name}: {kind} chunk {chunk} stops differently from the evaluation")
+    log(f"metric stop of every point checked against the evaluation on up to {2 * count} decodes")
+
+
+def report(points, tables, log):
+    for p in points:
+        table = tables[mstop_class(p.al)]
         base = p.lost(None).mean()
         lost = p.lost(table).mean()
         alarms, share = p.noise_figures(table)
@@ -240,8 +216,12 @@ def report(points, table, log):
         log(f"{p.name}: {paired}model {base:.4f}, with the metric stop "
             f"{lost:.4f} over {len(p.ok)} frames; {len(share)} noise-only decodes, {alarms} false alarms, "
             f"cycle share {share.mean():.3f} (without the stop {p.noise_figures(None)[1].mean():.3f})")
-    shares = np.concatenate([p.noise_figures(table)[1] for p in points])
-    log(f"all noise-only decodes: mean cycle share {shares.mean():.3f}")
+    shares = np.concatenate([p.noise_figures(tables[mstop_class(p.al)])[1] for p in points])
+    alarms = sum(p.noise_figures(tables[mstop_class(p.al)])[0] for p in points)
+    log(f"all noise-only decodes: mean cycle share {shares.mean():.3f}, {alarms} false alarms in {len(shares)}")
+    shared = np.concatenate([p.noise_figures(MSTOP_TABLE_RESET)[1] for p in points])
+    log("shared table instead: " + ", ".join(f"{p.name} {p.lost(MSTOP_TABLE_RESET).mean():.4f}" for p in points)
+        + f", mean cycle share {shared.mean():.3f}")
 
 
 def main():
@@ -270,9 +250,10 @@ def main():
     else:
         data = simulate(read_points(args.points), args.frames, args.noise, args.set, log, args.paired, args.workers)
         out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
-    points = [Point(p) for p in data]
-    table = tune(points, log) if args.tune else np.array(MSTOP_TABLE_RESET)
-    report(points, None if table is None else table, log)
+    points = [Point(p, index, args.set) for index, p in enumerate(data)]
+    tables = class_tables(points, log) if args.tune else MSTOP_CLASS_RESET
+    check_exact(points, tables, log)
+    report(points, tables, log)
     log(f"run time {time.time() - start:.0f} s on {args.workers} workers")
     out.with_suffix(".json").write_text(json.dumps(dict(log=lines), indent=1))
 

@@ -11,10 +11,10 @@ from py3gpp.nrCRCEncode import nrCRCEncode
 from py3gpp.nrPolarDecode import nrPolarDecode
 
 from . import float_scl, sched
-from .candidate import crc_attach, exact_llr, qpsk_channel, quantize, random_payload, transmit_bits
+from .candidate import crc_attach, exact_llr, noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN, build_code, rate_recover
-from .decoder import (MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode, mstop_limits, mstop_step,
-                      polar_transform)
+from .decoder import (MSTOP_CLASS_RESET, MSTOP_CLASSES, MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode,
+                      mstop_class, mstop_limits, mstop_step, polar_transform)
 from .gen_vectors import AL_E, et_jobs, make_job, plain_jobs
 from .tables import (CRC_LEN, CRC_POLY_LOW, RELIABILITY, SUBBLOCK_PATTERN, crc_columns, crc_order_violations,
                      interleaver, subblock_map)
@@ -170,6 +170,30 @@ def test_metric_stop_prefix():
             assert over.index(True) == len(on.norm_trace) - 1
         else:
             assert not any(over[:len(on.norm_trace)])
+
+
+def test_metric_stop_class():
+    """A job with the per-level tables stops exactly as with its own level's table, and never by another's."""
+    rng = np.random.default_rng(53)
+    stops = 0
+    for al in (1, 2, 4, 8, 16):
+        for k in (36, 80, 140):
+            e = AL_E[al]
+            if k > e:
+                continue
+            code = build_code(k, e)
+            ch = rate_recover(code, quantize(noise_only(e, -3.0, rng)))
+            tables = [tuple(40 * (j + 1) + 30 * c for j in range(MSTOP_STEPS)) for c in range(5)]
+            job = DecodeJob(code.n_log, k, k - CRC_LEN, code.info_mask, ch, (1,) * 8, 0xFF, True, fast=True,
+                            al=al, mstop_tables=tuple(tables))
+            own = DecodeJob(code.n_log, k, k - CRC_LEN, code.info_mask, ch, (1,) * 8, 0xFF, True,
+                            tables[mstop_class(al)], True)
+            a, b = decode(job, record_events=False), decode(own, record_events=False)
+            assert (a.early_cause, a.steps, a.normsum) == (b.early_cause, b.steps, b.normsum)
+            stops += a.early_cause == "metric"
+    assert stops >= 3
+    assert len(MSTOP_CLASS_RESET) == len(MSTOP_CLASSES)
+    assert all(len(t) == MSTOP_STEPS and max(t) <= 0xFFF and list(t) == sorted(t) for t in MSTOP_CLASS_RESET)
 
 
 def test_trace_replay():

@@ -1,0 +1,284 @@
+"""Stop-rule study: noise-only cycle share against block errors for each family of early-termination rule."""
+import argparse
+import json
+import pathlib
+import pickle
+import time
+
+import numpy as np
+
+from . import cycles
+from .code import build_code
+from .decoder import MSTOP_ENTRY_MAX, mstop_step
+from .figures import ACCURACY_LIMIT, WORKERS, read_points, simulate
+
+
+class Point:
+    """Per-normalization statistics of one point, signal and noise-only decodes in flat arrays."""
+
+    def __init__(self, point):
+        code = build_code(point["k"], point["e"])
+        self.name, self.n_log = point["name"], code.n_log
+        self.full = cycles.decode_cycles(cycles.full_acct(point["k"], point["e"]))
+        sig, noise = point["signal"], point["noise"]
+        self.ok = np.array([r["ok"] for r in sig])
+        self.sig = self._flatten(sig)
+        self.noise = self._flatten(noise)
+        self.noise_matches = np.array([len(r["margins"]) for r in noise])
+        self.noise_end = np.array([cycles.decode_cycles(r["final"], early=r["early"]) for r in noise])
+        self.noise["at_stop"] = np.concatenate([cycles.stop_cycles(r["acct"]) for r in noise])
+
+    def _flatten(self, rows):
+        lengths = np.array([len(r["norm"]) for r in rows])
+        out = dict(lengths=lengths, offsets=np.concatenate([[0], np.cumsum(lengths)[:-1]]),
+                   frame=np.repeat(np.arange(len(rows)), lengths))
+        out["norm"] = np.concatenate([r["norm"] for r in rows]).astype(np.int64)
+        out["step"] = np.concatenate([[mstop_step(int(x), self.n_log) for x in r["end"]] for r in rows]).astype(
+            np.int64)
+        out["mean"] = np.repeat([r["mean"] for r in rows], lengths).astype(np.int64)
+        stats = np.concatenate([r["stats"] for r in rows]).astype(np.int64)
+        out["pen"], out["mag"], out["unmarked"], out["live"] = stats.T
+        out["pos"] = np.concatenate([r["end"] for r in rows]).astype(np.int64)
+        return out
+
+
+# Rule components: a score per normalization, stop when it exceeds the entry of its column
+def _metric(d, n_log):
+    return d["norm"] * 16.0 / np.maximum(d["mean"], 1), d["step"]
+
+
+def _metric_raw(d, n_log):
+    return d["norm"].astype(float), d["step"]
+
+
+def _ratio(mag_min, per_step):
+    def score(d, n_log):
+        value = np.where(d["mag"] >= mag_min, d["pen"] / np.maximum(d["mag"], 1), -1.0)
+        return value, d["step"] if per_step else np.zeros_like(d["step"])
+    return score
+
+
+def _ratio_metric(mag_min, per_step):
+    def score(d, n_log):
+        value = np.where(d["mag"] >= mag_min, d["norm"] / np.maximum(d["mag"], 1), -1.0)
+        return value, d["step"] if per_step else np.zeros_like(d["step"])
+    return score
+
+
+def _gap(per_step):
+    def score(d, n_log):
+        return d["unmarked"].astype(float), d["step"] if per_step else np.zeros_like(d["step"])
+    return score
+
+
+def _gap_mean(d, n_log):
+    return d["unmarked"] * 16.0 / np.maximum(d["mean"], 1), d["step"]
+
+
+FAMILIES = {
+    "metric": [_metric],
+    "metric_raw": [_metric_raw],
+    "ratio": [_ratio(256, False)],
+    "ratio_step": [_ratio(128, True)],
+    "ratio_metric": [_ratio_metric(256, False)],
+    "ratio_metric_step": [_ratio_metric(128, True)],
+    "gap": [_gap(False)],
+    "gap_step": [_gap(True)],
+    "gap_mean": [_gap_mean],
+    "metric+gap": [_metric, _gap(True)],
+    "ratio+gap": [_ratio(256, False), _gap(True)],
+    "ratio_step+gap": [_ratio(128, True), _gap(True)],
+    "metric+ratio": [_metric, _ratio(256, False)],
+    "metric+ratio+gap": [_metric, _ratio(256, False), _gap(True)],
+}
+STEPS = 16
+
+
+class Rule:
+    """Columns of one family on one point: per-frame needs of the signal frames, noise scores."""
+
+    def __init__(self, point, family):
+        self.point = point
+        needs, scores, cols = [], [], []
+        for index, component in enumerate(family):
+            value, step = component(point.sig, point.n_log)
+            need = np.full((len(point.ok), STEPS), -np.inf)
+            np.maximum.at(need, (point.sig["frame"], step), value)
+            needs.append(need)
+            value, step = component(point.noise, point.n_log)
+            scores.append(value)
+            cols.append(step + STEPS * index)
+        self.need = np.concatenate(needs, axis=1)
+        self.score = np.stack(scores)
+        self.col = np.stack(cols)
+        self.width = STEPS * len(family)
+        self.index = np.arange(len(point.noise["norm"]))
+        self.stop_next = np.append(point.noise["offsets"][1:], len(self.index))
+
+    def lost(self, table):
+        return ~self.point.ok | (self.need > table[None, :]).any(axis=1)
+
+    def noise(self, table):
+        """Share of a full decode's cycles of each noise-only decode, and which decodes stopped."""
+        p = self.point
+        fire = (self.score > table[self.col]).any(axis=0)
+        first = np.minimum.reduceat(np.where(fire, self.index, len(self.index)), p.noise["offsets"])
+        fired = first < self.stop_next
+        used = np.where(fired, p.noise["at_stop"][np.minimum(first, len(self.index) - 1)], p.noise_end)
+        return used / p.full, fired
+
+
+def fit(rules, budgets, select):
+    """Greedy fit shared by the given rules: every entry at the largest need of the frames kept,
+    then frames given up one column at a time where that saves the most noise-only cycles."""
+    width = rules[0].width
+    kept = [r.point.ok & s for r, s in zip(rules, select)]
+    spent = [0] * len(rules)
+
+    def table_of(kept):
+        need = np.concatenate([r.need[k] for r, k in zip(rules, kept)])
+        table = need.max(axis=0) if len(need) else np.full(width, -np.inf)
+        return np.where(np.isfinite(table), table, np.inf)
+
+    def share(table):
+        return float(np.mean(np.concatenate([r.noise(table)[0] for r in rules])))
+
+    table = table_of(kept)
+    current = share(table)
+    while True:
+        best = None
+        for j in range(width):
+            if not np.isfinite(table[j]):
+                continue
+            trial = [k & ~(r.need[:, j] >= table[j]) for r, k in zip(rules, kept)]
+            cost = [int(k.sum() - t.sum()) for k, t in zip(kept, trial)]
+            if not sum(cost) or any(s + c > b for s, c, b in zip(spent, cost, budgets)):
+                continue
+            candidate = table_of(trial)
+            gain = (current - share(candidate)) / sum(cost)
+            if best is None or gain > best[0]:
+                best = (gain, trial, cost, candidate)
+        if best is None or best[0] <= 0:
+            return table
+        _, kept, cost, table = best
+        spent = [s + c for s, c in zip(spent, cost)]
+        current = share(table)
+
+
+def raise_table(table, margin):
+    """Raise every entry by margin/64 of its value, and never below the entry of an earlier step."""
+    table = np.asarray(table, dtype=float)
+    out = table.copy()
+    for start in range(0, len(out), STEPS):
+        block = table[start:start + STEPS]
+        finite = np.isfinite(block)
+        raised = np.maximum.accumulate(np.where(finite, block * (64 + margin) / 64.0, -np.inf))
+        out[start:start + STEPS] = np.where(finite, raised, block)
+    return out
+
+
+def curve(points, family, added, shared, margins=(0,), rules=None):
+    """Fit on the even frames with each point allowed `added` extra block errors, raise the entries
+    by each margin and check on the odd ones."""
+    rules = rules or [Rule(p, FAMILIES[family]) for p in points]
+    even = [np.arange(len(p.ok)) % 2 == 0 for p in points]
+    budgets = [int(added * e.sum()) for e in even]
+    if shared:
+        tables = [fit(rules, budgets, even)] * len(rules)
+    else:
+        tables = [fit([r], [b], [e]) for r, b, e in zip(rules, budgets, even)]
+    results = []
+    for margin in margins:
+        out = []
+        raised = [raise_table(t, margin) for t in tables]
+        for r, t, e in zip(rules, raised, even):
+            share, fired = r.noise(t)
+            alarms = int((r.point.noise_matches * ~fired).sum())
+            out.append(dict(bler=float(r.lost(t)[~e].mean()), base=float((~r.point.ok)[~e].mean()),
+                            share=float(share.mean()), alarms=alarms, shares=share))
+        mix = float(np.mean(np.concatenate([o.pop("shares") for o in out])))
+        results.append((margin, out, mix, raised))
+    return results
+
+
+def integer_table(table):
+    """Metric-stop entries: rounded up, steps without a need take the next step's entry, clipped."""
+    table = np.ceil(np.asarray(table, dtype=float))
+    for j in reversed(range(STEPS - 1)):
+        if not np.isfinite(table[j]) or table[j] <= 0:
+            table[j] = table[j + 1]
+    table = np.where(np.isfinite(table), table, MSTOP_ENTRY_MAX)
+    return tuple(int(v) for v in np.minimum(np.maximum.accumulate(table), MSTOP_ENTRY_MAX))
+
+
+def tune_class(point, log, margins=range(0, 17)):
+    """One class's metric-stop table. The class may add what separates its own block error rate on
+    the tuning frames from ACCURACY_LIMIT. The entries are raised by the smallest margin that keeps
+    the added losses within that budget when fitted on the even frames and checked on the odd ones."""
+    rule = Rule(point, [_metric])
+    even = np.arange(len(point.ok)) % 2 == 0
+    base = float((~point.ok).mean())
+    allowed = max(0.0, ACCURACY_LIMIT - base)
+    half = fit([rule], [int(allowed * even.sum())], [even])
+    chosen = margins[-1]
+    for margin in margins:
+        table = np.array(integer_table(raise_table(half, margin)), dtype=float)
+        added = float((rule.lost(table) & point.ok)[~even].mean())
+        if added <= allowed:
+            chosen = margin
+            break
+    table = integer_table(raise_table(fit([rule], [int(allowed * len(point.ok))], [np.ones_like(even)]), chosen))
+    share = float(rule.noise(np.array(table, dtype=float))[0].mean())
+    log(f"{point.name}: model {base:.4f} on {len(point.ok)} tuning frames, may add {allowed:.4f}, "
+        f"margin {chosen}/64, noise-only share {share:.3f}")
+    log("  table " + " ".join(str(v) for v in table))
+    return table
+
+
+def study(points, log, added, margins):
+    """Curves of every family on the tuning frames, per class and shared."""
+    for family in FAMILIES:
+        rules = [Rule(p, FAMILIES[family]) for p in points]
+        for shared in (False, True):
+            for budget in added:
+                for margin, out, mix, _ in curve(points, family, budget, shared, margins, rules):
+                    log(f"{family:18s} {'shared' if shared else 'class':6s} +{100 * budget:.2f}% m{margin:<2d} "
+                        f"mix {100 * mix:4.1f}% | " + " | ".join(
+                            f"{100 * o['bler']:.2f}% {100 * o['share']:4.1f}% fa {o['alarms']}" for o in out))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--frames", type=int, default=6000)
+    parser.add_argument("--noise", type=int, default=3000, help="noise-only decodes a point")
+    parser.add_argument("--workers", type=int, default=WORKERS)
+    parser.add_argument("--rows", help="reuse the frames saved by an earlier run")
+    parser.add_argument("--out", default="build/model/et_study")
+    parser.add_argument("--added", default="0,0.1,0.2,0.3,0.5", help="added block errors in percent")
+    parser.add_argument("--margins", default="0,1,2,4", help="raise of the fitted entries in 1/64")
+    args = parser.parse_args()
+    start = time.time()
+    lines = []
+
+    def log(text):
+        print(text, flush=True)
+        lines.append(text)
+
+    out = pathlib.Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    if args.rows:
+        data = pickle.loads(pathlib.Path(args.rows).read_bytes())
+    else:
+        points = read_points()
+        data = simulate(points, args.frames, args.noise * len(points), "tune", log, args.workers)
+        out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
+    points = [Point(p) for p in data]
+    study(points, log, [float(v) / 100 for v in args.added.split(",")], [int(v) for v in args.margins.split(",")])
+    for p in points:
+        tune_class(p, log)
+    log(f"run time {time.time() - start:.0f} s")
+    out.with_suffix(".json").write_text(json.dumps(dict(log=lines), indent=1))
+
+
+if __name__ == "__main__":
+    main()
