@@ -245,10 +245,38 @@ With early termination built in and enabled, a decode ends as terminated early:
   limit of the step that the normalization belongs to.
 
 The metric stop follows the growth of the correct path's metric through the code.
-It has a table of sixteen 12-bit entries MSTOP[0] to MSTOP[15], one for each
-sixteenth of the bit positions, and scales them by the job's mean channel magnitude
-mean = (sum over i of \|ch[i]\|) / N. The limit of step j is
-(MSTOP[j] x mean) / 16. Both divisions round down, and both are shifts.
+It has one table for each aggregation level, and a job uses the table of its own
+level. A table holds sixteen 12-bit entries MSTOP_c[0] to MSTOP_c[15], one for each
+sixteenth of the bit positions, where c = log2 AL (0 for AL1 up to 4 for AL16). The
+entries are scaled by the job's mean channel magnitude mean = (sum over i of
+\|ch[i]\|) / N, taken over the N rate-recovered LLRs of the root. The limit of step j
+is (MSTOP_c[j] x mean) / 16, and the decode stops when the normalization sum is
+strictly greater than the limit. Both divisions round down, and both are shifts
+(by n and by 4). The compare is unsigned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Range
+   * - mean
+     - 7 bits
+     - 0 to 127
+   * - MSTOP_c[j] x mean
+     - 19 bits
+     - 0 to 520,065
+   * - Limit (product / 16)
+     - 15 bits
+     - 0 to 32,504
+   * - Normalization sum
+     - 16 bits
+     - 0 to 65,535
+
+The level is fixed for the whole decode, so the engine can take the sixteen entries of
+the job's table when the job starts and index them by step as before. Everything else
+about the stop (the steps, the check after every normalization, the scaling) is the
+same for every level.
 
 A normalization belongs to the node whose decision caused it: a frozen leaf, the
 fork of a leaf, REP, Rate-1 or SPC node, or the pass of a Rate-0 node. A node that
@@ -284,39 +312,236 @@ MARGIN_THRESH resets to 0. No false alarm was seen in 20,000 noise-only decodes 
 eight RNTIs at a margin threshold of 0, while a threshold of 4 already cost 4% to 8%
 block errors at the accuracy points.
 
-The metric-stop table resets to the entries below (MSTOP[0] first).
+Metric-stop tables
+~~~~~~~~~~~~~~~~~~
+
+The tables reset to the entries below, MSTOP_c[0] first.
 
 .. list-table::
    :header-rows: 1
 
-   * - Steps
-     - 0 to 3
-     - 4 to 7
-     - 8 to 11
-     - 12 to 15
-   * - MSTOP
+   * - Level
+     - Steps 0 to 3
+     - Steps 4 to 7
+     - Steps 8 to 11
+     - Steps 12 to 15
+   * - AL1 (c = 0)
+     - 166, 166, 246, 393
+     - 463, 549, 686, 875
+     - 978, 1169, 1312, 1480
+     - 1618, 1762, 1908, 1908
+   * - AL2 (c = 1)
+     - 183, 183, 183, 183
+     - 368, 368, 441, 575
+     - 721, 721, 784, 875
+     - 966, 1037, 1098, 1109
+   * - AL4 (c = 2)
+     - 288, 288, 288, 288
+     - 569, 569, 736, 877
+     - 981, 1174, 1317, 1467
+     - 1624, 1747, 1910, 1917
+   * - AL8 (c = 3)
+     - 163, 163, 242, 396
+     - 464, 567, 636, 673
+     - 782, 854, 932, 966
+     - 1027, 1039, 1045, 1045
+   * - AL16 (c = 4)
      - 166, 166, 246, 393
      - 463, 549, 686, 875
      - 978, 1169, 1312, 1480
      - 1618, 1762, 1908, 1908
 
-They were tuned on the fast-build model at the three accuracy points (K = 36 with
-AL2, K = 80 with AL4 and K = 164 with AL8), on the tuning frames of ``python3 -m
-dv.model.figures --set tune --tune`` (6,000 frames and 2,000 noise-only decodes a
-point, seeds of the tuning set only). The tuning ran at -3.64, -3.24 and -2.88 dB,
-the first estimate of the 1% points. Each entry starts at the largest value that
-the correctly decoded tuning frames reach in its step, and frames are then given up
-one step at a time where that saves the most noise-only cycles, as long as no point
-exceeds 1.15% block errors. K = 36 with AL2 was already above that without the stop
-and gave up none. The entries were then raised by 2/64, the smallest margin that
-kept the losses within budget when the fit on the even frames was checked on the
-odd ones. In step 0 the normalization sum stayed at 0 in every tuning frame, so
-MSTOP[0] repeats MSTOP[1] rather than a value near 0 that would end the correct
-decodes of codes with metric there. No other (K, E) took part in the tuning.
+We propose one register per pair of entries, as MSTOP_TABLE is laid out today, so a
+table takes eight registers and the five tables take forty. MSTOP_TABLE[c][i] holds
+entry 2i of level c in bits 11:0 and entry 2i + 1 in bits 27:16, with the other bits
+reading 0. The free range from 0x300 up can take them at 0x300 + 0x20 c + 4i, and the
+eight registers at 0x0C0 then become unmapped. They are live registers, like
+MSTOP_TABLE now. The register map itself belongs to the interface specification.
 
-The reset values were checked on the report frames of ``make model``, whose seeds
-the tuning never used, at the 1% points of the floating-point decoder (-3.60, -3.27
-and -2.88 dB).
+The tables of AL2, AL4 and AL8 were fitted by ``make et-study`` (``python3 -m
+dv.model.et_study``), each on its own accuracy point (K = 36 with AL2, K = 80 with AL4
+and K = 164 with AL8) at the Es/N0 of the operating points. The fit used 6,000 frames
+and 3,000 noise-only decodes a point, with eight RNTIs a decode, drawn from the tuning
+seeds of ``python3 -m dv.model.figures --set tune`` (signal 300 to 302, noise 400 to
+402), which the report run never uses. A level may add the block errors that separate
+its own model rate on these frames from 1.25%.
+
+We fit on the even frames first. Every entry starts at the largest value that the
+correctly decoded frames reach in its step, and frames are then given up one step at a
+time where that saves the most noise-only cycles, within the level's budget. The
+entries are then raised by the smallest margin, in 1/64 of the entry, that keeps the
+losses on the odd frames within the budget. The final table is fitted in the same way
+on all frames with the same budget, raised by that margin, rounded up and made
+non-decreasing. A step where the normalization sum stayed at 0 in every frame takes
+the entry of the next step, because other payload sizes of the level do collect
+metric there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Model on the tuning frames
+     - May add
+     - Margin
+     - Noise-only cycles on the tuning frames
+   * - AL2
+     - 1.18%
+     - 0.07%
+     - 5/64
+     - 75.5%
+   * - AL4
+     - 0.93%
+     - 0.32%
+     - 2/64
+     - 60.9%
+   * - AL8
+     - 0.97%
+     - 0.28%
+     - 1/64
+     - 30.9%
+
+AL1 and AL16 have no accuracy point, so they keep the table that served every code
+before. That table was fitted in the same way but as one table for the three points
+together, on 6,000 frames a point at -3.64, -3.24 and -2.88 dB, with every point held
+to 1.15% and a margin of 2/64. No other (K, E) took part in any fit, so payload sizes
+far from the tuning points are not covered by the figures below.
+
+Choice of the rule
+~~~~~~~~~~~~~~~~~~
+
+We compared the rule families below on the tuning frames. Every rule is checked after
+each normalization, next to the distributed-CRC stop, with the marks as they stand at
+that normalization. A combination stops when any of its members would. Each family
+was fitted both with one set of thresholds per level and with one set for every level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Family
+     - Statistic
+     - Thresholds
+   * - Metric
+     - Normalization sum against (entry x mean) / 16
+     - 16 steps
+   * - Metric, unscaled
+     - Normalization sum against the entry
+     - 16 steps
+   * - Frozen ratio
+     - The best path's penalty summed over its frozen decisions (frozen leaves and
+       Rate-0 nodes), against the summed LLR magnitude of the same decisions
+     - One ratio from a magnitude of 256 on, or 16 steps from 128 on
+   * - Metric over frozen magnitude
+     - Normalization sum against the same magnitude
+     - One ratio from 256 on, or 16 steps from 128 on
+   * - Gap
+     - Lowest metric among the paths that the distributed CRC has not marked
+     - One threshold, or 16 steps raw or scaled by mean
+
+Every family was fitted as above on the even frames, with 0% to 0.5% added block
+errors and margins of 0 to 4/64, and checked on the odd frames (3,000 a point) and on
+all 3,000 noise-only decodes of each point. The table gives the lowest mean share of a
+full decode's cycles over the noise-only decodes of all three points for which every
+point stays at or below 1.25% on the odd frames. Note that the odd frames give 1.10%,
+0.83% and 1.20% without any stop, so K = 164 with AL8 had little room in this check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Family
+     - Held-out block errors (K = 36, 80, 164)
+     - Noise-only cycles (K = 36, 80, 164)
+     - All noise-only decodes
+   * - Distributed CRC alone
+     - 1.10%, 0.83%, 1.20%
+     - 76.8%, 90.2%, 86.7%
+     - 84.6%
+   * - Metric, one table
+     - 1.10%, 0.90%, 1.20%
+     - 76.8%, 70.3%, 82.3%
+     - 76.5%
+   * - Metric, per level
+     - 1.20%, 0.87%, 1.23%
+     - 70.4%, 68.7%, 46.0%
+     - 61.7%
+   * - Metric unscaled, per level
+     - 1.23%, 1.00%, 1.23%
+     - 76.8%, 90.1%, 86.7%
+     - 84.5%
+   * - Frozen ratio, one ratio per level
+     - 1.23%, 0.97%, 1.20%
+     - 75.2%, 87.4%, 86.7%
+     - 83.1%
+   * - Frozen ratio, 16 steps per level
+     - 1.10%, 0.90%, 1.23%
+     - 76.8%, 89.6%, 86.7%
+     - 84.4%
+   * - Metric over frozen magnitude, 16 steps per level
+     - 1.23%, 1.07%, 1.23%
+     - 74.0%, 66.9%, 84.3%
+     - 75.1%
+   * - Gap, 16 steps scaled by mean, one table
+     - 1.23%, 0.83%, 1.20%
+     - 75.6%, 89.8%, 86.7%
+     - 84.0%
+   * - Metric and frozen ratio, per level
+     - 1.20%, 0.87%, 1.23%
+     - 70.2%, 68.7%, 46.0%
+     - 61.6%
+
+The gap rules with a table per level, and every combination with a gap rule per level,
+had no fit within 1.25% at every point. No noise-only decode gave a match in any of
+these runs. The metric per level is the clear choice. The frozen ratio and the gap
+barely move the share, and adding them to the metric gains nothing.
+
+The per-level tables are also the cheapest change in the RTL. They need no new per-path
+state, adder or compare, only 64 more 12-bit entries (768 flops) in 32 more registers,
+and a 3-bit level field with the job to pick the table. The frozen ratio would have
+needed two 16-bit accumulators per path (256 flops) that follow the slot moves of every
+fork, a magnitude sum next to the Rate-0 penalty sum, and a small multiplier for the
+compare. The gap would have needed a masked minimum over the eight metrics.
+
+On noise the frozen ratio does sit near one half, with a median of 0.50, 0.50 and
+0.48 at the last normalization of step 9 for K = 36, 80 and 164. At these SNRs the
+correct path's ratio is spread too widely to be told apart, though. Its median there
+is 0.35, 0.43 and 0.31, and one frame in ten is above 0.45, 0.50 and 0.39. The gap can
+only act once CRC bits arrive, and the input interleaver places them in steps 11 to 15
+at all three points, where most of the cycles are already spent.
+
+The per-level metric table trades cycles for block errors along the following curve
+(held-out frames, the same fit).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Added on the even frames, margin
+     - Held-out block errors (K = 36, 80, 164)
+     - All noise-only decodes
+   * - 0%, 4/64
+     - 1.17%, 0.83%, 1.23%
+     - 72.1%
+   * - 0.3%, 4/64
+     - 1.20%, 0.87%, 1.23%
+     - 61.7%
+   * - 0.1%, 2/64
+     - 1.30%, 0.97%, 1.23%
+     - 57.6%
+   * - 0%, 0
+     - 1.53%, 1.10%, 1.33%
+     - 54.0%
+   * - 0.5%, 0
+     - 2.37%, 1.63%, 1.97%
+     - 38.9%
+
+So the 40% target needs about twice the allowed block errors with this rule. Even a
+table at the largest value that 3,000 correct frames reach in each step, with no frame
+given up, leaves K = 36 at 63% and K = 80 at 64% of a full decode.
+
+Results
+~~~~~~~
+
+The reset tables were checked on the report frames of ``make model`` (``python3 -m
+dv.model.figures --frames 4000 --noise 20000``), whose seeds the tuning never used, at
+the 1% points of the floating-point decoder.
 
 .. list-table::
    :header-rows: 1
@@ -324,33 +549,31 @@ and -2.88 dB).
    * - Point
      - Model without the stop
      - Model with the stop
-     - Noise-only cycles without the stop
+     - Noise-only cycles, distributed CRC alone
      - Noise-only cycles with the stop
-   * - K = 36, AL2
+   * - K = 36, AL2, -3.60 dB
      - 1.03%
-     - 1.03%
-     - 77%
-     - 77%
-   * - K = 80, AL4
+     - 1.05%
+     - 76.9%
+     - 75.6%
+   * - K = 80, AL4, -3.27 dB
      - 0.90%
-     - 1.12%
-     - 90%
-     - 62%
-   * - K = 164, AL8
+     - 1.05%
+     - 90.4%
+     - 60.6%
+   * - K = 164, AL8, -2.88 dB
      - 0.90%
-     - 1.03%
-     - 87%
-     - 75%
+     - 1.15%
+     - 86.5%
+     - 30.9%
 
-Block errors are over 4,000 frames a point and cycles are the mean share of a full
-decode over 4,000 noise-only decodes a point, with eight RNTIs, as estimated from
-the model's node account. No noise-only decode gave a match. On average the
-noise-only decodes use 71% of a full decode's cycles, so the stop misses the 40%
-target. Two things limit it. At these SNRs the correct path's metric grows nearly
-as fast as the best noise path's, so the median noise decode passes the correct
-path's 99.9th percentile only about halfway through the code. And one table serves
-every code, while the metric per unit of mean magnitude differs between codes
-(K = 80 with AL4 collects about 1.7 times as much as K = 36 with AL2 at the same
-share of the code), so the entries that keep K = 80 within its budget never stop a
-K = 36 noise decode.
+Block errors are over 4,000 frames a point. Cycles are the mean share of a full
+decode's cycles over 6,667, 6,667 and 6,666 noise-only decodes with eight RNTIs each,
+as estimated from the model's node account. No noise-only decode gave a match. Over all
+20,000 noise-only decodes the share is 55.7%, against 70.9% with the single table of
+before on the same decodes, so the 40% target is still missed.
 
+K = 36 with AL2 limits the mix most. The model alone already gave 1.18% there on the
+tuning frames, which left 0.07% for the stop, and even a table that gives up no
+tuning frame and has no margin leaves 63% of the cycles at that point. Reaching 40%
+over the mix takes about 2% block errors at every point (see the curve above).

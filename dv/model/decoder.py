@@ -9,9 +9,9 @@ LIST_SIZE = 8
 MSTOP_STEPS = 16
 MSTOP_FRAC = 4
 MSTOP_ENTRY_MAX = 0xFFF
-# Reset values of the metric-stop table, tuned by python3 -m dv.model.figures --set tune --tune
+# Reset values of the single metric-stop table (MSTOP_TABLE), fitted as one table for the three accuracy points
 MSTOP_TABLE_RESET = (166, 166, 246, 393, 463, 549, 686, 875, 978, 1169, 1312, 1480, 1618, 1762, 1908, 1908)
-# Reset values of the per-class metric-stop tables, one for each aggregation level (1, 2, 4, 8, 16),
+# Reset values of the per-level metric-stop tables, one for each aggregation level (1, 2, 4, 8, 16),
 # tuned by python3 -m dv.model.et_study. AL1 and AL16 had no tuning point and keep the shared table.
 MSTOP_CLASSES = (1, 2, 4, 8, 16)
 MSTOP_CLASS_RESET = (

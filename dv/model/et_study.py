@@ -211,8 +211,8 @@ def integer_table(table):
     return tuple(int(v) for v in np.minimum(np.maximum.accumulate(table), MSTOP_ENTRY_MAX))
 
 
-def tune_class(point, log, margins=range(0, 17)):
-    """One class's metric-stop table. The class may add what separates its own block error rate on
+def tune_level(point, log, margins=range(0, 17)):
+    """One level's metric-stop table. The level may add what separates its own block error rate on
     the tuning frames from ACCURACY_LIMIT. The entries are raised by the smallest margin that keeps
     the added losses within that budget when fitted on the even frames and checked on the odd ones."""
     rule = Rule(point, [_metric])
@@ -236,13 +236,13 @@ def tune_class(point, log, margins=range(0, 17)):
 
 
 def study(points, log, added, margins):
-    """Curves of every family on the tuning frames, per class and shared."""
+    """Curves of every family on the tuning frames, per level and shared by every level."""
     for family in FAMILIES:
         rules = [Rule(p, FAMILIES[family]) for p in points]
         for shared in (False, True):
             for budget in added:
                 for margin, out, mix, _ in curve(points, family, budget, shared, margins, rules):
-                    log(f"{family:18s} {'shared' if shared else 'class':6s} +{100 * budget:.2f}% m{margin:<2d} "
+                    log(f"{family:18s} {'shared' if shared else 'level':6s} +{100 * budget:.2f}% m{margin:<2d} "
                         f"mix {100 * mix:4.1f}% | " + " | ".join(
                             f"{100 * o['bler']:.2f}% {100 * o['share']:4.1f}% fa {o['alarms']}" for o in out))
 
@@ -270,12 +270,12 @@ def main():
         data = pickle.loads(pathlib.Path(args.rows).read_bytes())
     else:
         points = read_points()
-        data = simulate(points, args.frames, args.noise * len(points), "tune", log, args.workers)
+        data = simulate(points, args.frames, args.noise * len(points), "tune", log, workers=args.workers)
         out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
     points = [Point(p) for p in data]
     study(points, log, [float(v) / 100 for v in args.added.split(",")], [int(v) for v in args.margins.split(",")])
     for p in points:
-        tune_class(p, log)
+        tune_level(p, log)
     log(f"run time {time.time() - start:.0f} s")
     out.with_suffix(".json").write_text(json.dumps(dict(log=lines), indent=1))
 

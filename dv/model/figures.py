@@ -172,18 +172,19 @@ def _full_acct(code):
     return np.array(decode(job, record_events=False).acct)
 
 
-def class_tables(points, log):
-    """Tune the table of every class that has a point; the other classes keep their reset tables."""
-    from .et_study import Point as StudyPoint, tune_class
+def level_tables(points, log):
+    """Tune the table of every level that has a point; the other levels keep their reset tables."""
+    from .et_study import Point as StudyPoint, tune_level
     tables = list(MSTOP_CLASS_RESET)
     for p in points:
-        tables[mstop_class(p.al)] = tune_class(StudyPoint(p.data), log)
+        tables[mstop_class(p.al)] = tune_level(StudyPoint(p.data), log)
     return tuple(tables)
 
 
 def check_exact(points, tables, log, count=3):
     """Decode the first frame of a few chunks again with the stop on and compare with the evaluation
     from the recorded normalizations."""
+    checked = stopped = 0
     for p in points:
         table = tables[mstop_class(p.al)]
         d = p.data
@@ -203,7 +204,10 @@ def check_exact(points, tables, log, count=3):
                 if (res.early_cause == "metric") != want_stop or (
                         want_stop and res.steps != int(np.argmax(stop)) + 1):
                     raise AssertionError(f"{p.name}: {kind} chunk {chunk} stops differently from the evaluation")
-    log(f"metric stop of every point checked against the evaluation on up to {2 * count} decodes")
+                checked += 1
+                stopped += want_stop
+    log(f"metric stop decoded again on {checked} frames and checked against the evaluation "
+        f"({stopped} stopped by it)")
 
 
 def report(points, tables, log):
@@ -251,7 +255,7 @@ def main():
         data = simulate(read_points(args.points), args.frames, args.noise, args.set, log, args.paired, args.workers)
         out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
     points = [Point(p, index, args.set) for index, p in enumerate(data)]
-    tables = class_tables(points, log) if args.tune else MSTOP_CLASS_RESET
+    tables = level_tables(points, log) if args.tune else MSTOP_CLASS_RESET
     check_exact(points, tables, log)
     report(points, tables, log)
     log(f"run time {time.time() - start:.0f} s on {args.workers} workers")

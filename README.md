@@ -168,13 +168,13 @@ point, 95% Wilson intervals in brackets): K = 36 at AL2 -3.60 dB (0.91%, 0.78% t
 K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 0.78% to
 1.04%).
 
-| Figure | Target | RTL (`make figures`, 20,000 frames a point) | Model (`make model`, 4,000 frames a point) |
+| Figure | Target | RTL (`make figures`, 20,000 frames a point) | Model with the per-level tables (`make model`, 4,000 frames a point) |
 |---|---|---|---|
-| Block errors, K = 36, AL2, -3.60 dB | at most 1.25% | 1.10% (221 of 20,000) | 1.03% |
-| Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.22% (244 of 20,000) | 1.12% |
-| Block errors, K = 164, AL8, -2.88 dB | at most 1.25% | 1.14% (227 of 20,000) | 1.03% |
-| False alarms, eight RNTIs, MARGIN_THRESH at reset | at most 2 in 20,000 | 0 in 20,000 | 0 in 12,000 |
-| Noise-only decode cycles, early termination on over off | at most 40% | 70.7% over the mix (misses): 76.1%, 62.5% and 74.7% by point | 71% |
+| Block errors, K = 36, AL2, -3.60 dB | at most 1.25% | 1.10% (221 of 20,000) | 1.05% |
+| Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.22% (244 of 20,000) | 1.05% |
+| Block errors, K = 164, AL8, -2.88 dB | at most 1.25% | 1.14% (227 of 20,000) | 1.15% |
+| False alarms, eight RNTIs, MARGIN_THRESH at reset | at most 2 in 20,000 | 0 in 20,000 | 0 in 20,000 |
+| Noise-only decode cycles, early termination on over off | at most 40% | 70.7% over the mix (misses): 76.1%, 62.5% and 74.7% by point | 55.7% over the mix (misses): 75.6%, 60.6% and 30.9% by point |
 
 The RTL figures come from one full `make figures` run of the default build with every
 register at its reset value (66 minutes on three cores). Accuracy and false alarms are
@@ -264,12 +264,14 @@ Every item is a failing test, a missed target or work not yet done.
 
 - Early termination misses its target. With the 16-step metric-stop table, noise-only
   decodes on the RTL take 70.7% of a full decode's cycles over the three points (76.1%,
-  62.5% and 74.7%, `make figures`) against at most 40%, and 71% on the model (`make
-  model`). Every noise-only decode of the run ended early, but late: at the accuracy SNRs
-  the correct path's metric grows almost as fast as a noise decode's, and one table
-  serves every code. A stop on the metric gap to the best path that the distributed CRC
-  has not marked was not tried. The reset table was tuned at the three points only, and
-  other codes were checked noiseless only.
+  62.5% and 74.7%, `make figures`) against at most 40%. The model now has one table per
+  aggregation level, which gives 55.7% (`make model`), and the RTL does not have it
+  yet. A study of other rules on the model (`make et-study`: a frozen penalty ratio and
+  the gap to the best path that the distributed CRC has not marked, alone and combined)
+  found none better. K = 36 with AL2 stays at 75.6% because the model's own block
+  errors leave almost nothing of the 1.25% budget there. The tables were tuned at the
+  three points only, AL1 and AL16 keep the single table, and other codes were checked
+  noiseless only.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.

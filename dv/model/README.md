@@ -19,6 +19,7 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `cycles` | fast-build engine cycles of a decode from the decoder's node account, and its check against the engine bench |
 | `test_model` | self-tests |
 | `figures` | accuracy, false-alarm and early-termination figures (`make model`) |
+| `et_study` | curves of the early-termination rule families and the fit of the per-level metric-stop tables (`make et-study`) |
 | `gen_figures` | frames, top-level cases and engine vectors of the same figures measured on the RTL (`make figures`) |
 
 All commands run from the repository root:
@@ -31,6 +32,7 @@ python3 -m dv.model.gen_operating_points   # rewrites dv/tests/cases/operating_p
 python3 -m dv.model.test_model      # or: python3 -m pytest dv/model/test_model.py
 python3 -m dv.model.sched           # one small slot, records and descriptors as bytes
 python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
+python3 -m dv.model.et_study        # stop-rule curves on the tuning frames, see below
 ```
 
 ## Vector files
@@ -146,40 +148,42 @@ and there the account is off by up to 5 cycles.
 
 `figures` reads the operating points, decodes frames there with the fast-build model
 and early termination on (the distributed-CRC stop only, so every normalization is
-recorded), and noise-only candidates with eight random RNTIs each. Any metric-stop
-table can then be evaluated from the recorded normalization sums, steps and node
-accounts without decoding again (`--rows`). Two frame sets never share a seed:
-`--set tune` (signal seeds 300 to 302, noise 400 to 402) and `--set report` (77 to 79
-and 91 to 93, the default of `make model`). `--tune` fits the table on the frames it
-is given, as the decoder specification describes, and `--paired` also runs the
+recorded), and noise-only candidates with eight random RNTIs each. Any set of
+metric-stop tables can then be evaluated from the recorded normalization sums, steps
+and node accounts without decoding again (`--rows`). A few frames of every point are
+decoded again with the stop on, and their stop must fall on the normalization that the
+evaluation gives. Two frame sets never share a seed: `--set tune` (signal seeds 300 to
+302, noise 400 to 402) and `--set report` (77 to 79 and 91 to 93, the default of `make
+model`). `--tune` fits the table of each point's aggregation level on the frames it is
+given, as the decoder specification describes, and `--paired` also runs the
 floating-point decoder on every frame.
 
-The reset table was tuned with
+`et_study` (`make et-study`) decodes the tuning set (6,000 frames and 3,000 noise-only
+decodes a point, 10 minutes on 3 workers), draws the curve of noise-only cycles
+against held-out block errors for every rule family of the decoder specification
+(Threshold reset values, Choice of the rule) and fits the per-level tables. Besides the
+normalization sums, the decoder records at every normalization the best path's frozen
+penalty and frozen magnitude, the lowest metric among unmarked paths and their number.
+The study ran in 571 s on frames saved by an earlier run (`--rows`).
+
+The report run was
 
 ```
-python3 -m dv.model.figures --set tune --frames 6000 --noise 6000 --tune
+python3 -m dv.model.figures --frames 4000 --noise 20000 --workers 2
 ```
 
-at -3.64, -3.24 and -2.88 dB, the Es/N0 first fitted by `gen_operating_points` (the
-final points moved to -3.60 and -3.27 dB for the first two). The model without the
-stop gave 1.37%, 0.83% and 0.97% there. The report run was
+and took 1,463 s on 2 workers of a shared machine.
 
-```
-python3 -m dv.model.figures --frames 4000 --noise 12000 --workers 2
-```
-
-and took 875 s on 2 workers of a shared machine.
-
-| Point | Model | Model with the stop | Noise-only cycles | With the stop |
+| Point | Model | Model with the stop | Noise-only cycles, distributed CRC alone | With the stop |
 |---|---|---|---|---|
-| K = 36, AL2, -3.60 dB | 1.03% | 1.03% | 77% | 77% |
-| K = 80, AL4, -3.27 dB | 0.90% | 1.12% | 90% | 62% |
-| K = 164, AL8, -2.88 dB | 0.90% | 1.03% | 87% | 75% |
+| K = 36, AL2, -3.60 dB | 1.03% | 1.05% | 76.9% | 75.6% |
+| K = 80, AL4, -3.27 dB | 0.90% | 1.05% | 90.4% | 60.6% |
+| K = 164, AL8, -2.88 dB | 0.90% | 1.15% | 86.5% | 30.9% |
 
-No noise-only decode gave a match, with or without the stop, in 12,000 decodes. The
-mean share of a full decode's cycles over all noise-only decodes is 71% with the stop
-and 85% without it, against the 40% target. The decoder specification gives the
-reasons.
+No noise-only decode gave a match in 20,000 decodes. The mean share of a full decode's
+cycles over all noise-only decodes is 55.7% with the per-level tables, 70.9% with the
+single table that the RTL still has, and 84.6% with the distributed-CRC stop alone,
+against the 40% target. The decoder specification gives the reasons.
 
 ## RTL figures
 
