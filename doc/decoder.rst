@@ -357,8 +357,8 @@ entry 2i of level c in bits 11:0 and entry 2i + 1 in bits 27:16, with the other 
 reading 0. The free range from 0x300 up can take them at 0x300 + 0x20 c + 4i, and the
 eight registers at 0x0C0 then become unmapped. They are live registers, like
 MSTOP_TABLE now. The register map itself belongs to the interface specification,
-which still has the single MSTOP_TABLE. Until the RTL follows, it behaves as if every
-level's table held the AL1 entries.
+which still has the single MSTOP_TABLE. Until the RTL follows, that one table serves
+every level and resets to the AL1 entries.
 
 The tables of AL2, AL4 and AL8 were fitted by ``make et-study`` (``python3 -m
 dv.model.et_study``), each on its own accuracy point (K = 36 with AL2, K = 80 with AL4
