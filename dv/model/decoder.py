@@ -135,7 +135,7 @@ def mstop_class(al):
 
 
 def job_table(job):
-    """Metric-stop table of a job: its class's table when the job carries the per-class tables."""
+    """Metric-stop table of a job: its own level's table when the job carries the per-level tables."""
     if job.mstop_tables is None:
         return job.mstop_table
     return job.mstop_tables[mstop_class(job.al)]
