@@ -264,3 +264,106 @@ hand, found four more faults.
        raises the overrun interrupt.
      - ``top:stall_queue``, ``unit/sched`` (long status stalls, waiting-slot
        queue and its overflow). Covered.
+Metric-stop table review
+------------------------
+
+The per-level metric-stop tables (Hunedoara-SCL Decoder, Metric-stop tables) were
+worked through on the model before their RTL, with payload sizes and aggregation
+levels that the fit never saw. The model runs use signal and noise seeds that are
+neither the tuning nor the report seeds, eight RNTIs a decode, the fast build and
+early termination on. Float errors are those of the floating-point CA-SCL (L = 8) on
+the same received frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - M1
+     - K = 56 with AL8 (E = 864, N = 512). At -8.0 dB the floating-point
+       decoder loses 15 of 1,200 frames (1.25%) and the model without the stop
+       51. The AL8 table stops all 1,200 decodes, and the single table of
+       release 1.0 stops 1,103 of them. At -7.2 dB the counts are 0, 12, 1,200
+       and 965. A correct decode needs a step-15 entry of 1,847 (median) to
+       2,289, against 1,045 in the AL8 table, and most are stopped in steps 6
+       and 7. The mean magnitude is 20 at both SNRs, so the scaling does not
+       follow the SNR, and a table fitted at K = 164 is far too tight for a
+       small K of the same level.
+     - serious
+     - Fit one table per level and class of K, each at the class's own 1%
+       point. A table fitted on the K = 56 frames at -8.0 dB (516 in steps 0
+       to 4, rising to 2,361) loses no extra frame at -8.0 or -7.2 dB and
+       leaves 77.4% of the noise-only cycles, against 88.0% without the stop.
+       Until then, a level that is not fitted at every K resets to 4095.
+     - Not covered. A model run at one K per class of every level, at its own
+       1% point, is to be written, as is a top-level case with a K = 56 AL8
+       DCI near -8 dB and the reset tables.
+   * - M2
+     - Without any stop, the model loses 51 of 1,200 frames (4.25%) at K = 56
+       with AL8 and -8.0 dB, where the floating-point decoder loses 15. The
+       testbench demodulator quantizes with an amplitude of 8 and clips at 31.
+       At -8 dB the noise alone has a deviation of about 20 LLR units, so most
+       soft bits clip before repetition combining.
+     - serious
+     - Scale the testbench soft bits with Es/N0, as a receiver's gain control
+       would, and state the (K, E) at which the accuracy target applies. M1 is
+       then run again on the scaled input.
+     - Not covered. A model run at K = 56 AL8 with scaled soft bits is to be
+       written.
+   * - M3
+     - K = 164 with AL4 (E = 432), a size the AL4 table never saw. The
+       floating-point decoder loses 174 of 1,000 frames at -0.6 dB and 34 at
+       0.0 dB. The stop cuts no correct decode there (187 and 35 lost with and
+       without it), but it saves almost nothing either: 86.0% of the
+       noise-only cycles at 0.0 dB against 86.2% without it.
+     - minor
+     - The per-class fit of M1 gives large K its own tighter table.
+     - Not covered. The model run of M1 is to be written.
+   * - M4
+     - Every A from 12 to 140 at every valid AL, noiseless at the model's
+       amplitude, three payloads each (1,767 decodes). None is stopped and all
+       decode. The normalization sum of a clean decode stays at 0, and the stop
+       needs a sum strictly above the limit, so this sweep cannot fail for any
+       table.
+     - minor
+     - A sweep a few dB above each (K, AL)'s 1% point catches a table that is
+       too tight. It is to be written as a model test.
+     - ``unit/engine:et`` runs the single reset table on engine vectors. The
+       per-level tables are not covered.
+   * - M5
+     - A level's table is eight registers, so a rewrite takes eight APB
+       accesses. A job of that level taken between the first and the last write
+       runs with a mix of old and new entries that was never fitted and need
+       not rise. The live-register rules name only MSTOP_TABLE[i] and do not
+       say that only the job's level is read. Moving the table from 0x0C0 to
+       0x300 leaves 0x0C0 unmapped, so 1.0 software gets PSLVERR and keeps the
+       reset tables.
+     - minor
+     - The interface specification states that an engine reads the sixteen
+       entries of the job's level at F - 1 and no other. A table is rewritten
+       with ET_ENABLE clear, or through a shadow copy that one write commits.
+       0x0C0 is kept as an alias or the change is stated as a break.
+     - ``top:mstop_switch`` covers the single table. A per-level switch case
+       is to be written.
+   * - M6
+     - AL1 and AL16 keep the single table, which M1 shows stopping 80% to 92%
+       of the correct decodes at K = 56 AL8. AL16 works below the Es/N0 of AL8
+       at every K, so the same failure is likely, but AL16 was not run.
+     - serious
+     - As M1. Until AL1 and AL16 are fitted, their tables reset to 4095.
+     - Not covered. Model runs at K = 36 and K = 164 with AL16 at their own
+       1% points are to be written.
+
+Two checks found no fault. With early termination on and off, the
+no-early-termination engine vectors generated again equal the committed ones,
+and on 360 model decodes with the per-level tables (six (K, AL) points, half of
+them noise-only) every decode that was not stopped gave the same matches,
+metrics and active paths as with early termination off. The arithmetic has no
+overflow, because the product is at most 4095 x 127 = 520,065 and the limit at
+most 32,504, below the 65,535 at which the normalization sum saturates. A mean
+of 0 sets every limit to 0, so such a decode stops at its first nonzero
+normalization sum, which is harmless because it cannot succeed.
