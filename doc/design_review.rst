@@ -286,9 +286,10 @@ the same received frames.
    * - M1
      - K = 56 with AL8 (E = 864, N = 512). At -8.0 dB the floating-point
        decoder loses 15 of 1,200 frames (1.25%) and the model without the stop
-       51. The AL8 table stops all 1,200 decodes, and the single table of
-       release 1.0 stops 1,103 of them. At -7.2 dB the counts are 0, 12, 1,200
-       and 965. A correct decode needs a step-15 entry of 1,847 (median) to
+       51. With the AL8 table the model loses all 1,200, because every one of
+       the 1,149 frames it decodes correctly is stopped, and with the single
+       table of release 1.0 it loses 1,103. At -7.2 dB the counts are 0, 12,
+       1,200 and 965. A correct decode needs a step-15 entry of 1,847 (median) to
        2,289, against 1,045 in the AL8 table, and most are stopped in steps 6
        and 7. The mean magnitude is 20 at both SNRs, so the scaling does not
        follow the SNR, and a table fitted at K = 164 is far too tight for a
@@ -316,10 +317,12 @@ the same received frames.
        written.
    * - M3
      - K = 164 with AL4 (E = 432), a size the AL4 table never saw. The
-       floating-point decoder loses 174 of 1,000 frames at -0.6 dB and 34 at
-       0.0 dB. The stop cuts no correct decode there (187 and 35 lost with and
-       without it), but it saves almost nothing either: 86.0% of the
-       noise-only cycles at 0.0 dB against 86.2% without it.
+       floating-point decoder loses 174 of 1,000 frames at -0.6 dB, 34 of
+       1,000 at 0.0 dB and 5 of 1,200 at +0.45 dB, so its 1% point lies near
+       +0.2 dB. The stop cuts no correct decode at any of the three (the model
+       loses 187, 35 and 5 with and without it), but it saves almost nothing
+       either. At +0.45 dB the noise-only decodes take 85.5% of a full decode
+       with the stop and 86.3% without it.
      - minor
      - The per-class fit of M1 gives large K its own tighter table.
      - Not covered. The model run of M1 is to be written.
@@ -350,8 +353,8 @@ the same received frames.
      - ``top:mstop_switch`` covers the single table. A per-level switch case
        is to be written.
    * - M6
-     - AL1 and AL16 keep the single table, which M1 shows stopping 80% to 92%
-       of the correct decodes at K = 56 AL8. AL16 works below the Es/N0 of AL8
+     - AL1 and AL16 keep the single table, which loses 80% to 92% of the frames
+       at K = 56 AL8 in M1. AL16 works below the Es/N0 of AL8
        at every K, so the same failure is likely, but AL16 was not run.
      - serious
      - As M1. Until AL1 and AL16 are fitted, their tables reset to 4095.

@@ -272,6 +272,14 @@ Every item is a failing test, a missed target or work not yet done.
   errors leave almost nothing of the 1.25% budget there. The tables were tuned at the
   three points only, AL1 and AL16 keep the single table, and other codes were checked
   noiseless only.
+- The metric stop loses small payloads at high aggregation levels. At K = 56 with AL8
+  (E = 864) and -8.0 dB, where the floating-point decoder loses 1.25% of frames, the
+  model loses 1,103 of 1,200 frames with the single reset table of the RTL and all of
+  them with its AL8 table (design review, case M1). The tables fitted at one K
+  a level are too tight for smaller K, and AL1 and AL16 were never checked at their own
+  operating points (case M6). With ET_ENABLE at its reset value of 1 this affects the
+  released RTL as well. The model's own soft-bit scale also clips at such low Es/N0
+  (case M2).
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
