@@ -361,7 +361,9 @@ the same received frames.
      - Not covered. Model runs at K = 36 and K = 164 with AL16 at their own
        1% points are to be written.
 
-Two checks found no fault. With early termination on and off, the
+Three checks found no fault. At the three accuracy points, on the first 2,000
+report frames of each in ``make model``, the model loses 0.90%, 0.95% and 0.90% without the stop
+and 0.90%, 1.05% and 1.15% with it. With early termination on and off, the
 no-early-termination engine vectors generated again equal the committed ones,
 and on 360 model decodes with the per-level tables (six (K, AL) points, half of
 them noise-only) every decode that was not stopped gave the same matches,
