@@ -354,12 +354,14 @@ the same received frames.
        is to be written.
    * - M6
      - AL1 and AL16 keep the single table, which loses 80% to 92% of the frames
-       at K = 56 AL8 in M1. AL16 works below the Es/N0 of AL8
-       at every K, so the same failure is likely, but AL16 was not run.
+       at K = 56 AL8 in M1. At K = 36 with AL16 (E = 1728) and -12.0 dB, above
+       its own 1% point because the floating-point decoder loses none of 1,000
+       frames there, the model loses 62 without the stop and 984 with it (922
+       of its 938 correct decodes are stopped). AL1 was not run.
      - serious
      - As M1. Until AL1 and AL16 are fitted, their tables reset to 4095.
-     - Not covered. Model runs at K = 36 and K = 164 with AL16 at their own
-       1% points are to be written.
+     - Not covered. Model runs at K = 36 and K = 164 with AL16, and at AL1, at
+       their own 1% points are to be written.
 
 Three checks found no fault. At the three accuracy points, on the first 2,000
 report frames of each in ``make model``, the model loses 0.90%, 0.95% and 0.90% without the stop

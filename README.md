@@ -276,8 +276,8 @@ Every item is a failing test, a missed target or work not yet done.
   (E = 864) and -8.0 dB, where the floating-point decoder loses 1.25% of frames, the
   model loses 1,103 of 1,200 frames with the single reset table of the RTL and all of
   them with its AL8 table (design review, case M1). The tables fitted at one K
-  a level are too tight for smaller K, and AL1 and AL16 were never checked at their own
-  operating points (case M6). With ET_ENABLE at its reset value of 1 this affects the
+  a level are too tight for smaller K. AL16 fails the same way (K = 36 loses 984 of 1,000
+  frames at -12.0 dB, case M6), and AL1 has not been checked. With ET_ENABLE at its reset value of 1 this affects the
   released RTL as well. The model's own soft-bit scale also clips at such low Es/N0
   (case M2).
 - The no-early-termination and plain builds have not been synthesized, and the
