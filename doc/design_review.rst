@@ -290,8 +290,8 @@ the same received frames.
        the 1,149 frames it decodes correctly is stopped, and with the single
        table of release 1.0 it loses 1,103. At -7.2 dB the counts are 0, 12,
        1,200 and 965. A correct decode needs a step-15 entry of 1,847 (median) to
-       2,289, against 1,045 in the AL8 table, and most are stopped in steps 6
-       and 7. The mean magnitude is 20 at both SNRs, so the scaling does not
+       2,289, against 1,045 in the AL8 table, and most are stopped in steps 5
+       and 6. The mean magnitude is 20 at both SNRs, so the scaling does not
        follow the SNR, and a table fitted at K = 164 is far too tight for a
        small K of the same level.
      - serious
