@@ -357,7 +357,8 @@ the same received frames.
        at K = 56 AL8 in M1. At K = 36 with AL16 (E = 1728) and -12.0 dB, above
        its own 1% point because the floating-point decoder loses none of 1,000
        frames there, the model loses 62 without the stop and 984 with it (922
-       of its 938 correct decodes are stopped). AL1 was not run.
+       of its 938 correct decodes are stopped). At -11.0 dB it loses 11 and
+       938. AL1 was not run.
      - serious
      - As M1. Until AL1 and AL16 are fitted, their tables reset to 4095.
      - Not covered. Model runs at K = 36 and K = 164 with AL16, and at AL1, at
