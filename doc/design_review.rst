@@ -367,7 +367,8 @@ the same received frames.
 Three checks found no fault. At the three accuracy points, on the first 2,000
 report frames of each in ``make model``, the model loses 0.90%, 0.95% and 0.90% without the stop
 and 0.90%, 1.05% and 1.15% with it. With early termination on and off, the
-no-early-termination engine vectors generated again equal the committed ones,
+engine and CRC vectors generated again (plain, early termination, fast nodes and the
+build without early termination) equal the committed ones,
 and on 360 model decodes with the per-level tables (six (K, AL) points, half of
 them noise-only) every decode that was not stopped gave the same matches,
 metrics and active paths as with early termination off. The arithmetic has no
