@@ -264,6 +264,7 @@ hand, found four more faults.
        raises the overrun interrupt.
      - ``top:stall_queue``, ``unit/sched`` (long status stalls, waiting-slot
        queue and its overflow). Covered.
+
 Metric-stop table review
 ------------------------
 
