@@ -315,7 +315,9 @@ block errors at the accuracy points.
 Metric-stop tables
 ~~~~~~~~~~~~~~~~~~
 
-The tables reset to the entries below, MSTOP_c[0] first.
+Only AL2 has a stopping table at reset. Every entry of the other four levels resets to
+4095, which gives a limit of 256 times the mean magnitude and never fired in any
+signal frame of the model runs below.
 
 .. list-table::
    :header-rows: 1
@@ -325,40 +327,50 @@ The tables reset to the entries below, MSTOP_c[0] first.
      - Steps 4 to 7
      - Steps 8 to 11
      - Steps 12 to 15
-   * - AL1 (c = 0)
-     - 166, 166, 246, 393
-     - 463, 549, 686, 875
-     - 978, 1169, 1312, 1480
-     - 1618, 1762, 1908, 1908
    * - AL2 (c = 1)
      - 183, 183, 183, 183
      - 368, 368, 441, 575
      - 721, 721, 784, 875
      - 966, 1037, 1098, 1109
-   * - AL4 (c = 2)
+   * - AL1, AL4, AL8, AL16
+     - 4095 in every step
+     -
+     -
+     -
+
+The tables were first fitted at the three accuracy points, one level each, and those
+fitted tables are given below. The fitted AL4 and AL8 tables proved unsafe for smaller
+payloads. At K = 36 with AL4 (-6.8 dB) the AL4 table cut 898 of the 990 frames the
+model decoded correctly, and at K = 56 with AL8 (-8.0 dB) the AL8 table cut all 1,149.
+A larger K at the same level runs at a higher Es/N0 and collected less metric per unit
+of mean magnitude in every case we ran (K = 164 with AL4 lost nothing to the AL4
+table), so a level's table must be fitted at the smallest K of that level. Only the
+AL2 table was, because K = 36 is the smallest DCI payload. Software that decodes only
+codes near a fitted point can load the fitted table of that level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fitted at
+     - Steps 0 to 3
+     - Steps 4 to 7
+     - Steps 8 to 11
+     - Steps 12 to 15
+   * - K = 80, AL4
      - 288, 288, 288, 288
      - 569, 569, 736, 877
      - 981, 1174, 1317, 1467
      - 1624, 1747, 1910, 1917
-   * - AL8 (c = 3)
+   * - K = 164, AL8
      - 163, 163, 242, 396
      - 464, 567, 636, 673
      - 782, 854, 932, 966
      - 1027, 1039, 1045, 1045
-   * - AL16 (c = 4)
+   * - Three points together (the single table of release 1.0)
      - 166, 166, 246, 393
      - 463, 549, 686, 875
      - 978, 1169, 1312, 1480
      - 1618, 1762, 1908, 1908
-
-We propose one register per pair of entries, as MSTOP_TABLE is laid out today, so a
-table takes eight registers and the five tables take forty. MSTOP_TABLE[c][i] holds
-entry 2i of level c in bits 11:0 and entry 2i + 1 in bits 27:16, with the other bits
-reading 0. The free range from 0x300 up can take them at 0x300 + 0x20 c + 4i, and the
-eight registers at 0x0C0 then become unmapped. They are live registers, like
-MSTOP_TABLE now. The register map itself belongs to the interface specification,
-which still has the single MSTOP_TABLE. Until the RTL follows, that one table serves
-every level and resets to the AL1 entries.
 
 The tables of AL2, AL4 and AL8 were fitted by ``make et-study`` (``python3 -m
 dv.model.et_study``), each on its own accuracy point (K = 36 with AL2, K = 80 with AL4
@@ -541,41 +553,54 @@ given up, leaves K = 36 at 63% and K = 80 at 64% of a full decode.
 Results
 ~~~~~~~
 
-The reset tables were checked on the report frames of ``make model`` (``python3 -m
-dv.model.figures --frames 4000 --noise 20000``), whose seeds the tuning never used, at
-the 1% points of the floating-point decoder.
+The tables were checked on the report frames of ``make model`` (``python3 -m
+dv.model.figures --frames 4000 --noise 20000``), whose seeds no fit used, at the 1%
+points of the floating-point decoder. Block errors are over 4,000 frames a point, and
+cycles are the mean share of a full decode's cycles over 6,667, 6,667 and 6,666
+noise-only decodes with eight RNTIs each, from the model's node account.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Model without the stop
-     - Model with the stop
+     - Reset tables
+     - Fitted tables
      - Noise-only cycles, distributed CRC alone
-     - Noise-only cycles with the stop
+     - Reset tables
+     - Fitted tables
    * - K = 36, AL2, -3.60 dB
      - 1.03%
      - 1.05%
+     - 1.05%
      - 76.9%
+     - 75.6%
      - 75.6%
    * - K = 80, AL4, -3.27 dB
      - 0.90%
+     - 0.90%
      - 1.05%
+     - 90.4%
      - 90.4%
      - 60.6%
    * - K = 164, AL8, -2.88 dB
      - 0.90%
+     - 0.90%
      - 1.15%
+     - 86.5%
      - 86.5%
      - 30.9%
 
-Block errors are over 4,000 frames a point. Cycles are the mean share of a full
-decode's cycles over 6,667, 6,667 and 6,666 noise-only decodes with eight RNTIs each,
-as estimated from the model's node account. No noise-only decode gave a match. Over all
-20,000 noise-only decodes the share is 55.7%, against 70.9% with the single table of
-before on the same decodes, so the 40% target is still missed.
+No noise-only decode gave a match. Over all 20,000 noise-only decodes the share is
+84.2% with the reset tables, 55.7% with the fitted tables and 70.9% with the single
+table of release 1.0, so the 40% target is missed by every safe choice and by the
+tables fitted to the three points as well.
 
-K = 36 with AL2 limits the mix most. The model alone already gave 1.18% there on the
-tuning frames, which left 0.07% for the stop, and even a table that gives up no
-tuning frame and has no margin leaves 63% of the cycles at that point. Reaching 40%
-over the mix takes about 2% block errors at every point (see the curve above).
+Two things limit the stop. K = 36 with AL2 leaves almost no budget, because the model
+alone already gave 1.18% there on the fitting frames, and even a table that gives up
+no fitting frame leaves 63% of the cycles at that point. Reaching 40% over the mix
+takes about 2% block errors at every point (see the curve above). And a table indexed
+by level alone must serve the smallest payload of its level, where the correct path's
+metric grows much faster. The demodulator model clips its soft bits at low Es/N0
+(amplitude 8, clip 31), so the mean magnitude hardly changes between -8 and -7 dB and
+the scaling by the mean does not follow the Es/N0 there.

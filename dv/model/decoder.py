@@ -11,10 +11,10 @@ MSTOP_FRAC = 4
 MSTOP_ENTRY_MAX = 0xFFF
 # Reset values of the single metric-stop table (MSTOP_TABLE), fitted as one table for the three accuracy points
 MSTOP_TABLE_RESET = (166, 166, 246, 393, 463, 549, 686, 875, 978, 1169, 1312, 1480, 1618, 1762, 1908, 1908)
-# Reset values of the per-level metric-stop tables, one for each aggregation level (1, 2, 4, 8, 16),
-# tuned by python3 -m dv.model.et_study. AL1 and AL16 had no tuning point and keep the shared table.
+# Per-level metric-stop tables fitted by python3 -m dv.model.et_study at the three accuracy points, one
+# for each aggregation level (1, 2, 4, 8, 16). AL1 and AL16 had no point and hold the shared table.
 MSTOP_CLASSES = (1, 2, 4, 8, 16)
-MSTOP_CLASS_RESET = (
+MSTOP_LEVEL_FITTED = (
     MSTOP_TABLE_RESET,
     (183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109),
     (288, 288, 288, 288, 569, 569, 736, 877, 981, 1174, 1317, 1467, 1624, 1747, 1910, 1917),
@@ -23,6 +23,16 @@ MSTOP_CLASS_RESET = (
 )
 # Every entry at its maximum: the stop fires only far above any decode seen on the model
 MSTOP_TABLE_OFF = (MSTOP_ENTRY_MAX,) * MSTOP_STEPS
+# Reset tables: only a table fitted at the smallest K of its level stops at reset. The fitted tables of
+# AL4 and AL8 cut most correct decodes of smaller K at their own 1% points, so those levels, and the
+# levels never fitted, reset to the all-4095 table.
+MSTOP_CLASS_RESET = (
+    MSTOP_TABLE_OFF,
+    MSTOP_LEVEL_FITTED[1],
+    MSTOP_TABLE_OFF,
+    MSTOP_TABLE_OFF,
+    MSTOP_TABLE_OFF,
+)
 LLR_MAX = 127
 PM_MAX = 4095
 NORM_MAX = 65535

@@ -11,8 +11,8 @@ import numpy as np
 from . import cycles, float_scl
 from .candidate import exact_llr, noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import build_code, rate_recover
-from .decoder import (MSTOP_CLASS_RESET, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob,
-                      decode, mstop_class, mstop_step)
+from .decoder import (MSTOP_CLASS_RESET, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVEL_FITTED, MSTOP_STEPS,
+                      MSTOP_TABLE_RESET, DecodeJob, decode, mstop_class, mstop_step)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
@@ -223,9 +223,11 @@ def report(points, tables, log):
     shares = np.concatenate([p.noise_figures(tables[mstop_class(p.al)])[1] for p in points])
     alarms = sum(p.noise_figures(tables[mstop_class(p.al)])[0] for p in points)
     log(f"all noise-only decodes: mean cycle share {shares.mean():.3f}, {alarms} false alarms in {len(shares)}")
-    shared = np.concatenate([p.noise_figures(MSTOP_TABLE_RESET)[1] for p in points])
-    log("shared table instead: " + ", ".join(f"{p.name} {p.lost(MSTOP_TABLE_RESET).mean():.4f}" for p in points)
-        + f", mean cycle share {shared.mean():.3f}")
+    for name, choice in (("fitted tables", lambda p: MSTOP_LEVEL_FITTED[mstop_class(p.al)]),
+                         ("shared table", lambda p: MSTOP_TABLE_RESET)):
+        shared = np.concatenate([p.noise_figures(choice(p))[1] for p in points])
+        log(f"{name} instead: " + ", ".join(f"{p.name} {p.lost(choice(p)).mean():.4f}" for p in points)
+            + f", mean cycle share {shared.mean():.3f}")
 
 
 def main():
