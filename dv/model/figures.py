@@ -12,7 +12,8 @@ from . import cycles, float_scl
 from .candidate import (PBCH_E, PBCH_K, exact_llr, figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel,
                         quantize, random_payload, transmit_bits)
 from .code import build_code, rate_recover
-from .decoder import MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_STEPS, MSTOP_TABLE_RESET, DecodeJob, decode, mstop_step
+from .decoder import (MSTOP_CLASS_RESET, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVEL_FITTED, MSTOP_STEPS,
+                      MSTOP_TABLE_RESET, DecodeJob, decode, mstop_class, mstop_step)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
@@ -20,8 +21,6 @@ PBCH_POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points_pbch.txt"
 TX_RNTI = 0x4E21
 WORKERS = 3
 ACCURACY_LIMIT = 0.0125
-TUNE_LIMIT = 0.0115
-MARGIN_MAX = 32
 
 # Frame sets: tuning and reporting never share a seed
 SEEDS = {"tune": (300, 400), "report": (77, 91)}
@@ -42,10 +41,24 @@ def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE):
     return points
 
 
-def _trace(res):
-    return dict(mean=res.mean, norm=np.array(res.norm_trace, dtype=np.int32),
+def _job(k, e, ch, rntis, tables, al=0, pbch=False):
+    """Fast build with early termination on. Without tables only the distributed-CRC stop applies,
+    so every normalization of the decode is recorded. A PBCH job is named by PBCH entries alone."""
+    code = build_code(k, e)
+    valid = 0 if pbch else 0xFF
+    if tables is None:
+        return DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, valid, True, None, True, not pbch, pbch)
+    return DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, valid, True, fast=True, dci=not pbch,
+                     pbch=pbch, al=al, mstop_tables=tables)
+
+
+def _trace(res, ch=None, rntis=None):
+    """Channel and RNTIs are kept only for a single-frame chunk, the case of the stop check."""
+    extra = {} if ch is None else dict(ch=ch, rntis=rntis)
+    return dict(**extra, mean=res.mean, norm=np.array(res.norm_trace, dtype=np.int32),
                 end=np.array(res.end_trace, dtype=np.int32),
                 acct=np.array(res.acct_trace, dtype=np.int32).reshape(-1, len(res.acct)),
+                stats=np.array(res.stat_trace, dtype=np.int32).reshape(-1, 4),
                 final=np.array(res.acct, dtype=np.int32), early=res.early)
 
 
@@ -63,14 +76,13 @@ def _signal_chunk(args):
         received = qpsk_channel(bits, esn0, rng)
         ref = float_scl.decode(code, exact_llr(received, esn0), None if pbch else TX_RNTI) if paired else None
         ch = rate_recover(code, quantize(received, figures_amplitude(esn0)))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0 if pbch else 0xFF, True, None, True,
-                        not pbch, pbch)
-        res = decode(job, record_events=False, record_norm=True)
+        res = decode(_job(k, e, ch, rntis, None, pbch=pbch), record_events=False, record_norm=True)
         want = sum(int(b) << i for i, b in enumerate(payload))
         hit = [m for m in res.matches if m.pbch == pbch and (pbch or m.rnti_idx == 0) and m.payload == want]
         wrong = [m.margin for m in res.matches if not hit or m is not hit[0]]
         rows.append(dict(float_ok=(ref is not None and np.array_equal(ref, payload)) if paired else None, ok=bool(hit),
-                         margin=hit[0].margin if hit else -1, wrong=wrong, **_trace(res)))
+                         margin=hit[0].margin if hit else -1, wrong=wrong,
+                         **_trace(res, ch if frames == 1 else None, rntis)))
     return rows
 
 
@@ -82,10 +94,8 @@ def _noise_chunk(args):
     for _ in range(frames):
         rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
         ch = rate_recover(code, quantize(noise_only(e, esn0, rng), figures_amplitude(esn0)))
-        job = DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, 0 if pbch else 0xFF, True, None, True,
-                        not pbch, pbch)
-        res = decode(job, record_events=False, record_norm=True)
-        rows.append(dict(margins=[m.margin for m in res.matches], **_trace(res)))
+        res = decode(_job(k, e, ch, rntis, None, pbch=pbch), record_events=False, record_norm=True)
+        rows.append(dict(margins=[m.margin for m in res.matches], **_trace(res, ch if frames == 1 else None, rntis)))
     return rows
 
 
@@ -113,9 +123,10 @@ def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKER
 class Point:
     """Per-frame arrays of one point for evaluating a stop table quickly."""
 
-    def __init__(self, point):
+    def __init__(self, point, index, frame_set):
         code = build_code(point["k"], point["e"])
         self.name, self.n_log = point["name"], code.n_log
+        self.data, self.order, self.frame_set, self.al = point, index, frame_set, point["e"] // 108
         self.pbch = point.get("pbch", False)
         self.full = cycles.decode_cycles(_full_acct(code))
         sig = point["signal"]
@@ -174,80 +185,50 @@ def _full_acct(code):
     return np.array(decode(job, record_events=False).acct)
 
 
-def fit_table(points, budgets, select=None):
-    """Greedy fit: every entry at the largest need of the frames kept, then frames given up one
-    step at a time where that saves the most noise-only cycles, within each point's budget."""
-    sel = [np.ones(len(p.ok), dtype=bool) if select is None else select[i] for i, p in enumerate(points)]
-    kept = [p.ok & s for p, s in zip(points, sel)]
-    spent = [0] * len(points)
-
-    def table_of(kept):
-        need = np.concatenate([p.need[k] for p, k in zip(points, kept)])
-        return need.max(axis=0) if len(need) else np.zeros(MSTOP_STEPS, dtype=np.int64)
-
-    def share(table):
-        return float(np.mean(np.concatenate([p.noise_figures(table)[1] for p in points])))
-
-    table = table_of(kept)
-    current = share(table)
-    while True:
-        best = None
-        for j in range(MSTOP_STEPS):
-            trial = [k & ~(p.need[:, j] >= table[j]) for p, k in zip(points, kept)]
-            cost = [int(k.sum() - t.sum()) for k, t in zip(kept, trial)]
-            if not sum(cost) or any(s + c > b for s, c, b in zip(spent, cost, budgets)):
-                continue
-            candidate = table_of(trial)
-            gain = (current - share(candidate)) / sum(cost)
-            if best is None or gain > best[0]:
-                best = (gain, trial, cost, candidate)
-        if best is None or best[0] <= 0:
-            return table
-        _, kept, cost, table = best
-        spent = [s + c for s, c in zip(spent, cost)]
-        current = share(table)
-
-
-def tune(points, log):
-    """Greedy fit on the tuning frames. A point may lose what separates its own block error rate
-    from TUNE_LIMIT. The margin that raises the entries against overfitting is the smallest that
-    keeps the added losses within those budgets when fitted on the even frames and checked on the
-    odd ones."""
-    even = [np.arange(len(p.ok)) % 2 == 0 for p in points]
-    allowed = [max(0.0, TUNE_LIMIT - float((~p.ok).mean())) for p in points]
-    for p, rate in zip(points, allowed):
-        log(f"  {p.name}: model {float((~p.ok).mean()):.4f} without the stop, may add {rate:.4f}")
-    half = fit_table(points, [int(r * e.sum()) for r, e in zip(allowed, even)], even)
-    chosen = MARGIN_MAX
-    for margin in range(0, MARGIN_MAX + 1, 2):
-        table = _finish(half, margin)
-        added = [float((p.lost(table) & p.ok)[~e].mean()) for p, e in zip(points, even)]
-        share = np.mean(np.concatenate([p.noise_figures(table)[1] for p in points]))
-        log(f"  margin {margin}/64: added on the odd frames " + ", ".join(f"{a:.4f}" for a in added)
-            + f", noise share {share:.3f}")
-        if all(a <= r for a, r in zip(added, allowed)):
-            chosen = margin
-            break
-    table = _finish(fit_table(points, [int(r * len(p.ok)) for p, r in zip(points, allowed)]), chosen)
-
-    # A step where no tuning point normalizes takes the entry of the next step, because other
-    # codes do normalize there and an entry near 0 would end their correct decodes
-    for j in reversed(range(MSTOP_STEPS - 1)):
-        if not any(p.need[:, j].any() for p in points):
-            table[j] = table[j + 1]
-    log(f"margin {chosen}/64, tuned table: " + " ".join(str(int(v)) for v in table))
-    return table
-
-
-def _finish(table, margin):
-    """Raise by margin/64, make the table non-decreasing and clip it to the entry range."""
-    table = np.maximum.accumulate(np.asarray(table) * (64 + margin) // 64 + 1)
-    return np.minimum(table, MSTOP_ENTRY_MAX)
-
-
-def report(points, table, log):
-    """The mean cycle share is over the DCI points, as the early-termination target is."""
+def level_tables(points, log):
+    """Tune the table of every level that has a DCI point; the other levels keep their reset tables."""
+    from .et_study import Point as StudyPoint, tune_level
+    tables = list(MSTOP_CLASS_RESET)
     for p in points:
+        if p.pbch:
+            continue
+        tables[mstop_class(p.al)] = tune_level(StudyPoint(p.data), log)
+    return tuple(tables)
+
+
+def check_exact(points, tables, log, count=3):
+    """Decode the first frame of a few chunks again with the stop on and compare with the evaluation
+    from the recorded normalizations."""
+    checked = stopped = 0
+    for p in points:
+        table = tables[mstop_class(p.al)]
+        d = p.data
+        signal_seed, noise_seed = SEEDS[p.frame_set]
+        for chunk in range(count):
+            for fn, seed, kind in ((_signal_chunk, signal_seed, "signal"), (_noise_chunk, noise_seed, "noise")):
+                if 100 * chunk >= len(d[kind]):
+                    continue
+                args = (d["k"], d["e"], d["esn0"], 1, (seed + p.order) * 100003 + 100 * chunk, False, p.pbch)
+                row = fn(args)[0]
+                stop = row["norm"].astype(np.int64) > (np.asarray(table)[p._steps(row)] * row["mean"] >> MSTOP_FRAC)
+                recorded = (d["signal"] if kind == "signal" else d["noise"])[100 * chunk]
+                assert np.array_equal(recorded["norm"], row["norm"]), f"{p.name}: {kind} frame not reproduced"
+                job = _job(d["k"], d["e"], row["ch"], row["rntis"], tables, p.al, p.pbch)
+                res = decode(job, record_events=False)
+                want_stop = bool(stop.any())
+                if (res.early_cause == "metric") != want_stop or (
+                        want_stop and res.steps != int(np.argmax(stop)) + 1):
+                    raise AssertionError(f"{p.name}: {kind} chunk {chunk} stops differently from the evaluation")
+                checked += 1
+                stopped += want_stop
+    log(f"metric stop decoded again on {checked} frames and checked against the evaluation "
+        f"({stopped} stopped by it)")
+
+
+def report(points, tables, log):
+    """The mean cycle shares are over the DCI points, as the early-termination target is."""
+    for p in points:
+        table = tables[mstop_class(p.al)]
         base = p.lost(None).mean()
         lost = p.lost(table).mean()
         alarms, share = p.noise_figures(table)
@@ -255,9 +236,17 @@ def report(points, table, log):
         log(f"{p.name}: {paired}model {base:.4f}, with the metric stop "
             f"{lost:.4f} over {len(p.ok)} frames; {len(share)} noise-only decodes, {alarms} false alarms, "
             f"cycle share {share.mean():.3f} (without the stop {p.noise_figures(None)[1].mean():.3f})")
-    shares = [p.noise_figures(table)[1] for p in points if not p.pbch]
-    if shares:
-        log(f"all noise-only DCI decodes: mean cycle share {np.concatenate(shares).mean():.3f}")
+    dci = [p for p in points if not p.pbch]
+    if not dci:
+        return
+    shares = np.concatenate([p.noise_figures(tables[mstop_class(p.al)])[1] for p in dci])
+    alarms = sum(p.noise_figures(tables[mstop_class(p.al)])[0] for p in dci)
+    log(f"all noise-only DCI decodes: mean cycle share {shares.mean():.3f}, {alarms} false alarms in {len(shares)}")
+    for name, choice in (("fitted tables", lambda p: MSTOP_LEVEL_FITTED[mstop_class(p.al)]),
+                         ("shared table", lambda p: MSTOP_TABLE_RESET)):
+        shared = np.concatenate([p.noise_figures(choice(p))[1] for p in dci])
+        log(f"{name} instead: " + ", ".join(f"{p.name} {p.lost(choice(p)).mean():.4f}" for p in dci)
+            + f", mean cycle share {shared.mean():.3f}")
 
 
 def main():
@@ -269,9 +258,9 @@ def main():
     parser.add_argument("--rows", help="reuse the frames saved by an earlier run")
     parser.add_argument("--tune", action="store_true", help="tune the stop table on these frames")
     parser.add_argument("--points", default=str(POINTS_FILE), help="operating points file")
+    parser.add_argument("--paired", action="store_true", help="also run the floating-point decoder on each frame")
     parser.add_argument("--pbch-points", default=str(PBCH_POINTS_FILE), help="PBCH operating point file")
     parser.add_argument("--no-pbch", action="store_true", help="leave the PBCH point out")
-    parser.add_argument("--paired", action="store_true", help="also run the floating-point decoder on each frame")
     parser.add_argument("--workers", type=int, default=WORKERS)
     args = parser.parse_args()
     start = time.time()
@@ -289,10 +278,10 @@ def main():
         points = read_points(args.points, None if args.no_pbch else args.pbch_points)
         data = simulate(points, args.frames, args.noise, args.set, log, args.paired, args.workers)
         out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
-    points = [Point(p) for p in data]
-    # the stop table is tuned on the DCI points only
-    table = tune([p for p in points if not p.pbch], log) if args.tune else np.array(MSTOP_TABLE_RESET)
-    report(points, None if table is None else table, log)
+    points = [Point(p, index, args.set) for index, p in enumerate(data)]
+    tables = level_tables(points, log) if args.tune else MSTOP_CLASS_RESET
+    check_exact(points, tables, log)
+    report(points, tables, log)
     log(f"run time {time.time() - start:.0f} s on {args.workers} workers")
     out.with_suffix(".json").write_text(json.dumps(dict(log=lines), indent=1))
 

@@ -178,7 +178,7 @@ K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 
 final run sits above 1% inside its interval, so the point errs towards the noisy side,
 and the search was not refined further.
 
-| Figure | Target | RTL (`make figures`, 20,000 frames a point) | Model (`make model`, 4,000 frames a point) |
+| Figure | Target | RTL (`make figures`, 20,000 frames a point) | Model with the per-level tables (`make model`, 4,000 frames a point) |
 |---|---|---|---|
 | Block errors, K = 36, AL2, -3.60 dB | at most 1.25% | 1.10% (221 of 20,000) | 1.03% |
 | Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.22% (244 of 20,000) | 1.12% |
@@ -276,12 +276,22 @@ Every item is a failing test, a missed target or work not yet done.
 
 - Early termination misses its target. With the 16-step metric-stop table, noise-only
   decodes on the RTL take 70.7% of a full decode's cycles over the three points (76.1%,
-  62.5% and 74.7%, `make figures`) against at most 40%, and 71% on the model (`make
-  model`). Every noise-only decode of the run ended early, but late: at the accuracy SNRs
-  the correct path's metric grows almost as fast as a noise decode's, and one table
-  serves every code. A stop on the metric gap to the best path that the distributed CRC
-  has not marked was not tried. The reset table was tuned at the three points only, and
-  other codes were checked noiseless only.
+  62.5% and 74.7%, `make figures`) against at most 40%. The model now has one table per
+  aggregation level, which gives 55.7% (`make model`), and the RTL does not have it
+  yet. A study of other rules on the model (`make et-study`: a frozen penalty ratio and
+  the gap to the best path that the distributed CRC has not marked, alone and combined)
+  found none better. K = 36 with AL2 stays at 75.6% because the model's own block
+  errors leave almost nothing of the 1.25% budget there. The tables were tuned at the
+  three points only, AL1 and AL16 keep the single table, and other codes were checked
+  noiseless only.
+- The metric stop loses small payloads at high aggregation levels. At K = 56 with AL8
+  (E = 864) and -8.0 dB, where the floating-point decoder loses 1.25% of frames, the
+  model loses 1,103 of 1,200 frames with the single reset table of the RTL and all of
+  them with its AL8 table (design review, case M1). The tables fitted at one K
+  a level are too tight for smaller K. AL16 fails the same way (K = 36 loses 984 of 1,000
+  frames at -12.0 dB, case M6), and AL1 has not been checked. With ET_ENABLE at its reset value of 1 this affects the
+  released RTL as well. The model's own soft-bit scale also clips at such low Es/N0
+  (case M2).
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
