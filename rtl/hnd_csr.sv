@@ -68,25 +68,6 @@ module hnd_csr
 
   // Reset values from the decoder specification
   localparam logic [PmW-1:0] MarginThreshReset = 12'd0;
-  // Metric-stop entries 15 down to 0
-  localparam mstop_table_t MstopTableReset = {
-    12'd1908,
-    12'd1908,
-    12'd1762,
-    12'd1618,
-    12'd1480,
-    12'd1312,
-    12'd1169,
-    12'd978,
-    12'd875,
-    12'd686,
-    12'd549,
-    12'd463,
-    12'd393,
-    12'd246,
-    12'd166,
-    12'd166
-  };
 
   // Field positions
   localparam int unsigned CtrlEnableBit = 0;
@@ -177,11 +158,17 @@ module hnd_csr
   localparam int unsigned ErrBus = widx(RegErrBus) - ErrFirst;
   localparam int unsigned ErrSlotLost = widx(RegErrSlotLost) - ErrFirst;
 
-  // Metric-stop table from MSTOP_TABLE, two entries a word
+  // Metric-stop tables, two entries a word: one block per level, and the release-1.0
+  // MSTOP_TABLE block that writes every level and reads level 0
   localparam int unsigned MstopFirst = widx(RegMstopTable);
   localparam int unsigned MstopIdxW = $clog2(MstopRegs);
   localparam int unsigned MstopEnd = MstopFirst + MstopRegs;
   localparam int unsigned MstopOddLsb = 16;
+  localparam int unsigned LevelFirst = widx(RegMstopLevelBase);
+  localparam int unsigned LevelWords = MstopLevelStride / 4;
+  localparam int unsigned LevelIdxW = $clog2(MstopLevels);
+  localparam int unsigned LevelEnd = LevelFirst + MstopLevels * LevelWords;
+  localparam int unsigned CarrierEnd = widx(RegCarrierBase) + NumCarriers * CarrierStride / 4;
 
   // The groups follow the package offsets, so a map change that breaks them stops here
   function automatic bit map_fits();
@@ -193,6 +180,8 @@ module hnd_csr
     fits &= (widx(RegStatRdIdx) - widx(RegStatBaseLo) == int'(RingRdIdx));
     fits &= (RingEnd <= SlotCntFirst) && (SlotCntEnd <= ErrFirst);
     fits &= (ErrEnd <= MstopFirst) && (MstopEnd <= widx(RegEntryBase));
+    fits &= (LevelWords == MstopRegs) && (CarrierEnd <= LevelFirst);
+    fits &= (LevelEnd <= (1 << WordW));
     fits &= ($bits(slot_stats_t) == NumSlotCounters * SlotCountW);
     return fits;
   endfunction
@@ -233,6 +222,10 @@ module hnd_csr
   logic [    ErrIdxW-1:0] err_sel;
   logic                   mstop_hit;
   logic [  MstopIdxW-1:0] mstop_sel;
+  logic                   level_hit;
+  logic [  LevelIdxW-1:0] level_sel;
+  logic [  MstopIdxW-1:0] level_reg;
+  logic [      WordW-1:0] level_offset;
   logic [   RingFieldW:0] ring_offset;
 
   assign ring_offset = (RingFieldW + 1)'(word_addr - WordW'(RingFirst));
@@ -246,6 +239,10 @@ module hnd_csr
   assign err_sel = ErrIdxW'(word_addr - WordW'(ErrFirst));
   assign mstop_hit = (word_addr >= WordW'(MstopFirst)) && (word_addr < WordW'(MstopEnd));
   assign mstop_sel = MstopIdxW'(word_addr - WordW'(MstopFirst));
+  assign level_offset = word_addr - WordW'(LevelFirst);
+  assign level_hit = (word_addr >= WordW'(LevelFirst)) && (word_addr < WordW'(LevelEnd));
+  assign level_sel = LevelIdxW'(level_offset >> MstopIdxW);
+  assign level_reg = level_offset[MstopIdxW-1:0];
 
   // ------------------------------------------------------------------
   // Registers
@@ -258,18 +255,18 @@ module hnd_csr
     logic [RingIdxW-1:0]     rd_idx;
   } ring_regs_t;
 
-  logic                                             enable_q;
-  logic                                             et_enable_q;
-  logic         [           PmW-1:0]                margin_q;
-  mstop_table_t                                     mstop_q;
-  logic                                             commit_q;
-  logic         [          IrqW-1:0]                irq_en_q;
-  logic         [          IrqW-1:0]                irq_pend_q;
-  logic                                             bus_err_q;
-  ring_regs_t   [      NumRings-1:0]                ring_q;
-  ring_regs_t   [      NumRings-1:0]                ring_d;
-  slot_stats_t                                      stats_q;
-  logic         [NumErrCounters-1:0][ErrCountW-1:0] err_cnt_q;
+  logic                                              enable_q;
+  logic                                              et_enable_q;
+  logic          [           PmW-1:0]                margin_q;
+  mstop_tables_t                                     mstop_q;
+  logic                                              commit_q;
+  logic          [          IrqW-1:0]                irq_en_q;
+  logic          [          IrqW-1:0]                irq_pend_q;
+  logic                                              bus_err_q;
+  ring_regs_t    [      NumRings-1:0]                ring_q;
+  ring_regs_t    [      NumRings-1:0]                ring_d;
+  slot_stats_t                                       stats_q;
+  logic          [NumErrCounters-1:0][ErrCountW-1:0] err_cnt_q;
 
   // Access-phase write to one fixed register
   function automatic logic reg_write(logic en, logic [WordW-1:0] addr,
@@ -320,20 +317,39 @@ module hnd_csr
     ctrl_merged = merge(ctrl_word, apb_pwdata_i, apb_pstrb_i);
   end
 
-  // Addressed metric-stop word
-  word_t mstop_word;
-  word_t mstop_merged;
-  logic  unused_mstop;
+  // Addressed metric-stop word of each level
+  logic  [MstopLevels-1:0] mstop_wr;
+  logic  [  MstopIdxW-1:0] mstop_reg;
+  word_t [MstopLevels-1:0] mstop_word;
+  word_t [MstopLevels-1:0] mstop_merged;
+  logic                    unused_mstop;
 
+  function automatic word_t mstop_pair(mstop_table_t entries, logic [MstopIdxW-1:0] pair);
+    word_t word;
+    word = '0;
+    word[MstopEntryW-1:0] = entries[{pair, 1'b0}];
+    word[MstopOddLsb+:MstopEntryW] = entries[{pair, 1'b1}];
+    return word;
+  endfunction
+
+  assign mstop_reg = mstop_hit ? mstop_sel : level_reg;
+
+  // An MSTOP_TABLE write merges its byte lanes into each level's own register
   always_comb begin
-    mstop_word = '0;
-    mstop_word[MstopEntryW-1:0] = mstop_q[{mstop_sel, 1'b0}];
-    mstop_word[MstopOddLsb+:MstopEntryW] = mstop_q[{mstop_sel, 1'b1}];
-    mstop_merged = merge(mstop_word, apb_pwdata_i, apb_pstrb_i);
+    for (int c = 0; c < MstopLevels; c++) begin
+      mstop_wr[c] = wr_en && (mstop_hit || (level_hit && level_sel == LevelIdxW'(c)));
+      mstop_word[c] = mstop_pair(mstop_q[c], mstop_reg);
+      mstop_merged[c] = merge(mstop_word[c], apb_pwdata_i, apb_pstrb_i);
+    end
   end
 
-  assign unused_mstop = ^{mstop_merged[ApbDataW-1:MstopOddLsb+MstopEntryW],
-                          mstop_merged[MstopOddLsb-1:MstopEntryW]};
+  always_comb begin
+    unused_mstop = 1'b0;
+    for (int c = 0; c < MstopLevels; c++) begin
+      unused_mstop ^= ^{mstop_merged[c][ApbDataW-1:MstopOddLsb+MstopEntryW],
+                        mstop_merged[c][MstopOddLsb-1:MstopEntryW]};
+    end
+  end
 
   // Ring registers
   always_comb begin
@@ -362,7 +378,7 @@ module hnd_csr
       enable_q <= 1'b0;
       et_enable_q <= 1'b1;
       margin_q <= MarginThreshReset;
-      mstop_q <= MstopTableReset;
+      mstop_q <= MstopTablesReset;
       commit_q <= 1'b0;
       irq_en_q <= '0;
       irq_pend_q <= '0;
@@ -382,9 +398,11 @@ module hnd_csr
       if (reg_write(wr_en, word_addr, RegMarginThresh)) begin
         margin_q <= PmW'(merge(word_t'(margin_q), apb_pwdata_i, apb_pstrb_i));
       end
-      if (wr_en && mstop_hit) begin
-        mstop_q[{mstop_sel, 1'b0}] <= mstop_merged[MstopEntryW-1:0];
-        mstop_q[{mstop_sel, 1'b1}] <= mstop_merged[MstopOddLsb+:MstopEntryW];
+      for (int c = 0; c < MstopLevels; c++) begin
+        if (mstop_wr[c]) begin
+          mstop_q[c][{mstop_reg, 1'b0}] <= mstop_merged[c][MstopEntryW-1:0];
+          mstop_q[c][{mstop_reg, 1'b1}] <= mstop_merged[c][MstopOddLsb+:MstopEntryW];
+        end
       end
       if (reg_write(wr_en, word_addr, RegIrqEnable)) begin
         irq_en_q <= IrqW'(merge(word_t'(irq_en_q), apb_pwdata_i, apb_pstrb_i));
@@ -501,7 +519,13 @@ module hnd_csr
       reg_rdata = err_cnt_q[err_sel];
       reg_ro = 1'b1;
     end else if (mstop_hit) begin
-      reg_rdata = mstop_word;
+      reg_rdata = mstop_word[0];
+    end else if (level_hit) begin
+      for (int c = 0; c < MstopLevels; c++) begin
+        if (level_sel == LevelIdxW'(c)) begin
+          reg_rdata = mstop_word[c];
+        end
+      end
     end else begin
       reg_ro = (word_addr < WordW'(FixedWords)) && FixedReadOnly[FixedIdxW'(word_addr)];
       unique case (word_addr)
@@ -549,7 +573,7 @@ module hnd_csr
     ctrl_o.enable = enable_q;
     ctrl_o.et_enable = et_enable_q;
     ctrl_o.margin_thresh = margin_q;
-    ctrl_o.mstop_table = mstop_q;
+    ctrl_o.mstop_tables = mstop_q;
     ctrl_o.desc_base = {ring_q[RingDesc].base_hi, ring_q[RingDesc].base_lo};
     ctrl_o.desc_size_log = ring_q[RingDesc].size_log;
     ctrl_o.desc_rd_idx = ring_q[RingDesc].rd_idx;

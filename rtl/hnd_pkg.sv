@@ -41,6 +41,31 @@ package hnd_pkg;
   localparam int unsigned MstopThreshW = MstopEntryW + LlrW - 1 - MstopFrac;
   typedef logic [MstopSteps-1:0][MstopEntryW-1:0] mstop_table_t;
 
+  // One metric-stop table per aggregation level, indexed by the AL code (log2 AL)
+  localparam int unsigned MstopLevels = 5;
+  typedef logic [MstopLevels-1:0][MstopSteps-1:0][MstopEntryW-1:0] mstop_tables_t;
+
+  // Reset entries of the decoder specification, AL1 first, step 0 first
+  localparam int unsigned MstopResetEntries[MstopLevels][MstopSteps] = '{
+      '{166, 166, 246, 393, 463, 549, 686, 875, 978, 1169, 1312, 1480, 1618, 1762, 1908, 1908},
+      '{183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109},
+      '{288, 288, 288, 288, 569, 569, 736, 877, 981, 1174, 1317, 1467, 1624, 1747, 1910, 1917},
+      '{163, 163, 242, 396, 464, 567, 636, 673, 782, 854, 932, 966, 1027, 1039, 1045, 1045},
+      '{166, 166, 246, 393, 463, 549, 686, 875, 978, 1169, 1312, 1480, 1618, 1762, 1908, 1908}
+  };
+
+  function automatic mstop_tables_t mstop_reset_tables();
+    mstop_tables_t tables;
+    for (int c = 0; c < MstopLevels; c++) begin
+      for (int j = 0; j < MstopSteps; j++) begin
+        tables[c][j] = MstopEntryW'(MstopResetEntries[c][j]);
+      end
+    end
+    return tables;
+  endfunction
+
+  localparam mstop_tables_t MstopTablesReset = mstop_reset_tables();
+
   // Soft-bit stream and CCE store
   localparam int unsigned Lanes = 16;
   localparam int unsigned StreamW = Lanes * LlrInW;
@@ -203,7 +228,7 @@ package hnd_pkg;
     logic                    enable;
     logic                    et_enable;
     logic [PmW-1:0]          margin_thresh;
-    mstop_table_t            mstop_table;
+    mstop_tables_t           mstop_tables;
     logic [AxiAddrW-1:0]     desc_base;
     logic [RingSizeLogW-1:0] desc_size_log;
     logic [RingIdxW-1:0]     desc_rd_idx;
@@ -462,6 +487,8 @@ package hnd_pkg;
 
   localparam logic [ApbAddrW-1:0] RegMstopTable = 12'h0C0;
   localparam int unsigned MstopRegs = MstopSteps / 2;
+  localparam logic [ApbAddrW-1:0] RegMstopLevelBase = 12'h300;
+  localparam int unsigned MstopLevelStride = 'h20;
 
   localparam logic [ApbAddrW-1:0] RegEntryBase = 12'h100;
   localparam logic [ApbAddrW-1:0] RegCarrierBase = 12'h200;

@@ -17,9 +17,9 @@ module hnd_scl
     input logic clk_i,
     input logic rst_ni,
 
-    input logic         abort_i,
-    input logic         et_enable_i,
-    input mstop_table_t mstop_table_i,
+    input logic          abort_i,
+    input logic          et_enable_i,
+    input mstop_tables_t mstop_tables_i,
 
     // Channel-buffer loads
     output logic      [1:0] free_bufs_o,
@@ -290,7 +290,8 @@ module hnd_scl
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (dec_start),
-      .table_i     (mstop_table_i),
+      .tables_i    (mstop_tables_i),
+      .al_i        (dec_job.job.al),
       .n_log_i     (dec_job.n_log),
       .ch_sum_i    (ch_sum[dec_ptr_q]),
       .node_pos_i  (upd_pos),

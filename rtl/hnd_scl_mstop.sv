@@ -1,7 +1,7 @@
 // Metric-stop threshold of the node being decided
 //
-// The decode's table is latched at its start, and the step of a node is the sixteenth
-// of the code that holds its last bit. We look the step's entry up one cycle and scale
+// The decode's own level table is picked and latched at its start, and the step of a
+// node is the sixteenth of the code that holds its last bit. We look the step's entry up one cycle and scale
 // it by the mean channel magnitude the next, so a threshold is ready two cycles after
 // the walk reaches a node. A Rate-0 node whose pass is deferred keeps its own threshold,
 // because the walk has moved on by the time the pass is launched.
@@ -16,10 +16,11 @@ module hnd_scl_mstop
     input logic rst_ni,
 
     // Decode start and its job
-    input logic                    start_i,
-    input mstop_table_t            table_i,
-    input logic         [     3:0] n_log_i,
-    input logic         [SumW-1:0] ch_sum_i,
+    input logic                     start_i,
+    input mstop_tables_t            tables_i,
+    input logic          [     2:0] al_i,
+    input logic          [     3:0] n_log_i,
+    input logic          [SumW-1:0] ch_sum_i,
 
     // Node being walked
     input logic [NMaxLog-1:0] node_pos_i,
@@ -36,6 +37,7 @@ module hnd_scl_mstop
 
   localparam int unsigned ProductW = MstopEntryW + MeanW;
 
+  mstop_table_t                    level_table;
   mstop_table_t                    table_q;
   logic         [       MeanW-1:0] mean_q;
   logic         [  MstopStepW-1:0] step;
@@ -45,6 +47,16 @@ module hnd_scl_mstop
   logic         [ MstopEntryW-1:0] r0_entry_q;
   logic         [MstopThreshW-1:0] node_thresh_q;
   logic         [MstopThreshW-1:0] r0_thresh_q;
+
+  // Table of the job's level
+  always_comb begin
+    level_table = tables_i[0];
+    for (int c = 1; c < MstopLevels; c++) begin
+      if (al_i == 3'(c)) begin
+        level_table = tables_i[c];
+      end
+    end
+  end
 
   // Step of the node's last bit
   always_comb begin
@@ -72,7 +84,7 @@ module hnd_scl_mstop
       r0_thresh_q   <= '0;
     end else begin
       if (start_i) begin
-        table_q <= table_i;
+        table_q <= level_table;
       end
       mean_q        <= MeanW'(ch_sum_i >> n_log_i);
       node_step_q   <= step;
@@ -87,6 +99,8 @@ module hnd_scl_mstop
   end
 
   assign thresh_o = deferred_i ? r0_thresh_q : node_thresh_q;
+
+  `HND_ASSERT(a_level_valid, start_i |-> al_i < 3'(MstopLevels))
 
   // A launch of the walk's node finds its own threshold settled
   `HND_ASSERT(a_thresh_settled,

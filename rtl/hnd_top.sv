@@ -278,7 +278,7 @@ module hnd_top
         .rst_ni          (rst_n),
         .abort_i         (abort),
         .et_enable_i     (ctrl.et_enable),
-        .mstop_table_i   (ctrl.mstop_table),
+        .mstop_tables_i  (ctrl.mstop_tables),
         .free_bufs_o     (eng_free_bufs[e]),
         .load_buf_o      (eng_load_buf[e]),
         .chbuf_wr_valid_i(chbuf_wr_valid[e]),
