@@ -45,10 +45,30 @@
 #define HND_REG_ERR_BUS            0x0B0u
 #define HND_REG_ERR_SLOT_LOST      0x0B4u
 
-/* Metric-stop table: register i holds entries 2i and 2i + 1 */
+/* Metric-stop tables: register i holds entries 2i and 2i + 1. Level c = log2 AL has its
+   own table, and a write to MSTOP_TABLE(i) writes register i of every level. */
 #define HND_MSTOP_STEPS            16u
+#define HND_MSTOP_LEVELS           5u
 #define HND_REG_MSTOP_TABLE_BASE   0x0C0u
 #define HND_REG_MSTOP_TABLE(i)     (HND_REG_MSTOP_TABLE_BASE + 4u * (unsigned)(i))
+#define HND_REG_MSTOP_LEVEL_BASE   0x300u
+#define HND_REG_MSTOP_LEVEL_STRIDE 0x020u
+#define HND_REG_MSTOP_TABLE_L(c, i) \
+  (HND_REG_MSTOP_LEVEL_BASE + HND_REG_MSTOP_LEVEL_STRIDE * (unsigned)(c) + 4u * (unsigned)(i))
+
+/* Reset entries of each level, step 0 first, for an initializer of [5][16] */
+#define HND_MSTOP_RESET_AL1 \
+  {166u, 166u, 246u, 393u, 463u, 549u, 686u, 875u, 978u, 1169u, 1312u, 1480u, 1618u, 1762u, 1908u, 1908u}
+#define HND_MSTOP_RESET_AL2 \
+  {183u, 183u, 183u, 183u, 368u, 368u, 441u, 575u, 721u, 721u, 784u, 875u, 966u, 1037u, 1098u, 1109u}
+#define HND_MSTOP_RESET_AL4 \
+  {288u, 288u, 288u, 288u, 569u, 569u, 736u, 877u, 981u, 1174u, 1317u, 1467u, 1624u, 1747u, 1910u, 1917u}
+#define HND_MSTOP_RESET_AL8 \
+  {163u, 163u, 242u, 396u, 464u, 567u, 636u, 673u, 782u, 854u, 932u, 966u, 1027u, 1039u, 1045u, 1045u}
+#define HND_MSTOP_RESET_AL16 \
+  {166u, 166u, 246u, 393u, 463u, 549u, 686u, 875u, 978u, 1169u, 1312u, 1480u, 1618u, 1762u, 1908u, 1908u}
+#define HND_MSTOP_RESET \
+  {HND_MSTOP_RESET_AL1, HND_MSTOP_RESET_AL2, HND_MSTOP_RESET_AL4, HND_MSTOP_RESET_AL8, HND_MSTOP_RESET_AL16}
 
 /* Shadow configuration bank */
 #define HND_NUM_ENTRIES            64u
@@ -104,7 +124,7 @@
 #define HND_COMMIT_PENDING_SHIFT   0u
 #define HND_COMMIT_PENDING_MASK    0x00000001u
 
-/* TABLE_COUNT, MARGIN_THRESH, MSTOP_TABLE */
+/* TABLE_COUNT, MARGIN_THRESH, MSTOP_TABLE and MSTOP_TABLE_L */
 #define HND_TABLE_COUNT_SHIFT      0u
 #define HND_TABLE_COUNT_MASK       0x0000007Fu
 #define HND_MARGIN_THRESH_SHIFT    0u

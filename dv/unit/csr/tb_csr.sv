@@ -21,6 +21,10 @@ module tb_csr;
   localparam logic [31:0] MarginMask = 32'hFFF;
   localparam logic [31:0] MarginReset = 32'h0;
   localparam logic [31:0] MstopMask = 32'h0FFF_0FFF;
+  localparam logic [11:0] MstopAlias = 12'h0C0;
+  localparam logic [11:0] MstopLevelFirst = 12'h300;
+  localparam logic [11:0] MstopLevelStride = 12'h020;
+  localparam int unsigned Levels = 5;
   localparam logic [31:0] IrqMask = 32'h3F;
   localparam logic [31:0] BaseHiMask = 32'hFF;
   localparam logic [31:0] SizeLogMask = 32'hF;
@@ -55,6 +59,8 @@ module tb_csr;
   import "DPI-C" function int unsigned hnd_c_field_count();
   import "DPI-C" function int unsigned hnd_c_field(input int unsigned index);
   import "DPI-C" function int unsigned hnd_c_id_value();
+  import "DPI-C" function int unsigned hnd_c_mstop_reset(input int unsigned level,
+                                                         input int unsigned step);
 
   // Clock and reset
   logic clk = 1'b0;
@@ -156,6 +162,9 @@ module tb_csr;
   int unsigned n_first_cycle = 0;
   int unsigned n_resets = 0;
   int unsigned n_header_items = 0;
+  int unsigned n_alias_writes = 0;
+  int unsigned n_alias_partial = 0;
+  int unsigned n_level_writes[Levels] = '{default: 0};
 
   // ------------------------------------------------------------------
   // Register model
@@ -163,7 +172,7 @@ module tb_csr;
 
   logic [31:0] m_ctrl;
   logic [31:0] m_margin;
-  logic [31:0] m_mstop[MstopRegs];
+  logic [31:0] m_mstop[Levels][MstopRegs];
   logic        m_commit;
   logic [31:0] m_irq_en;
   logic [31:0] m_irq_pend;
@@ -193,28 +202,40 @@ module tb_csr;
     return (old & ~strb_mask(strb)) | (data & strb_mask(strb));
   endfunction
 
-  // Reset values of the decoder specification, two entries a word
-  localparam int unsigned MstopResetValues[MstopSteps] = '{
-      166, 166, 246, 393, 463, 549, 686, 875, 978, 1169, 1312, 1480, 1618, 1762, 1908, 1908
-  };
-
-  function automatic logic [31:0] mstop_reset(int unsigned i);
-    return (32'(MstopResetValues[2*i+1]) << 16) | 32'(MstopResetValues[2*i]);
+  // Reset entries from the C header, which check_header holds against the package
+  function automatic logic [31:0] mstop_reset(int unsigned c, int unsigned i);
+    return (32'(hnd_c_mstop_reset(c, 2 * i + 1)) << 16) | 32'(hnd_c_mstop_reset(c, 2 * i));
   endfunction
 
-  function automatic mstop_table_t mstop_model();
-    mstop_table_t t;
-    for (int i = 0; i < MstopRegs; i++) begin
-      t[2*i]   = m_mstop[i][MstopEntryW-1:0];
-      t[2*i+1] = m_mstop[i][16+:MstopEntryW];
+  function automatic mstop_tables_t mstop_model();
+    mstop_tables_t t;
+    for (int c = 0; c < Levels; c++) begin
+      for (int i = 0; i < MstopRegs; i++) begin
+        t[c][2*i]   = m_mstop[c][i][MstopEntryW-1:0];
+        t[c][2*i+1] = m_mstop[c][i][16+:MstopEntryW];
+      end
     end
     return t;
+  endfunction
+
+  // Metric-stop addresses: the alias block gives level -1
+  function automatic int mstop_of(logic [11:0] w, output int level);
+    if (w >= MstopAlias && w < MstopAlias + 12'(4 * MstopRegs)) begin
+      level = -1;
+      return int'(w - MstopAlias) / 4;
+    end
+    if (w >= MstopLevelFirst && w < MstopLevelFirst + 12'(Levels) * MstopLevelStride) begin
+      level = int'(w - MstopLevelFirst) / int'(MstopLevelStride);
+      return (int'(w - MstopLevelFirst) % int'(MstopLevelStride)) / 4;
+    end
+    level = -2;
+    return -1;
   endfunction
 
   task automatic model_reset();
     m_ctrl = CtrlReset;
     m_margin = MarginReset;
-    for (int i = 0; i < MstopRegs; i++) m_mstop[i] = mstop_reset(i);
+    foreach (m_mstop[c, i]) m_mstop[c][i] = mstop_reset(c, i);
     m_commit = 1'b0;
     m_irq_en = '0;
     m_irq_pend = '0;
@@ -258,6 +279,7 @@ module tb_csr;
   function automatic kind_e kind_of(logic [11:0] addr);
     logic [11:0] w = addr & 12'hFFC;
     int slot;
+    int level;
     if (w inside {RegId, RegBuild, RegStatus, RegSlotCount, RegDescWrIdx, RegStatWrIdx})
       return KRo;
     if (w >= RegCntSlot && w <= RegCntMissing) return KRo;
@@ -265,7 +287,7 @@ module tb_csr;
     if (w inside {RegIrqPending, RegBusErrStatus}) return KW1c;
     if (w == RegCommit) return KCommit;
     if (w inside {RegCtrl, RegMarginThresh, RegIrqEnable}) return KRw;
-    if (w >= RegMstopTable && w < RegMstopTable + 12'(4 * MstopRegs)) return KRw;
+    if (mstop_of(w, level) >= 0) return KRw;
     if (ring_of(w, slot) >= 0) return KRw;
     if (w == RegTableCount) return KBank;
     if (w >= 12'h100 && w < 12'h200) return KBank;
@@ -277,12 +299,15 @@ module tb_csr;
     logic [11:0] w = addr & 12'hFFC;
     int slot;
     int r;
+    int level;
+    int i;
     r = ring_of(w, slot);
     if (r >= 0) return m_ring[r][slot];
+    i = mstop_of(w, level);
+    if (i >= 0) return m_mstop[level < 0 ? 0 : level][i];
     if (w >= RegCntSlot && w <= RegCntMissing) return m_stats[(w-RegCntSlot)/4];
     if (w >= RegErrFraming && w <= RegErrSlotLost) return m_err[(w-RegErrFraming)/4];
     if (w >= 12'h100 && w < 12'h200) return m_sh_entry[(w-12'h100)/4];
-    if (w >= RegMstopTable && w < RegMstopTable + 12'(4 * MstopRegs)) return m_mstop[(w-RegMstopTable)/4];
     if (w >= 12'h200 && w < 12'h300 && w[5:2] < NumCarFields) return m_sh_car[w[7:6]][w[5:2]];
     case (w)
       RegId: return IdValue;
@@ -307,7 +332,10 @@ module tb_csr;
     logic [31:0] value;
     int slot;
     int r;
+    int level;
+    int i;
     r = ring_of(w, slot);
+    i = mstop_of(w, level);
     if (r >= 0) begin
       value = merged(m_ring[r][slot], data, strb);
       case (slot)
@@ -316,8 +344,16 @@ module tb_csr;
         RingSizeLog: m_ring[r][slot] = value & SizeLogMask;
         default: m_ring[r][slot] = value & IdxMask;
       endcase
-    end else if (w >= RegMstopTable && w < RegMstopTable + 12'(4 * MstopRegs)) begin
-      m_mstop[(w-RegMstopTable)/4] = merged(m_mstop[(w-RegMstopTable)/4], data, strb) & MstopMask;
+    end else if (i >= 0) begin
+      for (int c = 0; c < Levels; c++) begin
+        if (level == -1 || level == c) m_mstop[c][i] = merged(m_mstop[c][i], data, strb) & MstopMask;
+      end
+      if (level == -1) begin
+        n_alias_writes++;
+        if (strb != 4'hF && strb != 4'h0) n_alias_partial++;
+      end else begin
+        n_level_writes[level]++;
+      end
     end else if (w >= 12'h100 && w < 12'h200) begin
       m_sh_entry[(w-12'h100)/4] = merged(m_sh_entry[(w-12'h100)/4], data, strb) & EntryFieldMask;
     end else if (w >= 12'h200 && w < 12'h300 && w[5:2] < NumCarFields) begin
@@ -370,7 +406,7 @@ module tb_csr;
                                  m_irq_pend, m_irq_en);
     if (irq) n_irq_high++;
     if (ctrl.enable !== m_ctrl[0] || ctrl.et_enable !== m_ctrl[1] ||
-        32'(ctrl.margin_thresh) !== m_margin || ctrl.mstop_table !== mstop_model() ||
+        32'(ctrl.margin_thresh) !== m_margin || ctrl.mstop_tables !== mstop_model() ||
         ctrl.desc_base !== {m_ring[0][RingBaseHi][7:0], m_ring[0][RingBaseLo]} ||
         32'(ctrl.desc_size_log) !== m_ring[0][RingSizeLog] ||
         32'(ctrl.desc_rd_idx) !== m_ring[0][RingRdIdx] ||
@@ -596,7 +632,7 @@ module tb_csr;
   logic [11:0] mapped_addrs[$];
 
   initial begin
-    for (int a = 0; a < 'h300; a += 4) begin
+    for (int a = 0; a < 'h1000; a += 4) begin
       if (kind_of(12'(a)) != KUnmapped) mapped_addrs.push_back(12'(a));
     end
   end
@@ -618,6 +654,8 @@ module tb_csr;
         RegErrFraming, RegErrStrobe, RegErrDescOvf, RegErrStatOvf,
         RegErrBus, RegErrSlotLost,
         RegMstopTable, RegMstopTable, RegMstopTable + 12'(4 * (MstopRegs - 1)),
+        RegMstopLevelBase, 12'(MstopLevelStride), RegMstopLevelBase,
+        RegMstopLevelBase + 12'(MstopLevelStride * (MstopLevels - 1) + 4 * (MstopRegs - 1)),
         RegEntryBase, RegCarrierBase, 12'(CarrierStride),
         CarRnti0, CarRntiValid, CarSizes, CarCceBase, CarCceCount,
         RegEntryBase, RegEntryBase + 12'(4 * (TableDepth - 1)),
@@ -635,7 +673,7 @@ module tb_csr;
         0, 32'h1,
         0, 32'h7F,
         0, MarginMask,
-        0, 32'hFFF, 16, 32'h0FFF_0000,
+        0, 32'hFFF, 16, 32'h0FFF_0000, MstopSteps, MstopLevels,
         0, 32'h1, 1, 32'h2, 2, 32'h4, 3, 32'h8,
         0, 32'h1,
         0, 32'hFF, EntryAlShift, 32'h7 << EntryAlShift,
@@ -672,6 +710,15 @@ module tb_csr;
       end
       n_header_items++;
     end
+    for (int c = 0; c < MstopLevels; c++) begin
+      for (int j = 0; j < MstopSteps; j++) begin
+        if (hnd_c_mstop_reset(c, j) != MstopResetEntries[c][j]) begin
+          $fatal(1, "C header metric-stop reset entry %0d of level %0d is %0d, the package has %0d",
+                 j, c, hnd_c_mstop_reset(c, j), MstopResetEntries[c][j]);
+        end
+        n_header_items++;
+      end
+    end
   endtask
 
   // ------------------------------------------------------------------
@@ -692,8 +739,19 @@ module tb_csr;
     rd(RegCtrl, value);
     expect_value("CTRL after reset", value, 32'h2);
     for (int i = 0; i < MstopRegs; i++) begin
-      rd(RegMstopTable + 12'(4 * i), value);
-      expect_value($sformatf("MSTOP_TABLE[%0d] after reset", i), value, mstop_reset(i));
+      rd(MstopAlias + 12'(4 * i), value);
+      expect_value($sformatf("MSTOP_TABLE[%0d] after reset", i), value, mstop_reset(0, i));
+      for (int c = 0; c < Levels; c++) begin
+        rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * i), value);
+        expect_value($sformatf("MSTOP_TABLE_L[%0d][%0d] after reset", c, i), value,
+                     mstop_reset(c, i));
+      end
+    end
+    for (int c = 0; c < Levels; c++) begin
+      for (int j = 0; j < MstopSteps; j++) begin
+        expect_value($sformatf("level %0d entry %0d at the engines after reset", c, j),
+                     32'(ctrl.mstop_tables[c][j]), hnd_c_mstop_reset(c, j));
+      end
     end
     rd(RegBuild, value);
     expect_value("BUILD", value, BuildValue);
@@ -837,6 +895,78 @@ module tb_csr;
     wr(RegCarrierBase + CarCceCount, 32'h0000_0300, 4'b0010);
     rd(RegCarrierBase + CarCceCount, value);
     expect_value("CCE_COUNT byte 1 above 256", value, 256);
+  endtask
+
+  function automatic int unsigned fewest_level_writes();
+    int unsigned fewest = n_level_writes[0];
+    foreach (n_level_writes[c]) if (n_level_writes[c] < fewest) fewest = n_level_writes[c];
+    return fewest;
+  endfunction
+
+  // Level tables and the MSTOP_TABLE alias, with expectations from local copies
+  task automatic mstop_sequences();
+    logic [31:0] value;
+    logic [31:0] sw_mstop[Levels][MstopRegs];
+    logic err;
+
+    // Distinct contents in every level
+    for (int c = 0; c < Levels; c++) begin
+      for (int i = 0; i < MstopRegs; i++) begin
+        sw_mstop[c][i] = (32'(c * 8 + i + 1) << 20) | 32'(c * 8 + i + 1);
+        wr(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * i), sw_mstop[c][i] | 32'hF000_F000);
+      end
+    end
+    for (int c = 0; c < Levels; c++) begin
+      for (int i = 0; i < MstopRegs; i++) begin
+        rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * i), value);
+        expect_value($sformatf("MSTOP_TABLE_L[%0d][%0d]", c, i), value, sw_mstop[c][i]);
+        expect_value("level entry at the engines", 32'(ctrl.mstop_tables[c][2*i+1]),
+                     32'(sw_mstop[c][i][27:16]));
+      end
+    end
+    for (int i = 0; i < MstopRegs; i++) begin
+      rd(MstopAlias + 12'(4 * i), value);
+      expect_value($sformatf("MSTOP_TABLE[%0d] reads level 0", i), value, sw_mstop[0][i]);
+    end
+
+    // A full alias write lands in every level
+    wr(MstopAlias + 12'(4 * 3), 32'h0ABC_0123);
+    for (int c = 0; c < Levels; c++) begin
+      sw_mstop[c][3] = 32'h0ABC_0123;
+      for (int i = 0; i < MstopRegs; i++) begin
+        rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * i), value);
+        expect_value("level register after an alias write", value, sw_mstop[c][i]);
+      end
+    end
+
+    // A partial alias write keeps each level's other byte lanes
+    wr(MstopAlias + 12'(4 * 5), 32'hFFFF_FFFF, 4'b0100);
+    for (int c = 0; c < Levels; c++) begin
+      sw_mstop[c][5] = (sw_mstop[c][5] & 32'hFF00_FFFF) | 32'h00FF_0000;
+      rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * 5), value);
+      expect_value("level register after a byte-2 alias write", value, sw_mstop[c][5]);
+    end
+    rd(MstopAlias + 12'(4 * 5), value);
+    expect_value("alias after a byte-2 alias write", value, sw_mstop[0][5]);
+
+    // A level write leaves the other levels and reaches the alias only for level 0
+    wr(MstopLevelFirst + 12'(2) * MstopLevelStride + 12'(4 * 6), 32'h0FFF_0FFF);
+    sw_mstop[2][6] = 32'h0FFF_0FFF;
+    for (int c = 0; c < Levels; c++) begin
+      rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * 6), value);
+      expect_value("register 6 after a level-2 write", value, sw_mstop[c][6]);
+    end
+    rd(MstopAlias + 12'(4 * 6), value);
+    expect_value("alias after a level-2 write", value, sw_mstop[0][6]);
+    wr(MstopLevelFirst + 12'(4 * 6), 32'h0765_0432);
+    rd(MstopAlias + 12'(4 * 6), value);
+    expect_value("alias after a level-0 write", value, 32'h0765_0432);
+
+    // Past the last level, and the gap below the alias, are unmapped
+    apb(1'b0, MstopLevelFirst + 12'(Levels) * MstopLevelStride, '0, 4'h0, value, err);
+    if (err !== 1'b1 || value !== '0) $fatal(1, "read past the level tables: %h, PSLVERR %b", value, err);
+    apb(1'b1, MstopAlias + 12'(4 * MstopRegs), 32'h1, 4'hF, value, err);
+    if (err !== 1'b1) $fatal(1, "no PSLVERR on a write above MSTOP_TABLE");
   endtask
 
   task automatic irq_sequences();
@@ -985,6 +1115,7 @@ module tb_csr;
     reset_values();
     access_types();
     bank_sequences();
+    mstop_sequences();
     irq_sequences();
     counter_sequences();
 
@@ -1006,10 +1137,13 @@ module tb_csr;
              n_set_clear_meet, n_irq_high, n_saturated, n_stats);
     $display("resets %0d, first-cycle transfers %0d, header items %0d", n_resets, n_first_cycle,
              n_header_items);
+    $display("MSTOP_TABLE writes %0d (partial PSTRB %0d), level writes %p", n_alias_writes,
+             n_alias_partial, n_level_writes);
     if (n_reads < 500 || n_writes < 500 || n_err_unmapped == 0 || n_err_ro == 0 ||
         n_partial_strb == 0 || n_copies < 5 || n_write_in_turn == 0 || n_commit_in_turn < 2 ||
         n_set_clear_meet < 2 || n_irq_high == 0 || n_saturated == 0 || n_stats < 3 ||
-        n_resets != 2 || n_first_cycle < 3 || n_header_items == 0) begin
+        n_resets != 2 || n_first_cycle < 3 || n_header_items == 0 || n_alias_writes < 10 ||
+        n_alias_partial == 0 || fewest_level_writes() < 10) begin
       $fatal(1, "a case was never reached");
     end
     $display("TEST PASSED");
