@@ -6,7 +6,7 @@ import numpy as np
 
 from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import build_code, rate_recover
-from .decoder import MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, NUM_RNTIS, DecodeJob, decode
+from .decoder import MSTOP_CLASSES, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, NUM_RNTIS, DecodeJob, decode
 from .vectors import crc_block, engine_block
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -26,7 +26,7 @@ def rnti_set(rng, duplicates=False):
 
 
 def make_job(rng, k, e, *, kind="clean", esn0=None, rnti=None, valid=0xFF, tx_index=0,
-             et=False, mstop=MSTOP_TABLE_OFF, fast=False, zero=False):
+             et=False, mstop=MSTOP_TABLE_OFF, fast=False, zero=False, al=0, tables=None):
     """kind: clean (noiseless), noisy (AWGN at esn0), noise (no codeword), zero (all-zero LLRs)."""
     code = build_code(k, e)
     a = k - 24
@@ -40,7 +40,26 @@ def make_job(rng, k, e, *, kind="clean", esn0=None, rnti=None, valid=0xFF, tx_in
     else:
         soft = np.zeros(e, dtype=np.int64)
     ch = rate_recover(code, soft)
-    return DecodeJob(code.n_log, k, a, code.info_mask, ch, rnti, valid, et, mstop, fast)
+    return DecodeJob(code.n_log, k, a, code.info_mask, ch, rnti, valid, et, mstop, fast, al, tables)
+
+
+def outcome(res):
+    return res.early, res.early_cause, res.normsum, res.active, res.metrics, [vars(m) for m in res.matches]
+
+
+def level_job(rng, al, k, kind, esn0, tables, opts, tries=50):
+    """A job of level al with one table per level, whose outcome under its own level's table
+    differs from its outcome under each of the other four."""
+    own = MSTOP_CLASSES.index(al)
+    for _ in range(tries):
+        job = make_job(rng, k, AL_E[al], kind=kind, esn0=esn0, al=al, tables=tables, **opts)
+        mine = outcome(decode(job, record_events=False))
+        others = [outcome(decode(DecodeJob(job.n_log, k, job.a, job.info_mask, job.ch, job.rnti, job.rnti_valid,
+                                           True, table, job.fast), record_events=False))
+                  for c, table in enumerate(tables) if c != own]
+        if all(mine != other for other in others):
+            return job
+    raise RuntimeError(f"no AL{al} job found that its own level's table alone decides")
 
 
 def dci_points():
@@ -142,6 +161,14 @@ def et_jobs(seed, fast=False):
                         (2, 36, "noisy"), (4, 80, "noisy"), (8, 164, "noisy")):
         esn0 = {2: -3.6, 4: -3.2, 8: -2.9}.get(al, 0.0) if kind == "noisy" else 0.0
         jobs.append(make_job(rng, k, AL_E[al], kind=kind, esn0=esn0, mstop=MSTOP_TABLE_RESET, **opts))
+
+    # one table per level, where only the job's own level gives the model's outcome
+    distinct = (flat(0x0C0), rising, falling, flat(0x300), flat(0x600))
+    for al, k in ((1, 36), (2, 48), (4, 94), (8, 164), (16, 100)):
+        jobs.append(level_job(rng, al, k, "noise", 0.0, distinct, opts))
+    for al, k, esn0 in ((1, 36, -0.5), (2, 94, -1.5), (4, 36, -6.0), (8, 164, -5.0), (16, 36, -11.0)):
+        armed = tuple(MSTOP_TABLE_OFF if c == MSTOP_CLASSES.index(al) else flat(0x040) for c in range(len(MSTOP_CLASSES)))
+        jobs.append(level_job(rng, al, k, "noisy", esn0, armed, opts))
     return jobs
 
 
@@ -186,7 +213,7 @@ def main():
     blocks, results = engine_set(jobs)
     write(out / "engine_et.txt", blocks, "plain build, early termination on")
     crc = [crc_block(j, r) for j, r in zip(jobs, results)
-           if r.early_cause != "metric" and j.mstop_table == MSTOP_TABLE_OFF]
+           if r.early_cause != "metric" and j.mstop_table == MSTOP_TABLE_OFF and j.mstop_tables is None]
     write(out / "crc_et.txt", crc, "early termination on, metric stop off")
     report("engine_et", results)
 

@@ -2,6 +2,8 @@
 import concurrent.futures as cf
 import multiprocessing as mp
 import os
+import pathlib
+import re
 import sys
 import time
 
@@ -194,6 +196,21 @@ def test_metric_stop_class():
     assert stops >= 3
     assert len(MSTOP_CLASS_RESET) == len(MSTOP_CLASSES)
     assert all(len(t) == MSTOP_STEPS and max(t) <= 0xFFF and list(t) == sorted(t) for t in MSTOP_CLASS_RESET)
+
+
+def test_metric_stop_reset_copies():
+    """The reset tables in hnd_pkg and in the register header are the model's, AL1 first."""
+    root = pathlib.Path(__file__).resolve().parents[2]
+    pkg = (root / "rtl" / "hnd_pkg.sv").read_text()
+    block = re.search(r"MstopResetEntries\[MstopLevels\]\[MstopSteps\] = '\{(.*?)\};", pkg, re.S)
+    assert block, "MstopResetEntries not found in hnd_pkg"
+    rows = re.findall(r"'\{([^{}]*)\}", block.group(1))
+    assert [tuple(int(v) for v in row.split(",")) for row in rows] == [tuple(t) for t in MSTOP_CLASS_RESET]
+    header = (root / "sw" / "include" / "hnd_regs.h").read_text()
+    for al, table in zip(MSTOP_CLASSES, MSTOP_CLASS_RESET):
+        row = re.search(rf"#define HND_MSTOP_RESET_AL{al} \\\n\s*\{{([^}}]*)\}}", header)
+        assert row, f"HND_MSTOP_RESET_AL{al} not found in the register header"
+        assert tuple(int(v.strip().rstrip("u")) for v in row.group(1).split(",")) == tuple(table)
 
 
 def test_trace_replay():

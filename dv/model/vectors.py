@@ -1,5 +1,5 @@
 """Writers for the engine and CRC vector files."""
-from .decoder import NUM_RNTIS
+from .decoder import NUM_RNTIS, job_table, mstop_class
 
 PAYLOAD_DIGITS = 35
 
@@ -17,7 +17,11 @@ def engine_block(job, res):
     mask = sum(1 << i for i, b in enumerate(job.info_mask) if b)
     lines = [
         f"JOB {job.n_log} {job.k} {job.a} {job.rnti_valid:02x} {job_rntis(job)} "
-        f"{int(job.et_enable)} " + " ".join(f"{v:03x}" for v in job.mstop_table) + f" {int(job.fast)}",
+        f"{int(job.et_enable)} " + " ".join(f"{v:03x}" for v in job_table(job)) + f" {int(job.fast)}",
+    ]
+    if job.mstop_tables is not None:
+        lines.append(f"TABLES {mstop_class(job.al)} " + " ".join(f"{v:03x}" for table in job.mstop_tables for v in table))
+    lines += [
         f"MASK {mask:0{n // 4}x}",
         "CH " + " ".join(f"{int(v) & 0xFF:02x}" for v in job.ch),
         f"RES {int(res.early)} {len(res.matches)} {int(res.early_cause == 'metric')}",

@@ -29,6 +29,9 @@ module tb_engine;
     logic            [   RntiW-1:0] rnti        [NumRntis];
     bit                             et;
     mstop_table_t                   mstop;
+    bit                             has_tables;
+    int unsigned                    level;
+    mstop_tables_t                  tables;
     bit                             fast;
     logic            [    NMax-1:0] mask;
     logic            [    LlrW-1:0] ch          [    NMax];
@@ -55,21 +58,21 @@ module tb_engine;
   // DUT
   // ------------------------------------------------------------------
 
-  logic               clk = 1'b0;
-  logic               rst_n = 1'b0;
-  logic               abort = 1'b0;
-  logic               et_enable = 1'b0;
-  mstop_table_t       mstop_table = '1;
-  logic         [1:0] free_bufs;
-  logic               load_buf;
-  logic               chbuf_wr_valid = 1'b0;
-  chbuf_wr_t          chbuf_wr = '0;
-  logic               load_done = 1'b0;
-  logic               load_done_buf = 1'b0;
-  code_job_t          load_job = '0;
-  logic               res_valid;
-  logic               res_ready = 1'b0;
-  eng_res_t           res;
+  logic                clk = 1'b0;
+  logic                rst_n = 1'b0;
+  logic                abort = 1'b0;
+  logic                et_enable = 1'b0;
+  mstop_tables_t       mstop_tables = '1;
+  logic          [1:0] free_bufs;
+  logic                load_buf;
+  logic                chbuf_wr_valid = 1'b0;
+  chbuf_wr_t           chbuf_wr = '0;
+  logic                load_done = 1'b0;
+  logic                load_done_buf = 1'b0;
+  code_job_t           load_job = '0;
+  logic                res_valid;
+  logic                res_ready = 1'b0;
+  eng_res_t            res;
 
   always #(Period / 2) clk = ~clk;
 
@@ -106,7 +109,7 @@ module tb_engine;
       .rst_ni          (rst_n),
       .abort_i         (abort),
       .et_enable_i     (et_enable),
-      .mstop_table_i   (mstop_table),
+      .mstop_tables_i  (mstop_tables),
       .free_bufs_o     (free_bufs),
       .load_buf_o      (load_buf),
       .chbuf_wr_valid_i(chbuf_wr_valid),
@@ -126,6 +129,9 @@ module tb_engine;
   job_c pending[$];
   job_c inflight[$];
   int unsigned num_jobs = 0;
+  int unsigned level_read = 0;
+  int unsigned level_jobs = 0;
+  int unsigned tables_scrambled = 0;
 
   function automatic void read_vectors(string path, bit want_fast);
     int fd;
@@ -152,6 +158,20 @@ module tb_engine;
         end
         void'($fscanf(fd, "%d", j.fast));
         j.nmatch = 0;
+        j.has_tables = 0;
+      end else if (tok == "TABLES") begin
+        void'($fscanf(fd, "%d", j.level));
+        for (int c = 0; c < MstopLevels; c++) begin
+          for (int s = 0; s < MstopSteps; s++) begin
+            int unsigned entry;
+            void'($fscanf(fd, "%h", entry));
+            j.tables[c][s] = MstopEntryW'(entry);
+          end
+        end
+        if (j.level >= MstopLevels || j.tables[j.level] != j.mstop) begin
+          $fatal(1, "%s: TABLES line does not fit its job", path);
+        end
+        j.has_tables = 1;
       end else if (tok == "MASK") begin
         void'($fscanf(fd, "%h", j.mask));
       end else if (tok == "CH") begin
@@ -178,6 +198,7 @@ module tb_engine;
         void'($fscanf(fd, "%d", j.normsum));
       end else if (tok == "END") begin
         if (j.fast == want_fast) begin
+          if (j.has_tables) level_read++;
           j.perf = 0;
           j.e = 0;
           add_job(j);
@@ -225,6 +246,7 @@ module tb_engine;
       for (int r = 0; r < NumRntis; r++) j.rnti[r] = 16'($urandom);
       j.et = 0;
       j.mstop = '1;
+      j.has_tables = 0;
       j.fast = FastNodes;
       j.mask = mask;
       for (int i = 0; i < (1 << n); i++) j.ch[i] = LlrW'($urandom_range(0, 62) - 31);
@@ -243,13 +265,41 @@ module tb_engine;
     j.job.carrier = CarrierW'($urandom);
     j.job.first_cce = CceW'($urandom);
     j.job.store_cce = CceW'($urandom);
-    j.job.al = 3'($urandom_range(0, 4));
+    j.job.al = j.has_tables ? 3'(j.level) : 3'($urandom_range(0, MstopLevels - 1));
     j.job.a = SizeW'(j.a);
     j.job.k = KW'(j.k);
     j.job.e = EW'(j.e);
     for (int r = 0; r < NumRntis; r++) j.job.rnti[r] = j.rnti[r];
     j.job.rnti_valid = j.rnti_valid;
     pending.push_back(j);
+  endfunction
+
+  // Level tables for a job: its own level's table, or all five where the vectors give them.
+  // Levels that no loaded job uses get new contents now and then, so that a decode which
+  // reads another level's table fails its check.
+  function automatic mstop_tables_t tables_for(job_c j);
+    mstop_tables_t next;
+    bit            held [MstopLevels];
+    if (j.has_tables) return j.tables;
+    next = mstop_tables;
+    next[j.job.al] = j.mstop;
+    held = '{default: 1'b0};
+    held[j.job.al] = 1'b1;
+    foreach (inflight[i]) held[inflight[i].job.al] = 1'b1;
+    for (int c = 0; c < MstopLevels; c++) begin
+      if (!held[c] && $urandom_range(0, 1) == 1) begin
+        for (int s = 0; s < MstopSteps; s++) next[c][s] = MstopEntryW'($urandom);
+      end
+    end
+    return next;
+  endfunction
+
+  // Loaded jobs keep their own level's table until they finish
+  function automatic bit tables_fit(mstop_tables_t next);
+    foreach (inflight[i]) begin
+      if (next[inflight[i].job.al] != inflight[i].tables[inflight[i].job.al]) return 0;
+    end
+    return 1;
   endfunction
 
   // ------------------------------------------------------------------
@@ -518,14 +568,20 @@ module tb_engine;
         case (ld_state)
           LdIdle: begin
             if (pending.size() != 0 && free_bufs != 0) begin
-              job_c j = pending[0];
-              bit   same = (et_enable == j.et) && (mstop_table == j.mstop);
+              job_c          j = pending[0];
+              mstop_tables_t next = tables_for(j);
+              bit            same = (et_enable == j.et) && tables_fit(next);
               if ((same && !serial) || inflight.size() == 0) begin
+                for (int c = 0; c < MstopLevels; c++) begin
+                  if (c != int'(j.job.al) && next[c] != mstop_tables[c]) tables_scrambled++;
+                end
                 et_enable = j.et;
-                mstop_table = j.mstop;
+                mstop_tables = next;
                 ld_job = pending.pop_front();
-                ld_buf = load_buf;
-                ld_word = 0;
+                ld_job.tables = next;
+                if (ld_job.has_tables) level_jobs++;
+                ld_buf   = load_buf;
+                ld_word  = 0;
                 ld_state = LdWrite;
               end
             end
@@ -620,6 +676,13 @@ module tb_engine;
       $fatal(1, "hnd_crc's queue never filled in %0d held cycles", crc_hold_cycles);
     if (g_clip_high == 0 || g_clip_low == 0)
       $fatal(1, "g never clipped both ways: %0d high, %0d low", g_clip_high, g_clip_low);
+    if (level_jobs < level_read || tables_scrambled == 0) begin
+      $fatal(1, "%0d of %0d jobs with their own level tables loaded, %0d tables scrambled",
+             level_jobs, level_read, tables_scrambled);
+    end
+    $display(
+        "engine: %0d loads of jobs with one table per level (%0d in the vectors), %0d unused level tables scrambled",
+        level_jobs, level_read, tables_scrambled);
     $display("engine: %0d cycles with hnd_crc's apply stage held, %0d with its queue full",
              crc_hold_cycles, crc_full_cycles);
     $display("engine: g clipped %0d times high and %0d times low in written LLRs", g_clip_high,
