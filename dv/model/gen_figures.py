@@ -11,7 +11,7 @@ from .candidate import noise_only, qpsk_channel, quantize, random_payload, trans
 from .code import build_code, rate_recover
 from .decoder import MSTOP_STEPS, NUM_RNTIS, DecodeJob, decode
 from .gen_top_cases import AL_CODE, Case
-from .top_model import NUM_CARRIERS, TopModel, entry_word
+from .top_model import NUM_CARRIERS, TopModel, entry_word, tables_key
 from .vectors import engine_block
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -111,7 +111,7 @@ def slot_capacity(point):
 def engine_job(code, point, ch, rntis, et_enable, reset):
     return DecodeJob(n_log=code.n_log, k=point.k, a=point.a, info_mask=code.info_mask, ch=ch,
                      rnti=tuple(rntis), rnti_valid=RNTI_VALID, et_enable=et_enable,
-                     mstop_table=tuple(reset.mstop), fast=reset.fast)
+                     mstop_tables=tables_key(reset.mstop), al=point.al, fast=reset.fast)
 
 
 def generate(chunk, points, out, top=True, engine=True):
@@ -129,8 +129,9 @@ def generate(chunk, points, out, top=True, engine=True):
     case.lines[0] = head
     case.watchdog(SLOT_CYCLES * (slots + 1))
     case.r("MARGIN_THRESH", reset.margin)
-    for i in range(MSTOP_STEPS // 2):
-        case.r("MSTOP_TABLE", reset.mstop[2 * i] | (reset.mstop[2 * i + 1] << 16), i=i)
+    for c, table in enumerate(reset.mstop):
+        for i in range(MSTOP_STEPS // 2):
+            case.r("MSTOP_TABLE_L", table[2 * i] | (table[2 * i + 1] << 16), c, i)
     case.r("CTRL", int(reset.et_enable) << 1)
     case.rings(desc_log=8, stat_log=9)
     truth = [head]

@@ -103,7 +103,8 @@ import numpy as np
 
 from .candidate import noise_only, qpsk_channel, quantize, random_payload, transmit_bits
 from .code import build_code, rate_recover
-from .decoder import MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, DecodeJob, decode
+from .decoder import (MSTOP_CLASS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, DecodeJob,
+                      decode)
 from .top_model import (CLOSED, CUT, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
                         NUM_CARRIERS, TopModel, entry_word)
 
@@ -139,6 +140,11 @@ MSTOP_SWITCH_ENTRY = 0x040
 MSTOP_SWITCH_ARMED = MSTOP_SWITCH_ENTRY | MSTOP_SWITCH_ENTRY << 16
 MSTOP_SWITCH_OFF = MSTOP_ENTRY_MAX | MSTOP_ENTRY_MAX << 16
 MSTOP_SENSITIVE_ESN0 = (2.0, 1.0)
+# Level whose table mstop_level_switch rewrites (AL4), the mid-slot write cycles, and the
+# Es/N0 steps tried at each aggregation level of the case
+LEVEL_SWITCH_CODE = 2
+LEVEL_SWITCH_MID = (1399, 2000)
+LEVEL_SENSITIVE_ESN0 = {4: MSTOP_SENSITIVE_ESN0, 8: (-1.0, -2.0, -3.0)}
 # A margin threshold between the margins of the A = 24 DCIs (about 200 and up) and those of
 # the other sizes (about 130 and below) at DCI_ESN0
 MARGIN_SWITCH_HIGH = 0x0C0
@@ -207,10 +213,10 @@ class Case:
         for _ in range(length - 1):
             self.model.strobe_error()
 
-    def timed_write(self, reg, i, value, offset):
+    def timed_write(self, reg, i, value, offset, j=0):
         """A write in cycle T + offset of the turn that the last strobe started."""
-        self.lines.append(f"WAT {reg} {i} 0 {value:x} {offset}")
-        self.model.write(reg, i, 0, value)
+        self.lines.append(f"WAT {reg} {i} {j} {value:x} {offset}")
+        self.model.write(reg, i, j, value)
 
     def live_classes(self, *names):
         self.lines.append("LIVECLASSES " + " ".join(names))
@@ -844,9 +850,11 @@ def case_reset():
                        ("CNT_SLOT", 0)):
         case.r(reg, value)
     for i in range(MSTOP_STEPS // 2):
-        case.r("MSTOP_TABLE", MSTOP_TABLE_RESET[2 * i] | (MSTOP_TABLE_RESET[2 * i + 1] << 16), i=i)
+        case.r("MSTOP_TABLE", mstop_pair(MSTOP_CLASS_RESET[0], i), i=i)
+        for c, reset in enumerate(MSTOP_CLASS_RESET):
+            case.r("MSTOP_TABLE_L", mstop_pair(reset, i), c, i)
     case.r("RAW", 0, i=0x44, err=1)
-    case.r("RAW", 0, i=0x300, err=1)
+    case.r("RAW", 0, i=0x3A0, err=1)
     case.w("ID", value=0, err=1)
     base_setup(case, cfg)
     table = [entry_word(0, AL_CODE[4], 0, 0b0001)] + table[1:6]
@@ -1064,7 +1072,7 @@ def case_lost_part():
     return case
 
 
-def switch_slots(case, table, slot_data, reg, i, values, early, mid):
+def switch_slots(case, table, slot_data, reg, i, values, early, mid, j=0):
     """Four slots that meet a write of values[1], values[0], values[1] and values[0]. The
     first and the last write come early enough that the whole slot must see them, the others
     in mid-slot. A last slot runs with values[0] alone."""
@@ -1073,7 +1081,7 @@ def switch_slots(case, table, slot_data, reg, i, values, early, mid):
     for value, offset in ((values[1], early), (values[0], mid[0]), (values[1], mid[1]), (values[0], early)):
         slot_data()
         case.strobe()
-        case.timed_write(reg, i, value, offset)
+        case.timed_write(reg, i, value, offset, j)
         case.check()
     slot_data()
     case.strobe()
@@ -1116,6 +1124,47 @@ def case_mstop_switch():
     return case
 
 
+def case_mstop_level_switch():
+    case = Case("mstop_level_switch", 125)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    sizes = [40, 60, 24, 100]
+    cfg = four_carriers(case, sizes)
+    case.rings()
+    for c, setting in cfg.items():
+        case.carrier(c, *setting)
+    armed = list(MSTOP_TABLE_OFF)
+    armed[2 * MSTOP_SWITCH_REG] = armed[2 * MSTOP_SWITCH_REG + 1] = MSTOP_SWITCH_ENTRY
+    case.start(et=True, mstop=MSTOP_TABLE_OFF)
+    case.w("MSTOP_TABLE_L", LEVEL_SWITCH_CODE, MSTOP_SWITCH_REG, MSTOP_SWITCH_ARMED)
+    table = []
+    for n in range(16):
+        c, q = n % NUM_CARRIERS, n // NUM_CARRIERS
+        al = 4 if q % 2 == 0 else 8
+        table.append(entry_word(16 * q, AL_CODE[al], c, 1 << (n % 4), prio=n % 3))
+
+    # Most AL4 entries carry a DCI that only the armed stop ends. Every AL8 entry carries one
+    # that the armed table would end too, so an AL8 decode that read the AL4 table shows.
+    def slot_data():
+        data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+        for n, word in enumerate(table):
+            first, al, c, mask = word & 0xFF, 1 << ((word >> 8) & 7), (word >> 12) & 3, (word >> 16) & 0xF
+            a = sizes[mask.bit_length() - 1]
+            if al == 4 and n % 8 == 4:
+                cces = case.dci(a, cfg[c][0][n % 8], al)
+            else:
+                cces = case.split_dci(a, cfg[c][0], cfg[c][1], n % 8, al, (True, MSTOP_TABLE_OFF),
+                                      (True, tuple(armed)), LEVEL_SENSITIVE_ESN0[al])
+            for i, llrs in enumerate(cces):
+                data[cfg[c][3] + first + i] = llrs
+        for addr in sorted(data, key=lambda _: case.rng.random()):
+            case.cce(addr, data[addr])
+        case.sync()
+
+    switch_slots(case, table, slot_data, "MSTOP_TABLE_L", LEVEL_SWITCH_CODE, (MSTOP_SWITCH_ARMED, MSTOP_SWITCH_OFF),
+                 SWITCH_EARLY_DECODE, LEVEL_SWITCH_MID, j=MSTOP_SWITCH_REG)
+    return case
+
+
 def case_margin_switch():
     case = Case("margin_switch", 124)
     case.bus(aw=10, w=10, b=4, gap=10, apb=2)
@@ -1132,6 +1181,10 @@ def case_margin_switch():
     switch_slots(case, table, slot_data, "MARGIN_THRESH", 0, (MARGIN_SWITCH_HIGH, 0), SWITCH_EARLY_MATCH,
                  MARGIN_SWITCH_MID)
     return case
+
+
+def mstop_pair(table, i):
+    return table[2 * i] | (table[2 * i + 1] << 16)
 
 
 def slot_cces(case, table, cfg, sizes, every):
@@ -1235,7 +1288,7 @@ CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set
                   case_overlap, case_all_rntis, case_invalid, case_strobe_pending, case_close_strobes,
                   case_stall_queue, case_straddle, case_commit_strobe, case_empty_table, case_full_ring,
                   case_bus_error, case_reset, case_throughput, case_lost_desc, case_framing, case_et_switch,
-                  case_lost_part, case_mstop_switch, case_margin_switch]
+                  case_lost_part, case_mstop_switch, case_margin_switch, case_mstop_level_switch]
 RANDOM_SEEDS = (1, 2, 3)
 
 # Cases written for each build when no names are given

@@ -2,7 +2,7 @@
 from dataclasses import dataclass, field
 
 from . import sched
-from .decoder import MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_RESET, NUM_RNTIS
+from .decoder import MSTOP_CLASS_RESET, MSTOP_CLASSES, MSTOP_ENTRY_MAX, MSTOP_STEPS, NUM_RNTIS
 
 NUM_CARRIERS = 4
 TABLE_DEPTH = 64
@@ -148,6 +148,10 @@ class Ring:
         return True
 
 
+def tables_key(tables):
+    return tuple(tuple(table) for table in tables)
+
+
 class TopModel:
     """Follows the register writes, stream packets and strobes of a case and gives every
     slot's descriptors, status records and counters, with the outcomes a strobe may cut."""
@@ -164,7 +168,7 @@ class TopModel:
         self.enable = False
         self.et_enable = True
         self.margin = 0
-        self.mstop = list(MSTOP_TABLE_RESET)
+        self.mstop = [list(table) for table in MSTOP_CLASS_RESET]
         self.irq_enable = 0
         self.slot_count = 0
         self.ingest = {}
@@ -190,13 +194,16 @@ class TopModel:
         elif name == "MARGIN_THRESH":
             self._switch("MARGIN_THRESH", margin=value & 0xFFF)
             self.margin = value & 0xFFF
-        elif name == "MSTOP_TABLE":
-            if i < MSTOP_STEPS // 2:
-                table = list(self.mstop)
-                table[2 * i] = value & MSTOP_ENTRY_MAX
-                table[2 * i + 1] = (value >> 16) & MSTOP_ENTRY_MAX
-                self._switch("MSTOP_TABLE", mstop=tuple(table))
-                self.mstop = table
+        elif name in ("MSTOP_TABLE", "MSTOP_TABLE_L"):
+            # MSTOP_TABLE(i) writes register i of every level, MSTOP_TABLE_L(i, j) register j of level i
+            reg, levels = (i, range(len(MSTOP_CLASSES))) if name == "MSTOP_TABLE" else (j, [i])
+            if reg < MSTOP_STEPS // 2 and all(c < len(MSTOP_CLASSES) for c in levels):
+                tables = [list(table) for table in self.mstop]
+                for c in levels:
+                    tables[c][2 * reg] = value & MSTOP_ENTRY_MAX
+                    tables[c][2 * reg + 1] = (value >> 16) & MSTOP_ENTRY_MAX
+                self._switch(name, mstop=tables_key(tables))
+                self.mstop = tables
         elif name == "IRQ_ENABLE":
             self.irq_enable = value & 0x3F
         elif name in ("IRQ_PENDING", "BUS_ERR_STATUS"):
@@ -235,7 +242,7 @@ class TopModel:
     def _switch(self, register, **changed):
         """A live setting written while slots are unfinished.
 
-        A decode runs with the ET_ENABLE and metric-stop table seen at its start, and a match is
+        A decode runs with the ET_ENABLE and its own level's metric-stop table seen at its start, and a match is
         compared with the MARGIN_THRESH seen when the writer takes it. Which decodes of a pending
         slot started, and which matches were taken, before the write is not known here, so each
         job of a walked slot may have run with the old or the new settings.
@@ -293,7 +300,7 @@ class TopModel:
             self.errors["framing"] += 1
             self.partial = None
         slot = Slot(self.slot_count, self.active.count, self.active.copy(), cces,
-                    dict(et=self.et_enable, mstop=tuple(self.mstop), margin=self.margin))
+                    dict(et=self.et_enable, mstop=tables_key(self.mstop), margin=self.margin))
         waiting = len([s for s in self.unfinished[1:] if s.mode != LOST])
         if state == "stalled" and waiting >= QUEUE_DEPTH:
             slot.mode = LOST
@@ -358,7 +365,7 @@ class TopModel:
             results[label] = {}
             for job in walked.jobs:
                 decoded = sched.decode_job(job, table, store, et_enable=self.early_build and ctrl["et"],
-                                           mstop_table=ctrl["mstop"], fast=self.fast)
+                                           mstop_tables=ctrl["mstop"], fast=self.fast)
                 results[label][job.index] = sched.job_result(decoded, ctrl["margin"])
                 # The matches of one job can be taken on either side of a MARGIN_THRESH write,
                 # and each may then use a different value, which the case format cannot express

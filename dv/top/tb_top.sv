@@ -655,6 +655,8 @@ module tb_top
   logic        [ApbAddrW-1:0] margin_offset;
   logic        [ApbAddrW-1:0] mstop_first;
   logic        [ApbAddrW-1:0] mstop_last;
+  logic        [ApbAddrW-1:0] level_first;
+  logic        [ApbAddrW-1:0] level_last;
   live_write_t                live_writes   [$];
   longint                     strobe_cycles [$];
 
@@ -663,6 +665,8 @@ module tb_top
     margin_offset = offset_of("MARGIN_THRESH", 0, 0);
     mstop_first   = offset_of("MSTOP_TABLE", 0, 0);
     mstop_last    = offset_of("MSTOP_TABLE", MstopRegs - 1, 0);
+    level_first   = offset_of("MSTOP_TABLE_L", 0, 0);
+    level_last    = offset_of("MSTOP_TABLE_L", MstopLevels - 1, MstopRegs - 1);
   end
 
   // Both lists are emptied at the end of each check
@@ -677,6 +681,8 @@ module tb_top
         live_writes.push_back('{name: "MARGIN_THRESH", access : port_cycle});
       end else if (word >= mstop_first && word <= mstop_last) begin
         live_writes.push_back('{name: "MSTOP_TABLE", access : port_cycle});
+      end else if (word >= level_first && word <= level_last) begin
+        live_writes.push_back('{name: "MSTOP_TABLE_L", access : port_cycle});
       end
     end
   end

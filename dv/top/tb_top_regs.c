@@ -51,7 +51,8 @@ static const struct reg_name plain_regs[] = {
 };
 
 /* Byte offset of a named register, or 0xFFFFFFFF for an unknown name.
-   ENTRY and MSTOP_TABLE take the register index, CAR_* the carrier and the RNTI index, RAW the offset itself. */
+   ENTRY and MSTOP_TABLE take the register index, MSTOP_TABLE_L the level and the register index,
+   CAR_* the carrier and the RNTI index, RAW the offset itself. */
 unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   unsigned int k;
 
@@ -63,6 +64,7 @@ unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   if (strcmp(name, "RAW") == 0) return (unsigned int)i;
   if (strcmp(name, "ENTRY") == 0) return HND_REG_ENTRY(i);
   if (strcmp(name, "MSTOP_TABLE") == 0) return HND_REG_MSTOP_TABLE(i);
+  if (strcmp(name, "MSTOP_TABLE_L") == 0) return HND_REG_MSTOP_TABLE_L(i, j);
   if (strcmp(name, "CAR_RNTI") == 0) return HND_REG_CAR_RNTI(i, j);
   if (strcmp(name, "CAR_RNTI_VALID") == 0) return HND_REG_CAR_RNTI_VALID(i);
   if (strcmp(name, "CAR_SIZES") == 0) return HND_REG_CAR_SIZES(i);
