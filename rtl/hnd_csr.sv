@@ -6,7 +6,7 @@
 // its access phase. The slot configuration lives in hnd_csr_bank, which copies the
 // shadow into the active bank at a turn start with a commit pending. The decode goes by
 // address group: a short case for the fixed registers, one layout for both rings, and
-// indexed views of the per-slot and error counters.
+// indexed views of the per-slot and error counters and of the metric-stop tables.
 module hnd_csr
   import hnd_pkg::*;
 #(
