@@ -311,7 +311,8 @@ inside ``hnd_scl``.
      - Path metrics, the sorter, slot placement, normalization and the
        metric-stop compare.
    * - ``hnd_scl_mstop``
-     - Metric-stop threshold of the node being decided.
+     - Metric-stop threshold of the node being decided, from the table of the
+       job's aggregation level.
    * - ``hnd_scl_psum``
      - Partial sums of every stage per path slot.
    * - ``hnd_crc_pos``, ``hnd_crc_final``
@@ -340,7 +341,10 @@ Inside a Rate-1 or SPC node the next fork is launched in the placement cycle
 itself, because the child metrics of every candidate for the next fork are
 prepared a cycle ahead, so those forks take 3 cycles each. A frozen leaf or a
 Rate-0 node offers only the bit-0 candidates, and the walk goes on without
-waiting for its pass. The metric-stop threshold of a node is ready two cycles
+waiting for its pass. When the engine takes a job it copies the sixteen entries
+of the job's level (a 5:1 select on the AL code of the job) into its own table
+register, so the five tables from the register block are not read again during
+the decode. The metric-stop threshold of a node is ready two cycles
 after the walk reaches it, and the room left under it is registered ahead of the
 placement, so the stop is a single compare against the best survivor.
 
@@ -591,7 +595,7 @@ Accuracy, false alarms and early termination
 ``make figures`` measures the accuracy, false-alarm and early-termination
 targets on the RTL of the default build. Every register keeps its reset value
 except the enable bit, the rings and the interrupt enables, and the testbench
-reads MARGIN_THRESH, the MSTOP_TABLE registers and CTRL back against the model's reset values
+reads MARGIN_THRESH, the MSTOP_TABLE_L registers and CTRL back against the model's reset values
 first. The frames are drawn on fixed seeds at the operating points of
 ``dv/tests/cases/operating_points.txt``, where the floating-point CA-SCL decoder
 reaches about 1% block errors, and are built with py3gpp as the model's

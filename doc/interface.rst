@@ -489,7 +489,8 @@ Map
      - MSTOP_TABLE[i], i = 0 to 7
      - RW
      - see text
-     - [11:0] metric-stop entry 2i, [27:16] entry 2i + 1.
+     - Release 1.0 metric-stop table. A write goes to register i of every
+       level table, a read returns MSTOP_TABLE_L[0][i].
    * - 0x100 + 4i
      - ENTRY[i], i = 0 to 63
      - RW
@@ -500,15 +501,20 @@ Map
      - RW
      - 0
      - Carrier record c (shadow bank), see below.
+   * - 0x300 + 0x20c + 4i
+     - MSTOP_TABLE_L[c][i], c = 0 to 4, i = 0 to 7
+     - RW
+     - see text
+     - Metric-stop table of level c, [11:0] entry 2i, [27:16] entry 2i + 1.
 
 All other offsets are unmapped, including 0x018, 0x044 to 0x04C, 0x064 to 0x07C,
 0x0B8 to 0x0BC, 0x0E0 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record
-and everything from 0x300 up.
+and everything from 0x3A0 up.
 
-The reset values of MARGIN_THRESH and of the sixteen metric-stop entries are given
-in the decoder specification, together with the meaning of the margin and of the
-metric stop. MARGIN_THRESH, MSTOP_TABLE and CTRL are live registers and are not
-banked.
+The reset values of MARGIN_THRESH and of the five metric-stop tables are given in
+the decoder specification, together with the meaning of the margin and of the
+metric stop. MARGIN_THRESH, the metric-stop tables and CTRL are live registers and
+are not banked.
 
 The error counters count from reset, saturate at 2^32 - 1 and are cleared only
 by reset.
@@ -607,6 +613,14 @@ A carrier record holds the following registers, at offsets from 0x200 + 0x40c.
      - CCE_COUNT
      - [8:0] number of CCEs in the region (0 to 256).
 
+There is one metric-stop table for each aggregation level, and level c is the AL
+code of the entry (c = 0 for AL1 up to c = 4 for AL16). A decode uses the table of
+its job's level only. MSTOP_TABLE keeps software written for release 1.0 working.
+A write to MSTOP_TABLE[i] is a write to MSTOP_TABLE_L[c][i] for every c, with the
+same PSTRB, so a byte lane whose strobe is clear keeps each level's own value. For
+example, a release 1.0 driver that writes MSTOP_TABLE[0] to MSTOP_TABLE[7] gives
+all five levels the same table, which then acts as the single table did.
+
 A write that would store more than 64 in TABLE_COUNT stores 64, and one that
 would store more than 256 in CCE_COUNT stores 256 (after the byte-lane merge).
 Entry and size fields are stored as written, and the walk checks them.
@@ -638,15 +652,15 @@ for entries that were never walked do not read the bank at all.
 Live registers
 ~~~~~~~~~~~~~~
 
-CTRL.ET_ENABLE, MSTOP_TABLE and MARGIN_THRESH act on decodes and results that are
+CTRL.ET_ENABLE, the metric-stop tables and MARGIN_THRESH act on decodes and results that are
 already under way, so the cycle in which each one is read is fixed here. Let t
 be the access cycle of a write, the cycle in which PSEL, PENABLE and PREADY are
 all high. The register holds the new value from cycle t + 1, and the engines and
 the result writer read it straight from the register with no copy in between.
 
-An engine reads ET_ENABLE and all sixteen metric-stop entries once per decode,
-in the cycle in which it takes the job, and keeps them to the end of the
-decode. We call the cycle after that F. It is the first cycle that the
+An engine reads ET_ENABLE and all sixteen metric-stop entries of its job's level
+once per decode, in the cycle in which it takes the job, and keeps them to the end
+of the decode. It reads no other level's table. We call the cycle after that F. It is the first cycle that the
 descriptor's cycles field counts. The result writer compares a match with
 MARGIN_THRESH once, in the cycle m in which it takes the match from the engine.
 
@@ -657,7 +671,7 @@ MARGIN_THRESH once, in the cycle m in which it takes the match from the engine.
    * - Register
      - Read in cycle
      - The new value applies if
-   * - CTRL.ET_ENABLE, MSTOP_TABLE[i]
+   * - CTRL.ET_ENABLE, MSTOP_TABLE_L[c][i] of the job's level c, MSTOP_TABLE[i]
      - F - 1, once per decode
      - t <= F - 2
    * - MARGIN_THRESH
@@ -709,7 +723,7 @@ with.
    * - Register
      - New value if
      - Old value if
-   * - ET_ENABLE, MSTOP_TABLE[i]
+   * - ET_ENABLE, MSTOP_TABLE_L[c][i] of the job's level c, MSTOP_TABLE[i]
      - t <= T + 3
      - t >= t_first - C - 4 or t >= t_beat3 - C - 7 for a descriptor of the
        job, or t >= t_rec - 10
@@ -723,6 +737,13 @@ For example, take a descriptor with cycles 1500 whose AW handshake is in cycle
 ET_ENABLE write with access cycle 8496 or later therefore did not reach the
 decode, and a MARGIN_THRESH write with access cycle 9998 or later did not reach
 the match.
+
+A table takes eight writes, and a decode can start between two of them. A table
+rewritten while jobs of its level are in flight can therefore give a decode a mix
+of old and new entries. The sixteen entries are read in one cycle, so a decode sees
+each access whole and the mix is only between accesses. Software should clear
+CTRL.ET_ENABLE, or wait for the end of the slot, before it rewrites a table. A
+write to MSTOP_TABLE_L of another level never reaches the decode.
 
 Slot turn
 ---------

@@ -62,9 +62,10 @@ FAILED shows the marks of active slots only.
   event, or after the normalization that fired the metric stop.
 - The fast-node classes apply to the root too, so at N = 32 a code with K = 32 is one
   Rate-1 node and one with K = 31 one SPC node.
-- A write of CTRL.ET_ENABLE, MARGIN_THRESH or one MSTOP_TABLE register while a slot is
-  pending gives every job of that slot two results, one with the old and one with the new
-  value. The testbench demands the one that the live-register rule of the interface
+- A write of CTRL.ET_ENABLE, MARGIN_THRESH or one MSTOP_TABLE or MSTOP_TABLE_L register
+  while a slot is pending gives every job of that slot two results, one with the old and
+  one with the new value. A job decodes with its own level's table, so a level-table write
+  gives the jobs of other levels the same result twice. The testbench demands the one that the live-register rule of the interface
   specification gives, from the cycles of the strobe, the write and the job's descriptors
   and records at the ports, and accepts either where the rule allows both. Only one such
   write per slot is modelled, and a MARGIN_THRESH write needs at most one match per job.
