@@ -124,6 +124,8 @@ module hnd_port_checks
       result = 1'b1;
     end else if (offset >= 12'h200 && offset <= 12'h2FF) begin
       result = offset[5:0] <= 6'h2C;
+    end else if (offset >= 12'h300 && offset <= 12'h39C) begin
+      result = 1'b1;
     end else begin
       result = 1'b0;
     end

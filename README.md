@@ -330,7 +330,8 @@ Every item is a failing test, a missed target or work not yet done.
   one entry with one size, the environment of the bound.
 - Live-register writes are checked against the interface specification's table (new
   value required, old value required, either allowed) by `top:et_switch`,
-  `top:mstop_switch`, `top:margin_switch` and `top/no_et:et_switch`. Their mid-slot write
+  `top:mstop_switch`, `top:mstop_level_switch`, `top:margin_switch` and
+  `top/no_et:et_switch`. Their mid-slot write
   cycles were chosen from one run of the default build, so they land on a decode's or a
   match's old-value limit only while the design's timing stays as it is, and the
   new-value side is tested only at its limit after the strobe, which the specification
