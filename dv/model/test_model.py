@@ -164,6 +164,7 @@ def test_metric_stop_prefix():
     jobs = et_jobs(seed=51, fast=True)[::2] + et_jobs(seed=52)[::3]
     for index, job in enumerate(jobs):
         job.mstop_table = (MSTOP_TABLE_RESET, rising)[index % 2]
+        job.mstop_tables = None
         job.et_enable = False
         off = decode(job, record_events=False, record_norm=True)
         job.et_enable = True
