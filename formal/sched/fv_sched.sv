@@ -792,8 +792,11 @@ module fv_sched
   else $error("slot at the head of the queue did not start fresh");
 
   // Completion, checked only while the environment has been fair since the slot reached the
-  // head (and the slot sizes since reset), because the testbench is free to stall longer
+  // head (and the slot sizes since reset), because the testbench is free to stall longer. The
+  // slot's own count was taken when it was pushed, so the window also needs a slot committed
+  // within MaxCount entries, as every slot is under the fair environment of the proof.
   logic fair_window_q;
+  logic fair_window;
   logic fair_run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -818,12 +821,14 @@ module fv_sched
     end
   end
 
+  assign fair_window = fair_window_q && queue_fill_q != '0 && head_count <= TableCountW'(MaxCount);
+
   p_slot_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fair_window_q |-> head_age_q <= SlotBound)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fair_window |-> head_age_q <= SlotBound)
   else $error("end token of slot %0d later than %0d cycles", head_num, SlotBound);
 
   c_slot_bound :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) fair_window_q && end_token);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fair_window && end_token);
 `endif
 
 endmodule

@@ -289,6 +289,11 @@ module tb_sched;
   // FairSizes sizes, and the engines hold and retire only jobs of their own. The window and the
   // head age follow the scheduler harness cycle by cycle, so the bound is also checked where
   // the harness is not bound.
+  //
+  // The slot must also have been committed with at most FairCount entries. Its count is taken at
+  // the push, before the window starts, so a large slot that a later turn closed can reach the
+  // head while the bank already holds a fair table. The proof never sees such a slot, and its
+  // not-walked records alone can take longer than the bound.
   logic                      end_token;
   logic        [NumJobs-1:0] offered_now;
   logic        [NumJobs-1:0] engine_owned;
@@ -298,16 +303,21 @@ module tb_sched;
   logic        [NumJobs-1:0] owned_retired_q;
   logic        [NumJobs-1:0] owned_offered_q;
   logic        [NumJobs-1:0] owned_dead_q;
-  int unsigned               job_age_q          [NumJobs];
+  int unsigned               job_age_q          [          NumJobs];
   int unsigned               stat_wait_q;
   int unsigned               job_wait_q;
   int unsigned               idle_wait_q;
   logic                      turn_q;
   int                        queue_fill_q;
+  int unsigned               queue_count_q      [ClosedSlotDepth+1];
+  int                        queue_rd_q;
+  int                        queue_wr_q;
   int unsigned               head_age_q;
   logic                      fair_window_q;
+  logic                      fair_window;
 
   assign end_token = stat_valid && stat_ready && stat.kind == StatSlotEnd;
+  assign fair_window = fair_window_q && queue_fill_q > 0 && queue_count_q[queue_rd_q] <= FairCount;
   assign engine_owned = owned_dispatched_q & ~owned_retired_q & ~owned_dead_q;
 
   always_comb begin
@@ -344,6 +354,8 @@ module tb_sched;
       idle_wait_q   <= 0;
       turn_q        <= 1'b0;
       queue_fill_q  <= 0;
+      queue_rd_q    <= 0;
+      queue_wr_q    <= 0;
       head_age_q    <= 0;
       fair_window_q <= 1'b1;
     end else begin
@@ -370,6 +382,11 @@ module tb_sched;
       // Head of the slot queue, pushed one cycle after a turn unless the slot is lost
       turn_q <= turn_start;
       queue_fill_q <= queue_fill_q + int'(turn_q && !evt_slot_lost) - int'(end_token);
+      if (turn_q && !evt_slot_lost) begin
+        queue_count_q[queue_wr_q] <= (int'(bank.count) > TableDepth) ? TableDepth : int'(bank.count);
+        queue_wr_q <= (queue_wr_q + 1) % (ClosedSlotDepth + 1);
+      end
+      if (end_token) queue_rd_q <= (queue_rd_q + 1) % (ClosedSlotDepth + 1);
       if (end_token || queue_fill_q == 0) begin
         head_age_q    <= 0;
         fair_window_q <= 1'b1;
@@ -1099,11 +1116,11 @@ module tb_sched;
     prev_job = job;
 
     // Completion bound inside a fair window
-    if (fair_window_q && head_age_q > SlotBound) begin
+    if (fair_window && head_age_q > SlotBound) begin
       $fatal(1, "slot at the head for %0d cycles in a fair window, bound %0d", head_age_q,
              SlotBound);
     end
-    if (fair_window_q && end_token) begin
+    if (fair_window && end_token) begin
       if (n_fair_ends == 0 || head_age_q < fair_age_min) fair_age_min = head_age_q;
       if (n_fair_ends == 0 || head_age_q > fair_age_max) fair_age_max = head_age_q;
       n_fair_ends++;

@@ -303,15 +303,6 @@ Every item is a failing test, a missed target or work not yet done.
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
   `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
   fills it.
-- In the coverage build of `make test`, the scheduler testbench's port-level check of the
-  completion bound reports a slot at the head for 27 cycles inside a fair window, against
-  the bound of 26, in the runs `fair` and `seed6`, so `unit/sched:fair` and
-  `unit/sched:seed6` are listed as known failures. Built without coverage, as in `make
-  formal-sva` and `make mutants`, every run of the bench passes. The two builds draw
-  different random sequences from the same seed, so the coverage build runs other
-  stimulus. Whether the scheduler misses the bound there, or the testbench's window,
-  which it follows at the ports, is looser than the proof harness's, is not yet known.
-  The proof of the bound (abc pdr, 2 entries and 2 jobs) passes.
 - The full-size scheduler check (depth 20, 300 s limit) needs 63 to 86 s of processor
   time, so it decides within a third of its limit only with a core to itself. On two
   cores shared with other builds it took 205 to 229 s run alone, and it ran out of time
