@@ -212,6 +212,7 @@ module hnd_ingest
         .Width(StreamW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (ram_req[h]),
         .we_i   (ram_we[h]),
         .addr_i (ram_addr[h]),

@@ -81,9 +81,8 @@ module hnd_pathmem
   // Pointer hazards
   `HND_ASSERT(a_known, !$isunknown({init_i, fork_i, wr_i, rd_i}))
   `HND_ASSERT(a_one_update, $onehot0({init_i, fork_i, wr_i}))
-  `HND_ASSERT(
-      a_stage_range,
-      (wr_i |-> (wr_stage_i < StageW'(NumStages))) and(rd_i |-> (rd_stage_i < StageW'(NumStages))))
+  `HND_ASSERT(a_wr_stage_range, wr_i |-> (wr_stage_i < StageW'(NumStages)))
+  `HND_ASSERT(a_rd_stage_range, rd_i |-> (rd_stage_i < StageW'(NumStages)))
   `HND_ASSERT(a_writers_live, wr_i |-> ((wr_mask_i & ~live_i) == '0))
   // A read of the stage being written must find every writer's pointer already set,
   // which holds after the first word of a multi-word op

@@ -9,12 +9,15 @@ module hnd_ram_1p #(
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             req_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
     input  logic [Width-1:0] wdata_i,
     output logic [Width-1:0] rdata_o
 );
+
+  `include "hnd_assert.svh"
 
 `ifdef HND_ASAP7_MACROS
   localparam int unsigned MacroDepth = 2048;
@@ -54,5 +57,34 @@ module hnd_ram_1p #(
     end
   end
 `endif
+
+  // Assertions, which hold for the macros as well
+`ifndef SYNTHESIS
+  // Last write, so that a later read of its address can be checked
+  logic             last_valid_q;
+  logic [AddrW-1:0] last_addr_q;
+  logic [Width-1:0] last_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+    end else if (req_i && we_i) begin
+      last_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && we_i) begin
+      last_addr_q <= addr_i;
+      last_data_q <= wdata_i;
+    end
+  end
+`endif
+
+  `HND_ASSERT(a_write_requested, we_i |-> req_i)
+  `HND_ASSERT(a_read_held, !(req_i && !we_i) |=> $stable(rdata_o))
+  `HND_ASSERT(
+      a_read_last_write,
+      (req_i && !we_i && last_valid_q && addr_i == last_addr_q) |=> (rdata_o == last_data_q))
 
 endmodule

@@ -24,6 +24,8 @@ module hnd_result_beats
     output logic                m_axi_wlast_o
 );
 
+  `include "hnd_assert.svh"
+
   // Payload split over descriptor beats 1 and 2
   localparam int unsigned PayloadHighW = AMax - AxiDataW;
 
@@ -96,5 +98,12 @@ module hnd_result_beats
       beat_q <= beat_q + 1'b1;
     end
   end
+
+  // Assertions
+  `HND_ASSERT_HANDSHAKE(a_w, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wlast_o})
+  `HND_ASSERT(a_rec_held, (rec_valid_i && !rec_ready_o) |=> (rec_valid_i && $stable(rec_is_desc_i)
+                          && $stable(rec_i)))
+  `HND_ASSERT(a_desc_in_beats, (beat_q != '0) |-> (rec_valid_i && rec_is_desc_i))
+  `HND_ASSERT(a_beat_count, rec_ready_o |-> (beat_q == (rec_is_desc_i ? 2'(DescBeats - 1) : 2'd0)))
 
 endmodule

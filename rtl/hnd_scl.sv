@@ -328,6 +328,7 @@ module hnd_scl
 
   hnd_scl_llrmem u_llrmem (
       .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
       .rd_i       (rd),
       .rd_root_i  (rd_root),
       .rd_fwd_i   (rd_fwd),
@@ -352,6 +353,7 @@ module hnd_scl
 
   hnd_scl_psum u_psum (
       .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
       .rd_i       (rd),
       .rd_stage_i (rd_stage),
       .rd_word_i  (rd_word),
@@ -365,6 +367,8 @@ module hnd_scl
   );
 
   hnd_scl_pe u_pe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
       .g_i   (pe_g),
       .a_i   (pe_a),
       .b_i   (pe_b),

@@ -13,6 +13,7 @@ module hnd_scl_llrmem
     localparam int unsigned BlockW = $clog2(ListSize)
 ) (
     input logic clk_i,
+    input logic rst_ni,
 
     // PE operand read at stage rd_stage_i, word rd_word_i
     input logic                            rd_i,
@@ -43,6 +44,8 @@ module hnd_scl_llrmem
     // Leaf LLR of every slot
     output logic [ListSize-1:0][LlrW-1:0] leaf_o
 );
+
+  `include "hnd_assert.svh"
 
   typedef logic [PeLanes-1:0][LlrW-1:0] pe_word_t;
 
@@ -183,5 +186,36 @@ module hnd_scl_llrmem
       b_o <= b_d;
     end
   end
+
+  // Assertions
+  localparam int unsigned WideStage = $clog2(WideLanes);
+
+  // Words of a block of 2^stage LLRs, moved lanes at a time
+  function automatic int unsigned block_words(logic [StageW-1:0] stage, int unsigned lanes);
+    int unsigned size;
+    size = 1 << stage;
+    return (size > lanes) ? size / lanes : 1;
+  endfunction
+
+  // The word inputs are masked to the stage, so an out-of-range word would alias silently
+  `HND_ASSERT(a_rd_stage,
+              (rd_i && !rd_root_i) |-> (rd_stage_i != '0 && rd_stage_i < StageW'(NumStages)))
+  `HND_ASSERT(a_wr_stage, wr_i |-> (wr_stage_i < StageW'(NumStages)))
+  `HND_ASSERT(a_rd_word, (rd_i && !rd_root_i && !rd_fwd_i) |-> (32'(rd_word_i) < block_words(
+                         rd_stage_i - 1'b1, rd_lend_i ? WideLanes : PeLanes)))
+  `HND_ASSERT(a_wr_word, wr_i |-> (32'(wr_word_i) < block_words(wr_stage_i,
+                                                                wr_lend_i ? WideLanes : PeLanes)))
+
+  // Lent accesses use block 0 alone and only where a half holds every lane of every PE. A
+  // lent write below WideStage would write nothing.
+  `HND_ASSERT(a_lend_rd_wide,
+              (rd_i && rd_lend_i && !rd_root_i) |-> (rd_stage_i > StageW'(WideStage)))
+  `HND_ASSERT(a_lend_wr_wide, (wr_i && wr_lend_i) |-> (wr_stage_i >= StageW'(WideStage)))
+  `HND_ASSERT(a_lend_wr_single, (wr_i && wr_lend_i) |-> (wr_mask_i == ListSize'(1)))
+  `HND_ASSERT(a_lend_rd_own, (rd_i && rd_lend_i && !rd_root_i) |-> (rd_block_i[0] == '0))
+
+  `HND_ASSERT(a_fwd_plain, (rd_i && rd_fwd_i) |-> (!rd_root_i && !rd_lend_i && rd_word_i == '0))
+  `HND_ASSERT(a_fwd_stage,
+              (rd_i && rd_fwd_i) |-> (rd_stage_i != '0 && rd_stage_i < StageW'(FwdStages)))
 
 endmodule

@@ -4,6 +4,9 @@ module hnd_scl_pe
 #(
     localparam int unsigned PeLanes = ListSize
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
     input logic                                       g_i,
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] a_i,
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] b_i,
@@ -11,6 +14,8 @@ module hnd_scl_pe
 
     output logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] llr_o
 );
+
+  `include "hnd_assert.svh"
 
   localparam int unsigned SumW = LlrW + 1;
   localparam logic signed [SumW-1:0] SumMax = SumW'(LlrMax);
@@ -49,5 +54,33 @@ module hnd_scl_pe
       end
     end
   end
+
+  // Assertions
+  localparam logic [LlrW-1:0] LlrOut = {1'b1, {(LlrW - 1) {1'b0}}};
+
+  function automatic logic [LlrW-1:0] magnitude(logic [LlrW-1:0] llr);
+    return llr[LlrW-1] ? -llr : llr;
+  endfunction
+
+  // The operand registers have no reset and hold any value until their first read, so the
+  // checks start from in-range operands
+  logic [ListSize-1:0][PeLanes-1:0] operand_out;
+  logic [ListSize-1:0][PeLanes-1:0] result_out;
+  logic [ListSize-1:0][PeLanes-1:0] f_loose;
+
+  always_comb begin
+    for (int p = 0; p < ListSize; p++) begin
+      for (int j = 0; j < PeLanes; j++) begin
+        operand_out[p][j] = a_i[p][j] == LlrOut || b_i[p][j] == LlrOut;
+        result_out[p][j] = llr_o[p][j] == LlrOut;
+        f_loose[p][j] = magnitude(llr_o[p][j]) > magnitude(a_i[p][j]) ||
+            magnitude(llr_o[p][j]) > magnitude(b_i[p][j]) ||
+            (llr_o[p][j] != '0 && llr_o[p][j][LlrW-1] != (a_i[p][j][LlrW-1] ^ b_i[p][j][LlrW-1]));
+      end
+    end
+  end
+
+  `HND_ASSERT(a_llr_range, (operand_out == '0) |-> (result_out == '0))
+  `HND_ASSERT(a_f_bounded, (!g_i && operand_out == '0) |-> (f_loose == '0))
 
 endmodule

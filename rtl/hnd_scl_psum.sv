@@ -16,6 +16,7 @@ module hnd_scl_psum
     localparam int unsigned BlockW = $clog2(ListSize)
 ) (
     input logic clk_i,
+    input logic rst_ni,
 
     // Left-child sums for a g at stage rd_stage_i, word rd_word_i
     input  logic                             rd_i,
@@ -32,6 +33,8 @@ module hnd_scl_psum
     input logic [ListSize-1:0][     BlockW-1:0] upd_src_i,
     input logic [ListSize-1:0][FastNodeMax-1:0] upd_beta_i
 );
+
+  `include "hnd_assert.svh"
 
   logic [NumStages-1:0][ListSize-1:0][PeLanes-1:0] stage_beta;
 
@@ -103,5 +106,35 @@ module hnd_scl_psum
       beta_o <= beta_d;
     end
   end
+
+  // Assertions
+  localparam int unsigned LaneW = $clog2(FastNodeMax);
+
+  logic [NMaxLog-1:0] node_low;
+  logic [ListSize-1:0][FastNodeMax-1:0] beta_skew;
+
+  assign node_low = (NMaxLog'(1) << upd_stage_i) - NMaxLog'(1);
+
+  // Words of a block of 2^stage sums, PeLanes at a time
+  function automatic int unsigned block_words(logic [StageW-1:0] stage);
+    int unsigned size;
+    size = 1 << stage;
+    return (size > PeLanes) ? size / PeLanes : 1;
+  endfunction
+
+  // Every stage takes lane j mod FastNodeMax, so a node must repeat its codeword over all lanes
+  always_comb begin
+    for (int p = 0; p < ListSize; p++) begin
+      for (int j = 0; j < FastNodeMax; j++) begin
+        beta_skew[p][j] = upd_beta_i[p][j] ^ upd_beta_i[p][LaneW'(j)&LaneW'(node_low)];
+      end
+    end
+  end
+
+  `HND_ASSERT(a_rd_stage, rd_i |-> (rd_stage_i != '0 && rd_stage_i <= StageW'(NumStages)))
+  `HND_ASSERT(a_rd_word, rd_i |-> (32'(rd_word_i) < block_words(rd_stage_i - 1'b1)))
+  `HND_ASSERT(a_upd_stage, (upd_i && upd_xor_i) |-> (upd_stage_i < StageW'(NumStages)))
+  `HND_ASSERT(a_upd_aligned, (upd_i && upd_xor_i) |-> ((upd_pos_i & node_low) == '0))
+  `HND_ASSERT(a_upd_beta_repeats, (upd_i && upd_xor_i) |-> (beta_skew == '0))
 
 endmodule

@@ -295,11 +295,18 @@ Every item is a failing test, a missed target or work not yet done.
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
   failures.
 - One branch of the LLR memory (`rtl/hnd_scl_llrmem.sv`, the `else` of the wide-lane test
-  of a lent write) is reached by no run, so branch coverage is 99.7% (`make coverage`).
-  An earlier run reached it once each in `top:et_switch`, `top/no_et:et_switch` and
-  `unit/engine_no_et:no_et_abort`. Since then the switch cases were rewritten and the
-  engine gained a module, which changes the random sequences, and the abort run built
-  with coverage no longer reaches it either. No directed case for it was written.
+  of a lent write) is reached by no run, so branch coverage is 99.7% (`make coverage`),
+  and no directed case can reach it. The walk lends the PEs only for reads at stage 7 or
+  higher, so a lent write always goes to a stage of at least 64 LLRs, and the `else` arm
+  (a lent write to a narrower stage) is never taken once the walk is out of reset.
+  Assertion `a_lend_wr_wide` in the LLR memory checks this in every run. A run can reach
+  the arm only at the first clock edge, where the LLR memory still sees the random start
+  values that Verilator gives the walk's write pipeline, because the reset clears that
+  pipeline on the same edge. In one-job runs of the `unit/engine_fast` coverage build with
+  `+verilator+seed` 1 to 300, 14 of the 300 runs reached the arm, once each, which is the
+  1 in 21 that random pipeline bits give, and `a_lend_wr_wide` fired in none. Making the
+  lent write a generate branch of the wide stages, or a coverage waiver, would close the
+  gap. Neither was done.
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
   `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
   fills it.
