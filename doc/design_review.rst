@@ -352,14 +352,18 @@ the same received frames.
        follow the SNR, and a table fitted at K = 164 is far too tight for a
        small K of the same level.
      - serious
-     - Fit one table per level and class of K, each at the class's own 1%
-       point. A table fitted on the K = 56 frames at -8.0 dB (516 in steps 0
-       to 4, rising to 2,361) loses no extra frame at -8.0 or -7.2 dB and
-       leaves 77.4% of the noise-only cycles, against 88.0% without the stop.
-       Until then, a level that is not fitted at every K resets to 4095.
-     - Not covered. A model run at one K per class of every level, at its own
-       1% point, is to be written, as is a top-level case with a K = 56 AL8
-       DCI near -8 dB and the reset tables.
+     - A level's table must be fitted at the smallest K of that level. Only
+       the AL2 table was (K = 36), so it alone stops at reset, and the tables
+       of AL1, AL4, AL8 and AL16 reset to 4095 in every step. The same failure
+       was then seen at K = 36 with AL4 (-6.8 dB, where the floating-point
+       decoder loses 4 of 1,000), where the fitted AL4 table cuts 898 of the 990
+       frames the model decodes correctly. A table fitted on the K = 56 frames
+       at -8.0 dB (516 in steps 0 to 4, rising to 2,361) loses no extra frame
+       at -8.0 or -7.2 dB and leaves 77.4% of the noise-only cycles, so fitted
+       tables for the other levels remain possible.
+     - ``make model`` and ``make figures`` run the reset tables at the three
+       points and the PBCH point (K = 56 with AL8). A model run at the
+       smallest K of every level is not committed.
    * - M2
      - Without any stop, the model loses 51 of 1,200 frames (4.25%) at K = 56
        with AL8 and -8.0 dB, where the floating-point decoder loses 15. The
@@ -367,11 +371,13 @@ the same received frames.
        At -8 dB the noise alone has a deviation of about 20 LLR units, so most
        soft bits clip before repetition combining.
      - serious
-     - Scale the testbench soft bits with Es/N0, as a receiver's gain control
-       would, and state the (K, E) at which the accuracy target applies. M1 is
-       then run again on the scaled input.
-     - Not covered. A model run at K = 56 AL8 with scaled soft bits is to be
-       written.
+     - The demodulator model of the accuracy, false-alarm and
+       early-termination runs has a gain control that holds the noise at a
+       standard deviation of 10 soft-bit units, the same setting for every
+       point. At K = 56 with AL8 and -7.92 dB the model then lost 18 to 21 of
+       1,500 frames, against 45 at the fixed amplitude. Functional test cases
+       keep the fixed amplitude of 8.
+     - ``make model`` and ``make figures`` (PBCH point).
    * - M3
      - K = 164 with AL4 (E = 432), a size the AL4 table never saw. The
        floating-point decoder loses 174 of 1,000 frames at -0.6 dB, 34 of
@@ -404,11 +410,12 @@ the same received frames.
        reset tables.
      - minor
      - The interface specification states that an engine reads the sixteen
-       entries of the job's level at F - 1 and no other. A table is rewritten
-       with ET_ENABLE clear, or through a shadow copy that one write commits.
-       0x0C0 is kept as an alias or the change is stated as a break.
-     - ``top:mstop_switch`` covers the single table. A per-level switch case
-       is to be written.
+       entries of the job's level at F - 1 and no other, and that software
+       rewrites a table with ET_ENABLE clear or between slots. MSTOP_TABLE at
+       0x0C0 stays as an alias that writes all five levels.
+     - ``top:mstop_level_switch`` (mid-slot writes of one level's table),
+       ``top:mstop_switch`` (the alias), ``unit/csr`` (the level tables, the
+       alias and their reset values).
    * - M6
      - AL1 and AL16 keep the single table, which loses 80% to 92% of the frames
        at K = 56 AL8 in M1. At K = 36 with AL16 (E = 1728) and -12.0 dB, above
@@ -417,9 +424,9 @@ the same received frames.
        of its 938 correct decodes are stopped). At -11.0 dB it loses 11 and
        938. AL1 was not run.
      - serious
-     - As M1. Until AL1 and AL16 are fitted, their tables reset to 4095.
-     - Not covered. Model runs at K = 36 and K = 164 with AL16, and at AL1, at
-       their own 1% points are to be written.
+     - As M1. The tables of AL1 and AL16 reset to 4095.
+     - Not covered. Model runs at K = 36 and K = 164 with AL16, and at AL1,
+       at their own 1% points were not made.
 
 Three checks found no fault. At the three accuracy points, on the first 2,000
 report frames of each in ``make model``, the model loses 0.90%, 0.95% and 0.90% without the stop
