@@ -1,10 +1,11 @@
 // Metric-stop threshold of the node being decided
 //
-// The decode's own level table is picked and latched at its start, and the step of a
-// node is the sixteenth of the code that holds its last bit. We look the step's entry up one cycle and scale
-// it by the mean channel magnitude the next, so a threshold is ready two cycles after
-// the walk reaches a node. A Rate-0 node whose pass is deferred keeps its own threshold,
-// because the walk has moved on by the time the pass is launched.
+// The table of the job's aggregation level is picked and latched at the decode start,
+// and the step of a node is the sixteenth of the code that holds its last bit. We look
+// the step's entry up one cycle and scale it by the mean channel magnitude the next, so
+// a threshold is ready two cycles after the walk reaches a node. A Rate-0 node whose
+// pass is deferred keeps its own threshold, because the walk has moved on by the time
+// the pass is launched.
 module hnd_scl_mstop
   import hnd_pkg::*;
 #(
