@@ -335,4 +335,6 @@ Every item is a failing test, a missed target or work not yet done.
   cycles were chosen from one run of the default build, so they land on a decode's or a
   match's old-value limit only while the design's timing stays as it is, and the
   new-value side is tested only at its limit after the strobe, which the specification
-  gives as safe rather than tight.
+  gives as safe rather than tight. `top:mstop_level_switch` reuses the write cycles of
+  `top:mstop_switch` and has not been run on the present RTL, because the machine had no
+  memory free for the top-level build.
