@@ -3,8 +3,10 @@
 // A job is looked up by (K, E) in eight cached descriptors. On a miss we pick a free
 // entry that no job in hand uses, derive n and the rate-matching mode in three set-up
 // cycles, and scan the reliability ROM from its most reliable end, eight entries a
-// cycle, marking the first K positions that are below N and not pre-frozen. One job
-// waits at the output for hnd_ratercv while the next one is looked up or built.
+// cycle, marking the first K positions that are below N and not pre-frozen. Since the
+// ROM word of a scan cycle is known, each mask bit is wired to its own word and lane
+// rather than decoded from a scanned position. One job waits at the output for
+// hnd_ratercv while the next one is looked up or built.
 `include "hnd_assert.svh"
 
 module hnd_code
@@ -31,8 +33,8 @@ module hnd_code
   localparam int unsigned RomLanes = hnd_tables_pkg::RelLanes;
   localparam int unsigned LaneCountW = $clog2(RomLanes + 1);
   localparam int unsigned RelW = hnd_tables_pkg::RelW;
+  localparam int unsigned RelWords = hnd_tables_pkg::RelWords;
   localparam int unsigned RelWordW = hnd_tables_pkg::RelWordW;
-  localparam int unsigned PosW = NMaxLog;
   localparam int unsigned LogW = 4;
   localparam int unsigned BoundW = NMaxLog + 1;
   localparam int unsigned WideW = 16;
@@ -99,11 +101,13 @@ module hnd_code
   logic        [      RomLanes-1:0][RelW-1:0] rom_data;
   logic                                       class_valid_q;
   logic        [      RomLanes-1:0]           kept_q;
-  logic        [      RomLanes-1:0][PosW-1:0] kept_pos_q;
   logic                                       sel_valid_q;
   logic        [      RomLanes-1:0]           sel_q;
-  logic        [      RomLanes-1:0][PosW-1:0] sel_pos_q;
   logic        [            KW-1:0]           remaining_q;
+  // Words with no position below NMax drive no mark
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      RelWords-1:0]           sel_word_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                       abort;
   logic                                       out_free;
@@ -265,8 +269,7 @@ module hnd_code
   );
 
   // Classify: below N and not pre-frozen
-  logic [RomLanes-1:0]           kept_d;
-  logic [RomLanes-1:0][PosW-1:0] kept_pos_d;
+  logic [RomLanes-1:0] kept_d;
 
   always_comb begin
     for (int j = 0; j < RomLanes; j++) begin
@@ -276,14 +279,13 @@ module hnd_code
       logic                 in_range;
       logic                 part_frozen;
       logic                 frozen;
-      value         = rom_data[j];
-      in_range      = (value >> n_q) == '0;
-      block         = SubBlockW'(value >> shift_q);
-      offset        = OffsetW'(value & ((RelW'(1) << shift_q) - RelW'(1)));
-      part_frozen   = (mode_q == ModePuncture) ? (offset < part_off_q) : (offset >= part_off_q);
-      frozen        = full_q[block] || (part_q[block] && part_frozen) || (value < RelW'(low_q));
-      kept_d[j]     = in_range && !frozen;
-      kept_pos_d[j] = PosW'(value);
+      value       = rom_data[j];
+      in_range    = (value >> n_q) == '0;
+      block       = SubBlockW'(value >> shift_q);
+      offset      = OffsetW'(value & ((RelW'(1) << shift_q) - RelW'(1)));
+      part_frozen = (mode_q == ModePuncture) ? (offset < part_off_q) : (offset >= part_off_q);
+      frozen      = full_q[block] || (part_q[block] && part_frozen) || (value < RelW'(low_q));
+      kept_d[j]   = in_range && !frozen;
     end
   end
 
@@ -305,13 +307,17 @@ module hnd_code
   end
 
   // Mask bits set by the selected lanes
-  logic [NMax-1:0] set_bits;
+  //
+  // Q is a permutation, so every position below NMax has exactly one (word, lane) and
+  // its mark is a two-input AND of the one-hot word and the lane's select.
+  logic [NMax-1:0] marks;
 
-  always_comb begin
-    set_bits = '0;
-    for (int j = 0; j < RomLanes; j++) begin
-      if (sel_q[j]) begin
-        set_bits[sel_pos_q[j]] = 1'b1;
+  for (genvar w = 0; w < RelWords; w++) begin : g_word
+    localparam logic [RomLanes*RelW-1:0] Word = hnd_tables_pkg::reliability_word(RelWordW'(w));
+    for (genvar j = 0; j < RomLanes; j++) begin : g_lane
+      localparam logic [RelW-1:0] Position = Word[RelW*j+:RelW];
+      if (Position < RelW'(NMax)) begin : g_mark
+        assign marks[NMaxLog'(Position)] = sel_word_q[w] && sel_q[j];
       end
     end
   end
@@ -365,6 +371,7 @@ module hnd_code
       sel_q         <= '0;
       remaining_q   <= '0;
       word_q        <= '0;
+      sel_word_q    <= '0;
       pend_idx_q    <= '0;
       out_idx_q     <= '0;
     end else begin
@@ -398,13 +405,22 @@ module hnd_code
         issue_q <= 1'b0;
       end else if (pend_state_q == PendBlocks) begin
         issue_q     <= 1'b1;
-        word_q      <= RelWordW'(hnd_tables_pkg::RelWords - 1);
+        word_q      <= RelWordW'(RelWords - 1);
         remaining_q <= pend_job_q.k;
       end else if (rom_req) begin
         word_q <= word_q - RelWordW'(1);
         if (word_q == '0 || remaining_q == '0) begin
           issue_q <= 1'b0;
         end
+      end
+
+      // Word at the select stage, one-hot. The scan issues words in descending
+      // order with no gap, so one shift per selected word keeps it aligned.
+      if (sel_valid_q) begin
+        sel_word_q <= sel_word_q >> 1;
+      end
+      if (pend_state_q == PendBlocks) begin
+        sel_word_q <= RelWords'(1) << (RelWords - 1);
       end
 
       // Scan pipeline
@@ -439,9 +455,8 @@ module hnd_code
       low_rate_q <= low_rate_d;
       // An abort in this cycle leaves the victim valid, so its contents must stay
       if (miss && !abort) begin
-        entry_k_q[victim]    <= pend_job_q.k;
-        entry_e_q[victim]    <= pend_job_q.e;
-        entry_mask_q[victim] <= '0;
+        entry_k_q[victim] <= pend_job_q.k;
+        entry_e_q[victim] <= pend_job_q.e;
       end
     end
     if (pend_state_q == PendSize) begin
@@ -461,10 +476,14 @@ module hnd_code
       entry_mode_q[pend_idx_q] <= mode_q;
     end
 
-    kept_pos_q <= kept_pos_d;
-    sel_pos_q  <= kept_pos_q;
-    if (sel_valid_q && pend_state_q == PendScan) begin
-      entry_mask_q[pend_idx_q] <= entry_mask_q[pend_idx_q] | set_bits;
+    // Masks, entry by entry. Indexing the entry by pend_idx_q would read it back
+    // through a second 512-bit mux.
+    for (int c = 0; c < CodeCacheDepth; c++) begin
+      if (miss && !abort && (victim == CacheW'(c))) begin
+        entry_mask_q[c] <= '0;
+      end else if (sel_valid_q && (pend_state_q == PendScan) && (pend_idx_q == CacheW'(c))) begin
+        entry_mask_q[c] <= entry_mask_q[c] | marks;
+      end
     end
   end
 
