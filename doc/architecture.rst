@@ -414,7 +414,8 @@ a two-port register-file macro. The combine buffer is read through the
 deinterleaver several words at a time, the channel buffers serve two root reads
 and the wide read of a path that borrows every PE in one cycle, the LLR memory
 is read and written by all eight paths at once, and the code descriptor cache is
-compared in parallel and read at two indices.
+compared in parallel and sets scattered bits of one mask while another entry is
+read.
 
 Cycle budgets
 -------------
