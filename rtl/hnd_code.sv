@@ -508,6 +508,7 @@ module hnd_code
   `HND_ASSERT(OutMaskWeight_A, cjob_valid_o |-> $countones(cjob_o.info_mask) == int'(cjob_o.job.k))
   `HND_ASSERT(VictimFree_A, miss |-> !in_use[victim])
   `HND_ASSERT(ScanComplete_A, scan_done |-> remaining_q == '0)
+  `HND_ASSERT(SelWordOne_A, sel_valid_q && (pend_state_q == PendScan) |-> $onehot(sel_word_q))
   `HND_ASSERT(LookupOne_A, pend_state_q == PendLookup |-> $onehot0(match))
 
   // Test plan cover points
