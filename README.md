@@ -153,7 +153,8 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 | Worst setup slack at WC before placement, full default build, 3.0 ns clock | at least 0 | +1,043.6 ps, no failing end point; 1,537,587 cells, 210,292 um2 | `make synth` |
 | Layout of `hnd_csr`: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +1,075.2 and +1,744.8 ps, +79.5 and +12.1 ps | `make pnr`, build `csr` |
 | Layout of `hnd_result`, the same figures | all, 0, at least 0 | all, 0, +794.8 and +1,373.5 ps, +99.4 and +17.4 ps | `make pnr`, build `result` |
-| Layout of `hnd_ratercv` and `hnd_code` | routed, 0 DRC, at least 0 | not routed (misses) | `make pnr`, builds `ratercv` and `code` |
+| Layout of `hnd_ratercv` | routed, 0 DRC, at least 0 | not routed (misses) | `make pnr`, build `ratercv` |
+| Layout of `hnd_code` | routed, 0 DRC, at least 0 | global routing with no overflow at 40%, detailed routing not finished (misses) | `make pnr`, build `code` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
@@ -204,7 +205,10 @@ operand addressing of the engine controller moved into `hnd_scl_walk`. Those cha
 the logic (the controller move was shown equivalent by a Yosys equivalence check of the
 old and new controller in the default, plain and no-early-termination builds, a check that
 is not part of the project), and every bench still matches the model bit for bit with
-unchanged cycle counts, but the netlist was not made again.
+unchanged cycle counts, but the netlist was not made again. The mask write of `hnd_code`
+also changed after that run, so its row below is for the earlier RTL. In the synthesis
+step of `make pnr` (build `code`) the present unit has 31,112 cells and 4,127 um2, and
+the earlier one had 31,845 cells and 4,606 um2 in the same step.
 
 | Unit (`make synth`, default build, WC) | Cells | Area (um2) |
 |---|---|---|
@@ -238,10 +242,22 @@ passed the same checks (15,918 cells, 1,666 um2, 60.5% utilization), setup +794.
 +1,373.5 ps, hold +99.4 and +17.4 ps (25 minutes). At the configured 40% core
 utilization, `hnd_ratercv` stopped in clock tree synthesis, where detailed placement
 could not fit the hold buffers (about 22,000) that its input ports need against the 20 ps
-minimum input delay, and `hnd_code` stopped in global routing with congestion. A second
-run of each at 25% (`make pnr PNR_BUILDS=ratercv CORE_UTILIZATION=25`, and the same for
-`code`) got both through clock tree synthesis, and both then stopped in global routing
-with congestion. Where the congestion sits was not analyzed.
+minimum input delay. A second run at 25% (`make pnr PNR_BUILDS=ratercv
+CORE_UTILIZATION=25`) got it through clock tree synthesis, and it then stopped in global
+routing with congestion. Where that congestion sits was not analyzed.
+
+`hnd_code` used to stop in global routing with congestion at 40% and at 25%. Its scan
+then set the info mask through eight 512-way decoders of the scanned positions, and read
+the entry being built back through a second 512-bit mux. We now wire every mask bit to
+the one reliability ROM word and lane that can mark it, so a mark is an AND of a one-hot
+word pointer and the lane's select, and each cache entry is updated on its own enable.
+The descriptors and the miss cycles are unchanged (`unit/code`). At the configured 40%
+core utilization (`make pnr PNR_BUILDS=code`) the unit now gets through global routing
+with no overflow, using 14.6% of the routing resources (34.3% of M2 and 28.8% of M3), at
+38,873 cells, 4,779 um2 and 46.5% utilization. The minimum input delay was raised to
+213 ps after clock tree synthesis, and after global routing the worst setup slack at WC
+was +934.6 ps and the worst hold slack +20.1 ps. Detailed routing had not finished when
+this was written, so the unit has no router DRC count or final timing yet.
 
 The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
 (one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
@@ -274,15 +290,16 @@ Every item is a failing test, a missed target or work not yet done.
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
 - The layout misses its pass. `hnd_csr` and `hnd_result` pass (`make pnr`), but
-  `hnd_ratercv` and `hnd_code` stop in global routing with congestion at 25% core
-  utilization, and at 40% `hnd_ratercv` already stops in clock tree synthesis, because
-  detailed placement cannot fit the hold buffers its input ports need. Finding where the
-  congestion sits, or a minimum input delay that counts the launching flop's clock
-  latency (a change of the constraint, not made), are the next steps. `hnd_ingest` and the reduced `hnd_sched`
-  (24,146 cells after synthesis) have not been laid out. The engine cannot be laid out on
-  this machine at any mother code: at `HND_NMAX` = 128 it is 420,181 cells, 193,542 of
-  them in the node datapath that the 32-leaf fast-node limit sizes, and the engine does
-  not build at 64. Laying out its units one by one, or a layout-only define for the
+  `hnd_ratercv` stops in global routing with congestion at 25% core utilization, and at
+  40% it already stops in clock tree synthesis, because detailed placement cannot fit the
+  hold buffers its input ports need. `hnd_code` gets through global routing at 40%, but
+  its detailed routing had not finished, so it has no router DRC count or final timing.
+  Finding where the congestion of `hnd_ratercv` sits, and laying it out again now that
+  the minimum input delay counts the launching flop's clock latency, are the next steps.
+  `hnd_ingest` and the reduced `hnd_sched` (24,146 cells after synthesis) have not been
+  laid out. The engine cannot be laid out on this machine at any mother code: at
+  `HND_NMAX` = 128 it is 420,181 cells, 193,542 of them in the node datapath that the
+  32-leaf fast-node limit sizes, and the engine does not build at 64. Laying out its units one by one, or a layout-only define for the
   fast-node limit, would be needed.
 - `make gate-top` has no result. Verilator had not finished building the 547,000-cell
   reduced netlist after 66 minutes at 5.5 GB (it had read the netlist and written no C++),
