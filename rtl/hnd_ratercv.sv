@@ -3,9 +3,12 @@
 // We read the job's CCEs from the decode half, seven words each, and realign the
 // 108-LLR packets through a gearbox of 4-LLR granules into one stream of 16 LLRs a
 // cycle. The stream is added (repetition) or written (puncturing, shortening) into
-// the N-LLR combine buffer. The buffer is then read out through the sub-block
-// deinterleaver, 16 LLRs a cycle in natural order, into a free channel buffer of the
-// engine with the most free buffers, and the load is announced with load_done.
+// the N-LLR combine buffer, which is split into 16 banks of 32 LLRs. Lane l of word u
+// goes to bank l ^ bank_xor(u), a table chosen so that the 16 LLRs of any natural-order
+// word sit in 16 different banks at every N. The sub-block deinterleaver then reads one
+// LLR per bank and routes them back to their lanes, 16 LLRs a cycle in natural order,
+// into a free channel buffer of the engine with the most free buffers, and the load is
+// announced with load_done.
 `include "hnd_assert.svh"
 
 module hnd_ratercv
@@ -37,6 +40,7 @@ module hnd_ratercv
 
   localparam int unsigned EngW = (NumEngines > 1) ? $clog2(NumEngines) : 1;
   localparam int unsigned Granule = 4;
+  localparam int unsigned GranuleW = $clog2(Granule);
   localparam int unsigned WordGranules = Lanes / Granule;
   localparam int unsigned GranuleCountW = $clog2(WordGranules + 1);
   localparam int unsigned ResGranules = WordGranules - 1;
@@ -47,10 +51,9 @@ module hnd_ratercv
   localparam int unsigned SubBlockW = $clog2(SubBlocks);
   localparam int unsigned ShiftW = 3;
   localparam int unsigned NumShifts = NMaxLog - NMinLog + 1;
-  localparam int unsigned Groups = 4;
-  localparam int unsigned GroupSize = SubBlocks / Groups;
-  localparam int unsigned GroupW = $clog2(Groups);
-  localparam int unsigned GroupSelW = $clog2(GroupSize);
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned Banks = Lanes;
+  localparam int unsigned BankW = $clog2(Banks);
   localparam int unsigned WideW = 12;
   localparam logic [LlrInW-1:0] LlrInMin = 1 << (LlrInW - 1);
   localparam logic signed [LlrW:0] SumMax = (LlrW + 1)'(LlrMax);
@@ -58,10 +61,9 @@ module hnd_ratercv
 
   typedef logic [Granule-1:0][LlrW-1:0] granule_t;
   typedef logic [Lanes-1:0][LlrW-1:0] word_t;
-  typedef logic [Lanes-1:0][SubBlockW-1:0] lane_blocks_t;
-  typedef logic [Lanes-1:0][GroupW-1:0] lane_groups_t;
-  typedef logic [Groups-1:0][LlrW-1:0] group_llrs_t;
-  typedef group_llrs_t [Lanes-1:0] lane_parts_t;
+  typedef logic [ChWords-1:0][LlrW-1:0] bank_t;
+  typedef logic [Lanes-1:0][BankW-1:0] lane_banks_t;
+  typedef logic [Banks-1:0][ChWordW-1:0] bank_addrs_t;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -85,6 +87,31 @@ module hnd_ratercv
 
   localparam logic [SubBlocks-1:0][SubBlockW-1:0] SubblockInv = subblock_inverse();
 
+  // Bank check over every natural-order word at every N
+  function automatic bit banks_distinct();
+    bit distinct;
+    distinct = 1'b1;
+    for (int s = 0; s < NumShifts; s++) begin
+      for (int w = 0; w < (1 << (NMinLog + s)) / Lanes; w++) begin
+        logic [Banks-1:0] seen;
+        seen = '0;
+        for (int l = 0; l < Lanes; l++) begin
+          int position;
+          int source;
+          position = w * Lanes + l;
+          source = (int'(SubblockInv[position>>s]) << s) | (position & ((1 << s) - 1));
+          seen[(source%Lanes)^int'(hnd_tables_pkg::bank_xor(ChWordW'(source/Lanes)))] = 1'b1;
+        end
+        distinct &= &seen;
+      end
+    end
+    return distinct;
+  endfunction
+
+  if (!banks_distinct()) begin : gen_bad_banks
+    $error("hnd_ratercv: bank_xor puts two LLRs of one output word in the same bank");
+  end
+
   // Signed saturating add into the engine range
   function automatic logic [LlrW-1:0] sat_add(logic [LlrW-1:0] a, logic [LlrW-1:0] b);
     logic signed [LlrW:0] sum;
@@ -100,63 +127,64 @@ module hnd_ratercv
     return result;
   endfunction
 
-  state_e                           state_q;
-  state_e                           state_d;
-  code_job_t                        job_q;
-  logic                             abort;
-  logic                             cjob_fire;
+  state_e                          state_q;
+  state_e                          state_d;
+  code_job_t                       job_q;
+  logic                            abort;
+  logic                            cjob_fire;
 
   // Job geometry
-  logic         [       ShiftW-1:0] shift_q;
-  logic         [      ChWordW-1:0] word_mask_q;
-  rm_mode_e                         mode_q;
-  logic         [      CceIdxW-1:0] cces_q;
+  logic        [       ShiftW-1:0] shift_q;
+  logic        [      ChWordW-1:0] word_mask_q;
+  rm_mode_e                        mode_q;
+  logic        [      CceIdxW-1:0] cces_q;
 
   // Read side
-  logic         [      CceIdxW-1:0] rd_cce_q;
-  logic         [        BeatW-1:0] rd_beat_q;
-  logic                             rd_last;
-  logic                             rd_pending_q;
-  logic                             rd_short_q;
-  logic                             rd_final_q;
+  logic        [      CceIdxW-1:0] rd_cce_q;
+  logic        [        BeatW-1:0] rd_beat_q;
+  logic                            rd_last;
+  logic                            rd_pending_q;
+  logic                            rd_short_q;
+  logic                            rd_final_q;
 
   // Input register
-  logic                             in_valid_q;
-  logic                             in_short_q;
-  logic                             in_final_q;
-  word_t                            in_q;
+  logic                            in_valid_q;
+  logic                            in_short_q;
+  logic                            in_final_q;
+  word_t                           in_q;
 
   // Gearbox
-  granule_t     [  ResGranules-1:0] res_q;
-  logic         [GranuleCountW-1:0] res_cnt_q;
-  logic                             flush_q;
-  logic                             gb_valid_q;
-  logic                             gb_final_q;
-  logic         [GranuleCountW-1:0] gb_cnt_q;
-  word_t                            gb_word_q;
+  granule_t    [  ResGranules-1:0] res_q;
+  logic        [GranuleCountW-1:0] res_cnt_q;
+  logic                            flush_q;
+  logic                            gb_valid_q;
+  logic                            gb_final_q;
+  logic        [GranuleCountW-1:0] gb_cnt_q;
+  word_t                           gb_word_q;
 
   // Combine buffer
-  word_t        [      ChWords-1:0] y_q;
-  logic         [      ChWordW-1:0] y_ptr_q;
-  logic                             combine_done_q;
+  bank_t       [        Banks-1:0] y_q;
+  logic        [      ChWordW-1:0] y_ptr_q;
+  logic                            combine_done_q;
 
   // Write-out
-  logic         [         EngW-1:0] eng_q;
-  logic                             buf_q;
-  logic         [      ChWordW-1:0] out_word_q;
-  logic                             d1_valid_q;
-  logic                             d1_last_q;
-  logic         [      ChWordW-1:0] d1_word_q;
-  lane_blocks_t                     d1_block_q;
-  logic                             d2_valid_q;
-  logic                             d2_last_q;
-  logic         [      ChWordW-1:0] d2_word_q;
-  lane_parts_t                      d2_part_q;
-  lane_groups_t                     d2_group_q;
-  logic                             wr_valid_q;
-  logic                             wr_last_q;
-  chbuf_wr_t                        wr_q;
-  logic                             done_q;
+  logic        [         EngW-1:0] eng_q;
+  logic                            buf_q;
+  logic        [      ChWordW-1:0] out_word_q;
+  logic                            d1_valid_q;
+  logic                            d1_last_q;
+  logic        [      ChWordW-1:0] d1_word_q;
+  lane_banks_t                     d1_bank_q;
+  bank_addrs_t                     d1_addr_q;
+  logic                            d2_valid_q;
+  logic                            d2_last_q;
+  logic        [      ChWordW-1:0] d2_word_q;
+  lane_banks_t                     d2_bank_q;
+  word_t                           d2_llr_q;
+  logic                            wr_valid_q;
+  logic                            wr_last_q;
+  chbuf_wr_t                       wr_q;
+  logic                            done_q;
 
   assign abort = abort_i;
   assign cjob_ready_o = (state_q == StIdle) && !abort;
@@ -270,60 +298,76 @@ module hnd_ratercv
     end
   end
 
-  // Combine
-  word_t y_word_d;
+  // Bank reads, shared by the combine and the deinterleaver
+  bank_addrs_t y_rd_addr;
+  word_t       y_rd;
 
   always_comb begin
-    y_word_d = y_q[y_ptr_q];
-    for (int l = 0; l < Lanes; l++) begin
-      if (l < int'(gb_cnt_q) * Granule) begin
-        if (mode_q == ModeRepeat) begin
-          y_word_d[l] = sat_add(y_q[y_ptr_q][l], gb_word_q[l]);
-        end else begin
-          y_word_d[l] = gb_word_q[l];
-        end
+    for (int b = 0; b < Banks; b++) begin
+      if (d1_valid_q) begin
+        y_rd_addr[b] = d1_addr_q[b];
+      end else begin
+        y_rd_addr[b] = y_ptr_q;
+      end
+      y_rd[b] = y_q[b][y_rd_addr[b]];
+    end
+  end
+
+  // Combine
+  logic  [BankW-1:0] y_xor;
+  logic  [Banks-1:0] y_wr_en;
+  word_t             y_wr_d;
+
+  assign y_xor = hnd_tables_pkg::bank_xor(y_ptr_q);
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      logic [LaneW-1:0] lane;
+      lane = LaneW'(b) ^ y_xor;
+      y_wr_en[b] = gb_valid_q && (GranuleCountW'(lane >> GranuleW) < gb_cnt_q);
+      if (mode_q == ModeRepeat) begin
+        y_wr_d[b] = sat_add(y_rd[b], gb_word_q[lane]);
+      end else begin
+        y_wr_d[b] = gb_word_q[lane];
       end
     end
   end
 
-  // Deinterleave stage 1: the sub-block that feeds each lane
-  lane_blocks_t block_d;
+  // Deinterleave stage 1: the bank that holds each lane's LLR and the word each bank
+  // reads. Lane l of output word w takes y[(v << s) | (l mod 2^s)], where v is the slot
+  // of sub-block (16w + l) >> s.
+  lane_banks_t lane_bank_d;
+  bank_addrs_t bank_addr_d;
 
   always_comb begin
+    logic [Lanes-1:0][ChWordW-1:0] source_word;
     for (int l = 0; l < Lanes; l++) begin
       logic [NMaxLog-1:0] position;
-      position   = {out_word_q, 4'(l)};
-      block_d[l] = SubblockInv[SubBlockW'(position>>shift_q)];
+      logic [NMaxLog-1:0] source;
+      position = {out_word_q, LaneW'(l)};
+      source = (NMaxLog'(SubblockInv[SubBlockW'(position>>shift_q)]) << shift_q)
+               | NMaxLog'(position[LaneW-1:0] & LaneW'((1 << shift_q) - 1));
+      source_word[l] = source[NMaxLog-1:LaneW];
+      lane_bank_d[l] = source[LaneW-1:0] ^ hnd_tables_pkg::bank_xor(source_word[l]);
     end
-  end
 
-  // Deinterleave stage 2: lane l of sub-block v sits at y[(v << s) | (l mod 2^s)]
-  lane_parts_t part_d;
-
-  always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      for (int g = 0; g < Groups; g++) begin
-        logic [GroupSize-1:0][LlrW-1:0] cand;
-        for (int i = 0; i < GroupSize; i++) begin
-          cand[i] = '0;
-          for (int s = 0; s < NumShifts; s++) begin
-            if (shift_q == ShiftW'(s)) begin
-              cand[i] = y_q[(((g * GroupSize + i) << s) | (l & ((1 << s) - 1))) / Lanes]
-                           [(((g * GroupSize + i) << s) | (l & ((1 << s) - 1))) % Lanes];
-            end
-          end
+    // Exactly one lane names each bank, so an OR of the matches is enough
+    for (int b = 0; b < Banks; b++) begin
+      bank_addr_d[b] = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        if (lane_bank_d[l] == BankW'(b)) begin
+          bank_addr_d[b] |= source_word[l];
         end
-        part_d[l][g] = cand[d1_block_q[l][GroupSelW-1:0]];
       end
     end
   end
 
-  // Deinterleave stage 3
+  // Deinterleave stage 3: each lane picks its bank
   word_t out_d;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      out_d[l] = d2_part_q[l][d2_group_q[l]];
+      out_d[l] = d2_llr_q[d2_bank_q[l]];
     end
   end
 
@@ -475,23 +519,23 @@ module hnd_ratercv
     end
 
     // Combine buffer: 0 for repetition and puncturing, +127 for shortening
-    if (state_q == StSetup) begin
-      for (int w = 0; w < ChWords; w++) begin
-        for (int l = 0; l < Lanes; l++) begin
-          y_q[w][l] <= (mode_q == ModeShorten) ? LlrW'(LlrMax) : '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (state_q == StSetup) begin
+        for (int w = 0; w < ChWords; w++) begin
+          y_q[b][w] <= (mode_q == ModeShorten) ? LlrW'(LlrMax) : '0;
         end
+      end else if (y_wr_en[b]) begin
+        y_q[b][y_ptr_q] <= y_wr_d[b];
       end
-    end else if (gb_valid_q) begin
-      y_q[y_ptr_q] <= y_word_d;
     end
 
-    d1_block_q <= block_d;
-    d1_word_q  <= out_word_q;
-    d1_last_q  <= out_word_q == word_mask_q;
-    d2_part_q  <= part_d;
-    for (int l = 0; l < Lanes; l++) begin
-      d2_group_q[l] <= d1_block_q[l][SubBlockW-1:GroupSelW];
-    end
+    // Deinterleave pipeline
+    d1_bank_q   <= lane_bank_d;
+    d1_addr_q   <= bank_addr_d;
+    d1_word_q   <= out_word_q;
+    d1_last_q   <= out_word_q == word_mask_q;
+    d2_bank_q   <= d1_bank_q;
+    d2_llr_q    <= y_rd;
     d2_word_q   <= d1_word_q;
     d2_last_q   <= d1_last_q;
     wr_q.buffer <= buf_q;
@@ -535,5 +579,6 @@ module hnd_ratercv
   `HND_ASSERT(WriteInRange_A, |chbuf_wr_valid_o |-> wr_q.word <= word_mask_q)
   `HND_ASSERT(CombineInRange_A, gb_valid_q |-> (y_ptr_q & ~word_mask_q) == '0)
   `HND_ASSERT(NoInputWhileFlush_A, flush_q |-> !in_valid_q)
+  `HND_ASSERT(SharedBankRead_A, gb_valid_q |-> !d1_valid_q)
 
 endmodule

@@ -363,6 +363,45 @@ package hnd_tables_pkg;
     endcase
   endfunction
 
+  // Combine-buffer bank of lane l in word u is l ^ bank_xor(u)
+  function automatic logic [3:0] bank_xor(logic [4:0] index);
+    unique case (index)
+      5'd0: return 4'h0;
+      5'd1: return 4'hd;
+      5'd2: return 4'h2;
+      5'd3: return 4'h4;
+      5'd4: return 4'h0;
+      5'd5: return 4'hc;
+      5'd6: return 4'h0;
+      5'd7: return 4'hc;
+      5'd8: return 4'h0;
+      5'd9: return 4'h8;
+      5'd10: return 4'h0;
+      5'd11: return 4'h8;
+      5'd12: return 4'h0;
+      5'd13: return 4'h0;
+      5'd14: return 4'h8;
+      5'd15: return 4'h0;
+      5'd16: return 4'h0;
+      5'd17: return 4'h0;
+      5'd18: return 4'h0;
+      5'd19: return 4'h0;
+      5'd20: return 4'h0;
+      5'd21: return 4'h0;
+      5'd22: return 4'h0;
+      5'd23: return 4'h0;
+      5'd24: return 4'h0;
+      5'd25: return 4'h0;
+      5'd26: return 4'h0;
+      5'd27: return 4'h0;
+      5'd28: return 4'h0;
+      5'd29: return 4'h0;
+      5'd30: return 4'h0;
+      5'd31: return 4'h0;
+      default: return '0;
+    endcase
+  endfunction
+
   // CRC24C columns, x^d mod g(x)
   function automatic logic [23:0] crc_col(logic [7:0] index);
     unique case (index)

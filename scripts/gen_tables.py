@@ -17,6 +17,9 @@ CRC_LEN = 24
 CRC_COLUMNS = 164 + CRC_LEN
 ROM_LANES = 8
 QUEUE_W = 10
+LANES = 16
+N_MIN_LOG = 5
+N_MAX_LOG = 9
 
 
 def reliability_sequence():
@@ -38,6 +41,49 @@ def subblock_pattern():
     pattern = [int(v) for v in module.subblock_interleaving(np.arange(32))]
     assert sorted(pattern) == list(range(32))
     return pattern
+
+
+def bank_xor_table(sub):
+    # Word u of the combine buffer keeps lane l in bank l ^ x[u]. We search x, word by
+    # word in order, so that the 16 LLRs of every natural-order word sit in 16
+    # different banks at every N, which lets the deinterleaver read one LLR per bank.
+    inverse = [0] * len(sub)
+    for i, v in enumerate(sub):
+        inverse[v] = i
+    words = (1 << N_MAX_LOG) // LANES
+    groups = []
+    for n_log in range(N_MIN_LOG, N_MAX_LOG + 1):
+        shift = n_log - N_MIN_LOG
+        for w in range((1 << n_log) // LANES):
+            group = []
+            for lane in range(LANES):
+                pos = w * LANES + lane
+                src = (inverse[pos >> shift] << shift) | (pos & ((1 << shift) - 1))
+                group.append((src // LANES, src % LANES))
+            groups.append(group)
+    table = [None] * words
+
+    def fits(word):
+        for group in groups:
+            if all(u != word for u, _ in group):
+                continue
+            banks = [lane ^ table[u] for u, lane in group if table[u] is not None]
+            if len(banks) != len(set(banks)):
+                return False
+        return True
+
+    def place(word):
+        if word == words:
+            return True
+        for value in range(LANES):
+            table[word] = value
+            if fits(word) and place(word + 1):
+                return True
+        table[word] = None
+        return False
+
+    assert place(0), "no bank XOR table fits the sub-block pattern"
+    return table
 
 
 def crc_columns():
@@ -66,6 +112,7 @@ def render():
     seq = reliability_sequence()
     inter = input_interleaver()
     sub = subblock_pattern()
+    banks = bank_xor_table(sub)
     cols = crc_columns()
     words = []
     for w in range(len(seq) // ROM_LANES):
@@ -102,6 +149,8 @@ def render():
     out += case_function("interleave", 8, 8, inter)
     out += ["", "  // Sub-block interleaver pattern, Table 5.4.1.1-1"]
     out += case_function("subblock", 5, 5, sub)
+    out += ["", "  // Combine-buffer bank of lane l in word u is l ^ bank_xor(u)"]
+    out += case_function("bank_xor", 4, 5, banks)
     out += ["", "  // CRC24C columns, x^d mod g(x)"]
     out += case_function("crc_col", CRC_LEN, 8, cols)
     out += [
