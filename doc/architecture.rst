@@ -386,7 +386,7 @@ Memories
      - 8 x 545 bits (n, E, K, A, mode, 512-bit info mask)
      - Flops
    * - Combine buffer
-     - 512 x 8 bits
+     - 16 banks x 32 x 8 bits
      - Flops
    * - Channel buffers
      - 2 per engine x 512 x 8 bits
@@ -410,11 +410,26 @@ bits per engine, so an engine holds some 47,000 flops and the full default build
 about 100,000.
 
 None of the flop arrays is a one-read, one-write RAM, so none of them maps onto
-a two-port register-file macro. The combine buffer is read through the
-deinterleaver several words at a time, the channel buffers serve two root reads
+a two-port register-file macro. The combine buffer is read at 16 addresses in one
+cycle by the deinterleaver, the channel buffers serve two root reads
 and the wide read of a path that borrows every PE in one cycle, the LLR memory
 is read and written by all eight paths at once, and the code descriptor cache is
 compared in parallel and read at two indices.
+
+The combine buffer holds y in rate-matched order and is read out in natural
+order, so one output word of 16 LLRs gathers LLRs from up to 16 different combine
+words. We split the buffer into 16 banks of 32 LLRs, one per lane. Lane l of combine
+word u is kept in bank l XOR x(u), where x is a 32-entry table that
+``scripts/gen_tables.py`` finds from the sub-block pattern and writes into
+``hnd_tables.sv``. The table is chosen so that the 16 LLRs of every output word lie
+in 16 different banks at every N, and an elaboration check of ``hnd_ratercv``
+fails if they do not. The combine then writes one word a cycle to the same address
+in every bank through a lane swap, and the deinterleaver reads one LLR from each
+bank at its own address and hands it to its lane through a 16 x 16 crossbar. For
+example, at N = 32 output word 0 takes y[0..8], y[10], y[12], y[14] from combine
+word 0 and y[16], y[18], y[20], y[22] from word 1 (x = 13), which land in banks 0 to
+8, 10, 12, 14 and 13, 15, 9, 11. Reading the buffer directly would take a
+32-way choice of five-way choices (one per N) in every lane.
 
 Cycle budgets
 -------------
