@@ -343,10 +343,11 @@ module hnd_ratercv
     logic [Lanes-1:0][ChWordW-1:0] source_word;
     for (int l = 0; l < Lanes; l++) begin
       logic [NMaxLog-1:0] position;
+      logic [  LaneW-1:0] offset;
       logic [NMaxLog-1:0] source;
       position = {out_word_q, LaneW'(l)};
-      source = (NMaxLog'(SubblockInv[SubBlockW'(position>>shift_q)]) << shift_q)
-               | NMaxLog'(position[LaneW-1:0] & LaneW'((1 << shift_q) - 1));
+      offset = position[LaneW-1:0] & LaneW'((1 << shift_q) - 1);
+      source = (NMaxLog'(SubblockInv[SubBlockW'(position>>shift_q)]) << shift_q) | NMaxLog'(offset);
       source_word[l] = source[NMaxLog-1:LaneW];
       lane_bank_d[l] = source[LaneW-1:0] ^ hnd_tables_pkg::bank_xor(source_word[l]);
     end
