@@ -153,7 +153,7 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 | Worst setup slack at WC before placement, full default build, 3.0 ns clock | at least 0 | +1,043.6 ps, no failing end point; 1,537,587 cells, 210,292 um2 | `make synth` |
 | Layout of `hnd_csr`: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +1,075.2 and +1,744.8 ps, +79.5 and +12.1 ps | `make pnr`, build `csr` |
 | Layout of `hnd_result`, the same figures | all, 0, at least 0 | all, 0, +794.8 and +1,373.5 ps, +99.4 and +17.4 ps | `make pnr`, build `result` |
-| Layout of `hnd_ratercv` and `hnd_code` | routed, 0 DRC, at least 0 | not routed (misses) | `make pnr`, builds `ratercv` and `code` |
+| Layout of `hnd_ratercv` and `hnd_code` | routed, 0 DRC, at least 0 | not routed (misses); `hnd_ratercv` passes global routing with no overflow, detailed routing not measured | `make pnr`, builds `ratercv` and `code` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
@@ -220,6 +220,10 @@ unchanged cycle counts, but the netlist was not made again.
 | `hnd_ingest` with its six fakeram7_2048x39 macros | 2,892 | 20,557 |
 | `hnd_top` in all | 1,537,587 (153,301 flops, 6 macros) | 210,292 |
 
+The `hnd_ratercv` row predates the banked combine buffer. Synthesized alone in the
+synthesis step of `make pnr PNR_BUILDS=ratercv`, the unit went from 45,217 cells and
+5,854 um2 with the earlier deinterleaver to 34,316 cells and 4,890 um2 (5,681 flops).
+
 The worst slack is +1,043.6 ps, total negative slack 0, and the ten worst end points are
 all first-stage compares of the path-metric sorter (`u_pmsort.beats_q`, +1,044 to
 +1,067 ps). Before placement the reset net is not timed (see the SDC). The engine alone
@@ -242,6 +246,22 @@ minimum input delay, and `hnd_code` stopped in global routing with congestion. A
 run of each at 25% (`make pnr PNR_BUILDS=ratercv CORE_UTILIZATION=25`, and the same for
 `code`) got both through clock tree synthesis, and both then stopped in global routing
 with congestion. Where the congestion sits was not analyzed.
+
+In `hnd_ratercv` we took the deinterleaver's read of the whole combine buffer in every
+lane as the likely cause. The buffer is now split into 16 banks, and each output lane
+takes one bank's read (architecture specification, Memories). The layout also raises
+the minimum input delay after clock tree synthesis to the unit's smallest clock
+insertion delay plus clock-to-Q (222 ps for this unit). With both changes the unit's
+layout at the configured 40% core utilization (`make pnr PNR_BUILDS=ratercv`) gets
+through clock tree synthesis with 12,355 hold buffers, the worst hold before repair
+being -133 ps on the input register of the store read data. It comes to 5,932 um2 at
+49% utilization there, with setup +1,114.8 ps at WC. Global routing then finishes with
+no overflow on any layer, using 21.0% of the routing resources (42.8% on M2, the
+busiest layer). Detailed routing had not finished when these figures were taken, so the
+unit's routed nets, router DRC and final slacks are not yet measured. The earlier RTL was
+not laid out again with the new input delay, so which of the two changes let the unit
+route is not known. The run was made on the RTL just before the lane offset of the
+deinterleaver was moved into its own statement, a change that keeps the logic.
 
 The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
 (one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
@@ -273,12 +293,11 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
-- The layout misses its pass. `hnd_csr` and `hnd_result` pass (`make pnr`), but
-  `hnd_ratercv` and `hnd_code` stop in global routing with congestion at 25% core
-  utilization, and at 40% `hnd_ratercv` already stops in clock tree synthesis, because
-  detailed placement cannot fit the hold buffers its input ports need. Finding where the
-  congestion sits, or a minimum input delay that counts the launching flop's clock
-  latency (a change of the constraint, not made), are the next steps. `hnd_ingest` and the reduced `hnd_sched`
+- The layout misses its pass. `hnd_csr` and `hnd_result` pass (`make pnr`).
+  `hnd_ratercv` with its banked combine buffer passes global routing with no overflow at
+  the configured 40% core utilization, but its detailed routing and final figures have
+  not been measured. `hnd_code` stops in global routing with congestion at 25% core
+  utilization, and finding where that congestion sits is its next step. `hnd_ingest` and the reduced `hnd_sched`
   (24,146 cells after synthesis) have not been laid out. The engine cannot be laid out on
   this machine at any mother code: at `HND_NMAX` = 128 it is 420,181 cells, 193,542 of
   them in the node datapath that the 32-leaf fast-node limit sizes, and the engine does
