@@ -23,6 +23,7 @@ package hnd_pkg;
   localparam int unsigned CrcLen = 24;
   localparam int unsigned RntiW = 16;
   localparam int unsigned FastNodeMax = 32;
+  localparam int unsigned FastPosW = $clog2(FastNodeMax);
 
   // Number formats
   localparam int unsigned LlrInW = 6;
@@ -246,6 +247,13 @@ package hnd_pkg;
     logic [ChWordW-1:0]         word;
     logic [Lanes-1:0][LlrW-1:0] llr;
   } chbuf_wr_t;
+
+  // One position of a Rate-1 or SPC node in reliability order
+  typedef struct packed {
+    logic [FastPosW-1:0] pos;
+    logic [LlrW-2:0]     mag;
+    logic                hard;
+  } fast_entry_t;
 
   // Result beats from an engine; match beats precede the one done beat
   typedef struct packed {

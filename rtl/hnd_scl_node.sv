@@ -3,10 +3,10 @@
 // The walk's last f or g before a fast node writes the node's LLRs, and we take them
 // from the PE outputs as they are written. Rate-0 and REP nodes only need the two
 // penalty sums per path, accumulated one PE word a cycle. Rate-1 and SPC nodes keep
-// all 32 LLRs and rank them by magnitude in two registered steps (rank counts over
-// the pairwise compares, then selection of the eight least reliable). Each path's
-// order and hard decisions then follow the slots at every fork, and the costs of the
-// next fork are prepared per candidate, so the new slots have them on placement.
+// all 32 LLRs, and hnd_scl_rank finds the eight least reliable of each path in two
+// registered steps. Each path's order and hard decisions then follow the slots at
+// every fork, and the costs of the next fork are prepared per candidate, so the new
+// slots have them on placement.
 module hnd_scl_node
   import hnd_pkg::*;
 #(
@@ -64,15 +64,8 @@ module hnd_scl_node
 
   `include "hnd_assert.svh"
 
-  localparam int unsigned SortW = MagW + 1;
   localparam int unsigned MaxWords = FastNodeMax / PeLanes;
   localparam int unsigned WordCountW = $clog2(NMax / PeLanes + 1);
-
-  typedef struct packed {
-    logic [PosW-1:0] pos;
-    logic [MagW-1:0] mag;
-    logic            hard;
-  } entry_t;
 
   function automatic logic [MagW-1:0] magnitude(logic [LlrW-1:0] llr);
     return llr[LlrW-1] ? MagW'(-llr) : llr[MagW-1:0];
@@ -198,16 +191,13 @@ module hnd_scl_node
     end
   end
 
-  // Sort: ranks, then the eight least reliable in order straight into the node state
-  logic                                         all_in;
-  logic [         1:0]                          phase_q;
-  logic [ListSize-1:0][FastNodeMax-1:0][PosW:0] rank_q;
+  // Reliability order, in the first two cycles after the last word
+  logic       all_in;
+  logic [1:0] phase_q;
+  logic       rank_en;
 
-  assign all_in = (words_q == words_need);
-
-  function automatic logic [SortW-1:0] sort_key(logic valid, logic [LlrW-1:0] llr);
-    return valid ? {1'b0, magnitude(llr)} : {1'b1, {MagW{1'b0}}};
-  endfunction
+  assign all_in  = (words_q == words_need);
+  assign rank_en = (phase_q == 2'd0) && sorted_node && all_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,45 +209,28 @@ module hnd_scl_node
     end
   end
 
-  // A position's rank counts the positions that come before it: a smaller magnitude, or
-  // an equal one at a lower index
-  logic rank_en;
-  assign rank_en = (phase_q == 2'd0) && sorted_node && all_in;
+  fast_entry_t [ListSize-1:0][ListSize-1:0] order_d;
 
-  for (genvar s = 0; s < ListSize; s++) begin : gen_rank_slot
-    for (genvar i = 0; i < FastNodeMax; i++) begin : gen_rank_pos
-      logic [PosW:0] rank;
-
-      always_comb begin
-        rank = '0;
-        for (int j = 0; j < FastNodeMax; j++) begin
-          if (j < i) begin
-            rank = rank + (PosW + 1)
-                '(sort_key(lane_valid[j], alpha_q[s][j]) <= sort_key(lane_valid[i], alpha_q[s][i]));
-          end else if (j > i) begin
-            rank = rank + (PosW + 1)
-                '(sort_key(lane_valid[j], alpha_q[s][j]) < sort_key(lane_valid[i], alpha_q[s][i]));
-          end
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (rank_en) begin
-          rank_q[s][i] <= rank;
-        end
-      end
-    end
+  for (genvar s = 0; s < ListSize; s++) begin : gen_rank
+    hnd_scl_rank u_rank (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .step_i (rank_en),
+        .valid_i(lane_valid),
+        .llr_i  (alpha_q[s]),
+        .order_o(order_d[s])
+    );
   end
 
   // Node state of every slot
-  logic   [ListSize-1:0][FastNodeMax-1:0] beta_perm;
-  logic   [ListSize-1:0][FastNodeMax-1:0] beta_view;
-  entry_t [ListSize-1:0][   ListSize-1:0] ord_q;
-  logic   [ListSize-1:0][FastNodeMax-1:0] beta_q;
-  logic   [   ForkW-1:0]                  fork_q;
-  logic   [   ForkW-1:0]                  fork_end;
-  logic   [ListSize-1:0][      CostW-1:0] cost0_q;
-  logic   [ListSize-1:0][      CostW-1:0] cost1_q;
+  logic        [ListSize-1:0][FastNodeMax-1:0] beta_perm;
+  logic        [ListSize-1:0][FastNodeMax-1:0] beta_view;
+  fast_entry_t [ListSize-1:0][   ListSize-1:0] ord_q;
+  logic        [ListSize-1:0][FastNodeMax-1:0] beta_q;
+  logic        [   ForkW-1:0]                  fork_q;
+  logic        [   ForkW-1:0]                  fork_end;
+  logic        [ListSize-1:0][      CostW-1:0] cost0_q;
+  logic        [ListSize-1:0][      CostW-1:0] cost1_q;
 
   assign fork_end = (class_q == ClsRate1) ?
       ((stage_q >= StageW'(3)) ? ForkW'(ListSize - 1) : ForkW'(1 << stage_q)) :
@@ -280,24 +253,13 @@ module hnd_scl_node
     return cost;
   endfunction
 
-  // Order and initial costs from the ranks
-  entry_t [ListSize-1:0][ListSize-1:0] order_d;
+  // Hard decisions
   logic [ListSize-1:0][FastNodeMax-1:0] hard_d;
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
       for (int i = 0; i < FastNodeMax; i++) begin
         hard_d[s][i] = lane_valid[i] && alpha_q[s][i][LlrW-1];
-      end
-      for (int r = 0; r < ListSize; r++) begin
-        order_d[s][r] = '0;
-        for (int i = 0; i < FastNodeMax; i++) begin
-          if (rank_q[s][i] == (PosW + 1)'(r)) begin
-            order_d[s][r].pos  = order_d[s][r].pos | PosW'(i);
-            order_d[s][r].mag  = order_d[s][r].mag | magnitude(alpha_q[s][i]);
-            order_d[s][r].hard = order_d[s][r].hard | alpha_q[s][i][LlrW-1];
-          end
-        end
       end
     end
   end
@@ -307,9 +269,9 @@ module hnd_scl_node
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
-      logic   [PosW-1:0] cur;
-      entry_t            nxt;
-      logic              flip;
+      logic        [PosW-1:0] cur;
+      fast_entry_t            nxt;
+      logic                   flip;
       cur = ord_q[s][fork_q[SlotW-1:0]].pos;
       nxt = ord_q[s][SlotW'(fork_q+ForkW'(1))];
       for (int b = 0; b < 2; b++) begin

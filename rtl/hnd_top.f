@@ -27,6 +27,7 @@ rtl/hnd_scl_walk.sv
 rtl/hnd_scl_ctrl.sv
 rtl/hnd_scl_list.sv
 rtl/hnd_scl_mstop.sv
+rtl/hnd_scl_rank.sv
 rtl/hnd_scl_node.sv
 rtl/hnd_scl_nodeseq.sv
 rtl/hnd_scl_llrmem.sv

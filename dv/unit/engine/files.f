@@ -13,6 +13,7 @@ rtl/hnd_scl_pe.sv
 rtl/hnd_scl_list.sv
 rtl/hnd_scl_mstop.sv
 rtl/hnd_scl_nodeseq.sv
+rtl/hnd_scl_rank.sv
 rtl/hnd_scl_node.sv
 rtl/hnd_scl_evtq.sv
 rtl/hnd_scl_walk.sv
