@@ -121,16 +121,18 @@ figures:
 # Full-size synthesis on ASAP7 with the OpenROAD flow, timed at the slow corner.
 # SYNTH_BUILDS picks the builds (one at a time, since each needs over 10 GB). The
 # extra build "engine" is hnd_scl alone at a reduced mother code, with its own units
-# kept, so that the paths between them can be read.
+# kept, so that the paths between them can be read, and "rank" is the reliability
+# order of one path alone.
 SYNTH_BUILDS ?= default
 SYNTH_KEEP := hnd_csr hnd_ingest hnd_sched hnd_code hnd_ratercv hnd_scl hnd_pmsort \
   hnd_pathmem hnd_crc hnd_result
 SYNTH_ENGINE_NMAX ?= 128
 SYNTH_ENGINE_KEEP := hnd_scl_chbuf hnd_scl_ctrl hnd_scl_walk hnd_scl_mstop hnd_pathmem \
-  hnd_scl_llrmem hnd_scl_psum hnd_scl_pe hnd_scl_nodeseq hnd_scl_node hnd_scl_list hnd_crc \
-  hnd_scl_result
+  hnd_scl_llrmem hnd_scl_psum hnd_scl_pe hnd_scl_nodeseq hnd_scl_node hnd_scl_rank hnd_scl_list \
+  hnd_crc hnd_scl_result
 SET_SYNTH_TOP = case $$b in \
   engine) top=hnd_scl; defines="-D HND_NMAX=$(SYNTH_ENGINE_NMAX)"; keep="$(SYNTH_ENGINE_KEEP)";; \
+  rank) top=hnd_scl_rank; defines=""; keep="";; \
   *) top=hnd_top; defines=""; keep="$(SYNTH_KEEP)";; esac
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(BUILD)/synth FLOW_VARIANT=$$b HND_TOP=$$top HND_PARAMS="$${p//-G/}" \

@@ -5,13 +5,13 @@
 # their depths of 64, which puts it at about 76,000 cells, so its build shrinks both
 # to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS. The list engine is built at a
 # reduced mother code (HND_NMAX), with every other parameter as shipped. Note that
-# even at 128 it synthesizes to about 420,000 cells, most of them in the node
-# datapath that the 32-leaf limit sizes, so its layout does not complete here.
+# even at 128 it is too large for the flow here, so the reliability order of one
+# path (hnd_scl_rank, eight of them in the node datapath) is laid out on its own.
 # No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
-PNR_BUILDS ?= csr result ratercv code ingest sched engine
+PNR_BUILDS ?= rank csr result ratercv code ingest sched engine
 
 pnr_top_ingest := hnd_ingest
 pnr_top_sched := hnd_sched
@@ -20,6 +20,7 @@ pnr_top_code := hnd_code
 pnr_top_ratercv := hnd_ratercv
 pnr_top_result := hnd_result
 pnr_top_csr := hnd_csr
+pnr_top_rank := hnd_scl_rank
 pnr_top_engine := hnd_scl
 pnr_defines_engine := -DHND_NMAX=128
 
