@@ -82,6 +82,15 @@ module hnd_scl_rank
     return out;
   endfunction
 
+  // Lane mask, registered in every instance
+  // The node size is set at least a cycle before the step, and a registered copy keeps
+  // the node's stage decode and its fanout out of the first cycle.
+  logic [FastNodeMax-1:0] valid_q;
+
+  always_ff @(posedge clk_i) begin
+    valid_q <= valid_i;
+  end
+
   // Keys
   // A lane past the node's size keys as the largest magnitude. Its index is above every
   // lane of the node, so it still sorts behind all of them.
@@ -89,13 +98,15 @@ module hnd_scl_rank
 
   always_comb begin
     for (int i = 0; i < FastNodeMax; i++) begin
-      items[i].key.mag = valid_i[i] ? magnitude(llr_i[i]) : '1;
+      items[i].key.mag = valid_q[i] ? magnitude(llr_i[i]) : '1;
       items[i].key.pos = FastPosW'(i);
       items[i].hard    = llr_i[i][LlrW-1];
     end
   end
 
   // Groups sorted, pairs cut to their eight smallest
+  // Every index of the upper group or half is above every index of the lower one, so
+  // between the two the magnitudes alone decide, and equal ones keep the lower entry.
   group_t [NumHalves-1:0] half_d;
   group_t [NumHalves-1:0] half_q;
 
@@ -106,7 +117,7 @@ module hnd_scl_rank
       low  = sort_group(items[2*h*GroupSize+:GroupSize]);
       high = sort_group(items[(2*h+1)*GroupSize+:GroupSize]);
       for (int i = 0; i < GroupSize; i++) begin
-        half_d[h][i] = precedes(high[GroupSize-1-i].key, low[i].key) ? high[GroupSize-1-i] : low[i];
+        half_d[h][i] = (high[GroupSize-1-i].key.mag < low[i].key.mag) ? high[GroupSize-1-i] : low[i];
       end
     end
   end
@@ -138,7 +149,7 @@ module hnd_scl_rank
     second_first = '0;
     for (int i = 0; i < GroupSize; i++) begin
       for (int j = 0; j < GroupSize - i; j++) begin
-        second_first[i][j] = precedes(sorted[1][j].key, sorted[0][i].key);
+        second_first[i][j] = (sorted[1][j].key.mag < sorted[0][i].key.mag);
       end
     end
   end
@@ -184,7 +195,7 @@ module hnd_scl_rank
   always_comb begin
     for (int k = 0; k < ListSize; k++) begin
       order_o[k].pos  = merged[k].key.pos;
-      order_o[k].mag  = valid_i[k] ? merged[k].key.mag : magnitude(llr_i[k]);
+      order_o[k].mag  = valid_q[k] ? merged[k].key.mag : magnitude(llr_i[k]);
       order_o[k].hard = merged[k].hard;
     end
   end
@@ -192,6 +203,7 @@ module hnd_scl_rank
   for (genvar k = 0; k < ListSize; k++) begin : gen_check
     `HND_ASSERT(a_one_pick, step_i |=> $onehot(pick[k]))
   end
+  `HND_ASSERT(a_mask_settled, step_i |-> (valid_i == valid_q))
   `HND_ASSERT_KNOWN(a_step_known, step_i)
 
 endmodule
