@@ -307,6 +307,9 @@ inside ``hnd_scl``.
    * - ``hnd_scl_node``
      - Fast build only. Penalty sums of Rate-0 and REP nodes, reliability order
        and fork costs of Rate-1 and SPC nodes.
+   * - ``hnd_scl_rank``
+     - Inside ``hnd_scl_node``, one per path slot. The eight least reliable
+       positions of a Rate-1 or SPC node, in order.
    * - ``hnd_scl_list``
      - Path metrics, the sorter, slot placement, normalization and the
        metric-stop compare.
@@ -357,6 +360,35 @@ cycle. After the end event the final check takes three stages, and the result
 stage offers its beats back to back. Once loaded, the result stage
 ignores the abort, which is what makes the engine-to-result handshake the cut
 point.
+
+Reliability order
+~~~~~~~~~~~~~~~~~
+
+A Rate-1 or SPC node forks at most L times, so each path needs only the first
+eight of its positions in (\|alpha\|, index) order. ``hnd_scl_rank`` finds
+them in the two cycles after the node's last LLR word is captured, one instance
+per path slot. In the first cycle each group of eight LLRs is sorted by an
+odd-even merge network (19 compare-exchanges in six layers), and each pair of
+sorted groups is cut to its eight smallest by comparing entry i of one group
+with entry 7 - i of the other. The two halves left are bitonic and are
+registered. In the second cycle each half is sorted by a three-layer bitonic
+network, and the halves are merged by counting: entry i of one half goes to
+place i + c, where c is the number of entries of the other half that come
+before it. Only the 36 pairs whose indices add up to less than eight are
+compared, because no other pair can both end among the first eight.
+
+The compares inside the sorting networks take the magnitude with the position
+index below it. No two keys are then equal, and the tie rule of the decoder
+specification needs no logic of its own. The cut and the merge compare entries
+of two groups or halves whose indices do not overlap, so there the magnitudes
+alone decide, and an equal magnitude keeps the entry of the lower group or half.
+A lane outside a node of fewer than 32 lanes keys as magnitude 127, and since
+its index is above every lane of the node it still sorts after them. In a node
+of n < 8 lanes, place r >= n therefore holds lane r, which goes out with its
+own magnitude. For example, a 4-lane SPC node with magnitudes 5, 2, 2 and 9
+gets the order 1, 2, 0, 3, and places 4 to 7 hold lanes 4 to 7. The lane mask
+is registered inside each instance, which is safe because the node's size is
+set at least a cycle before its last word arrives (``a_mask_settled``).
 
 Memories
 --------
@@ -793,12 +825,13 @@ shipped builds, because the reduced engine decodes only codes up to N_MAX and
 the reduced scheduler takes only 16 entries a slot.
 
 Note that the engine build does not fit the flow here even at N_MAX = 128. Its
-netlist has 420,181 cells (``make synth SYNTH_BUILDS=engine``), and the node
-datapath alone takes 193,542 of them. The node is sized by the 32-leaf limit and
+netlist has 399,407 cells (``make synth SYNTH_BUILDS=engine``), and the node
+datapath alone takes 170,305 of them. The node is sized by the 32-leaf limit and
 not by N_MAX, so no smaller N_MAX brings the engine near the 30,000 cells that
-route in about an hour on this flow. Its layout needs the engine's units laid
-out one by one or a layout size for the fast-node limit, and neither is in
-place.
+route in about an hour on this flow. The ``rank`` build lays out one
+``hnd_scl_rank`` (one of the eight in the node) on its own. The rest of the
+engine needs its other units laid out one by one or a layout size for the
+fast-node limit, and neither is in place.
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
@@ -977,6 +1010,45 @@ port, so none of the engine's interfaces is combinational through it. The run
 took 32 minutes and peaked at 3.3 GB. The netlist has 420,181 cells and 28,298
 flops, and the node datapath alone takes 193,542 of the cells (22,044 of
 50,653 um2).
+
+The figures above are from the node as it was before its ranking moved into
+``hnd_scl_rank``, when every path compared all 496 pairs of its 32 magnitudes.
+The same build with ``hnd_scl_rank`` kept as its own module gives the figures
+below. The per-path figure is one of the eight instances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - ``make synth SYNTH_BUILDS=engine``, WC
+     - All-pairs ranking
+     - ``hnd_scl_rank``
+   * - ``hnd_scl`` in all, cells
+     - 420,181
+     - 399,407
+   * - Node datapath with its ranking, cells
+     - 193,542
+     - 170,305
+   * - Node without its ranking, cells
+     - not kept apart
+     - 73,706
+   * - Ranking of one path, cells
+     - not kept apart
+     - 11,486 to 12,159
+   * - Worst setup slack
+     - +474 ps
+     - +382 ps
+   * - Run time and peak memory
+     - 32 min, 3.3 GB
+     - 43 min, 1.7 GB
+
+The run met 3.0 ns at WC with no failing end point. Its worst paths now start
+in the second cycle of a ranking and run through the order into the node's
+decisions (``beta_q``, where the SPC parity flips the bit at q_0), and all ten
+worst end points are of that kind, between +382 and +394 ps. The eight instances are the same logic, and ABC maps them to slightly
+different cell counts. The engine has 28,555 flops against 28,298 before, and
+the lane masks of the eight instances (8 x 32) are most of the difference. The
+run shared the machine with other work, which is why it took longer.
 
 Note that ABC buffers a net of high fanout before placement as a chain of
 ``BUFx2`` cells, each driving ten pins. About 1.2 ns of the worst path is such a

@@ -165,7 +165,7 @@ Architecture review
        is synthesized and timed.
      - ``make synth`` and ``make pnr``. ``make pnr`` has routed the CSR unit
        with no DRC violation and -3.1 ps of hold slack at BC. The other units have not been laid out, and the
-       engine at N_MAX = 128 synthesizes to 420,181 cells, far past what the
+       engine at N_MAX = 128 synthesizes to 399,407 cells, far past what the
        flow routes. Not yet covered.
    * - R12
      - The soft bits are defined as descrambled per CCE, but NR scrambling

@@ -95,8 +95,8 @@ Targets outside CI:
 
 | Target | What it does |
 |---|---|
-| `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py`; `SYNTH_BUILDS=engine` synthesizes `hnd_scl` alone at `HND_NMAX` = 128 with its units kept |
-| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine at `HND_NMAX` = 128, reported by `scripts/pnr_report.py` |
+| `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py`; `SYNTH_BUILDS=engine` synthesizes `hnd_scl` alone at `HND_NMAX` = 128 with its units kept, `SYNTH_BUILDS=rank` the reliability order of one path (`hnd_scl_rank`) |
+| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs, the engine at `HND_NMAX` = 128 and the reliability order of one path, reported by `scripts/pnr_report.py` |
 | `make gate` | gate-level runs on the reduced netlist (one engine, `HND_NMAX` = 128): `gate-reset` from X in Icarus with the ASAP7 cell models, `gate-regs` register access through APB, `gate-top` a top-level case in Verilator (`dv/gate/gate.mk`) |
 | `make figures` | accuracy, false-alarm and early-termination figures measured on the RTL (`scripts/rtl_figures.py`) |
 | `make model` | the same figures on the reference model |
@@ -105,7 +105,7 @@ Targets outside CI:
 | Folder | Contents |
 |---|---|
 | `rtl/` | the RTL, `hnd_top.f` lists it in compile order, lint waivers in `rtl/lint/` |
-| `dv/unit/` | unit testbenches (ingest, csr, sched, code, ratercv, engine, pmsort, crc, result) |
+| `dv/unit/` | unit testbenches (ingest, csr, sched, code, ratercv, engine, rank, pmsort, crc, result) |
 | `dv/top/` | top-level testbench of the default build, with folders for the plain-decoder, one-engine and no-early-termination builds and the figures runs |
 | `dv/gate/` | gate-level benches and the simulation model of the SRAM macro |
 | `dv/model/` | the Python reference model and the vector generators |
@@ -204,7 +204,9 @@ operand addressing of the engine controller moved into `hnd_scl_walk`. Those cha
 the logic (the controller move was shown equivalent by a Yosys equivalence check of the
 old and new controller in the default, plain and no-early-termination builds, a check that
 is not part of the project), and every bench still matches the model bit for bit with
-unchanged cycle counts, but the netlist was not made again.
+unchanged cycle counts, but the netlist was not made again. It also predates the move of
+the node's ranking into `hnd_scl_rank`, which was synthesized only in the engine build
+below.
 
 | Unit (`make synth`, default build, WC) | Cells | Area (um2) |
 |---|---|---|
@@ -224,11 +226,34 @@ The worst slack is +1,043.6 ps, total negative slack 0, and the ten worst end po
 all first-stage compares of the path-metric sorter (`u_pmsort.beats_q`, +1,044 to
 +1,067 ps). Before placement the reset net is not timed (see the SDC). The engine alone
 at `HND_NMAX` = 128 with its units kept (`make synth SYNTH_BUILDS=engine`, 420,181 cells,
-32 minutes, 3.3 GB) also meets 3.0 ns, worst +474 ps on the same sorter path, and times the
-paths between its units: the list placement through the node into the partial sums is
-+564 ps, and no path runs from an input port to an output port (details in the
-architecture specification, Engine timing). The one-engine option was synthesized at
-`HND_NMAX` = 128 for the gate-level runs (546,728 cells, 41 minutes, 4.6 GB).
+32 minutes, 3.3 GB) also met 3.0 ns with the all-pairs ranking, worst +474 ps on the same
+sorter path, and timed the paths between its units: the list placement through the node
+into the partial sums was +564 ps, and no path runs from an input port to an output port
+(details in the architecture specification, Engine timing). The one-engine option was
+synthesized at `HND_NMAX` = 128 for the gate-level runs (546,728 cells, 41 minutes,
+4.6 GB).
+
+The node's ranking is now `hnd_scl_rank`, one instance per path. It takes the eight least
+reliable of 32 positions through sorting networks on groups of eight and a merge by
+counting, in the same two cycles as before, so every decision and cycle count is
+unchanged. `unit/rank` checks every node size against a selection in the testbench and
+against the all-pairs rank counting, with random magnitudes, small alphabets full of ties
+and all 65,536 patterns of magnitudes 0 and 1 over 16 lanes (each shared by two lanes in
+different groups of eight). The engine benches give the same output line for line as
+before, down to every decode's cycle count (326 to 790 cycles for N = 512 in the `cycles`
+run of `unit/engine_fast`). The engine build keeps the new module as its own hierarchy.
+
+| `make synth SYNTH_BUILDS=engine`, WC | All-pairs ranking | `hnd_scl_rank` |
+|---|---|---|
+| `hnd_scl` in all, cells | 420,181 | 399,407 |
+| Node datapath with its ranking, cells | 193,542 | 170,305 |
+| Ranking of one path, cells | | 11,486 to 12,159 |
+| Worst setup slack | +474 ps | +382 ps |
+
+The run with `hnd_scl_rank` meets 3.0 ns with no failing end point. Its ten worst end
+points (+382 to +394 ps) are the node's decisions behind the second cycle of a ranking,
+and the sorter paths that were the worst before now have more slack than those. The run
+took 43 minutes on a shared machine with a peak of 1.7 GB in Yosys.
 
 The layout (`make pnr`) is done unit by unit, each build on four cores of a shared
 machine. With the hold repair margin of 20 ps, `hnd_csr` routed every net with no router
@@ -280,10 +305,11 @@ Every item is a failing test, a missed target or work not yet done.
   congestion sits, or a minimum input delay that counts the launching flop's clock
   latency (a change of the constraint, not made), are the next steps. `hnd_ingest` and the reduced `hnd_sched`
   (24,146 cells after synthesis) have not been laid out. The engine cannot be laid out on
-  this machine at any mother code: at `HND_NMAX` = 128 it is 420,181 cells, 193,542 of
+  this machine at any mother code: at `HND_NMAX` = 128 it is 399,407 cells, 170,305 of
   them in the node datapath that the 32-leaf fast-node limit sizes, and the engine does
   not build at 64. Laying out its units one by one, or a layout-only define for the
-  fast-node limit, would be needed.
+  fast-node limit, would be needed. The layout build of one `hnd_scl_rank` (`make pnr
+  PNR_BUILDS=rank`) is in place but has not been run.
 - `make gate-top` has no result. Verilator had not finished building the 547,000-cell
   reduced netlist after 66 minutes at 5.5 GB (it had read the netlist and written no C++),
   and the full netlist is three times larger. The gate-level runs that pass check reset
