@@ -239,11 +239,11 @@ counting, in the same two cycles as before, so every decision and cycle count is
 unchanged. `unit/rank` checks every node size against a selection in the testbench and
 against the all-pairs rank counting, with random magnitudes, small alphabets full of ties
 and all 65,536 patterns of magnitudes 0 and 1 over 16 lanes (each shared by two lanes in
-different groups of eight). `unit/engine_fast`, `unit/engine_no_et`, `unit/engine` and
-the first three runs of `top` and its `throughput` run give the same output line for line
-as before, down to every decode's cycle count (326 to 790 cycles for N = 512 in the
-`cycles` run of `unit/engine_fast`, 18,074 cycles for `top:throughput`). The engine build
-keeps the new module as its own hierarchy.
+different groups of eight). Every run of `unit/engine_fast`, the first three runs of
+`unit/engine_no_et` and `top`, and `top:throughput` give the same output line for line as
+before, down to every decode's cycle count (326 to 790 cycles for N = 512 in the `cycles`
+run of `unit/engine_fast`, 18,074 cycles for `top:throughput`). The engine build keeps the
+new module as its own hierarchy.
 
 | `make synth SYNTH_BUILDS=engine`, WC | All-pairs ranking | `hnd_scl_rank` |
 |---|---|---|
