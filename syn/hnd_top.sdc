@@ -8,6 +8,15 @@ set clk_period 3000
 
 # Port budgets: the neighbours register their side of every interface, so a port
 # path gets 20% of the cycle at most and must still hold for a fast launch.
+#
+# The 20 ps minimum input delay is a floor for synthesis and placement only. Against a
+# propagated clock it would treat the neighbour's flop as if it had no clock latency,
+# and a unit laid out alone then needs hold buffers on every input (about 22,000 in
+# hnd_ratercv). The layout therefore raises it after CTS to the unit's smallest flop
+# insertion delay plus the smallest clock-to-Q at the fast corner, because a neighbour
+# on the same clock tree launches no earlier than that. This holds for the top as long
+# as no flop of a neighbour sees a shorter insertion delay than the unit's own. The
+# output minimum delay stays at 20 ps.
 set io_max [expr {$clk_period * 0.2}]
 set io_min 20
 

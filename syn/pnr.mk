@@ -39,6 +39,6 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	-TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(BUILD)/pnr/$* NUM_CORES=$(PNR_CORES) \
 	  HND_ROOT=$(ROOT) HND_TOP=$(pnr_top_$*) HND_DEFINES="$(pnr_defines_$*)" \
-	  PRE_CTS_TCL=$(ROOT)/syn/pnr_hold.tcl PRE_GLOBAL_ROUTE_TCL=$(ROOT)/syn/pnr_hold.tcl \
+	  PRE_CTS_TCL=$(ROOT)/syn/pnr_cts.tcl PRE_GLOBAL_ROUTE_TCL=$(ROOT)/syn/pnr_hold.tcl \
 	  POST_FINAL_REPORT_TCL=$(ROOT)/syn/pnr_corners.tcl \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1
