@@ -14,6 +14,11 @@ GATE_TIMEOUT ?= 3600
 
 GATE_REDUCED_DEFINES := -DHND_NMAX=128
 GATE_REDUCED_PARAMS := NumEngines=1
+
+# The units and the engine's own units stay modules of their own in the netlist, so
+# the simulators elaborate a few hundred module bodies instead of one flat top, and
+# the synthesis log counts the cells of each.
+GATE_KEEP := $(sort $(SYNTH_KEEP) $(SYNTH_ENGINE_KEEP) hnd_crc_pos hnd_crc_final hnd_scl_evtq)
 GATE_REDUCED_NETLIST := $(GATE_WORK)/reduced/results/asap7/hnd/base/1_2_yosys.v
 
 GATE_NETLIST ?= $(GATE_REDUCED_NETLIST)
@@ -45,7 +50,7 @@ $(GATE_REDUCED_NETLIST): $(addprefix $(ROOT)/,$(filter %.sv,$(shell cat $(RTL_F)
 	@mkdir -p $(GATE_WORK)/reduced
 	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(GATE_WORK)/reduced \
 	  NUM_CORES=$(GATE_CORES) HND_ROOT=$(ROOT) HND_TOP=hnd_top HND_DEFINES="$(GATE_REDUCED_DEFINES)" \
-	  HND_PARAMS="$(GATE_REDUCED_PARAMS)" synth > $(GATE_WORK)/reduced/synth.log 2>&1 \
+	  HND_PARAMS="$(GATE_REDUCED_PARAMS)" HND_KEEP="$(GATE_KEEP)" synth > $(GATE_WORK)/reduced/synth.log 2>&1 \
 	  || { tail -n 20 $(GATE_WORK)/reduced/synth.log; echo "gate: synthesis FAILED"; exit 1; }
 
 # One Icarus bench on a netlist: $(1) bench name, $(2) netlist
