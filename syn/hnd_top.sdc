@@ -20,7 +20,12 @@ set clk_period 3000
 set io_max [expr {$clk_period * 0.2}]
 set io_min 20
 
-create_clock -name core_clock -period $clk_period [get_ports $clk_port_name]
+# The PE array is laid out alone with no clock port, so a virtual clock times its ports
+if {[llength [get_ports -quiet $clk_port_name]] > 0} {
+  create_clock -name core_clock -period $clk_period [get_ports $clk_port_name]
+} else {
+  create_clock -name core_clock -period $clk_period
+}
 set_clock_uncertainty 50 [get_clocks core_clock]
 
 # OpenSTA has no remove_from_collection, so the reset port is filtered by name

@@ -15,7 +15,7 @@ proc hnd_launch_delay {} {
     dict set clock_arrival [get_full_name $cell] [get_property $pin arrival_min_rise]
   }
   if { [dict size $clock_arrival] == 0 } {
-    error "input hold: no flop clock pin found"
+    return {}
   }
 
   set insertion [tcl::mathfunc::min {*}[dict values $clock_arrival]]
@@ -48,12 +48,17 @@ proc hnd_set_input_hold {} {
     return
   }
 
-  lassign [hnd_launch_delay] insertion clock_to_q
-  set launch [expr {floor($insertion + $clock_to_q)}]
-  set_input_delay -min $launch -clock core_clock $data_inputs
-
-  set line [format "input hold: insertion %.1f clock_to_q %.1f min_input_delay %.0f ports %d" \
-    $insertion $clock_to_q $launch [llength $data_inputs]]
+  # A unit without flops (the PE array) has no tree to measure and keeps the SDC floor
+  set measured [hnd_launch_delay]
+  if { [llength $measured] == 0 } {
+    set line "input hold: no flop, min_input_delay left as in the SDC"
+  } else {
+    lassign $measured insertion clock_to_q
+    set launch [expr {floor($insertion + $clock_to_q)}]
+    set_input_delay -min $launch -clock core_clock $data_inputs
+    set line [format "input hold: insertion %.1f clock_to_q %.1f min_input_delay %.0f ports %d" \
+      $insertion $clock_to_q $launch [llength $data_inputs]]
+  }
   puts $line
   set rpt [open $::env(REPORTS_DIR)/4_input_hold.rpt w]
   puts $rpt $line
