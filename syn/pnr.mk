@@ -3,15 +3,16 @@
 # Each build is a shipped module laid out alone. The slot-path units are laid out at
 # full size, except the scheduler. Its entry table and job table both scale with
 # their depths of 64, which puts it at about 76,000 cells, so its build shrinks both
-# to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS. The list engine is built at a
-# reduced mother code (HND_NMAX), with every other parameter as shipped. Note that
-# even at 128 it synthesizes to about 420,000 cells, most of them in the node
-# datapath that the 32-leaf limit sizes, so its layout does not complete here.
-# No other build sets these defines.
+# to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS. The list engine is far too large to
+# route here as one block even at HND_NMAX = 128 (about 420,000 cells), so its units
+# are laid out one by one at that mother code, with every other parameter as the
+# engine sets it. The engine build itself stays defined but is not in the default
+# list. No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
-PNR_BUILDS ?= csr result ratercv code ingest sched engine
+PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfinal
+PNR_BUILDS ?= csr result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
 
 pnr_top_ingest := hnd_ingest
 pnr_top_sched := hnd_sched
@@ -23,7 +24,17 @@ pnr_top_csr := hnd_csr
 pnr_top_engine := hnd_scl
 pnr_defines_engine := -DHND_NMAX=128
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS))
+# Engine units
+pnr_top_ctrl := hnd_scl_ctrl
+pnr_params_ctrl := FastNodes=1 EarlyTerm=1
+pnr_top_list := hnd_scl_list
+pnr_top_pe := hnd_scl_pe
+pnr_top_llrmem := hnd_scl_llrmem
+pnr_top_crcpos := hnd_crc_pos
+pnr_top_crcfinal := hnd_crc_final
+$(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS)) pnr-synth $(addprefix pnr-synth-,$(PNR_BUILDS))
 
 pnr: $(addprefix pnr-,$(PNR_BUILDS))
 	@fail=0; for b in $(PNR_BUILDS); do \
@@ -38,7 +49,20 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	@mkdir -p $(BUILD)/pnr/$*
 	-TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(BUILD)/pnr/$* NUM_CORES=$(PNR_CORES) \
-	  HND_ROOT=$(ROOT) HND_TOP=$(pnr_top_$*) HND_DEFINES="$(pnr_defines_$*)" \
+	  HND_ROOT=$(ROOT) HND_TOP=$(pnr_top_$*) HND_DEFINES="$(pnr_defines_$*)" HND_PARAMS="$(pnr_params_$*)" \
 	  PRE_CTS_TCL=$(ROOT)/syn/pnr_cts.tcl PRE_GLOBAL_ROUTE_TCL=$(ROOT)/syn/pnr_hold.tcl \
 	  POST_FINAL_REPORT_TCL=$(ROOT)/syn/pnr_corners.tcl \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1
+
+# Synthesis step alone, for the cell count of each build before its layout
+pnr-synth: $(addprefix pnr-synth-,$(PNR_BUILDS))
+
+$(addprefix pnr-synth-,$(PNR_BUILDS)): pnr-synth-%:
+	@rm -rf $(BUILD)/pnr-synth/$*
+	@mkdir -p $(BUILD)/pnr-synth/$*
+	@TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) \
+	  WORK_HOME=$(BUILD)/pnr-synth/$* NUM_CORES=$(PNR_CORES) \
+	  HND_ROOT=$(ROOT) HND_TOP=$(pnr_top_$*) HND_DEFINES="$(pnr_defines_$*)" HND_PARAMS="$(pnr_params_$*)" \
+	  synth > $(BUILD)/pnr-synth/$*/flow.log 2>&1 || { tail -n 20 $(BUILD)/pnr-synth/$*/flow.log; exit 1; }
+	@awk '/ cells$$/ { print "pnr-synth $*: " $$1 " cells"; found = 1; exit } END { exit !found }' \
+	  $(BUILD)/pnr-synth/$*/reports/asap7/hnd/base/synth_stat.txt
