@@ -1,10 +1,9 @@
 # Gate-level runs of the synthesized top, included by the Makefile
 #
-# Every run defaults to the reduced netlist (one engine, N_MAX = 128), which the flow
-# synthesizes here in about 40 minutes and 5 GB. The Icarus benches take about two
-# minutes and 6 GB on it. The Verilator run of a top-level case has not finished its
-# build on a netlist of this size (547,000 cells). Another netlist can be given by path,
-# for example the full default build of make synth:
+# Every run defaults to the reduced netlist (one engine, N_MAX = 128). Verilator could
+# not build that netlist in an hour, so every netlist run is in Icarus, and the top-level
+# case reaches the Verilator testbench through the trace replay of gate-top. Another
+# netlist can be given by path, for example the full default build of make synth:
 #   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
 #     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
 
@@ -33,11 +32,25 @@ GATE_RAM := dv/gate/fakeram7_2048x39.sv
 GATE_TB_TOP := rtl/hnd_pkg.sv rtl/hnd_tables.sv dv/top/tb_top_pkg.sv dv/top/tb_top_checks.sv \
   dv/top/tb_top.sv dv/top/tb_top_regs.c
 
+GATE_RTL := $(filter-out rtl/hnd_pkg.sv rtl/hnd_tables.sv,$(filter %.sv,$(shell cat $(RTL_F))))
+GATE_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
+  --x-assign unique --x-initial unique -O1 -j $(GATE_CORES) $(INC) -Idv/gate --top-module tb_top -o sim \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+
 # The five RVT model files and empty.v must all be found, or the netlist elaborates
 # with missing cells.
 gate_check = test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }; \
   test $(words $(GATE_CELLS)) -eq 6 || { echo "gate: cell models missing in $(GATE_CELL_DIR)"; exit 1; }; \
   test -s $(1) || { echo "gate: netlist $(1) missing"; exit 1; }
+
+# One run of the top-level testbench: $(1) build folder, $(2) extra plusargs
+define gate_top_run
+	status=0; timeout $(GATE_TIMEOUT) $(GATE_WORK)/$(1)/sim +verilator+rand+reset+2 +verilator+seed+7 \
+	  +case=$(GATE_CASE) $(2) > $(GATE_WORK)/$(1).log 2>&1 || status=$$?; \
+	tail -n 3 $(GATE_WORK)/$(1).log; \
+	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/$(1).log && ! grep -q "%Error" $(GATE_WORK)/$(1).log; \
+	then echo "gate top: $(1) passed"; else echo "gate top: $(1) FAILED (exit $$status)"; exit 1; fi
+endef
 
 .PHONY: gate gate-reset gate-regs gate-top
 
@@ -75,18 +88,28 @@ gate-reset: $(GATE_NETLIST)
 gate-regs: $(GATE_NETLIST)
 	$(call gate_icarus,apb,$<)
 
-# One top-level case on the netlist in Verilator
+# One top-level case on the netlist. The RTL run records the inputs of the case, the
+# netlist replays them in Icarus, and the top-level testbench then runs the case once
+# more against a player of the netlist's outputs, so its own checks judge the netlist.
 gate-top: $(GATE_TOP_NETLIST)
 	@$(call gate_check,$<)
 	@test -f $(GATE_CASE) || { echo "gate: case $(GATE_CASE) missing"; exit 1; }
 	@mkdir -p $(GATE_WORK)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
-	  -Wno-TIMESCALEMOD -Wno-SPECIFYIGN --x-assign unique --x-initial unique -O1 -j $(GATE_CORES) $(INC) \
-	  $(GATE_TOP_DEFINES) $(GATE_TOP_PARAMS) --top-module tb_top -Mdir $(GATE_WORK)/top -o sim \
-	  $(GATE_TB_TOP) $(GATE_CELLS) $(GATE_RAM) $< > $(GATE_WORK)/top_build.log 2>&1 \
-	  || { grep "%Error" $(GATE_WORK)/top_build.log | head -n 20; echo "gate top: build FAILED"; exit 1; }
-	@status=0; timeout $(GATE_TIMEOUT) $(GATE_WORK)/top/sim +verilator+rand+reset+2 +verilator+seed+7 \
-	  +case=$(GATE_CASE) > $(GATE_WORK)/top.log 2>&1 || status=$$?; \
-	tail -n 3 $(GATE_WORK)/top.log; \
-	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/top.log && ! grep -q "%Error" $(GATE_WORK)/top.log; \
-	then echo "gate top: passed ($(GATE_CASE))"; else echo "gate top: FAILED (exit $$status)"; exit 1; fi
+	$(GATE_VERILATOR) $(GATE_TOP_DEFINES) $(GATE_TOP_PARAMS) -Mdir $(GATE_WORK)/top_rtl \
+	  $(GATE_TB_TOP) $(GATE_RTL) dv/gate/tb_gate_record.sv > $(GATE_WORK)/top_rtl_build.log 2>&1 \
+	  || { grep "%Error" $(GATE_WORK)/top_rtl_build.log | head -n 20; echo "gate top: RTL build FAILED"; exit 1; }
+	@$(call gate_top_run,top_rtl,+trace_in=$(GATE_WORK)/top_in.trace)
+	iverilog -g2012 -s tb_gate_top -o $(GATE_WORK)/top.vvp $(INC) -Idv/gate $(GATE_TOP_DEFINES) \
+	  rtl/hnd_pkg.sv $(GATE_CELLS) $(GATE_RAM) $< dv/gate/tb_gate_top.sv > $(GATE_WORK)/top_build.log 2>&1 \
+	  || { grep -v "sorry: ifnone" $(GATE_WORK)/top_build.log | tail -n 20; echo "gate top: build FAILED"; exit 1; }
+	@status=0; timeout $(GATE_TIMEOUT) vvp -n $(GATE_WORK)/top.vvp +trace_in=$(GATE_WORK)/top_in.trace \
+	  +trace_out=$(GATE_WORK)/top_out.trace > $(GATE_WORK)/top.log 2>&1 || status=$$?; \
+	tail -n 2 $(GATE_WORK)/top.log; \
+	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/top.log && ! grep -q "FAIL" $(GATE_WORK)/top.log; \
+	then echo "gate top: netlist replay passed"; else echo "gate top: netlist replay FAILED (exit $$status)"; exit 1; fi
+	$(GATE_VERILATOR) $(GATE_TOP_DEFINES) $(GATE_TOP_PARAMS) -Mdir $(GATE_WORK)/top_player \
+	  $(GATE_TB_TOP) dv/gate/tb_gate_player.sv > $(GATE_WORK)/top_player_build.log 2>&1 \
+	  || { grep "%Error" $(GATE_WORK)/top_player_build.log | head -n 20; echo "gate top: player build FAILED"; exit 1; }
+	@$(call gate_top_run,top_player,+trace_in=$(GATE_WORK)/top_in.trace +trace_out=$(GATE_WORK)/top_out.trace)
+	@grep -q "player: all" $(GATE_WORK)/top_player.log || { echo "gate top: FAILED, the player did not replay every cycle"; exit 1; }
+	@echo "gate top: passed ($(GATE_CASE))"
