@@ -807,11 +807,22 @@ negative setup or hold slack. ``scripts/pnr_report.py`` prints these figures wit
 the cell count, area, utilization and flow run time, one line each, and fails on
 a missing report or a line it cannot read.
 
-The timing repair of the flow is allowed as many buffers as it needs. Every
-input port has a 20 ps minimum delay against an ideal launch, while the flops
-see the whole clock tree, so a unit with many ports and few flops
-(``hnd_ingest`` takes a 96-bit stream into one register) needs hold buffers on
-most of its inputs. Hold is repaired to a 20 ps margin rather than to zero,
+The timing repair of the flow is allowed as many buffers as it needs. The SDC
+gives every input a 20 ps minimum delay, which is right against an ideal clock.
+Once the tree is built, though, our capture flops sit a whole insertion delay
+behind the clock port, while the 20 ps still treats the neighbour's launching
+flop as if it had none. A unit laid out alone then needs hold buffers on nearly
+every input (``hnd_ratercv`` needed about 22,000 of them). So after clock tree
+synthesis, just before its hold repair, the layout raises the minimum input
+delay to the smallest insertion delay of the unit's own flops plus the smallest
+flop clock-to-Q, both at the fast corner (``syn/pnr_cts.tcl``). A neighbour on
+the same tree launches no earlier than that. For example, the clock tree of the
+first ``hnd_ingest`` layout gives 224.7 + 37.4 ps, so its inputs get 262 ps.
+The flow writes the value into the SDC that the later steps read, and the hook
+also writes it to ``4_input_hold.rpt``. The output minimum delays and every
+maximum delay stay as the SDC sets them. Note that this holds at the top only
+while no neighbour's flop sees a shorter insertion delay than the unit's own
+smallest. Hold is repaired to a 20 ps margin rather than to zero,
 because the last repair runs after global routing and the routed clock nets
 still add a few picoseconds of skew. Each build starts from an empty folder
 under ``build/pnr``, so a rerun never reports the results of an earlier
