@@ -884,10 +884,17 @@ default build.
        complete without wait states or PSLVERR, and the six control outputs must
        hold their idle values.
    * - ``make gate-top``
-     - Verilator
-     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` from
-       random initial state: reset values, register read-back and one slot of
-       two AL1 decodes (one DCI, one noise candidate) against the reference model.
+     - Verilator and Icarus
+     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt``
+       (reset values, register read-back and one slot of two AL1 decodes, one DCI
+       and one noise candidate) on the RTL and records the inputs of ``hnd_top``
+       at every falling edge. The netlist replays those inputs in Icarus from
+       unknown state, and its outputs are sampled just before each rising edge.
+       A control output must never be X, and address, write data or read data
+       must not be X while valid. The testbench then runs the case once more
+       against a player that puts out the netlist's outputs and fails on any
+       input that differs from the recording, so the testbench's own checks
+       against the reference model judge the netlist.
 
 The two Icarus benches share the netlist instance, clock and reset through
 ``dv/gate/tb_gate_dut.svh``. Clock and reset start unknown, reset is asserted
@@ -896,7 +903,8 @@ then drives APB, while the reset testbench only watches the control outputs.
 
 A target fails on a missing netlist, cell model or case file, a simulator error,
 a run past ``GATE_TIMEOUT`` seconds, or a failed check. Another netlist can be
-given through ``GATE_NETLIST`` (Icarus) or ``GATE_TOP_NETLIST`` (Verilator). For
+given through ``GATE_NETLIST`` (reset and register benches) or
+``GATE_TOP_NETLIST`` (top-level case). For
 the full default build from ``make synth``, the defines and parameters of the
 reduced build must be cleared and a case of the default build named, for
 example::
@@ -907,12 +915,18 @@ example::
 The reduced netlist has 546,728 cells (48,551 flops and six macros) and
 87,588 um2 of cell area. Its synthesis took 41 minutes with a peak of 4.6 GB.
 Each Icarus bench takes about two minutes and 5.8 GB, mostly to compile the
-netlist. Verilator 5.052 had not finished building the netlist for
-``make gate-top`` after 66 minutes (33 minutes of processor time on two shared
-cores) at a flat 5.5 GB. It had read every source and written no C++ when the
-run was ended, so that run has no result yet.
-Both Icarus benches pass (``make gate-reset``, ``make gate-regs``) on the reduced
-netlist of the RTL as it stood before the result writer was split into two files.
+netlist. Verilator 5.052 had not finished building the flat netlist with the
+top-level testbench after 66 minutes (33 minutes of processor time on two shared
+cores) at 5.5 GB. On a 24,146-cell netlist of the reduced scheduler it took 46 s
+and 630 MB to verilate, which puts the reduced top at roughly 14 GB if it grows
+in proportion, so ``make gate-top`` runs the netlist in Icarus and lets
+Verilator run only the testbench. The flow now keeps the units and the engine's
+units as modules of their own in this netlist (``GATE_KEEP`` in
+``dv/gate/gate.mk``), so its synthesis log counts the cells of each.
+Both Icarus benches pass (``make gate-reset``, ``make gate-regs``) on the flat
+reduced netlist of the RTL as it stood before the result writer was split into
+two files. No netlist of the present RTL has been made yet, so ``make gate-top``
+has no result.
 
 Synthesis
 ---------

@@ -96,8 +96,8 @@ Targets outside CI:
 | Target | What it does |
 |---|---|
 | `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py`; `SYNTH_BUILDS=engine` synthesizes `hnd_scl` alone at `HND_NMAX` = 128 with its units kept |
-| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine at `HND_NMAX` = 128, reported by `scripts/pnr_report.py` |
-| `make gate` | gate-level runs on the reduced netlist (one engine, `HND_NMAX` = 128): `gate-reset` from X in Icarus with the ASAP7 cell models, `gate-regs` register access through APB, `gate-top` a top-level case in Verilator (`dv/gate/gate.mk`) |
+| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128, reported by `scripts/pnr_report.py`; `make pnr-synth` runs only the synthesis step of each build and prints its cell count |
+| `make gate` | gate-level runs on the reduced netlist (one engine, `HND_NMAX` = 128): `gate-reset` from X in Icarus with the ASAP7 cell models, `gate-regs` register access through APB, `gate-top` a top-level case, replayed on the netlist in Icarus and checked by the top-level testbench (`dv/gate/gate.mk`) |
 | `make figures` | accuracy, false-alarm and early-termination figures measured on the RTL (`scripts/rtl_figures.py`) |
 | `make model` | the same figures on the reference model |
 | `make tables` | regenerates `rtl/hnd_tables.sv` from py3gpp's tables |
@@ -243,6 +243,37 @@ run of each at 25% (`make pnr PNR_BUILDS=ratercv CORE_UTILIZATION=25`, and the s
 `code`) got both through clock tree synthesis, and both then stopped in global routing
 with congestion. Where the congestion sits was not analyzed.
 
+Those runs used a 20 ps minimum input delay against the propagated clock. The layout
+now raises it after clock tree synthesis, before the hold repair, to the smallest
+insertion delay of the unit's own flops plus the smallest flop clock-to-Q at BC
+(`syn/pnr_cts.tcl`, reason in the SDC), because a neighbour on the same tree launches no
+earlier. On the clock tree of the first `hnd_ingest` layout that is 224.7 + 37.4 ps, so
+262 ps (measured by the hook on that run's CTS database). No layout has yet run with it.
+The first `hnd_sched` layout (16 entries and 16 jobs, 24,146 cells after synthesis) still
+had the 20 ps floor. Clock tree synthesis inserted 23,039 hold buffers, most of them on the
+`bank_i` inputs into the walk's registers, and the run was ended from outside during the
+detailed placement that follows, so it has no layout figures. The first `hnd_ingest`
+layout (also at 20 ps) had 799 router violations at 30% of the second detailed-routing
+iteration, at 11 GB.
+
+The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
+parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
+left out of the default list.
+
+| Build | Module | Covers |
+|---|---|---|
+| `ctrl` | `hnd_scl_ctrl` | decode controller with its walk (`hnd_scl_walk`) and CRC event queue, fast nodes and early termination on |
+| `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) |
+| `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock |
+| `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size |
+| `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit |
+| `crcfinal` | `hnd_crc_final` | final CRC check |
+
+None of these builds has been synthesized or laid out yet, so their cell counts are not
+known. The event queue and apply stage of `hnd_crc`, the fast-node datapath
+(`hnd_scl_node`) and the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`,
+`hnd_scl_chbuf`, `hnd_scl_mstop`, `hnd_scl_result`) have no build.
+
 The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
 (one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
 result writer and the engine controller were each split into two files, in Icarus with the ASAP7 cell models, started
@@ -276,20 +307,28 @@ Every item is a failing test, a missed target or work not yet done.
 - The layout misses its pass. `hnd_csr` and `hnd_result` pass (`make pnr`), but
   `hnd_ratercv` and `hnd_code` stop in global routing with congestion at 25% core
   utilization, and at 40% `hnd_ratercv` already stops in clock tree synthesis, because
-  detailed placement cannot fit the hold buffers its input ports need. Finding where the
-  congestion sits, or a minimum input delay that counts the launching flop's clock
-  latency (a change of the constraint, not made), are the next steps. `hnd_ingest` and the reduced `hnd_sched`
-  (24,146 cells after synthesis) have not been laid out. The engine cannot be laid out on
-  this machine at any mother code: at `HND_NMAX` = 128 it is 420,181 cells, 193,542 of
-  them in the node datapath that the 32-leaf fast-node limit sizes, and the engine does
-  not build at 64. Laying out its units one by one, or a layout-only define for the
-  fast-node limit, would be needed.
-- `make gate-top` has no result. Verilator had not finished building the 547,000-cell
-  reduced netlist after 66 minutes at 5.5 GB (it had read the netlist and written no C++),
-  and the full netlist is three times larger. The gate-level runs that pass check reset
-  and register access, not a decode. `gate-regs` keeps every APB byte strobe set, so byte
-  strobes are not tested at gate level, and `gate-reset` checks only the six control
-  outputs.
+  detailed placement cannot fit the hold buffers its input ports need. Those runs predate
+  the minimum input delay from the clock tree. The first `hnd_sched` layout was ended in
+  clock tree synthesis after 23,039 hold buffers, and the first `hnd_ingest` layout had
+  not finished (both with the old 20 ps floor). Neither has had its second run with the
+  new constraint. The engine's unit builds (`ctrl`, `list`, `pe`, `llrmem`, `crcpos`,
+  `crcfinal`) have not been synthesized or laid out, and the rest of `hnd_crc`, the node
+  datapath and the smaller engine units have no build. These runs were not started
+  because the shared machine never had the 10 GB free that a layout or synthesis needs.
+- `make gate-top` has no result on a netlist. Verilator had not finished building the
+  547,000-cell reduced netlist after 66 minutes, so the target now replays the case
+  instead: the RTL run records the inputs of `hnd_top` every cycle, the netlist replays
+  them in Icarus and records its outputs, and the top-level testbench then runs the case
+  against a player of those outputs, which fails on any input that differs from the
+  recorded run. The replay was tried with the RTL's own outputs in place of the netlist's
+  (it passes, one flipped bit in a descriptor beat or a status-record beat fails the
+  testbench, and one flipped input bit fails the player), but the netlist of the present
+  RTL has not been synthesized (see the layout item), so neither `gate-top` nor a rerun of
+  `gate-reset` and `gate-regs` has a netlist to run on. The replay is cycle based, so a
+  case with a reset in its middle is not supported. The gate-level runs that pass check
+  reset and register access, not a decode. `gate-regs` keeps every APB byte strobe set,
+  so byte strobes are not tested at gate level, and `gate-reset` checks only the six
+  control outputs.
 - The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 95,362 cycles
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
