@@ -796,9 +796,11 @@ Note that the engine build does not fit the flow here even at N_MAX = 128. Its
 netlist has 420,181 cells (``make synth SYNTH_BUILDS=engine``), and the node
 datapath alone takes 193,542 of them. The node is sized by the 32-leaf limit and
 not by N_MAX, so no smaller N_MAX brings the engine near the 30,000 cells that
-route in about an hour on this flow. Its layout needs the engine's units laid
-out one by one or a layout size for the fast-node limit, and neither is in
-place.
+route in about an hour on this flow. ``make pnr`` therefore lays out the
+engine's units one by one at N_MAX = 128 (builds ``ctrl``, ``list``, ``pe``,
+``llrmem``, ``crcpos`` and ``crcfinal``), and the engine build stays out of the
+default list. The rest of ``hnd_crc``, the node datapath and the smaller units
+have no build of their own yet.
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
