@@ -56,8 +56,8 @@ module hnd_top
   localparam int InW = $bits(`TB_GATE_INPUTS);
   localparam int OutW = $bits(`TB_GATE_OUTPUTS);
 
-  logic [ InW-1:0] inputs     [$];
-  logic [OutW-1:0] outputs    [$];
+  logic [ InW-1:0] inputs         [$];
+  logic [OutW-1:0] outputs        [$];
   logic [OutW-1:0] out_vec;
   int              rise_count = 0;
   int              fall_count = 0;
@@ -68,7 +68,9 @@ module hnd_top
     logic [OutW-1:0] out_line;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "player: cannot open %s", path);
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       if (is_input) begin
         if ($fscanf(fd, "%h\n", in_line) == 1) inputs.push_back(in_line);
       end else begin

@@ -102,8 +102,32 @@ module tb_gate_top;
 
   assign `TB_GATE_INPUTS = in_vec;
   assign out_vec = `TB_GATE_OUTPUTS;
-  assign control = {s_axis_tready_o, apb_pready_o, m_axi_awvalid_o, m_axi_wvalid_o,
-                    m_axi_bready_o, irq_o, apb_psel_i && apb_penable_i && apb_pslverr_o};
+  assign control = {
+    s_axis_tready_o,
+    apb_pready_o,
+    m_axi_awvalid_o,
+    m_axi_wvalid_o,
+    m_axi_bready_o,
+    irq_o,
+    apb_psel_i && apb_penable_i && apb_pslverr_o
+  };
+
+  // AWLEN, AWSIZE, AWBURST, AWCACHE and AWPROT
+  localparam int AwFieldsW = 8 + 3 + 2 + 4 + 3;
+
+  logic [AxiIdW+AxiAddrW+AwFieldsW-1:0] write_address;
+  logic [      AxiDataW+AxiStrbW+1-1:0] write_data;
+
+  assign write_address = {
+    m_axi_awid_o,
+    m_axi_awaddr_o,
+    m_axi_awlen_o,
+    m_axi_awsize_o,
+    m_axi_awburst_o,
+    m_axi_awcache_o,
+    m_axi_awprot_o
+  };
+  assign write_data = {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o};
 
   initial begin
     clk_i = 1'b0;
@@ -132,7 +156,9 @@ module tb_gate_top;
     int    cycle;
     int    got;
 
-    if (!$value$plusargs("trace_in=%s", in_path) || !$value$plusargs("trace_out=%s", out_path)) begin
+    if (!$value$plusargs("trace_in=%s", in_path)) in_path = "";
+    if (!$value$plusargs("trace_out=%s", out_path)) out_path = "";
+    if (in_path == "" || out_path == "") begin
       $display("FAIL: +trace_in=<file> and +trace_out=<file> are needed");
       $finish;
     end
@@ -160,12 +186,10 @@ module tb_gate_top;
       out_x = unknown_bits(out_vec);
       check_known(cycle, "a control output", !$isunknown(control));
       if (m_axi_awvalid_o === 1'b1) begin
-        check_known(cycle, "the write address", !$isunknown(
-                    {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
-                     m_axi_awcache_o, m_axi_awprot_o}));
+        check_known(cycle, "the write address", !$isunknown(write_address));
       end
       if (m_axi_wvalid_o === 1'b1) begin
-        check_known(cycle, "the write data", !$isunknown({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}));
+        check_known(cycle, "the write data", !$isunknown(write_data));
       end
       if (apb_psel_i && apb_penable_i && !apb_pwrite_i && apb_pready_o === 1'b1) begin
         check_known(cycle, "the read data", !$isunknown(apb_prdata_o));
