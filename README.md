@@ -251,8 +251,8 @@ earlier. On the clock tree of the first `hnd_ingest` layout that is 224.7 + 37.4
 262 ps (measured by the hook on that run's CTS database). No layout has yet run with it.
 The first `hnd_sched` layout (16 entries and 16 jobs, 24,146 cells after synthesis) still
 had the 20 ps floor. It was placed at 26,201 cells and 41.2% utilization, and clock tree
-synthesis then inserted 23,039 hold buffers (49% more cell area), most of them on the
-`bank_i` inputs into the walk's registers. The run was ended from outside about 35
+synthesis then inserted 23,039 hold buffers (49% more cell area). The end points in the
+repair log are mostly walk registers loaded straight from the `bank_i` input. The run was ended from outside about 35
 minutes into the detailed placement that follows, so it has no layout figures. The first `hnd_ingest`
 layout (also at 20 ps) had 799 router violations at 30% of the second detailed-routing
 iteration, at 11 GB.
