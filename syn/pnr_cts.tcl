@@ -12,7 +12,11 @@ proc hnd_launch_delay {} {
     if { [get_property [get_property $cell liberty_cell] is_memory] } {
       continue
     }
-    dict set clock_arrival [get_full_name $cell] [get_property $pin arrival_min_rise]
+    # A flop that no clock reaches has no arrival and tells nothing about the tree
+    set arrival [get_property $pin arrival_min_rise]
+    if { [string is double -strict $arrival] } {
+      dict set clock_arrival [get_full_name $cell] $arrival
+    }
   }
   if { [dict size $clock_arrival] == 0 } {
     return {}
@@ -25,8 +29,12 @@ proc hnd_launch_delay {} {
     if { ![dict exists $clock_arrival $name] } {
       continue
     }
-    set output [expr {min([get_property $pin arrival_min_rise], [get_property $pin arrival_min_fall])}]
-    set delay [expr {$output - [dict get $clock_arrival $name]}]
+    set rise [get_property $pin arrival_min_rise]
+    set fall [get_property $pin arrival_min_fall]
+    if { ![string is double -strict $rise] || ![string is double -strict $fall] } {
+      continue
+    }
+    set delay [expr {min($rise, $fall) - [dict get $clock_arrival $name]}]
     if { $clock_to_q eq "" || $delay < $clock_to_q } {
       set clock_to_q $delay
     }
