@@ -243,19 +243,19 @@ run of each at 25% (`make pnr PNR_BUILDS=ratercv CORE_UTILIZATION=25`, and the s
 `code`) got both through clock tree synthesis, and both then stopped in global routing
 with congestion. Where the congestion sits was not analyzed.
 
-Those runs used a 20 ps minimum input delay against the propagated clock. The layout
-now raises it after clock tree synthesis, before the hold repair, to the smallest
-insertion delay of the unit's own flops plus the smallest flop clock-to-Q at BC
-(`syn/pnr_cts.tcl`, reason in the SDC), because a neighbour on the same tree launches no
-earlier. On the clock tree of the first `hnd_ingest` layout that is 224.7 + 37.4 ps, so
-262 ps (measured by the hook on that run's CTS database). No layout has yet run with it.
-The first `hnd_sched` layout (16 entries and 16 jobs, 24,146 cells after synthesis) still
-had the 20 ps floor. It was placed at 26,201 cells and 41.2% utilization, and clock tree
+Those runs used a 20 ps minimum input delay against the propagated clock. The layout now
+raises it after clock tree synthesis, before the hold repair, to the smallest insertion
+delay of the unit's own flops plus the smallest flop clock-to-Q at BC (`syn/pnr_cts.tcl`,
+reason in the SDC), because a neighbour on the same tree launches no earlier. On the
+clock tree of the first `hnd_ingest` layout that is 224.7 + 37.4 ps, so 262 ps (measured
+by the hook on that run's CTS database). No layout has yet run with it. The first
+`hnd_sched` layout (16 entries and 16 jobs, 24,146 cells after synthesis) still had the
+20 ps floor. It was placed at 26,201 cells and 41.2% utilization, and clock tree
 synthesis then inserted 23,039 hold buffers (49% more cell area). The end points in the
-repair log are mostly walk registers loaded straight from the `bank_i` input. The run was ended from outside about 35
-minutes into the detailed placement that follows, so it has no layout figures. The first `hnd_ingest`
-layout (also at 20 ps) had 799 router violations at 30% of the second detailed-routing
-iteration, at 11 GB.
+repair log are mostly walk registers loaded straight from the `bank_i` input. The run was
+ended from outside about 35 minutes into the detailed placement that follows, so it has
+no layout figures. The first `hnd_ingest` layout (also at 20 ps) had 799 router
+violations at 30% of the second detailed-routing iteration, at 11 GB.
 
 The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
 parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
