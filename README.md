@@ -154,6 +154,7 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 | Layout of `hnd_csr`: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +1,075.2 and +1,744.8 ps, +79.5 and +12.1 ps | `make pnr`, build `csr` |
 | Layout of `hnd_result`, the same figures | all, 0, at least 0 | all, 0, +794.8 and +1,373.5 ps, +99.4 and +17.4 ps | `make pnr`, build `result` |
 | Layout of `hnd_ratercv` and `hnd_code` | routed, 0 DRC, at least 0 | not routed (misses) | `make pnr`, builds `ratercv` and `code` |
+| Layout of `hnd_sched` at 16 entries and 16 jobs, 20 ps input floor | routed, 0 DRC, at least 0 | not routed, ended in clock tree synthesis after 23,039 hold buffers (misses) | `make pnr`, build `sched` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
