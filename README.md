@@ -255,8 +255,9 @@ by the hook on that run's CTS database). No layout has yet run with it. The firs
 synthesis then inserted 23,039 hold buffers (49% more cell area). The end points in the
 repair log are mostly walk registers loaded straight from the `bank_i` input. The run was
 ended from outside about 35 minutes into the detailed placement that follows, so it has
-no layout figures. The first `hnd_ingest` layout (also at 20 ps) had 799 router
-violations at 30% of the second detailed-routing iteration, at 11 GB.
+no layout figures. The first `hnd_ingest` layout (also at 20 ps) had 316 router
+violations at 80% of the second detailed-routing iteration, at 11 GB, and had not
+finished.
 
 The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
 parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
