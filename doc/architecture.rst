@@ -867,10 +867,12 @@ Note that the engine build does not fit the flow here even at N_MAX = 128. Its
 netlist has 399,407 cells (``make synth SYNTH_BUILDS=engine``), and the node
 datapath alone takes 170,305 of them. The node is sized by the 32-leaf limit and
 not by N_MAX, so no smaller N_MAX brings the engine near the 30,000 cells that
-route in about an hour on this flow. The ``rank`` build lays out one
-``hnd_scl_rank`` (one of the eight in the node) on its own. The rest of the
-engine needs its other units laid out one by one or a layout size for the
-fast-node limit, and neither is in place.
+route in about an hour on this flow. ``make pnr`` therefore lays out the
+engine's units one by one at N_MAX = 128 (builds ``ctrl``, ``list``, ``pe``,
+``llrmem``, ``crcpos``, ``crcfinal`` and ``rank``, the last one of the eight
+``hnd_scl_rank`` instances of the node), and the engine build stays out of the
+default list. The rest of ``hnd_crc``, the rest of the node datapath and the
+smaller units have no build of their own yet.
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
@@ -879,11 +881,22 @@ negative setup or hold slack. ``scripts/pnr_report.py`` prints these figures wit
 the cell count, area, utilization and flow run time, one line each, and fails on
 a missing report or a line it cannot read.
 
-The timing repair of the flow is allowed as many buffers as it needs. Every
-input port has a 20 ps minimum delay against an ideal launch, while the flops
-see the whole clock tree, so a unit with many ports and few flops
-(``hnd_ingest`` takes a 96-bit stream into one register) needs hold buffers on
-most of its inputs. Hold is repaired to a 20 ps margin rather than to zero,
+The timing repair of the flow is allowed as many buffers as it needs. The SDC
+gives every input a 20 ps minimum delay, which is right against an ideal clock.
+Once the tree is built, though, our capture flops sit a whole insertion delay
+behind the clock port, while the 20 ps still treats the neighbour's launching
+flop as if it had none. A unit laid out alone then needs hold buffers on nearly
+every input (``hnd_ratercv`` needed about 22,000 of them). So after clock tree
+synthesis, just before its hold repair, the layout raises the minimum input
+delay to the smallest insertion delay of the unit's own flops plus the smallest
+flop clock-to-Q, both at the fast corner (``syn/pnr_cts.tcl``). A neighbour on
+the same tree launches no earlier than that. For example, the clock tree of the
+first ``hnd_ingest`` layout gives 224.7 + 37.4 ps, so its inputs get 262 ps.
+The flow writes the value into the SDC that the later steps read, and the hook
+also writes it to ``4_input_hold.rpt``. The output minimum delays and every
+maximum delay stay as the SDC sets them. Note that this holds at the top only
+while no neighbour's flop sees a shorter insertion delay than the unit's own
+smallest. Hold is repaired to a 20 ps margin rather than to zero,
 because the last repair runs after global routing and the routed clock nets
 still add a few picoseconds of skew. Each build starts from an empty folder
 under ``build/pnr``, so a rerun never reports the results of an earlier
@@ -945,10 +958,17 @@ default build.
        complete without wait states or PSLVERR, and the six control outputs must
        hold their idle values.
    * - ``make gate-top``
-     - Verilator
-     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` from
-       random initial state: reset values, register read-back and one slot of
-       two AL1 decodes (one DCI, one noise candidate) against the reference model.
+     - Verilator and Icarus
+     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt``
+       (reset values, register read-back and one slot of two AL1 decodes, one DCI
+       and one noise candidate) on the RTL and records the inputs of ``hnd_top``
+       at every falling edge. The netlist replays those inputs in Icarus from
+       unknown state, and its outputs are sampled just before each rising edge.
+       A control output must never be X, and address, write data or read data
+       must not be X while valid. The testbench then runs the case once more
+       against a player that puts out the netlist's outputs and fails on any
+       input that differs from the recording, so the testbench's own checks
+       against the reference model judge the netlist.
 
 The two Icarus benches share the netlist instance, clock and reset through
 ``dv/gate/tb_gate_dut.svh``. Clock and reset start unknown, reset is asserted
@@ -957,7 +977,8 @@ then drives APB, while the reset testbench only watches the control outputs.
 
 A target fails on a missing netlist, cell model or case file, a simulator error,
 a run past ``GATE_TIMEOUT`` seconds, or a failed check. Another netlist can be
-given through ``GATE_NETLIST`` (Icarus) or ``GATE_TOP_NETLIST`` (Verilator). For
+given through ``GATE_NETLIST`` (reset and register benches) or
+``GATE_TOP_NETLIST`` (top-level case). For
 the full default build from ``make synth``, the defines and parameters of the
 reduced build must be cleared and a case of the default build named, for
 example::
@@ -968,12 +989,18 @@ example::
 The reduced netlist has 546,728 cells (48,551 flops and six macros) and
 87,588 um2 of cell area. Its synthesis took 41 minutes with a peak of 4.6 GB.
 Each Icarus bench takes about two minutes and 5.8 GB, mostly to compile the
-netlist. Verilator 5.052 had not finished building the netlist for
-``make gate-top`` after 66 minutes (33 minutes of processor time on two shared
-cores) at a flat 5.5 GB. It had read every source and written no C++ when the
-run was ended, so that run has no result yet.
-Both Icarus benches pass (``make gate-reset``, ``make gate-regs``) on the reduced
-netlist of the RTL as it stood before the result writer was split into two files.
+netlist. Verilator 5.052 had not finished building the flat netlist with the
+top-level testbench after 66 minutes (33 minutes of processor time on two shared
+cores) at 5.5 GB. On a 24,146-cell netlist of the reduced scheduler it took 46 s
+and 630 MB to verilate, which puts the reduced top at roughly 14 GB if it grows
+in proportion, so ``make gate-top`` runs the netlist in Icarus and lets
+Verilator run only the testbench. The flow now keeps the units and the engine's
+units as modules of their own in this netlist (``GATE_KEEP`` in
+``dv/gate/gate.mk``), so its synthesis log counts the cells of each.
+Both Icarus benches pass (``make gate-reset``, ``make gate-regs``) on the flat
+reduced netlist of the RTL as it stood before the result writer was split into
+two files. No netlist of the present RTL has been made yet, so ``make gate-top``
+has no result.
 
 Synthesis
 ---------

@@ -12,10 +12,14 @@ proc hnd_launch_delay {} {
     if { [get_property [get_property $cell liberty_cell] is_memory] } {
       continue
     }
-    dict set clock_arrival [get_full_name $cell] [get_property $pin arrival_min_rise]
+    # A flop that no clock reaches has no arrival and tells nothing about the tree
+    set arrival [get_property $pin arrival_min_rise]
+    if { [string is double -strict $arrival] } {
+      dict set clock_arrival [get_full_name $cell] $arrival
+    }
   }
   if { [dict size $clock_arrival] == 0 } {
-    error "input hold: no flop clock pin found"
+    return {}
   }
 
   set insertion [tcl::mathfunc::min {*}[dict values $clock_arrival]]
@@ -25,8 +29,12 @@ proc hnd_launch_delay {} {
     if { ![dict exists $clock_arrival $name] } {
       continue
     }
-    set output [expr {min([get_property $pin arrival_min_rise], [get_property $pin arrival_min_fall])}]
-    set delay [expr {$output - [dict get $clock_arrival $name]}]
+    set rise [get_property $pin arrival_min_rise]
+    set fall [get_property $pin arrival_min_fall]
+    if { ![string is double -strict $rise] || ![string is double -strict $fall] } {
+      continue
+    }
+    set delay [expr {min($rise, $fall) - [dict get $clock_arrival $name]}]
     if { $clock_to_q eq "" || $delay < $clock_to_q } {
       set clock_to_q $delay
     }
@@ -48,12 +56,17 @@ proc hnd_set_input_hold {} {
     return
   }
 
-  lassign [hnd_launch_delay] insertion clock_to_q
-  set launch [expr {floor($insertion + $clock_to_q)}]
-  set_input_delay -min $launch -clock core_clock $data_inputs
-
-  set line [format "input hold: insertion %.1f clock_to_q %.1f min_input_delay %.0f ports %d" \
-    $insertion $clock_to_q $launch [llength $data_inputs]]
+  # A unit without flops (the PE array) has no tree to measure and keeps the SDC floor
+  set measured [hnd_launch_delay]
+  if { [llength $measured] == 0 } {
+    set line "input hold: no flop, min_input_delay left as in the SDC"
+  } else {
+    lassign $measured insertion clock_to_q
+    set launch [expr {floor($insertion + $clock_to_q)}]
+    set_input_delay -min $launch -clock core_clock $data_inputs
+    set line [format "input hold: insertion %.1f clock_to_q %.1f min_input_delay %.0f ports %d" \
+      $insertion $clock_to_q $launch [llength $data_inputs]]
+  }
   puts $line
   set rpt [open $::env(REPORTS_DIR)/4_input_hold.rpt w]
   puts $rpt $line

@@ -101,8 +101,8 @@ Targets outside CI:
 | Target | What it does |
 |---|---|
 | `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py`; `SYNTH_BUILDS=engine` synthesizes `hnd_scl` alone at `HND_NMAX` = 128 with its units kept, `SYNTH_BUILDS=rank` the reliability order of one path (`hnd_scl_rank`) |
-| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs, the engine at `HND_NMAX` = 128 and the reliability order of one path, reported by `scripts/pnr_report.py` |
-| `make gate` | gate-level runs on the reduced netlist (one engine, `HND_NMAX` = 128): `gate-reset` from X in Icarus with the ASAP7 cell models, `gate-regs` register access through APB, `gate-top` a top-level case in Verilator (`dv/gate/gate.mk`) |
+| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128, among them the reliability order of one path, reported by `scripts/pnr_report.py`; `make pnr-synth` runs only the synthesis step of each build and prints its cell count |
+| `make gate` | gate-level runs on the reduced netlist (one engine, `HND_NMAX` = 128): `gate-reset` from X in Icarus with the ASAP7 cell models, `gate-regs` register access through APB, `gate-top` a top-level case, replayed on the netlist in Icarus and checked by the top-level testbench (`dv/gate/gate.mk`) |
 | `make figures` | accuracy, false-alarm and early-termination figures measured on the RTL (`scripts/rtl_figures.py`) |
 | `make model` | the same figures on the reference model |
 | `make tables` | regenerates `rtl/hnd_tables.sv` from py3gpp's tables |
@@ -162,6 +162,7 @@ have the rate-recovery and code-descriptor rows, whose units it left unchanged.
 | Layout of `hnd_result`, the same figures | all, 0, at least 0 | all, 0, +794.8 and +1,373.5 ps, +99.4 and +17.4 ps | `make pnr`, build `result` |
 | Layout of `hnd_ratercv` | routed, 0 DRC, at least 0 | not routed (misses); passes global routing with no overflow at 40%, detailed routing not measured | `make pnr`, build `ratercv` |
 | Layout of `hnd_code` | routed, 0 DRC, at least 0 | global routing with no overflow at 40%, detailed routing not finished (misses) | `make pnr`, build `code` |
+| Layout of `hnd_sched` at 16 entries and 16 jobs, 20 ps input floor | routed, 0 DRC, at least 0 | not routed, ended in clock tree synthesis after 23,039 hold buffers (misses) | `make pnr`, build `sched` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
@@ -318,6 +319,39 @@ not laid out again with the new input delay, so which of the two changes let the
 route is not known. The run was made on the RTL just before the lane offset of the
 deinterleaver was moved into its own statement, a change that keeps the logic.
 
+Those runs used a 20 ps minimum input delay against the propagated clock. The layout now
+raises it after clock tree synthesis, before the hold repair, to the smallest insertion
+delay of the unit's own flops plus the smallest flop clock-to-Q at BC (`syn/pnr_cts.tcl`,
+reason in the SDC), because a neighbour on the same tree launches no earlier. On the
+clock tree of the first `hnd_ingest` layout that is 224.7 + 37.4 ps, so 262 ps (measured
+by the hook on that run's CTS database). No layout has yet run with it. The first
+`hnd_sched` layout (16 entries and 16 jobs, 24,146 cells after synthesis) still had the
+20 ps floor. It was placed at 26,201 cells and 41.2% utilization, and clock tree
+synthesis then inserted 23,039 hold buffers (49% more cell area). The end points in the
+repair log are mostly walk registers loaded straight from the `bank_i` input. The run was
+ended from outside about 35 minutes into the detailed placement that follows, so it has
+no layout figures. The first `hnd_ingest` layout (also at 20 ps) had 316 router
+violations at 80% of the second detailed-routing iteration, at 11 GB, and had not
+finished.
+
+The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
+parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
+left out of the default list.
+
+| Build | Module | Covers |
+|---|---|---|
+| `ctrl` | `hnd_scl_ctrl` | decode controller with its walk (`hnd_scl_walk`) and CRC event queue, fast nodes and early termination on |
+| `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) |
+| `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock |
+| `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size |
+| `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit |
+| `crcfinal` | `hnd_crc_final` | final CRC check |
+
+None of these builds has been synthesized or laid out yet, so their cell counts are not
+known. The event queue and apply stage of `hnd_crc`, the fast-node datapath
+(`hnd_scl_node`) and the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`,
+`hnd_scl_chbuf`, `hnd_scl_mstop`, `hnd_scl_result`) have no build.
+
 The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
 (one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
 result writer and the engine controller were each split into two files, in Icarus with the ASAP7 cell models, started
@@ -360,20 +394,32 @@ Every item is a failing test, a missed target or work not yet done.
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
 - The layout misses its pass. `hnd_csr` and `hnd_result` pass (`make pnr`).
   `hnd_ratercv` with its banked combine buffer and `hnd_code` with its new mask write
-  both pass global routing with no overflow at the configured 40% core utilization, but
-  their detailed routing and final figures have not been measured. `hnd_ingest` and the reduced `hnd_sched`
-  (24,146 cells after synthesis) have not been laid out. The engine cannot be laid out on
-  this machine at any mother code: at `HND_NMAX` = 128 it is 399,407 cells, 170,305 of
-  them in the node datapath that the 32-leaf fast-node limit sizes, and the engine does
-  not build at 64. Laying out its units one by one, or a layout-only define for the
-  fast-node limit, would be needed. The layout build of one `hnd_scl_rank` (`make pnr
-  PNR_BUILDS=rank`) is in place but has not been run.
-- `make gate-top` has no result. Verilator had not finished building the 547,000-cell
-  reduced netlist after 66 minutes at 5.5 GB (it had read the netlist and written no C++),
-  and the full netlist is three times larger. The gate-level runs that pass check reset
-  and register access, not a decode. `gate-regs` keeps every APB byte strobe set, so byte
-  strobes are not tested at gate level, and `gate-reset` checks only the six control
-  outputs.
+  both pass global routing with no overflow at the configured 40% core utilization, with
+  the minimum input delay taken from the clock tree, but their detailed routing and final
+  figures have not been measured. The first `hnd_sched` layout was ended in clock tree
+  synthesis after 23,039 hold buffers, and the first `hnd_ingest` layout was stopped in
+  its second detailed-routing pass with 316 violations left after about 150 minutes
+  (both with the old 20 ps floor). Neither has had its second run with the new
+  constraint. The engine at `HND_NMAX` = 128 is 399,407 cells after synthesis, 170,305 of
+  them in the node datapath, so it is laid out by its units. Those builds (`ctrl`,
+  `list`, `pe`, `llrmem`, `crcpos`, `crcfinal` and `rank`) have not been synthesized or
+  laid out, and the rest of `hnd_crc`, the rest of the node datapath and the smaller
+  engine units have no build. These runs were not started because the shared machine
+  did not have the 10 GB free that a layout or synthesis needs.
+- `make gate-top` has no result on a netlist. Verilator had not finished building the
+  547,000-cell reduced netlist after 66 minutes, so the target now replays the case
+  instead: the RTL run records the inputs of `hnd_top` every cycle, the netlist replays
+  them in Icarus and records its outputs, and the top-level testbench then runs the case
+  against a player of those outputs, which fails on any input that differs from the
+  recorded run. The replay was tried with the RTL's own outputs in place of the netlist's
+  (it passes, one flipped bit in a descriptor beat or a status-record beat fails the
+  testbench, and one flipped input bit fails the player), but the netlist of the present
+  RTL has not been synthesized (see the layout item), so neither `gate-top` nor a rerun of
+  `gate-reset` and `gate-regs` has a netlist to run on. The replay is cycle based, so a
+  case with a reset in its middle is not supported. The gate-level runs that pass check
+  reset and register access, not a decode. `gate-regs` keeps every APB byte strobe set,
+  so byte strobes are not tested at gate level, and `gate-reset` checks only the six
+  control outputs.
 - The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 94,402 cycles
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
