@@ -580,9 +580,12 @@ Results
 
 The tables were checked on the report frames of ``make model`` (``python3 -m
 dv.model.figures --frames 4000 --noise 20000``), whose seeds no fit used, at the 1%
-points of the floating-point decoder. Block errors are over 4,000 frames a point, and
-cycles are the mean share of a full decode's cycles over 6,667, 6,667 and 6,666
-noise-only decodes with eight RNTIs each, from the model's node account.
+points of the floating-point decoder. The soft bits of these runs come from the
+demodulator model with its gain control (noise at 10 soft-bit units), while the fit
+and the comparison of rule families above used the fixed amplitude of 8. Block errors
+are over 4,000 frames a point, and cycles are the mean share of a full decode's cycles
+over 6,667, 6,667 and 6,666 noise-only decodes with eight RNTIs each, from the model's
+node account.
 
 .. list-table::
    :header-rows: 1
@@ -593,39 +596,35 @@ noise-only decodes with eight RNTIs each, from the model's node account.
      - Fitted tables
      - Noise-only cycles, distributed CRC alone
      - Reset tables
-     - Fitted tables
    * - K = 36, AL2, -3.60 dB
-     - 1.03%
-     - 1.05%
-     - 1.05%
-     - 76.9%
-     - 75.6%
-     - 75.6%
+     - 1.00%
+     - 1.00%
+     - 1.00%
+     - 77.0%
+     - 74.0%
    * - K = 80, AL4, -3.27 dB
-     - 0.90%
-     - 0.90%
-     - 1.05%
+     - 0.85%
+     - 0.85%
+     - 1.07%
      - 90.4%
      - 90.4%
-     - 60.6%
    * - K = 164, AL8, -2.88 dB
-     - 0.90%
-     - 0.90%
-     - 1.15%
+     - 0.95%
+     - 0.95%
+     - 1.18%
      - 86.5%
      - 86.5%
-     - 30.9%
 
 No noise-only decode gave a match. Over all 20,000 noise-only decodes the share is
-84.2% with the reset tables, 55.7% with the fitted tables and 70.9% with the single
+83.6% with the reset tables, 53.1% with the fitted tables and 68.6% with the single
 table of release 1.0, so the 40% target is missed by every safe choice and by the
-tables fitted to the three points as well.
+tables fitted to the three points as well. The PBCH point (K = 56 with AL8 at -7.92
+dB) lost 1.05% of its 4,000 frames with the reset tables, and its 6,666 noise-only
+decodes took 87.6% of a full decode's cycles and gave no match.
 
 Two things limit the stop. K = 36 with AL2 leaves almost no budget, because the model
 alone already gave 1.18% there on the fitting frames, and even a table that gives up
 no fitting frame leaves 63% of the cycles at that point. Reaching 40% over the mix
 takes about 2% block errors at every point (see the curve above). And a table indexed
 by level alone must serve the smallest payload of its level, where the correct path's
-metric grows much faster. The demodulator model clips its soft bits at low Es/N0
-(amplitude 8, clip 31), so the mean magnitude hardly changes between -8 and -7 dB and
-the scaling by the mean does not follow the Es/N0 there.
+metric grows much faster than at the payload it was fitted on.

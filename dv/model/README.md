@@ -196,21 +196,25 @@ soft-bit amplitude of 8 that the figures runs used before their gain control.
 The report run was
 
 ```
-python3 -m dv.model.figures --frames 4000 --noise 20000 --workers 2
+python3 -m dv.model.figures --frames 4000 --noise 20000 --workers 3
 ```
 
-and took 1,463 s on 2 workers of a shared machine.
+and took 1,651 s on 3 workers of a shared machine. Its soft bits come from the
+demodulator model with its gain control (`figures_amplitude` in `candidate.py`), which
+holds the noise at a standard deviation of 10 soft-bit units at every point.
 
-| Point | Model | Model with the stop | Noise-only cycles, distributed CRC alone | With the stop |
+| Point | Model | With the reset tables | Noise-only cycles, distributed CRC alone | With the reset tables |
 |---|---|---|---|---|
-| K = 36, AL2, -3.60 dB | 1.03% | 1.05% | 76.9% | 75.6% |
-| K = 80, AL4, -3.27 dB | 0.90% | 1.05% | 90.4% | 60.6% |
-| K = 164, AL8, -2.88 dB | 0.90% | 1.15% | 86.5% | 30.9% |
+| K = 36, AL2, -3.60 dB | 1.00% | 1.00% | 77.0% | 74.0% |
+| K = 80, AL4, -3.27 dB | 0.85% | 0.85% | 90.4% | 90.4% |
+| K = 164, AL8, -2.88 dB | 0.95% | 0.95% | 86.5% | 86.5% |
+| PBCH, K = 56, AL8, -7.92 dB | 1.05% | 1.05% | 87.6% | 87.6% |
 
-No noise-only decode gave a match in 20,000 decodes. The mean share of a full decode's
-cycles over all noise-only decodes is 55.7% with the per-level tables, 70.9% with the
-single table that the RTL still has, and 84.6% with the distributed-CRC stop alone,
-against the 40% target. The decoder specification gives the reasons.
+No noise-only decode gave a match, in 20,000 DCI decodes and 6,666 PBCH decodes. The
+mean share of a full decode's cycles over the DCI noise-only decodes is 83.6% with the
+reset tables, 53.1% with the fitted tables (which lose 1.00%, 1.07% and 1.18% of the
+frames) and 68.6% with the single table of release 1.0, against the 40% target. The
+decoder specification gives the reasons.
 
 ## RTL figures
 
