@@ -694,7 +694,8 @@ module tb_engine;
     if ($test$plusargs("pbch") && pbch_matches == 0) $fatal(1, "no PBCH match checked");
     if (g_clip_high == 0 || g_clip_low == 0)
       $fatal(1, "g never clipped both ways: %0d high, %0d low", g_clip_high, g_clip_low);
-    if (level_jobs < level_read || tables_scrambled == 0) begin
+    // Unused levels are scrambled only for jobs that bring no tables of their own
+    if (level_jobs < level_read || (level_read < num_jobs && tables_scrambled == 0)) begin
       $fatal(1, "%0d of %0d jobs with their own level tables loaded, %0d tables scrambled",
              level_jobs, level_read, tables_scrambled);
     end
