@@ -180,18 +180,29 @@ K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 
 final run sits above 1% inside its interval, so the point errs towards the noisy side,
 and the search was not refined further.
 
-| Figure | Target | RTL (`make figures`, 20,000 frames a point) | Model with the per-level tables (`make model`, 4,000 frames a point) |
+| Figure | Target | RTL of release 1.0 (`make figures`, 20,000 frames a point) | Model of release 1.1 (`make model`, 4,000 frames a point) |
 |---|---|---|---|
-| Block errors, K = 36, AL2, -3.60 dB | at most 1.25% | 1.10% (221 of 20,000) | 1.03% |
-| Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.22% (244 of 20,000) | 1.12% |
-| Block errors, K = 164, AL8, -2.88 dB | at most 1.25% | 1.14% (227 of 20,000) | 1.03% |
-| False alarms, eight RNTIs, MARGIN_THRESH at reset | at most 2 in 20,000 | 0 in 20,000 | 0 in 12,000 |
-| Block errors, PBCH, K = 56, AL8, -7.92 dB | at most 1.25% | not run | 92.0% with the metric stop at reset (misses), 3.52% with the distributed-CRC stop alone (misses) |
-| False PBCH results, PBCH entries alone, MARGIN_THRESH at reset | at most 2 in 20,000 | not run | 0 in 20,000, with and without the metric stop |
-| Noise-only decode cycles, early termination on over off | at most 40% | 70.7% over the mix (misses): 76.1%, 62.5% and 74.7% by point | 71% |
+| Block errors, K = 36, AL2, -3.60 dB | at most 1.25% | 1.10% (221 of 20,000) | 1.00% |
+| Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.22% (244 of 20,000) | 0.85% |
+| Block errors, K = 164, AL8, -2.88 dB | at most 1.25% | 1.14% (227 of 20,000) | 0.95% |
+| False alarms, eight RNTIs, MARGIN_THRESH at reset | at most 2 in 20,000 | 0 in 20,000 | 0 in 20,000 |
+| Block errors, PBCH, K = 56, AL8, -7.92 dB | at most 1.25% | no PBCH in release 1.0 | 1.05% |
+| False PBCH results, PBCH entries alone, MARGIN_THRESH at reset | at most 2 in 20,000 | no PBCH in release 1.0 | 0 in 6,666 |
+| Noise-only decode cycles, early termination on over off | at most 40% | 70.7% over the mix (misses): 76.1%, 62.5% and 74.7% by point | 83.6% over the mix (misses): 74.0%, 90.4% and 86.5% by point |
 
-The RTL figures come from one full `make figures` run of the default build with every
-register at its reset value (66 minutes on three cores). Accuracy and false alarms are
+The two columns differ in three ways. Release 1.0 had one metric-stop table for every
+code, which the design review showed to cut most correct decodes of small payloads at
+AL4, AL8 and AL16 (Hunedoara-SCL Design Review, Metric-stop table review). Release 1.1
+has one table per aggregation level, and only AL2 stops at reset. And the soft bits of
+the release 1.1 model runs come from the demodulator model with its gain control, which
+holds the noise at 10 soft-bit units, where release 1.0 used a fixed amplitude of 8. The
+model decodes bit for bit as the RTL does (every `make test` run compares each decode
+with the model), but `make figures` has not been run on the release 1.1 RTL (see the
+known issues). The model's PBCH false-alarm count covers the 6,666 noise-only decodes of
+its report run, not the 20,000 of the target.
+
+The release 1.0 RTL figures come from one full `make figures` run of the default build
+with every register at its reset value (66 minutes on three cores). Accuracy and false alarms are
 counted at the top level, from the descriptors the block writes: a frame is right only
 when its DCI is reported once with its RNTI and payload and nothing else is reported for
 it (the block errors include 2, 1 and 1 wrong DCIs reported by point). The
@@ -371,24 +382,32 @@ gained its read-data patterns and were not run again on the present bench.
 
 Every item is a failing test, a missed target or work not yet done.
 
-- Early termination misses its target. With the 16-step metric-stop table, noise-only
-  decodes on the RTL take 70.7% of a full decode's cycles over the three points (76.1%,
-  62.5% and 74.7%, `make figures`) against at most 40%. The model now has one table per
-  aggregation level, which gives 55.7% (`make model`), and the RTL does not have it
-  yet. A study of other rules on the model (`make et-study`: a frozen penalty ratio and
-  the gap to the best path that the distributed CRC has not marked, alone and combined)
-  found none better. K = 36 with AL2 stays at 75.6% because the model's own block
-  errors leave almost nothing of the 1.25% budget there. The tables were tuned at the
-  three points only, AL1 and AL16 keep the single table, and other codes were checked
-  noiseless only.
-- The metric stop loses small payloads at high aggregation levels. At K = 56 with AL8
-  (E = 864) and -8.0 dB, where the floating-point decoder loses 1.25% of frames, the
-  model loses 1,103 of 1,200 frames with the single reset table of the RTL and all of
-  them with its AL8 table (design review, case M1). The tables fitted at one K
-  a level are too tight for smaller K. AL16 fails the same way (K = 36 loses 984 of 1,000
-  frames at -12.0 dB, case M6), and AL1 has not been checked. With ET_ENABLE at its reset value of 1 this affects the
-  released RTL as well. The model's own soft-bit scale also clips at such low Es/N0
-  (case M2).
+- Early termination misses its target. With the reset tables of release 1.1, noise-only
+  decodes on the model take 83.6% of a full decode's cycles over the three points (74.0%,
+  90.4% and 86.5%, `make model`) against at most 40%. The curves of `make et-study` show
+  what limits it: of the rule families tried (a table per code or per aggregation level,
+  unscaled tables, the frozen penalty ratio, the metric over the frozen magnitude, the gap
+  to the best path that the distributed CRC has not marked, and combinations), the best
+  is one table per level fitted at each point, at 61.7% on the held-out fitting frames
+  and 53.1% on the report frames, and reaching 40% over the mix costs about 2% block
+  errors at every point. K = 36 with AL2 leaves almost no budget, because the model alone
+  already loses 1.18% there on the fitting frames. Those fitted tables are not the reset
+  values, because a table fitted at one K cuts most correct decodes of smaller K at the
+  same level (design review, cases M1 and M6). Only AL2, fitted at its smallest K, stops
+  at reset, and AL1, AL4, AL8 and AL16 reset to 4095. Tables fitted at the smallest K of
+  every level are the next step.
+- `make figures` has not been run on the release 1.1 RTL, so the RTL column of the
+  accuracy and early-termination table is that of release 1.0, and the PBCH point and the
+  per-level tables have model figures only. A run started on the final RTL took about
+  five minutes a chunk of 512 candidates next to the other work (114 chunks with 4,000
+  frames a point), too long for the time left. Its first noise-only chunks failed on a
+  testbench check that asked for scrambled level tables where every job brought its own,
+  which is fixed. The `make test` sample runs the same benches on 100 frames a point and
+  500 noise-only decodes, and every decode matches the model.
+- The 5:1 selection of the job's level table sits in front of the engine's table
+  register with no register of its own, and each engine takes all 960 table bits from the
+  register block. Its timing has not been measured, because no synthesis of release 1.1
+  was made.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
@@ -446,24 +465,17 @@ Every item is a failing test, a missed target or work not yet done.
   twice with two proofs sharing those cores, so `make formal` runs one proof per two
   cores. The simulation counterpart of the completion bound is checked only for tables of
   one entry with one size, the environment of the bound.
-- The PBCH figures have not been measured on the RTL. `make figures` now holds the PBCH
-  point (4,000 frames and 20,000 noise-only decodes of PBCH entries, `top/figures` and
-  `unit/engine_figures`), and `make test` runs its sample, but the full run takes over an
-  hour and was not made. The PBCH model figures come from a run of
-  `python3 -m dv.model.figures` on the PBCH point alone, not from a full `make model`.
-- PBCH decodes miss the accuracy target on the model, so `make figures` is expected to
-  report the PBCH point as missed. At -7.92 dB the model loses 92.0% of 4,000 PBCH frames
-  with MSTOP_TABLE at its reset values, and 3.52% with the metric stop out of the way,
-  against 1.25% (float CA-SCL 1.14%). The reset table was tuned on the three DCI points,
-  and the correct PBCH path grows its metric past the entries of steps 5 to 7 in about half
-  the frames. One table serves every job, so a PBCH-only job cannot have a table of its
-  own. The RTL agrees: in the `make test` sample, `top/figures:signal` loses 93 of its
-  100 PBCH frames, as the model says. The 3.52% without the stop comes from the testbench's demodulator model, whose
-  fixed scale (a noiseless bit at 8) clips the soft bits at about 1.6 noise standard
-  deviations at this SNR. In a trial of 1,500 frames outside the project's scripts, the
-  model without the stop lost 3.9% at that scale and 0.8% with the scale halved, against
-  1.0% of 500 for the float decoder on the same frames. Scaling the soft bits with the SNR
-  in the demodulator model would change the stimulus of every figure, so it was not done.
+- The PBCH figures come from the model alone (1.05% of 4,000 frames and no false PBCH
+  result in 6,666 noise-only decodes, `make model`), because `make figures` was not run
+  (see above), so the false-PBCH target of 2 in 20,000 is not yet measured. At the fixed
+  soft-bit amplitude of 8 the model lost 3.52% at the PBCH point, because the soft bits
+  clip at about 1.6 noise standard deviations there. The figures runs therefore use the
+  demodulator model's gain control (design review, case M2), while every functional test
+  case keeps the fixed amplitude.
+- An all-zero block is a valid PBCH codeword, so a PBCH entry over CCEs that hold zeros
+  is reported as a PBCH with payload 0 and margin 0, which passes MARGIN_THRESH at reset
+  (Hunedoara-SCL Interface, PBCH soft bits). Software that cannot rule such blocks out sets
+  MARGIN_THRESH to 1 or more, or ignores PBCH descriptors with margin 0.
 - Live-register writes are checked against the interface specification's table (new
   value required, old value required, either allowed) by `top:et_switch`,
   `top:mstop_switch`, `top:mstop_level_switch`, `top:margin_switch`, `top/no_et:et_switch`,
