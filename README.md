@@ -166,8 +166,8 @@ have the rate-recovery and code-descriptor rows, whose units it left unchanged.
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
-| Line and branch coverage of the shipped RTL | 90% each | 99.9% of lines (3,027 of 3,030), 99.7% of branches (879 of 882), 52 of 52 cover points hit | `make coverage` |
-| Mutants killed | 30, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
+| Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 52 of 52 cover points hit | `make coverage` |
+| Mutants killed | 30, at most two waived | 35 of 37 killed, 2 waived as equivalent | `make mutants` |
 | `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 1,171 s on eight cores shared with a layout run: lint 77 s, elab 365 s, model-test 38 s, test and coverage 493 s (102 passed, 4 known failures), mutants 150 s, formal-sva 101 s, formal 62 s. 2,564 s on two cores (`taskset` to two, machine shared with a layout run), on the tree before `unit/sched:fair` and `unit/sched:seed6` were listed as known failures, so the test step ended on those two failures without its coverage merge of a few seconds: lint 217 s, elab 491 s, model-test 84 s, test 1,409 s, mutants 362 s, formal-sva 162 s, formal 140 s | `.ci/run` (`make ci`) |
 
 Accuracy is measured at the Es/N0 where the floating-point CA-SCL decoder (L = 8) gives
@@ -456,6 +456,16 @@ Every item is a failing test, a missed target or work not yet done.
   1 in 21 that random pipeline bits give, and `a_lend_wr_wide` fired in none. Making the
   lent write a generate branch of the wide stages, or a coverage waiver, would close the
   gap. Neither was done.
+- Line coverage fell from 99.9% to 99.2% (`make coverage`). Besides the LLR-memory arm
+  above, no run reaches two lines and one branch of the engine controller
+  (`rtl/hnd_scl_ctrl.sv`, a metric stop that lands in the end state, and the `else` of
+  the node sequencer's valid test where the walk enters its seek state), which the runs
+  of release 1.0 reached. The first needs a metric stop in the last node, which the reset
+  tables of AL4 and AL8 no longer give, and the cause of the second was not analysed.
+  Both need a directed case. The other new uncovered lines are elaboration-time functions
+  (`mstop_reset_tables` in the package and the bank check `banks_distinct` of
+  `hnd_ratercv`) and the `default` arm of a `unique case` in `hnd_csr_bank`. No waiver
+  was added for them.
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
   `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
   fills it.
