@@ -168,7 +168,7 @@ have the rate-recovery and code-descriptor rows, whose units it left unchanged.
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
 | Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 52 of 52 cover points hit | `make coverage` |
 | Mutants killed | 30, at most two waived | 35 of 37 killed, 2 waived as equivalent | `make mutants` |
-| `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 1,171 s on eight cores shared with a layout run: lint 77 s, elab 365 s, model-test 38 s, test and coverage 493 s (102 passed, 4 known failures), mutants 150 s, formal-sva 101 s, formal 62 s. 2,564 s on two cores (`taskset` to two, machine shared with a layout run), on the tree before `unit/sched:fair` and `unit/sched:seed6` were listed as known failures, so the test step ended on those two failures without its coverage merge of a few seconds: lint 217 s, elab 491 s, model-test 84 s, test 1,409 s, mutants 362 s, formal-sva 162 s, formal 140 s | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 1,890 s on eight cores of a shared machine: lint 64 s, model-test 79 s, elab 606 s, test and coverage 759 s (127 passed, 2 known failures; the coverage step then failed on four waivers whose lines had moved, which were corrected and checked on the same run's coverage data), mutants 241 s, formal-sva 179 s, formal 104 s. Release 1.1 was not timed on two cores; release 1.0 took 2,564 s there (`taskset` to two, machine shared with a layout run) | `.ci/run` (`make ci`) |
 
 Accuracy is measured at the Es/N0 where the floating-point CA-SCL decoder (L = 8) gives
 1% block errors. `dv/tests/cases/operating_points.txt` holds those points, found by search
