@@ -205,6 +205,12 @@ class Case:
     def sync(self):
         self.lines.append("SYNC")
 
+    def deliver(self, data):
+        """Every CCE of data in a random order, then a sync."""
+        for addr in sorted(data, key=lambda _: self.rng.random()):
+            self.cce(addr, data[addr])
+        self.sync()
+
     def idle(self, cycles):
         self.lines.append(f"IDLE {cycles}")
 
@@ -1029,9 +1035,7 @@ def case_et_switch():
                                          ET_SWITCH_MSTOP)
             for i, llrs in enumerate(cces):
                 data[cfg[c][3] + first + i] = llrs
-        for addr in sorted(data, key=lambda _: case.rng.random()):
-            case.cce(addr, data[addr])
-        case.sync()
+        case.deliver(data)
 
     # early termination turned on and off while slots decode
     switch_slots(case, table, slot_data, "CTRL", 0, (1, 3), SWITCH_EARLY_DECODE, ET_SWITCH_MID)
@@ -1055,9 +1059,7 @@ def case_lost_part():
     def slot_data(table, dcis):
         data = {addr: case.noise() for addr in used_addrs(table, cfg)}
         data.update(dcis)
-        for addr in sorted(data, key=lambda _: case.rng.random()):
-            case.cce(addr, data[addr])
-        case.sync()
+        case.deliver(data)
 
     def placed(c, first, cces):
         return {cfg[c][3] + first + i: llrs for i, llrs in enumerate(cces)}
@@ -1112,6 +1114,13 @@ def switch_slots(case, table, slot_data, reg, i, values, early, mid, j=0):
     case.check()
 
 
+def armed_mstop_table():
+    """The table of the switch cases: every entry off but the pair of the switched register."""
+    armed = list(MSTOP_TABLE_OFF)
+    armed[2 * MSTOP_SWITCH_REG] = armed[2 * MSTOP_SWITCH_REG + 1] = MSTOP_SWITCH_ENTRY
+    return armed
+
+
 def case_mstop_switch():
     case = Case("mstop_switch", 123)
     case.bus(aw=10, w=10, b=4, gap=10, apb=2)
@@ -1120,8 +1129,7 @@ def case_mstop_switch():
     case.rings()
     for c, setting in cfg.items():
         case.carrier(c, *setting)
-    armed = list(MSTOP_TABLE_OFF)
-    armed[2 * MSTOP_SWITCH_REG] = armed[2 * MSTOP_SWITCH_REG + 1] = MSTOP_SWITCH_ENTRY
+    armed = armed_mstop_table()
     case.start(et=True, mstop=armed)
     table = slot_table(16)
 
@@ -1139,9 +1147,7 @@ def case_mstop_switch():
                                       (True, tuple(armed)), MSTOP_SENSITIVE_ESN0)
             for i, llrs in enumerate(cces):
                 data[cfg[c][3] + first + i] = llrs
-        for addr in sorted(data, key=lambda _: case.rng.random()):
-            case.cce(addr, data[addr])
-        case.sync()
+        case.deliver(data)
 
     switch_slots(case, table, slot_data, "MSTOP_TABLE", MSTOP_SWITCH_REG, (MSTOP_SWITCH_ARMED, MSTOP_SWITCH_OFF),
                  SWITCH_EARLY_DECODE, MSTOP_SWITCH_MID)
@@ -1156,8 +1162,7 @@ def case_mstop_level_switch():
     case.rings()
     for c, setting in cfg.items():
         case.carrier(c, *setting)
-    armed = list(MSTOP_TABLE_OFF)
-    armed[2 * MSTOP_SWITCH_REG] = armed[2 * MSTOP_SWITCH_REG + 1] = MSTOP_SWITCH_ENTRY
+    armed = armed_mstop_table()
     case.start(et=True, mstop=MSTOP_TABLE_OFF)
     case.w("MSTOP_TABLE_L", LEVEL_SWITCH_CODE, MSTOP_SWITCH_REG, MSTOP_SWITCH_ARMED)
     table = []
@@ -1180,9 +1185,7 @@ def case_mstop_level_switch():
                                       (True, tuple(armed)), LEVEL_SENSITIVE_ESN0[al])
             for i, llrs in enumerate(cces):
                 data[cfg[c][3] + first + i] = llrs
-        for addr in sorted(data, key=lambda _: case.rng.random()):
-            case.cce(addr, data[addr])
-        case.sync()
+        case.deliver(data)
 
     switch_slots(case, table, slot_data, "MSTOP_TABLE_L", LEVEL_SWITCH_CODE, (MSTOP_SWITCH_ARMED, MSTOP_SWITCH_OFF),
                  SWITCH_EARLY_DECODE, LEVEL_SWITCH_MID, j=MSTOP_SWITCH_REG)
@@ -1557,9 +1560,7 @@ def case_pbch_et_switch():
             base = cfg[n % NUM_CARRIERS][3] + (word & 0xFF)
             for i, llrs in enumerate(case.et_sensitive_pbch(ET_SWITCH_MSTOP)):
                 data[base + i] = llrs
-        for addr in sorted(data, key=lambda _: case.rng.random()):
-            case.cce(addr, data[addr])
-        case.sync()
+        case.deliver(data)
 
     switch_slots(case, table, slot_data, "CTRL", 0, (1, 3), SWITCH_EARLY_DECODE, ET_SWITCH_MID)
     return case
