@@ -125,8 +125,8 @@ figures:
 # Full-size synthesis on ASAP7 with the OpenROAD flow, timed at the slow corner.
 # SYNTH_BUILDS picks the builds (one at a time, since each needs over 10 GB). The
 # extra build "engine" is hnd_scl alone at a reduced mother code, with its own units
-# kept, so that the paths between them can be read, and "rank" is the reliability
-# order of one path alone.
+# kept, so that the paths between them can be read. "rank" is the reliability order
+# of one path alone, and "mstop" the metric-stop threshold of one engine alone.
 SYNTH_BUILDS ?= default
 SYNTH_KEEP := hnd_csr hnd_ingest hnd_sched hnd_code hnd_ratercv hnd_scl hnd_pmsort \
   hnd_pathmem hnd_crc hnd_result
@@ -137,6 +137,7 @@ SYNTH_ENGINE_KEEP := hnd_scl_chbuf hnd_scl_ctrl hnd_scl_walk hnd_scl_mstop hnd_p
 SET_SYNTH_TOP = case $$b in \
   engine) top=hnd_scl; defines="-D HND_NMAX=$(SYNTH_ENGINE_NMAX)"; keep="$(SYNTH_ENGINE_KEEP)";; \
   rank) top=hnd_scl_rank; defines=""; keep="";; \
+  mstop) top=hnd_scl_mstop; defines=""; keep="";; \
   *) top=hnd_top; defines=""; keep="$(SYNTH_KEEP)";; esac
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(BUILD)/synth FLOW_VARIANT=$$b HND_TOP=$$top HND_PARAMS="$${p//-G/}" \

@@ -100,7 +100,7 @@ Targets outside CI:
 
 | Target | What it does |
 |---|---|
-| `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py`; `SYNTH_BUILDS=engine` synthesizes `hnd_scl` alone at `HND_NMAX` = 128 with its units kept, `SYNTH_BUILDS=rank` the reliability order of one path (`hnd_scl_rank`) |
+| `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py`; `SYNTH_BUILDS=engine` synthesizes `hnd_scl` alone at `HND_NMAX` = 128 with its units kept, `SYNTH_BUILDS=rank` the reliability order of one path (`hnd_scl_rank`), `SYNTH_BUILDS=mstop` the metric-stop threshold of one engine (`hnd_scl_mstop`) |
 | `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128, among them the reliability order of one path, reported by `scripts/pnr_report.py`; `make pnr-synth` runs only the synthesis step of each build and prints its cell count |
 | `make gate` | gate-level runs on the reduced netlist (one engine, `HND_NMAX` = 128): `gate-reset` from X in Icarus with the ASAP7 cell models, `gate-regs` register access through APB, `gate-top` a top-level case, replayed on the netlist in Icarus and checked by the top-level testbench (`dv/gate/gate.mk`) |
 | `make figures` | accuracy, false-alarm and early-termination figures measured on the RTL (`scripts/rtl_figures.py`) |
@@ -404,10 +404,13 @@ Every item is a failing test, a missed target or work not yet done.
   testbench check that asked for scrambled level tables where every job brought its own,
   which is fixed. The `make test` sample runs the same benches on 100 frames a point and
   500 noise-only decodes, and every decode matches the model.
-- The 5:1 selection of the job's level table sits in front of the engine's table
-  register with no register of its own, and each engine takes all 960 table bits from the
-  register block. Its timing has not been measured, because no synthesis of release 1.1
-  was made.
+- Each engine takes all 960 table bits from the register block and selects the 192 of
+  its job's level in front of its own table register. The threshold unit synthesized
+  alone (`make synth SYNTH_BUILDS=mstop`, 3,862 cells, 442.3 um2) meets 3.0 ns at WC by
+  +1,562.8 ps with the port budgets of the constraints (600 ps on every input). Its worst
+  path is the step of the walked node into the entry register of a deferred Rate-0 pass,
+  so every path through the level select has more slack than that. What the 960-bit bus
+  to both engines costs in routing is not known, because the top has not been laid out.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
