@@ -8,8 +8,8 @@
 // updates the partial sums and pointers and queues the fork event for hnd_crc.
 // Rate-1 and SPC nodes fork back to back, and their bits go out behind the walk. A
 // Rate-0 node is left at once and its pass runs when its sums are in. We wait for
-// hnd_crc only when its two-entry event queue is full or at the end. The walk position
-// and the operand addresses are kept in hnd_scl_walk.
+// hnd_crc only when the two-entry queue of hnd_scl_evtq is full or at the end. The walk
+// position and the operand addresses are kept in hnd_scl_walk.
 module hnd_scl_ctrl
   import hnd_pkg::*;
 #(
