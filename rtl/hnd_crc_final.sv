@@ -75,7 +75,7 @@ module hnd_crc_final
     end
   end
 
-  // Winner per RNTI and best other path per slot, both one-hot
+  // Winner per hypothesis and best other path per slot, both one-hot
   always_ff @(posedge clk_i) begin
     if (compare_valid_q) begin
       for (int r = 0; r < NumHyps; r++) begin

@@ -191,7 +191,7 @@ module hnd_result
   assign sel_res  = res_i[sel_engine];
   assign sel_pass = (sel_res.margin >= ctrl_i.margin_thresh);
 
-  // Payload bits past A are not part of the DCI
+  // Payload bits past A are not part of the payload
   always_comb begin
     for (int i = 0; i < AMax; i++) begin
       sel_payload[i] = sel_res.payload[i] && (SizeW'(i) < sel_res.job.a);

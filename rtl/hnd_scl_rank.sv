@@ -190,8 +190,8 @@ module hnd_scl_rank
   end
 
   // Output
-  // Rank r of a node with at most r lanes is lane r itself, which keyed as the largest
-  // magnitude, so it goes out with its own magnitude.
+  // Rank r of a node with at most r lanes is lane r itself, which was keyed as the
+  // largest magnitude, so it goes out with its own magnitude.
   always_comb begin
     for (int k = 0; k < ListSize; k++) begin
       order_o[k].pos  = merged[k].key.pos;
