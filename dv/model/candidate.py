@@ -61,8 +61,9 @@ def rate_match(x, code):
     return y[:e].astype(np.int64)
 
 
-def transmit_bits(payload, rnti, k, e):
-    code = build_code(k, e)
+def transmit_bits(payload, rnti, k, e, code=None):
+    """Rate-matched bits of a DCI, on the specification's code for (K, E) unless another is given."""
+    code = code or build_code(k, e)
     c = crc_attach(payload, rnti)
     assert len(c) == k
     return rate_match(polar_encode(c, code), code)

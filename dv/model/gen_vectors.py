@@ -1,13 +1,16 @@
 """Writes the engine and CRC vector files into dv/tests/cases/ from fixed seeds."""
 import argparse
+import dataclasses
 import pathlib
 
 import numpy as np
 
 from .candidate import (PBCH_A, PBCH_E, PBCH_K, noise_only, pbch_transmit_bits, qpsk_channel, quantize,
                         random_payload, transmit_bits)
-from .code import build_code, rate_recover
-from .decoder import MSTOP_CLASSES, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, NUM_RNTIS, DecodeJob, decode
+from .code import MODE_REPEAT, Code, build_code, rate_recover
+from .decoder import (MSTOP_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET,
+                      NUM_RNTIS, DecodeJob, decode, mstop_step)
+from .tables import RELIABILITY
 from .vectors import crc_block, engine_block
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -28,17 +31,18 @@ def rnti_set(rng, duplicates=False):
 
 def make_job(rng, k, e, *, kind="clean", esn0=None, rnti=None, valid=0xFF, tx_index=0,
              et=False, mstop=MSTOP_TABLE_OFF, fast=False, zero=False, dci=True, pbch=False, sent="dci", al=0,
-             tables=None):
+             tables=None, code=None):
     """kind: clean (noiseless), noisy (AWGN at esn0), noise (no codeword), zero (all-zero LLRs).
-    sent: the codeword is a DCI with RNTI index tx_index, or a PBCH."""
-    code = build_code(k, e)
+    sent: the codeword is a DCI with RNTI index tx_index, or a PBCH. code replaces the
+    specification's code for (k, e)."""
+    code = code or build_code(k, e)
     a = k - 24
     rnti = rnti if rnti is not None else rnti_set(rng)
     if kind in ("clean", "noisy") and sent == "pbch":
         bits = pbch_transmit_bits(random_payload(PBCH_A, rng))
         soft = quantize(qpsk_channel(bits, esn0 if kind == "noisy" else None, rng))
     elif kind in ("clean", "noisy"):
-        bits = transmit_bits(random_payload(a, rng), rnti[tx_index], k, e)
+        bits = transmit_bits(random_payload(a, rng), rnti[tx_index], k, e, code)
         received = qpsk_channel(bits, esn0 if kind == "noisy" else None, rng)
         soft = quantize(received)
     elif kind == "noise":
@@ -214,6 +218,63 @@ def fast_jobs():
     return fast[:-10:2] + fast[-10:] + et_jobs(seed=4, fast=True)[::2]
 
 
+def upper_half_code(k):
+    """N = 128 with the k most reliable positions of the upper half as information bits. The
+    specification's construction never freezes the whole lower half, but the engine takes any
+    mask, and with this one the fast build leaves its first node after a single read."""
+    n = 128
+    upper = [int(q) for q in RELIABILITY if n // 2 <= q < n]
+    info = set(upper[-k:])
+    return Code(k, n, 7, MODE_REPEAT, tuple(q in info for q in range(n)))
+
+
+def last_step_stop(rng, al, k, fast, tries=100):
+    """A noisy DCI whose metric stop can fire only in the last sixteenth of the code, and there
+    only on its last normalization: the table holds 0xFFF up to step 14, and step 15 holds the
+    largest entry whose limit the decode's final normalization sum passes. Returns that job and
+    the same job with the entry one higher, which decodes to the end."""
+    for _ in range(tries):
+        esn0 = float(rng.choice((0.0, 1.0, 2.0)))
+        job = make_job(rng, k, AL_E[al], kind="noisy", esn0=esn0, tx_index=int(rng.integers(0, 8)), et=True,
+                       fast=fast)
+        full = decode(job, record_events=False, record_norm=True)
+        if full.early or not full.matches or full.normsum == 0:
+            continue
+        last = [mstop_step(end, job.n_log) for end in full.end_trace].count(MSTOP_STEPS - 1)
+        if fast and last != 1:
+            continue
+        entry = (16 * full.normsum - 1) // full.mean
+        if entry >= MSTOP_ENTRY_MAX or ((entry + 1) * full.mean) >> MSTOP_FRAC < full.normsum:
+            continue
+        head = (MSTOP_ENTRY_MAX,) * (MSTOP_STEPS - 1)
+        stop = dataclasses.replace(job, mstop_table=head + (entry,))
+        through = dataclasses.replace(job, mstop_table=head + (entry + 1,))
+        stopped = decode(stop, record_events=False)
+        ended = decode(through, record_events=False)
+        assert stopped.early_cause == "metric" and not ended.early and ended.matches == full.matches
+        assert not fast or stopped.steps == full.steps
+        return [stop, through]
+    raise RuntimeError(f"no AL{al} K={k} job found whose stop falls in the last sixteenth")
+
+
+def directed_jobs(seed):
+    """Jobs of both builds aimed at two walks. A shortened code whose last node, a Rate-0 node, is
+    alone in the last sixteenth takes a metric stop after the walk has reached its end state. The
+    upper-half code at N = 128 asks the node sequencer for its second node one cycle after the
+    first, before the sequencer has it."""
+    rng = np.random.default_rng(seed)
+    jobs = []
+    for fast in (False, True):
+        for al, k in ((1, 60), (2, 120)):
+            jobs += last_step_stop(rng, al, k, fast)
+        for k in (36, 60):
+            code = upper_half_code(k)
+            for kind, et in (("clean", False), ("noisy", True), ("noise", False), ("noise", True)):
+                jobs.append(make_job(rng, k, code.e, kind=kind, esn0=2.0 if kind == "noisy" else 0.0, et=et,
+                                     tx_index=int(rng.integers(0, 8)), fast=fast, code=code))
+    return jobs
+
+
 def write(path, blocks, title):
     with open(path, "w") as out:
         out.write(f"{HEADER} ({title})\n")
@@ -267,6 +328,10 @@ def main():
     blocks, results = engine_set(pbch_jobs(seed=6, fast=True))
     write(out / "engine_pbch_fast.txt", blocks, "fast-node build, PBCH jobs")
     report("engine_pbch_fast", results)
+
+    blocks, results = engine_set(directed_jobs(seed=7))
+    write(out / "engine_directed.txt", blocks, "both builds, a metric stop in the last node, the upper-half code")
+    report("engine_directed", results)
 
 
 def report(name, results):

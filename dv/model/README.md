@@ -47,10 +47,21 @@ python3 -m dv.model.et_study        # stop-rule curves on the tuning frames, see
 | `engine_pbch.txt` | plain build, PBCH jobs (K = 56, E = 864) with early termination off, on with the stop off, and on with the reset table: noiseless PBCHs named by PBCH entries alone and by both kinds, 32-bit DCIs under both kinds and under DCI alone, noisy PBCHs from -7.8 to -5 dB, noise only, all-zero input, and the DCI flag with no valid RNTI |
 | `engine_pbch_fast.txt` | the same jobs for the fast-node build, from another seed |
 | `crc_pbch.txt` | the CRC event traces of every PBCH job that the metric stop does not end |
+| `engine_directed.txt` | both builds: metric stops in the last sixteenth of shortened codes (AL1 K = 60, AL2 K = 120), each with the step-15 entry that stops on the decode's last normalization and with the next entry up, which decodes to the end, and an N = 128 code with every information bit in the upper half (K = 36 and 60), noiseless, noisy and noise only |
 
 The jobs at N = 32 and 64 use payloads of 2 to 20 bits, below the table's range of 12
 to 140, because no DCI size fits a 32-bit mother code. The all-zero jobs make all
 sixteen candidate metrics equal at every fork once the list is full.
+
+The directed jobs reach two walks of the fast build that the other files miss. In a
+shortened code of AL1 with K of 48 or more, or of AL2 with K of 95 or more, the last node
+is a Rate-0 node over the shortened tail and the only node in the last sixteenth, so a
+stop set by its deferred pass arrives after the controller has reached its end state. The
+upper-half code freezes the lower 64 bits, so its first node is a Rate-0 node of 64 bits
+that a single borrowed read leaves, and the controller asks for the second node one cycle
+before the node sequencer has it. No code of the specification freezes the whole lower
+half of N = 128 (checked for every K from 1 to 164 and E up to 1728), so the top level
+never meets that case, but the engine takes any mask.
 
 A job's DCI and PBCH flags follow the last token of its JOB line as `<dci> <pbch>` (engine
 files after the fast-node bit, CRC files after the early-termination bit). They are written
