@@ -67,6 +67,7 @@ module hnd_scl_llrmem
     localparam int unsigned RdLanes = (Half < PeLanes) ? Half : PeLanes;
     localparam int unsigned RdWords = (Half > PeLanes) ? Half / PeLanes : 1;
     localparam int unsigned WrWords = Size / WrLanes;
+    localparam bit LendWrite = (Size >= WideLanes);
 
     logic [ListSize-1:0][Size-1:0][LlrW-1:0] blk_q;
 
@@ -74,16 +75,15 @@ module hnd_scl_llrmem
     logic [WordW-1:0] wr_word;
     assign wr_word = wr_word_i & WordW'(WrWords - 1);
 
+    // A lent write to a stage of fewer than 64 LLRs writes nothing
     always_ff @(posedge clk_i) begin
-      if (wr_i && wr_lend_i && (wr_stage_i == StageW'(t))) begin
-        if (Size >= WideLanes) begin
-          for (int p = 0; p < PeLanes; p++) begin
-            for (int j = 0; j < PeLanes; j++) begin
-              blk_q[0][(WideLanes*32'(wr_word_i)+PeLanes*p+j)&(Size-1)] <= wr_llr_i[p][j];
-            end
+      if (LendWrite && wr_i && wr_lend_i && (wr_stage_i == StageW'(t))) begin
+        for (int p = 0; p < PeLanes; p++) begin
+          for (int j = 0; j < PeLanes; j++) begin
+            blk_q[0][(WideLanes*32'(wr_word_i)+PeLanes*p+j)&(Size-1)] <= wr_llr_i[p][j];
           end
         end
-      end else if (wr_i && (wr_stage_i == StageW'(t))) begin
+      end else if (wr_i && !wr_lend_i && (wr_stage_i == StageW'(t))) begin
         for (int p = 0; p < ListSize; p++) begin
           if (wr_mask_i[p]) begin
             for (int j = 0; j < WrLanes; j++) begin

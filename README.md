@@ -90,9 +90,9 @@ The benches are built with coverage, except the build-option benches (`top/no_et
 `unit/engine_figures`), whose `coverage` file says off. Their runs are judged as every
 other run. In the coverage of the last run with every bench built with coverage, they
 added no line, branch or cover point (the merge with and without them gave the same
-3,033 of 3,036 lines, 870 of 872 branches and 52 of 52 cover points). Since then one
-branch of the LLR memory, which that run reached once by chance, is reached by no run,
-with or without these benches (see the known issues). Leaving them out, and compiling the
+3,033 of 3,036 lines, 870 of 872 branches and 52 of 52 cover points). Since then the
+lent write of the LLR memory has been confined to the stages that it can reach, which
+removed a branch that one run had reached only by chance (see the known issues). Leaving them out, and compiling the
 generated C++ at -O1 rather than Verilator's -Os, which halves the top-level coverage
 build, cut the processor time of `make test coverage` in CI from 135 to 44 minutes.
 
@@ -166,7 +166,7 @@ have the rate-recovery and code-descriptor rows, whose units it left unchanged.
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
-| Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 52 of 52 cover points hit | `make coverage` |
+| Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 52 of 52 cover points hit, before the directed engine runs (see the known issues) | `make coverage` |
 | Mutants killed | 30, at most two waived | 35 of 37 killed, 2 waived as equivalent | `make mutants` |
 | `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 1,890 s on eight cores of a shared machine: lint 64 s, model-test 79 s, elab 606 s, test and coverage 759 s (127 passed, 2 known failures; the coverage step then failed on four waivers whose lines had moved, which were corrected and checked on the same run's coverage data), mutants 241 s, formal-sva 179 s, formal 104 s. Release 1.1 was not timed on two cores; release 1.0 took 2,564 s there (`taskset` to two, machine shared with a layout run) | `.ci/run` (`make ci`) |
 
@@ -443,29 +443,43 @@ Every item is a failing test, a missed target or work not yet done.
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
   failures.
-- One branch of the LLR memory (`rtl/hnd_scl_llrmem.sv`, the `else` of the wide-lane test
-  of a lent write) is reached by no run, so branch coverage is 99.7% (`make coverage`),
-  and no directed case can reach it. The walk lends the PEs only for reads at stage 7 or
-  higher, so a lent write always goes to a stage of at least 64 LLRs, and the `else` arm
-  (a lent write to a narrower stage) is never taken once the walk is out of reset.
-  Assertion `a_lend_wr_wide` in the LLR memory checks this in every run. A run can reach
-  the arm only at the first clock edge, where the LLR memory still sees the random start
-  values that Verilator gives the walk's write pipeline, because the reset clears that
-  pipeline on the same edge. In one-job runs of the `unit/engine_fast` coverage build with
-  `+verilator+seed` 1 to 300, 14 of the 300 runs reached the arm, once each, which is the
-  1 in 21 that random pipeline bits give, and `a_lend_wr_wide` fired in none. Making the
-  lent write a generate branch of the wide stages, or a coverage waiver, would close the
-  gap. Neither was done.
-- Line coverage fell from 99.9% to 99.2% (`make coverage`). Besides the LLR-memory arm
-  above, no run reaches two lines and one branch of the engine controller
-  (`rtl/hnd_scl_ctrl.sv`, a metric stop that lands in the end state, and the `else` of
-  the node sequencer's valid test where the walk enters its seek state), which the runs
-  of release 1.0 reached. The first needs a metric stop in the last node, which the reset
-  tables of AL4 and AL8 no longer give, and the cause of the second was not analysed.
-  Both need a directed case. The other new uncovered lines are elaboration-time functions
-  (`mstop_reset_tables` in the package and the bank check `banks_distinct` of
-  `hnd_ratercv`) and the `default` arm of a `unique case` in `hnd_csr_bank`. No waiver
-  was added for them.
+- `make coverage` has not been run in full since the directed engine runs were added, so
+  the coverage row above is that of release 1.1 before them. The runs `directed` and
+  `directed_stress` of `unit/engine` and `fast_directed` and `fast_directed_stress` of
+  `unit/engine_fast` (vectors in `dv/tests/cases/engine_directed.txt`) reach the two
+  lines and the branch of the engine controller (`rtl/hnd_scl_ctrl.sv`) that no other run
+  reached, and the branch of the LLR memory that no run reached is gone (next item). In
+  the coverage of `unit/engine`, `unit/engine_fast` and `unit/csr` alone (built with
+  `--coverage` and merged by `scripts/coverage.py`), the controller has all 258 lines and
+  78 branches covered, the LLR memory all 59 lines and 28 branches, and `hnd_csr_bank` 80
+  of 81 lines, the `default` arm below being the one left. A
+  metric stop lands in the controller's end state only in the fast build, when the last
+  node is a Rate-0 node alone in the last sixteenth of the code and its deferred pass
+  trips the stop. Shortened codes of AL1 with K of 48 or more and of AL2 with K of 95 or
+  more end that way, but their reset tables never stop them, so the directed jobs carry a
+  table that stops on exactly that pass. In the plain build the last leaf is an
+  information bit, which never raises the normalization sum because the best path's own
+  hard decision costs nothing, or the frozen tail of a shortened code, which raised it in
+  none of 400 noisy codewords of AL1 and AL2 that we decoded on the model. The walk asks the
+  node sequencer for a node that it does not have yet only when the first node is a
+  Rate-0 node of half the code that a single borrowed read leaves. That needs N = 128
+  with the lower 64 bits frozen, which no code of the construction has (every K up to 164
+  with every E from K + 1 to 1,728 was checked), so only the engine testbench reaches
+  that branch, with a mask of its own. The uncovered lines left are elaboration-time
+  functions (`mstop_reset_tables` in the package and the bank check `banks_distinct` of
+  `hnd_ratercv`) and the `default` arm of a `unique case` in `hnd_csr_bank`, which a
+  register read cannot reach, because the read takes a carrier word only for the four
+  mapped fields past the RNTIs, which are the case items. No waiver was added for them.
+- The lent write of the LLR memory (`rtl/hnd_scl_llrmem.sv`) used to test the stage size
+  inside the write, and its arm for a stage of fewer than 64 LLRs, which writes nothing,
+  was reached only at the first clock edge of some runs, from the random start values of
+  the walk's write pipeline. The walk lends the PEs only for reads at stage 7 or higher,
+  so out of reset a lent write always goes to a stage of at least 64 LLRs, as assertion
+  `a_lend_wr_wide` checks in every run. The size test is now a constant of each stage in
+  the write condition, which gives the same writes for every input, so the arm is gone.
+  Every run of `unit/engine` and `unit/engine_fast` printed the same output as before,
+  down to each decode's cycle count in the `cycles` runs, but the top-level benches have
+  not been run on the change.
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
   `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
   fills it.
