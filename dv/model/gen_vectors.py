@@ -229,10 +229,11 @@ def upper_half_code(k):
 
 
 def last_step_stop(rng, al, k, fast, tries=100):
-    """A noisy DCI whose metric stop can fire only in the last sixteenth of the code, and there
-    only on its last normalization: the table holds 0xFFF up to step 14, and step 15 holds the
-    largest entry whose limit the decode's final normalization sum passes. Returns that job and
-    the same job with the entry one higher, which decodes to the end."""
+    """A noisy DCI whose metric stop can fire only in the last sixteenth of the code: the table
+    holds 0xFFF up to step 14, and step 15 holds the largest entry whose limit the decode's final
+    normalization sum passes. In the fast build the last node is the only one in that sixteenth,
+    so the stop falls on the last normalization. Returns that job and the same job with the entry
+    one higher, which decodes to the end."""
     for _ in range(tries):
         esn0 = float(rng.choice((0.0, 1.0, 2.0)))
         job = make_job(rng, k, AL_E[al], kind="noisy", esn0=esn0, tx_index=int(rng.integers(0, 8)), et=True,

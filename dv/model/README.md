@@ -47,7 +47,7 @@ python3 -m dv.model.et_study        # stop-rule curves on the tuning frames, see
 | `engine_pbch.txt` | plain build, PBCH jobs (K = 56, E = 864) with early termination off, on with the stop off, and on with the reset table: noiseless PBCHs named by PBCH entries alone and by both kinds, 32-bit DCIs under both kinds and under DCI alone, noisy PBCHs from -7.8 to -5 dB, noise only, all-zero input, and the DCI flag with no valid RNTI |
 | `engine_pbch_fast.txt` | the same jobs for the fast-node build, from another seed |
 | `crc_pbch.txt` | the CRC event traces of every PBCH job that the metric stop does not end |
-| `engine_directed.txt` | both builds: metric stops in the last sixteenth of shortened codes (AL1 K = 60, AL2 K = 120), each with the step-15 entry that stops on the decode's last normalization and with the next entry up, which decodes to the end, and an N = 128 code with every information bit in the upper half (K = 36 and 60), noiseless, noisy and noise only |
+| `engine_directed.txt` | both builds: metric stops in the last sixteenth of shortened codes (AL1 K = 60, AL2 K = 120), each with the largest step-15 entry that the final normalization sum passes (in the fast build a stop on the last normalization) and with the next entry up, which decodes to the end, and an N = 128 code with every information bit in the upper half (K = 36 and 60), noiseless, noisy and noise only |
 
 The jobs at N = 32 and 64 use payloads of 2 to 20 bits, below the table's range of 12
 to 140, because no DCI size fits a 32-bit mother code. The all-zero jobs make all
