@@ -244,7 +244,7 @@ def last_step_stop(rng, al, k, fast, tries=100):
         last = [mstop_step(end, job.n_log) for end in full.end_trace].count(MSTOP_STEPS - 1)
         if fast and last != 1:
             continue
-        entry = (16 * full.normsum - 1) // full.mean
+        entry = ((full.normsum << MSTOP_FRAC) - 1) // full.mean
         if entry >= MSTOP_ENTRY_MAX or ((entry + 1) * full.mean) >> MSTOP_FRAC < full.normsum:
             continue
         head = (MSTOP_ENTRY_MAX,) * (MSTOP_STEPS - 1)

@@ -477,7 +477,7 @@ Every item is a failing test, a missed target or work not yet done.
   so out of reset a lent write always goes to a stage of at least 64 LLRs, as assertion
   `a_lend_wr_wide` checks in every run. The size test is now a constant of each stage in
   the write condition, which gives the same writes for every input, so the arm is gone.
-  Every run of `unit/engine` and `unit/engine_fast` printed the same output as before,
+  Every earlier run of `unit/engine` and `unit/engine_fast` printed the same output as before,
   down to each decode's cycle count in the `cycles` runs, but the top-level benches have
   not been run on the change.
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
