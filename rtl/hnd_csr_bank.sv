@@ -155,7 +155,8 @@ module hnd_csr_bank
       rdata_o[TableCountW-1:0] = shadow_q.count;
     end else if (entry_hit) begin
       rdata_o = entry_word(shadow_q.entry[entry_idx]);
-    end else if (carrier_hit && field_hit) begin
+    end else if (carrier_hit) begin
+      // Holes between the carrier fields read zero through the view's default
       rdata_o = carrier_word(shadow_q.carrier[carrier_idx], field, rnti_idx);
     end
   end

@@ -806,6 +806,17 @@ module tb_csr;
       if (err !== 1'b1) $fatal(1, "no PSLVERR at unmapped %h", a);
       if (i % 2 == 1 && value !== '0) $fatal(1, "unmapped read returned %h", value);
     end
+
+    // Every hole inside each carrier's register block
+    for (int c = 0; c < NumCarriers; c++) begin
+      for (int f = NumCarFields; f < 16; f++) begin
+        logic [11:0] a = 12'h200 + 12'(c * 64 + f * 4);
+        apb(1'b1, a, $urandom(), 4'hF, value, err);
+        if (err !== 1'b1) $fatal(1, "no PSLVERR on a write to the carrier hole %h", a);
+        apb(1'b0, a, '0, 4'h0, value, err);
+        if (err !== 1'b1 || value !== '0) $fatal(1, "carrier hole %h read %h, PSLVERR %b", a, value, err);
+      end
+    end
   endtask
 
   // Writes the shadow table and carriers from local copies, so that the active bank can be
