@@ -306,8 +306,10 @@ budgets without a fault, and found the three below.
        kind.
      - ``top:pbch_shared`` and ``top/no_et:pbch_shared`` (one job, one decode,
        a PBCH, a 32-bit DCI and noise under both kinds, each entry's record
-       checked), ``unit/sched`` (merges across kinds, job flags, per-kind
-       records), ``unit/crc:self_random_et`` and ``unit/crc:trace_pbch``
+       checked), ``top:pbch_lost_desc`` (shared jobs of both kinds at a full
+       descriptor ring, lost_desc of each entry against the lost descriptors
+       of its own kind), ``unit/sched`` (merges across kinds, job flags,
+       per-kind records), ``unit/crc:self_random_et`` and ``unit/crc:trace_pbch``
        (zero-start syndrome, the ninth hypothesis and its marks),
        ``unit/result`` (descriptor kind, per-kind retire outcome). Covered.
    * - P3

@@ -1566,8 +1566,31 @@ def case_pbch_et_switch():
     return case
 
 
+def case_pbch_lost_desc():
+    """Shared PBCH and PDCCH jobs write more descriptors than a ring of four holds, so the lost_desc bit
+    of each entry must count only the lost descriptors of its own kind."""
+    case = Case("pbch_lost_desc", 129)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    sizes = [40, 32, 24, 100]
+    rntis = case.random_rntis()
+    base_setup(case, {1: (rntis, 0xFF, sizes, 64, 64)}, desc_log=2)
+    # each AL8 set of the carrier named by a PBCH entry and a PDCCH entry with A = 32, in either order
+    entries = []
+    for n in range(8):
+        pair = [pbch_word(8 * n, 1, prio=n % 4), entry_word(8 * n, AL_CODE[8], 1, 0b0010, prio=(n + 1) % 4)]
+        entries += pair if n % 2 else pair[::-1]
+    case.table(entries)
+    # eight descriptors, then six, with the kinds swapped between the sets
+    for pbch_sets, dci_sets in ((range(0, 8, 2), range(1, 8, 2)), ((1, 3, 7), (0, 2, 4))):
+        dcis = [(64 + 8 * n, 32, rntis[n], 8) for n in dci_sets]
+        case.fill(range(64, 128), dcis, [64 + 8 * n for n in pbch_sets])
+        case.strobe()
+        case.check()
+    return case
+
+
 CASES_PBCH = [case_pbch_mix, case_pbch_four_sizes, case_pbch_shared, case_pbch_region_end, case_pbch_invalid,
-              case_pbch_strobe_pending, case_pbch_reset, case_pbch_et_switch]
+              case_pbch_strobe_pending, case_pbch_reset, case_pbch_et_switch, case_pbch_lost_desc]
 
 CASES_REDUCED = [case_gate]
 

@@ -698,8 +698,7 @@ module tb_top
   localparam logic [127:0] Beat0Mask = ~(128'h3F << 112);
   localparam logic [127:0] Beat3Mask = ~128'hFFFF;
 
-  // Descriptor kind and the fields that a PBCH match fixes
-  localparam int DescKindBit = 51;
+  // Fields that a PBCH match fixes
   localparam int PbchPayloadBits = 32;
   localparam int PbchAlCode = 3;
 
@@ -1101,7 +1100,7 @@ module tb_top
           foreach (rec.words[a]) begin
             logic [127:0] want = rec.words[a];
             // which jobs lost a descriptor follows from the ring itself
-            if (slot.lost_descs != 0) want[28] = slot.record_lost(rec);
+            if (slot.lost_descs != 0) want[28] = slot.record_lost(rec, want[RecKindBit]);
             if (seen !== want) continue;
             hit = a;
             break;
@@ -1109,7 +1108,10 @@ module tb_top
           if (hit < 0) begin
             foreach (rec.words[a])
             $display("  allowed %s %h: %h", rec.kinds[a], rec.masks[a], rec.words[a]);
-            if (slot.lost_descs != 0) $display("  with lost_desc %0b", slot.record_lost(rec));
+            if (slot.lost_descs != 0) begin
+              $display("  with lost_desc %0b of PDCCH and %0b of PBCH entries", slot.record_lost(
+                       rec, 1'b0), slot.record_lost(rec, 1'b1));
+            end
             $fatal(1, "slot %0d entry %0d: status record %h not allowed", slot.number, rec.entry,
                    seen);
           end

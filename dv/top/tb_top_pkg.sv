@@ -35,6 +35,10 @@ package tb_top_pkg;
   localparam int LiveClasses = 3;
   localparam longint NoBound = 64'sh3FFF_FFFF_FFFF_FFFF;
 
+  // Kind bits of a descriptor (beat 0) and of a status record
+  localparam int DescKindBit = 51;
+  localparam int RecKindBit = 59;
+
   function automatic string live_name(live_class_e value);
     case (value)
       LiveOld: return "old required";
@@ -153,8 +157,15 @@ package tb_top_pkg;
       return n;
     endfunction
 
-    function bit record_lost(rec_exp_t rec);
-      foreach (rec.jobs[k]) if (lost_of(rec.jobs[k]) != 0) return 1'b1;
+    // An entry's lost_desc counts only descriptors of its own kind
+    function bit record_lost(rec_exp_t rec, bit kind);
+      foreach (rec.jobs[k]) begin
+        foreach (descs[d]) begin
+          if (descs[d].job == rec.jobs[k] && descs[d].maybe_lost && !descs[d].used &&
+              descs[d].beat[0][DescKindBit] == kind)
+            return 1'b1;
+        end
+      end
       return 1'b0;
     endfunction
 
