@@ -747,7 +747,9 @@ The cover points of the test plan are ``HND_COVER`` statements in the unit that
 sees each event, and every name ends in ``_C``. The units also hold cover points
 of their own for corner cases of their internals, named ``c_`` and the event
 (for example ``c_evt_stall`` in ``hnd_scl_evtq``, a full CRC event queue).
-``make coverage`` requires every ``HND_COVER`` of both kinds to be hit.
+The PBCH points of the test plan are in the top-level testbench instead (see
+below). ``make coverage`` requires every ``HND_COVER`` of the units and of the
+testbench to be hit.
 
 .. list-table::
    :header-rows: 1
@@ -787,6 +789,55 @@ of their own for corner cases of their internals, named ``c_`` and the event
      - ``IrqSlotDone_C``, ``IrqDescWritten_C``, ``IrqRingOverflow_C``,
        ``IrqBusError_C``, ``IrqStreamError_C``, ``IrqOverrun_C``
      - The interrupt cause is set.
+
+The PBCH events are seen only across the ports, for example a status record
+together with the table that software committed, or a descriptor together with
+the record of the entry that it names. So we place these points in a monitor of
+the top-level testbench (``tb_top_cover``), which watches the APB, the slot
+strobe and the W channel. It keeps its own copy of both configuration banks from
+the APB writes, copies the shadow into the active bank at each turn, and numbers
+the slots by the turns since reset. A strobe within 16 cycles of a turn is taken
+as ignored. The one-engine and no-early-termination benches are built with cover
+points alone, so that the points of those builds count as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Points
+     - Event
+   * - ``PbchRecDetected_C``, ``PbchRecNotDetected_C``,
+       ``PbchRecEarlyTerm_C``, ``PbchRecDropped_C``
+     - The record of a walked PBCH entry has that outcome. Not detected and
+       dropped count only for a valid entry with all its CCEs.
+   * - ``PbchRecFormInvalid_C``, ``PbchRecRangeInvalid_C``,
+       ``PbchRecMissingCce_C``
+     - A PBCH record has pbch_form, cce_range without pbch_form, or
+       missing_cce.
+   * - ``PbchDescEtOn_C``, ``PbchDescEtOff_C``
+     - A PBCH descriptor has early_build and et_enabled set, or et_enabled
+       clear.
+   * - ``PbchDescNoEtBuild_C``, ``PbchDescOneEngine_C``
+     - A PBCH descriptor has early_build clear, or comes after a BUILD read
+       that gives one engine.
+   * - ``PbchSharedJob_C``
+     - A PBCH entry and an AL8 PDCCH entry that selects a 32-bit size, on the
+       same carrier and first CCE, both get records of valid entries with all
+       their CCEs in one slot.
+   * - ``PbchDescOnPdcchEntry_C``, ``RntiDescOnPbchEntry_C``
+     - The entry field of a PBCH descriptor names a PDCCH entry, or that of an
+       RNTI descriptor names a PBCH entry.
+   * - ``PbchSlotWithDci_C``
+     - A slot has a PBCH descriptor and an RNTI descriptor.
+   * - ``PbchRegionEnd_C``, ``PbchStoreEnd_C``
+     - A valid PBCH entry with all its CCEs ends exactly at the carrier's
+       CCE_COUNT, or at store address 256.
+   * - ``PbchStrobePending_C``
+     - A turn starts while a PBCH entry of an older slot (AL8, SIZE_MASK 0) has
+       no record yet.
+   * - ``PbchResetPending_C``, ``PbchResetInDescriptor_C``
+     - Reset is asserted while such an entry has no record, or while a PBCH
+       descriptor has some but not all of its W beats accepted.
 
 Build options
 -------------

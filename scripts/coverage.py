@@ -9,6 +9,8 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 FILE_LIST = ROOT / "rtl" / "hnd_top.f"
+# Testbench files whose cover points count beside those of the RTL
+BENCH_LIST = ROOT / "dv" / "top" / "files.f"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 KNOWN = ROOT / "dv" / "known_failures.txt"
 # Generated constant tables, checked against their generator instead
@@ -85,9 +87,13 @@ def parse_points(path):
     return branches, covers
 
 
+def bench_files():
+    return [line for line in read_list(BENCH_LIST) if line.startswith("dv/") and line.endswith(".sv")]
+
+
 def cover_points():
     points = []
-    for file in shipped_files():
+    for file in shipped_files() + bench_files():
         for number, text in enumerate((ROOT / file).read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
             for match in re.finditer(r"`HND_COVER\(\s*(\w+)", code):

@@ -279,7 +279,7 @@ class Campaign:
         self.futures[self.pool.submit(fn, *args)] = then
 
     def submit_build(self, runner, bench, work, then):
-        self.futures[self.builder.submit(runner.build, bench, work / "build", 2, False)] = then
+        self.futures[self.builder.submit(runner.build, bench, work / "build", 2, "off")] = then
 
     def start_shared(self, test, rows):
         work = self.build / ("shared_" + test.replace("/", "-"))

@@ -20,7 +20,7 @@ PASS_MARK = "TEST PASSED"
 # calls it.
 BUILD_LIMIT = 3
 CORES = len(os.sched_getaffinity(0))
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = {"on": ["--coverage-line", "--coverage-user"], "points": ["--coverage-user"], "off": []}
 
 
 def build_limit(jobs):
@@ -72,15 +72,16 @@ def top_module(bench):
 
 
 def carries_coverage(bench):
-    """A bench whose coverage file says off is built without coverage under --coverage. Its
-    runs are still judged; make coverage merges only the other benches."""
+    """The coverage a bench is built with under --coverage: on (lines, branches and cover
+    points), points (cover points alone) or off. Every run is judged either way, and make
+    coverage merges what the builds record."""
     setting = read_list(bench / "coverage") or ["on"]
-    if setting not in (["on"], ["off"]):
-        raise SystemExit(f"{bench_name(bench)}/coverage: expected on or off, found {' '.join(setting)}")
-    return setting == ["on"]
+    if len(setting) != 1 or setting[0] not in COVERAGE_FLAGS:
+        raise SystemExit(f"{bench_name(bench)}/coverage: expected on, points or off, found {' '.join(setting)}")
+    return setting[0]
 
 
-def build(bench, build_root, jobs, coverage=False, prepare=True):
+def build(bench, build_root, jobs, coverage="off", prepare=True):
     # Flat output folders, since a bench folder may hold another bench
     out = build_root / bench_name(bench).replace("/", "-")
     out.mkdir(parents=True, exist_ok=True)
@@ -102,13 +103,12 @@ def build(bench, build_root, jobs, coverage=False, prepare=True):
            "-O2", "-j", str(jobs), "-I" + str(ROOT / "rtl" / "include"),
            "-f", str(bench / "files.f"), "--top-module", top_module(bench),
            "-Mdir", str(out), "-o", "sim", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1"] + flags
-    if coverage:
-        cmd += COVERAGE_FLAGS
+    cmd += COVERAGE_FLAGS[coverage]
     log = out / "build.log"
     start = time.monotonic()
     with BUILD_SLOTS, open(log, "w") as fh:
         result = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
-    kind = "with coverage" if coverage else "without coverage"
+    kind = {"on": "with coverage", "points": "with cover points", "off": "without coverage"}[coverage]
     print(f"built {bench_name(bench)} {kind} in {time.monotonic() - start:.0f} s", flush=True)
     return result.returncode == 0, out, log
 
@@ -152,10 +152,10 @@ def source_count(files):
 
 
 def cost(bench, coverage):
-    """Rough build cost, to start the longest builds first. Coverage triples the generated
-    code, so the coverage builds go first."""
+    """Rough build cost, to start the longest builds first. Line coverage triples the
+    generated code, so those builds go first."""
     top_level = not bench_name(bench).startswith("unit/")
-    return (coverage, top_level, source_count(bench / "files.f"))
+    return (coverage == "on", top_level, source_count(bench / "files.f"))
 
 
 def schedule(benches, build_root, args):
@@ -166,7 +166,7 @@ def schedule(benches, build_root, args):
     with (cf.ThreadPoolExecutor(max_workers=build_slot_count) as builder,
           cf.ThreadPoolExecutor(max_workers=args.jobs) as pool):
         futures = {}
-        coverage = {bench: args.coverage and carries_coverage(bench) for bench in benches}
+        coverage = {bench: carries_coverage(bench) if args.coverage else "off" for bench in benches}
         for bench in sorted(benches, key=lambda b: cost(b, coverage[b]), reverse=True):
             futures[builder.submit(build, bench, build_root, 2, coverage[bench])] = ("build", bench)
         while futures:

@@ -4,5 +4,6 @@ rtl/hnd_tables.sv
 rtl/hnd_top.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_top_checks.sv
+dv/top/tb_top_cover.sv
 dv/top/tb_top.sv
 dv/top/tb_top_regs.c

@@ -196,6 +196,25 @@ module tb_top
       .irq_i          (irq)
   );
 
+  tb_top_cover u_cover (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .in_reset_i    (in_reset),
+      .slot_strobe_i (slot_strobe),
+      .apb_psel_i    (apb_psel),
+      .apb_penable_i (apb_penable),
+      .apb_pwrite_i  (apb_pwrite),
+      .apb_paddr_i   (apb_paddr),
+      .apb_pwdata_i  (apb_pwdata),
+      .apb_prdata_i  (apb_prdata),
+      .apb_pready_i  (apb_pready),
+      .apb_pslverr_i (apb_pslverr),
+      .m_axi_wvalid_i(m_axi_wvalid),
+      .m_axi_wready_i(m_axi_wready),
+      .m_axi_wdata_i (m_axi_wdata),
+      .m_axi_wlast_i (m_axi_wlast)
+  );
+
   // ------------------------------------------------------------------
   // Knobs and shared state
   // ------------------------------------------------------------------

@@ -1,0 +1,463 @@
+// PBCH cover points of the top-level testbench, seen at the ports of hnd_top
+`include "hnd_assert.svh"
+
+module tb_top_cover
+  import hnd_pkg::*;
+  import tb_top_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic in_reset_i,
+
+    input logic slot_strobe_i,
+
+    input logic                apb_psel_i,
+    input logic                apb_penable_i,
+    input logic                apb_pwrite_i,
+    input logic [ApbAddrW-1:0] apb_paddr_i,
+    input logic [ApbDataW-1:0] apb_pwdata_i,
+    input logic [ApbDataW-1:0] apb_prdata_i,
+    input logic                apb_pready_i,
+    input logic                apb_pslverr_i,
+
+    input logic                m_axi_wvalid_i,
+    input logic                m_axi_wready_i,
+    input logic [AxiDataW-1:0] m_axi_wdata_i,
+    input logic                m_axi_wlast_i
+);
+
+  import "DPI-C" function int unsigned tb_top_reg_offset(
+    input string name,
+    input int    i,
+    input int    j
+  );
+
+  localparam int EntryCount = int'(TableDepth);
+  localparam int Carriers = 4;
+  localparam int StoreCces = 256;
+  localparam int PbchCces = 8;
+  localparam int DescBeatCount = 4;
+  // A strobe within this many cycles of a turn falls in the turn's swap window (S <= T + 16)
+  // and starts no turn. A strobe between S + 1 and T + 16 is taken for ignored here.
+  localparam longint SwapWindow = 16;
+
+  // Descriptor fields (beat 3)
+  localparam int DescEarlyBuildBit = 19;
+  localparam int DescEtEnabledBit = 20;
+
+  // Status record fields
+  localparam int RecInvalidBit = 26;
+  localparam int RecMissingBit = 27;
+  localparam int RecLostDescBit = 28;
+  localparam int RecNotWalkedBit = 29;
+  localparam int RecCceRangeBit = 68;
+  localparam int RecPbchFormBit = 69;
+
+  typedef enum int {
+    CovRecDetected,
+    CovRecNotDetected,
+    CovRecEarlyTerm,
+    CovRecDropped,
+    CovRecFormInvalid,
+    CovRecRangeInvalid,
+    CovRecMissingCce,
+    CovRecLostDesc,
+    CovDescEtOn,
+    CovDescEtOff,
+    CovDescNoEtBuild,
+    CovDescOneEngine,
+    CovSharedJob,
+    CovSharedLostOneKind,
+    CovDescOnPdcchEntry,
+    CovRntiDescOnPbchEntry,
+    CovSlotWithDci,
+    CovRegionEnd,
+    CovStoreEnd,
+    CovStrobePending,
+    CovResetPending,
+    CovResetInDescriptor,
+    CovCount
+  } cover_e;
+
+  logic [CovCount-1:0] hit_q;
+  logic                armed_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    armed_q <= 1'b1;
+  end
+
+  // ------------------------------------------------------------------
+  // Register offsets
+  // ------------------------------------------------------------------
+
+  logic [ApbAddrW-1:0] ctrl_offset;
+  logic [ApbAddrW-1:0] build_offset;
+  logic [ApbAddrW-1:0] commit_offset;
+  logic [ApbAddrW-1:0] count_offset;
+  logic [ApbAddrW-1:0] entry_first;
+  logic [ApbAddrW-1:0] entry_last;
+  logic [ApbAddrW-1:0] sizes_offset    [Carriers];
+  logic [ApbAddrW-1:0] cce_base_offset [Carriers];
+  logic [ApbAddrW-1:0] cce_count_offset[Carriers];
+
+  initial begin
+    ctrl_offset   = ApbAddrW'(tb_top_reg_offset("CTRL", 0, 0));
+    build_offset  = ApbAddrW'(tb_top_reg_offset("BUILD", 0, 0));
+    commit_offset = ApbAddrW'(tb_top_reg_offset("COMMIT", 0, 0));
+    count_offset  = ApbAddrW'(tb_top_reg_offset("TABLE_COUNT", 0, 0));
+    entry_first   = ApbAddrW'(tb_top_reg_offset("ENTRY", 0, 0));
+    entry_last    = ApbAddrW'(tb_top_reg_offset("ENTRY", EntryCount - 1, 0));
+    for (int c = 0; c < Carriers; c++) begin
+      sizes_offset[c]     = ApbAddrW'(tb_top_reg_offset("CAR_SIZES", c, 0));
+      cce_base_offset[c]  = ApbAddrW'(tb_top_reg_offset("CAR_CCE_BASE", c, 0));
+      cce_count_offset[c] = ApbAddrW'(tb_top_reg_offset("CAR_CCE_COUNT", c, 0));
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Configuration banks as software wrote them
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    int          count;
+    logic [31:0] entry[EntryCount];
+    logic [31:0] sizes[Carriers];
+    int          cce_base[Carriers];
+    int          cce_count[Carriers];
+  } bank_t;
+
+  bank_t shadow;
+  bank_t active;
+  bit    commit_pending;
+  bit    enable;
+  int    engines;
+
+  function automatic bank_t empty_bank();
+    bank_t bank;
+    bank.count = 0;
+    foreach (bank.entry[i]) bank.entry[i] = '0;
+    for (int c = 0; c < Carriers; c++) begin
+      bank.sizes[c]     = '0;
+      bank.cce_base[c]  = 0;
+      bank.cce_count[c] = 0;
+    end
+    return bank;
+  endfunction
+
+  function automatic bit is_pbch(logic [31:0] word);
+    return word[28];
+  endfunction
+
+  function automatic int entry_cce(logic [31:0] word);
+    return int'(word[7:0]);
+  endfunction
+
+  function automatic int entry_al(logic [31:0] word);
+    return int'(word[10:8]);
+  endfunction
+
+  function automatic int entry_carrier(logic [31:0] word);
+    return int'(word[13:12]);
+  endfunction
+
+  function automatic logic [3:0] entry_mask(logic [31:0] word);
+    return word[19:16];
+  endfunction
+
+  function automatic bit pbch_form_ok(logic [31:0] word);
+    return is_pbch(word) && entry_al(word) == int'(PbchAl) && entry_mask(word) == '0;
+  endfunction
+
+  function automatic bit names_size(logic [31:0] word, logic [31:0] sizes, int a);
+    for (int p = 0; p < 4; p++) begin
+      if (entry_mask(word) [p] && int'(sizes[8*p+:8]) == a) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void bank_write(logic [ApbAddrW-1:0] word, logic [31:0] value);
+    if (word == count_offset) begin
+      shadow.count = value[6:0] > 7'(EntryCount) ? EntryCount : int'(value[6:0]);
+    end else if (word >= entry_first && word <= entry_last) begin
+      shadow.entry[(int'(word)-int'(entry_first))>>2] = value;
+    end else begin
+      for (int c = 0; c < Carriers; c++) begin
+        if (word == sizes_offset[c]) shadow.sizes[c] = value;
+        if (word == cce_base_offset[c]) shadow.cce_base[c] = int'(value[7:0]);
+        if (word == cce_count_offset[c]) begin
+          shadow.cce_count[c] = value[8:0] > 9'(StoreCces) ? StoreCces : int'(value[8:0]);
+        end
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // What each slot holds, keyed by slot number and entry
+  // ------------------------------------------------------------------
+
+  longint cycle = 0;
+  longint last_turn = -1;
+  int     slot_number;
+
+  // PBCH entries of the right form that have no record yet
+  bit     pbch_waiting   [int];
+  // The PDCCH entry that shares a PBCH entry's job, both ways
+  int     shared_partner [int];
+  // Entries whose record says walked, valid and with all CCEs, and their lost_desc bits
+  bit     record_ok      [int];
+  bit     record_lost    [int];
+  // Descriptor kinds seen per entry field, and per slot
+  bit     desc_kind_seen [int];
+  bit     slot_kind_seen [int];
+  int     slot_cce_count [int];
+  int     slot_cce_base  [int];
+
+  function automatic int entry_key(int slot, int entry);
+    return slot * EntryCount + entry;
+  endfunction
+
+  function automatic int kind_key(int key, bit kind);
+    return key * 2 + int'(kind);
+  endfunction
+
+  function automatic bit older_pbch_waiting(int slot);
+    foreach (pbch_waiting[key]) begin
+      if (key / EntryCount < slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void forget_slots();
+    pbch_waiting.delete();
+    shared_partner.delete();
+    record_ok.delete();
+    record_lost.delete();
+    desc_kind_seen.delete();
+    slot_kind_seen.delete();
+    slot_cce_count.delete();
+    slot_cce_base.delete();
+  endfunction
+
+  // A turn takes the committed bank and opens slot k
+  function automatic void start_turn();
+    if (commit_pending) begin
+      active = shadow;
+      commit_pending = 1'b0;
+    end
+    slot_number++;
+    for (int c = 0; c < Carriers; c++) begin
+      slot_cce_count[slot_number*Carriers+c] = active.cce_count[c];
+      slot_cce_base[slot_number*Carriers+c]  = active.cce_base[c];
+    end
+    for (int i = 0; i < active.count; i++) begin
+      logic [31:0] word = active.entry[i];
+      if (!pbch_form_ok(word)) continue;
+      pbch_waiting[entry_key(slot_number, i)] = 1'b1;
+      for (int j = 0; j < active.count; j++) begin
+        logic [31:0] other = active.entry[j];
+        if (!is_pbch(
+                other
+            ) && entry_al(
+                other
+            ) == int'(PbchAl) && entry_carrier(
+                other
+            ) == entry_carrier(
+                word
+            ) && entry_cce(
+                other
+            ) == entry_cce(
+                word
+            ) && names_size(
+                other, active.sizes[entry_carrier(word)], int'(PbchA)
+            )) begin
+          shared_partner[entry_key(slot_number, i)] = j;
+          shared_partner[entry_key(slot_number, j)] = i;
+        end
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Descriptors and status records
+  // ------------------------------------------------------------------
+
+  logic [AxiDataW-1:0] beats[$];
+
+  function automatic logic [CovCount-1:0] take_descriptor(logic [AxiDataW-1:0] beat0,
+                                                          logic [AxiDataW-1:0] beat3);
+    logic [CovCount-1:0] hit = '0;
+    int                  slot = int'(beat0[15:0]);
+    int                  key = entry_key(slot, int'(beat0[21:16]));
+    bit                  kind = beat0[DescKindBit];
+    desc_kind_seen[kind_key(key, kind)]  = 1'b1;
+    slot_kind_seen[kind_key(slot, kind)] = 1'b1;
+    if (slot_kind_seen.exists(kind_key(slot, !kind))) hit[CovSlotWithDci] = 1'b1;
+    if (kind) begin
+      hit[CovDescEtOn]      = beat3[DescEarlyBuildBit] && beat3[DescEtEnabledBit];
+      hit[CovDescEtOff]     = !beat3[DescEtEnabledBit];
+      hit[CovDescNoEtBuild] = !beat3[DescEarlyBuildBit];
+      hit[CovDescOneEngine] = engines == 1;
+    end
+    return hit;
+  endfunction
+
+  function automatic logic [CovCount-1:0] take_record(logic [AxiDataW-1:0] word);
+    logic [CovCount-1:0] hit = '0;
+    int                  slot = int'(word[15:0]);
+    int                  entry = int'(word[21:16]);
+    int                  key = entry_key(slot, entry);
+    logic [         1:0] outcome = word[25:24];
+    bit                  kind = word[RecKindBit];
+    bit                  walked = !word[RecNotWalkedBit];
+    bit                  whole = walked && !word[RecInvalidBit] && !word[RecMissingBit];
+    int                  carrier = int'(word[61:60]);
+    int                  first = int'(word[55:48]);
+    int                  done                                                           [$];
+
+    // records leave in slot order, so every older slot is done or was lost
+    pbch_waiting.delete(key);
+    foreach (pbch_waiting[k]) begin
+      if (k / EntryCount < slot) done.push_back(k);
+    end
+    foreach (done[d]) pbch_waiting.delete(done[d]);
+    record_ok[key]   = whole;
+    record_lost[key] = word[RecLostDescBit];
+
+    // shared jobs, seen by the second record of the pair
+    if (whole && shared_partner.exists(key)) begin
+      int other = entry_key(slot, shared_partner[key]);
+      if (record_ok.exists(other) && record_ok[other]) begin
+        hit[CovSharedJob] = 1'b1;
+        hit[CovSharedLostOneKind] = record_lost[other] != word[RecLostDescBit];
+      end
+    end
+    if (walked && desc_kind_seen.exists(kind_key(key, !kind))) begin
+      if (kind) hit[CovRntiDescOnPbchEntry] = 1'b1;
+      else hit[CovDescOnPdcchEntry] = 1'b1;
+    end
+
+    if (!kind || !walked) return hit;
+    hit[CovRecDetected]     = outcome == OutDetected;
+    hit[CovRecNotDetected]  = whole && outcome == OutNotDetected;
+    hit[CovRecEarlyTerm]    = outcome == OutEarlyTerm;
+    hit[CovRecDropped]      = whole && outcome == OutDropped;
+    hit[CovRecFormInvalid]  = word[RecInvalidBit] && word[RecPbchFormBit];
+    hit[CovRecRangeInvalid] = word[RecInvalidBit] && word[RecCceRangeBit] && !word[RecPbchFormBit];
+    hit[CovRecMissingCce]   = word[RecMissingBit];
+    hit[CovRecLostDesc]     = word[RecLostDescBit];
+    if (whole && slot_cce_count.exists(slot * Carriers + carrier)) begin
+      hit[CovRegionEnd] = first + PbchCces == slot_cce_count[slot*Carriers+carrier];
+      hit[CovStoreEnd]  = slot_cce_base[slot*Carriers+carrier] + first + PbchCces == StoreCces;
+    end
+    return hit;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Port monitor
+  // ------------------------------------------------------------------
+
+  bit was_reset = 1'b0;
+
+  always @(posedge clk_i) begin
+    logic [CovCount-1:0] hit;
+    logic [ApbAddrW-1:0] word;
+    hit = '0;
+    cycle++;
+
+    if (!rst_ni) begin
+      // the point at which the reset came, then everything that it clears
+      if (!was_reset) begin
+        hit[CovResetPending] = pbch_waiting.num() != 0;
+        hit[CovResetInDescriptor] = beats.size() != 0 && beats.size() < DescBeatCount &&
+            beats[0][DescKindBit];
+      end
+      was_reset = 1'b1;
+      beats.delete();
+      forget_slots();
+      shadow = empty_bank();
+      active = empty_bank();
+      commit_pending = 1'b0;
+      enable = 1'b0;
+      slot_number = 0;
+      last_turn = -1;
+    end else begin
+      was_reset = 1'b0;
+    end
+
+    if (rst_ni && !in_reset_i) begin
+      // turn first, so that a write in the strobe cycle lands after the copy
+      if (slot_strobe_i && enable && (last_turn < 0 || cycle - last_turn > SwapWindow)) begin
+        hit[CovStrobePending] = older_pbch_waiting(slot_number + 1);
+        start_turn();
+        last_turn = cycle;
+      end
+
+      if (apb_psel_i && apb_penable_i && apb_pready_i) begin
+        word = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
+        if (!apb_pwrite_i && word == build_offset) engines = int'(apb_prdata_i[1:0]);
+        if (apb_pwrite_i && !apb_pslverr_i) begin
+          if (word == ctrl_offset) enable = apb_pwdata_i[0];
+          if (word == commit_offset && apb_pwdata_i[0]) commit_pending = 1'b1;
+          bank_write(word, apb_pwdata_i);
+        end
+      end
+
+      if (m_axi_wvalid_i && m_axi_wready_i) begin
+        beats.push_back(m_axi_wdata_i);
+        if (m_axi_wlast_i) begin
+          if (beats.size() == DescBeatCount) hit |= take_descriptor(beats[0], beats[3]);
+          else if (beats.size() == 1) hit |= take_record(beats[0]);
+          beats.delete();
+        end
+      end
+    end
+
+    hit_q <= hit;
+  end
+
+  initial begin
+    shadow = empty_bank();
+    active = empty_bank();
+    commit_pending = 1'b0;
+    enable = 1'b0;
+    engines = 0;
+    slot_number = 0;
+  end
+
+  // ------------------------------------------------------------------
+  // Cover points
+  // ------------------------------------------------------------------
+
+  // PBCH entry outcomes
+  `HND_COVER(PbchRecDetected_C, hit_q[CovRecDetected], clk_i, armed_q)
+  `HND_COVER(PbchRecNotDetected_C, hit_q[CovRecNotDetected], clk_i, armed_q)
+  `HND_COVER(PbchRecEarlyTerm_C, hit_q[CovRecEarlyTerm], clk_i, armed_q)
+  `HND_COVER(PbchRecDropped_C, hit_q[CovRecDropped], clk_i, armed_q)
+  `HND_COVER(PbchRecFormInvalid_C, hit_q[CovRecFormInvalid], clk_i, armed_q)
+  `HND_COVER(PbchRecRangeInvalid_C, hit_q[CovRecRangeInvalid], clk_i, armed_q)
+  `HND_COVER(PbchRecMissingCce_C, hit_q[CovRecMissingCce], clk_i, armed_q)
+  `HND_COVER(PbchRecLostDesc_C, hit_q[CovRecLostDesc], clk_i, armed_q)
+
+  // PBCH descriptors by early termination and build
+  `HND_COVER(PbchDescEtOn_C, hit_q[CovDescEtOn], clk_i, armed_q)
+  `HND_COVER(PbchDescEtOff_C, hit_q[CovDescEtOff], clk_i, armed_q)
+  `HND_COVER(PbchDescNoEtBuild_C, hit_q[CovDescNoEtBuild], clk_i, armed_q)
+  `HND_COVER(PbchDescOneEngine_C, hit_q[CovDescOneEngine], clk_i, armed_q)
+
+  // PBCH and PDCCH entries of one job, and both kinds of result in one slot
+  `HND_COVER(PbchSharedJob_C, hit_q[CovSharedJob], clk_i, armed_q)
+  `HND_COVER(PbchSharedLostOneKind_C, hit_q[CovSharedLostOneKind], clk_i, armed_q)
+  `HND_COVER(PbchDescOnPdcchEntry_C, hit_q[CovDescOnPdcchEntry], clk_i, armed_q)
+  `HND_COVER(RntiDescOnPbchEntry_C, hit_q[CovRntiDescOnPbchEntry], clk_i, armed_q)
+  `HND_COVER(PbchSlotWithDci_C, hit_q[CovSlotWithDci], clk_i, armed_q)
+
+  // PBCH regions at the end of a carrier's range and of the store
+  `HND_COVER(PbchRegionEnd_C, hit_q[CovRegionEnd], clk_i, armed_q)
+  `HND_COVER(PbchStoreEnd_C, hit_q[CovStoreEnd], clk_i, armed_q)
+
+  // Strobes and resets that meet PBCH work
+  `HND_COVER(PbchStrobePending_C, hit_q[CovStrobePending], clk_i, armed_q)
+  `HND_COVER(PbchResetPending_C, hit_q[CovResetPending], clk_i, armed_q)
+  `HND_COVER(PbchResetInDescriptor_C, hit_q[CovResetInDescriptor], clk_i, armed_q)
+
+endmodule

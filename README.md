@@ -52,8 +52,9 @@ into the other half of a ping-pong CCE store.
 - A 128-bit AXI4 write master for 64-byte descriptors and 16-byte status records, ring
   overflow accounting, a reliability-margin threshold and one interrupt.
 - Build options of `hnd_top`: `NumEngines` (1 or 2), `FastNodes` and `EarlyTerm`.
-- Port protocol assertions on every interface of `hnd_top` (`rtl/hnd_port_checks.sv`) and
-  cover points of the test plan in the units.
+- Port protocol assertions on every interface of `hnd_top` (`rtl/hnd_port_checks.sv`),
+  cover points of the test plan in the units, and the PBCH cover points in a port monitor
+  of the top-level testbench (`dv/top/tb_top_cover.sv`).
 
 The specification is in `doc/`: the interface (`doc/interface.rst`), the decoder algorithm
 (`doc/decoder.rst`), the architecture (`doc/architecture.rst`) and the design review table
@@ -87,8 +88,10 @@ as it stands are listed in `dv/known_failures.txt` and reported as known failure
 
 The benches are built with coverage, except the build-option benches (`top/no_et`,
 `top/one_engine`, `top/plain`, `unit/engine_no_et`) and the figures benches (`top/figures`,
-`unit/engine_figures`), whose `coverage` file says off. Their runs are judged as every
-other run. In the coverage of the last run with every bench built with coverage, they
+`unit/engine_figures`). Their `coverage` file says off, or points for `top/no_et` and
+`top/one_engine`, which are built with cover points alone because the testbench's PBCH
+points of those two builds are reached only there. Every run is judged either way. In the
+coverage of the last run with every bench built with coverage, the build-option benches
 added no line, branch or cover point (the merge with and without them gave the same
 3,033 of 3,036 lines, 870 of 872 branches and 52 of 52 cover points). Since then one
 branch of the LLR memory, which that run reached once by chance, is reached by no run,
