@@ -30,6 +30,7 @@ GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(wildcard $(GATE_CELL_DIR)/empty.v)
 GATE_RAM := dv/gate/fakeram7_2048x39.sv
 GATE_TB_TOP := rtl/hnd_pkg.sv rtl/hnd_tables.sv dv/top/tb_top_pkg.sv dv/top/tb_top_checks.sv \
+  dv/top/tb_top_cover.sv \
   dv/top/tb_top.sv dv/top/tb_top_regs.c
 
 GATE_RTL := $(filter-out rtl/hnd_pkg.sv rtl/hnd_tables.sv,$(filter %.sv,$(shell cat $(RTL_F))))
