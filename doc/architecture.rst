@@ -811,9 +811,9 @@ points alone, so that the points of those builds count as well.
      - The record of a walked PBCH entry has that outcome. Not detected and
        dropped count only for a valid entry with all its CCEs.
    * - ``PbchRecFormInvalid_C``, ``PbchRecRangeInvalid_C``,
-       ``PbchRecMissingCce_C``
-     - A PBCH record has pbch_form, cce_range without pbch_form, or
-       missing_cce.
+       ``PbchRecMissingCce_C``, ``PbchRecLostDesc_C``
+     - A PBCH record has pbch_form, cce_range without pbch_form,
+       missing_cce, or lost_desc.
    * - ``PbchDescEtOn_C``, ``PbchDescEtOff_C``
      - A PBCH descriptor has early_build and et_enabled set, or et_enabled
        clear.
@@ -824,6 +824,8 @@ points alone, so that the points of those builds count as well.
      - A PBCH entry and an AL8 PDCCH entry that selects a 32-bit size, on the
        same carrier and first CCE, both get records of valid entries with all
        their CCEs in one slot.
+   * - ``PbchSharedLostOneKind_C``
+     - In such a pair, one record has lost_desc and the other does not.
    * - ``PbchDescOnPdcchEntry_C``, ``RntiDescOnPbchEntry_C``
      - The entry field of a PBCH descriptor names a PDCCH entry, or that of an
        RNTI descriptor names a PBCH entry.
