@@ -37,8 +37,9 @@ module tb_top_cover
   localparam int StoreCces = 256;
   localparam int PbchCces = 8;
   localparam int DescBeatCount = 4;
-  // A strobe within this many cycles of a turn falls in the turn's swap window (S <= T + 16)
-  // and starts no turn. A strobe between S + 1 and T + 16 is taken for ignored here.
+  // The monitor cannot see the swap cycle S (at most T + 16), so it ignores every strobe
+  // within 16 cycles of a turn. A turn that starts between S + 1 and T + 16 is missed, and
+  // the slot numbers after it are then off by one until the next reset.
   localparam longint SwapWindow = 16;
 
   // Descriptor fields (beat 3)
