@@ -796,8 +796,8 @@ the record of the entry that it names. So we place these points in a monitor of
 the top-level testbench (``tb_top_cover``), which watches the APB, the slot
 strobe and the W channel. It keeps its own copy of both configuration banks from
 the APB writes, copies the shadow into the active bank at each turn, and numbers
-the slots by the turns since reset. A strobe within 16 cycles of a turn is taken
-as ignored. The one-engine and no-early-termination benches are built with cover
+the slots by the turns since reset. It cannot see the swap cycle, so it ignores
+every strobe within 16 cycles of a turn. The one-engine and no-early-termination benches are built with cover
 points alone, so that the points of those builds count as well.
 
 .. list-table::
