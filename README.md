@@ -171,7 +171,7 @@ have the rate-recovery and code-descriptor rows, whose units it left unchanged.
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
-| Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 74 of 74 cover points hit (52 in the units, 22 PBCH points in the top-level testbench) | `make coverage` (its test step run one bench at a time) |
+| Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 74 of 74 cover points hit (52 in the units, 22 PBCH points in the top-level testbench) | `make coverage` (`JOBS=1`) |
 | Mutants killed | 30, at most two waived | 35 of 37 killed, 2 waived as equivalent | `make mutants` |
 | `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 1,890 s on eight cores of a shared machine: lint 64 s, model-test 79 s, elab 606 s, test and coverage 759 s (127 passed, 2 known failures; the coverage step then failed on four waivers whose lines had moved, which were corrected and checked on the same run's coverage data), mutants 241 s, formal-sva 179 s, formal 104 s. Release 1.1 was not timed on two cores; release 1.0 took 2,564 s there (`taskset` to two, machine shared with a layout run) | `.ci/run` (`make ci`) |
 
