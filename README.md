@@ -449,8 +449,8 @@ Every item is a failing test, a missed target or work not yet done.
   option, and `unit/engine:cycles` and `top/plain:throughput` are listed as known
   failures.
 - One branch of the LLR memory (`rtl/hnd_scl_llrmem.sv`, the `else` of the wide-lane test
-  of a lent write) is reached by no run, so branch coverage is 99.7% (`make coverage`),
-  and no directed case can reach it. The walk lends the PEs only for reads at stage 7 or
+  of a lent write) is reached by no run, one of the two branches that keep branch coverage
+  at 99.8% (`make coverage`), and no directed case can reach it. The walk lends the PEs only for reads at stage 7 or
   higher, so a lent write always goes to a stage of at least 64 LLRs, and the `else` arm
   (a lent write to a narrower stage) is never taken once the walk is out of reset.
   Assertion `a_lend_wr_wide` in the LLR memory checks this in every run. A run can reach
