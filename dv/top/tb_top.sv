@@ -196,6 +196,25 @@ module tb_top
       .irq_i          (irq)
   );
 
+  tb_top_cover u_cover (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .in_reset_i    (in_reset),
+      .slot_strobe_i (slot_strobe),
+      .apb_psel_i    (apb_psel),
+      .apb_penable_i (apb_penable),
+      .apb_pwrite_i  (apb_pwrite),
+      .apb_paddr_i   (apb_paddr),
+      .apb_pwdata_i  (apb_pwdata),
+      .apb_prdata_i  (apb_prdata),
+      .apb_pready_i  (apb_pready),
+      .apb_pslverr_i (apb_pslverr),
+      .m_axi_wvalid_i(m_axi_wvalid),
+      .m_axi_wready_i(m_axi_wready),
+      .m_axi_wdata_i (m_axi_wdata),
+      .m_axi_wlast_i (m_axi_wlast)
+  );
+
   // ------------------------------------------------------------------
   // Knobs and shared state
   // ------------------------------------------------------------------
@@ -698,8 +717,7 @@ module tb_top
   localparam logic [127:0] Beat0Mask = ~(128'h3F << 112);
   localparam logic [127:0] Beat3Mask = ~128'hFFFF;
 
-  // Descriptor kind and the fields that a PBCH match fixes
-  localparam int DescKindBit = 51;
+  // Fields that a PBCH match fixes
   localparam int PbchPayloadBits = 32;
   localparam int PbchAlCode = 3;
 
@@ -1101,7 +1119,7 @@ module tb_top
           foreach (rec.words[a]) begin
             logic [127:0] want = rec.words[a];
             // which jobs lost a descriptor follows from the ring itself
-            if (slot.lost_descs != 0) want[28] = slot.record_lost(rec);
+            if (slot.lost_descs != 0) want[28] = slot.record_lost(rec, want[RecKindBit]);
             if (seen !== want) continue;
             hit = a;
             break;
@@ -1109,7 +1127,10 @@ module tb_top
           if (hit < 0) begin
             foreach (rec.words[a])
             $display("  allowed %s %h: %h", rec.kinds[a], rec.masks[a], rec.words[a]);
-            if (slot.lost_descs != 0) $display("  with lost_desc %0b", slot.record_lost(rec));
+            if (slot.lost_descs != 0) begin
+              $display("  with lost_desc %0b of PDCCH and %0b of PBCH entries", slot.record_lost(
+                       rec, 1'b0), slot.record_lost(rec, 1'b1));
+            end
             $fatal(1, "slot %0d entry %0d: status record %h not allowed", slot.number, rec.entry,
                    seen);
           end
