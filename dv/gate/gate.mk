@@ -29,6 +29,7 @@ GATE_CASE ?= dv/tests/cases/reduced/top_gate.txt
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(wildcard $(GATE_CELL_DIR)/empty.v)
 GATE_RAM := dv/gate/fakeram7_2048x39.sv
+GATE_PKG := dv/gate/tb_gate_pkg.sv
 GATE_TB_TOP := rtl/hnd_pkg.sv rtl/hnd_tables.sv dv/top/tb_top_pkg.sv dv/top/tb_top_checks.sv \
   dv/top/tb_top.sv dv/top/tb_top_regs.c
 
@@ -42,6 +43,9 @@ GATE_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno
 gate_check = test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }; \
   test $(words $(GATE_CELLS)) -eq 6 || { echo "gate: cell models missing in $(GATE_CELL_DIR)"; exit 1; }; \
   test -s $(1) || { echo "gate: netlist $(1) missing"; exit 1; }
+
+# A port of the bench wider or narrower than the netlist's is only a warning in Icarus
+gate_widths = ! grep -A1 "expects .* bit" $(1) || { echo "gate: port widths differ from the netlist"; exit 1; }
 
 # One run of the top-level testbench: $(1) build folder, $(2) extra plusargs
 define gate_top_run
@@ -71,9 +75,10 @@ define gate_icarus
 	@$(call gate_check,$(2))
 	@mkdir -p $(GATE_WORK)
 	iverilog -g2012 -s tb_gate_$(1) -o $(GATE_WORK)/$(1).vvp $(INC) -Idv/gate $(GATE_REDUCED_DEFINES) \
-	  rtl/hnd_pkg.sv $(GATE_CELLS) $(GATE_RAM) $(2) dv/gate/tb_gate_$(1).sv \
+	  $(GATE_PKG) $(GATE_CELLS) $(GATE_RAM) $(2) dv/gate/tb_gate_$(1).sv \
 	  > $(GATE_WORK)/$(1)_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE_WORK)/$(1)_build.log | tail -n 20; echo "gate $(1): build FAILED"; exit 1; }
+	@$(call gate_widths,$(GATE_WORK)/$(1)_build.log)
 	@status=0; timeout $(GATE_TIMEOUT) vvp -n $(GATE_WORK)/$(1).vvp > $(GATE_WORK)/$(1).log 2>&1 || status=$$?; \
 	tail -n 3 $(GATE_WORK)/$(1).log; \
 	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/$(1).log && ! grep -q "FAIL" $(GATE_WORK)/$(1).log; \
@@ -100,8 +105,9 @@ gate-top: $(GATE_TOP_NETLIST)
 	  || { grep "%Error" $(GATE_WORK)/top_rtl_build.log | head -n 20; echo "gate top: RTL build FAILED"; exit 1; }
 	@$(call gate_top_run,top_rtl,+trace_in=$(GATE_WORK)/top_in.trace)
 	iverilog -g2012 -s tb_gate_top -o $(GATE_WORK)/top.vvp $(INC) -Idv/gate $(GATE_TOP_DEFINES) \
-	  rtl/hnd_pkg.sv $(GATE_CELLS) $(GATE_RAM) $< dv/gate/tb_gate_top.sv > $(GATE_WORK)/top_build.log 2>&1 \
+	  $(GATE_PKG) $(GATE_CELLS) $(GATE_RAM) $< dv/gate/tb_gate_top.sv > $(GATE_WORK)/top_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE_WORK)/top_build.log | tail -n 20; echo "gate top: build FAILED"; exit 1; }
+	@$(call gate_widths,$(GATE_WORK)/top_build.log)
 	@status=0; timeout $(GATE_TIMEOUT) vvp -n $(GATE_WORK)/top.vvp +trace_in=$(GATE_WORK)/top_in.trace \
 	  +trace_out=$(GATE_WORK)/top_out.trace > $(GATE_WORK)/top.log 2>&1 || status=$$?; \
 	tail -n 2 $(GATE_WORK)/top.log; \

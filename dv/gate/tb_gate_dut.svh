@@ -1,7 +1,7 @@
 // Netlist instance, clock and reset shared by the gate-level benches
 // verilog_syntax: parse-as-module-body
 
-import hnd_pkg::*;
+import tb_gate_pkg::*;
 
 localparam int ResetStart = 3;
 localparam int ClockStart = 10;

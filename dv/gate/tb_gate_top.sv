@@ -7,7 +7,7 @@
 // valid or read is up. Other X bits go out as 0.
 `timescale 1ns / 10ps
 module tb_gate_top;
-  import hnd_pkg::*;
+  import tb_gate_pkg::*;
 
   `include "tb_gate_ports.svh"
 
