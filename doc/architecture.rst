@@ -986,21 +986,28 @@ example::
   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
 
-The reduced netlist has 546,728 cells (48,551 flops and six macros) and
-87,588 um2 of cell area. Its synthesis took 41 minutes with a peak of 4.6 GB.
-Each Icarus bench takes about two minutes and 5.8 GB, mostly to compile the
-netlist. Verilator 5.052 had not finished building the flat netlist with the
-top-level testbench after 66 minutes (33 minutes of processor time on two shared
-cores) at 5.5 GB. On a 24,146-cell netlist of the reduced scheduler it took 46 s
-and 630 MB to verilate, which puts the reduced top at roughly 14 GB if it grows
-in proportion, so ``make gate-top`` runs the netlist in Icarus and lets
-Verilator run only the testbench. The flow now keeps the units and the engine's
-units as modules of their own in this netlist (``GATE_KEEP`` in
-``dv/gate/gate.mk``), so its synthesis log counts the cells of each.
-Both Icarus benches pass (``make gate-reset``, ``make gate-regs``) on the flat
-reduced netlist of the RTL as it stood before the result writer was split into
-two files. No netlist of the present RTL has been made yet, so ``make gate-top``
-has no result.
+The reduced netlist of release 1.1 has 561,677 cells (50,295 flops, 11,759 of them
+with an asynchronous reset, and six macros) and 88,415 um2 of cell area. Its
+synthesis took 48 minutes with a peak of 2.1 GB on a loaded machine (release 1.0
+took 41 minutes and 4.6 GB). Each Icarus bench takes 3.5 to 7.3 minutes and 6.0 GB,
+and loading the netlist takes about one and a half minutes of that. Verilator 5.052
+had not finished building the flat netlist of release 1.0 with the top-level
+testbench after 66 minutes (33 minutes of processor time on two shared cores) at
+5.5 GB. On a 24,146-cell netlist of the reduced scheduler it took 46 s and 630 MB
+to verilate, which puts the reduced top at roughly 14 GB if it grows in
+proportion, so ``make gate-top`` runs the netlist in Icarus and lets Verilator run
+only the testbench. The flow keeps the units and the engine's units as modules of
+their own in this netlist (``GATE_KEEP`` in ``dv/gate/gate.mk``), so its synthesis
+log counts the cells of each.
+
+Icarus 13 cannot read ``hnd_pkg``, because it holds an unpacked array parameter
+(the reset entries of the metric-stop tables). The Icarus benches therefore take
+the port widths of ``hnd_top`` from ``dv/gate/tb_gate_pkg.sv``, and their build
+fails when Icarus reports a port whose width differs from the netlist's.
+
+All three targets pass on the reduced netlist of release 1.1. In ``make gate-top``
+the netlist replays 924 cycles, and the top-level testbench passes 64 checks on its
+outputs.
 
 Synthesis
 ---------

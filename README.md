@@ -141,9 +141,10 @@ the block needs, and the model fills the gaps (details in `dv/model/README.md`):
 Each figure names the make target and the bench that measured it. Cycle figures are
 clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 512 in the
 `cycles` run of `unit/engine_fast` passes 800 cycles, or when the default build's
-`throughput` case passes 41,600. The synthesis, layout and gate-level rows were measured
-on the RTL of release 1.0 and have not been repeated since the PBCH decode was added, nor
-have the rate-recovery and code-descriptor rows, whose units it left unchanged.
+`throughput` case passes 41,600. The synthesis and layout rows were measured on the RTL
+of release 1.0 and have not been repeated since the PBCH decode was added, nor have the
+rate-recovery and code-descriptor rows, whose units it left unchanged. The gate-level rows
+were measured on a netlist of the release 1.1 RTL (commit 445b8ec).
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -163,8 +164,9 @@ have the rate-recovery and code-descriptor rows, whose units it left unchanged.
 | Layout of `hnd_ratercv` | routed, 0 DRC, at least 0 | not routed (misses); passes global routing with no overflow at 40%, detailed routing not measured | `make pnr`, build `ratercv` |
 | Layout of `hnd_code` | routed, 0 DRC, at least 0 | global routing with no overflow at 40%, detailed routing not finished (misses) | `make pnr`, build `code` |
 | Layout of `hnd_sched` at 16 entries and 16 jobs, 20 ps input floor | routed, 0 DRC, at least 0 | not routed, ended in clock tree synthesis after 23,039 hold buffers (misses) | `make pnr`, build `sched` |
-| Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
-| Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
+| Control outputs known after reset from X, reduced netlist | all six | all six, 3.6 minutes, 6.0 GB | `make gate-reset` |
+| Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error, 3.5 minutes, 6.0 GB | `make gate-regs` |
+| Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, 7.3 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
 | Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 52 of 52 cover points hit | `make coverage` |
 | Mutants killed | 30, at most two waived | 35 of 37 killed, 2 waived as equivalent | `make mutants` |
@@ -262,8 +264,10 @@ at `HND_NMAX` = 128 with its units kept (`make synth SYNTH_BUILDS=engine`, 420,1
 sorter path, and timed the paths between its units: the list placement through the node
 into the partial sums was +564 ps, and no path runs from an input port to an output port
 (details in the architecture specification, Engine timing). The one-engine option was
-synthesized at `HND_NMAX` = 128 for the gate-level runs (546,728 cells, 41 minutes,
-4.6 GB).
+synthesized at `HND_NMAX` = 128 for the gate-level runs, with the units and the engine's
+units kept as modules. On release 1.0 this took 41 minutes and 4.6 GB for 546,728 cells.
+On release 1.1 (commit 445b8ec) it gave 561,677 cells and 88,415 um2 in 48 minutes with a
+2.1 GB peak, next to other jobs on a loaded machine.
 
 The node's ranking is now `hnd_scl_rank`, one instance per path. It takes the eight least
 reliable of 32 positions through sorting networks on groups of eight and a merge by
@@ -363,20 +367,42 @@ known. The event queue and apply stage of `hnd_crc`, the fast-node datapath
 (`hnd_scl_node`) and the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`,
 `hnd_scl_chbuf`, `hnd_scl_mstop`, `hnd_scl_result`) have no build.
 
-The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
-(one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
-result writer and the engine controller were each split into two files, in Icarus with the ASAP7 cell models, started
-from X. Both benches share one include for the netlist instance, clock, reset and verdict.
-Every control output (`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`,
-`m_axi_wvalid_o`, `m_axi_bready_o`, `irq_o`) is known after reset, and ten registers read
-back their reset values and written values over APB with no wait state and no error, with
-every read-data bit seen at 0 and at 1. Each bench takes about four minutes and 5.9 GB. A
-netlist with a missing reset flop and one with `irq_o` forced to X both failed
-`gate-reset`. Copies of the netlist with one fault each, planted by cell name with
-`scripts/plant_fault.py`, all failed `gate-regs`: the reset value of `et_enable_q` or of
-`irq_en_q[3]` inverted, read-data bit 0 or bit 7 stuck at 0, and the write enable of
-IRQ_ENABLE stuck inactive. The first, third and fourth of these were run before the bench
-gained its read-data patterns and were not run again on the present bench.
+The three gate-level runs pass on the reduced netlist (one engine, `HND_NMAX` = 128,
+561,677 cells) of release 1.1, commit 445b8ec. The netlist runs in Icarus with the ASAP7
+cell models and no delays, and every flop starts at X. Every control output
+(`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`, `m_axi_wvalid_o`, `m_axi_bready_o`,
+`irq_o`) is known after reset, and ten registers read back their reset values and written
+values over APB with no wait state and no error, with every read-data bit seen at 0 and
+at 1. Icarus cannot read `hnd_pkg`, which now holds an unpacked array parameter, so the
+Icarus benches take the port widths from a package of their own, and their build fails
+when a width differs from the netlist's. The register bench expected the ID of release
+1.0 and now expects 0x484E0101.
+
+`make gate-top` runs the case `reduced/top_gate`: reset values, register read-back and one
+slot of two AL1 decodes at N = 128, one of which finds its DCI. The RTL run records the
+inputs of `hnd_top` for 924 cycles, and the netlist replays them in about five minutes,
+one and a half of them spent loading the netlist. In the replay a control output must
+never be X, and the write address, write data and read data must not be X while valid. The
+top-level testbench then runs the case against a player of the netlist's outputs, so its
+own checks of the descriptor, the two status records, the register reads and the interrupt
+judge the netlist. It passed with 64 checks. We also compared the two output traces by
+hand: the netlist's outputs equal the RTL's in every cycle, except the write data while
+WVALID is low, which the netlist leaves at X. On the traces of this run, one flipped bit
+in a descriptor beat or in a status-record beat failed the testbench, `irq_o` held low
+failed its interrupt check, and one flipped input bit failed the player. A copy of the
+netlist with the sign bit of the first PE lane of path 0 stuck at 0 failed `gate-top`.
+That netlist wrote a status record at cycle 496, where the RTL wrote none, so the
+testbench's answers to that write left the recording and the player stopped the run. The
+fault was planted by hand, because cell names repeat across the kept modules and
+`scripts/plant_fault.py` needs a name that is unique in the file.
+
+On the netlist of release 1.0, a netlist with a missing reset flop and one with `irq_o`
+forced to X both failed `gate-reset`. Copies of that netlist with one fault each, planted
+by cell name with `scripts/plant_fault.py`, all failed `gate-regs`: the reset value of
+`et_enable_q` or of `irq_en_q[3]` inverted, read-data bit 0 or bit 7 stuck at 0, and the
+write enable of IRQ_ENABLE stuck inactive. The first, third and fourth of these were run
+before the bench gained its read-data patterns. None of them was repeated on the netlist
+of release 1.1.
 
 ## Known issues
 
@@ -425,19 +451,14 @@ Every item is a failing test, a missed target or work not yet done.
   laid out, and the rest of `hnd_crc`, the rest of the node datapath and the smaller
   engine units have no build. These runs were not started because the shared machine
   did not have the 10 GB free that a layout or synthesis needs.
-- `make gate-top` has no result on a netlist. Verilator had not finished building the
-  547,000-cell reduced netlist after 66 minutes, so the target now replays the case
-  instead: the RTL run records the inputs of `hnd_top` every cycle, the netlist replays
-  them in Icarus and records its outputs, and the top-level testbench then runs the case
-  against a player of those outputs, which fails on any input that differs from the
-  recorded run. The replay was tried with the RTL's own outputs in place of the netlist's
-  (it passes, one flipped bit in a descriptor beat or a status-record beat fails the
-  testbench, and one flipped input bit fails the player), but the netlist of the present
-  RTL has not been synthesized (see the layout item), so neither `gate-top` nor a rerun of
-  `gate-reset` and `gate-regs` has a netlist to run on. The replay is cycle based, so a
-  case with a reset in its middle is not supported. The gate-level runs that pass check
-  reset and register access, not a decode. `gate-regs` keeps every APB byte strobe set,
-  so byte strobes are not tested at gate level, and `gate-reset` checks only the six
+- The gate-level runs cover little. They run only the reduced build, with no delays and no
+  layout, and `gate-top` runs one short case of two AL1 decodes at N = 128, so larger
+  codes, the other aggregation levels and PBCH have not run on a netlist. The full default
+  netlist has not been simulated. The replay is cycle based, so a case with a reset in its
+  middle is not supported. The top-level testbench samples `irq_o` only when it reads
+  IRQ_PENDING, so an interrupt that differs between those reads passes (`irq_o` flipped
+  for one cycle in the replayed trace passed). `gate-regs` keeps every APB byte strobe
+  set, so byte strobes are not tested at gate level, and `gate-reset` checks only the six
   control outputs.
 - The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 94,402 cycles
   for 64 decodes of N = 512, so it cannot meet the slot budget. It ships for the build
