@@ -93,9 +93,10 @@ gate-reset: $(GATE_NETLIST)
 gate-regs: $(GATE_NETLIST)
 	$(call gate_icarus,apb,$<)
 
-# One top-level case on the netlist. The RTL run records the inputs of the case, the
-# netlist replays them in Icarus, and the top-level testbench then runs the case once
-# more against a player of the netlist's outputs, so its own checks judge the netlist.
+# One top-level case on the netlist. The RTL run records the inputs and outputs of the
+# case, the netlist replays the inputs in Icarus and must give the same outputs, and the
+# top-level testbench then runs the case once more against a player of the netlist's
+# outputs, so its own checks judge the netlist.
 gate-top: $(GATE_TOP_NETLIST)
 	@$(call gate_check,$<)
 	@test -f $(GATE_CASE) || { echo "gate: case $(GATE_CASE) missing"; exit 1; }
@@ -103,13 +104,14 @@ gate-top: $(GATE_TOP_NETLIST)
 	$(GATE_VERILATOR) $(GATE_TOP_DEFINES) $(GATE_TOP_PARAMS) -Mdir $(GATE_WORK)/top_rtl \
 	  $(GATE_TB_TOP) $(GATE_RTL) dv/gate/tb_gate_record.sv > $(GATE_WORK)/top_rtl_build.log 2>&1 \
 	  || { grep "%Error" $(GATE_WORK)/top_rtl_build.log | head -n 20; echo "gate top: RTL build FAILED"; exit 1; }
-	@$(call gate_top_run,top_rtl,+trace_in=$(GATE_WORK)/top_in.trace)
+	@$(call gate_top_run,top_rtl,+trace_in=$(GATE_WORK)/top_in.trace +trace_out=$(GATE_WORK)/top_rtl_out.trace)
 	iverilog -g2012 -s tb_gate_top -o $(GATE_WORK)/top.vvp $(INC) -Idv/gate $(GATE_TOP_DEFINES) \
 	  $(GATE_PKG) $(GATE_CELLS) $(GATE_RAM) $< dv/gate/tb_gate_top.sv > $(GATE_WORK)/top_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE_WORK)/top_build.log | tail -n 20; echo "gate top: build FAILED"; exit 1; }
 	@$(call gate_widths,$(GATE_WORK)/top_build.log)
 	@status=0; timeout $(GATE_TIMEOUT) vvp -n $(GATE_WORK)/top.vvp +trace_in=$(GATE_WORK)/top_in.trace \
-	  +trace_out=$(GATE_WORK)/top_out.trace > $(GATE_WORK)/top.log 2>&1 || status=$$?; \
+	  +trace_ref=$(GATE_WORK)/top_rtl_out.trace +trace_out=$(GATE_WORK)/top_out.trace \
+	  > $(GATE_WORK)/top.log 2>&1 || status=$$?; \
 	tail -n 2 $(GATE_WORK)/top.log; \
 	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/top.log && ! grep -q "FAIL" $(GATE_WORK)/top.log; \
 	then echo "gate top: netlist replay passed"; else echo "gate top: netlist replay FAILED (exit $$status)"; exit 1; fi

@@ -46,7 +46,7 @@ module tb_gate_record
   int in_fd = 0;
   int out_fd = 0;
 
-  // The output trace of the RTL run only serves to try the player against a known-good run
+  // The netlist replay compares its outputs with the output trace of the RTL run
   initial begin
     string path;
     if ($value$plusargs("trace_in=%s", path)) begin

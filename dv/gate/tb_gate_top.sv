@@ -4,7 +4,9 @@
 // sample every output just before the next rising edge and write it to the output
 // trace, which the player then hands to the top-level testbench and its checks.
 // A control output must never be X, and a data output must not be X while its
-// valid or read is up. Other X bits go out as 0.
+// valid or read is up. Other X bits go out as 0. The same outputs must also equal
+// those of the RTL run in every cycle, which catches a difference that the
+// testbench samples only now and then, such as irq_o between reads.
 `timescale 1ns / 10ps
 module tb_gate_top;
   import tb_gate_pkg::*;
@@ -115,6 +117,32 @@ module tb_gate_top;
   // AWLEN, AWSIZE, AWBURST, AWCACHE and AWPROT
   localparam int AwFieldsW = 8 + 3 + 2 + 4 + 3;
 
+  // Output trace line, in the order of TB_GATE_OUTPUTS
+  typedef struct packed {
+    logic                tready;
+    logic [ApbDataW-1:0] prdata;
+    logic                pready;
+    logic                pslverr;
+    logic                awvalid;
+    logic [AxiIdW-1:0]   awid;
+    logic [AxiAddrW-1:0] awaddr;
+    logic [7:0]          awlen;
+    logic [2:0]          awsize;
+    logic [1:0]          awburst;
+    logic [3:0]          awcache;
+    logic [2:0]          awprot;
+    logic                wvalid;
+    logic [AxiDataW-1:0] wdata;
+    logic [AxiStrbW-1:0] wstrb;
+    logic                wlast;
+    logic                bready;
+    logic                irq;
+  } outputs_t;
+
+  if ($bits(outputs_t) != OutW) begin : gen_bad_outputs
+    $error("tb_gate_top: outputs_t does not match TB_GATE_OUTPUTS");
+  end
+
   logic [AxiIdW+AxiAddrW+AwFieldsW-1:0] write_address;
   logic [      AxiDataW+AxiStrbW+1-1:0] write_data;
 
@@ -148,24 +176,71 @@ module tb_gate_top;
     end
   endtask
 
+  // Outputs of the netlist against those of the RTL run, data only while valid
+  localparam int ReportLimit = 20;
+  int mismatches = 0;
+
+  task automatic check_equal(input int cycle, input string what, input logic equal);
+    if (!equal) begin
+      if (mismatches < ReportLimit) begin
+        $display("FAIL cycle %0d: %s differs from the RTL run", cycle, what);
+      end
+      mismatches++;
+      errors++;
+    end
+  endtask
+
+  task automatic compare_rtl(input int cycle, input outputs_t gate, input outputs_t rtl);
+    logic access;
+    access = apb_psel_i && apb_penable_i;
+    check_equal(cycle, "TREADY", gate.tready === rtl.tready);
+    check_equal(cycle, "PREADY", gate.pready === rtl.pready);
+    check_equal(cycle, "AWVALID", gate.awvalid === rtl.awvalid);
+    check_equal(cycle, "WVALID", gate.wvalid === rtl.wvalid);
+    check_equal(cycle, "BREADY", gate.bready === rtl.bready);
+    check_equal(cycle, "irq_o", gate.irq === rtl.irq);
+    if (access) begin
+      check_equal(cycle, "PSLVERR", gate.pslverr === rtl.pslverr);
+    end
+    if (access && !apb_pwrite_i && rtl.pready) begin
+      check_equal(cycle, "PRDATA", gate.prdata === rtl.prdata);
+    end
+    if (rtl.awvalid) begin
+      check_equal(cycle, "the write address",
+                  {gate.awid, gate.awaddr, gate.awlen, gate.awsize,
+                                                gate.awburst, gate.awcache, gate.awprot} ===
+                  {rtl.awid, rtl.awaddr, rtl.awlen, rtl.awsize, rtl.awburst, rtl.awcache,
+                   rtl.awprot});
+    end
+    if (rtl.wvalid) begin
+      check_equal(cycle, "the write data",
+                  {gate.wdata, gate.wstrb, gate.wlast} === {rtl.wdata, rtl.wstrb, rtl.wlast});
+    end
+  endtask
+
   initial begin
-    string in_path;
-    string out_path;
-    int    in_fd;
-    int    out_fd;
-    int    cycle;
-    int    got;
+    string    in_path;
+    string    out_path;
+    string    ref_path;
+    int       in_fd;
+    int       out_fd;
+    int       ref_fd;
+    int       cycle;
+    int       got;
+    outputs_t rtl_out;
 
     if (!$value$plusargs("trace_in=%s", in_path)) in_path = "";
     if (!$value$plusargs("trace_out=%s", out_path)) out_path = "";
-    if (in_path == "" || out_path == "") begin
-      $display("FAIL: +trace_in=<file> and +trace_out=<file> are needed");
+    if (!$value$plusargs("trace_ref=%s", ref_path)) ref_path = "";
+    if (in_path == "" || out_path == "" || ref_path == "") begin
+      $display("FAIL: +trace_in=<file>, +trace_out=<file> and +trace_ref=<file> are needed");
       $finish;
     end
     in_fd  = $fopen(in_path, "r");
     out_fd = $fopen(out_path, "w");
-    if (in_fd == 0 || out_fd == 0) begin
-      $display("FAIL: cannot open %s or %s", in_path, out_path);
+    ref_fd = $fopen(ref_path, "r");
+    if (in_fd == 0 || out_fd == 0 || ref_fd == 0) begin
+      $display("FAIL: cannot open %s, %s or %s", in_path, out_path, ref_path);
       $finish;
     end
 
@@ -195,11 +270,19 @@ module tb_gate_top;
         check_known(cycle, "the read data", !$isunknown(apb_prdata_o));
       end
       $fwrite(out_fd, "%h\n", out_vec & ~out_x);
+
+      if ($fscanf(ref_fd, "%h\n", rtl_out) != 1) begin
+        $display("FAIL cycle %0d: the RTL output trace ends early", cycle);
+        errors++;
+        break;
+      end
+      compare_rtl(cycle, out_vec, rtl_out);
     end
     $fclose(in_fd);
     $fclose(out_fd);
+    $fclose(ref_fd);
 
-    $display("%0d cycles replayed", cycle);
+    $display("%0d cycles replayed, %0d outputs differ from the RTL run", cycle, mismatches);
     if (cycle == 0) begin
       $display("FAIL: the input trace is empty");
       errors++;
