@@ -959,16 +959,19 @@ default build.
        hold their idle values.
    * - ``make gate-top``
      - Verilator and Icarus
-     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt``
-       (reset values, register read-back and one slot of two AL1 decodes, one DCI
-       and one noise candidate) on the RTL and records the inputs of ``hnd_top``
+     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` (reset
+       values, register read-back and one slot of two AL1 decodes, one DCI and one
+       noise candidate) on the RTL and records the inputs and outputs of ``hnd_top``
        at every falling edge. The netlist replays those inputs in Icarus from
-       unknown state, and its outputs are sampled just before each rising edge.
-       A control output must never be X, and address, write data or read data
-       must not be X while valid. The testbench then runs the case once more
-       against a player that puts out the netlist's outputs and fails on any
-       input that differs from the recording, so the testbench's own checks
-       against the reference model judge the netlist.
+       unknown state, and its outputs are sampled just before each rising edge. A
+       control output must never be X, and address, write data or read data must not
+       be X while valid. Every output must also equal that of the RTL run in every
+       cycle, address and data only while valid, so a difference that the testbench
+       does not sample (``irq_o`` between two reads of IRQ_PENDING, for example)
+       fails as well. The testbench then runs the case once more against a player
+       that puts out the netlist's outputs and fails on any input that differs from
+       the recording, so the testbench's own checks against the reference model
+       judge the netlist.
 
 The two Icarus benches share the netlist instance, clock and reset through
 ``dv/gate/tb_gate_dut.svh``. Clock and reset start unknown, reset is asserted
@@ -989,7 +992,7 @@ example::
 The reduced netlist of release 1.1 has 561,677 cells (50,295 flops, 11,759 of them
 with an asynchronous reset, and six macros) and 88,415 um2 of cell area. Its
 synthesis took 48 minutes with a peak of 2.1 GB on a loaded machine (release 1.0
-took 41 minutes and 4.6 GB). Each Icarus bench takes 3.5 to 7.3 minutes and 6.0 GB,
+took 41 minutes and 4.6 GB). Each Icarus bench takes 3.5 to 8.1 minutes and 6.0 GB,
 and loading the netlist takes about one and a half minutes of that. Verilator 5.052
 had not finished building the flat netlist of release 1.0 with the top-level
 testbench after 66 minutes (33 minutes of processor time on two shared cores) at
@@ -1006,8 +1009,8 @@ the port widths of ``hnd_top`` from ``dv/gate/tb_gate_pkg.sv``, and their build
 fails when Icarus reports a port whose width differs from the netlist's.
 
 All three targets pass on the reduced netlist of release 1.1. In ``make gate-top``
-the netlist replays 924 cycles, and the top-level testbench passes 64 checks on its
-outputs.
+the netlist replays 924 cycles with no output differing from the RTL run, and the
+top-level testbench passes 64 checks on its outputs.
 
 Synthesis
 ---------

@@ -166,7 +166,7 @@ were measured on a netlist of the release 1.1 RTL (commit 445b8ec).
 | Layout of `hnd_sched` at 16 entries and 16 jobs, 20 ps input floor | routed, 0 DRC, at least 0 | not routed, ended in clock tree synthesis after 23,039 hold buffers (misses) | `make pnr`, build `sched` |
 | Control outputs known after reset from X, reduced netlist | all six | all six, 3.6 minutes, 6.0 GB | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error, 3.5 minutes, 6.0 GB | `make gate-regs` |
-| Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, 7.3 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
+| Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 8.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
 | Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 52 of 52 cover points hit | `make coverage` |
 | Mutants killed | 30, at most two waived | 35 of 37 killed, 2 waived as equivalent | `make mutants` |
@@ -380,20 +380,25 @@ when a width differs from the netlist's. The register bench expected the ID of r
 
 `make gate-top` runs the case `reduced/top_gate`: reset values, register read-back and one
 slot of two AL1 decodes at N = 128, one of which finds its DCI. The RTL run records the
-inputs of `hnd_top` for 924 cycles, and the netlist replays them in about five minutes,
-one and a half of them spent loading the netlist. In the replay a control output must
-never be X, and the write address, write data and read data must not be X while valid. The
-top-level testbench then runs the case against a player of the netlist's outputs, so its
-own checks of the descriptor, the two status records, the register reads and the interrupt
-judge the netlist. It passed with 64 checks. We also compared the two output traces by
-hand: the netlist's outputs equal the RTL's in every cycle, except the write data while
-WVALID is low, which the netlist leaves at X. On the traces of this run, one flipped bit
-in a descriptor beat or in a status-record beat failed the testbench, `irq_o` held low
-failed its interrupt check, and one flipped input bit failed the player. A copy of the
-netlist with the sign bit of the first PE lane of path 0 stuck at 0 failed `gate-top`.
-That netlist wrote a status record at cycle 496, where the RTL wrote none, so the
-testbench's answers to that write left the recording and the player stopped the run. The
-fault was planted by hand, because cell names repeat across the kept modules and
+inputs and outputs of `hnd_top` for 924 cycles, and the netlist replays the inputs in five
+to six minutes, about one and a half of them spent loading the netlist. In the replay a
+control output must never be X, and the write address, write data and read data must not
+be X while valid. Every output must also equal the RTL run's in every cycle, the address
+and data only while valid. The top-level testbench then runs the case against a player of
+the netlist's outputs, so its own checks of the descriptor, the two status records, the
+register reads and the interrupt judge the netlist. It passed with 64 checks. The
+netlist's outputs equal the RTL's in every cycle, and outside the compared fields only the
+write data while WVALID is low differs, which the RTL run starts from random values and
+the replay puts out as 0 where the netlist has X. On the traces of this run, one flipped
+bit in a descriptor beat or in a status-record beat failed the testbench, `irq_o` held low
+failed its interrupt check, and one flipped input bit failed the player. A stand-in for
+the netlist that plays back the RTL's outputs passes the replay, and fails it when `irq_o`
+is flipped for one cycle, which the testbench alone does not notice. A copy of the netlist
+with the sign bit of the first PE lane of path 0 stuck at 0 failed the replay. It raised
+AWVALID and WVALID for a status record at cycle 496, where the RTL run wrote nothing, and
+482 outputs differed in all. Without the comparison the same netlist had failed at the
+player, because the testbench's answers to that write left the recording. The fault was
+planted by hand, because cell names repeat across the kept modules and
 `scripts/plant_fault.py` needs a name that is unique in the file.
 
 On the netlist of release 1.0, a netlist with a missing reset flop and one with `irq_o`
@@ -456,8 +461,9 @@ Every item is a failing test, a missed target or work not yet done.
   codes, the other aggregation levels and PBCH have not run on a netlist. The full default
   netlist has not been simulated. The replay is cycle based, so a case with a reset in its
   middle is not supported. The top-level testbench samples `irq_o` only when it reads
-  IRQ_PENDING, so an interrupt that differs between those reads passes (`irq_o` flipped
-  for one cycle in the replayed trace passed). `gate-regs` keeps every APB byte strobe
+  IRQ_PENDING, so on its own it passes an interrupt that differs between those reads
+  (`irq_o` flipped for one cycle in the replayed trace passed), and only the comparison
+  with the RTL run catches that at gate level. `gate-regs` keeps every APB byte strobe
   set, so byte strobes are not tested at gate level, and `gate-reset` checks only the six
   control outputs.
 - The plain build (`FastNodes = 0`) takes up to 3,184 cycles a decode and 94,402 cycles
