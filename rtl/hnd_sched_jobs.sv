@@ -72,6 +72,7 @@ module hnd_sched_jobs
   localparam int unsigned BucketW = $clog2(NumBuckets);
   localparam int unsigned JobCountW = JobW + 1;
   localparam int unsigned PassLanes = 2;
+  localparam logic [JobW-1:0] BucketPtrReset = '0;
 
   typedef struct packed {
     logic [CarrierW-1:0] carrier;
@@ -318,24 +319,38 @@ module hnd_sched_jobs
     end
   end
 
-  // Both jobs of a cycle can land in one bucket, so the first is linked to the second
-  always_ff @(posedge clk_i) begin
-    if (append) begin
+  // Head and tail pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= {NumBuckets{BucketPtrReset}};
+      tail_q <= {NumBuckets{BucketPtrReset}};
+    end else if (append) begin
       for (int b = 0; b < NumBuckets; b++) begin
         if (append_first[b] || append_second[b]) begin
-          if (nonempty_q[b]) begin
-            next_q[tail_q[b]] <= append_first[b] ? b_job_q[0] : b_job_q[1];
-          end else begin
+          if (!nonempty_q[b]) begin
             head_q[b] <= append_first[b] ? b_job_q[0] : b_job_q[1];
           end
           tail_q[b] <= append_second[b] ? b_job_q[1] : b_job_q[0];
         end
       end
+    end else if (pop) begin
+      head_q[pop_bucket] <= next_q[pop_job];
+    end
+  end
+
+  // Job links
+  // The links form a per-job array like the job table, so they stay without reset. Both
+  // jobs of a cycle can land in one bucket, and then the first is linked to the second.
+  always_ff @(posedge clk_i) begin
+    if (append) begin
+      for (int b = 0; b < NumBuckets; b++) begin
+        if ((append_first[b] || append_second[b]) && nonempty_q[b]) begin
+          next_q[tail_q[b]] <= append_first[b] ? b_job_q[0] : b_job_q[1];
+        end
+      end
       if (b_valid_q[1] && b_bucket_q[0] == b_bucket_q[1]) begin
         next_q[b_job_q[0]] <= b_job_q[1];
       end
-    end else if (pop) begin
-      head_q[pop_bucket] <= next_q[pop_job];
     end
   end
 
