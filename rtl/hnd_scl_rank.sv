@@ -26,6 +26,9 @@ module hnd_scl_rank
   localparam int unsigned NumHalves = 2;
   localparam int unsigned SortSteps = 19;
 
+  // Mask of a one-lane node, the size the node's stage resets to
+  localparam logic [FastNodeMax-1:0] LaneMaskReset = FastNodeMax'(1);
+
   typedef struct packed {
     logic [MagW-1:0]     mag;
     logic [FastPosW-1:0] pos;
@@ -87,8 +90,12 @@ module hnd_scl_rank
   // the node's stage decode and its fanout out of the first cycle.
   logic [FastNodeMax-1:0] valid_q;
 
-  always_ff @(posedge clk_i) begin
-    valid_q <= valid_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= LaneMaskReset;
+    end else begin
+      valid_q <= valid_i;
+    end
   end
 
   // Keys

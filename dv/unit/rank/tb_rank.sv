@@ -191,6 +191,10 @@ module tb_rank;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
+    // The lane mask register keeps its reset value up to the first edge after reset, so
+    // the first mask is drawn on a falling edge like every later one
+    @(negedge clk);
+
     if (sweep) begin
       // Every pattern of magnitudes 0 and 1 over 16 lanes, each bit shared by two lanes
       // that sit in different groups of eight, at full size and with random signs
