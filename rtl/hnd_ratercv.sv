@@ -59,6 +59,12 @@ module hnd_ratercv
   localparam logic signed [LlrW:0] SumMax = (LlrW + 1)'(LlrMax);
   localparam logic signed [LlrW:0] SumMin = (LlrW + 1)'(-LlrMax);
 
+  // Geometry after reset: the shortest code at AL1, by repetition
+  localparam logic [ShiftW-1:0] ShiftReset = '0;
+  localparam logic [ChWordW-1:0] WordMaskReset = ChWordW'((1 << (NMinLog - LaneW)) - 1);
+  localparam rm_mode_e ModeReset = ModeRepeat;
+  localparam logic [CceIdxW-1:0] CcesReset = CceIdxW'(1);
+
   typedef logic [Granule-1:0][LlrW-1:0] granule_t;
   typedef logic [Lanes-1:0][LlrW-1:0] word_t;
   typedef logic [ChWords-1:0][LlrW-1:0] bank_t;
@@ -487,19 +493,29 @@ module hnd_ratercv
     end
   end
 
+  // Job geometry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q     <= ShiftReset;
+      word_mask_q <= WordMaskReset;
+      mode_q      <= ModeReset;
+      cces_q      <= CcesReset;
+    end else begin
+      if (state_q == StSetup) begin
+        word_mask_q <= ChWordW'((WideW'(1) << (job_q.n_log - 4'($clog2(Lanes)))) - WideW'(1));
+      end
+      if (cjob_fire) begin
+        shift_q <= ShiftW'(cjob_i.n_log - 4'(NMinLog));
+        mode_q  <= cjob_i.mode;
+        cces_q  <= CceIdxW'(al_cces(cjob_i.job.al));
+      end
+    end
+  end
+
   // Datapath registers
   always_ff @(posedge clk_i) begin
     if (cjob_fire) begin
       job_q <= cjob_i;
-    end
-
-    if (state_q == StSetup) begin
-      word_mask_q <= ChWordW'((WideW'(1) << (job_q.n_log - 4'($clog2(Lanes)))) - WideW'(1));
-    end
-    if (cjob_fire) begin
-      shift_q <= ShiftW'(cjob_i.n_log - 4'(NMinLog));
-      mode_q  <= cjob_i.mode;
-      cces_q  <= CceIdxW'(al_cces(cjob_i.job.al));
     end
 
     rd_short_q <= rd_beat_q == BeatW'(CceBeats - 1);
