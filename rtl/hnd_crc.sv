@@ -192,6 +192,7 @@ module hnd_crc
     logic [ListSize-1:0][SlotW-1:0] fork_parent;
     logic [BitLanes-1:0] lane_on;
     logic [CrcLen-1:0] checks;
+    logic [KW-1:0] ones_k;
 
     start_body = head.body;
     {fork_parent, fork_bits} = head.body[ForkW-1:0];
@@ -227,8 +228,16 @@ module hnd_crc
     end
     batch_d.checks = checks;
 
-    // Job set-up; an RNTI value is tested at its lowest valid index only
-    batch_d.ones_term = ones_table[start_body.k];
+    // Job set-up
+    // The head of an empty queue is an unwritten entry whose K can lie past the ones
+    // table, so the table is read at the K of a start event only.
+    ones_k = '0;
+    if (!queue_empty && (head.kind == EvtStart)) begin
+      ones_k = start_body.k;
+    end
+    batch_d.ones_term = ones_table[ones_k];
+
+    // An RNTI value is tested at its lowest valid index only
     batch_d.rnti = start_body.rnti;
     for (int r = 0; r < NumRntis; r++) begin
       batch_d.hyp_valid[r] = start_body.dci && start_body.rnti_valid[r];
