@@ -93,10 +93,7 @@ module hnd_crc
   logic et_on;
   assign et_on = EarlyTerm && et_enable_i;
 
-  // ------------------------------------------------------------------
   // Event queue
-  // ------------------------------------------------------------------
-
   logic         queue_empty;
   logic         queue_full;
   logic         queue_push;
@@ -145,10 +142,7 @@ module hnd_crc
       .full_o (queue_full)
   );
 
-  // ------------------------------------------------------------------
-  // Fetch: pair the head event with its bit positions
-  // ------------------------------------------------------------------
-
+  // Fetch stage
   logic                               hold_q;
   logic   [     PopW-1:0]             need;
   logic   [PosCountW-1:0]             pos_avail;
@@ -277,10 +271,7 @@ module hnd_crc
     end
   end
 
-  // ------------------------------------------------------------------
-  // Apply: every slot from the old state in parallel
-  // ------------------------------------------------------------------
-
+  // Apply stage
   logic       [ListSize-1:0][ CrcLen-1:0] syndrome_q;
   logic       [ListSize-1:0][NumHyps-1:0] mask_q;
   logic       [ListSize-1:0][   AMax-1:0] payload_q;
@@ -386,10 +377,7 @@ module hnd_crc
   assign failed_o     = failed_q;
   assign all_failed_o = all_failed_q;
 
-  // ------------------------------------------------------------------
   // Final check
-  // ------------------------------------------------------------------
-
   logic final_start;
   logic final_busy;
 
@@ -416,10 +404,7 @@ module hnd_crc
 
   assign idle_o = queue_empty && !batch_valid_q && !final_busy;
 
-  // ------------------------------------------------------------------
   // Assertions
-  // ------------------------------------------------------------------
-
   `HND_ASSERT(evt_hold, (evt_valid_i && !evt_ready_o && !flush_i) |=> evt_valid_i)
   `HND_ASSERT(evt_stable, (evt_valid_i && !evt_ready_o && !flush_i) |=> $stable(evt_i))
   `HND_ASSERT(

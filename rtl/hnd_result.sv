@@ -110,10 +110,7 @@ module hnd_result
     retire_t     retire;
   } track_t;
 
-  // ------------------------------------------------------------------
   // Input arbitration
-  // ------------------------------------------------------------------
-
   logic                                live_q;
   logic [NumSources-1:0]               request;
   logic [NumSources-1:0]               last_grant_q;
@@ -286,10 +283,7 @@ module hnd_result
       .full_o (cmd_full)
   );
 
-  // ------------------------------------------------------------------
   // Ring check and issue
-  // ------------------------------------------------------------------
-
   logic       [   RingIdxW-1:0]               desc_wr_q;
   logic       [   RingIdxW-1:0]               stat_wr_q;
   logic       [   RingIdxW-1:0]               desc_alloc_q;
@@ -479,10 +473,7 @@ module hnd_result
       .full_o (track_full)
   );
 
-  // ------------------------------------------------------------------
   // W beats
-  // ------------------------------------------------------------------
-
   hnd_result_beats #(
       .EarlyTerm(EarlyTerm)
   ) u_beats (
@@ -498,10 +489,7 @@ module hnd_result
       .m_axi_wlast_o (m_axi_wlast_o)
   );
 
-  // ------------------------------------------------------------------
   // B responses, retires and events
-  // ------------------------------------------------------------------
-
   // A response is taken whenever a burst awaits one, also while a marker holds the
   // tracker head, and waits in resp_q until its burst reaches the head.
   logic                   track_is_burst;
@@ -579,9 +567,7 @@ module hnd_result
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, ctrl_i.mstop_tables, m_axi_bresp_i[0]};
 
-  // ------------------------------------------------------------------
   // Checks
-  // ------------------------------------------------------------------
 
   // Handshakes
   for (genvar e = 0; e < NumEngines; e++) begin : gen_res_checks
