@@ -1,15 +1,12 @@
-// Decode controller: tree walk, list passes, CRC events and the end of a job
+// Decode controller of one list engine
 //
-// The walk goes node by node (single bits in the plain build, the classified nodes in
-// the fast build). Before the node at position i it runs one g at the stage above the
-// trailing zeros of i and then f down to the node, one PE word a cycle, with a drain
-// cycle wherever the next read would meet the last write. A frozen node launches its
-// normalization and walks on at once, while a fork waits for its placement, which
-// updates the partial sums and pointers and queues the fork event for hnd_crc.
-// Rate-1 and SPC nodes fork back to back, and their bits go out behind the walk. A
-// Rate-0 node is left at once and its pass runs when its sums are in. We wait for
-// hnd_crc only when the two-entry queue of hnd_scl_evtq is full or at the end. The walk
-// position and the operand addresses are kept in hnd_scl_walk.
+// We walk the code tree node by node (single bits, or classified nodes in the fast build),
+// running one g and then f down to each node at a PE word a cycle, with a drain cycle
+// wherever a read would meet the last write. A frozen node launches its normalization and
+// is passed at once, while a fork waits for its placement before the partial sums are
+// updated and its event is queued for hnd_crc. Rate-0 passes and the bits of Rate-1 and
+// SPC nodes finish behind the walk, so the walk waits on hnd_crc only when the two-entry
+// event queue is full or at the end of the job.
 module hnd_scl_ctrl
   import hnd_pkg::*;
 #(
