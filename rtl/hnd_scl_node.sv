@@ -300,17 +300,38 @@ module hnd_scl_node
     end
   end
 
+  // Parity of the hard decisions
+  // We take the parity with the first ranking step, which keeps the 32-input parity tree
+  // off the path from the second step into the decisions. The node's LLRs and size hold
+  // until the decisions are loaded, so the value is the same.
+  logic [ListSize-1:0] parity_d;
+  logic [ListSize-1:0] parity_q;
+
+  always_comb begin
+    for (int s = 0; s < ListSize; s++) begin
+      parity_d[s] = ^hard_d[s];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rank_en) begin
+      parity_q <= parity_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (phase_q == 2'd1) begin
       // Initial state: hard decisions, SPC parity on the least reliable position
       for (int s = 0; s < ListSize; s++) begin
         logic odd;
         logic [1:0][CostW-1:0] cost;
-        odd = ^hard_d[s];
-        ord_q[s]  <= order_d[s];
-        beta_q[s] <= hard_d[s];
+        odd = parity_q[s];
+        ord_q[s] <= order_d[s];
+        for (int i = 0; i < FastNodeMax; i++) begin
+          beta_q[s][i] <= hard_d[s][i] ^
+              ((class_q == ClsSpc) && odd && (order_d[s][0].pos == PosW'(i)));
+        end
         if (class_q == ClsSpc) begin
-          beta_q[s][order_d[s][0].pos] <= hard_d[s][order_d[s][0].pos] ^ odd;
           cost = fork_cost(1'b1, order_d[s][1].mag, order_d[s][1].hard, order_d[s][0].mag,
                            order_d[s][1].hard, !odd);
           cost0_q[s] <= cost[0] + (odd ? CostW'(order_d[s][0].mag) : '0);
@@ -425,6 +446,7 @@ module hnd_scl_node
   `HND_ASSERT(a_capture_count, (take && own) |-> (words_q < words_need))
   `HND_ASSERT(a_late_word_rate0, (take && !own) |-> (detach_bank_q == rd_bank_q))
   `HND_ASSERT(a_fork_range, (place_i && sorted_node) |-> (fork_q < fork_end))
+  `HND_ASSERT(a_parity_held, (phase_q == 2'd1) |-> (parity_q == parity_d))
   `HND_ASSERT(a_sorted_small, (sorted_node && all_in) |-> (stage_q <= StageW'($clog2(FastNodeMax))))
   `HND_ASSERT(a_known, !$isunknown({clear_i, begin_i, cap_i, place_i, place_now_i, phase_q}))
 
