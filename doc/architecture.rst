@@ -1123,3 +1123,15 @@ one on the parent select. The figures above include these chains as they are.
 At N_MAX = 512 the partial sums and pointer tables grow while the node and list
 logic stays the same, so the parent select drives four times as many loads in
 the partial sums.
+
+The node has since been changed on that worst path, and the engine build has
+not been run again, so the figures above are those of the RTL before the change.
+The parity of each path's hard decisions is now registered in the first cycle
+of the ranking (eight flops per engine), because the node's LLRs and size are
+held until the decisions load. The flip at q_0 is written as a compare of each
+bit's index with q_0. In the second cycle the order then reaches each decision
+through that compare and two gates, where it used to select the hard decision
+at q_0 and meet the parity, which came through the stage decode with its buffer
+chain and a 32-input tree. Every run of ``unit/engine``, ``unit/engine_fast``, ``unit/engine_no_et``
+and the four top-level benches gives the same output as before line for line,
+down to each decode's cycle count.
