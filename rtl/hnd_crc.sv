@@ -93,10 +93,7 @@ module hnd_crc
   logic et_on;
   assign et_on = EarlyTerm && et_enable_i;
 
-  // ------------------------------------------------------------------
   // Event queue
-  // ------------------------------------------------------------------
-
   logic         queue_empty;
   logic         queue_full;
   logic         queue_push;
@@ -145,10 +142,7 @@ module hnd_crc
       .full_o (queue_full)
   );
 
-  // ------------------------------------------------------------------
-  // Fetch: pair the head event with its bit positions
-  // ------------------------------------------------------------------
-
+  // Fetch stage
   logic                               hold_q;
   logic   [     PopW-1:0]             need;
   logic   [PosCountW-1:0]             pos_avail;
@@ -192,6 +186,7 @@ module hnd_crc
     logic [ListSize-1:0][SlotW-1:0] fork_parent;
     logic [BitLanes-1:0] lane_on;
     logic [CrcLen-1:0] checks;
+    logic [KW-1:0] ones_k;
 
     start_body = head.body;
     {fork_parent, fork_bits} = head.body[ForkW-1:0];
@@ -227,8 +222,16 @@ module hnd_crc
     end
     batch_d.checks = checks;
 
-    // Job set-up; an RNTI value is tested at its lowest valid index only
-    batch_d.ones_term = ones_table[start_body.k];
+    // Job set-up
+    // The head of an empty queue is an unwritten entry whose K can lie past the ones
+    // table, so the table is read at the K of a start event only.
+    ones_k = '0;
+    if (!queue_empty && (head.kind == EvtStart)) begin
+      ones_k = start_body.k;
+    end
+    batch_d.ones_term = ones_table[ones_k];
+
+    // An RNTI value is tested at its lowest valid index only
     batch_d.rnti = start_body.rnti;
     for (int r = 0; r < NumRntis; r++) begin
       batch_d.hyp_valid[r] = start_body.dci && start_body.rnti_valid[r];
@@ -268,10 +271,7 @@ module hnd_crc
     end
   end
 
-  // ------------------------------------------------------------------
-  // Apply: every slot from the old state in parallel
-  // ------------------------------------------------------------------
-
+  // Apply stage
   logic       [ListSize-1:0][ CrcLen-1:0] syndrome_q;
   logic       [ListSize-1:0][NumHyps-1:0] mask_q;
   logic       [ListSize-1:0][   AMax-1:0] payload_q;
@@ -377,10 +377,7 @@ module hnd_crc
   assign failed_o     = failed_q;
   assign all_failed_o = all_failed_q;
 
-  // ------------------------------------------------------------------
   // Final check
-  // ------------------------------------------------------------------
-
   logic final_start;
   logic final_busy;
 
@@ -407,10 +404,7 @@ module hnd_crc
 
   assign idle_o = queue_empty && !batch_valid_q && !final_busy;
 
-  // ------------------------------------------------------------------
   // Assertions
-  // ------------------------------------------------------------------
-
   `HND_ASSERT(evt_hold, (evt_valid_i && !evt_ready_o && !flush_i) |=> evt_valid_i)
   `HND_ASSERT(evt_stable, (evt_valid_i && !evt_ready_o && !flush_i) |=> $stable(evt_i))
   `HND_ASSERT(
