@@ -185,38 +185,37 @@ K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 
 final run sits above 1% inside its interval, so the point errs towards the noisy side,
 and the search was not refined further.
 
-| Figure | Target | RTL of release 1.0 (`make figures`, 20,000 frames a point) | Model of release 1.1 (`make model`, 4,000 frames a point) |
+| Figure | Target | RTL (`make figures`) | Model (`make model`, 4,000 frames a point) |
 |---|---|---|---|
-| Block errors, K = 36, AL2, -3.60 dB | at most 1.25% | 1.10% (221 of 20,000) | 1.00% |
-| Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.22% (244 of 20,000) | 0.85% |
-| Block errors, K = 164, AL8, -2.88 dB | at most 1.25% | 1.14% (227 of 20,000) | 0.95% |
-| False alarms, eight RNTIs, MARGIN_THRESH at reset | at most 2 in 20,000 | 0 in 20,000 | 0 in 20,000 |
-| Block errors, PBCH, K = 56, AL8, -7.92 dB | at most 1.25% | no PBCH in release 1.0 | 1.05% |
-| False PBCH results, PBCH entries alone, MARGIN_THRESH at reset | at most 2 in 20,000 | no PBCH in release 1.0 | 0 in 6,666 |
-| Noise-only decode cycles, early termination on over off | at most 40% | 70.7% over the mix (misses): 76.1%, 62.5% and 74.7% by point | 83.6% over the mix (misses): 74.0%, 90.4% and 86.5% by point |
+| Block errors, K = 36, AL2, -3.60 dB | at most 1.25% | 1.11% (222 of 20,000) | 1.00% |
+| Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.07% (215 of 20,000) | 0.85% |
+| Block errors, K = 164, AL8, -2.88 dB | at most 1.25% | 1.07% (214 of 20,000) | 0.95% |
+| False alarms, eight RNTIs, MARGIN_THRESH at reset | at most 2 in 20,000 | 2 in 20,000 (0, 1 and 1 by point) | 0 in 20,000 |
+| Block errors, PBCH, K = 56, AL8, -7.92 dB | at most 1.25% | 0.88% (35 of 4,000) | 1.05% |
+| False PBCH results, PBCH entries alone, MARGIN_THRESH at reset | at most 2 in 20,000 | 0 in 20,000 | 0 in 6,666 |
+| Noise-only decode cycles, early termination on over off | at most 40% | 85.7% over the mix (misses): 73.2%, 89.8% and 86.8% by point | 83.6% over the mix (misses): 74.0%, 90.4% and 86.5% by point |
+| The same at the PBCH point, a code that no table was fitted on | | 87.1% | |
 
-The two columns differ in three ways. Release 1.0 had one metric-stop table for every
-code, which the design review showed to cut most correct decodes of small payloads at
-AL4, AL8 and AL16 (Hunedoara-SCL Design Review, Metric-stop table review). Release 1.1
-has one table per aggregation level, and only AL2 stops at reset. And the soft bits of
-the release 1.1 model runs come from the demodulator model with its gain control, which
-holds the noise at 10 soft-bit units, where release 1.0 used a fixed amplitude of 8. The
-model decodes bit for bit as the RTL does (every `make test` run compares each decode
-with the model), but `make figures` has not been run on the release 1.1 RTL (see the
-known issues). The model's PBCH false-alarm count covers the 6,666 noise-only decodes of
-its report run, not the 20,000 of the target.
-
-The release 1.0 RTL figures come from one full `make figures` run of the default build
-with every register at its reset value (66 minutes on three cores). Accuracy and false alarms are
-counted at the top level, from the descriptors the block writes: a frame is right only
-when its DCI is reported once with its RNTI and payload and nothing else is reported for
-it (the block errors include 2, 1 and 1 wrong DCIs reported by point). The
+The RTL figures come from one full `make figures` run of the default build with every
+register at its reset value, made on the RTL of commit 445b8ec (7,946 s with seven jobs on
+a shared eight-core machine). Accuracy and false alarms are counted at the top level, from
+the descriptors the block writes: a frame is right only when its DCI or PBCH is reported
+once with its kind, RNTI and payload and nothing else is reported for it (the block
+errors include 3, 1 and 1 wrong DCIs reported by point, and no wrong PBCH). The
 early-termination ratio is taken on the engine testbench from the engine's own cycle
 count over the same noise-only candidates, because noise-only decodes write no
-descriptor. All 162 runs of the figures run compared every decode with the model and
-matched, so the run is also a long random regression. `make test` runs a sample of 100
-frames a point, the PBCH point included, and 500 noise-only decodes shared by the four
-points (`top/figures`, `unit/engine_figures`), and judges only the match with the model.
+descriptor. All 210 runs of the figures run compared every decode with the model and
+matched, so the run is also a long random regression. `make figures` was not run again
+on the RTL changes made after that commit. Every bench checks their decisions against the
+model. The register resets, the parity register of the node datapath and the ones-table
+index of hnd_crc also left every run log of the unit and top-level benches identical,
+cycle counts included, and the new lent-write condition of the LLR memory those of the
+engine benches. The carrier-hole read changes only the register block. The model and RTL columns use different seeds
+and frame counts. Both run the soft bits through the demodulator model's gain control,
+which holds the noise at 10 soft-bit units (Hunedoara-SCL Design Review, case M2).
+`make test` runs a sample of 100 frames a point, the PBCH point included, and 500
+noise-only decodes shared by the four points (`top/figures`, `unit/engine_figures`), and
+judges only the match with the model.
 
 The proofs (`make formal`, details in `formal/README.rst`): the sorter (best 4 of 8 under
 the tie rule) is proved by k-induction, soft-bit store ownership and path-pointer validity
@@ -417,8 +416,9 @@ of release 1.1.
 Every item is a failing test, a missed target or work not yet done.
 
 - Early termination misses its target. With the reset tables of release 1.1, noise-only
-  decodes on the model take 83.6% of a full decode's cycles over the three points (74.0%,
-  90.4% and 86.5%, `make model`) against at most 40%. The curves of `make et-study` show
+  decodes on the RTL take 85.7% of a full decode's cycles over the three points (73.2%,
+  89.8% and 86.8%, `make figures`), and 83.6% on the model (`make model`), against at
+  most 40%. The curves of `make et-study` show
   what limits it: of the rule families tried (a table per code or per aggregation level,
   unscaled tables, the frozen penalty ratio, the metric over the frozen magnitude, the gap
   to the best path that the distributed CRC has not marked, and combinations), the best
@@ -430,14 +430,6 @@ Every item is a failing test, a missed target or work not yet done.
   same level (design review, cases M1 and M6). Only AL2, fitted at its smallest K, stops
   at reset, and AL1, AL4, AL8 and AL16 reset to 4095. Tables fitted at the smallest K of
   every level are the next step.
-- `make figures` has not been run on the release 1.1 RTL, so the RTL column of the
-  accuracy and early-termination table is that of release 1.0, and the PBCH point and the
-  per-level tables have model figures only. A run started on the final RTL took about
-  five minutes a chunk of 512 candidates next to the other work (114 chunks with 4,000
-  frames a point), too long for the time left. Its first noise-only chunks failed on a
-  testbench check that asked for scrambled level tables where every job brought its own,
-  which is fixed. The `make test` sample runs the same benches on 100 frames a point and
-  500 noise-only decodes, and every decode matches the model.
 - Each engine takes all 960 table bits from the register block and selects the 192 of
   its job's level in front of its own table register. The threshold unit synthesized
   alone (`make synth SYNTH_BUILDS=mstop`, 3,862 cells, 442.3 um2) meets 3.0 ns at WC by
@@ -494,13 +486,11 @@ Every item is a failing test, a missed target or work not yet done.
   twice with two proofs sharing those cores, so `make formal` runs one proof per two
   cores. The simulation counterpart of the completion bound is checked only for tables of
   one entry with one size, the environment of the bound.
-- The PBCH figures come from the model alone (1.05% of 4,000 frames and no false PBCH
-  result in 6,666 noise-only decodes, `make model`), because `make figures` was not run
-  (see above), so the false-PBCH target of 2 in 20,000 is not yet measured. At the fixed
-  soft-bit amplitude of 8 the model lost 3.52% at the PBCH point, because the soft bits
-  clip at about 1.6 noise standard deviations there. The figures runs therefore use the
-  demodulator model's gain control (design review, case M2), while every functional test
-  case keeps the fixed amplitude.
+- The false alarms of the DCI noise-only decodes sit at the limit: 2 in 20,000 against at
+  most 2 (`make figures`, one each at K = 80 with AL4 and K = 164 with AL8), where the
+  model's report run of another 20,000 gave none. One more in a run of this size would
+  miss the target. A higher MARGIN_THRESH trades block errors for false alarms, and that
+  trade was not measured.
 - An all-zero block is a valid PBCH codeword, so a PBCH entry over CCEs that hold zeros
   is reported as a PBCH with payload 0 and margin 0, which passes MARGIN_THRESH at reset
   (Hunedoara-SCL Interface, PBCH soft bits). Software that cannot rule such blocks out sets
