@@ -143,7 +143,9 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 `cycles` run of `unit/engine_fast` passes 800 cycles, or when the default build's
 `throughput` case passes 41,600. The synthesis, layout and gate-level rows were measured
 on the RTL of release 1.0 and have not been repeated since the PBCH decode was added, nor
-have the rate-recovery and code-descriptor rows, whose units it left unchanged.
+have the rate-recovery and code-descriptor rows, whose units it left unchanged. The
+exceptions are the second `hnd_sched` layout and the `hnd_scl_ctrl` layout, which ran on
+the release 1.1 RTL.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -163,6 +165,8 @@ have the rate-recovery and code-descriptor rows, whose units it left unchanged.
 | Layout of `hnd_ratercv` | routed, 0 DRC, at least 0 | not routed (misses); passes global routing with no overflow at 40%, detailed routing not measured | `make pnr`, build `ratercv` |
 | Layout of `hnd_code` | routed, 0 DRC, at least 0 | global routing with no overflow at 40%, detailed routing not finished (misses) | `make pnr`, build `code` |
 | Layout of `hnd_sched` at 16 entries and 16 jobs, 20 ps input floor | routed, 0 DRC, at least 0 | not routed, ended in clock tree synthesis after 23,039 hold buffers (misses) | `make pnr`, build `sched` |
+| The same, input delay raised after clock tree synthesis (179 ps) | routed, 0 DRC, at least 0 | 9,586 hold buffers, global routing with no overflow, setup +1,371.4 ps at WC after it; detailed routing not finished at the time of writing | `make pnr`, build `sched` |
+| Layout of `hnd_scl_ctrl` at `HND_NMAX` = 128: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +943.1 and +1,322.6 ps, +35.6 and +15.6 ps | `make pnr`, build `ctrl` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error | `make gate-regs` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
@@ -335,33 +339,61 @@ raises it after clock tree synthesis, before the hold repair, to the smallest in
 delay of the unit's own flops plus the smallest flop clock-to-Q at BC (`syn/pnr_cts.tcl`,
 reason in the SDC), because a neighbour on the same tree launches no earlier. On the
 clock tree of the first `hnd_ingest` layout that is 224.7 + 37.4 ps, so 262 ps (measured
-by the hook on that run's CTS database). No layout has yet run with it. The first
-`hnd_sched` layout (16 entries and 16 jobs, 24,146 cells after synthesis) still had the
-20 ps floor. It was placed at 26,201 cells and 41.2% utilization, and clock tree
-synthesis then inserted 23,039 hold buffers (49% more cell area). The end points in the
-repair log are mostly walk registers loaded straight from the `bank_i` input. The run was
-ended from outside about 35 minutes into the detailed placement that follows, so it has
-no layout figures. The first `hnd_ingest` layout (also at 20 ps) had 316 router
-violations at 80% of the second detailed-routing iteration, at 11 GB, and had not
-finished.
+by the hook on that run's CTS database). The first `hnd_sched` layout (16 entries and 16
+jobs, 24,146 cells after synthesis) still had the 20 ps floor. It was placed at 26,201
+cells and 41.2% utilization, and clock tree synthesis then inserted 23,039 hold buffers
+(49% more cell area). The end points in the repair log are mostly walk registers loaded
+straight from the `bank_i` input. The run was ended from outside about 35 minutes into
+the detailed placement that follows, so it has no layout figures. The first `hnd_ingest`
+layout (also at 20 ps) had 316 router violations at 80% of the second detailed-routing
+iteration, at 11 GB, and had not finished.
+
+The second `hnd_sched` layout and the engine units are the first runs with the raised
+input delay, all on the release 1.1 RTL and on three cores of the shared machine. For
+`hnd_sched` (25,105 cells after synthesis, placed at 27,099 cells and 41% utilization)
+the hook set 179 ps (insertion 142.7 ps, clock-to-Q 37.0 ps). The hold repair still found
+3,496 end points below the 20 ps margin, the worst at -105.5 ps, again walk registers
+(`u_walk.map_q` and `u_walk.carrier_o`) fed from the input ports, and it inserted 9,586
+hold buffers (19.8% more cell area, 37,096 cells at 51% utilization) where the first run
+needed 23,039. Read on the CTS database after the repair, the input path to
+`u_walk.map_q[31]` must arrive 242.6 ps after the edge at BC, which is the clock at that
+flop (182.7 ps, 40 ps after the earliest flop), the 50 ps clock uncertainty and the 9.9
+ps hold time, and the repair adds its 20 ps margin. At WC it is 341.5 ps (270.0, 50 and
+21.6 ps). The 179 ps input delay plus about 33 ps of logic (at BC) falls short of this at
+both corners, so the repair put five hold buffers on the path, which now has +42.2 ps at
+BC and +65.3 ps at WC. Global routing then finished with no overflow, using 17.5% of the
+routing resources (37.9% on M2), with the worst setup slack at WC +1,371.4 ps. Detailed
+routing was still running when these figures were taken. For `hnd_scl_ctrl` the hook set
+119 ps (82.4 + 36.8 ps), and 2,679 hold buffers (19.6% more area) cleared 1,021 end
+points. That layout passes every check of `make pnr` in 96 minutes with a peak of 4.4 GB.
 
 The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
 parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
-left out of the default list.
+left out of the default list. The scheduler (73,532 cells at full size) and the engine
+are the blocks past 40,000 cells, so the scheduler is laid out at a reduced size and the
+engine unit by unit at the smaller mother code. Every other block is laid out whole at
+full size. Cell counts are from the synthesis step (`make pnr-synth`) on the release 1.1
+RTL, and a result older than that RTL says so.
 
-| Build | Module | Covers |
-|---|---|---|
-| `ctrl` | `hnd_scl_ctrl` | decode controller with its walk (`hnd_scl_walk`) and CRC event queue, fast nodes and early termination on |
-| `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) |
-| `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock |
-| `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size |
-| `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit |
-| `crcfinal` | `hnd_crc_final` | final CRC check |
+| Build | Module | Covers, at size | Cells after synthesis | Layout result |
+|---|---|---|---|---|
+| `csr` | `hnd_csr` | register block | 29,202 | passes (release 1.0 RTL) |
+| `result` | `hnd_result` | status records | 8,583 | passes (release 1.0 RTL) |
+| `ratercv` | `hnd_ratercv` | rate recovery with the banked combine buffer | 34,295 | global routing with no overflow, detailed routing not finished (earlier RTL) |
+| `code` | `hnd_code` | code descriptors with the new mask write | 30,145 | global routing with no overflow, detailed routing not finished (earlier RTL) |
+| `ingest` | `hnd_ingest` | CCE store with its six fakeram7_2048x39 macros | 3,011 | 316 router violations when stopped (20 ps input floor) |
+| `sched` | `hnd_sched` | scheduler at 16 entries and 16 jobs (64 and 64 shipped) | 25,105 | in detailed routing at the time of writing |
+| `ctrl` | `hnd_scl_ctrl` | decode controller with its walk (`hnd_scl_walk`) and CRC event queue, fast nodes and early termination on | 6,055 | passes |
+| `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) | 20,254 | not laid out |
+| `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | not laid out |
+| `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size | 58,106 | not laid out |
+| `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | not laid out |
+| `crcfinal` | `hnd_crc_final` | final CRC check | 16,032 | not laid out |
+| `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | in global routing at the time of writing |
 
-None of these builds has been synthesized or laid out yet, so their cell counts are not
-known. The event queue and apply stage of `hnd_crc`, the fast-node datapath
-(`hnd_scl_node`) and the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`,
-`hnd_scl_chbuf`, `hnd_scl_mstop`, `hnd_scl_result`) have no build.
+The event queue and apply stage of `hnd_crc`, the fast-node datapath (`hnd_scl_node`) and
+the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`, `hnd_scl_chbuf`,
+`hnd_scl_mstop`, `hnd_scl_result`) have no build.
 
 The gate-level runs (`make gate-reset`, `make gate-regs`) pass on the reduced netlist
 (one engine, `HND_NMAX` = 128, 548,105 cells) of the release RTL as it stood before the
@@ -411,20 +443,23 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so one run a session was all the machine allowed next to the other work.
-- The layout misses its pass. `hnd_csr` and `hnd_result` pass (`make pnr`).
-  `hnd_ratercv` with its banked combine buffer and `hnd_code` with its new mask write
-  both pass global routing with no overflow at the configured 40% core utilization, with
-  the minimum input delay taken from the clock tree, but their detailed routing and final
-  figures have not been measured. The first `hnd_sched` layout was ended in clock tree
-  synthesis after 23,039 hold buffers, and the first `hnd_ingest` layout was stopped in
-  its second detailed-routing pass with 316 violations left after about 150 minutes
-  (both with the old 20 ps floor). Neither has had its second run with the new
-  constraint. The engine at `HND_NMAX` = 128 is 399,407 cells after synthesis, 170,305 of
-  them in the node datapath, so it is laid out by its units. Those builds (`ctrl`,
-  `list`, `pe`, `llrmem`, `crcpos`, `crcfinal` and `rank`) have not been synthesized or
-  laid out, and the rest of `hnd_crc`, the rest of the node datapath and the smaller
-  engine units have no build. These runs were not started because the shared machine
-  did not have the 10 GB free that a layout or synthesis needs.
+- The layout misses its pass. `hnd_csr`, `hnd_result` and the engine controller (build
+  `ctrl`) pass (`make pnr`). `hnd_ratercv` with its banked combine buffer and `hnd_code`
+  with its new mask write both pass global routing with no overflow at the configured 40%
+  core utilization, with the minimum input delay taken from the clock tree, but their
+  detailed routing and final figures have not been measured, and neither has had its
+  second run. The first `hnd_ingest` layout was stopped in its second detailed-routing
+  pass with 316 violations left after about 150 minutes, with the old 20 ps floor, and
+  has had no second run. The second `hnd_sched` layout, with the raised input delay,
+  needed 9,586 hold buffers and passed global routing with no overflow, but its detailed routing had not finished
+  when this was written. The reliability order of one path (build `rank`, 12,079 cells
+  after synthesis) was in global routing then, after 374 hold buffers. The builds
+  `list` (20,254 cells after synthesis), `pe` (15,384), `crcpos` (14,744), `crcfinal`
+  (16,032) and `llrmem` (58,106) have not been laid out, because the machine allowed two
+  layouts at a time and each takes one to two hours on it. `llrmem` is the largest unit
+  build and will need the most memory (the 34,000-cell `hnd_ratercv` layout took about
+  9 GB). The rest of `hnd_crc`, the rest of the node datapath and the smaller engine
+  units have no build.
 - `make gate-top` has no result on a netlist. Verilator had not finished building the
   547,000-cell reduced netlist after 66 minutes, so the target now replays the case
   instead: the RTL run records the inputs of `hnd_top` every cycle, the netlist replays
