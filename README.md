@@ -389,7 +389,7 @@ RTL, and a result older than that RTL says so.
 | `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size | 58,106 | not laid out |
 | `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | not laid out |
 | `crcfinal` | `hnd_crc_final` | final CRC check | 16,032 | not laid out |
-| `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | in global routing at the time of writing |
+| `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | global routing with no overflow, setup +1.1 ps at WC after it, in detailed routing at the time of writing |
 
 The event queue and apply stage of `hnd_crc`, the fast-node datapath (`hnd_scl_node`) and
 the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`, `hnd_scl_chbuf`,
@@ -453,7 +453,10 @@ Every item is a failing test, a missed target or work not yet done.
   has had no second run. The second `hnd_sched` layout, with the raised input delay,
   needed 9,586 hold buffers and passed global routing with no overflow, but its detailed routing had not finished
   when this was written. The reliability order of one path (build `rank`, 12,079 cells
-  after synthesis) was in global routing then, after 374 hold buffers. The builds
+  after synthesis) was in detailed routing then, after 374 hold buffers and a global
+  routing with no overflow, and had only +1.1 ps of setup slack at WC after global
+  routing, on a path from the `llr_i` input (600 ps of input delay) to the `half_q`
+  register. The builds
   `list` (20,254 cells after synthesis), `pe` (15,384), `crcpos` (14,744), `crcfinal`
   (16,032) and `llrmem` (58,106) have not been laid out, because the machine allowed two
   layouts at a time and each takes one to two hours on it. `llrmem` is the largest unit
