@@ -367,8 +367,8 @@ routing was still running when these figures were taken. For `hnd_scl_ctrl` the 
 119 ps (82.4 + 36.8 ps), and 2,679 hold buffers (19.6% more area) cleared 1,021 end
 points. That layout passes every check of `make pnr` in 96 minutes with a peak of 4.4 GB.
 For `hnd_scl_rank` the hook set 118 ps (71.0 + 47.4 ps) and 374 hold buffers cleared 198
-end points. The setup repair after clock tree synthesis had to bring 15 paths to the
-`order_o` outputs up from -57.4 ps, and after global routing the worst setup slack at WC
+end points. The setup repair after clock tree synthesis had to bring 15 end points up
+from -57.4 ps (the worst at `order_o`), and after global routing the worst setup slack at WC
 was +1.1 ps, from the `llr_i` input through about 2.4 ns of logic into the `half_q`
 register, so the routed result may miss setup.
 
