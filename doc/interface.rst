@@ -519,12 +519,12 @@ Map
      - RW
      - 0
      - Table entry i (shadow bank).
-   * - 0x200 + 0x40c
+   * - 0x200 + 0x40 x c
      - carrier c, c = 0 to 3
      - RW
      - 0
      - Carrier record c (shadow bank), see below.
-   * - 0x300 + 0x20c + 4i
+   * - 0x300 + 0x20 x c + 4i
      - MSTOP_TABLE_L[c][i], c = 0 to 4, i = 0 to 7
      - RW
      - see text
@@ -613,7 +613,7 @@ Fields
      - [28]
      - KIND, 0 for a PDCCH entry and 1 for a PBCH entry.
 
-A carrier record holds the following registers, at offsets from 0x200 + 0x40c.
+A carrier record holds the following registers, at offsets from 0x200 + 0x40 x c.
 
 .. list-table::
    :header-rows: 1
