@@ -461,8 +461,8 @@ Each half of the store is written by one side and read by the other, never both,
 so one-port macros without a write mask are enough. Keeping the word address as
 {CCE, beat} wastes word 7 of every CCE but needs no address arithmetic on the
 stream side. The LLR memory is by far the largest block of flops, about 32,700
-bits per engine, so an engine holds some 47,000 flops and the full default build
-about 100,000.
+bits per engine. The full default build has 153,301 flops after synthesis
+(``make synth``).
 
 None of the flop arrays is a one-read, one-write RAM, so none of them maps onto
 a two-port register-file macro. The combine buffer is read at 16 addresses in one
@@ -589,7 +589,7 @@ Measured figures
 ----------------
 
 The unit testbenches measure these figures on their own unit, over every seed
-in their run lists.
+in their run lists, in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -666,8 +666,8 @@ reads MARGIN_THRESH, the MSTOP_TABLE_L registers and CTRL back against the model
 first. The frames are drawn on fixed seeds at the operating points of
 ``dv/tests/cases/operating_points.txt``, where the floating-point CA-SCL decoder
 reaches about 1% block errors, and are built with py3gpp as the model's
-candidate builder does. They are written to the build folder only. The run
-takes about 75 minutes on three shared cores and is not part of CI, and ``make test``
+candidate builder does. They are written to the build folder only. The run is
+not part of CI, and ``make test``
 runs a sample of 100 frames a point and 500 noise-only decodes through the same
 testbenches, where only the comparison with the model is judged.
 
@@ -691,54 +691,55 @@ early flags and final lists in the engine testbench, so ``make figures`` is a
 long random regression as well. A mismatch fails the run and prints the frame,
 the expected values and what was seen.
 
-The last full run took 4,394 s. It was made on the RTL as it stood before the
-metric stop became a table (then one MSTOP_THRESH register, reset 0x0700,
-scaled by the mean channel magnitude), at the earlier points of ``make model``
-in the table below rather than those of the present points file, so its figures
-are not yet those of the present design. It has not been repeated since. Its seeds are 10000 + 1000p + c for chunk c of the frames of
-point p and 20000 + 1000p + c for the noise-only candidates, with chunks of 512.
+The last full run was made on the release 1.1 RTL (commit 445b8ec) with every
+register at its reset value, and took 7,946 s with seven jobs on a shared
+eight-core machine. RTL changes made after that commit have not been through a
+full run. The seeds are 10000 + 1000p + c for chunk c of the frames of point p
+and 20000 + 1000p + c for the noise-only candidates, with chunks of 512. The
+three DCI points run 20,000 frames each and share 20,000 noise-only decodes, and
+the PBCH point runs 4,000 frames and 20,000 noise-only decodes of its own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 14 20 18 22
+   :widths: 18 10 26 22 24
 
    * - Point
      - Es/N0
-     - Floating-point CA-SCL
-     - RTL block errors, 4,000 frames (target 1.25%)
+     - RTL block errors (target 1.25%)
      - False alarms (target 2 in 20,000)
      - Noise-only cycles, early termination on over off (target 40%)
    * - K = 36, AL2
-     - -3.68 dB
-     - 0.98%
-     - 1.20% (48)
-     - 0 in 6,667
-     - 76.1% (185.6 of 244 cycles)
+     - -3.60 dB
+     - 1.11% (222 of 20,000)
+     - 0
+     - 73.2%
    * - K = 80, AL4
-     - -3.06 dB
-     - 0.50%
-     - 0.53% (21)
-     - 0 in 6,667
-     - 69.6% (372.5 of 535 cycles)
+     - -3.27 dB
+     - 1.07% (215 of 20,000)
+     - 1
+     - 89.8%
    * - K = 164, AL8
-     - -2.93 dB
-     - 1.30%
-     - 1.15% (46)
-     - 0 in 6,666
-     - 86.8% (685.9 of 790 cycles)
+     - -2.88 dB
+     - 1.07% (214 of 20,000)
+     - 1
+     - 86.8%
    * - All three
      -
      -
-     -
+     - 2 in 20,000
+     - 85.7%
+   * - PBCH, K = 56, AL8
+     - -7.92 dB
+     - 0.88% (35 of 4,000)
      - 0 in 20,000
-     - 79.3%
+     - 87.1%
 
-One of the 48 block errors at K = 36 is a wrong DCI reported for the frame, and
-every other error is a frame with no descriptor. Every noise-only candidate
-ended early, yet the decodes still take about three quarters of a full decode,
-so the early-termination target is missed on the RTL as it is on the model.
-With early termination off a decode takes the same number of cycles for every
-candidate of a point.
+The block errors include 3, 1 and 1 wrong DCIs reported for a frame, and no
+wrong PBCH. Every other error is a frame with no descriptor. The false alarms
+sit exactly at the limit, so one more in a run of this size would miss it. The
+early-termination target is missed on the RTL as it is on the model
+(Hunedoara-SCL Decoder, Results). With early termination off a decode takes the
+same number of cycles for every candidate of a point.
 
 Cover points
 ------------
@@ -876,8 +877,9 @@ both, except for decodes that the metric stop ends.
 Layout plan
 -----------
 
-The full default build, some 100,000 flops, is far past the 40,000 cells that
-the layout flow takes as one block, so we split the work. ``make synth``
+The full default build, 1,537,587 cells after synthesis (``make synth``), is far
+past the 40,000 cells that the layout flow takes as one block, so we split the
+work. ``make synth``
 synthesizes and times the full default build. ``make pnr`` lays out the units
 one by one, smallest first, each alone with its ports as the block boundary.
 ``hnd_csr``, ``hnd_result``, ``hnd_ratercv``, ``hnd_code`` and ``hnd_ingest``
@@ -904,8 +906,9 @@ overrides one package constant and nothing else:
 The scheduler comes to 75,795 cells at full size (``make pnr``, at the
 floorplan). Its reorder buffer holds a job link and four flags per entry and
 size, and its job table compares every job key at each link, so both grow
-linearly with their depths. At 16 and 16 it synthesizes to 24,146 cells with
-3,616 flops (synthesis step of ``make pnr-sched``). Every structure is still
+linearly with their depths. At 16 and 16 it synthesized to 24,146 cells with
+3,616 flops on the release 1.0 RTL, and to 25,105 cells on release 1.1
+(synthesis step of ``make pnr-sched``). Every structure is still
 there (the walk, the merge of entries that name the same CCE set, the priority
 buckets, the drop path and the reorder buffer), and the in-flight limit of 16 is
 unchanged. The engine is laid out with its sorter, path memory and CRC unit and
@@ -955,9 +958,14 @@ still add a few picoseconds of skew. Each build starts from an empty folder
 under ``build/pnr``, so a rerun never reports the results of an earlier
 configuration.
 
-The table gives the layouts run so far (``make pnr``). The ``hnd_csr`` run was
-made before the hold margin was set, and its one failure is the hold slack at
-BC, on register-to-register paths of the table bank.
+The table gives the layouts of ``make pnr`` that pass every check, with the
+20 ps hold margin. An earlier ``hnd_csr`` run without the margin ended at -3.1 ps
+of hold slack at BC, on register-to-register paths of the table bank. The
+builds ``ratercv``, ``code``, ``sched`` and ``rank`` got through global routing
+with no overflow, but their detailed routing was stopped or had not finished,
+and ``ingest`` was stopped in detailed routing with the old 20 ps input floor.
+The builds ``list``, ``pe``, ``llrmem``, ``crcpos`` and ``crcfinal`` have not
+been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -971,15 +979,33 @@ BC, on register-to-register paths of the table bank.
      - Router DRC
      - Routed
      - Run time
-   * - ``hnd_csr``
-     - 35,353
-     - 4,146
-     - 49.7%
-     - +1,135.8 / +1,796.8
-     - +55.4 / -3.1
+   * - ``csr`` (release 1.0 RTL)
+     - 44,716
+     - 4,828
+     - 57.9%
+     - +1,075.2 / +1,744.8
+     - +79.5 / +12.1
      - 0
-     - all 33,903 nets
-     - 80.5 min
+     - all nets
+     - 53 min
+   * - ``result`` (release 1.0 RTL)
+     - 15,918
+     - 1,666
+     - 60.5%
+     - +794.8 / +1,373.5
+     - +99.4 / +17.4
+     - 0
+     - all nets
+     - 25 min
+   * - ``ctrl`` (``hnd_scl_ctrl`` at N_MAX = 128)
+     - 6,055 after synthesis
+     -
+     -
+     - +943.1 / +1,322.6
+     - +35.6 / +15.6
+     - 0
+     - all nets
+     - 96 min
 
 ``make gate`` runs the synthesized top with the PDK's cell models and our own
 model of the fakeram macro (one port, no write mask, read data one cycle after
@@ -1042,7 +1068,7 @@ example::
   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
 
-The reduced netlist of release 1.1 has 561,677 cells (50,295 flops, 11,759 of them
+In ``make gate`` the reduced netlist of release 1.1 has 561,677 cells (50,295 flops, 11,759 of them
 with an asynchronous reset, and six macros) and 88,415 um2 of cell area. Its
 synthesis took 48 minutes with a peak of 2.1 GB on a loaded machine (release 1.0
 took 41 minutes and 4.6 GB). Each Icarus bench takes 3.5 to 8.1 minutes and 6.0 GB,
