@@ -333,9 +333,11 @@ The result writer drops a match whose margin is below MARGIN_THRESH.
 Threshold reset values
 ----------------------
 
-MARGIN_THRESH resets to 0. No false alarm was seen in 20,000 noise-only decodes with
-eight RNTIs at a margin threshold of 0, while a threshold of 4 already cost 4% to 8%
-block errors at the accuracy points.
+MARGIN_THRESH resets to 0. The value was chosen on the model runs of ``make model`` at
+the operating points of that time, where no false alarm was seen in 20,000 noise-only
+decodes with eight RNTIs at a margin threshold of 0, while a threshold of 4 already cost
+4% to 8% block errors. On the RTL, ``make figures`` counts 2 false alarms in 20,000 at
+the reset value, which is exactly the limit.
 
 Metric-stop tables
 ~~~~~~~~~~~~~~~~~~
@@ -448,9 +450,9 @@ far from the tuning points are not covered by the figures below.
 Choice of the rule
 ~~~~~~~~~~~~~~~~~~
 
-We compared the rule families below on the tuning frames. Every rule is checked after
-each normalization, next to the distributed-CRC stop, with the marks as they stand at
-that normalization. A combination stops when any of its members would. Each family
+We compared the rule families below on the tuning frames (``make et-study``). Every
+rule is checked after each normalization, next to the distributed-CRC stop, with the
+marks as they stand at that normalization. A combination stops when any of its members would. Each family
 was fitted both with one set of thresholds per level and with one set for every level.
 
 .. list-table::
@@ -480,14 +482,16 @@ Every family was fitted as above on the even frames, with 0% to 0.5% added block
 errors and margins of 0 to 4/64, and checked on the odd frames (3,000 a point) and on
 all 3,000 noise-only decodes of each point. The table gives the lowest mean share of a
 full decode's cycles over the noise-only decodes of all three points for which every
-point stays at or below 1.25% on the odd frames. Note that the odd frames give 1.10%,
-0.83% and 1.20% without any stop, so K = 164 with AL8 had little room in this check.
+point stays at or below 1.25% on the odd frames. The odd frames therefore pick the row
+of each family, so their block errors below are not held out from that choice. Note
+that the odd frames give 1.10%, 0.83% and 1.20% without any stop, so K = 164 with AL8
+had little room in this check.
 
 .. list-table::
    :header-rows: 1
 
    * - Family
-     - Held-out block errors (K = 36, 80, 164)
+     - Block errors on the odd frames (K = 36, 80, 164)
      - Noise-only cycles (K = 36, 80, 164)
      - All noise-only decodes
    * - Distributed CRC alone
