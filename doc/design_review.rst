@@ -61,9 +61,9 @@ Architecture review
        (marks never change the list, and the same traces with early
        termination off give the same matches). ``top:et_switch`` decodes with
        early termination on and off against the model. The false-alarm run of
-       ``make figures`` gave 0 in 20,000 noise-only decodes at the top level,
-       on the RTL before the metric-stop table. No top-level run decodes the
-       same vectors with early termination on and off. Partly covered.
+       ``make figures`` on the release 1.1 RTL gave 2 in 20,000 noise-only
+       decodes at the top level, exactly the limit. No top-level run decodes
+       the same vectors with early termination on and off. Partly covered.
    * - R3
      - On noise-only decodes the unscrambled CRC bits come at 40% to 90% of the
        decode order (the first check after about 50% of the cycles for K = 36
@@ -76,10 +76,9 @@ Architecture review
        by the code sixteenth of the node (MSTOP_TABLE) and scaled by the mean
        channel magnitude, with reset values tuned on the model so that the
        accuracy and false-alarm targets hold with the stop on.
-     - ``make model`` (model estimate: noise-only decodes use about 71% of a
-       full decode's fast-build cycles at the reset table). ``make figures``
-       measures the RTL figure, and its last full run predates the table.
-       Partly covered, and the 40% target is missed.
+     - ``make model`` (noise-only decodes use 83.6% of a full decode's
+       fast-build cycles with the reset tables) and ``make figures`` (85.7% on
+       the release 1.1 RTL). Partly covered, and the 40% target is missed.
    * - R4
      - The information bits of a Rate-1 node wait in the CRC queue while the
        engine forks at the next node. Applying the survivor map at once gives
@@ -163,10 +162,10 @@ Architecture review
        size, the scheduler at a reduced table depth and job count and the
        engine at a reduced N_MAX, each set in one place, while the full build
        is synthesized and timed.
-     - ``make synth`` and ``make pnr``. ``make pnr`` has routed the CSR unit
-       with no DRC violation and -3.1 ps of hold slack at BC. The other units have not been laid out, and the
-       engine at N_MAX = 128 synthesizes to 399,407 cells, far past what the
-       flow routes. Not yet covered.
+     - ``make synth`` and ``make pnr``. ``make pnr`` passes for the CSR unit,
+       the result writer and the engine controller. The other
+       layouts have not finished, and the engine at N_MAX = 128 synthesizes to
+       399,407 cells, far past what the flow routes. Not yet covered.
    * - R12
      - The soft bits are defined as descrambled per CCE, but NR scrambling
        restarts per candidate, and with interleaved or multi-symbol CORESETs a
