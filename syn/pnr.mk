@@ -4,7 +4,7 @@
 # full size, except the scheduler. Its entry table and job table both scale with
 # their depths of 64, which puts it at about 76,000 cells, so its build shrinks both
 # to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS. The list engine is far too large to
-# route here as one block even at HND_NMAX = 128 (about 420,000 cells), so its units
+# route here as one block even at HND_NMAX = 128 (about 400,000 cells), so its units
 # are laid out one by one at that mother code, with every other parameter as the
 # engine sets it. The reliability order of one path (hnd_scl_rank, eight of them in
 # the node datapath) has a build of its own. The engine build itself stays defined
