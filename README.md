@@ -56,14 +56,14 @@ into the other half of a ping-pong CCE store.
   cover points of the test plan in the units, and the PBCH cover points in a port monitor
   of the top-level testbench (`dv/top/tb_top_cover.sv`).
 
-The specification is in `doc/`: the interface (`doc/interface.rst`), the decoder algorithm
-(`doc/decoder.rst`), the architecture (`doc/architecture.rst`) and the design review table
-(`doc/design_review.rst`). Software sees the block through `sw/include/hnd_regs.h`.
+The specification is in `doc/`: the interface (Hunedoara-SCL Interface), the decoder
+algorithm (Hunedoara-SCL Decoder), the architecture (Hunedoara-SCL Architecture) and the
+design review table (Hunedoara-SCL Design Review). Software sees the block through `sw/include/hnd_regs.h`.
 
 ## Building and testing
 
 This is release 1.1 of the block, which adds the PBCH decode to release 1.0. The ID
-register reads 0x484E_0101 (tag "HN", version 1.1), as `HND_VERSION_MAJOR` and `HND_VERSION_MINOR` in `sw/include/hnd_regs.h` say, and the
+register reads 0x484E0101 (tag "HN", version 1.1), as `HND_VERSION_MAJOR` and `HND_VERSION_MINOR` in `sw/include/hnd_regs.h` say, and the
 csr testbench checks the one against the other. The release was built and measured with
 Verilator 5.052, slang 11.0.0, Yosys 0.69 with `read_slang`, SymbiYosys 0.68, Icarus
 Verilog 13.0, OpenROAD 26Q2 with OpenSTA 3.1.0 and the OpenROAD flow scripts' ASAP7
@@ -74,14 +74,14 @@ make ci
 ```
 
 which runs `make tables-check` (the generated constant tables match their generator, and every
-test, run, proof and make target named in `doc/design_review.rst` exists),
+test, run, proof and make target named in the design review exists),
 `make lint` (Verilator `-Wall` and slang on the four shipped builds), `make elab` (Yosys
 elaborates each build and finds no latch, combinational loop, undriven or multiply driven
 net), `make model-test` (the reference model's self-tests), `make test` (every unit and
 top-level testbench), `make coverage` (merged line, branch and
 cover-point coverage against 90%, waivers in `dv/coverage_waivers.txt`), `make mutants`
 (the deliberate test bugs of `dv/mutants/table.tsv`), `make formal-sva` and `make formal`
-(SymbiYosys proofs, see `formal/README.rst`). The steps run in groups sized for the
+(SymbiYosys proofs, see Formal proofs). The steps run in groups sized for the
 memory of a 24 GB machine, and each prints its wall time, CPU time and the machine's
 load. `.ci/run` installs the Python packages and calls it. Tests that fail on the design
 as it stands are listed in `dv/known_failures.txt` and reported as known failures.
@@ -92,7 +92,7 @@ The benches are built with coverage, except the build-option benches (`top/no_et
 `top/one_engine`, which are built with cover points alone because the testbench's PBCH
 points of those two builds are reached only there. Every run is judged either way. In the
 coverage of the last run with every bench built with coverage, the build-option benches
-added no line, branch or cover point (the merge with and without them gave the same
+added no line, branch or cover point (in `make coverage`, the merge with and without them gave the same
 3,033 of 3,036 lines, 870 of 872 branches and 52 of 52 cover points). In the merge of
 release 1.1 the two points benches add `PbchDescNoEtBuild_C` and `PbchDescOneEngine_C` and
 no line or branch. Leaving them out, and compiling the
@@ -160,7 +160,7 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL (comm
 | The same, no-early-termination build | at most 41,600 | 18,074 | `make test`, `top/no_et` case `throughput` |
 | The same, one-engine build | | 35,755 | `make test`, `top/one_engine` case `throughput` |
 | The same, plain build | at most 41,600 | 94,402 (misses) | `make test`, `top/plain` case `throughput` |
-| Strobe to first job offer, 64 entries x 4 sizes | 320 | 303 | `make test`, `unit/sched` |
+| Strobe to first job offer, 64 entries x 4 sizes | 320 | 303 to 305 | `make test`, `unit/sched` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
 | Code descriptor miss | about 140 | 45 to 138 | `make test`, `unit/code` |
 | Worst setup slack at WC before placement, full default build, 3.0 ns clock | at least 0 | +1,043.6 ps, no failing end point; 1,537,587 cells, 210,292 um2 | `make synth` |
@@ -181,8 +181,8 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL (comm
 
 Accuracy is measured at the Es/N0 where the floating-point CA-SCL decoder (L = 8) gives
 1% block errors. `dv/tests/cases/operating_points.txt` holds those points, found by search
-on the floating-point model (`python3 -m dv.model.gen_operating_points`, 20,000 frames a
-point, 95% Wilson intervals in brackets): K = 36 at AL2 -3.60 dB (0.91%, 0.78% to 1.05%),
+on the floating-point model (`python3 -m dv.model.gen_operating_points`, which no make
+target runs, 20,000 frames a point, 95% Wilson intervals in brackets): K = 36 at AL2 -3.60 dB (0.91%, 0.78% to 1.05%),
 K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 0.78% to
 1.04%). The PBCH point (K = 56, E = 864) is in `dv/tests/cases/operating_points_pbch.txt`
 (`gen_operating_points --pbch`, the same search): -7.92 dB (1.14%, 1.00% to 1.29%). Its
@@ -221,7 +221,7 @@ which holds the noise at 10 soft-bit units (Hunedoara-SCL Design Review, case M2
 noise-only decodes shared by the four points (`top/figures`, `unit/engine_figures`), and
 judges only the match with the model.
 
-The proofs (`make formal`, details in `formal/README.rst`): the sorter (best 4 of 8 under
+The proofs (`make formal`, details in Formal proofs): the sorter (best 4 of 8 under
 the tie rule) is proved by k-induction, soft-bit store ownership and path-pointer validity
 are proved unbounded with abc pdr, the scheduler's job conservation and status order are
 proved unbounded by k-induction at 4 table entries and 4 jobs, its completion within 26
@@ -240,9 +240,9 @@ is not part of the project), and every bench still matches the model bit for bit
 unchanged cycle counts, but the netlist was not made again. It also predates the move of
 the node's ranking into `hnd_scl_rank`, which was synthesized only in the engine build
 below. The mask write of `hnd_code` also changed after that run, so its row below is for
-the earlier RTL. In the synthesis step of `make pnr` (build `code`) the present unit has
-31,112 cells and 4,127 um2, and the earlier one had 31,845 cells and 4,606 um2 in the same
-step.
+the earlier RTL. In the synthesis step of `make pnr` (build `code`) the new mask write gave
+31,112 cells and 4,127 um2 on the RTL of that time, against 31,845 cells and 4,606 um2 for
+the earlier one (the layout table below gives 30,145 cells on release 1.1).
 
 | Unit (`make synth`, default build, WC) | Cells | Area (um2) |
 |---|---|---|
@@ -260,7 +260,8 @@ step.
 
 The `hnd_ratercv` row predates the banked combine buffer. Synthesized alone in the
 synthesis step of `make pnr PNR_BUILDS=ratercv`, the unit went from 45,217 cells and
-5,854 um2 with the earlier deinterleaver to 34,316 cells and 4,890 um2 (5,681 flops).
+5,854 um2 with the earlier deinterleaver to 34,316 cells and 4,890 um2 (5,681 flops), on the RTL of that time (34,295 cells on
+release 1.1, in the layout table below).
 
 The worst slack is +1,043.6 ps, total negative slack 0, and the ten worst end points are
 all first-stage compares of the path-metric sorter (`u_pmsort.beats_q`, +1,044 to
@@ -299,8 +300,8 @@ points (+382 to +394 ps) are the node's decisions behind the second cycle of a r
 and the sorter paths that were the worst before now have more slack than those. The run
 took 43 minutes on a shared machine with a peak of 1.7 GB in Yosys.
 
-The layout (`make pnr`) is done unit by unit, each build on four cores of a shared
-machine. With the hold repair margin of 20 ps, `hnd_csr` routed every net with no router
+The layout (`make pnr`) is done unit by unit on a shared machine, with three cores a
+build by default (`PNR_CORES`; the release 1.0 layouts ran on four). With the hold repair margin of 20 ps, `hnd_csr` routed every net with no router
 DRC violation (44,716 cells, 4,828 um2, 57.9% utilization), setup +1,075.2 ps at WC and
 +1,744.8 ps at BC, hold +79.5 ps at WC and +12.1 ps at BC (53 minutes). `hnd_result`
 passed the same checks (15,918 cells, 1,666 um2, 60.5% utilization), setup +794.8 and
@@ -361,7 +362,7 @@ the hook set 179 ps (insertion 142.7 ps, clock-to-Q 37.0 ps). The hold repair st
 3,496 end points below the 20 ps margin, the worst at -105.5 ps, again walk registers
 (`u_walk.map_q` and `u_walk.carrier_o`) fed from the input ports, and it inserted 9,586
 hold buffers (19.8% more cell area, 37,096 cells at 51% utilization) where the first run
-needed 23,039. Read on the CTS database after the repair, the input path to
+needed 23,039. Read on the CTS database of `make pnr` after the repair, the input path to
 `u_walk.map_q[31]` must arrive 242.6 ps after the edge at BC, which is the clock at that
 flop (182.7 ps, 40 ps after the earliest flop), the 50 ps clock uncertainty and the 9.9
 ps hold time, and the repair adds its 20 ps margin. At WC it is 341.5 ps (270.0, 50 and
@@ -459,7 +460,7 @@ Every item is a failing test, a missed target or work not yet done.
   what limits it: of the rule families tried (a table per code or per aggregation level,
   unscaled tables, the frozen penalty ratio, the metric over the frozen magnitude, the gap
   to the best path that the distributed CRC has not marked, and combinations), the best
-  is one table per level fitted at each point, at 61.7% on the held-out fitting frames
+  is one table per level fitted at each point, at 61.7% on the odd tuning frames (which also chose its fit, so they are not held out)
   and 53.1% on the report frames, and reaching 40% over the mix costs about 2% block
   errors at every point. K = 36 with AL2 leaves almost no budget, because the model alone
   already loses 1.18% there on the fitting frames. Those fitted tables are not the reset
@@ -476,7 +477,7 @@ Every item is a failing test, a missed target or work not yet done.
   to both engines costs in routing is not known, because the top has not been laid out.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
-  and about 9 GB, so one run a session was all the machine allowed next to the other work.
+  and about 9 GB, so the machine allowed few such runs next to the other work.
 - The layout misses its pass. `hnd_csr`, `hnd_result` and the engine controller (build
   `ctrl`) pass (`make pnr`). `hnd_ratercv` with its banked combine buffer and `hnd_code`
   with its new mask write both pass global routing with no overflow at the configured 40%
@@ -523,7 +524,7 @@ Every item is a failing test, a missed target or work not yet done.
 - The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
   `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
   fills it.
-- The full-size scheduler check (depth 20, 300 s limit) needs 63 to 86 s of processor
+- The full-size scheduler check (depth 20, 300 s limit) needs 74 to 86 s of processor
   time, so it decides within a third of its limit only with a core to itself. On two
   cores shared with other builds it took 205 to 229 s run alone, and it ran out of time
   twice with two proofs sharing those cores, so `make formal` runs one proof per two
