@@ -548,5 +548,5 @@ Every item is a failing test, a missed target or work not yet done.
   match's old-value limit only while the design's timing stays as it is, and the
   new-value side is tested only at its limit after the strobe, which the specification
   gives as safe rather than tight. `top:mstop_level_switch` reuses the write cycles of
-  `top:mstop_switch` without tuning of its own. On the present RTL they give 16, 4 and 12
+  `top:mstop_switch` without tuning of its own. In `make test` on the present RTL they give 16, 4 and 12
   jobs that tell the old and new AL4 table apart in the new, old and either classes.
