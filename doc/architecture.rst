@@ -1042,11 +1042,12 @@ example::
   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
 
-The reduced netlist of release 1.1 has 561,677 cells (50,295 flops, 11,759 of them
-with an asynchronous reset, and six macros) and 88,415 um2 of cell area. Its
-synthesis took 48 minutes with a peak of 2.1 GB on a loaded machine (release 1.0
-took 41 minutes and 4.6 GB). Each Icarus bench takes 3.5 to 8.1 minutes and 6.0 GB,
-and loading the netlist takes about one and a half minutes of that. Verilator 5.052
+The reduced netlist of release 1.1 (commit 5b847b9) has 561,319 cells (50,305
+flops, 12,268 of them with an asynchronous reset, and six macros) and 88,425 um2 of
+cell area. Its synthesis took 28 minutes with a peak of 2.1 GB on a loaded machine
+(release 1.0 took 41 minutes and 4.6 GB). Each Icarus bench takes 1.9 to 7.1
+minutes and 6.0 GB, about one minute of which compiles the netlist and another
+loads it. Verilator 5.052
 had not finished building the flat netlist of release 1.0 with the top-level
 testbench after 66 minutes (33 minutes of processor time on two shared cores) at
 5.5 GB. On a 24,146-cell netlist of the reduced scheduler it took 46 s and 630 MB
@@ -1061,7 +1062,7 @@ Icarus 13 cannot read ``hnd_pkg``, because it holds an unpacked array parameter
 the port widths of ``hnd_top`` from ``dv/gate/tb_gate_pkg.sv``, and their build
 fails when Icarus reports a port whose width differs from the netlist's.
 
-All three targets pass on the reduced netlist of release 1.1. In ``make gate-top``
+All three targets pass on the reduced netlist of commit 5b847b9. In ``make gate-top``
 the netlist replays 924 cycles with no output differing from the RTL run, and the
 top-level testbench passes 64 checks on its outputs.
 

@@ -148,8 +148,8 @@ clock cycles at the one 333 MHz clock. `make test` fails when a decode of N = 51
 of release 1.0 and have not been repeated since the PBCH decode was added, nor have the
 rate-recovery and code-descriptor rows, whose units it left unchanged. The exceptions are
 the second `hnd_sched` layout and the engine-unit layouts, which ran on the release 1.1
-RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL (commit
-445b8ec).
+RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL at commit
+5b847b9 (561,319 cells and 88,425 um2 after synthesis).
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -171,9 +171,9 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL (comm
 | Layout of `hnd_sched` at 16 entries and 16 jobs, 20 ps input floor | routed, 0 DRC, at least 0 | not routed, ended in clock tree synthesis after 23,039 hold buffers (misses) | `make pnr`, build `sched` |
 | The same, input delay raised after clock tree synthesis (179 ps) | routed, 0 DRC, at least 0 | 9,586 hold buffers, global routing with no overflow, setup +1,371.4 ps at WC after it; stopped in detailed routing with 7,372 violations after the first pass (misses) | `make pnr`, build `sched` |
 | Layout of `hnd_scl_ctrl` at `HND_NMAX` = 128: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +943.1 and +1,322.6 ps, +35.6 and +15.6 ps | `make pnr`, build `ctrl` |
-| Control outputs known after reset from X, reduced netlist | all six | all six, 3.6 minutes, 6.0 GB | `make gate-reset` |
-| Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error, 3.5 minutes, 6.0 GB | `make gate-regs` |
-| Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 8.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
+| Control outputs known after reset from X, reduced netlist | all six | all six, 2.2 minutes, 6.0 GB | `make gate-reset` |
+| Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error, 1.9 minutes, 6.0 GB | `make gate-regs` |
+| Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 7.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
 | Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 74 of 74 cover points hit (52 in the units, 22 PBCH points in the top-level testbench) | `make coverage` (`JOBS=1`) |
 | Mutants killed | 30, at most two waived | 35 of 37 killed, 2 waived as equivalent | `make mutants` |
@@ -272,8 +272,8 @@ into the partial sums was +564 ps, and no path runs from an input port to an out
 (details in the architecture specification, Engine timing). The one-engine option was
 synthesized at `HND_NMAX` = 128 for the gate-level runs, with the units and the engine's
 units kept as modules. On release 1.0 this took 41 minutes and 4.6 GB for 546,728 cells.
-On release 1.1 (commit 445b8ec) it gave 561,677 cells and 88,415 um2 in 48 minutes with a
-2.1 GB peak, next to other jobs on a loaded machine.
+At commit 5b847b9 of release 1.1 it gave 561,319 cells and 88,425 um2 in 28 minutes with
+a 2.1 GB peak, next to other jobs on a loaded machine.
 
 The node's ranking is now `hnd_scl_rank`, one instance per path. It takes the eight least
 reliable of 32 positions through sorting networks on groups of eight and a merge by
@@ -407,7 +407,7 @@ the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`, `hnd_scl_ch
 `hnd_scl_mstop`, `hnd_scl_result`) have no build.
 
 The three gate-level runs pass on the reduced netlist (one engine, `HND_NMAX` = 128,
-561,677 cells) of release 1.1, commit 445b8ec. The netlist runs in Icarus with the ASAP7
+561,319 cells) of release 1.1, commit 5b847b9. The netlist runs in Icarus with the ASAP7
 cell models and no delays, and every flop starts at X. Every control output
 (`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`, `m_axi_wvalid_o`, `m_axi_bready_o`,
 `irq_o`) is known after reset, and ten registers read back their reset values and written
@@ -419,8 +419,8 @@ when a width differs from the netlist's. The register bench expected the ID of r
 
 `make gate-top` runs the case `reduced/top_gate`: reset values, register read-back and one
 slot of two AL1 decodes at N = 128, one of which finds its DCI. The RTL run records the
-inputs and outputs of `hnd_top` for 924 cycles, and the netlist replays the inputs in five
-to six minutes, about one and a half of them spent loading the netlist. In the replay a
+inputs and outputs of `hnd_top` for 924 cycles. Icarus compiles the netlist in about a
+minute and replays the inputs in about four, one of them spent loading it. In the replay a
 control output must never be X, and the write address, write data and read data must not
 be X while valid. Every output must also equal the RTL run's in every cycle, the address
 and data only while valid. The top-level testbench then runs the case against a player of
@@ -428,9 +428,11 @@ the netlist's outputs, so its own checks of the descriptor, the two status recor
 register reads and the interrupt judge the netlist. It passed with 64 checks. The
 netlist's outputs equal the RTL's in every cycle, and outside the compared fields only the
 write data while WVALID is low differs, which the RTL run starts from random values and
-the replay puts out as 0 where the netlist has X. On the traces of this run, one flipped
-bit in a descriptor beat or in a status-record beat failed the testbench, `irq_o` held low
-failed its interrupt check, and one flipped input bit failed the player. A stand-in for
+the replay puts out as 0 where the netlist has X. The fault checks that follow were run
+on the netlist and traces of commit 445b8ec and not repeated on commit 5b847b9. On those
+traces, one flipped bit in a descriptor beat or in a status-record beat failed the
+testbench, `irq_o` held low failed its interrupt check, and one flipped input bit failed
+the player. A stand-in for
 the netlist that plays back the RTL's outputs passes the replay, and fails it when `irq_o`
 is flipped for one cycle, which the testbench alone does not notice. A copy of the netlist
 with the sign bit of the first PE lane of path 0 stuck at 0 failed the replay. It raised
