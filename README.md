@@ -172,7 +172,7 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL at co
 | The same, input delay raised after clock tree synthesis (179 ps) | routed, 0 DRC, at least 0 | 9,586 hold buffers, global routing with no overflow, setup +1,371.4 ps at WC after it; stopped in detailed routing with 7,372 violations after the first pass (misses) | `make pnr`, build `sched` |
 | Layout of `hnd_scl_ctrl` at `HND_NMAX` = 128: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +943.1 and +1,322.6 ps, +35.6 and +15.6 ps | `make pnr`, build `ctrl` |
 | Control outputs known after reset from X, reduced netlist | all six | all six, 2.2 minutes, 6.0 GB | `make gate-reset` |
-| Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error, 1.9 minutes, 6.0 GB | `make gate-regs` |
+| Register reset values and read-back over APB, reduced netlist | nine registers | nine reset values, and ten registers written and read back, every read-data bit seen at 0 and 1, no wait state, no error, 1.9 minutes, 6.0 GB | `make gate-regs` |
 | Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 7.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
 | Line and branch coverage of the shipped RTL | 90% each | 99.2% of lines (3,166 of 3,190), 99.8% of branches (916 of 918), 74 of 74 cover points hit (52 in the units, 22 PBCH points in the top-level testbench) | `make coverage` (`JOBS=1`) |
@@ -411,8 +411,8 @@ The three gate-level runs pass on the reduced netlist (one engine, `HND_NMAX` = 
 561,319 cells) of release 1.1, commit 5b847b9. The netlist runs in Icarus with the ASAP7
 cell models and no delays, and every flop starts at X. Every control output
 (`s_axis_tready_o`, `apb_pready_o`, `m_axi_awvalid_o`, `m_axi_wvalid_o`, `m_axi_bready_o`,
-`irq_o`) is known after reset, and ten registers read back their reset values and written
-values over APB with no wait state and no error, with every read-data bit seen at 0 and
+`irq_o`) is known after reset, nine registers read back their reset values and ten registers
+their written values over APB with no wait state and no error, with every read-data bit seen at 0 and
 at 1. Icarus cannot read `hnd_pkg`, which now holds an unpacked array parameter, so the
 Icarus benches take the port widths from a package of their own, and their build fails
 when a width differs from the netlist's. The register bench expected the ID of release
