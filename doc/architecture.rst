@@ -384,6 +384,56 @@ stage offers its beats back to back. Once loaded, the result stage
 ignores the abort, which is what makes the engine-to-result handshake the cut
 point.
 
+The queue of ``hnd_crc`` does not fill in a decode, whatever the job. ``hnd_crc``
+applies the event at its head in the cycle it arrives, with two exceptions. After the
+end event the apply stage holds until the final result is taken, and no event of the
+job comes after the end. Otherwise the head waits only for its bit positions (one for
+the fork of a single bit or REP node, up to eight for a bits event), and while it
+waits the walk issues a group of eight pattern entries every cycle. The PBCH
+hypothesis, the eight RNTIs and the distributed checks cost nothing here, because the
+apply stage takes every event in one cycle. The controller sends at most one event a
+cycle. Its forks follow list placements, which are at least three cycles apart, and a
+Rate-1 or SPC node sends at most four bits events after its last fork. The next node
+launches no earlier than two cycles after the last placement of a node (three cycles
+for a single bit, which needs a drain cycle) and not before the bits are out, and the
+first node of a job launches no earlier than three cycles after the start event.
+
+A head waits long only where the groups ahead of the walk hold few of the K
+positions. At K = 41, for example, groups 9 to 11 hold none and groups 12 to 14 hold
+six. A Rate-1 node of 32 bits at the start of the code sends its four bits events
+while the walk crosses them, and with a two-bit Rate-1 node and a single bit behind
+them the queue holds five events. ``python3 -m dv.model.crc_queue`` finds the worst
+case for every K from 25 to 164 in about 30 seconds. It steps the queue and the walk of
+``hnd_crc`` cycle by cycle against a controller that keeps only the limits above,
+with no frozen nodes and no walk cycles, and it searches every sequence of nodes. The
+plain build sends forks of single bits only, so the search covers it too, and the jobs
+that come through ``hnd_top`` carry codes of the decoder specification, which are
+among the sequences searched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - K
+     - Most events in the queue of ``hnd_crc``
+   * - 25 to 30
+     - 2
+   * - 31 to 40
+     - 4
+   * - 41 to 56
+     - 5
+   * - 57 to 83
+     - 4
+   * - 84 to 164
+     - 3
+
+So ``evt_ready`` falls only while the apply stage is held, and the stall of
+``hnd_scl_evtq`` stays for that case. Its cover point ``c_evt_stall`` is reached
+only in the ``crc_hold`` run of the engine testbench, which holds the apply stage by
+force, and every other run of the engine benches fails if the queue fills. In those
+runs the queue held at most four events, with an SPC or Rate-1 root node at N = 32
+(K = 31 and 32), the node for which the search also gives four at K = 31.
+
 Reliability order
 ~~~~~~~~~~~~~~~~~
 

@@ -345,6 +345,7 @@ module tb_engine;
   int unsigned stalled_events = 0;
   int unsigned crc_hold_cycles = 0;
   int unsigned crc_full_cycles = 0;
+  int unsigned crc_queue_most = 0;
   int unsigned g_clip_high = 0;
   int unsigned g_clip_low = 0;
   int unsigned perf_jobs = 0;
@@ -568,7 +569,16 @@ module tb_engine;
         end
       end
       if (crc_held) crc_hold_cycles++;
+      if (int'(dut.u_crc.u_queue.count_q) > crc_queue_most) begin
+        crc_queue_most = int'(dut.u_crc.u_queue.count_q);
+      end
+
       if (dut.crc_evt_valid && !dut.crc_evt_ready && !dut.crc_flush) crc_full_cycles++;
+
+      // Without the forced hold hnd_crc keeps up, so its queue never fills
+      if (crc_hold_per_mille == 0 && dut.u_crc.queue_full) begin
+        $fatal(1, "hnd_crc's queue full at cycle %0d with its apply stage free", cycle);
+      end
 
       if ((abort_per_100k != 0 && rare(
               abort_per_100k
@@ -702,8 +712,9 @@ module tb_engine;
     $display(
         "engine: %0d loads of jobs with one table per level (%0d in the vectors), %0d unused level tables scrambled",
         level_jobs, level_read, tables_scrambled);
-    $display("engine: %0d cycles with hnd_crc's apply stage held, %0d with its queue full",
-             crc_hold_cycles, crc_full_cycles);
+    $display(
+        "engine: %0d cycles with hnd_crc's apply stage held, %0d with its queue full, queue peak %0d",
+        crc_hold_cycles, crc_full_cycles, crc_queue_most);
     $display("engine: g clipped %0d times high and %0d times low in written LLRs", g_clip_high,
              g_clip_low);
     $display(

@@ -17,6 +17,7 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `vectors`, `gen_vectors` | the engine and CRC vector files in `dv/tests/cases/` |
 | `gen_operating_points` | the Es/N0 of 1% block errors of the floating-point decoder at the three accuracy points (`dv/tests/cases/operating_points.txt`) and at the PBCH point (`operating_points_pbch.txt`) |
 | `cycles` | fast-build engine cycles of a decode from the decoder's node account, and its check against the engine bench |
+| `crc_queue` | the most events that the queue of `hnd_crc` can hold, for every K, against a controller at its fastest (Hunedoara-SCL Architecture, Decoding engine) |
 | `test_model` | self-tests |
 | `figures` | accuracy, false-alarm and early-termination figures (`make model`) |
 | `et_study` | curves of the early-termination rule families and the fit of the per-level metric-stop tables (`make et-study`) |
@@ -32,6 +33,7 @@ python3 -m dv.model.gen_operating_points   # rewrites dv/tests/cases/operating_p
 python3 -m dv.model.gen_operating_points --pbch   # rewrites dv/tests/cases/operating_points_pbch.txt
 python3 -m dv.model.test_model      # or: python3 -m pytest dv/model/test_model.py
 python3 -m dv.model.sched           # one small slot, records and descriptors as bytes
+python3 -m dv.model.crc_queue       # worst fill of the CRC unit's event queue, every K, 30 s
 python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
 python3 -m dv.model.et_study        # stop-rule curves on the tuning frames, see below
 ```
