@@ -99,6 +99,13 @@ no line or branch. Leaving them out, and compiling the
 generated C++ at -O1 rather than Verilator's -Os, which halves the top-level coverage
 build, cut the processor time of `make test coverage` in CI from 135 to 44 minutes.
 
+The CRC event queue cannot fill through the ports of an engine or of `hnd_top`. With its
+apply stage free, `hnd_crc` holds at most five of its eight events for any K and
+information mask (Hunedoara-SCL Architecture, Decoding engine, searched by
+`python3 -m dv.model.crc_queue`, which no make target runs). Cover point `c_evt_stall`
+is therefore reached only in the engine testbench's `crc_hold` run, which holds the apply
+stage by force, and every other engine run fails if the queue fills.
+
 Targets outside CI:
 
 | Target | What it does |
@@ -523,9 +530,6 @@ Every item is a failing test, a missed target or work not yet done.
   the LLR memory's lent write no longer has an arm that only random start values reached,
   and the holes between the carrier registers are read through the carrier view, whose
   `default` arm the register bench now reaches.
-- The CRC event queue fills (cover point `c_evt_stall`) only in the engine testbench's
-  `crc_hold` run, which holds hnd_crc's apply stage by force; no run through the ports
-  fills it.
 - The full-size scheduler check (depth 20, 300 s limit) needs 74 to 86 s of processor
   time, so it decides within a third of its limit only with a core to itself. On two
   cores shared with other builds it took 205 to 229 s run alone, and it ran out of time
