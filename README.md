@@ -99,12 +99,14 @@ no line or branch. Leaving them out, and compiling the
 generated C++ at -O1 rather than Verilator's -Os, which halves the top-level coverage
 build, cut the processor time of `make test coverage` in CI from 135 to 44 minutes.
 
-The CRC event queue cannot fill through the ports of an engine or of `hnd_top`. With its
-apply stage free, `hnd_crc` holds at most five of its eight events for any K and
-information mask (Hunedoara-SCL Architecture, Decoding engine, searched by
-`python3 -m dv.model.crc_queue`, which no make target runs). Cover point `c_evt_stall`
-is therefore reached only in the engine testbench's `crc_hold` run, which holds the apply
-stage by force, and every other engine run fails if the queue fills.
+The CRC event queue does not fill through the ports of an engine or of `hnd_top`. With
+its apply stage free, `hnd_crc` holds at most five of its eight events for any K and
+information mask, against a controller held to its fastest rates (Hunedoara-SCL
+Architecture, Decoding engine). That bound comes from a search by
+`python3 -m dv.model.crc_queue`, which no make target runs, and it is not a proof. Cover
+point `c_evt_stall` is therefore reached only in the engine testbench's `crc_hold` run,
+which holds the apply stage by force, and every other engine run fails if the queue
+fills.
 
 Targets outside CI:
 
