@@ -14,11 +14,14 @@ from .code import build_code
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
 OUT_PBCH = ROOT / "dv" / "tests" / "cases" / "operating_points_pbch.txt"
+OUT_LEVELS = ROOT / "dv" / "tests" / "cases" / "operating_points_levels.txt"
 COMMAND = "python3 -m dv.model.gen_operating_points"
 
 # K, AL and a starting Es/N0 (dB) near the 1% point
 POINTS = ((36, 2, -3.68), (80, 4, -3.25), (164, 8, -2.88))
 PBCH_POINTS = ((PBCH_K, 8, -7.8),)
+# Smallest DCI payload at the levels without an accuracy point, where the metric-stop tables are fitted
+LEVEL_POINTS = ((36, 1, -0.35), (36, 4, -7.05), (36, 8, -9.95), (36, 16, -12.9))
 TX_RNTI = 0x4E21
 TARGET = 0.01
 SEARCH_STEP = 0.2
@@ -77,67 +80,79 @@ def fit_target(samples):
     return (np.log10(TARGET) - offset) / slope
 
 
+def _name(k, al, levels):
+    return f"K = {k}, AL{al}" if levels else f"K = {k}"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=str(OUT))
     parser.add_argument("--workers", type=int, default=WORKERS)
     parser.add_argument("--search-log", help="take the search runs from the output of an earlier run")
     parser.add_argument("--pbch", action="store_true", help="the PBCH point (K = 56, E = 864) instead")
+    parser.add_argument("--levels", action="store_true", help="K = 36 at AL1, AL4, AL8 and AL16 instead")
+    parser.add_argument("--search-frames", type=int, default=SEARCH_FRAMES)
+    parser.add_argument("--final-frames", type=int, default=FINAL_FRAMES)
     args = parser.parse_args()
     begin = time.time()
-    points = PBCH_POINTS if args.pbch else POINTS
-    out = OUT_PBCH if args.pbch and args.out == str(OUT) else args.out
-    # PBCH seeds sit apart from the DCI ones so that no frame is shared
-    seed_base = 50000 if args.pbch else 0
+    points = PBCH_POINTS if args.pbch else LEVEL_POINTS if args.levels else POINTS
+    out = args.out
+    if args.out == str(OUT):
+        out = OUT_PBCH if args.pbch else OUT_LEVELS if args.levels else OUT
+    # PBCH and level seeds sit apart from the DCI ones so that no frame is shared
+    seed_base = 50000 if args.pbch else 70000 if args.levels else 0
 
     with multiprocessing.Pool(args.workers) as pool:
-        samples = {k: [] for k, _, _ in points}
+        samples = {(k, al): [] for k, al, _ in points}
         requests = []
         for index, (k, al, start) in enumerate(points):
             for step in (-1, 0, 1):
-                requests.append((k, al, round(start + step * SEARCH_STEP, 2), SEARCH_FRAMES,
+                requests.append((k, al, round(start + step * SEARCH_STEP, 2), args.search_frames,
                                  seed_base + 5000 + 10 * index + step + 1))
         if args.search_log:
-            found = re.findall(r"K = (\d+): ([-+.\d]+) dB, (\d+) errors in (\d+) frames",
+            found = re.findall(r"K = (\d+)(?:, AL(\d+))?: ([-+.\d]+) dB, (\d+) errors in (\d+) frames",
                                pathlib.Path(args.search_log).read_text())
-            results = {(int(k), float(s)): int(e) for k, s, e, _ in found}
-            counts = [results[(k, esn0)] for k, _, esn0, _, _ in requests]
+            results = {(int(k), int(al) if al else None, float(s)): int(e) for k, al, s, e, _ in found}
+            counts = [results.get((k, al, esn0), results.get((k, None, esn0))) for k, al, esn0, _, _ in requests]
         else:
             counts = run_batch(pool, requests, args.pbch)
-        for (k, _, esn0, frames, _), errors in zip(requests, counts):
-            samples[k].append((esn0, errors, frames))
-            print(f"K = {k}: {esn0:+.2f} dB, {errors} errors in {frames} frames", flush=True)
+        for (k, al, esn0, frames, _), errors in zip(requests, counts):
+            samples[k, al].append((esn0, errors, frames))
+            print(f"{_name(k, al, args.levels)}: {esn0:+.2f} dB, {errors} errors in {frames} frames", flush=True)
 
         # Final runs on fresh seeds, one refinement when the interval misses 1%
         final = {}
-        pending = [(k, al, round(fit_target(samples[k]), 2)) for k, al, _ in points]
+        pending = [(k, al, round(fit_target(samples[k, al]), 2)) for k, al, _ in points]
         for attempt in range(2):
-            requests = [(k, al, esn0, FINAL_FRAMES, seed_base + 6000 + 10 * attempt + index)
+            requests = [(k, al, esn0, args.final_frames, seed_base + 6000 + 10 * attempt + index)
                         for index, (k, al, esn0) in enumerate(pending)]
             retry = []
             for (k, al, esn0, frames, _), errors in zip(requests, run_batch(pool, requests, args.pbch)):
-                samples[k].append((esn0, errors, frames))
+                samples[k, al].append((esn0, errors, frames))
                 low, high = wilson(errors, frames)
-                final[k] = (al, esn0, errors, frames, low, high)
-                print(f"K = {k}: final {esn0:+.2f} dB, {errors} errors in {frames} frames, "
+                final[k, al] = (al, esn0, errors, frames, low, high)
+                print(f"{_name(k, al, args.levels)}: final {esn0:+.2f} dB, {errors} errors in {frames} frames, "
                       f"95% interval {low:.4f} to {high:.4f}", flush=True)
                 if not low <= TARGET <= high:
-                    retry.append((k, al, round(fit_target(samples[k]), 2)))
+                    retry.append((k, al, round(fit_target(samples[k, al]), 2)))
             if not retry:
                 break
             pending = retry
 
-    lines = [f"# generated by {COMMAND}" + (" --pbch" if args.pbch else ""),
+    options = " --pbch" if args.pbch else " --levels" if args.levels else ""
+    if args.search_frames != SEARCH_FRAMES or args.final_frames != FINAL_FRAMES:
+        options += f" --search-frames {args.search_frames} --final-frames {args.final_frames}"
+    lines = [f"# generated by {COMMAND}" + options,
              "# Es/N0 (dB) where the floating-point CA-SCL decoder (L = 8) gives 1% block errors",
              ("# PBCH (A = 32, CRC over the payload alone, no RNTI), QPSK over AWGN, exact LLRs, fresh seeds"
               " for the final run" if args.pbch else
               f"# QPSK over AWGN, exact LLRs, transmitted RNTI 0x{TX_RNTI:04X}, fresh seeds for the final run"),
              "# FLOAT_BLER is a fraction over FRAMES frames at ESN0_DB; the 95% Wilson interval follows",
              "# K AL ESN0_DB FLOAT_BLER FRAMES"]
-    for k, _, _ in points:
-        al, esn0, errors, frames, low, high = final[k]
-        search = ", ".join(f"{s:+.2f} dB {e}/{f}" for s, e, f in samples[k][:-1])
-        lines.append(f"# K = {k}: earlier runs {search}; 95% interval {low:.4f} to {high:.4f}")
+    for k, al, _ in points:
+        _, esn0, errors, frames, low, high = final[k, al]
+        search = ", ".join(f"{s:+.2f} dB {e}/{f}" for s, e, f in samples[k, al][:-1])
+        lines.append(f"# {_name(k, al, args.levels)}: earlier runs {search}; 95% interval {low:.4f} to {high:.4f}")
         lines.append(f"{k} {al} {esn0:.2f} {errors / frames:.4f} {frames}")
     pathlib.Path(out).write_text("\n".join(lines) + "\n")
     print(f"wrote {out} in {time.time() - begin:.0f} s")
