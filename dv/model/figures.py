@@ -12,24 +12,27 @@ from . import cycles, float_scl
 from .candidate import (PBCH_E, PBCH_K, exact_llr, figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel,
                         quantize, random_payload, transmit_bits)
 from .code import build_code, rate_recover
-from .decoder import (MSTOP_CLASS_RESET, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVEL_FITTED, MSTOP_STEPS,
+from .decoder import (MSTOP_CLASS_RESET, MSTOP_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVEL_FITTED, MSTOP_STEPS,
                       MSTOP_TABLE_RESET, DecodeJob, decode, mstop_class, mstop_step)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
 PBCH_POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points_pbch.txt"
+LEVEL_POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points_levels.txt"
 TX_RNTI = 0x4E21
 WORKERS = 3
 ACCURACY_LIMIT = 0.0125
 
-# Frame sets: tuning and reporting never share a seed
-SEEDS = {"tune": (300, 400), "report": (77, 91)}
+# Frame sets: tuning, checking and reporting never share a seed
+SEEDS = {"tune": (300, 400), "check": (500, 600), "report": (77, 91)}
 
 
-def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE):
-    """DCI points, then the PBCH point when pbch_path is given: (k, e, esn0, name, pbch)."""
+def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE, extra_paths=()):
+    """DCI points, then the PBCH point when pbch_path is given, then the DCI points of extra_paths:
+    (k, e, esn0, name, pbch, extra). Extra points come last so that the others keep their seeds."""
     points = []
-    for file, pbch in ((path, False), (pbch_path, True)):
+    files = [(path, False, False), (pbch_path, True, False)] + [(f, False, True) for f in extra_paths]
+    for file, pbch, extra in files:
         if file is None:
             continue
         for line in pathlib.Path(file).read_text().splitlines():
@@ -37,7 +40,8 @@ def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE):
             if line:
                 k, al, esn0 = int(line[0]), int(line[1]), float(line[2])
                 assert not pbch or (k, 108 * al) == (PBCH_K, PBCH_E), "the PBCH point is K = 56, E = 864"
-                points.append((k, 108 * al, esn0, f"PBCH, K = {k}, AL{al}" if pbch else f"K = {k}, AL{al}", pbch))
+                name = f"PBCH, K = {k}, AL{al}" if pbch else f"K = {k}, AL{al}"
+                points.append((k, 108 * al, esn0, name, pbch, extra))
     return points
 
 
@@ -108,14 +112,14 @@ def _split(pool, fn, k, e, esn0, frames, seed, paired=False, pbch=False, chunk=1
 def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKERS):
     signal_seed, noise_seed = SEEDS[frame_set]
     data = []
-    dci = [p for p in points if not p[4]] or points
+    dci = [p for p in points if not p[4] and not p[5]] or points
     with multiprocessing.Pool(workers) as pool:
-        for index, (k, e, esn0, name, pbch) in enumerate(points):
+        for index, (k, e, esn0, name, pbch, extra) in enumerate(points):
             rows = _split(pool, _signal_chunk, k, e, esn0, frames, signal_seed + index, paired, pbch)
-            # the PBCH point takes as many noise-only decodes as one DCI point
+            # the PBCH point and every extra point take as many noise-only decodes as one DCI point
             share = noise // len(dci) + (1 if index < noise % len(dci) else 0)
             noise_rows = _split(pool, _noise_chunk, k, e, esn0, share, noise_seed + index, pbch=pbch)
-            data.append(dict(k=k, e=e, esn0=esn0, name=name, pbch=pbch, signal=rows, noise=noise_rows))
+            data.append(dict(k=k, e=e, esn0=esn0, name=name, pbch=pbch, extra=extra, signal=rows, noise=noise_rows))
             log(f"{name}: {esn0:+.2f} dB, {frames} frames and {share} noise-only decodes simulated")
     return data
 
@@ -127,7 +131,7 @@ class Point:
         code = build_code(point["k"], point["e"])
         self.name, self.n_log = point["name"], code.n_log
         self.data, self.order, self.frame_set, self.al = point, index, frame_set, point["e"] // 108
-        self.pbch = point.get("pbch", False)
+        self.pbch, self.extra = point.get("pbch", False), point.get("extra", False)
         self.full = cycles.decode_cycles(_full_acct(code))
         sig = point["signal"]
         self.ok = np.array([r["ok"] for r in sig])
@@ -190,7 +194,7 @@ def level_tables(points, log):
     from .et_study import Point as StudyPoint, tune_level
     tables = list(MSTOP_CLASS_RESET)
     for p in points:
-        if p.pbch:
+        if p.pbch or p.extra:
             continue
         tables[mstop_class(p.al)] = tune_level(StudyPoint(p.data), log)
     return tuple(tables)
@@ -236,12 +240,16 @@ def report(points, tables, log):
         log(f"{p.name}: {paired}model {base:.4f}, with the metric stop "
             f"{lost:.4f} over {len(p.ok)} frames; {len(share)} noise-only decodes, {alarms} false alarms, "
             f"cycle share {share.mean():.3f} (without the stop {p.noise_figures(None)[1].mean():.3f})")
-    dci = [p for p in points if not p.pbch]
+    dci = [p for p in points if not p.pbch and not p.extra]
     if not dci:
         return
-    shares = np.concatenate([p.noise_figures(tables[mstop_class(p.al)])[1] for p in dci])
-    alarms = sum(p.noise_figures(tables[mstop_class(p.al)])[0] for p in dci)
-    log(f"all noise-only DCI decodes: mean cycle share {shares.mean():.3f}, {alarms} false alarms in {len(shares)}")
+    groups = [("all noise-only DCI decodes", dci)]
+    if any(p.extra for p in points):
+        groups.append(("with the extra points", [p for p in points if not p.pbch]))
+    for name, group in groups:
+        shares = np.concatenate([p.noise_figures(tables[mstop_class(p.al)])[1] for p in group])
+        alarms = sum(p.noise_figures(tables[mstop_class(p.al)])[0] for p in group)
+        log(f"{name}: mean cycle share {shares.mean():.3f}, {alarms} false alarms in {len(shares)}")
     for name, choice in (("fitted tables", lambda p: MSTOP_LEVEL_FITTED[mstop_class(p.al)]),
                          ("shared table", lambda p: MSTOP_TABLE_RESET)):
         shared = np.concatenate([p.noise_figures(choice(p))[1] for p in dci])
@@ -258,6 +266,9 @@ def main():
     parser.add_argument("--rows", help="reuse the frames saved by an earlier run")
     parser.add_argument("--tune", action="store_true", help="tune the stop table on these frames")
     parser.add_argument("--points", default=str(POINTS_FILE), help="operating points file")
+    parser.add_argument("--extra-points", nargs="*", default=[str(LEVEL_POINTS_FILE)],
+                        help="more DCI points, simulated after the others and left out of the cycle-share mix")
+    parser.add_argument("--tables", help="take the stop tables from the output of an earlier run")
     parser.add_argument("--paired", action="store_true", help="also run the floating-point decoder on each frame")
     parser.add_argument("--pbch-points", default=str(PBCH_POINTS_FILE), help="PBCH operating point file")
     parser.add_argument("--no-pbch", action="store_true", help="leave the PBCH point out")
@@ -275,15 +286,20 @@ def main():
     if args.rows:
         data = pickle.loads(pathlib.Path(args.rows).read_bytes())
     else:
-        points = read_points(args.points, None if args.no_pbch else args.pbch_points)
+        points = read_points(args.points, None if args.no_pbch else args.pbch_points, args.extra_points)
         data = simulate(points, args.frames, args.noise, args.set, log, args.paired, args.workers)
         out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
     points = [Point(p, index, args.set) for index, p in enumerate(data)]
-    tables = level_tables(points, log) if args.tune else MSTOP_CLASS_RESET
+    if args.tables:
+        tables = tuple(tuple(t) for t in json.loads(pathlib.Path(args.tables).read_text())["tables"])
+    else:
+        tables = level_tables(points, log) if args.tune else MSTOP_CLASS_RESET
+    for al, table in zip(MSTOP_CLASSES, tables):
+        log(f"AL{al} table " + " ".join(str(v) for v in table))
     check_exact(points, tables, log)
     report(points, tables, log)
     log(f"run time {time.time() - start:.0f} s on {args.workers} workers")
-    out.with_suffix(".json").write_text(json.dumps(dict(log=lines), indent=1))
+    out.with_suffix(".json").write_text(json.dumps(dict(log=lines, tables=tables), indent=1))
 
 
 if __name__ == "__main__":

@@ -15,7 +15,7 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `candidate` | transmitted DCI and PBCH candidates, QPSK over AWGN and the 6-bit demodulator output |
 | `float_scl` | floating-point CA-SCL (L = 8), the accuracy reference |
 | `vectors`, `gen_vectors` | the engine and CRC vector files in `dv/tests/cases/` |
-| `gen_operating_points` | the Es/N0 of 1% block errors of the floating-point decoder at the three accuracy points (`dv/tests/cases/operating_points.txt`) and at the PBCH point (`operating_points_pbch.txt`) |
+| `gen_operating_points` | the Es/N0 of 1% block errors of the floating-point decoder at the three accuracy points (`dv/tests/cases/operating_points.txt`), at the PBCH point (`operating_points_pbch.txt`) and at K = 36 for AL1, AL4, AL8 and AL16 (`operating_points_levels.txt`) |
 | `cycles` | fast-build engine cycles of a decode from the decoder's node account, and its check against the engine bench |
 | `test_model` | self-tests |
 | `figures` | accuracy, false-alarm and early-termination figures (`make model`) |
@@ -30,6 +30,8 @@ python3 -m dv.model.gen_top_cases   # rewrites dv/tests/cases/top_*.txt
 python3 -m dv.model.gen_top_cases --build no_fast --out dv/tests/cases/plain
 python3 -m dv.model.gen_operating_points   # rewrites dv/tests/cases/operating_points.txt
 python3 -m dv.model.gen_operating_points --pbch   # rewrites dv/tests/cases/operating_points_pbch.txt
+python3 -m dv.model.gen_operating_points --levels --search-frames 3000 --final-frames 10000
+                                    # rewrites dv/tests/cases/operating_points_levels.txt
 python3 -m dv.model.test_model      # or: python3 -m pytest dv/model/test_model.py
 python3 -m dv.model.sched           # one small slot, records and descriptors as bytes
 python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
@@ -158,6 +160,20 @@ The PBCH point (`--pbch`) was found the same way from -7.8 dB, in 3,259 s on 2 w
 Its search runs gave 1.34%, 0.62% and 0.38% at -8.0, -7.8 and -7.6 dB, and the fitted
 point landed above 1% inside its interval, so no refinement was run.
 
+The level points (`--levels`) hold the smallest DCI payload, K = 36, at the four levels
+that have no accuracy point, where we fit the metric-stop tables. They were searched with
+fewer frames, 3,000 at each of three Es/N0 and 10,000 in each final run, from seeds of
+their own (96,000 frames in all, 1,488 s on 2 workers). The final runs of AL4 and AL8
+missed 1% with their intervals (1.20% at -6.90 dB and 1.22% at -9.87 dB) and were
+refined once.
+
+| Point | Es/N0 (dB) | Float CA-SCL | 95% interval |
+|---|---|---|---|
+| K = 36, AL1 (E = 108) | -0.32 | 1.06% of 10,000 | 0.88% to 1.28% |
+| K = 36, AL4 (E = 432) | -6.85 | 0.92% of 10,000 | 0.75% to 1.13% |
+| K = 36, AL8 (E = 864) | -9.81 | 0.99% of 10,000 | 0.81% to 1.20% |
+| K = 36, AL16 (E = 1728) | -12.86 | 1.06% of 10,000 | 0.88% to 1.28% |
+
 ## Engine cycles
 
 The early-termination figure is a share of engine cycles, so the model keeps a node
@@ -184,16 +200,21 @@ recorded), and noise-only candidates with eight random RNTIs each. Any set of
 metric-stop tables can then be evaluated from the recorded normalization sums, steps
 and node accounts without decoding again (`--rows`). A few frames of every point are
 decoded again with the stop on, and their stop must fall on the normalization that the
-evaluation gives. Two frame sets never share a seed: `--set tune` (signal seeds 300 to
-302, noise 400 to 402) and `--set report` (77 to 79 and 91 to 93, the default of `make
-model`). `--tune` fits the table of each point's aggregation level on the frames it is
-given, as the decoder specification describes, and `--paired` also runs the
-floating-point decoder on every frame.
+evaluation gives. Three frame sets never share a seed: `--set tune` (signal seeds 300
+to 302, noise 400 to 402), `--set check` (from 500 and 600) and `--set report` (77 to 79
+and 91 to 93, the default of `make model`). `--tune` fits the table of each point's
+aggregation level on the frames it is given, as the decoder specification describes,
+`--tables` evaluates the tables that an earlier run wrote into its JSON output instead
+of the reset tables, and `--paired` also runs the floating-point decoder on every frame.
 
 The PBCH point comes after the three DCI points (seeds 303 and 403 in the tuning set, 80
 and 94 in the report set). Its jobs carry the PBCH flag alone, its noise-only decodes are
 as many as one DCI point's, and it takes no part in tuning the tables or in the mean cycle
-share, which are DCI figures. `--no-pbch` leaves it out.
+share, which are DCI figures. `--no-pbch` leaves it out. The level points follow it
+(`--extra-points`, by default `operating_points_levels.txt`, seeds 81 to 84 and 95 to 98
+in the report set). Each takes as many noise-only decodes as one DCI point, and they are
+left out of tuning and of the mean cycle share, which the run prints once more with
+them included. So the first four points keep the frames they had without them.
 
 `et_study` (`make et-study`) decodes the tuning set (6,000 frames and 3,000 noise-only
 decodes a point, 10 minutes on 3 workers), draws the curve of noise-only cycles
@@ -210,7 +231,9 @@ The report run was
 python3 -m dv.model.figures --frames 4000 --noise 20000 --workers 3
 ```
 
-and took 1,651 s on 3 workers of a shared machine. Its soft bits come from the
+and took 1,651 s on 3 workers of a shared machine. The level points were added to it
+later, and a run with them (now the default) took 584 s on 2 workers. The first four
+points keep their frames, so their figures did not change. The soft bits come from the
 demodulator model with its gain control (`figures_amplitude` in `candidate.py`), which
 holds the noise at a standard deviation of 10 soft-bit units at every point.
 
@@ -220,10 +243,14 @@ holds the noise at a standard deviation of 10 soft-bit units at every point.
 | K = 80, AL4, -3.27 dB | 0.85% | 0.85% | 90.4% | 90.4% |
 | K = 164, AL8, -2.88 dB | 0.95% | 0.95% | 86.5% | 86.5% |
 | PBCH, K = 56, AL8, -7.92 dB | 1.05% | 1.05% | 87.6% | 87.6% |
+| K = 36, AL1, -0.32 dB | 1.40% | 1.40% | 76.1% | 76.1% |
+| K = 36, AL4, -6.85 dB | 1.12% | 1.12% | 82.5% | 82.5% |
+| K = 36, AL8, -9.81 dB | 0.97% | 0.97% | 82.5% | 82.5% |
+| K = 36, AL16, -12.86 dB | 2.10% | 2.10% | 82.5% | 82.5% |
 
-No noise-only decode gave a match, in 20,000 DCI decodes and 6,666 PBCH decodes. The
-mean share of a full decode's cycles over the DCI noise-only decodes is 83.6% with the
-reset tables, 53.1% with the fitted tables (which lose 1.00%, 1.07% and 1.18% of the
+No noise-only decode gave a match, in 46,664 DCI decodes and 6,666 PBCH decodes. The
+mean share of a full decode's cycles over the noise-only decodes of the three accuracy
+points is 83.6% with the reset tables (82.1% with the level points included), 53.1% with the fitted tables (which lose 1.00%, 1.07% and 1.18% of the
 frames) and 68.6% with the single table of release 1.0, against the 40% target. The
 decoder specification gives the reasons.
 
