@@ -439,8 +439,8 @@ metric there.
      - 1/64
      - 30.9%
 
-AL1 and AL16 have no accuracy point, so they keep the table that served every code
-before. That table was fitted in the same way but as one table for the three points
+In this fitted set AL1 and AL16, which have no accuracy point, hold the single table of
+release 1.0. That table was fitted in the same way but as one table for the three points
 together, on 6,000 frames a point at -3.64, -3.24 and -2.88 dB, with every point held
 to 1.15% and a margin of 2/64. No other (K, E) took part in any fit, so payload sizes
 far from the tuning points are not covered by the figures below.
@@ -628,3 +628,199 @@ no fitting frame leaves 63% of the cycles at that point. Reaching 40% over the m
 takes about 2% block errors at every point (see the curve above). And a table indexed
 by level alone must serve the smallest payload of its level, where the correct path's
 metric grows much faster than at the payload it was fitted on.
+
+Tables fitted at the smallest payload
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We then fitted the tables of AL1, AL4, AL8 and AL16 at K = 36, the smallest DCI
+payload, each at the Es/N0 where the floating-point decoder gives about 1% block
+errors. The points were searched with ``python3 -m dv.model.gen_operating_points
+--levels``, with 3,000 frames at each of three Es/N0 and 10,000 in the final run (AL4
+and AL8 needed a second final run, 96,000 frames in all).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Es/N0
+     - Floating-point decoder, final run
+   * - K = 36, AL1 (E = 108)
+     - -0.32 dB
+     - 1.06% (106 of 10,000)
+   * - K = 36, AL4 (E = 432)
+     - -6.85 dB
+     - 0.92% (92 of 10,000)
+   * - K = 36, AL8 (E = 864)
+     - -9.81 dB
+     - 0.99% (99 of 10,000)
+   * - K = 36, AL16 (E = 1728)
+     - -12.86 dB
+     - 1.06% (106 of 10,000)
+
+Each table was fitted as described above, with the same budget and margin rule, on
+6,000 frames and 3,000 noise-only decodes a point from the tuning seeds (signal 300 to
+303, noise 400 to 403), by
+
+::
+
+   python3 -m dv.model.figures --set tune --tune --no-pbch --extra-points \
+       --points dv/tests/cases/operating_points_levels.txt --frames 6000 --noise 12000
+
+AL2 kept its table. At AL1 and AL16 the model alone already loses more than 1.25% of
+the tuning frames, so these two levels had no budget, and their tables give up no
+tuning frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Steps 0 to 3
+     - Steps 4 to 7
+     - Steps 8 to 11
+     - Steps 12 to 15
+   * - AL1
+     - 96, 96, 96, 96
+     - 140, 140, 175, 195
+     - 251, 251, 289, 316
+     - 338, 338, 342, 342
+   * - AL4
+     - 337, 337, 337, 337
+     - 634, 634, 848, 1198
+     - 1452, 1452, 1709, 1923
+     - 2178, 2408, 2733, 2801
+   * - AL8
+     - 517, 517, 517, 517
+     - 828, 828, 1038, 1357
+     - 1637, 1637, 1832, 2067
+     - 2262, 2502, 2714, 2836
+   * - AL16
+     - 559, 559, 559, 559
+     - 812, 812, 1004, 1331
+     - 1593, 1593, 1815, 2111
+     - 2356, 2538, 2768, 2912
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Model on the tuning frames
+     - May add
+     - Margin
+     - With the table
+     - Noise-only cycles without and with the table
+   * - AL1
+     - 1.37% (82 of 6,000)
+     - 0
+     - 1/64
+     - 1.37%
+     - 76.3%, 73.3%
+   * - AL4
+     - 0.95% (57)
+     - 0.30%
+     - 1/64
+     - 1.13% (68)
+     - 82.5%, 68.6%
+   * - AL8
+     - 1.10% (66)
+     - 0.15%
+     - 1/64
+     - 1.17% (70)
+     - 82.3%, 76.1%
+   * - AL16
+     - 1.80% (108)
+     - 0
+     - 2/64
+     - 1.80%
+     - 82.7%, 81.3%
+
+The four tables, with the AL2 table as it is, were then checked as a reset set on
+frames that neither the fit nor the report run uses (``--set check``, signal seeds 500
+to 507 and noise 600 to 607, with the floating-point decoder on the same frames), and on
+the report frames of ``make model``. Every point has 4,000 frames, and 6,666 or 6,667
+noise-only decodes with eight RNTIs each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Check frames: floating point, model, with the new tables
+     - Report frames: model, with the new tables
+   * - K = 36, AL2, -3.60 dB
+     - 30, 31, 31
+     - 40, 40
+   * - K = 80, AL4, -3.27 dB
+     - 33, 35, 35
+     - 34, 34
+   * - K = 164, AL8, -2.88 dB
+     - 40, 41, 41
+     - 38, 38
+   * - PBCH, K = 56, AL8, -7.92 dB
+     - 33, 38, 38
+     - 42, 42
+   * - K = 36, AL1, -0.32 dB
+     - 46, 47, 49 (1.23%)
+     - 56, 60 (1.50%)
+   * - K = 36, AL4, -6.85 dB
+     - 37, 37, 42 (1.05%)
+     - 45, 61 (1.52%)
+   * - K = 36, AL8, -9.81 dB
+     - 39, 46, 51 (1.28%)
+     - 39, 42 (1.05%)
+   * - K = 36, AL16, -12.86 dB
+     - 36, 74, 77 (1.93%)
+     - 84, 84 (2.10%)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Noise-only cycles
+     - Check frames: reset tables, new tables
+     - Report frames: reset tables, new tables
+   * - K = 36, AL2
+     - 73.9%, 73.9%
+     - 74.0%, 74.0%
+   * - K = 80, AL4
+     - 90.5%, 90.5%
+     - 90.4%, 90.4%
+   * - K = 164, AL8
+     - 86.5%, 86.5%
+     - 86.5%, 86.5%
+   * - PBCH, K = 56, AL8
+     - 87.8%, 87.7%
+     - 87.6%, 87.6%
+   * - K = 36, AL1
+     - 75.7%, 73.0%
+     - 76.1%, 73.5%
+   * - K = 36, AL4
+     - 82.4%, 68.2%
+     - 82.5%, 67.6%
+   * - K = 36, AL8
+     - 82.5%, 75.7%
+     - 82.5%, 75.5%
+   * - K = 36, AL16
+     - 82.4%, 81.4%
+     - 82.5%, 81.6%
+   * - The three accuracy points
+     - 83.7%, 83.7%
+     - 83.6%, 83.6%
+   * - All seven DCI points
+     - 82.0%, 78.5%
+     - 82.1%, 78.4%
+
+No noise-only decode gave a match. We kept the reset tables, for two reasons. The new
+tables lose more than 1.25% at K = 36 with AL4 on the report frames (61 of 4,000,
+where the model alone loses 45) and with AL8 on the check frames (51, against 46).
+K = 36 with AL16 is above 1.25% with or without any stop on both frame sets, and K = 36
+with AL1 on the report frames (56 without the stop, 60 with it). And the new tables save
+nothing at the three accuracy points. A table that lets the correct path of K = 36
+through sits far above what noise collects at K = 80 and K = 164 of the same level. In
+step 15 the K = 36 tables of AL4 and AL8 hold 2,801 and 2,836, where the tables fitted
+at K = 80 and K = 164 hold 1,917 and 1,045, so the new tables almost never fire on noise
+at the accuracy points. The cycles they save are nearly all at the K = 36 points
+themselves. A table chosen by the level alone cannot serve both ends of a level, so a
+gain at the accuracy points would need tables chosen by payload size as well.
+
+Note that the model without any stop loses about twice as many frames as the
+floating-point decoder at K = 36 with AL16 (74 against 36 on the check frames), and
+more at K = 36 with AL8 (46 against 39). The three accuracy points show no such gap.
+The cause of this loss has not been analyzed.

@@ -362,10 +362,14 @@ the same received frames.
        frames the model decodes correctly. A table fitted on the K = 56 frames
        at -8.0 dB (516 in steps 0 to 4, rising to 2,361) loses no extra frame
        at -8.0 or -7.2 dB and leaves 77.4% of the noise-only cycles, so fitted
-       tables for the other levels remain possible.
+       tables for the other levels remain possible. Tables fitted at K = 36 of
+       AL1, AL4, AL8 and AL16 were tried and not adopted, because they lose
+       more than 1.25% at K = 36 and save nothing at the accuracy points
+       (Hunedoara-SCL Decoder, Tables fitted at the smallest payload).
      - ``make model`` and ``make figures`` run the reset tables at the three
-       points and the PBCH point (K = 56 with AL8). A model run at the
-       smallest K of every level is not committed.
+       points and the PBCH point (K = 56 with AL8), and ``make model`` also
+       at K = 36 with every level at its own 1% point, where the reset
+       tables cut no frame.
    * - M2
      - Without any stop, the model loses 51 of 1,200 frames (4.25%) at K = 56
        with AL8 and -8.0 dB, where the floating-point decoder loses 15. The
@@ -427,8 +431,9 @@ the same received frames.
        938. AL1 was not run.
      - serious
      - As M1. The tables of AL1 and AL16 reset to 4095.
-     - Not covered. Model runs at K = 36 and K = 164 with AL16, and at AL1,
-       at their own 1% points were not made.
+     - ``make model`` runs K = 36 with AL1 and with AL16 at their own 1%
+       points, with the reset tables. K = 164 with AL16 was not run, so the
+       case is partly covered.
 
 Three checks found no fault. At the three accuracy points, on the first 2,000
 report frames of each in ``make model``, the model loses 0.90%, 0.95% and 0.90% without the stop
