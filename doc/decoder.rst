@@ -742,9 +742,10 @@ noise-only decodes with eight RNTIs each.
 .. list-table::
    :header-rows: 1
 
-   * - Point
-     - Check frames: floating point, model, with the new tables
-     - Report frames: model, with the new tables
+   * - Block errors of 4,000 frames
+     - Check frames: floating-point decoder, model without the stop, with the
+       new tables
+     - Report frames: model without the stop, with the new tables
    * - K = 36, AL2, -3.60 dB
      - 30, 31, 31
      - 40, 40
