@@ -187,8 +187,8 @@ K = 80 at AL4 -3.27 dB (1.01%, 0.89% to 1.16%), K = 164 at AL8 -2.88 dB (0.90%, 
 1.04%). The PBCH point (K = 56, E = 864) is in `dv/tests/cases/operating_points_pbch.txt`
 (`gen_operating_points --pbch`, the same search): -7.92 dB (1.14%, 1.00% to 1.29%). Its
 final run sits above 1% inside its interval, so the point errs towards the noisy side,
-and the search was not refined further. The points of K = 36 at AL1, AL4, AL8 and AL16, where
-the second fit of the metric-stop tables was made, are in
+and the search was not refined further. The points of K = 36 at AL1, AL4, AL8 and
+AL16, where the second fit of the metric-stop tables was made, are in
 `dv/tests/cases/operating_points_levels.txt` (`gen_operating_points --levels`, 3,000
 frames a search run and 10,000 a final run).
 
@@ -476,14 +476,14 @@ Every item is a failing test, a missed target or work not yet done.
   as with the reset tables), because a table loose enough for K = 36 almost never fires
   on noise at K = 80 or K = 164. They do save cycles at K = 36 itself (82.5% down to
   67.6% with AL4), but lose more than 1.25% there, 61 of 4,000 report frames with AL4
-  and 51 of 4,000 frames of a separate check set with AL8. Tables chosen by payload size as well as by
-  level would be needed to gain at the three points.
+  and 51 of 4,000 frames of a separate check set with AL8. Tables chosen by payload size
+  as well as by level would be needed to gain at the three points.
 - At K = 36 with AL16 (-12.86 dB) the model loses 1.85% and 2.10% of 4,000 frames
   without any stop, on the check frames (`python3 -m dv.model.figures --set check`) and
   on the report frames of `make model`, where the floating-point decoder loses 0.90% of
   the same check frames. At K = 36 with AL1 (-0.32 dB) it loses 1.40% of the report
-  frames. The requirement's accuracy target names three other
-  points, which the model meets, but the cause of this loss has not been analyzed.
+  frames. The requirement's accuracy target names three other points, which the model
+  meets, but the cause of this loss has not been analyzed.
 - Each engine takes all 960 table bits from the register block and selects the 192 of
   its job's level in front of its own table register. The threshold unit synthesized
   alone (`make synth SYNTH_BUILDS=mstop`, 3,862 cells, 442.3 um2) meets 3.0 ns at WC by

@@ -250,9 +250,10 @@ holds the noise at a standard deviation of 10 soft-bit units at every point.
 
 No noise-only decode gave a match, in 46,664 DCI decodes and 6,666 PBCH decodes. The
 mean share of a full decode's cycles over the noise-only decodes of the three accuracy
-points is 83.6% with the reset tables (82.1% with the level points included), 53.1% with the fitted tables (which lose 1.00%, 1.07% and 1.18% of the
-frames) and 68.6% with the single table of release 1.0, against the 40% target. The
-decoder specification gives the reasons.
+points is 83.6% with the reset tables (82.1% with the level points included), 53.1% with
+the fitted tables (which lose 1.00%, 1.07% and 1.18% of the frames) and 68.6% with the
+single table of release 1.0, against the 40% target. The decoder specification gives the
+reasons.
 
 ## RTL figures
 
