@@ -89,6 +89,9 @@ class DecodeJob:
     pbch: bool = False
     al: int = 0
     mstop_tables: tuple = None
+    # Engine saturation limits, widened only by the fixed-point study
+    llr_max: int = LLR_MAX
+    pm_max: int = PM_MAX
 
 
 @dataclass
@@ -177,8 +180,8 @@ def start_mask(job):
     return (job.rnti_valid & DCI_HYPS if job.dci else 0) | (int(job.pbch) << PBCH_HYP)
 
 
-def satpm(value):
-    return min(max(int(value), 0), PM_MAX)
+def satpm(value, limit=PM_MAX):
+    return min(max(int(value), 0), limit)
 
 
 def hard(x):
@@ -196,8 +199,8 @@ def f_node(a, b):
     return sign * np.minimum(np.abs(a), np.abs(b))
 
 
-def g_node(a, b, u):
-    return np.clip(np.where(u == 0, b + a, b - a), -LLR_MAX, LLR_MAX)
+def g_node(a, b, u, limit=LLR_MAX):
+    return np.clip(np.where(u == 0, b + a, b - a), -limit, limit)
 
 
 def polar_transform(bits):
@@ -325,7 +328,7 @@ class Decoder:
         cands = []
         for s in range(LIST_SIZE):
             for b, c in ((0, cost0[s]), (1, cost1[s])):
-                metric = satpm(self.pm[s] + c) if self.active[s] else 0
+                metric = satpm(self.pm[s] + c, self.job.pm_max) if self.active[s] else 0
                 cands.append((0 if self.active[s] else 1, metric, 2 * s + b))
         if self.active.all():
             if len({c[1] for c in cands}) == 1:
@@ -440,7 +443,7 @@ class Decoder:
             if not mask[0]:
                 for slot in range(LIST_SIZE):
                     if self.active[slot]:
-                        self.pm[slot] = satpm(self.pm[slot] + cost(x[slot], 0))
+                        self.pm[slot] = satpm(self.pm[slot] + cost(x[slot], 0), self.job.pm_max)
                 self.frozen_pen += cost(x, 0)
                 self.frozen_mag += np.abs(x)
                 self._normalize()
@@ -456,7 +459,7 @@ class Decoder:
             add = cost(alpha, 0).sum(axis=1)
             for slot in range(LIST_SIZE):
                 if self.active[slot]:
-                    self.pm[slot] = satpm(self.pm[slot] + add[slot])
+                    self.pm[slot] = satpm(self.pm[slot] + add[slot], self.job.pm_max)
             self.frozen_pen += add
             self.frozen_mag += np.abs(alpha).sum(axis=1)
             self._normalize()
@@ -477,7 +480,7 @@ class Decoder:
         self.acct[ACCT_OPS] += 1
         self.acct[ACCT_WORDS] += _op_words(half, self.forks == 0)
         alpha = self.alpha[s]
-        self.alpha[s - 1] = g_node(alpha[:, :half], alpha[:, half:], self.beta_left[s])
+        self.alpha[s - 1] = g_node(alpha[:, :half], alpha[:, half:], self.beta_left[s], self.job.llr_max)
         right = self._node(s - 1, start + half)
         left = self.beta_left[s]
         return np.concatenate([left ^ right, right], axis=1)
@@ -507,7 +510,7 @@ class Decoder:
             for slot in range(LIST_SIZE):
                 if self.active[slot] and odd[slot]:
                     beta[slot, q0[slot]] ^= 1
-                    self.pm[slot] = satpm(self.pm[slot] + mag[slot, q0[slot]])
+                    self.pm[slot] = satpm(self.pm[slot] + mag[slot, q0[slot]], self.job.pm_max)
             for t in range(1, min(LIST_SIZE, size)):
                 q0 = order[:, 0]
                 qt = order[:, t]

@@ -21,6 +21,7 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `test_model` | self-tests |
 | `figures` | accuracy, false-alarm and early-termination figures (`make model`) |
 | `et_study` | curves of the early-termination rule families and the fit of the per-level metric-stop tables (`make et-study`) |
+| `fixed_point_study` | block errors of the fixed-point chain with one stage at a time made ideal, and of cheaper changes to it, against the floating-point decoder on the check frames (Hunedoara-SCL Decoder, Fixed-point loss at low Es/N0) |
 | `gen_figures` | frames, top-level cases and engine vectors of the same figures measured on the RTL (`make figures`) |
 
 All commands run from the repository root:
@@ -38,6 +39,7 @@ python3 -m dv.model.sched           # one small slot, records and descriptors as
 python3 -m dv.model.crc_queue       # worst fill of the CRC unit's event queue, every K, 30 s
 python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
 python3 -m dv.model.et_study        # stop-rule curves on the tuning frames, see below
+python3 -m dv.model.fixed_point_study   # stage losses at K = 36, AL16, AL1 and AL2, 20 minutes on 2 workers
 ```
 
 ## Vector files
