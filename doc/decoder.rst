@@ -828,4 +828,239 @@ gain at the accuracy points would need tables chosen by payload size as well.
 Note that the model without any stop loses about twice as many frames as the
 floating-point decoder at K = 36 with AL16 (74 against 36 on the check frames), and
 more at K = 36 with AL8 (46 against 39). The three accuracy points show no such gap.
-The cause of this loss has not been analyzed.
+The next section gives the cause.
+
+Fixed-point loss at low Es/N0
+-----------------------------
+
+The soft bits reach the engine through a chain of fixed-point stages, and any of them
+can cost block errors against the floating-point decoder. We measured each one by
+making it ideal while the others stay as designed, and decoding the same frames again:
+
+::
+
+   python3 -m dv.model.fixed_point_study
+   python3 -m dv.model.fixed_point_study --chains candidates --points "K = 36, AL16" \
+       "K = 36, AL8" "K = 36, AL2" "K = 36, AL1" "K = 80, AL4" "K = 164, AL8"
+
+The study draws exactly the frames of the check set (``python3 -m dv.model.figures
+--set check``, which the fit and the report run never use), runs the floating-point
+decoder on them, and decodes them with the fast build and early termination off. The
+design chain gives the same block errors as the figures run on these frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Design
+     - Ideal version
+   * - Soft-bit resolution
+     - step of 1, noise at 10 units
+     - step of 1/64, with every limit below scaled by 64
+   * - Soft-bit clip
+     - 31
+     - none
+   * - Repetition combining
+     - saturates at 127
+     - no limit
+   * - Engine LLR (g function)
+     - saturates at 127
+     - no limit
+   * - Path metric
+     - saturates at 4095
+     - no limit
+   * - Node classes
+     - fast build
+     - plain build (every node split to leaves)
+
+.. list-table:: Block errors of 4,000 check frames
+   :header-rows: 1
+
+   * - Chain
+     - K = 36, AL16, -12.86 dB
+     - K = 36, AL8, -9.81 dB
+     - K = 36, AL2, -3.60 dB
+     - K = 36, AL1, -0.32 dB
+   * - Floating-point decoder
+     - 36
+     - 39
+     - 30
+     - 46
+   * - Design
+     - 74
+     - 46
+     - 31
+     - 47
+   * - Fine soft bits
+     - 72
+     - 43
+     - 29
+     - 47
+   * - No soft-bit clip
+     - 74
+     - not run
+     - 31
+     - 47
+   * - No combine saturation
+     - 74
+     - not run
+     - 31
+     - 47
+   * - Wide engine LLR
+     - 39
+     - 45
+     - 31
+     - 47
+   * - Wide path metric
+     - 74
+     - not run
+     - 31
+     - 47
+   * - Plain build
+     - 290
+     - 113
+     - 29
+     - 47
+   * - Every stage ideal
+     - 36
+     - not run
+     - 30
+     - 46
+
+At AL16 only the engine LLR matters. Widening it alone recovers 35 of the 38 frames
+that AL16 loses, and the fully ideal chain loses exactly as many frames as the
+floating-point decoder. No combine sum saturates with DCI inputs, and the soft-bit
+resolution and clip and the path metric move at most three frames at any point. At AL1 and AL2 the model stays
+close to the floating-point decoder. Over 12,000 check frames (the 4,000 above and
+frames 4,000 to 11,999, run with the design, fine soft bits and the wide engine LLR
+alone) it loses 154 against 153 at AL1 and 109 against 104 at AL2. The fine soft bits
+give 104 at AL2 and the wide engine LLR 109, so the little that AL2 loses is soft-bit
+resolution, and it is within the counts. At AL1 the floating-point decoder itself loses
+153 of those 12,000 frames, so what puts that point above 1.25% is its Es/N0, which was
+found on 10,000 frames, and not the fixed-point chain.
+
+The reason is the gain control of the demodulator model (Hunedoara-SCL Design Review,
+case M2). It holds the noise at 10 soft-bit units at every Es/N0, so one soft-bit unit
+stands for an LLR of 1/(5 sqrt(N0)), and the engine's limit of 127 for an LLR of
+127/(5 sqrt(N0)). That is 24.5 at -0.32 dB and 16.8 at -3.60 dB, but only 8.2 at
+-9.81 dB and 5.8 at -12.86 dB. At AL8 the wide engine LLR still gains just one frame,
+so the limit starts to cost between those two values. The 7 frames that K = 36 with
+AL8 loses against the floating-point decoder (10 frames that only the floating-point
+decoder gets right, 3 the other way round) are not explained by any single stage, and
+they are within the counts. At AL16 a combined channel LLR has a mean of 7.7 units and
+a deviation of about 18 units. A g output on the correct path reaches 127 after adding
+about 16 of them, while it is still only 1.7 deviations from zero, and the clip throws
+away the evidence that the REP and SPC nodes near the end of the code sum up. The plain
+build suffers far more (290 frames at AL16 and 113 at AL8), because its leaves take g
+outputs built from up to 512 channel LLRs, where the fast build decides nodes of 32
+bits or less from their own sums.
+
+Candidate fixes
+~~~~~~~~~~~~~~~
+
+The cheapest fix changes no hardware. A gain control that holds the noise at fewer
+soft-bit units raises the LLR that the engine can carry at every Es/N0. At 6 units the
+limit stands for an LLR of 9.6 at -12.86 dB, and the soft-bit clip at 31 still sits 5
+deviations out. In the handset the demodulator's own gain control sets this scale. We
+compared the gain control with two changes to the design, a 9-bit engine LLR (limit 255)
+and a repetition sum halved, with rounding, before it enters the engine.
+
+.. list-table:: Block errors of 4,000 check frames
+   :header-rows: 1
+
+   * - Chain
+     - K = 36, AL16
+     - K = 36, AL8
+     - K = 36, AL2
+     - K = 36, AL1
+     - K = 80, AL4, -3.27 dB
+     - K = 164, AL8, -2.88 dB
+   * - Floating-point decoder
+     - 36
+     - 39
+     - 30
+     - 46
+     - 33
+     - 40
+   * - Design, noise at 10 units
+     - 74
+     - 46
+     - 31
+     - 47
+     - 35
+     - 41
+   * - Noise at 8 units
+     - 48
+     - 41
+     - 32
+     - 46
+     - 35
+     - 41
+   * - Noise at 6 units
+     - 42
+     - 42
+     - 27
+     - 47
+     - 35
+     - 40
+   * - Noise at 5 units
+     - 38
+     - 45
+     - 26
+     - 46
+     - 36
+     - 44
+   * - Noise at 4 units
+     - 40
+     - 42
+     - 30
+     - 49
+     - 38
+     - 41
+   * - 9-bit engine LLR
+     - 39
+     - 45
+     - 31
+     - 47
+     - 35
+     - 41
+   * - Repetition sum halved
+     - 37
+     - 44
+     - 31
+     - 47
+     - 35
+     - 41
+
+We propose a gain control at 6 soft-bit units for the demodulator model. It takes AL16
+from 74 to 42 block errors (36 for the floating-point decoder), and no other point gets
+worse than with the design chain. Noise at 5 units does as well at AL16, but costs
+frames at K = 164 with AL8. At the two points where the choice mattered we ran 4,000
+more check frames (frames 4,000 to 7,999) with 5 and 6 units alone.
+
+.. list-table:: Block errors of the 8,000 check frames 0 to 7,999
+   :header-rows: 1
+
+   * - Chain
+     - K = 36, AL16
+     - K = 164, AL8
+   * - Floating-point decoder
+     - 72 (0.90%)
+     - 87 (1.09%)
+   * - Design, noise at 10 units
+     - 143 (1.79%)
+     - 88 (1.10%)
+   * - Noise at 6 units
+     - 84 (1.05%)
+     - 86 (1.08%)
+   * - Noise at 5 units
+     - 81 (1.01%)
+     - 96 (1.20%)
+
+The two design changes recover AL16 as well (39 and 37), and they leave the other points
+where the design chain has them. The halved sum is nearly free in logic but changes the
+bit-exact rate recovery, and the 9-bit LLR widens all 64 PEs and the LLR memories by an
+eighth. The gain control gets the same result without touching the design. It has not
+been run through ``make model`` or ``make figures`` at 6 units, so its effect on the
+false alarms and on the metric-stop tables, which are scaled by the mean magnitude and
+were fitted at the present level, is not known.

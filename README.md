@@ -495,7 +495,18 @@ Every item is a failing test, a missed target or work not yet done.
   on the report frames of `make model`, where the floating-point decoder loses 0.90% of
   the same check frames. At K = 36 with AL1 (-0.32 dB) it loses 1.40% of the report
   frames. The requirement's accuracy target names three other points, which the model
-  meets, but the cause of this loss has not been analyzed.
+  meets. The loss is the engine's 8-bit LLR. The demodulator model's gain control holds
+  the noise at 10 soft-bit units, so at -12.86 dB the g function saturates at an LLR of
+  only 5.8. On the check frames a wide engine LLR alone gives 39 block errors instead of
+  74, the whole chain made ideal gives the floating-point decoder's 36, and ideal soft
+  bits, combining or path metrics each move at most two frames. At AL1 and AL2 no stage
+  costs more than five frames in 12,000, and at AL1 the floating-point decoder itself
+  loses 153 of them. The candidate fix changes no hardware: a gain control at 6 units
+  gives 42 at AL16 and 47 at AL1, and 27, 35 and 40 at the three accuracy points,
+  against 31, 35 and 41 with the present gain and 30, 33 and 40 for the floating-point
+  decoder, all of 4,000 check frames (`python3 -m dv.model.fixed_point_study --chains
+  candidates` with `--points` naming each point, decoder specification, Fixed-point loss
+  at low Es/N0). `make model` and `make figures` have not been run at that gain.
 - Each engine takes all 960 table bits from the register block and selects the 192 of
   its job's level in front of its own table register. The threshold unit synthesized
   alone (`make synth SYNTH_BUILDS=mstop`, 3,862 cells, 442.3 um2) meets 3.0 ns at WC by
