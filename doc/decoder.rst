@@ -927,11 +927,11 @@ design chain gives the same block errors as the figures run on these frames.
      - 30
      - 46
 
-At AL16 only the engine LLR matters. Widening it alone recovers 35 of the 38 frames
-that AL16 loses, and the fully ideal chain loses exactly as many frames as the
-floating-point decoder. No combine sum saturates with DCI inputs, and the soft-bit
-resolution and clip and the path metric move at most three frames at any point. At AL1 and AL2 the model stays
-close to the floating-point decoder. Over 12,000 check frames (the 4,000 above and
+At AL16 only the engine LLR matters. Widening it alone recovers 35 of the 38 frames that
+AL16 loses, and the fully ideal chain loses exactly as many frames as the floating-point
+decoder. No combine sum saturates with DCI inputs, and the soft-bit resolution and clip
+and the path metric move at most three frames at any point. At AL1 and AL2 the model
+stays close to the floating-point decoder. Over 12,000 check frames (the 4,000 above and
 frames 4,000 to 11,999, run with the design, fine soft bits and the wide engine LLR
 alone) it loses 154 against 153 at AL1 and 109 against 104 at AL2. The fine soft bits
 give 104 at AL2 and the wide engine LLR 109, so the little that AL2 loses is soft-bit
