@@ -1337,6 +1337,8 @@ module tb_top
     injected_since_clear = 0;
     desc_rd = '0;
     stat_rd = '0;
+    // the ring indices restart, so a shift left by an earlier cut slot no longer applies
+    desc_shift = 0;
     irq_enable = '0;
     stream_flush = 1'b0;
     mem_flush = 1'b0;
