@@ -14,7 +14,7 @@ BUILDS := default one_engine no_fast no_et
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
   no_et) p="-GEarlyTerm=0";; *) p="";; esac
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test et-study figures help synth
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test et-study figures help synth soak
 
 all: lint test elab
 
@@ -41,7 +41,7 @@ ci:
 	exit $$fail
 
 help:
-	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model et-study figures synth"
+	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model et-study figures soak synth"
 
 # The builds are linted in parallel, each into its own log. Lint stops before Verilator's
 # data-flow optimizer, which finds no lint fault and takes half the conversion time.
@@ -121,6 +121,15 @@ et-study:
 FIGURES_JOBS ?= 3
 figures:
 	$(PYTHON) scripts/rtl_figures.py --build $(BUILD)/figures --jobs $(FIGURES_JOBS)
+
+# Random soak of the top level on fresh seeds, outside CI. The benches are built without
+# coverage, one at a time, and at most SOAK_JOBS cases run at once.
+SOAK_SEEDS ?= 1-100
+SOAK_OPTION_SEEDS ?= 1-30
+SOAK_JOBS ?= 2
+soak:
+	$(PYTHON) scripts/soak.py --build $(BUILD)/soak --seeds $(SOAK_SEEDS) --option-seeds $(SOAK_OPTION_SEEDS) \
+	  --jobs $(SOAK_JOBS)
 
 # Full-size synthesis on ASAP7 with the OpenROAD flow, timed at the slow corner.
 # SYNTH_BUILDS picks the builds (one at a time, since each needs over 10 GB). The

@@ -97,6 +97,7 @@ starting with # are comments. The first line says which generator wrote the file
   END
 """
 import argparse
+import copy
 import pathlib
 
 import numpy as np
@@ -107,7 +108,7 @@ from .code import build_code, rate_recover
 from .decoder import (MSTOP_CLASS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, DecodeJob,
                       decode, ones_term)
 from .top_model import (CLOSED, CUT, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
-                        NUM_CARRIERS, TopModel, entry_word, pbch_word)
+                        NUM_CARRIERS, WALKED, TopModel, entry_word, pbch_word)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -1279,6 +1280,313 @@ def random_case(seed):
     return case
 
 
+# ----------------------------------------------------------------------------
+# Soak slots
+# ----------------------------------------------------------------------------
+
+# The soak draws from seeds of its own, so that its cases never repeat the fixed random ones
+SOAK_SEED_BASE = 50_000
+SOAK_ESN0 = (-3.0, 6.0)
+SOAK_BAD_SIZES = (0, 11, 141, 255)
+SOAK_MARGINS = (0, 1, 2, 0x40, 0x80, 0x100)
+
+
+def soak_mstop_pair(rng):
+    first, second = (int(v) for v in rng.integers(0x040, MSTOP_ENTRY_MAX + 1, 2))
+    return first | second << 16
+
+
+def soak_sizes(rng):
+    sizes = [int(rng.integers(12, 85)) if rng.random() < 0.7 else int(rng.integers(85, 141)) for _ in range(4)]
+    if rng.random() < 0.3:
+        sizes[int(rng.integers(0, 4))] = PBCH_A
+    if rng.random() < 0.3:
+        sizes[3] = sizes[1]
+    if rng.random() < 0.05:
+        sizes[int(rng.integers(0, 4))] = int(rng.choice(SOAK_BAD_SIZES))
+    return sizes
+
+
+def soak_entries(case, cfg, count=None):
+    """A table of PDCCH and PBCH entries, with duplicates, entries that share a PBCH job and a
+    few invalid ones."""
+    rng = case.rng
+    if count is None:
+        count = int(rng.integers(0, 65)) if rng.random() < 0.1 else int(rng.integers(1, 33))
+    entries = []
+    for _ in range(count):
+        c = int(rng.integers(0, NUM_CARRIERS))
+        span, prio = cfg[c][4], int(rng.integers(0, 4))
+        if rng.random() < 0.12:
+            first = int(rng.integers(0, max(1, span - 7)))
+            if rng.random() < 0.05:
+                al, size_mask = int(rng.integers(0, 8)), int(rng.integers(0, 16))
+                entries.append(pbch_word(first, c, prio, al=al, size_mask=size_mask))
+            else:
+                entries.append(pbch_word(first, c, prio))
+            if PBCH_A in cfg[c][2] and rng.random() < 0.3:
+                mask = 1 << cfg[c][2].index(PBCH_A) | int(rng.integers(0, 16))
+                entries.append(entry_word(first, AL_CODE[8], c, mask, int(rng.integers(0, 4))))
+            continue
+        al = int(rng.choice([1, 2, 4, 8, 16], p=[0.2, 0.25, 0.3, 0.15, 0.1]))
+        first = al * int(rng.integers(0, max(1, span // al)))
+        if rng.random() < 0.03:
+            first = span - al + 1
+        mask = int(rng.integers(1, 16)) if rng.random() > 0.03 else 0
+        code = AL_CODE[al] if rng.random() > 0.04 else int(rng.integers(5, 8))
+        entries.append(entry_word(first, code, c, mask, prio))
+    for n in range(1, len(entries)):
+        if rng.random() < 0.1:
+            entries[n] = entries[int(rng.integers(0, n))] & ~(3 << 24) | (int(rng.integers(0, 4)) << 24)
+    return entries[:count]
+
+
+def soak_deliver(case, cfg, entries):
+    """Soft bits of every CCE that the table names, less a few, with DCIs and PBCHs at
+    Es/N0 from clean to hopeless, and now and then a short packet. Returns the CCEs sent."""
+    rng = case.rng
+    addrs = [a for a in used_addrs([e for e in entries if ((e >> 8) & 7) <= 4], cfg) if a < 256]
+    if len(addrs) > 4:
+        drop = set(int(a) for a in rng.choice(addrs, int(rng.integers(0, 4)), replace=False))
+        addrs = [a for a in addrs if a not in drop]
+    data = {addr: case.noise() for addr in addrs}
+    taken = set()
+    for word in entries:
+        first, al_code, c, mask, kind = (word & 0xFF, (word >> 8) & 7, (word >> 12) & 3, (word >> 16) & 0xF,
+                                         (word >> 28) & 1)
+        if al_code > 4 or rng.random() < 0.4:
+            continue
+        al = 1 << al_code
+        base = cfg[c][3] + first
+        span = set(range(base, base + al))
+        if span & taken or not span <= set(data) or first + al > cfg[c][4]:
+            continue
+        esn0 = DCI_ESN0 if rng.random() < 0.7 else float(rng.uniform(*SOAK_ESN0))
+        if kind:
+            if al != 8:
+                continue
+            cces = case.pbch(esn0)
+        else:
+            picked = [q for q in range(4) if (mask >> q) & 1]
+            if not picked:
+                continue
+            a = cfg[c][2][picked[int(rng.integers(0, len(picked)))]]
+            if a < 12 or a > 140 or a + 24 > 108 * al:
+                continue
+            valid = [j for j in range(8) if (cfg[c][1] >> j) & 1]
+            if valid and rng.random() > 0.05:
+                rnti = cfg[c][0][valid[int(rng.integers(0, len(valid)))]]
+            else:
+                rnti = int(rng.integers(1, 0x10000))
+            cces = case.dci(a, rnti, al, esn0)
+        taken |= span
+        for i, llrs in enumerate(cces):
+            data[base + i] = llrs
+    if data and rng.random() < 0.03:
+        data[sorted(data)[int(rng.integers(0, len(data)))]] = [0] * 108
+    case.deliver(data)
+
+    # A short packet leaves its CCE invalid unless a good copy follows
+    if data and rng.random() < 0.1:
+        addr = sorted(data)[int(rng.integers(0, len(data)))]
+        case.bad_cce(addr, case.noise(), "SHORT", int(rng.integers(0, 6)))
+        if rng.random() < 0.5:
+            case.cce(addr, data[addr])
+        case.sync()
+    return data
+
+
+def soak_strobe(case, data, state, commit):
+    """The slot strobe: plain, held for two cycles, with a packet part-way in, on a TLAST beat,
+    or in the access cycle of a COMMIT write. Returns how it was given."""
+    rng = case.rng
+    style = rng.random()
+    if commit:
+        case.strobe_write("COMMIT", 0, 0, 1, state)
+        return "commit"
+    if style < 0.05 and data:
+        addr = sorted(data)[int(rng.integers(0, len(data)))]
+        case.straddle(addr, case.noise(), int(rng.integers(1, 6)), state)
+        return "packet"
+    if style < 0.1 and data:
+        addr = sorted(data)[int(rng.integers(0, len(data)))]
+        case.last_beat_strobe(addr, case.noise(), state)
+        return "packet"
+    if style < 0.18:
+        case.strobe(state, length=2)
+        return "double"
+    case.strobe(state)
+    return "plain"
+
+
+def soak_reset(case):
+    """A reset at once, in a descriptor or record burst, or in a stream packet, now and then
+    with an APB write held across it."""
+    rng = case.rng
+    hold = ("MARGIN_THRESH", int(rng.integers(0, 0x1000))) if rng.random() < 0.3 else None
+    point = str(rng.choice(["NOW", "BURST", "PACKET"]))
+    # Only a descriptor is a burst of several beats, so the reset waits for one that the
+    # model says a walked slot writes
+    if point == "BURST" and not any(desc.written for res in copy.deepcopy(case.model).finish()
+                                    if res.mode == WALKED for desc in res.descs):
+        point = "NOW"
+    if point == "NOW":
+        case.idle(int(rng.integers(0, 3000)))
+    elif point == "PACKET":
+        for addr in rng.choice(256, int(rng.integers(1, 4)), replace=False):
+            case.cce(int(addr), case.noise())
+    case.reset(int(rng.integers(0, 256)), case.noise(), point, point == "PACKET" and rng.random() < 0.5, hold)
+
+
+def soak_case(seed):
+    """Random slots that also draw what random_case leaves out, such as PBCH entries, weak
+    candidates, strobes that cut a slot or meet a stalled bus, resets and mid-slot writes of
+    the live registers."""
+    case = Case(f"soak{seed}", SOAK_SEED_BASE + seed)
+    rng = case.rng
+    profile = int(rng.choice(3, p=[0.2, 0.55, 0.25]))
+    if profile == 0:
+        case.bus(b=int(rng.integers(0, 3)), gap=int(rng.integers(0, 10)), apb=1)
+    elif profile == 1:
+        case.bus(aw=int(rng.integers(10, 50)), w=int(rng.integers(10, 50)), b=int(rng.integers(2, 16)),
+                 gap=int(rng.integers(10, 50)), apb=int(rng.integers(1, 8)))
+    else:
+        case.bus(aw=int(rng.integers(50, 90)), w=int(rng.integers(50, 90)), b=int(rng.integers(16, 64)),
+                 gap=int(rng.integers(0, 60)), apb=int(rng.integers(1, 8)))
+
+    # Configuration, written again after each reset
+    cfg = {}
+    for c in range(NUM_CARRIERS):
+        sizes = soak_sizes(rng)
+        rntis = case.random_rntis()
+        if rng.random() < 0.2:
+            rntis[int(rng.integers(0, 8))] = rntis[int(rng.integers(0, 8))]
+        valid = int(rng.integers(1, 256)) if rng.random() > 0.05 else 0
+        cfg[c] = (rntis, valid, sizes, 64 * c, int(rng.integers(8, 65)))
+    small_rings = rng.random() < 0.15
+    rings = (int(rng.integers(1, 5)), int(rng.integers(2, 6))) if small_rings else (8, 9)
+    level_writes = []
+    if rng.random() < 0.3:
+        for _ in range(int(rng.integers(1, 9))):
+            level_writes.append((int(rng.integers(0, 5)), int(rng.integers(0, MSTOP_STEPS // 2)), soak_mstop_pair(rng)))
+    live = dict(et=rng.random() < 0.7, margin=int(rng.choice(SOAK_MARGINS)))
+    irq = int(rng.integers(0, 0x40))
+
+    def setup():
+        case.rings(*rings)
+        for c, setting in cfg.items():
+            case.carrier(c, *setting)
+        for level, reg, value in level_writes:
+            case.w("MSTOP_TABLE_L", level, reg, value)
+        case.start(et=live["et"], irq=irq, margin=live["margin"])
+
+    setup()
+    slots = int(rng.integers(3, 8))
+    cut_next = quick = held = after_reset = False
+    for slot in range(slots):
+        last = slot == slots - 1
+        cutting, cut_next = cut_next, False
+        quickly, quick = quick, False
+        event = str(rng.choice(["none", "live", "hold", "cut", "reset", "queue"],
+                               p=[0.33, 0.25, 0.13, 0.15, 0.08, 0.06]))
+        if event == "queue" and (last or cutting or small_rings):
+            event = "none"
+
+        # The table: new, new with its commit in the strobe cycle, or the last one again. A
+        # slot that the bus stalls gets a full table, so that its records cannot all be queued.
+        # A quick cut strobes again with no table or soft bits in between, to meet the walk.
+        choice = rng.random()
+        strobe_commit = False
+        if quickly:
+            data = {}
+        else:
+            if slot == 0 or event == "queue" or choice < 0.85:
+                case.table(soak_entries(case, cfg, 64 if event == "queue" else None))
+            elif choice < 0.93:
+                case.table(soak_entries(case, cfg), commit=False)
+                strobe_commit = True
+            bank = case.model.shadow if case.model.pending else case.model.active
+            data = soak_deliver(case, cfg, bank.entries[:bank.count])
+            if rng.random() < 0.1:
+                case.slverr(int(rng.integers(1, 4)))
+
+        if event == "queue":
+            case.awhold(True)
+        strobe = soak_strobe(case, data, "cut" if cutting else "idle", strobe_commit)
+        if cutting and held:
+            case.idle(int(rng.integers(0, 300)))
+            case.awhold(False)
+
+        # What meets the slot while it decodes
+        # A live write is timed from one strobe cycle, and a strobe on a packet holds the script
+        # until the stream is empty, too late for the early write cycles
+        if event == "live" and strobe in ("plain", "commit") and not (cutting or after_reset or small_rings):
+            soak_live_write(case, live)
+        elif event == "hold":
+            case.awhold(True)
+            case.idle(int(rng.integers(100, 4000)))
+            case.awhold(False)
+        elif event == "queue":
+            case.idle(int(rng.integers(2000, 4000)))
+            waiting = soak_entries(case, cfg, int(rng.integers(0, 6)))
+            case.table(waiting)
+            for _ in range(int(rng.integers(1, 7))):
+                soak_deliver(case, cfg, waiting)
+                case.strobe("stalled")
+                case.idle(int(rng.integers(100, 400)))
+            case.awhold(False)
+        elif event == "cut" and not (last or cutting or small_rings):
+            quick = rng.random() < 0.3
+            held = not quick and rng.random() < 0.5
+            if held:
+                case.awhold(True)
+            case.idle(int(rng.integers(17, 60)) if quick else int(rng.integers(20, 3000)))
+            cut_next = True
+            continue
+        elif event == "reset" and not last:
+            soak_reset(case)
+            setup()
+            after_reset = True
+            continue
+        case.check()
+        after_reset = False
+    case.r("SLOT_COUNT", case.model.slot_count)
+    return case
+
+
+def soak_live_write(case, live):
+    """One write of a live register at a random cycle of the slot. A write that the model
+    cannot give results for (a MARGIN_THRESH write that meets a job with two matches) is
+    taken back."""
+    rng = case.rng
+    register = str(rng.choice(["CTRL", "MARGIN_THRESH", "MSTOP_TABLE", "MSTOP_TABLE_L"]))
+    reach = rng.random()
+    if reach < 0.3:
+        offset = SWITCH_EARLY_DECODE
+    else:
+        offset = int(rng.integers(SWITCH_EARLY_DECODE + 1, 1500 if reach < 0.7 else 6000))
+    saved_model, saved_lines = copy.deepcopy(case.model), len(case.lines)
+    changed = dict(live)
+    if register == "CTRL":
+        changed["et"] = not live["et"]
+        case.timed_write("CTRL", 0, 1 | int(changed["et"]) << 1, offset)
+    elif register == "MARGIN_THRESH":
+        changed["margin"] = int(rng.choice([m for m in SOAK_MARGINS if m != live["margin"]]))
+        case.timed_write("MARGIN_THRESH", 0, changed["margin"], offset)
+    elif register == "MSTOP_TABLE":
+        case.timed_write("MSTOP_TABLE", int(rng.integers(0, MSTOP_STEPS // 2)), soak_mstop_pair(rng), offset)
+    else:
+        case.timed_write("MSTOP_TABLE_L", int(rng.integers(0, 5)), soak_mstop_pair(rng), offset,
+                         j=int(rng.integers(0, MSTOP_STEPS // 2)))
+    try:
+        copy.deepcopy(case.model).finish()
+    except AssertionError:
+        case.model = saved_model
+        del case.lines[saved_lines:]
+        return
+    live.update(changed)
+
+
 def case_gate():
     """Short case for the gate-level netlist: reset values, register read-back and two AL1
     decodes, whose N = 128 fits the reduced build."""
@@ -1600,6 +1908,8 @@ CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set
                   case_bus_error, case_reset, case_throughput, case_lost_desc, case_framing, case_et_switch,
                   case_lost_part, case_mstop_switch, case_margin_switch, case_mstop_level_switch] + CASES_PBCH
 RANDOM_SEEDS = (1, 2, 3)
+# Soak seeds kept as cases of each build, because they failed there
+SOAK_KEPT = {}
 
 # Cases written for each build when no names are given
 BUILD_CASES = {
@@ -1613,6 +1923,15 @@ BUILD_CASES = {
 }
 
 
+def seed_list(text):
+    """Seeds written as 7, 10-19 or a comma-separated mix of both."""
+    seeds = []
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        seeds += range(int(low), int(high or low) + 1)
+    return seeds
+
+
 def all_cases():
     """(name, maker) of every case of the build."""
     if BUILD["name"] == "reduced":
@@ -1623,6 +1942,8 @@ def all_cases():
         yield make.__name__[len("case_"):], make
     for seed in RANDOM_SEEDS:
         yield f"random{seed}", lambda seed=seed: random_case(seed)
+    for seed in SOAK_KEPT.get(BUILD["name"], ()):
+        yield f"soak{seed}", lambda seed=seed: soak_case(seed)
 
 
 def main():
@@ -1630,13 +1951,19 @@ def main():
     parser.add_argument("names", nargs="*", help="cases to write (default: all)")
     parser.add_argument("--build", choices=sorted(BUILDS), default="default")
     parser.add_argument("--out", default=str(CASES), help="folder for the case files")
+    parser.add_argument("--soak", metavar="SEEDS", help="write soak cases of these seeds (e.g. 100-199) instead")
     args = parser.parse_args()
     BUILD["name"] = args.build
     BUILD["engines"], BUILD["fast"], BUILD["early"], BUILD["nmax_log"] = BUILDS[args.build]
-    names = args.names or BUILD_CASES[args.build]
     folder = pathlib.Path(args.out)
     folder.mkdir(parents=True, exist_ok=True)
-    for name, make in all_cases():
+    if args.soak:
+        cases = [(f"soak{seed}", lambda seed=seed: soak_case(seed)) for seed in seed_list(args.soak)]
+        names = None
+    else:
+        cases = all_cases()
+        names = args.names or BUILD_CASES[args.build]
+    for name, make in cases:
         if names and name not in names:
             continue
         case = make()
