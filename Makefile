@@ -128,7 +128,7 @@ SOAK_SEEDS ?= 1-100
 SOAK_OPTION_SEEDS ?= 1-30
 SOAK_JOBS ?= 2
 soak:
-	$(PYTHON) scripts/soak.py --build $(BUILD)/soak --seeds $(SOAK_SEEDS) --option-seeds $(SOAK_OPTION_SEEDS) \
+	$(PYTHON) scripts/soak.py --build $(BUILD)/soak --seeds "$(SOAK_SEEDS)" --option-seeds "$(SOAK_OPTION_SEEDS)" \
 	  --jobs $(SOAK_JOBS)
 
 # Full-size synthesis on ASAP7 with the OpenROAD flow, timed at the slow corner.

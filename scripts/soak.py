@@ -49,7 +49,7 @@ def main():
 
     start = time.monotonic()
     build_root = pathlib.Path(args.build)
-    plan = {"top": seed_list(args.seeds)}
+    plan = {"top": seed_list(args.seeds) if args.seeds else []}
     for name in ("top/no_et", "top/one_engine"):
         plan[name] = seed_list(args.option_seeds) if args.option_seeds else []
 

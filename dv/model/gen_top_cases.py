@@ -1307,6 +1307,16 @@ def soak_sizes(rng):
     return sizes
 
 
+def soak_carrier(case, c):
+    rng = case.rng
+    sizes = soak_sizes(rng)
+    rntis = case.random_rntis()
+    if rng.random() < 0.2:
+        rntis[int(rng.integers(0, 8))] = rntis[int(rng.integers(0, 8))]
+    valid = int(rng.integers(1, 256)) if rng.random() > 0.05 else 0
+    return rntis, valid, sizes, 64 * c, int(rng.integers(8, 65))
+
+
 def soak_entries(case, cfg, count=None):
     """A table of PDCCH and PBCH entries, with duplicates, entries that share a PBCH job and a
     few invalid ones."""
@@ -1341,10 +1351,12 @@ def soak_entries(case, cfg, count=None):
     return entries[:count]
 
 
-def soak_deliver(case, cfg, entries):
-    """Soft bits of every CCE that the table names, less a few, with DCIs and PBCHs at
+def soak_deliver(case, bank):
+    """Soft bits of every CCE that the bank's table names, less a few, with DCIs and PBCHs at
     Es/N0 from clean to hopeless, and now and then a short packet. Returns the CCEs sent."""
     rng = case.rng
+    cfg = {c: (car.rnti, car.rnti_valid, car.sizes, car.cce_base, car.cce_count) for c, car in enumerate(bank.carriers)}
+    entries = bank.entries[:bank.count]
     addrs = [a for a in used_addrs([e for e in entries if ((e >> 8) & 7) <= 4], cfg) if a < 256]
     if len(addrs) > 4:
         drop = set(int(a) for a in rng.choice(addrs, int(rng.integers(0, 4)), replace=False))
@@ -1455,14 +1467,7 @@ def soak_case(seed):
                  gap=int(rng.integers(0, 60)), apb=int(rng.integers(1, 8)))
 
     # Configuration, written again after each reset
-    cfg = {}
-    for c in range(NUM_CARRIERS):
-        sizes = soak_sizes(rng)
-        rntis = case.random_rntis()
-        if rng.random() < 0.2:
-            rntis[int(rng.integers(0, 8))] = rntis[int(rng.integers(0, 8))]
-        valid = int(rng.integers(1, 256)) if rng.random() > 0.05 else 0
-        cfg[c] = (rntis, valid, sizes, 64 * c, int(rng.integers(8, 65)))
+    cfg = {c: soak_carrier(case, c) for c in range(NUM_CARRIERS)}
     small_rings = rng.random() < 0.15
     rings = (int(rng.integers(1, 5)), int(rng.integers(2, 6))) if small_rings else (8, 9)
     level_writes = []
@@ -1482,7 +1487,7 @@ def soak_case(seed):
 
     setup()
     slots = int(rng.integers(3, 8))
-    cut_next = quick = held = after_reset = False
+    cut_next = quick = held = extra_strobes = False
     for slot in range(slots):
         last = slot == slots - 1
         cutting, cut_next = cut_next, False
@@ -1500,13 +1505,19 @@ def soak_case(seed):
         if quickly:
             data = {}
         else:
+            if rng.random() < 0.1:
+                c = int(rng.integers(0, NUM_CARRIERS))
+                cfg[c] = soak_carrier(case, c)
+                case.carrier(c, *cfg[c])
             if slot == 0 or event == "queue" or choice < 0.85:
                 case.table(soak_entries(case, cfg, 64 if event == "queue" else None))
             elif choice < 0.93:
                 case.table(soak_entries(case, cfg), commit=False)
                 strobe_commit = True
-            bank = case.model.shadow if case.model.pending else case.model.active
-            data = soak_deliver(case, cfg, bank.entries[:bank.count])
+
+            # Soft bits for the bank that the strobe makes active, which a carrier written
+            # without a commit does not reach
+            data = soak_deliver(case, case.model.shadow if case.model.pending else case.model.active)
             if rng.random() < 0.1:
                 case.slverr(int(rng.integers(1, 4)))
 
@@ -1517,10 +1528,10 @@ def soak_case(seed):
             case.idle(int(rng.integers(0, 300)))
             case.awhold(False)
 
-        # What meets the slot while it decodes
-        # A live write is timed from one strobe cycle, and a strobe on a packet holds the script
-        # until the stream is empty, too late for the early write cycles
-        if event == "live" and strobe in ("plain", "commit") and not (cutting or after_reset or small_rings):
+        # What meets the slot while it decodes. A live write is timed from one strobe cycle, and
+        # a strobe on a packet holds the script until the stream is empty, too late for the
+        # early write cycles.
+        if event == "live" and strobe in ("plain", "commit") and not (cutting or extra_strobes or small_rings):
             soak_live_write(case, live)
         elif event == "hold":
             case.awhold(True)
@@ -1531,7 +1542,7 @@ def soak_case(seed):
             waiting = soak_entries(case, cfg, int(rng.integers(0, 6)))
             case.table(waiting)
             for _ in range(int(rng.integers(1, 7))):
-                soak_deliver(case, cfg, waiting)
+                soak_deliver(case, case.model.shadow)
                 case.strobe("stalled")
                 case.idle(int(rng.integers(100, 400)))
             case.awhold(False)
@@ -1546,10 +1557,19 @@ def soak_case(seed):
         elif event == "reset" and not last:
             soak_reset(case)
             setup()
-            after_reset = True
+            extra_strobes = True
             continue
         case.check()
-        after_reset = False
+        extra_strobes = False
+
+        # The block disabled for a while, with soft bits and a strobe that it ignores. That
+        # strobe is seen at the port, so the next slot gets no live write.
+        if not last and rng.random() < 0.05:
+            case.w("CTRL", value=int(live["et"]) << 1)
+            soak_deliver(case, case.model.active)
+            case.strobe()
+            case.w("CTRL", value=1 | int(live["et"]) << 1)
+            extra_strobes = True
     case.r("SLOT_COUNT", case.model.slot_count)
     return case
 
