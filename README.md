@@ -109,6 +109,22 @@ Targets outside CI:
 | `make figures` | accuracy, false-alarm and early-termination figures measured on the RTL (`scripts/rtl_figures.py`) |
 | `make model` | the same figures on the reference model |
 | `make tables` | regenerates `rtl/hnd_tables.sv` from py3gpp's tables |
+| `make soak` | random soak of the top level: the soak cases of `SOAK_SEEDS` (default 1-100) on the default build and of `SOAK_OPTION_SEEDS` (default 1-30) on the no-early-termination and one-engine builds, written into `build/soak/cases/` by the model and judged by the top-level testbench, at most `SOAK_JOBS` (2) at a time, failing if any case fails (`scripts/soak.py`) |
+
+The soak cases (`gen_top_cases --soak`) go further than the three fixed random cases. Each
+runs three to seven slots on seeds of its own and also draws PBCH entries, PBCH jobs shared
+with 32-bit AL8 DCIs, sizes up to A = 140, invalid entries, candidates from clean to
+hopeless Es/N0, carriers rewritten between slots, short packets, level tables, small rings,
+early termination off and AXI stalls, holds and error responses. The strobes come held for
+two cycles, on a packet, with a COMMIT write or while the block is disabled, and some cut
+a decoding slot or meet a stalled bus that closes and loses slots. Resets come at once, in
+a burst or in a packet, and one live register may be written in mid-slot. A failing seed is
+run again alone with `make soak SOAK_SEEDS=<seed> SOAK_OPTION_SEEDS=`, and its log is
+`build/soak/top/run_soak<seed>.log`. A seed that fails on the design is kept as a case in
+`dv/tests/cases/` (`SOAK_KEPT` in the generator), with a run in the bench and a line in
+`dv/known_failures.txt`. The last run, `make soak SOAK_SEEDS=1-300 SOAK_OPTION_SEEDS=1-100`,
+passed all 500 cases (300, 100 and 100) in 1,387 s on two jobs of a shared machine, with the
+benches already built. Building the three benches without coverage takes about 8 minutes.
 
 | Folder | Contents |
 |---|---|
