@@ -124,7 +124,8 @@ run again alone with `make soak SOAK_SEEDS=<seed> SOAK_OPTION_SEEDS=`, and its l
 `dv/tests/cases/` (`SOAK_KEPT` in the generator), with a run in the bench and a line in
 `dv/known_failures.txt`. The last run, `make soak SOAK_SEEDS=1-300 SOAK_OPTION_SEEDS=1-100`,
 passed all 500 cases (300, 100 and 100) in 1,387 s on two jobs of a shared machine, with the
-benches already built. Building the three benches without coverage takes about 8 minutes.
+benches already built, and a second run of seeds 301 to 600 and 101 to 180 passed all 460
+in 1,268 s. Building the three benches without coverage takes about 8 minutes.
 
 | Folder | Contents |
 |---|---|
