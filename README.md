@@ -201,9 +201,9 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL at co
 | Register reset values and read-back over APB, reduced netlist | nine registers | nine reset values, and ten registers written and read back, every read-data bit seen at 0 and 1, no wait state, no error, 1.9 minutes, 6.0 GB | `make gate-regs` |
 | Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 7.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
-| Line and branch coverage of the shipped RTL | 90% each | 99.3% of lines (3,194 of 3,215), 100% of branches (928 of 928), 74 of 74 cover points hit (52 in the units, 22 PBCH points in the top-level testbench) | `make coverage`, in the `.ci/run` of commits 5b847b9 and a824feb |
+| Line and branch coverage of the shipped RTL | 90% each | 99.3% of lines (3,194 of 3,215), 100% of branches (928 of 928), 74 of 74 cover points hit (52 in the units, 22 PBCH points in the top-level testbench) | `make coverage`, in the `.ci/run` of commits 5b847b9, a824feb and 12f4880 |
 | Mutants killed | 30, at most two waived | 35 of 37 killed, 2 waived as equivalent | `make mutants` |
-| `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 2,919 s on two cores (`taskset`, commit a824feb, on a machine shared with layouts, load 7 to 13): tables-check 2 s, model-test 94 s, lint 144 s, elab 431 s, test and coverage 1,478 s (132 passed, 2 known failures), mutants 594 s (35 killed, 2 waived), formal-sva 246 s, formal 170 s, 72 minutes of processor time in all. On eight cores of the same loaded machine commit 5b847b9 took 3,404 s | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 2,919 s on two cores (`taskset`, commit a824feb, on a machine shared with layouts, load 7 to 13): tables-check 2 s, model-test 94 s, lint 144 s, elab 431 s, test and coverage 1,478 s (132 passed, 2 known failures), mutants 594 s (35 killed, 2 waived), formal-sva 246 s, formal 170 s, 72 minutes of processor time in all. On eight cores (load 5 to 9) commit 12f4880 took 1,393 s: elab 303 s, test and coverage 657 s, mutants 227 s, formal-sva 127 s, formal 79 s | `.ci/run` (`make ci`) |
 
 Accuracy is measured at the Es/N0 where the floating-point CA-SCL decoder (L = 8) gives
 1% block errors. `dv/tests/cases/operating_points.txt` holds those points, found by search
