@@ -171,6 +171,8 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL (comm
 | Layout of `hnd_sched` at 16 entries and 16 jobs, 20 ps input floor | routed, 0 DRC, at least 0 | not routed, ended in clock tree synthesis after 23,039 hold buffers (misses) | `make pnr`, build `sched` |
 | The same, input delay raised after clock tree synthesis (179 ps) | routed, 0 DRC, at least 0 | 9,586 hold buffers, global routing with no overflow, setup +1,371.4 ps at WC after it; stopped in detailed routing with 7,372 violations after the first pass (misses) | `make pnr`, build `sched` |
 | Layout of `hnd_scl_ctrl` at `HND_NMAX` = 128: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +943.1 and +1,322.6 ps, +35.6 and +15.6 ps | `make pnr`, build `ctrl` |
+| Layout of `hnd_scl_rank` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +49.3 and +1,281.6 ps, +51.1 and +18.0 ps (77 minutes, 4.2 GB) | `make pnr`, build `rank` |
+| Layout of `hnd_scl_pe` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +889.6 and +1,362.8 ps, +110.9 and +45.5 ps (27 minutes, 2.5 GB) | `make pnr`, build `pe` |
 | Control outputs known after reset from X, reduced netlist | all six | all six, 3.6 minutes, 6.0 GB | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error, 3.5 minutes, 6.0 GB | `make gate-regs` |
 | Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 8.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
@@ -373,11 +375,21 @@ routing resources (37.9% on M2), with the worst setup slack at WC +1,371.4 ps. D
 routing was stopped from outside after its first pass (7,372 violations). For `hnd_scl_ctrl` the hook set
 119 ps (82.4 + 36.8 ps), and 2,679 hold buffers (19.6% more area) cleared 1,021 end
 points. That layout passes every check of `make pnr` in 96 minutes with a peak of 4.4 GB.
-For `hnd_scl_rank` the hook set 118 ps (71.0 + 47.4 ps) and 374 hold buffers cleared 198
-end points. The setup repair after clock tree synthesis had to bring 15 end points up
-from -57.4 ps (the worst at `order_o`), and after global routing the worst setup slack at WC
-was +1.1 ps, from the `llr_i` input through about 2.4 ns of logic into the `half_q`
-register, so the routed result may miss setup.
+The first `hnd_scl_rank` layout, on three cores, was stopped from outside at the start of
+its second detailed-routing pass (4,412 violations after the first), with +1.1 ps of
+setup slack at WC after global routing. Its next run, on two cores, passes every check
+of `make pnr` in 77 minutes with a peak of 4.2 GB. The hook set 115 ps (78.7 + 36.7 ps),
+and 418 hold buffers cleared 211 end points. After global routing the repair brought
+157 end points up from -106.0 ps (the worst at `half_q`, from the `llr_i` input through
+about 2.4 ns of logic) to +2.2 ps. Detailed routing took 60 minutes, with 4,312, 735,
+524, 20 and then no violations after its five passes. The routed layout has +49.3 ps of
+setup slack at WC, from `half_q` through the merge to `order_o`, and +18.0 ps of hold
+slack at BC.
+
+The 64 PEs (`hnd_scl_pe`) have no flop, so the hook kept the 20 ps input floor and the
+layout needed no hold buffer. They pass every check of `make pnr` in 27 minutes with a
+peak of 2.5 GB (16,551 cells, 41.5% utilization), with the worst setup slack +889.6 ps
+at WC and the worst hold slack +45.5 ps at BC.
 
 The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
 parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
@@ -397,11 +409,11 @@ RTL, and a result older than that RTL says so.
 | `sched` | `hnd_sched` | scheduler at 16 entries and 16 jobs (64 and 64 shipped) | 25,105 | stopped in detailed routing, 7,372 violations after the first pass |
 | `ctrl` | `hnd_scl_ctrl` | decode controller with its walk (`hnd_scl_walk`) and CRC event queue, fast nodes and early termination on | 6,055 | passes |
 | `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) | 20,254 | not laid out |
-| `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | not laid out |
+| `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | passes |
 | `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size | 58,106 | not laid out |
 | `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | not laid out |
 | `crcfinal` | `hnd_crc_final` | final CRC check | 16,032 | not laid out |
-| `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | global routing with no overflow, setup +1.1 ps at WC after it, stopped in detailed routing, 4,412 violations after the first pass |
+| `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | passes |
 
 The event queue and apply stage of `hnd_crc`, the fast-node datapath (`hnd_scl_node`) and
 the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`, `hnd_scl_chbuf`,
