@@ -36,6 +36,12 @@ pnr_top_crcpos := hnd_crc_pos
 pnr_top_crcfinal := hnd_crc_final
 $(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))
 
+# The final CRC check reads all eight paths' payloads, syndromes and metrics, which are
+# nets inside the engine but 3,168 ports when the unit is laid out alone. At 40%
+# utilization the die edge has 3,016 pin places at the flow's spacing of two tracks, so
+# this build places its pins one track apart.
+pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+
 .PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS)) pnr-synth $(addprefix pnr-synth-,$(PNR_BUILDS))
 
 pnr: $(addprefix pnr-,$(PNR_BUILDS))
@@ -52,6 +58,7 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	-TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(BUILD)/pnr/$* NUM_CORES=$(PNR_CORES) \
 	  HND_ROOT=$(ROOT) HND_TOP=$(pnr_top_$*) HND_DEFINES="$(pnr_defines_$*)" HND_PARAMS="$(pnr_params_$*)" \
+	  $(pnr_flow_$*) \
 	  PRE_CTS_TCL=$(ROOT)/syn/pnr_cts.tcl PRE_GLOBAL_ROUTE_TCL=$(ROOT)/syn/pnr_hold.tcl \
 	  POST_FINAL_REPORT_TCL=$(ROOT)/syn/pnr_corners.tcl \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1
