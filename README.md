@@ -173,6 +173,7 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL (comm
 | Layout of `hnd_scl_ctrl` at `HND_NMAX` = 128: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +943.1 and +1,322.6 ps, +35.6 and +15.6 ps | `make pnr`, build `ctrl` |
 | Layout of `hnd_scl_rank` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +49.3 and +1,281.6 ps, +51.1 and +18.0 ps (77 minutes, 4.2 GB) | `make pnr`, build `rank` |
 | Layout of `hnd_scl_pe` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +889.6 and +1,362.8 ps, +110.9 and +45.5 ps (27 minutes, 2.5 GB) | `make pnr`, build `pe` |
+| Layout of `hnd_crc_pos` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,083.9 and +1,774.5 ps, +50.2 and +18.5 ps (131 minutes, 5.1 GB) | `make pnr`, build `crcpos` |
 | Control outputs known after reset from X, reduced netlist | all six | all six, 3.6 minutes, 6.0 GB | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error, 3.5 minutes, 6.0 GB | `make gate-regs` |
 | Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 8.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
@@ -391,6 +392,23 @@ layout needed no hold buffer. They pass every check of `make pnr` in 27 minutes 
 peak of 2.5 GB (16,551 cells, 41.5% utilization), with the worst setup slack +889.6 ps
 at WC and the worst hold slack +45.5 ps at BC.
 
+The interleaver walk of the CRC unit (`hnd_crc_pos`) passes every check of `make pnr` in
+131 minutes with a peak of 5.1 GB (15,448 cells, 41.4% utilization). The hook set 127 ps
+(90.0 + 37.2 ps), and 1,221 hold buffers cleared 827 end points. Global routing used
+20.3% of the routing resources with no overflow (41.5% on M2), and detailed routing
+took 96 minutes, with 10,898, 2,984, 2,777, 172 and then no violations after its five
+passes. The crossbars into and out of its 16-entry position queue are the densest wiring
+of the engine units laid out so far. The worst setup slack is +1,083.9 ps at WC and the
+worst hold slack +18.5 ps at BC.
+
+The first layout of the final CRC check (`hnd_crc_final`) stopped in pin placement. The
+unit has 3,168 ports, because it reads all eight paths' payloads, syndromes and metrics,
+and at 40% utilization the die edge gives 3,016 pin places at the flow's default spacing
+of two tracks (the die perimeter would have to grow from 295.7 to 304.1 um). Its build
+now places the pins one track apart (`syn/pnr.mk`), which gives 6,040 places and keeps the
+utilization. Inside the engine these ports are nets, so the setting only concerns the
+unit laid out alone.
+
 The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
 parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
 left out of the default list. The scheduler (73,532 cells at full size) and the engine
@@ -411,7 +429,7 @@ RTL, and a result older than that RTL says so.
 | `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) | 20,254 | not laid out |
 | `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | passes |
 | `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size | 58,106 | not laid out |
-| `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | not laid out |
+| `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | passes |
 | `crcfinal` | `hnd_crc_final` | final CRC check | 16,032 | not laid out |
 | `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | passes |
 
