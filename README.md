@@ -174,6 +174,8 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL (comm
 | Layout of `hnd_scl_rank` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +49.3 and +1,281.6 ps, +51.1 and +18.0 ps (77 minutes, 4.2 GB) | `make pnr`, build `rank` |
 | Layout of `hnd_scl_pe` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +889.6 and +1,362.8 ps, +110.9 and +45.5 ps (27 minutes, 2.5 GB) | `make pnr`, build `pe` |
 | Layout of `hnd_crc_pos` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,083.9 and +1,774.5 ps, +50.2 and +18.5 ps (131 minutes, 5.1 GB) | `make pnr`, build `crcpos` |
+| Layout of `hnd_scl_list` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +624.4 and +1,403.0 ps, +45.8 and +16.9 ps (78 minutes, 7.1 GB) | `make pnr`, build `list` |
+| Layout of `hnd_crc_final` at `HND_NMAX` = 128 | routed, 0 DRC, at least 0 | first run stopped in pin placement, 3,168 ports for 3,016 places (misses); second run with the pins one track apart in detailed routing, not finished | `make pnr`, build `crcfinal` |
 | Control outputs known after reset from X, reduced netlist | all six | all six, 3.6 minutes, 6.0 GB | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | ten registers, every read-data bit seen at 0 and 1, no wait state, no error, 3.5 minutes, 6.0 GB | `make gate-regs` |
 | Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 8.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
@@ -376,6 +378,9 @@ routing resources (37.9% on M2), with the worst setup slack at WC +1,371.4 ps. D
 routing was stopped from outside after its first pass (7,372 violations). For `hnd_scl_ctrl` the hook set
 119 ps (82.4 + 36.8 ps), and 2,679 hold buffers (19.6% more area) cleared 1,021 end
 points. That layout passes every check of `make pnr` in 96 minutes with a peak of 4.4 GB.
+The later engine-unit runs (builds `rank`, `pe`, `crcpos`, `list` and `crcfinal`) used two
+cores each (`PNR_CORES=2`), with at most three layouts at a time on the shared machine.
+
 The first `hnd_scl_rank` layout, on three cores, was stopped from outside at the start of
 its second detailed-routing pass (4,412 violations after the first), with +1.1 ps of
 setup slack at WC after global routing. Its next run, on two cores, passes every check
@@ -407,7 +412,21 @@ and at 40% utilization the die edge gives 3,016 pin places at the flow's default
 of two tracks (the die perimeter would have to grow from 295.7 to 304.1 um). Its build
 now places the pins one track apart (`syn/pnr.mk`), which gives 6,040 places and keeps the
 utilization. Inside the engine these ports are nets, so the setting only concerns the
-unit laid out alone.
+unit laid out alone. The second run got through pin placement (3,168 pins on 6,040
+places), clock tree synthesis (hook 126 ps, 85.0 + 41.8 ps, with 1,004 hold buffers for
+644 end points) and global routing, after which the worst setup slack at WC was
++1,466.4 ps. It had 7,384 violations after its first detailed-routing pass and was still
+routing when these figures were taken, so it has no final figures yet.
+
+The path list with its sorter (`hnd_scl_list`) passes every check of `make pnr` in 78
+minutes with a peak of 7.1 GB (23,784 cells, 44.1% utilization). The hook set 154 ps
+(117.6 + 36.7 ps), and 2,343 hold buffers cleared 790 end points. Global routing used
+25.0% of the routing resources with no overflow (42.9% on M2), and detailed routing took
+63 minutes, with 6,947, 1,446, 1,051, 17 and then no violations after its five passes.
+The worst setup slack is +624.4 ps at WC, on the sorter's first-stage compare
+(`u_pmsort.beats_q`), and the worst hold slack +16.9 ps at BC. An earlier run of the same
+build was stopped from outside 16 minutes into detailed routing, at 6.4 GB, to keep the
+layouts within their share of the machine's memory.
 
 The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
 parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
@@ -426,11 +445,11 @@ RTL, and a result older than that RTL says so.
 | `ingest` | `hnd_ingest` | CCE store with its six fakeram7_2048x39 macros | 3,011 | 316 router violations when stopped (20 ps input floor) |
 | `sched` | `hnd_sched` | scheduler at 16 entries and 16 jobs (64 and 64 shipped) | 25,105 | stopped in detailed routing, 7,372 violations after the first pass |
 | `ctrl` | `hnd_scl_ctrl` | decode controller with its walk (`hnd_scl_walk`) and CRC event queue, fast nodes and early termination on | 6,055 | passes |
-| `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) | 20,254 | not laid out |
+| `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) | 20,254 | passes |
 | `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | passes |
 | `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size | 58,106 | not laid out |
 | `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | passes |
-| `crcfinal` | `hnd_crc_final` | final CRC check | 16,032 | not laid out |
+| `crcfinal` | `hnd_crc_final` | final CRC check | 16,032 | first run stopped in pin placement (3,168 ports), second run with the pins one track apart not finished |
 | `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | passes |
 
 The event queue and apply stage of `hnd_crc`, the fast-node datapath (`hnd_scl_node`) and
@@ -508,26 +527,33 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so the machine allowed few such runs next to the other work.
-- The layout misses its pass. `hnd_csr`, `hnd_result` and the engine controller (build
-  `ctrl`) pass (`make pnr`). `hnd_ratercv` with its banked combine buffer and `hnd_code`
-  with its new mask write both pass global routing with no overflow at the configured 40%
-  core utilization, with the minimum input delay taken from the clock tree, but their
-  detailed routing and final figures have not been measured, and neither has had its
-  second run. The first `hnd_ingest` layout was stopped in its second detailed-routing
-  pass with 316 violations left after about 150 minutes, with the old 20 ps floor, and
-  has had no second run. The second `hnd_sched` layout, with the raised input delay,
-  needed 9,586 hold buffers and passed global routing with no overflow; its detailed
-  routing left 7,372 violations after the first pass and was stopped from outside, to
-  free memory, 68 minutes in (8.9 GB), 20% into the first repair iteration, so it has no
-  final figures. The reliability order of one path (build `rank`, 12,079 cells after
-  synthesis) had 374 hold buffers, a global routing with no overflow and only +1.1 ps of
-  setup slack at WC after it, on a path from the `llr_i` input (600 ps of input delay) to
-  the `half_q` register; its detailed routing left 4,412 violations after the first pass
-  and was stopped the same way at the start of the first repair iteration (3.3 GB). The
-  builds `list` (20,254 cells after synthesis), `pe` (15,384), `crcpos` (14,744),
-  `crcfinal` (16,032) and `llrmem` (58,106) have not been laid out, because the machine
-  allowed two layouts at a time and each takes one to two hours on it. The rest of
-  `hnd_crc`, the rest of the node datapath and the smaller engine units have no build.
+- The layout misses its pass. `hnd_csr`, `hnd_result` and the engine units `ctrl`,
+  `rank`, `pe`, `crcpos` and `list` pass (`make pnr`). The rest is as follows.
+  - The final CRC check (build `crcfinal`, 16,032 cells after synthesis) stopped in pin
+    placement with 3,168 ports for 3,016 places. Its second run, with the pins one track
+    apart, passed global routing (setup +1,466.4 ps at WC after it) and was still in
+    detailed routing with 7,384 violations after the first pass when this was written.
+  - `hnd_ingest` (3,011 cells and six macros) has no finished layout. Its only run, with
+    the old 20 ps floor, was stopped from outside in its second detailed-routing pass with
+    316 violations left after about 150 minutes, at 11 GB. Its next run waits for the
+    engine-unit layouts, because it cannot share the machine's layout memory with them.
+  - `hnd_sched` at 16 entries and 16 jobs has no finished layout. Both runs were stopped
+    from outside, the second in detailed routing with 7,372 violations after the first
+    pass, 68 minutes in (8.9 GB, 9,586 hold buffers, no overflow in global routing). Its
+    next run is queued after `hnd_ingest` for the same reason.
+  - `hnd_ratercv` with its banked combine buffer and `hnd_code` with its new mask write
+    pass global routing with no overflow at the configured 40% core utilization, but their
+    detailed routing has never finished. They were not laid out again in this round. Each
+    already has two runs that ended in the flow on the release 1.0 RTL (`hnd_ratercv` in
+    clock tree synthesis at 40% and in global routing at 25%, `hnd_code` in global
+    routing at 40% and at 25%), and the runs on the present RTL were stopped before
+    detailed routing finished.
+  - The LLR memory (build `llrmem`, 58,106 cells after synthesis) has not been laid out.
+    It is past 40,000 cells even at `HND_NMAX` = 128 and would need about 18 GB on
+    ASAP7, more than the machine leaves for layout next to the other work, so it needs a
+    smaller build.
+  - The rest of `hnd_crc`, the rest of the node datapath and the smaller engine units
+    have no build.
 - The gate-level runs cover little. They run only the reduced build, with no delays and no
   layout, and `gate-top` runs one short case of two AL1 decodes at N = 128, so larger
   codes, the other aggregation levels and PBCH have not run on a netlist. The full default
