@@ -197,6 +197,11 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL at co
 | Layout of `hnd_sched` at 16 entries and 16 jobs, 20 ps input floor | routed, 0 DRC, at least 0 | not routed, ended in clock tree synthesis after 23,039 hold buffers (misses) | `make pnr`, build `sched` |
 | The same, input delay raised after clock tree synthesis (179 ps) | routed, 0 DRC, at least 0 | 9,586 hold buffers, global routing with no overflow, setup +1,371.4 ps at WC after it; stopped in detailed routing with 7,372 violations after the first pass (misses) | `make pnr`, build `sched` |
 | Layout of `hnd_scl_ctrl` at `HND_NMAX` = 128: routed nets, router DRC, worst setup and hold at WC and BC | all, 0, at least 0 | all, 0, +943.1 and +1,322.6 ps, +35.6 and +15.6 ps | `make pnr`, build `ctrl` |
+| Layout of `hnd_scl_rank` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +49.3 and +1,281.6 ps, +51.1 and +18.0 ps (77 minutes, 4.2 GB) | `make pnr`, build `rank` |
+| Layout of `hnd_scl_pe` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +889.6 and +1,362.8 ps, +110.9 and +45.5 ps (27 minutes, 2.5 GB) | `make pnr`, build `pe` |
+| Layout of `hnd_crc_pos` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,083.9 and +1,774.5 ps, +50.2 and +18.5 ps (131 minutes, 5.1 GB) | `make pnr`, build `crcpos` |
+| Layout of `hnd_scl_list` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +624.4 and +1,403.0 ps, +45.8 and +16.9 ps (78 minutes, 7.1 GB) | `make pnr`, build `list` |
+| Layout of `hnd_crc_final` at `HND_NMAX` = 128 | routed, 0 DRC, at least 0 | first run stopped in pin placement, 3,168 ports for 3,016 places (misses); second run with the pins one track apart in detailed routing, not finished | `make pnr`, build `crcfinal` |
 | Control outputs known after reset from X, reduced netlist | all six | all six, 2.2 minutes, 6.0 GB | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | nine reset values, and ten registers written and read back, every read-data bit seen at 0 and 1, no wait state, no error, 1.9 minutes, 6.0 GB | `make gate-regs` |
 | Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 7.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
@@ -402,11 +407,55 @@ routing resources (37.9% on M2), with the worst setup slack at WC +1,371.4 ps. D
 routing was stopped from outside after its first pass (7,372 violations). For `hnd_scl_ctrl` the hook set
 119 ps (82.4 + 36.8 ps), and 2,679 hold buffers (19.6% more area) cleared 1,021 end
 points. That layout passes every check of `make pnr` in 96 minutes with a peak of 4.4 GB.
-For `hnd_scl_rank` the hook set 118 ps (71.0 + 47.4 ps) and 374 hold buffers cleared 198
-end points. The setup repair after clock tree synthesis had to bring 15 end points up
-from -57.4 ps (the worst at `order_o`), and after global routing the worst setup slack at WC
-was +1.1 ps, from the `llr_i` input through about 2.4 ns of logic into the `half_q`
-register, so the routed result may miss setup.
+The later engine-unit runs (builds `rank`, `pe`, `crcpos`, `list` and `crcfinal`) used two
+cores each (`PNR_CORES=2`), with at most three layouts at a time on the shared machine.
+
+The first `hnd_scl_rank` layout, on three cores, was stopped from outside at the start of
+its second detailed-routing pass (4,412 violations after the first), with +1.1 ps of
+setup slack at WC after global routing. Its next run, on two cores, passes every check
+of `make pnr` in 77 minutes with a peak of 4.2 GB. The hook set 115 ps (78.7 + 36.7 ps),
+and 418 hold buffers cleared 211 end points. After global routing the repair brought
+157 end points up from -106.0 ps (the worst at `half_q`, from the `llr_i` input through
+about 2.4 ns of logic) to +2.2 ps. Detailed routing took 60 minutes, with 4,312, 735,
+524, 20 and then no violations after its five passes. The routed layout has +49.3 ps of
+setup slack at WC, from `half_q` through the merge to `order_o`, and +18.0 ps of hold
+slack at BC.
+
+The 64 PEs (`hnd_scl_pe`) have no flop, so the hook kept the 20 ps input floor and the
+layout needed no hold buffer. They pass every check of `make pnr` in 27 minutes with a
+peak of 2.5 GB (16,551 cells, 41.5% utilization), with the worst setup slack +889.6 ps
+at WC and the worst hold slack +45.5 ps at BC.
+
+The interleaver walk of the CRC unit (`hnd_crc_pos`) passes every check of `make pnr` in
+131 minutes with a peak of 5.1 GB (15,448 cells, 41.4% utilization). The hook set 127 ps
+(90.0 + 37.2 ps), and 1,221 hold buffers cleared 827 end points. Global routing used
+20.3% of the routing resources with no overflow (41.5% on M2), and detailed routing
+took 96 minutes, with 10,898, 2,984, 2,777, 172 and then no violations after its five
+passes. The crossbars into and out of its 16-entry position queue are the densest wiring
+of the engine units laid out so far. The worst setup slack is +1,083.9 ps at WC and the
+worst hold slack +18.5 ps at BC.
+
+The first layout of the final CRC check (`hnd_crc_final`) stopped in pin placement. The
+unit has 3,168 ports, because it reads all eight paths' payloads, syndromes and metrics,
+and at 40% utilization the die edge gives 3,016 pin places at the flow's default spacing
+of two tracks (the die perimeter would have to grow from 295.7 to 304.1 um). Its build
+now places the pins one track apart (`syn/pnr.mk`), which gives 6,040 places and keeps the
+utilization. Inside the engine these ports are nets, so the setting only concerns the
+unit laid out alone. The second run got through pin placement (3,168 pins on 6,040
+places), clock tree synthesis (hook 126 ps, 85.0 + 41.8 ps, with 1,004 hold buffers for
+644 end points) and global routing, after which the worst setup slack at WC was
++1,466.4 ps. It had 7,384 violations after its first detailed-routing pass and was still
+routing when these figures were taken, so it has no final figures yet.
+
+The path list with its sorter (`hnd_scl_list`) passes every check of `make pnr` in 78
+minutes with a peak of 7.1 GB (23,784 cells, 44.1% utilization). The hook set 154 ps
+(117.6 + 36.7 ps), and 2,343 hold buffers cleared 790 end points. Global routing used
+25.0% of the routing resources with no overflow (42.9% on M2), and detailed routing took
+63 minutes, with 6,947, 1,446, 1,051, 17 and then no violations after its five passes.
+The worst setup slack is +624.4 ps at WC, on the sorter's first-stage compare
+(`u_pmsort.beats_q`), and the worst hold slack +16.9 ps at BC. An earlier run of the same
+build was stopped from outside 16 minutes into detailed routing, at 6.4 GB, to keep the
+layouts within their share of the machine's memory.
 
 The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
 parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
@@ -425,12 +474,12 @@ RTL, and a result older than that RTL says so.
 | `ingest` | `hnd_ingest` | CCE store with its six fakeram7_2048x39 macros | 3,011 | 316 router violations when stopped (20 ps input floor) |
 | `sched` | `hnd_sched` | scheduler at 16 entries and 16 jobs (64 and 64 shipped) | 25,105 | stopped in detailed routing, 7,372 violations after the first pass |
 | `ctrl` | `hnd_scl_ctrl` | decode controller with its walk (`hnd_scl_walk`) and CRC event queue, fast nodes and early termination on | 6,055 | passes |
-| `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) | 20,254 | not laid out |
-| `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | not laid out |
+| `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) | 20,254 | passes |
+| `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | passes |
 | `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size | 58,106 | not laid out |
-| `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | not laid out |
-| `crcfinal` | `hnd_crc_final` | final CRC check | 16,032 | not laid out |
-| `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | global routing with no overflow, setup +1.1 ps at WC after it, stopped in detailed routing, 4,412 violations after the first pass |
+| `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | passes |
+| `crcfinal` | `hnd_crc_final` | final CRC check | 16,032 | first run stopped in pin placement (3,168 ports), second run with the pins one track apart not finished |
+| `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | passes |
 
 The event queue and apply stage of `hnd_crc`, the fast-node datapath (`hnd_scl_node`) and
 the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`, `hnd_scl_chbuf`,
@@ -534,26 +583,33 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so the machine allowed few such runs next to the other work.
-- The layout misses its pass. `hnd_csr`, `hnd_result` and the engine controller (build
-  `ctrl`) pass (`make pnr`). `hnd_ratercv` with its banked combine buffer and `hnd_code`
-  with its new mask write both pass global routing with no overflow at the configured 40%
-  core utilization, with the minimum input delay taken from the clock tree, but their
-  detailed routing and final figures have not been measured, and neither has had its
-  second run. The first `hnd_ingest` layout was stopped in its second detailed-routing
-  pass with 316 violations left after about 150 minutes, with the old 20 ps floor, and
-  has had no second run. The second `hnd_sched` layout, with the raised input delay,
-  needed 9,586 hold buffers and passed global routing with no overflow; its detailed
-  routing left 7,372 violations after the first pass and was stopped from outside, to
-  free memory, 68 minutes in (8.9 GB), 20% into the first repair iteration, so it has no
-  final figures. The reliability order of one path (build `rank`, 12,079 cells after
-  synthesis) had 374 hold buffers, a global routing with no overflow and only +1.1 ps of
-  setup slack at WC after it, on a path from the `llr_i` input (600 ps of input delay) to
-  the `half_q` register; its detailed routing left 4,412 violations after the first pass
-  and was stopped the same way at the start of the first repair iteration (3.3 GB). The
-  builds `list` (20,254 cells after synthesis), `pe` (15,384), `crcpos` (14,744),
-  `crcfinal` (16,032) and `llrmem` (58,106) have not been laid out, because the machine
-  allowed two layouts at a time and each takes one to two hours on it. The rest of
-  `hnd_crc`, the rest of the node datapath and the smaller engine units have no build.
+- The layout misses its pass. `hnd_csr`, `hnd_result` and the engine units `ctrl`,
+  `rank`, `pe`, `crcpos` and `list` pass (`make pnr`). The rest is as follows.
+  - The final CRC check (build `crcfinal`, 16,032 cells after synthesis) stopped in pin
+    placement with 3,168 ports for 3,016 places. Its second run, with the pins one track
+    apart, passed global routing (setup +1,466.4 ps at WC after it) and was still in
+    detailed routing with 7,384 violations after the first pass when this was written.
+  - `hnd_ingest` (3,011 cells and six macros) has no finished layout. Its only run, with
+    the old 20 ps floor, was stopped from outside in its second detailed-routing pass with
+    316 violations left after about 150 minutes, at 11 GB. Its next run waits for the
+    engine-unit layouts, because it cannot share the machine's layout memory with them.
+  - `hnd_sched` at 16 entries and 16 jobs has no finished layout. Both runs were stopped
+    from outside, the second in detailed routing with 7,372 violations after the first
+    pass, 68 minutes in (8.9 GB, 9,586 hold buffers, no overflow in global routing). Its
+    next run is queued after `hnd_ingest` for the same reason.
+  - `hnd_ratercv` with its banked combine buffer and `hnd_code` with its new mask write
+    pass global routing with no overflow at the configured 40% core utilization, but their
+    detailed routing has never finished. They were not laid out again in this round. Each
+    already has two runs that ended in the flow on the release 1.0 RTL (`hnd_ratercv` in
+    clock tree synthesis at 40% and in global routing at 25%, `hnd_code` in global
+    routing at 40% and at 25%), and the runs on the present RTL were stopped before
+    detailed routing finished.
+  - The LLR memory (build `llrmem`, 58,106 cells after synthesis) has not been laid out.
+    It is past 40,000 cells even at `HND_NMAX` = 128 and would need about 18 GB on
+    ASAP7, more than the machine leaves for layout next to the other work, so it needs a
+    smaller build.
+  - The rest of `hnd_crc`, the rest of the node datapath and the smaller engine units
+    have no build.
 - The gate-level runs cover little. They run only the reduced build, with no delays and no
   layout, and `gate-top` runs one short case of two AL1 decodes at N = 128, so larger
   codes, the other aggregation levels and PBCH have not run on a netlist. The full default
