@@ -591,16 +591,16 @@ Every item is a failing test, a missed target or work not yet done.
     detailed routing with 7,384 violations after the first pass when this was written.
   - `hnd_ingest` (3,011 cells and six macros) has no finished layout. Its only run, with
     the old 20 ps floor, was stopped from outside in its second detailed-routing pass with
-    316 violations left after about 150 minutes, at 11 GB. Its next run waits for the
-    engine-unit layouts, because it cannot share the machine's layout memory with them.
+    316 violations left after about 150 minutes, at 11 GB. It has had no second run,
+    because it needs most of the machine's memory for three to four hours, which did not
+    fit beside the engine-unit layouts.
   - `hnd_sched` at 16 entries and 16 jobs has no finished layout. Both runs were stopped
     from outside, the second in detailed routing with 7,372 violations after the first
-    pass, 68 minutes in (8.9 GB, 9,586 hold buffers, no overflow in global routing). Its
-    next run is queued after `hnd_ingest` for the same reason.
+    pass, 68 minutes in (8.9 GB, 9,586 hold buffers, no overflow in global routing). It
+    has had no further run, for the same reason.
   - `hnd_ratercv` with its banked combine buffer and `hnd_code` with its new mask write
     pass global routing with no overflow at the configured 40% core utilization, but their
-    detailed routing has never finished. They were not laid out again in this round. Each
-    already has two runs that ended in the flow on the release 1.0 RTL (`hnd_ratercv` in
+    detailed routing has never finished. Each already has two runs that ended in the flow on the release 1.0 RTL (`hnd_ratercv` in
     clock tree synthesis at 40% and in global routing at 25%, `hnd_code` in global
     routing at 40% and at 25%), and the runs on the present RTL were stopped before
     detailed routing finished.
