@@ -201,7 +201,7 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL at co
 | Layout of `hnd_scl_pe` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +889.6 and +1,362.8 ps, +110.9 and +45.5 ps (27 minutes, 2.5 GB) | `make pnr`, build `pe` |
 | Layout of `hnd_crc_pos` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,083.9 and +1,774.5 ps, +50.2 and +18.5 ps (131 minutes, 5.1 GB) | `make pnr`, build `crcpos` |
 | Layout of `hnd_scl_list` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +624.4 and +1,403.0 ps, +45.8 and +16.9 ps (78 minutes, 7.1 GB) | `make pnr`, build `list` |
-| Layout of `hnd_crc_final` at `HND_NMAX` = 128 | routed, 0 DRC, at least 0 | first run stopped in pin placement, 3,168 ports for 3,016 places (misses); second run with the pins one track apart in detailed routing, not finished | `make pnr`, build `crcfinal` |
+| Layout of `hnd_crc_final` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,461.0 and +1,614.4 ps, +40.0 and +18.2 ps (second run, pins one track apart, 80 minutes, 7.8 GB); the first run stopped in pin placement with 3,168 ports for 3,016 places | `make pnr`, build `crcfinal` |
 | Control outputs known after reset from X, reduced netlist | all six | all six, 2.2 minutes, 6.0 GB | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | nine reset values, and ten registers written and read back, every read-data bit seen at 0 and 1, no wait state, no error, 1.9 minutes, 6.0 GB | `make gate-regs` |
 | Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 7.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
@@ -444,8 +444,10 @@ utilization. Inside the engine these ports are nets, so the setting only concern
 unit laid out alone. The second run got through pin placement (3,168 pins on 6,040
 places), clock tree synthesis (hook 126 ps, 85.0 + 41.8 ps, with 1,004 hold buffers for
 644 end points) and global routing, after which the worst setup slack at WC was
-+1,466.4 ps. It had 7,384 violations after its first detailed-routing pass and was still
-routing when these figures were taken, so it has no final figures yet.
++1,466.4 ps. Detailed routing took 68 minutes, with 7,384, 1,375, 1,034, 52, 12, 4, 4
+and then no violations after its eight passes, and the layout passes every check of
+`make pnr` in 80 minutes with a peak of 7.8 GB (19,150 cells, 44.4% utilization). The
+worst setup slack is +1,461.0 ps at WC and the worst hold slack +18.2 ps at BC.
 
 The path list with its sorter (`hnd_scl_list`) passes every check of `make pnr` in 78
 minutes with a peak of 7.1 GB (23,784 cells, 44.1% utilization). The hook set 154 ps
@@ -478,7 +480,7 @@ RTL, and a result older than that RTL says so.
 | `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | passes |
 | `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size | 58,106 | not laid out |
 | `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | passes |
-| `crcfinal` | `hnd_crc_final` | final CRC check | 16,032 | first run stopped in pin placement (3,168 ports), second run with the pins one track apart not finished |
+| `crcfinal` | `hnd_crc_final` | final CRC check, pins one track apart | 16,032 | passes |
 | `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | passes |
 
 The event queue and apply stage of `hnd_crc`, the fast-node datapath (`hnd_scl_node`) and
@@ -584,11 +586,8 @@ Every item is a failing test, a missed target or work not yet done.
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so the machine allowed few such runs next to the other work.
 - The layout misses its pass. `hnd_csr`, `hnd_result` and the engine units `ctrl`,
-  `rank`, `pe`, `crcpos` and `list` pass (`make pnr`). The rest is as follows.
-  - The final CRC check (build `crcfinal`, 16,032 cells after synthesis) stopped in pin
-    placement with 3,168 ports for 3,016 places. Its second run, with the pins one track
-    apart, passed global routing (setup +1,466.4 ps at WC after it) and was still in
-    detailed routing with 7,384 violations after the first pass when this was written.
+  `rank`, `pe`, `crcpos`, `list` and `crcfinal` pass (`make pnr`). The rest is as
+  follows.
   - `hnd_ingest` (3,011 cells and six macros) has no finished layout. Its only run, with
     the old 20 ps floor, was stopped from outside in its second detailed-routing pass with
     316 violations left after about 150 minutes, at 11 GB. It has had no second run,
