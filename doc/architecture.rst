@@ -1009,13 +1009,14 @@ under ``build/pnr``, so a rerun never reports the results of an earlier
 configuration.
 
 The table gives the layouts of ``make pnr`` that pass every check, with the
-20 ps hold margin. An earlier ``hnd_csr`` run without the margin ended at -3.1 ps
+20 ps hold margin. The engine units are laid out at N_MAX = 128. An earlier ``hnd_csr`` run without the margin ended at -3.1 ps
 of hold slack at BC, on register-to-register paths of the table bank. The
-builds ``ratercv``, ``code``, ``sched`` and ``rank`` got through global routing
-with no overflow, but their detailed routing was stopped or had not finished,
-and ``ingest`` was stopped in detailed routing with the old 20 ps input floor.
-The builds ``list``, ``pe``, ``llrmem``, ``crcpos`` and ``crcfinal`` have not
-been laid out.
+builds ``ratercv``, ``code`` and ``sched`` got through global routing with no
+overflow, but their detailed routing was stopped or had not finished, and
+``ingest`` was stopped in detailed routing with the old 20 ps input floor. The
+``crcfinal`` build places its pins one track apart, because the unit alone has
+3,168 ports and the die edge at 40% utilization has 3,016 places at the default
+spacing. The ``llrmem`` build has not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1056,6 +1057,51 @@ been laid out.
      - 0
      - all nets
      - 96 min
+   * - ``rank`` (``hnd_scl_rank``)
+     - 13,314
+     - 1,373
+     - 41.8%
+     - +49.3 / +1,281.6
+     - +51.1 / +18.0
+     - 0
+     - all nets
+     - 77 min
+   * - ``pe`` (``hnd_scl_pe``)
+     - 16,551
+     - 1,675
+     - 41.5%
+     - +889.6 / +1,362.8
+     - +110.9 / +45.5
+     - 0
+     - all nets
+     - 27 min
+   * - ``crcpos`` (``hnd_crc_pos``)
+     - 15,448
+     - 1,769
+     - 41.4%
+     - +1,083.9 / +1,774.5
+     - +50.2 / +18.5
+     - 0
+     - all nets
+     - 131 min
+   * - ``list`` (``hnd_scl_list``)
+     - 23,784
+     - 2,805
+     - 44.1%
+     - +624.4 / +1,403.0
+     - +45.8 / +16.9
+     - 0
+     - all nets
+     - 78 min
+   * - ``crcfinal`` (``hnd_crc_final``)
+     - 19,150
+     - 2,289
+     - 44.4%
+     - +1,461.0 / +1,614.4
+     - +40.0 / +18.2
+     - 0
+     - all nets
+     - 80 min
 
 ``make gate`` runs the synthesized top with the PDK's cell models and our own
 model of the fakeram macro (one port, no write mask, read data one cycle after
