@@ -27,6 +27,27 @@ ACCURACY_LIMIT = 0.0125
 SEEDS = {"tune": (300, 400), "check": (500, 600), "report": (77, 91)}
 
 
+def read_point_file(path, pbch=False):
+    """(k, al, esn0, float_bler, frames) of every point in an operating-point file."""
+    path = pathlib.Path(path)
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split("#", 1)[0].split()
+        if not fields:
+            continue
+        if len(fields) != 5:
+            raise ValueError(f"{path}:{number}: expected K AL ESN0_DB FLOAT_BLER FRAMES, got {line!r}")
+        k, al, esn0, bler, frames = int(fields[0]), int(fields[1]), float(fields[2]), float(fields[3]), int(fields[4])
+        if pbch and (k, 108 * al) != (PBCH_K, PBCH_E):
+            raise ValueError(f"{path}:{number}: the PBCH point is K = {PBCH_K}, AL8")
+        if al not in MSTOP_CLASSES or not 36 <= k <= min(164, 108 * al) or frames <= 0:
+            raise ValueError(f"{path}:{number}: no DCI candidate for K = {k}, AL{al}, {frames} frames")
+        rows.append((k, al, esn0, bler, frames))
+    if not rows:
+        raise ValueError(f"{path}: no operating point")
+    return rows
+
+
 def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE, extra_paths=()):
     """DCI points, then the PBCH point when pbch_path is given, then the DCI points of extra_paths:
     (k, e, esn0, name, pbch, extra). Extra points come last so that the others keep their seeds."""
@@ -35,13 +56,9 @@ def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE, extra_paths=()):
     for file, pbch, extra in files:
         if file is None:
             continue
-        for line in pathlib.Path(file).read_text().splitlines():
-            line = line.split("#", 1)[0].split()
-            if line:
-                k, al, esn0 = int(line[0]), int(line[1]), float(line[2])
-                assert not pbch or (k, 108 * al) == (PBCH_K, PBCH_E), "the PBCH point is K = 56, E = 864"
-                name = f"PBCH, K = {k}, AL{al}" if pbch else f"K = {k}, AL{al}"
-                points.append((k, 108 * al, esn0, name, pbch, extra))
+        for k, al, esn0, _, _ in read_point_file(file, pbch):
+            name = f"PBCH, K = {k}, AL{al}" if pbch else f"K = {k}, AL{al}"
+            points.append((k, 108 * al, esn0, name, pbch, extra))
     return points
 
 

@@ -7,17 +7,15 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .candidate import (PBCH_E, PBCH_K, figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel, quantize,
-                        random_payload, transmit_bits)
+from .candidate import (figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload,
+                        transmit_bits)
 from .code import build_code, rate_recover
 from .decoder import MSTOP_STEPS, NUM_RNTIS, DecodeJob, decode
+from .figures import PBCH_POINTS_FILE, POINTS_FILE, read_point_file
 from .gen_top_cases import AL_CODE, Case
 from .top_model import NUM_CARRIERS, TopModel, entry_word, pbch_word, tables_key
 from .vectors import engine_block
 
-ROOT = pathlib.Path(__file__).resolve().parents[2]
-POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
-PBCH_POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points_pbch.txt"
 GENERATOR = "dv/model/gen_figures.py"
 
 CCE_LLRS = 108
@@ -69,22 +67,8 @@ def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE):
     for path, pbch in ((path, False), (pbch_path, True)):
         if path is None:
             continue
-        path = pathlib.Path(path)
-        for number, line in enumerate(path.read_text().splitlines(), 1):
-            fields = line.split("#", 1)[0].split()
-            if not fields:
-                continue
-            if len(fields) != 5:
-                raise ValueError(f"{path}:{number}: expected K AL ESN0_DB FLOAT_BLER FRAMES, got {line!r}")
-            k, al, esn0, bler, frames = (int(fields[0]), int(fields[1]), float(fields[2]), float(fields[3]),
-                                         int(fields[4]))
-            if pbch and (k, CCE_LLRS * al) != (PBCH_K, PBCH_E):
-                raise ValueError(f"{path}:{number}: the PBCH point is K = {PBCH_K}, AL8")
-            if al not in AL_CODE or not 36 <= k <= min(164, CCE_LLRS * al) or frames <= 0:
-                raise ValueError(f"{path}:{number}: no DCI candidate for K = {k}, AL{al}, {frames} frames")
+        for k, al, esn0, bler, frames in read_point_file(path, pbch):
             points.append(Point(k, al, esn0, bler, PBCH_FRAMES if pbch else frames, pbch))
-        if not any(p.pbch == pbch for p in points):
-            raise ValueError(f"{path}: no operating point")
     return points
 
 
