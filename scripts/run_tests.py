@@ -20,7 +20,13 @@ PASS_MARK = "TEST PASSED"
 # calls it.
 BUILD_LIMIT = 3
 CORES = len(os.sched_getaffinity(0))
-COVERAGE_FLAGS = {"on": ["--coverage-line", "--coverage-user"], "points": ["--coverage-user"], "off": []}
+
+# Coverage settings: Verilator flags and the words of the build line
+COVERAGE = {
+    "on": (["--coverage-line", "--coverage-user"], "with coverage"),
+    "points": (["--coverage-user"], "with cover points"),
+    "off": ([], "without coverage"),
+}
 
 
 def build_limit(jobs):
@@ -76,8 +82,9 @@ def carries_coverage(bench):
     points), points (cover points alone) or off. Every run is judged either way, and make
     coverage merges what the builds record."""
     setting = read_list(bench / "coverage") or ["on"]
-    if len(setting) != 1 or setting[0] not in COVERAGE_FLAGS:
-        raise SystemExit(f"{bench_name(bench)}/coverage: expected on, points or off, found {' '.join(setting)}")
+    if len(setting) != 1 or setting[0] not in COVERAGE:
+        raise SystemExit(f"{bench_name(bench)}/coverage: expected one of {', '.join(COVERAGE)}, "
+                         f"found {' '.join(setting)}")
     return setting[0]
 
 
@@ -103,13 +110,13 @@ def build(bench, build_root, jobs, coverage="off", prepare=True):
            "-O2", "-j", str(jobs), "-I" + str(ROOT / "rtl" / "include"),
            "-f", str(bench / "files.f"), "--top-module", top_module(bench),
            "-Mdir", str(out), "-o", "sim", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1"] + flags
-    cmd += COVERAGE_FLAGS[coverage]
+    coverage_flags, words = COVERAGE[coverage]
+    cmd += coverage_flags
     log = out / "build.log"
     start = time.monotonic()
     with BUILD_SLOTS, open(log, "w") as fh:
         result = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
-    kind = {"on": "with coverage", "points": "with cover points", "off": "without coverage"}[coverage]
-    print(f"built {bench_name(bench)} {kind} in {time.monotonic() - start:.0f} s", flush=True)
+    print(f"built {bench_name(bench)} {words} in {time.monotonic() - start:.0f} s", flush=True)
     return result.returncode == 0, out, log
 
 
