@@ -33,10 +33,7 @@ module tb_top_cover
   );
 
   localparam int EntryCount = int'(TableDepth);
-  localparam int Carriers = 4;
-  localparam int StoreCces = 256;
   localparam int PbchCces = 8;
-  localparam int DescBeatCount = 4;
   // The monitor cannot see the swap cycle S (at most T + 16), so it ignores every strobe
   // within 16 cycles of a turn. A turn that starts between S + 1 and T + 16 is missed, and
   // the slot numbers after it are then off by one until the next reset.
@@ -97,9 +94,9 @@ module tb_top_cover
   logic [ApbAddrW-1:0] count_offset;
   logic [ApbAddrW-1:0] entry_first;
   logic [ApbAddrW-1:0] entry_last;
-  logic [ApbAddrW-1:0] sizes_offset    [Carriers];
-  logic [ApbAddrW-1:0] cce_base_offset [Carriers];
-  logic [ApbAddrW-1:0] cce_count_offset[Carriers];
+  logic [ApbAddrW-1:0] sizes_offset    [NumCarriers];
+  logic [ApbAddrW-1:0] cce_base_offset [NumCarriers];
+  logic [ApbAddrW-1:0] cce_count_offset[NumCarriers];
 
   initial begin
     ctrl_offset   = ApbAddrW'(tb_top_reg_offset("CTRL", 0, 0));
@@ -108,7 +105,7 @@ module tb_top_cover
     count_offset  = ApbAddrW'(tb_top_reg_offset("TABLE_COUNT", 0, 0));
     entry_first   = ApbAddrW'(tb_top_reg_offset("ENTRY", 0, 0));
     entry_last    = ApbAddrW'(tb_top_reg_offset("ENTRY", EntryCount - 1, 0));
-    for (int c = 0; c < Carriers; c++) begin
+    for (int c = 0; c < NumCarriers; c++) begin
       sizes_offset[c]     = ApbAddrW'(tb_top_reg_offset("CAR_SIZES", c, 0));
       cce_base_offset[c]  = ApbAddrW'(tb_top_reg_offset("CAR_CCE_BASE", c, 0));
       cce_count_offset[c] = ApbAddrW'(tb_top_reg_offset("CAR_CCE_COUNT", c, 0));
@@ -122,9 +119,9 @@ module tb_top_cover
   typedef struct {
     int          count;
     logic [31:0] entry[EntryCount];
-    logic [31:0] sizes[Carriers];
-    int          cce_base[Carriers];
-    int          cce_count[Carriers];
+    logic [31:0] sizes[NumCarriers];
+    int          cce_base[NumCarriers];
+    int          cce_count[NumCarriers];
   } bank_t;
 
   bank_t shadow;
@@ -137,7 +134,7 @@ module tb_top_cover
     bank_t bank;
     bank.count = 0;
     foreach (bank.entry[i]) bank.entry[i] = '0;
-    for (int c = 0; c < Carriers; c++) begin
+    for (int c = 0; c < NumCarriers; c++) begin
       bank.sizes[c]     = '0;
       bank.cce_base[c]  = 0;
       bank.cce_count[c] = 0;
@@ -182,11 +179,11 @@ module tb_top_cover
     end else if (word >= entry_first && word <= entry_last) begin
       shadow.entry[(int'(word)-int'(entry_first))>>2] = value;
     end else begin
-      for (int c = 0; c < Carriers; c++) begin
+      for (int c = 0; c < NumCarriers; c++) begin
         if (word == sizes_offset[c]) shadow.sizes[c] = value;
         if (word == cce_base_offset[c]) shadow.cce_base[c] = int'(value[7:0]);
         if (word == cce_count_offset[c]) begin
-          shadow.cce_count[c] = value[8:0] > 9'(StoreCces) ? StoreCces : int'(value[8:0]);
+          shadow.cce_count[c] = value[8:0] > 9'(CcesPerHalf) ? CcesPerHalf : int'(value[8:0]);
         end
       end
     end
@@ -246,9 +243,9 @@ module tb_top_cover
       commit_pending = 1'b0;
     end
     slot_number++;
-    for (int c = 0; c < Carriers; c++) begin
-      slot_cce_count[slot_number*Carriers+c] = active.cce_count[c];
-      slot_cce_base[slot_number*Carriers+c]  = active.cce_base[c];
+    for (int c = 0; c < NumCarriers; c++) begin
+      slot_cce_count[slot_number*NumCarriers+c] = active.cce_count[c];
+      slot_cce_base[slot_number*NumCarriers+c]  = active.cce_base[c];
     end
     for (int i = 0; i < active.count; i++) begin
       logic [31:0] word = active.entry[i];
@@ -346,9 +343,9 @@ module tb_top_cover
     hit[CovRecRangeInvalid] = word[RecInvalidBit] && word[RecCceRangeBit] && !word[RecPbchFormBit];
     hit[CovRecMissingCce]   = word[RecMissingBit];
     hit[CovRecLostDesc]     = word[RecLostDescBit];
-    if (whole && slot_cce_count.exists(slot * Carriers + carrier)) begin
-      hit[CovRegionEnd] = first + PbchCces == slot_cce_count[slot*Carriers+carrier];
-      hit[CovStoreEnd]  = slot_cce_base[slot*Carriers+carrier] + first + PbchCces == StoreCces;
+    if (whole && slot_cce_count.exists(slot * NumCarriers + carrier)) begin
+      hit[CovRegionEnd] = first + PbchCces == slot_cce_count[slot*NumCarriers+carrier];
+      hit[CovStoreEnd]  = slot_cce_base[slot*NumCarriers+carrier] + first + PbchCces == CcesPerHalf;
     end
     return hit;
   endfunction
@@ -369,7 +366,7 @@ module tb_top_cover
       // the point at which the reset came, then everything that it clears
       if (!was_reset) begin
         hit[CovResetPending] = pbch_waiting.num() != 0;
-        hit[CovResetInDescriptor] = beats.size() != 0 && beats.size() < DescBeatCount &&
+        hit[CovResetInDescriptor] = beats.size() != 0 && beats.size() < DescBeats &&
             beats[0][DescKindBit];
       end
       was_reset = 1'b1;
@@ -406,7 +403,7 @@ module tb_top_cover
       if (m_axi_wvalid_i && m_axi_wready_i) begin
         beats.push_back(m_axi_wdata_i);
         if (m_axi_wlast_i) begin
-          if (beats.size() == DescBeatCount) hit |= take_descriptor(beats[0], beats[3]);
+          if (beats.size() == DescBeats) hit |= take_descriptor(beats[0], beats[3]);
           else if (beats.size() == 1) hit |= take_record(beats[0]);
           beats.delete();
         end
