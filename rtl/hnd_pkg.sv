@@ -353,6 +353,23 @@ package hnd_pkg;
     logic                              pbch;
   } crc_evt_t;
 
+  // CRC event with its bit lanes, as the apply stage takes it. The job fields (ones_term,
+  // rnti and the hypothesis masks) hold for a start event only.
+  typedef struct packed {
+    crc_evt_e                          kind;
+    logic [ListSize-1:0]               active;
+    logic [ListSize-1:0][SlotW-1:0]    parent;
+    logic [ListSize-1:0][ListSize-1:0] bits;
+    logic [ListSize-1:0][CrcLen-1:0]   col;
+    logic [ListSize-1:0]               write;
+    logic [ListSize-1:0][KW-1:0]       pos;
+    logic [CrcLen-1:0]                 checks;
+    logic [CrcLen-1:0]                 ones_term;
+    logic [NumRntis-1:0][RntiW-1:0]    rnti;
+    logic [NumHyps-1:0]                hyp_valid;
+    logic [NumHyps-1:0]                hyp_first;
+  } crc_batch_t;
+
   // Final check of one job: one entry per hypothesis, an RNTI value reported once
   typedef struct packed {
     logic [NumHyps-1:0]            match;

@@ -5,6 +5,8 @@ rtl/hnd_rst_sync.sv
 rtl/hnd_ram_1p.sv
 rtl/hnd_code.sv
 rtl/hnd_crc.sv
+rtl/hnd_crc_apply.sv
+rtl/hnd_crc_fetch.sv
 rtl/hnd_crc_final.sv
 rtl/hnd_crc_pos.sv
 rtl/hnd_csr.sv

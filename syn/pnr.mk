@@ -12,7 +12,7 @@
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
-PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfinal rank
+PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcfinal rank
 PNR_BUILDS ?= csr result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
 
 pnr_top_ingest := hnd_ingest
@@ -33,6 +33,8 @@ pnr_top_list := hnd_scl_list
 pnr_top_pe := hnd_scl_pe
 pnr_top_llrmem := hnd_scl_llrmem
 pnr_top_crcpos := hnd_crc_pos
+pnr_top_crcfetch := hnd_crc_fetch
+pnr_top_crcapply := hnd_crc_apply
 pnr_top_crcfinal := hnd_crc_final
 $(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))
 

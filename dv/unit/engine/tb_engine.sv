@@ -526,7 +526,7 @@ module tb_engine;
           stalled = 0;
         end
         if (crc_held) begin
-          release dut.u_crc.queue_pop;
+          release dut.u_crc.u_fetch.queue_pop;
           crc_held = 0;
         end
         repeat (3) @(negedge clk);
@@ -561,22 +561,22 @@ module tb_engine;
       // stall cover point.
       if (crc_hold_per_mille != 0) begin
         if (crc_held && chance(10)) begin
-          release dut.u_crc.queue_pop;
+          release dut.u_crc.u_fetch.queue_pop;
           crc_held = 0;
         end else if (!crc_held && !stalled && chance(crc_hold_per_mille)) begin
-          force dut.u_crc.queue_pop = 1'b0;
+          force dut.u_crc.u_fetch.queue_pop = 1'b0;
           crc_held = 1;
         end
       end
       if (crc_held) crc_hold_cycles++;
-      if (int'(dut.u_crc.u_queue.count_q) > crc_queue_most) begin
-        crc_queue_most = int'(dut.u_crc.u_queue.count_q);
+      if (int'(dut.u_crc.u_fetch.u_queue.count_q) > crc_queue_most) begin
+        crc_queue_most = int'(dut.u_crc.u_fetch.u_queue.count_q);
       end
 
       if (dut.crc_evt_valid && !dut.crc_evt_ready && !dut.crc_flush) crc_full_cycles++;
 
       // Without the forced hold hnd_crc keeps up, so its queue never fills
-      if (crc_hold_per_mille == 0 && dut.u_crc.queue_full) begin
+      if (crc_hold_per_mille == 0 && dut.u_crc.u_fetch.queue_full) begin
         $fatal(1, "hnd_crc's queue full at cycle %0d with its apply stage free", cycle);
       end
 
