@@ -113,7 +113,7 @@ The scheduler is split into ``hnd_sched_walk`` (table walk and validation),
 configuration banks in ``hnd_csr_bank``. ``hnd_result`` hands the W channel to
 ``hnd_result_beats``, which lays each queued record out as its descriptor or
 status beats. The modules of an engine are listed under Decoding engine.
-``hnd_fifo`` is the flop FIFO of ``hnd_result`` and ``hnd_crc``. The constant
+``hnd_fifo`` is the flop FIFO of ``hnd_result`` and ``hnd_crc_fetch``. The constant
 tables and the reliability ROM are in ``hnd_tables.sv``, which
 ``scripts/gen_tables.py`` generates from py3gpp.
 
@@ -337,8 +337,19 @@ inside ``hnd_scl``.
        job's aggregation level.
    * - ``hnd_scl_psum``
      - Partial sums of every stage per path slot.
-   * - ``hnd_crc_pos``, ``hnd_crc_final``
-     - The input interleaver walk and the final check inside ``hnd_crc``.
+   * - ``hnd_crc_fetch``
+     - Inside ``hnd_crc``. The eight-entry event queue, and the fetch stage that
+       registers the head event with its bit positions as one batch
+       (``crc_batch_t``).
+   * - ``hnd_crc_pos``
+     - Inside ``hnd_crc``. The input interleaver walk, up to eight bit positions
+       a cycle.
+   * - ``hnd_crc_apply``
+     - Inside ``hnd_crc``. Syndromes, hypothesis masks, payloads and failed
+       marks of the eight path slots, and the nine expected values of the job.
+   * - ``hnd_crc_final``
+     - Inside ``hnd_crc``. The final check of all nine hypotheses on the eight
+       paths.
    * - ``hnd_scl_result``
      - Result beats of a finished job, matches in RNTI index order and then the
        done beat.
@@ -379,10 +390,12 @@ Engine timing) but not yet at full size.
 Behind the two-entry queue of ``hnd_scl_evtq``, ``hnd_crc`` keeps its own
 eight-entry queue and applies one event a cycle. Its interleaver walk scans the
 164-entry pattern eight entries a cycle and supplies up to eight bit positions a
-cycle. After the end event the final check takes three stages, and the result
-stage offers its beats back to back. Once loaded, the result stage
-ignores the abort, which is what makes the engine-to-result handshake the cut
-point.
+cycle. The fetch stage registers the head event with its positions, and the apply
+stage updates every slot from that register in the next cycle, so the only nets
+between the two are the batch register's outputs. After the end event the final
+check takes three stages, and the result stage offers its beats back to back.
+Once loaded, the result stage ignores the abort, which is what makes the
+engine-to-result handshake the cut point.
 
 The queue of ``hnd_crc`` does not fill in a decode, whatever the job. ``hnd_crc``
 applies the event at its head in the cycle it arrives, with two exceptions. After the
@@ -975,10 +988,11 @@ datapath alone takes 170,305 of them. The node is sized by the 32-leaf limit and
 not by N_MAX, so no smaller N_MAX brings the engine near the 30,000 cells that
 route in about an hour on this flow. ``make pnr`` therefore lays out the
 engine's units one by one at N_MAX = 128 (builds ``ctrl``, ``list``, ``pe``,
-``llrmem``, ``crcpos``, ``crcfinal`` and ``rank``, the last one of the eight
-``hnd_scl_rank`` instances of the node), and the engine build stays out of the
-default list. The rest of ``hnd_crc``, the rest of the node datapath and the
-smaller units have no build of their own yet.
+``llrmem``, ``crcpos``, ``crcfetch``, ``crcapply``, ``crcfinal`` and ``rank``,
+the last one of the eight ``hnd_scl_rank`` instances of the node), and the engine
+build stays out of the default list. The four CRC builds together cover
+``hnd_crc``, apart from a few gates in its wrapper. The rest of the node
+datapath and the smaller units have no build of their own yet.
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
@@ -1016,7 +1030,10 @@ overflow, but their detailed routing was stopped or had not finished, and
 ``ingest`` was stopped in detailed routing with the old 20 ps input floor. The
 ``crcfinal`` build places its pins one track apart, because the unit alone has
 3,168 ports and the die edge at 40% utilization has 3,016 places at the default
-spacing. The ``llrmem`` build has not been laid out.
+spacing. The ``llrmem``, ``crcfetch`` and ``crcapply`` builds have not been laid
+out. After synthesis ``crcfetch`` has 11,156 cells and ``crcapply`` 40,127
+(``make pnr-synth-crcfetch`` and ``make pnr-synth-crcapply``), so the apply stage
+is just past the 40,000 cells at which a block is laid out in parts.
 
 .. list-table::
    :header-rows: 1

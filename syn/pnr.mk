@@ -7,7 +7,8 @@
 # route here as one block even at HND_NMAX = 128 (about 400,000 cells), so its units
 # are laid out one by one at that mother code, with every other parameter as the
 # engine sets it. The reliability order of one path (hnd_scl_rank, eight of them in
-# the node datapath) has a build of its own. The engine build itself stays defined
+# the node datapath) has a build of its own, and the CRC unit is laid out as its four
+# parts (crcpos, crcfetch, crcapply and crcfinal). The engine build itself stays defined
 # but is not in the default list. No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk

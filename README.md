@@ -480,12 +480,14 @@ RTL, and a result older than that RTL says so.
 | `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | passes |
 | `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size | 58,106 | not laid out |
 | `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | passes |
+| `crcfetch` | `hnd_crc_fetch` | event queue and fetch stage of the CRC unit | 11,156 | not laid out |
+| `crcapply` | `hnd_crc_apply` | apply stage of the CRC unit, the path state of eight slots | 40,127 | not laid out |
 | `crcfinal` | `hnd_crc_final` | final CRC check, pins one track apart | 16,032 | passes |
 | `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | passes |
 
-The event queue and apply stage of `hnd_crc`, the fast-node datapath (`hnd_scl_node`) and
-the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`, `hnd_scl_chbuf`,
-`hnd_scl_mstop`, `hnd_scl_result`) have no build.
+The fast-node datapath (`hnd_scl_node`) and the smaller units (`hnd_scl_nodeseq`,
+`hnd_scl_psum`, `hnd_pathmem`, `hnd_scl_chbuf`, `hnd_scl_mstop`, `hnd_scl_result`) have no
+build.
 
 The three gate-level runs pass on the reduced netlist (one engine, `HND_NMAX` = 128,
 561,319 cells) of release 1.1, commit 5b847b9. The netlist runs in Icarus with the ASAP7
@@ -607,8 +609,10 @@ Every item is a failing test, a missed target or work not yet done.
     It is past 40,000 cells even at `HND_NMAX` = 128 and would need about 18 GB on
     ASAP7, more than the machine leaves for layout next to the other work, so it needs a
     smaller build.
-  - The rest of `hnd_crc`, the rest of the node datapath and the smaller engine units
-    have no build.
+  - The event queue and fetch stage of `hnd_crc` (build `crcfetch`, 11,156 cells) and
+    its apply stage (build `crcapply`, 40,127 cells) have not been laid out. The apply
+    stage is just past 40,000 cells.
+  - The rest of the node datapath and the smaller engine units have no build.
 - The gate-level runs cover little. They run only the reduced build, with no delays and no
   layout, and `gate-top` runs one short case of two AL1 decodes at N = 128, so larger
   codes, the other aggregation levels and PBCH have not run on a netlist. The full default
