@@ -324,11 +324,22 @@ inside ``hnd_scl``.
    * - ``hnd_scl_pe``
      - The 64 f/g PEs, 8 per path slot.
    * - ``hnd_scl_node``
-     - Fast build only. Penalty sums of Rate-0 and REP nodes, reliability order
-       and fork costs of Rate-1 and SPC nodes.
+     - Fast build only. Node set-up, capture banks and word count, the two
+       ranking steps, and the costs offered to the list.
+   * - ``hnd_scl_nodecap``
+     - Inside ``hnd_scl_node``, one per path slot. The node's LLRs as the PEs
+       write them, their hard decisions, and the penalty sums of Rate-0 and REP
+       nodes in two banks.
    * - ``hnd_scl_rank``
      - Inside ``hnd_scl_node``, one per path slot. The eight least reliable
        positions of a Rate-1 or SPC node, in order.
+   * - ``hnd_scl_fork``
+     - Inside ``hnd_scl_node``. Order of every slot in a Rate-1 or SPC node,
+       the fork count, and the costs of the first and the next fork.
+   * - ``hnd_scl_beta``
+     - Inside ``hnd_scl_node``. Decisions and parity of every slot, the forked
+       bit set at each placement, and the decided node as codeword and as
+       information bits.
    * - ``hnd_scl_list``
      - Path metrics, the sorter, slot placement, normalization and the
        metric-stop compare.
@@ -462,6 +473,14 @@ own magnitude. For example, a 4-lane SPC node with magnitudes 5, 2, 2 and 9
 gets the order 1, 2, 0, 3, and places 4 to 7 hold lanes 4 to 7. The lane mask
 is registered inside each instance, which is safe because the node's size is
 set at least a cycle before its last word arrives (``a_mask_settled``).
+
+In the cycle after the second step, each slot's order is loaded into
+``hnd_scl_fork`` and its hard decisions into ``hnd_scl_beta``, and from then on
+the two follow the slots through every placement together. ``hnd_scl_fork``
+gives ``hnd_scl_beta`` the fork position and the least reliable position of
+every slot, and reads back the registered decisions for the costs of the next
+fork. Nothing between the two is registered. We keep them apart so that each
+can be laid out alone, because together they are too large for one layout.
 
 Memories
 --------

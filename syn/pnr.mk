@@ -6,13 +6,16 @@
 # to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS. The list engine is far too large to
 # route here as one block even at HND_NMAX = 128 (about 400,000 cells), so its units
 # are laid out one by one at that mother code, with every other parameter as the
-# engine sets it. The reliability order of one path (hnd_scl_rank, eight of them in
-# the node datapath) has a build of its own. The engine build itself stays defined
-# but is not in the default list. No other build sets these defines.
+# engine sets it. The node datapath is about 172,000 cells with its eight ranks, so
+# its parts are laid out instead: the reliability order of one path (hnd_scl_rank),
+# the capture and penalty sums of one path slot (hnd_scl_nodecap, 3,352 cells), the
+# decisions of every slot (hnd_scl_beta, 20,848) and their order and fork costs
+# (hnd_scl_fork, 26,155). The engine build itself stays defined but is not in the
+# default list. No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
-PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfinal rank
+PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfinal rank nodecap beta fork
 PNR_BUILDS ?= csr result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
 
 pnr_top_ingest := hnd_ingest
@@ -34,6 +37,9 @@ pnr_top_pe := hnd_scl_pe
 pnr_top_llrmem := hnd_scl_llrmem
 pnr_top_crcpos := hnd_crc_pos
 pnr_top_crcfinal := hnd_crc_final
+pnr_top_nodecap := hnd_scl_nodecap
+pnr_top_beta := hnd_scl_beta
+pnr_top_fork := hnd_scl_fork
 $(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))
 
 # The final CRC check reads all eight paths' payloads, syndromes and metrics, which are

@@ -14,6 +14,9 @@ rtl/hnd_scl_list.sv
 rtl/hnd_scl_mstop.sv
 rtl/hnd_scl_nodeseq.sv
 rtl/hnd_scl_rank.sv
+rtl/hnd_scl_nodecap.sv
+rtl/hnd_scl_beta.sv
+rtl/hnd_scl_fork.sv
 rtl/hnd_scl_node.sv
 rtl/hnd_scl_evtq.sv
 rtl/hnd_scl_walk.sv

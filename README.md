@@ -482,10 +482,19 @@ RTL, and a result older than that RTL says so.
 | `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | passes |
 | `crcfinal` | `hnd_crc_final` | final CRC check, pins one track apart | 16,032 | passes |
 | `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | passes |
+| `nodecap` | `hnd_scl_nodecap` | LLR capture, hard decisions and penalty sums of one path slot | 3,352 | not laid out |
+| `beta` | `hnd_scl_beta` | decisions of every slot, with their placement and the decided node | 20,848 | not laid out |
+| `fork` | `hnd_scl_fork` | order, fork count and fork costs of every slot | 26,155 | not laid out |
 
-The event queue and apply stage of `hnd_crc`, the fast-node datapath (`hnd_scl_node`) and
-the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`, `hnd_pathmem`, `hnd_scl_chbuf`,
-`hnd_scl_mstop`, `hnd_scl_result`) have no build.
+The fast-node datapath (`hnd_scl_node`) was 171,542 cells in one piece at `HND_NMAX` = 128,
+71,646 of them outside its eight ranks (synthesis step with the ranks kept through
+`HND_KEEP`), so the rest of it now sits in three modules with a build each: `nodecap` (one
+per path slot), `beta` and `fork`. Their counts are from the RTL of that split, which is
+newer than release 1.1. The registers and their resets are unchanged, and every run of
+`unit/engine`, `unit/engine_fast` and `top` gives the same output as before line for line.
+The event queue and apply stage of `hnd_crc`, the node datapath's own set-up and capture
+banks (2,004 cells), and the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`,
+`hnd_pathmem`, `hnd_scl_chbuf`, `hnd_scl_mstop`, `hnd_scl_result`) have no build.
 
 The three gate-level runs pass on the reduced netlist (one engine, `HND_NMAX` = 128,
 561,319 cells) of release 1.1, commit 5b847b9. The netlist runs in Icarus with the ASAP7
