@@ -13,7 +13,8 @@
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
-PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcfinal rank
+PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcfinal rank chbuf mstop \
+  pathmem psum nodeseq sclresult
 PNR_BUILDS ?= csr result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
 
 pnr_top_ingest := hnd_ingest
@@ -37,7 +38,17 @@ pnr_top_crcpos := hnd_crc_pos
 pnr_top_crcfetch := hnd_crc_fetch
 pnr_top_crcapply := hnd_crc_apply
 pnr_top_crcfinal := hnd_crc_final
+pnr_top_chbuf := hnd_scl_chbuf
+pnr_top_mstop := hnd_scl_mstop
+pnr_top_pathmem := hnd_pathmem
+pnr_top_psum := hnd_scl_psum
+pnr_top_nodeseq := hnd_scl_nodeseq
+pnr_top_sclresult := hnd_scl_result
 $(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))
+
+# The LLR memory grows with the mother code (58,106 cells at 128), so its build takes
+# N_MAX = 64, which the memory alone supports.
+pnr_defines_llrmem := -DHND_NMAX=64
 
 # The final CRC check reads all eight paths' payloads, syndromes and metrics, which are
 # nets inside the engine but 3,168 ports when the unit is laid out alone. At 40%
