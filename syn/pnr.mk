@@ -56,6 +56,11 @@ pnr_defines_llrmem := -DHND_NMAX=64
 # this build places its pins one track apart.
 pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 
+# The write data into the CCE store macros ended at -17.5 ps of hold slack at BC after
+# detailed routing, although the repair after global routing had left every end point
+# at 20 ps or more, so this build repairs hold to 60 ps.
+pnr_flow_ingest := HOLD_SLACK_MARGIN=60
+
 .PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS)) pnr-synth $(addprefix pnr-synth-,$(PNR_BUILDS))
 
 pnr: $(addprefix pnr-,$(PNR_BUILDS))
