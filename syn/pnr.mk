@@ -17,7 +17,7 @@
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
 PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcfinal rank nodecap \
-  beta fork
+  beta fork chbuf mstop pathmem psum nodeseq sclresult
 PNR_BUILDS ?= csr result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
 
 pnr_top_ingest := hnd_ingest
@@ -44,13 +44,28 @@ pnr_top_crcfinal := hnd_crc_final
 pnr_top_nodecap := hnd_scl_nodecap
 pnr_top_beta := hnd_scl_beta
 pnr_top_fork := hnd_scl_fork
+pnr_top_chbuf := hnd_scl_chbuf
+pnr_top_mstop := hnd_scl_mstop
+pnr_top_pathmem := hnd_pathmem
+pnr_top_psum := hnd_scl_psum
+pnr_top_nodeseq := hnd_scl_nodeseq
+pnr_top_sclresult := hnd_scl_result
 $(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))
+
+# The LLR memory grows with the mother code (58,106 cells at 128), so its build takes
+# N_MAX = 64, which the memory alone supports.
+pnr_defines_llrmem := -DHND_NMAX=64
 
 # The final CRC check reads all eight paths' payloads, syndromes and metrics, which are
 # nets inside the engine but 3,168 ports when the unit is laid out alone. At 40%
 # utilization the die edge has 3,016 pin places at the flow's spacing of two tracks, so
 # this build places its pins one track apart.
 pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+
+# The write data into the CCE store macros ended at -17.5 ps of hold slack at BC after
+# detailed routing, although the repair after global routing had left every end point
+# at 20 ps or more, so this build repairs hold to 60 ps.
+pnr_flow_ingest := HOLD_SLACK_MARGIN=60
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS)) pnr-synth $(addprefix pnr-synth-,$(PNR_BUILDS))
 
