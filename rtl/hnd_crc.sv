@@ -108,9 +108,6 @@ module hnd_crc
   logic final_start;
   logic final_busy;
 
-  assign final_start = batch_valid && (batch.kind == EvtEnd) && !flush_i;
-  assign final_done  = final_valid_o && final_ready_i;
-
   hnd_crc_final u_final (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -129,7 +126,12 @@ module hnd_crc
       .final_o      (final_o)
   );
 
-  assign idle_o = fetch_idle && !final_busy;
+  // Hand-off to the final check, and the unit's idle
+  always_comb begin
+    final_start = batch_valid && (batch.kind == EvtEnd) && !flush_i;
+    final_done  = final_valid_o && final_ready_i;
+    idle_o      = fetch_idle && !final_busy;
+  end
 
   // Assertions
   `HND_ASSERT(no_apply_while_final, batch_valid |-> !(final_busy || final_valid_o))
