@@ -965,7 +965,7 @@ work. ``make synth``
 synthesizes and times the full default build. ``make pnr`` lays out the units
 one by one, smallest first, each alone with its ports as the block boundary.
 ``hnd_csr``, ``hnd_result``, ``hnd_ratercv``, ``hnd_code`` and ``hnd_ingest``
-(with its six macros) are laid out at full size. Two units are laid out at a
+(with its six macros) are laid out at full size. Three builds are laid out at a
 reduced size, set by a define that only their layout build passes and that
 overrides one package constant and nothing else:
 
@@ -984,6 +984,10 @@ overrides one package constant and nothing else:
      - ``HND_NMAX``
      - N_MAX = 512
      - N_MAX = 128
+   * - ``hnd_scl_llrmem``
+     - ``HND_NMAX``
+     - N_MAX = 512
+     - N_MAX = 64
 
 The scheduler comes to 75,795 cells at full size (``make pnr``, at the
 floorplan). Its reorder buffer holds a job link and four flags per entry and
@@ -997,9 +1001,11 @@ unchanged. The engine is laid out with its sorter, path memory and CRC unit and
 every other parameter as shipped. At 128 the LLR memory shrinks to 8 x 127 x 8
 bits, while the fast-node units, sized by the 32-leaf limit, stay as shipped
 (N_MAX = 64 leaves the channel buffer's word index without a bit, so 128 is the
-smallest size that builds). Both reduced builds are layout vehicles and not
+smallest size that builds). The reduced builds are layout vehicles and not
 shipped builds, because the reduced engine decodes only codes up to N_MAX and
-the reduced scheduler takes only 16 entries a slot.
+the reduced scheduler takes only 16 entries a slot. The LLR memory alone is still
+58,106 cells at 128, so its build takes N_MAX = 64 (36,674 cells), where its
+word index keeps two bits.
 
 Note that the engine build does not fit the flow here even at N_MAX = 128. Its
 netlist has 399,407 cells (``make synth SYNTH_BUILDS=engine``), and the node
@@ -1037,7 +1043,9 @@ maximum delay stay as the SDC sets them. Note that this holds at the top only
 while no neighbour's flop sees a shorter insertion delay than the unit's own
 smallest. Hold is repaired to a 20 ps margin rather than to zero,
 because the last repair runs after global routing and the routed clock nets
-still add a few picoseconds of skew. Each build starts from an empty folder
+still add a few picoseconds of skew. The ``hnd_ingest`` build repairs to 60 ps,
+because the write data into its macros lost at least 37.5 ps of hold slack in
+detailed routing and ended at -17.5 ps at BC with the 20 ps margin. Each build starts from an empty folder
 under ``build/pnr``, so a rerun never reports the results of an earlier
 configuration.
 

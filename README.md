@@ -202,6 +202,11 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL at co
 | Layout of `hnd_crc_pos` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,083.9 and +1,774.5 ps, +50.2 and +18.5 ps (131 minutes, 5.1 GB) | `make pnr`, build `crcpos` |
 | Layout of `hnd_scl_list` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +624.4 and +1,403.0 ps, +45.8 and +16.9 ps (78 minutes, 7.1 GB) | `make pnr`, build `list` |
 | Layout of `hnd_crc_final` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,461.0 and +1,614.4 ps, +40.0 and +18.2 ps (second run, pins one track apart, 80 minutes, 7.8 GB); the first run stopped in pin placement with 3,168 ports for 3,016 places | `make pnr`, build `crcfinal` |
+| Layout of `hnd_ingest` with its six macros, the same figures | all, 0, at least 0 | all, 0, +1,583.3 and +1,863.9 ps, +108.4 and +21.1 ps (hold repaired to 60 ps, 33 minutes, 12.3 GB); the run before, repaired to 20 ps, ended at -17.5 ps of hold at BC | `make pnr`, build `ingest` |
+| Layout of `hnd_crc_fetch` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,023.2 and +1,512.3 ps, +46.1 and +17.2 ps (54 minutes, 7.5 GB) | `make pnr`, build `crcfetch` |
+| Layout of `hnd_scl_mstop` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,426.4 and +1,640.5 ps, +23.1 and +16.0 ps (18 minutes, 2.0 GB) | `make pnr`, build `mstop` |
+| Layout of `hnd_scl_nodecap` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +962.0 and +1,696.7 ps, +34.8 and +18.7 ps (14 minutes, 5.2 GB) | `make pnr`, build `nodecap` |
+| Layout of `hnd_scl_llrmem` at `HND_NMAX` = 64 | routed, 0 DRC, at least 0 | not routed (misses); global routing with no overflow, setup +1,286.9 ps at WC after it; stopped in the first detailed-routing pass | `make pnr`, build `llrmem` |
 | Control outputs known after reset from X, reduced netlist | all six | all six, 2.2 minutes, 6.0 GB | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | nine reset values, and ten registers written and read back, every read-data bit seen at 0 and 1, no wait state, no error, 1.9 minutes, 6.0 GB | `make gate-regs` |
 | Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 7.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
@@ -458,6 +463,45 @@ The worst setup slack is +624.4 ps at WC, on the sorter's first-stage compare
 (`u_pmsort.beats_q`), and the worst hold slack +16.9 ps at BC. An earlier run of the same
 build was stopped from outside 16 minutes into detailed routing, at 6.4 GB, to keep the
 layouts within their share of the machine's memory.
+
+The CCE store (`hnd_ingest`, 3,011 cells and six fakeram7_2048x39 macros) had its second
+run with the raised input delay (262 ps). It routed every net with no router DRC
+violation in 41 minutes at 11.7 GB, with 919, 60, 41 and then no violations after its
+four detailed-routing passes, but it ended at -17.5 ps of hold slack at BC (-300.2 ps in
+all), on the write data of the macros. The worst path runs from `wr_q[87]` to `wd_in[7]`
+of `gen_half[0].u_ram.gen_col[2].u_macro`, which must hold 50 ps past a clock edge that
+reaches the macro 4.1 ps after the launching flop, with the 50 ps clock uncertainty on
+top. The repair after global routing had left every end point at 20 ps or more, so these
+paths lost at least 37.5 ps in detailed routing. The build now repairs hold to 60 ps
+(`syn/pnr.mk`), which asks more of the repair and leaves every check as it was. That run
+inserted 4,295 hold buffers after clock tree synthesis and 382 after global routing, and
+it passes every check of `make pnr` in 33 minutes with a peak of 12.3 GB (12,570 cells,
+41.1% utilization). Detailed routing took 24 minutes, with 1,121, 70, 34, 3, 3 and then
+no violations after its six passes. The worst setup slack is +1,583.3 ps at WC and the
+worst hold slack +21.1 ps at BC. The die is sized by the macros (230 um square), which is
+why so few cells need that much memory. An earlier start of the same run was stopped from
+outside as it began detailed routing, to keep the layouts within the machine's memory.
+
+The event queue and fetch stage of the CRC unit (`hnd_crc_fetch`) pass every check of
+`make pnr` in 54 minutes with a peak of 7.5 GB (16,983 cells, 51.7% utilization). The
+hook set 152 ps (111.4 + 40.8 ps), and 4,451 hold buffers cleared 1,845 end points.
+Global routing used 17.1% of the routing resources with no overflow, and detailed routing
+took 42 minutes, with 3,444, 407, 385, 30, 4, 3, 3 and then no violations after its eight
+passes. The worst setup slack is +1,023.2 ps at WC and the worst hold slack +17.2 ps at
+BC. The metric-stop threshold unit (`hnd_scl_mstop`, 3,791 cells after synthesis) passes
+in 18 minutes at 2.0 GB, and the capture of one path slot (`hnd_scl_nodecap`, 3,352
+cells) in 14 minutes at 5.2 GB, each with at least +962 ps of setup slack at WC and
++16.0 ps of hold slack at BC.
+
+The LLR memory is laid out at `HND_NMAX` = 64, where it has 36,674 cells after synthesis
+(58,106 at 128). The memory alone builds at that size, since its word index keeps two
+bits, while the engine as a whole needs 128. The hook set 232 ps (185.1 + 47.3 ps), and
+10,109 hold buffers cleared 4,909 end points behind its 1,712 input ports, which took the
+unit to 48% utilization. Global routing used 28.2% of the routing resources with no
+overflow, with the worst setup slack at WC +1,286.9 ps after it. Detailed routing was
+stopped from outside after 35 minutes, at 60% of its first pass with 6,923 violations and
+10.6 GB, because the rest of the machine's memory was needed for the other layouts and
+the test run. It has no layout result.
 
 The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
 parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
