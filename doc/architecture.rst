@@ -1012,12 +1012,15 @@ netlist has 399,407 cells (``make synth SYNTH_BUILDS=engine``), and the node
 datapath alone takes 170,305 of them. The node is sized by the 32-leaf limit and
 not by N_MAX, so no smaller N_MAX brings the engine near the 30,000 cells that
 route in about an hour on this flow. ``make pnr`` therefore lays out the
-engine's units one by one at N_MAX = 128 (builds ``ctrl``, ``list``, ``pe``,
-``llrmem``, ``crcpos``, ``crcfetch``, ``crcapply``, ``crcfinal`` and ``rank``,
-the last one of the eight ``hnd_scl_rank`` instances of the node), and the engine
-build stays out of the default list. The four CRC builds together cover
-``hnd_crc``, apart from a few gates in its wrapper. The rest of the node
-datapath and the smaller units have no build of their own yet.
+engine's units one by one at N_MAX = 128, the LLR memory at 64, and the engine
+build stays out of the default list. Every module of the engine has a build
+except the wrappers: ``ctrl`` (with ``hnd_scl_walk`` and ``hnd_scl_evtq``),
+``list`` (with ``hnd_pmsort``), ``pe``, ``llrmem``, ``chbuf``, ``mstop``,
+``pathmem``, ``psum``, ``nodeseq``, ``sclresult``, the four parts of ``hnd_crc``
+(``crcpos``, ``crcfetch``, ``crcapply`` and ``crcfinal``) and the parts of the
+node datapath (``rank`` and ``nodecap``, one instance each of eight, ``beta``
+and ``fork``). Left out are the wrapper gates of ``hnd_crc``, the set-up and
+capture banks of ``hnd_scl_node`` (2,004 cells) and the wiring of ``hnd_scl``.
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
@@ -1050,17 +1053,18 @@ under ``build/pnr``, so a rerun never reports the results of an earlier
 configuration.
 
 The table gives the layouts of ``make pnr`` that pass every check, with the
-20 ps hold margin. The engine units are laid out at N_MAX = 128. An earlier ``hnd_csr`` run without the margin ended at -3.1 ps
-of hold slack at BC, on register-to-register paths of the table bank. The
-builds ``ratercv``, ``code`` and ``sched`` got through global routing with no
-overflow, but their detailed routing was stopped or had not finished, and
-``ingest`` was stopped in detailed routing with the old 20 ps input floor. The
+20 ps hold margin (60 ps for ``ingest``). The engine units are laid out at
+N_MAX = 128. An earlier ``hnd_csr`` run without the margin ended at -3.1 ps of
+hold slack at BC, on register-to-register paths of the table bank. The
 ``crcfinal`` build places its pins one track apart, because the unit alone has
 3,168 ports and the die edge at 40% utilization has 3,016 places at the default
-spacing. The ``llrmem``, ``crcfetch`` and ``crcapply`` builds have not been laid
-out. After synthesis ``crcfetch`` has 11,156 cells and ``crcapply`` 40,127
-(``make pnr-synth-crcfetch`` and ``make pnr-synth-crcapply``), so the apply stage
-is just past the 40,000 cells at which a block is laid out in parts.
+spacing. The builds ``ratercv``, ``code`` and ``sched`` got through global
+routing with no overflow, but their detailed routing was stopped or had not
+finished. The ``llrmem`` build was stopped in its first detailed-routing pass,
+``chbuf`` at the start of its second and ``beta`` after global routing, each to
+keep the layouts within the machine's memory, ``sclresult`` in its fourth pass
+(268 violations after the third), and ``crcapply`` (40,127 cells)
+has not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1146,6 +1150,78 @@ is just past the 40,000 cells at which a block is laid out in parts.
      - 0
      - all nets
      - 80 min
+   * - ``ingest`` (``hnd_ingest``)
+     - 12,570
+     - 21,328
+     - 41.1%
+     - +1,583.3 / +1,863.9
+     - +108.4 / +21.1
+     - 0
+     - all nets
+     - 33 min
+   * - ``crcfetch`` (``hnd_crc_fetch``)
+     - 16,983
+     - 1,983
+     - 51.7%
+     - +1,023.2 / +1,512.3
+     - +46.1 / +17.2
+     - 0
+     - all nets
+     - 54 min
+   * - ``mstop`` (``hnd_scl_mstop``)
+     - 5,563
+     - 550
+     - 50.6%
+     - +1,426.4 / +1,640.5
+     - +23.1 / +16.0
+     - 0
+     - all nets
+     - 18 min
+   * - ``nodecap`` (``hnd_scl_nodecap``)
+     - 4,828
+     - 547
+     - 49.4%
+     - +962.0 / +1,696.7
+     - +34.8 / +18.7
+     - 0
+     - all nets
+     - 14 min
+   * - ``nodeseq`` (``hnd_scl_nodeseq``)
+     - 1,608
+     - 161
+     - 48.9%
+     - +1,911.6 / +2,149.5
+     - +22.6 / +16.9
+     - 0
+     - all nets
+     - 7 min
+   * - ``pathmem`` (``hnd_pathmem``)
+     - 2,933
+     - 311
+     - 40.9%
+     - +1,165.6 / +1,499.0
+     - +36.0 / +16.8
+     - 0
+     - all nets
+     - 15 min
+   * - ``fork`` (``hnd_scl_fork``)
+     - 29,123
+     - 3,004
+     - 43.3%
+     - +504.1 / +1,294.2
+     - +46.6 / +18.1
+     - 0
+     - all nets
+     - 109 min
+   * - ``psum`` (``hnd_scl_psum``)
+     - 19,811
+     - 2,244
+     - 40.6%
+     - +1,524.9 / +1,943.4
+     - +43.1 / +18.4
+     - 0
+     - all nets
+     - 73 min
 
 ``make gate`` runs the synthesized top with the PDK's cell models and our own
 model of the fakeram macro (one port, no write mask, read data one cycle after

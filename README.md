@@ -113,7 +113,7 @@ Targets outside CI:
 | Target | What it does |
 |---|---|
 | `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner, reported by `scripts/synth_report.py`; `SYNTH_BUILDS=engine` synthesizes `hnd_scl` alone at `HND_NMAX` = 128 with its units kept, `SYNTH_BUILDS=rank` the reliability order of one path (`hnd_scl_rank`), `SYNTH_BUILDS=mstop` the metric-stop threshold of one engine (`hnd_scl_mstop`) |
-| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128, among them the reliability order of one path, reported by `scripts/pnr_report.py`; `make pnr-synth` runs only the synthesis step of each build and prints its cell count |
+| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128 (the LLR memory at 64), among them the reliability order of one path, reported by `scripts/pnr_report.py`; `make pnr-synth` runs only the synthesis step of each build and prints its cell count |
 | `make gate` | gate-level runs on the reduced netlist (one engine, `HND_NMAX` = 128): `gate-reset` from X in Icarus with the ASAP7 cell models, `gate-regs` register access through APB, `gate-top` a top-level case, replayed on the netlist in Icarus and checked by the top-level testbench (`dv/gate/gate.mk`) |
 | `make figures` | accuracy, false-alarm and early-termination figures measured on the RTL (`scripts/rtl_figures.py`) |
 | `make model` | the same figures on the reference model |
@@ -206,14 +206,18 @@ RTL. The gate-level rows were measured on a netlist of the release 1.1 RTL at co
 | Layout of `hnd_crc_fetch` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,023.2 and +1,512.3 ps, +46.1 and +17.2 ps (54 minutes, 7.5 GB) | `make pnr`, build `crcfetch` |
 | Layout of `hnd_scl_mstop` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,426.4 and +1,640.5 ps, +23.1 and +16.0 ps (18 minutes, 2.0 GB) | `make pnr`, build `mstop` |
 | Layout of `hnd_scl_nodecap` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +962.0 and +1,696.7 ps, +34.8 and +18.7 ps (14 minutes, 5.2 GB) | `make pnr`, build `nodecap` |
+| Layout of `hnd_scl_nodeseq` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,911.6 and +2,149.5 ps, +22.6 and +16.9 ps (7 minutes, 1.3 GB) | `make pnr`, build `nodeseq` |
+| Layout of `hnd_pathmem` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,165.6 and +1,499.0 ps, +36.0 and +16.8 ps (15 minutes, 1.8 GB) | `make pnr`, build `pathmem` |
+| Layout of `hnd_scl_fork` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +504.1 and +1,294.2 ps, +46.6 and +18.1 ps (109 minutes, 8.4 GB) | `make pnr`, build `fork` |
+| Layout of `hnd_scl_psum` at `HND_NMAX` = 128, the same figures | all, 0, at least 0 | all, 0, +1,524.9 and +1,943.4 ps, +43.1 and +18.4 ps (73 minutes, 6.3 GB) | `make pnr`, build `psum` |
 | Layout of `hnd_scl_llrmem` at `HND_NMAX` = 64 | routed, 0 DRC, at least 0 | not routed (misses); global routing with no overflow, setup +1,286.9 ps at WC after it; stopped in the first detailed-routing pass | `make pnr`, build `llrmem` |
 | Control outputs known after reset from X, reduced netlist | all six | all six, 2.2 minutes, 6.0 GB | `make gate-reset` |
 | Register reset values and read-back over APB, reduced netlist | nine registers | nine reset values, and ten registers written and read back, every read-data bit seen at 0 and 1, no wait state, no error, 1.9 minutes, 6.0 GB | `make gate-regs` |
 | Top-level case on the reduced netlist, judged by the top-level testbench | | passes: 924 cycles, two AL1 decodes, one descriptor and two status records, 64 checks, no output differing from the RTL run, 7.1 minutes, 6.0 GB | `make gate-top`, case `reduced/top_gate` |
 | Scheduler completion bound in simulation, slot ends inside a fair window | | 96, after 1 to 24 cycles at the head against the bound of 26 | `make formal-sva`, `unit/sched` run `fair` |
-| Line and branch coverage of the shipped RTL | 90% each | 99.3% of lines (3,194 of 3,215), 100% of branches (928 of 928), 74 of 74 cover points hit (52 in the units, 22 PBCH points in the top-level testbench) | `make coverage`, in the `.ci/run` of commits 5b847b9, a824feb and 12f4880 |
+| Line and branch coverage of the shipped RTL | 90% each | 99.3% of lines (3,203 of 3,224), 100% of branches (932 of 932), 74 of 74 cover points hit (52 in the units, 22 PBCH points in the top-level testbench) | `make coverage`, in the `.ci/run` of commit 0e8b27a |
 | Mutants killed | 30, at most two waived | 35 of 37 killed, 2 waived as equivalent | `make mutants` |
-| `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 2,919 s on two cores (`taskset`, commit a824feb, on a machine shared with layouts, load 7 to 13): tables-check 2 s, model-test 94 s, lint 144 s, elab 431 s, test and coverage 1,478 s (132 passed, 2 known failures), mutants 594 s (35 killed, 2 waived), formal-sva 246 s, formal 170 s, 72 minutes of processor time in all. On eight cores (load 5 to 9) commit 12f4880 took 1,393 s: elab 303 s, test and coverage 657 s, mutants 227 s, formal-sva 127 s, formal 79 s | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, HOME empty | about 60 minutes on two cores | 2,919 s on two cores (`taskset`, commit a824feb, on a machine shared with layouts, load 7 to 13): tables-check 2 s, model-test 94 s, lint 144 s, elab 431 s, test and coverage 1,478 s (132 passed, 2 known failures), mutants 594 s (35 killed, 2 waived), formal-sva 246 s, formal 170 s, 72 minutes of processor time in all. On eight cores (load 5 to 9) commit 12f4880 took 1,393 s: elab 303 s, test and coverage 657 s, mutants 227 s, formal-sva 127 s, formal 79 s. On four cores (`taskset`, load 7 to 13, beside layouts) commit 0e8b27a took 1,663 s: elab 333 s, test and coverage 870 s, mutants 236 s, formal-sva 136 s, formal 88 s | `.ci/run` (`make ci`) |
 
 Accuracy is measured at the Es/N0 where the floating-point CA-SCL decoder (L = 8) gives
 1% block errors. `dv/tests/cases/operating_points.txt` holds those points, found by search
@@ -490,8 +494,9 @@ took 42 minutes, with 3,444, 407, 385, 30, 4, 3, 3 and then no violations after 
 passes. The worst setup slack is +1,023.2 ps at WC and the worst hold slack +17.2 ps at
 BC. The metric-stop threshold unit (`hnd_scl_mstop`, 3,791 cells after synthesis) passes
 in 18 minutes at 2.0 GB, and the capture of one path slot (`hnd_scl_nodecap`, 3,352
-cells) in 14 minutes at 5.2 GB, each with at least +962 ps of setup slack at WC and
-+16.0 ps of hold slack at BC.
+cells) in 14 minutes at 5.2 GB, the fast-node sequencer (`hnd_scl_nodeseq`, 1,140 cells) in
+7 minutes at 1.3 GB, and the pointer tables (`hnd_pathmem`, 2,684 cells) in 15 minutes at
+1.8 GB, each with at least +962 ps of setup slack at WC and +16.0 ps of hold slack at BC.
 
 The LLR memory is laid out at `HND_NMAX` = 64, where it has 36,674 cells after synthesis
 (58,106 at 128). The memory alone builds at that size, since its word index keeps two
@@ -503,8 +508,24 @@ stopped from outside after 35 minutes, at 60% of its first pass with 6,923 viola
 10.6 GB, because the rest of the machine's memory was needed for the other layouts and
 the test run. It has no layout result.
 
-The list engine is laid out by its units, each at `HND_NMAX` = 128 and with the
-parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
+The order and fork costs of the node datapath (`hnd_scl_fork`, 26,155 cells after
+synthesis) pass every check of `make pnr` in 109 minutes with a peak of 8.4 GB (29,123
+cells, 43.3% utilization). The hook set 161 ps (121.1 + 40.5 ps), and 2,361 hold buffers
+cleared 955 end points. Global routing used 26.4% of the routing resources with no
+overflow, and detailed routing took 92 minutes, with 11,199, 2,186, 1,947, 58, 5, 1, 1 and
+then no violations after its eight passes. The worst setup slack is +504.1 ps at WC and
+the worst hold slack +18.1 ps at BC. Its detailed routing was held back for up to 7
+minutes after global routing, to keep the layouts within the machine's memory.
+
+The partial sums (`hnd_scl_psum`, 19,506 cells after synthesis) pass every check of `make
+pnr` in 73 minutes with a peak of 6.3 GB (19,811 cells, 40.6% utilization). The hook set
+163 ps (115.9 + 47.2 ps), and 1,069 hold buffers cleared 763 end points. Global routing
+used 20.3% of the routing resources with no overflow, and detailed routing took 61
+minutes, with 6,555, 1,114, 857, 10, 1, 1 and then no violations after its seven passes.
+The worst setup slack is +1,524.9 ps at WC and the worst hold slack +18.4 ps at BC.
+
+The list engine is laid out by its units, each at `HND_NMAX` = 128 (the LLR memory at 64)
+and with the parameters the engine gives it. The engine build itself (`PNR_BUILDS=engine`) is kept but
 left out of the default list. The scheduler (73,532 cells at full size) and the engine
 are the blocks past 40,000 cells, so the scheduler is laid out at a reduced size and the
 engine unit by unit at the smaller mother code. Every other block is laid out whole at
@@ -517,20 +538,26 @@ RTL, and a result older than that RTL says so.
 | `result` | `hnd_result` | status records | 8,583 | passes (release 1.0 RTL) |
 | `ratercv` | `hnd_ratercv` | rate recovery with the banked combine buffer | 34,295 | global routing with no overflow, detailed routing not finished (earlier RTL) |
 | `code` | `hnd_code` | code descriptors with the new mask write | 30,145 | global routing with no overflow, detailed routing not finished (earlier RTL) |
-| `ingest` | `hnd_ingest` | CCE store with its six fakeram7_2048x39 macros | 3,011 | 316 router violations when stopped (20 ps input floor) |
+| `ingest` | `hnd_ingest` | CCE store with its six fakeram7_2048x39 macros, hold repaired to 60 ps | 3,011 | passes |
 | `sched` | `hnd_sched` | scheduler at 16 entries and 16 jobs (64 and 64 shipped) | 25,105 | stopped in detailed routing, 7,372 violations after the first pass |
 | `ctrl` | `hnd_scl_ctrl` | decode controller with its walk (`hnd_scl_walk`) and CRC event queue, fast nodes and early termination on | 6,055 | passes |
 | `list` | `hnd_scl_list` | path list with its sorter (`hnd_pmsort`) | 20,254 | passes |
 | `pe` | `hnd_scl_pe` | the 64 f/g processing elements, which have no clock, so the SDC times their ports against a virtual clock | 15,384 | passes |
-| `llrmem` | `hnd_scl_llrmem` | LLR memory, 8 x 127 x 8 bits at this size | 58,106 | not laid out |
+| `llrmem` | `hnd_scl_llrmem` | LLR memory at `HND_NMAX` = 64, 8 x 63 x 8 bits | 36,674 | stopped in the first detailed-routing pass |
 | `crcpos` | `hnd_crc_pos` | interleaver walk of the CRC unit | 14,744 | passes |
-| `crcfetch` | `hnd_crc_fetch` | event queue and fetch stage of the CRC unit | 11,156 | not laid out |
+| `crcfetch` | `hnd_crc_fetch` | event queue and fetch stage of the CRC unit | 11,156 | passes |
 | `crcapply` | `hnd_crc_apply` | apply stage of the CRC unit, the path state of eight slots | 40,127 | not laid out |
 | `crcfinal` | `hnd_crc_final` | final CRC check, pins one track apart | 16,032 | passes |
 | `rank` | `hnd_scl_rank` | reliability order of one path | 12,079 | passes |
-| `nodecap` | `hnd_scl_nodecap` | LLR capture, hard decisions and penalty sums of one path slot | 3,352 | not laid out |
-| `beta` | `hnd_scl_beta` | decisions of every slot, with their placement and the decided node | 20,848 | not laid out |
-| `fork` | `hnd_scl_fork` | order, fork count and fork costs of every slot | 26,155 | not laid out |
+| `nodecap` | `hnd_scl_nodecap` | LLR capture, hard decisions and penalty sums of one path slot | 3,352 | passes |
+| `beta` | `hnd_scl_beta` | decisions of every slot, with their placement and the decided node | 20,848 | stopped before detailed routing |
+| `fork` | `hnd_scl_fork` | order, fork count and fork costs of every slot | 26,155 | passes |
+| `nodeseq` | `hnd_scl_nodeseq` | fast-node sequencer | 1,140 | passes |
+| `mstop` | `hnd_scl_mstop` | metric-stop threshold | 3,791 | passes |
+| `pathmem` | `hnd_pathmem` | pointer tables of the path slots | 2,684 | passes |
+| `sclresult` | `hnd_scl_result` | result beats of a finished job | 7,583 | stopped in the fourth detailed-routing pass |
+| `psum` | `hnd_scl_psum` | partial sums of every stage per path slot | 19,506 | passes |
+| `chbuf` | `hnd_scl_chbuf` | the two channel buffers | 22,673 | stopped in the second detailed-routing pass |
 
 The fast-node datapath (`hnd_scl_node`) was 171,542 cells in one piece at `HND_NMAX` = 128,
 71,646 of them outside its eight ranks (synthesis step with the ranks kept through
@@ -538,8 +565,14 @@ The fast-node datapath (`hnd_scl_node`) was 171,542 cells in one piece at `HND_N
 per path slot), `beta` and `fork`. Their counts are from the RTL of that split, which is
 newer than release 1.1. The registers and their resets are unchanged, and every run of
 `unit/engine`, `unit/engine_fast` and `top` gives the same output as before line for line.
-The node datapath's own set-up and capture banks (2,004 cells), and the smaller units (`hnd_scl_nodeseq`, `hnd_scl_psum`,
-`hnd_pathmem`, `hnd_scl_chbuf`, `hnd_scl_mstop`, `hnd_scl_result`) have no build.
+A register-matched equivalence check of the old and new `hnd_crc` and `hnd_scl_node` (each
+register paired by name, unchanged submodules as black boxes, Yosys and ABC, at `HND_NMAX` =
+128 and 512) proved both splits equal for every input sequence, with registers without
+reset starting equal on both sides. For `hnd_crc` it also held with undefined values
+modelled. The check was run by hand and is not part of the repository. The node
+datapath's own set-up and capture banks (2,004 cells) and the wrapper of `hnd_crc` are in
+no build. Every engine unit now has a build, so the engine is covered by its parts
+except for those and the wiring of `hnd_scl` itself.
 
 The three gate-level runs pass on the reduced netlist (one engine, `HND_NMAX` = 128,
 561,319 cells) of release 1.1, commit 5b847b9. The netlist runs in Icarus with the ASAP7
@@ -639,32 +672,33 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the
   one-engine build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours
   and about 9 GB, so the machine allowed few such runs next to the other work.
-- The layout misses its pass. `hnd_csr`, `hnd_result` and the engine units `ctrl`,
-  `rank`, `pe`, `crcpos`, `list` and `crcfinal` pass (`make pnr`). The rest is as
-  follows.
-  - `hnd_ingest` (3,011 cells and six macros) has no finished layout. Its only run, with
-    the old 20 ps floor, was stopped from outside in its second detailed-routing pass with
-    316 violations left after about 150 minutes, at 11 GB. It has had no second run,
-    because it needs most of the machine's memory for three to four hours, which did not
-    fit beside the engine-unit layouts.
+- The layout misses its pass. `hnd_csr`, `hnd_result`, `hnd_ingest` and the engine units
+  `ctrl`, `rank`, `pe`, `crcpos`, `crcfetch`, `list`, `crcfinal`, `mstop`, `nodecap`,
+  `nodeseq`, `pathmem`, `fork` and `psum` pass (`make pnr`). The rest is as follows.
   - `hnd_sched` at 16 entries and 16 jobs has no finished layout. Both runs were stopped
     from outside, the second in detailed routing with 7,372 violations after the first
     pass, 68 minutes in (8.9 GB, 9,586 hold buffers, no overflow in global routing). It
-    has had no further run, for the same reason.
+    has had no further run, because it needs about 9 GB for over an hour and the memory
+    went to the engine units.
   - `hnd_ratercv` with its banked combine buffer and `hnd_code` with its new mask write
     pass global routing with no overflow at the configured 40% core utilization, but their
-    detailed routing has never finished. Each already has two runs that ended in the flow on the release 1.0 RTL (`hnd_ratercv` in
-    clock tree synthesis at 40% and in global routing at 25%, `hnd_code` in global
-    routing at 40% and at 25%), and the runs on the present RTL were stopped before
-    detailed routing finished.
-  - The LLR memory (build `llrmem`, 58,106 cells after synthesis) has not been laid out.
-    It is past 40,000 cells even at `HND_NMAX` = 128 and would need about 18 GB on
-    ASAP7, more than the machine leaves for layout next to the other work, so it needs a
-    smaller build.
-  - The event queue and fetch stage of `hnd_crc` (build `crcfetch`, 11,156 cells) and
-    its apply stage (build `crcapply`, 40,127 cells) have not been laid out. The apply
-    stage is just past 40,000 cells.
-  - The rest of the node datapath and the smaller engine units have no build.
+    detailed routing has never finished. Each already has two runs that ended in the flow
+    on the release 1.0 RTL (`hnd_ratercv` in clock tree synthesis at 40% and in global
+    routing at 25%, `hnd_code` in global routing at 40% and at 25%), and the runs on the
+    present RTL were stopped before detailed routing finished. Neither had a further run.
+  - The LLR memory at `HND_NMAX` = 64 (build `llrmem`, 36,674 cells after synthesis, 10,109
+    hold buffers) passed global routing with no overflow and +1,286.9 ps of setup slack at
+    WC, and its only run was stopped from outside at 60% of the first detailed-routing
+    pass (6,923 violations, 10.6 GB).
+  - The apply stage of `hnd_crc` (build `crcapply`, 40,127 cells, just past 40,000) has not
+    been laid out, and the decisions of the node datapath (build `beta`, 20,848 cells)
+    were stopped after global routing, both for the machine's memory.
+  - The channel buffers (build `chbuf`, 22,673 cells) were stopped from outside at the
+    start of the second detailed-routing pass (7,114 violations after the first, 7.1 GB).
+  - The result beats of an engine (build `sclresult`, 7,583 cells) needed 7,697 hold
+    buffers for their 1,746 input ports (68% utilization after the repair), and the run
+    was stopped from outside in its fourth detailed-routing pass, with 3,838, 425 and 268
+    violations after the first three, for lack of time.
 - The gate-level runs cover little. They run only the reduced build, with no delays and no
   layout, and `gate-top` runs one short case of two AL1 decodes at N = 128, so larger
   codes, the other aggregation levels and PBCH have not run on a netlist. The full default
