@@ -733,95 +733,26 @@ build misses both, so its two runs are listed as known failures.
      - 18,074 cycles
      - 41,600
      - ``dv/top`` case ``throughput``
+   * - The same, no-early-termination build
+     - 18,074 cycles
+     - 41,600
+     - ``dv/top/no_et`` case ``throughput``
+   * - The same, one-engine build
+     - 35,755 cycles
+     - none
+     - ``dv/top/one_engine`` case ``throughput``
+   * - The same, plain build
+     - 94,402 cycles
+     - 41,600
+     - ``dv/top/plain`` case ``throughput``
 
 The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so
 the 30 cycles of set-up in the budget leave about 20 to spare. A code cache hit
 is checked to take at most 4 cycles, and its exact figure is not logged.
 
-Accuracy, false alarms and early termination
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make figures`` measures the accuracy, false-alarm and early-termination
-targets on the RTL of the default build. Every register keeps its reset value
-except the enable bit, the rings and the interrupt enables, and the testbench
-reads MARGIN_THRESH, the MSTOP_TABLE_L registers and CTRL back against the model's reset values
-first. The frames are drawn on fixed seeds at the operating points of
-``dv/tests/cases/operating_points.txt``, where the floating-point CA-SCL decoder
-reaches about 1% block errors, and are built with py3gpp as the model's
-candidate builder does. They are written to the build folder only. The run is
-not part of CI, and ``make test``
-runs a sample of 100 frames a point and 500 noise-only decodes through the same
-testbenches, where only the comparison with the model is judged.
-
-Accuracy and false alarms come from the top-level testbench
-(``dv/top/figures``), so the block's own rate recovery from the 6-bit soft bits,
-RNTI match and margin decision are in the loop. Each slot holds 64 candidates
-(32 at AL8) on separate CCE sets of four carriers, with eight random RNTIs per
-carrier. A frame is right when exactly one descriptor is written for its entry
-and it carries the transmitted RNTI and payload. Every descriptor written for a
-noise-only candidate is a false alarm.
-
-Noise-only decodes write no descriptor, so the early-termination figure comes
-from the engine testbench (``dv/unit/engine_figures``). It decodes the same
-noise-only candidates once with early termination as after reset and once with
-it off, and sums the cycles field of each result. Its own count from
-``load_done`` to the done beat agrees to within 0.5%.
-
-Every decode of the run is also compared with the reference model, the
-descriptors, status records and counters at the top level and the matches,
-early flags and final lists in the engine testbench, so ``make figures`` is a
-long random regression as well. A mismatch fails the run and prints the frame,
-the expected values and what was seen.
-
-The last full run was made on the release 1.1 RTL (commit 445b8ec) with every
-register at its reset value, and took 7,946 s with seven jobs on a shared
-eight-core machine. RTL changes made after that commit have not been through a
-full run. The seeds are 10000 + 1000p + c for chunk c of the frames of point p
-and 20000 + 1000p + c for the noise-only candidates, with chunks of 512. The
-three DCI points run 20,000 frames each and share 20,000 noise-only decodes, and
-the PBCH point runs 4,000 frames and 20,000 noise-only decodes of its own.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 10 26 22 24
-
-   * - Point
-     - Es/N0
-     - RTL block errors (target 1.25%)
-     - False alarms (target 2 in 20,000)
-     - Noise-only cycles, early termination on over off (target 40%)
-   * - K = 36, AL2
-     - -3.60 dB
-     - 1.11% (222 of 20,000)
-     - 0
-     - 73.2%
-   * - K = 80, AL4
-     - -3.27 dB
-     - 1.07% (215 of 20,000)
-     - 1
-     - 89.8%
-   * - K = 164, AL8
-     - -2.88 dB
-     - 1.07% (214 of 20,000)
-     - 1
-     - 86.8%
-   * - All three
-     -
-     -
-     - 2 in 20,000
-     - 85.7%
-   * - PBCH, K = 56, AL8
-     - -7.92 dB
-     - 0.88% (35 of 4,000)
-     - 0 in 20,000
-     - 87.1%
-
-The block errors include 3, 1 and 1 wrong DCIs reported for a frame, and no
-wrong PBCH. Every other error is a frame with no descriptor. The false alarms
-sit exactly at the limit, so one more in a run of this size would miss it. The
-early-termination target is missed on the RTL as it is on the model
-(Hunedoara-SCL Decoder, Results). With early termination off a decode takes the
-same number of cycles for every candidate of a point.
+The accuracy, false-alarm and early-termination figures of ``make figures`` are
+given with their method in the decoder specification (Hunedoara-SCL Decoder,
+Measured figures).
 
 Cover points
 ------------

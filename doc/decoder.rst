@@ -1064,3 +1064,138 @@ eighth. The gain control gets the same result without touching the design. It ha
 been run through ``make model`` or ``make figures`` at 6 units, so its effect on the
 false alarms and on the metric-stop tables, which are scaled by the mean magnitude and
 were fitted at the present level, is not known.
+
+Measured figures
+----------------
+
+``make figures`` measures the accuracy, false-alarm and early-termination targets
+on the RTL of the default build. Every register keeps its reset value except the
+enable bit, the rings and the interrupt enables, and the testbench first reads
+MARGIN_THRESH, the MSTOP_TABLE_L registers and CTRL back against the model's reset
+values. The run is not part of CI.
+
+Operating points
+~~~~~~~~~~~~~~~~
+
+The frames are drawn at the Es/N0 where the floating-point CA-SCL decoder with
+L = 8 (``dv/model/float_scl.py``) gives about 1% block errors. The points were found
+by search on that decoder with ``python3 -m dv.model.gen_operating_points``, which no
+make target runs, and the final run of each had 20,000 frames. They are kept in
+``dv/tests/cases/operating_points.txt`` and, for PBCH, in
+``operating_points_pbch.txt`` (``--pbch``). The search runs and their 95% intervals
+are listed in the model's README (Reference model, Operating points).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Es/N0
+     - Floating-point decoder, final run
+   * - K = 36, AL2
+     - -3.60 dB
+     - 0.91%
+   * - K = 80, AL4
+     - -3.27 dB
+     - 1.01%
+   * - K = 164, AL8
+     - -2.88 dB
+     - 0.90%
+   * - PBCH, K = 56, AL8 (E = 864)
+     - -7.92 dB
+     - 1.14%
+
+The PBCH run sits above 1% inside its interval, so that point errs towards the
+noisy side. We did not refine it further. The frames are built with py3gpp as the
+model's candidate builder does, and they are written to the build folder only.
+The soft bits pass through the gain control of the demodulator model, which holds
+the noise at 10 soft-bit units (Hunedoara-SCL Design Review, case M2).
+
+Method
+~~~~~~
+
+Accuracy and false alarms are counted at the top level (``dv/top/figures``), from
+the descriptors that the block writes, so the block's own rate recovery from the
+6-bit soft bits, RNTI match and margin decision are in the loop. Each slot holds
+64 candidates (32 at AL8) on separate CCE sets of four carriers, with eight random
+RNTIs per carrier. A frame is right only when exactly one descriptor is written for
+its entry, with its kind, the transmitted RNTI and the payload, and nothing else is
+reported for it. Every descriptor written for a noise-only candidate is a false
+alarm.
+
+Noise-only decodes write no descriptor, so the early-termination figure comes from
+the engine testbench (``dv/unit/engine_figures``). It decodes the same noise-only
+candidates once with early termination as after reset and once with it off, and
+sums the cycles field of each result. Its own count from ``load_done`` to the done
+beat agrees to within 0.5%. With early termination off a decode takes the same
+number of cycles for every candidate of a point.
+
+Every decode is also compared with the reference model, the descriptors, status
+records and counters at the top level and the matches, early flags and final lists
+in the engine testbench, so ``make figures`` is a long random regression as well. A
+mismatch fails the run and prints the frame, the expected values and what was seen.
+``make test`` runs a sample of 100 frames a point, the PBCH point included, and 500
+noise-only decodes shared by the four points through the same testbenches
+(``top/figures`` and ``unit/engine_figures``), and judges only the match with the
+model.
+
+The seeds are 10000 + 1000p + c for chunk c of the frames of point p and
+20000 + 1000p + c for the noise-only candidates, with chunks of 512. The three DCI
+points run 20,000 frames each and share 20,000 noise-only decodes, and the PBCH
+point runs 4,000 frames and 20,000 noise-only decodes of its own.
+
+Results on the RTL
+~~~~~~~~~~~~~~~~~~
+
+The last full run was made on the release 1.1 RTL (commit 445b8ec) with every
+register at its reset value. It took 7,946 s with seven jobs on a shared
+eight-core machine, and all 210 runs in it matched the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 26 22 24
+
+   * - Point
+     - Es/N0
+     - Block errors (target 1.25%)
+     - False alarms (target 2 in 20,000)
+     - Noise-only cycles, early termination on over off (target 40%)
+   * - K = 36, AL2
+     - -3.60 dB
+     - 1.11% (222 of 20,000)
+     - 0
+     - 73.2%
+   * - K = 80, AL4
+     - -3.27 dB
+     - 1.07% (215 of 20,000)
+     - 1
+     - 89.8%
+   * - K = 164, AL8
+     - -2.88 dB
+     - 1.07% (214 of 20,000)
+     - 1
+     - 86.8%
+   * - All three
+     -
+     -
+     - 2 in 20,000
+     - 85.7%
+   * - PBCH, K = 56, AL8
+     - -7.92 dB
+     - 0.88% (35 of 4,000)
+     - 0 in 20,000
+     - 87.1%
+
+The block errors include 3, 1 and 1 wrong DCIs reported for a frame, and no wrong
+PBCH. Every other error is a frame with no descriptor. The false alarms sit exactly
+at the limit, so one more in a run of this size would miss it. The PBCH point uses
+a code that no metric-stop table was fitted on. The early-termination target is
+missed on the RTL as it is on the model, whose figures come from other seeds and
+frame counts (``make model``).
+
+RTL changes made after commit 445b8ec have not been through a full run. Every
+bench still checks its decisions against the model. The register resets, the
+parity register of the node datapath and the ones-table index of ``hnd_crc`` also
+left every run log of the unit and top-level benches identical, cycle counts
+included, and the new lent-write condition of the LLR memory left those of the
+engine benches identical. The read of the holes between the carrier registers
+changes only the register block.
