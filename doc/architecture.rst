@@ -953,6 +953,154 @@ node datapath (``rank`` and ``nodecap``, one instance each of eight, ``beta``
 and ``fork``). Left out are the wrapper gates of ``hnd_crc``, the set-up and
 capture banks of ``hnd_scl_node`` (2,004 cells) and the wiring of ``hnd_scl``.
 
+The builds of ``make pnr`` are listed below. Cell counts are from the synthesis
+step (``make pnr-synth``) on the release 1.1 RTL, and the layout results are
+those of the last run of each build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 36 12 22
+
+   * - Build
+     - Module
+     - Covers, at size
+     - Cells after synthesis
+     - Layout result
+   * - ``csr``
+     - ``hnd_csr``
+     - register block
+     - 29,202
+     - passes (release 1.0 RTL)
+   * - ``result``
+     - ``hnd_result``
+     - status records
+     - 8,583
+     - passes (release 1.0 RTL)
+   * - ``ratercv``
+     - ``hnd_ratercv``
+     - rate recovery with the banked combine buffer
+     - 34,295
+     - global routing with no overflow, detailed routing not finished
+       (earlier RTL)
+   * - ``code``
+     - ``hnd_code``
+     - code descriptors with the new mask write
+     - 30,145
+     - global routing with no overflow, detailed routing not finished
+       (earlier RTL)
+   * - ``ingest``
+     - ``hnd_ingest``
+     - CCE store with its six fakeram7_2048x39 macros, hold repaired to 60 ps
+     - 3,011
+     - passes
+   * - ``sched``
+     - ``hnd_sched``
+     - scheduler at 16 entries and 16 jobs (64 and 64 shipped)
+     - 25,105
+     - stopped in detailed routing, 7,372 violations after the first pass
+   * - ``ctrl``
+     - ``hnd_scl_ctrl``
+     - decode controller with its walk (``hnd_scl_walk``) and CRC event queue,
+       fast nodes and early termination on
+     - 6,055
+     - passes
+   * - ``list``
+     - ``hnd_scl_list``
+     - path list with its sorter (``hnd_pmsort``)
+     - 20,254
+     - passes
+   * - ``pe``
+     - ``hnd_scl_pe``
+     - the 64 f/g processing elements, which have no clock, so the SDC times
+       their ports against a virtual clock
+     - 15,384
+     - passes
+   * - ``llrmem``
+     - ``hnd_scl_llrmem``
+     - LLR memory at N_MAX = 64, 8 x 63 x 8 bits
+     - 36,674
+     - stopped in the first detailed-routing pass
+   * - ``crcpos``
+     - ``hnd_crc_pos``
+     - interleaver walk of the CRC unit
+     - 14,744
+     - passes
+   * - ``crcfetch``
+     - ``hnd_crc_fetch``
+     - event queue and fetch stage of the CRC unit
+     - 11,156
+     - passes
+   * - ``crcapply``
+     - ``hnd_crc_apply``
+     - apply stage of the CRC unit, the path state of eight slots
+     - 40,127
+     - not laid out
+   * - ``crcfinal``
+     - ``hnd_crc_final``
+     - final CRC check, pins one track apart
+     - 16,032
+     - passes
+   * - ``rank``
+     - ``hnd_scl_rank``
+     - reliability order of one path
+     - 12,079
+     - passes
+   * - ``nodecap``
+     - ``hnd_scl_nodecap``
+     - LLR capture, hard decisions and penalty sums of one path slot
+     - 3,352
+     - passes
+   * - ``beta``
+     - ``hnd_scl_beta``
+     - decisions of every slot, with their placement and the decided node
+     - 20,848
+     - stopped before detailed routing
+   * - ``fork``
+     - ``hnd_scl_fork``
+     - order, fork count and fork costs of every slot
+     - 26,155
+     - passes
+   * - ``nodeseq``
+     - ``hnd_scl_nodeseq``
+     - fast-node sequencer
+     - 1,140
+     - passes
+   * - ``mstop``
+     - ``hnd_scl_mstop``
+     - metric-stop threshold
+     - 3,791
+     - passes
+   * - ``pathmem``
+     - ``hnd_pathmem``
+     - pointer tables of the path slots
+     - 2,684
+     - passes
+   * - ``sclresult``
+     - ``hnd_scl_result``
+     - result beats of a finished job
+     - 7,583
+     - stopped in the fourth detailed-routing pass
+   * - ``psum``
+     - ``hnd_scl_psum``
+     - partial sums of every stage per path slot
+     - 19,506
+     - passes
+   * - ``chbuf``
+     - ``hnd_scl_chbuf``
+     - the two channel buffers
+     - 22,673
+     - stopped in the second detailed-routing pass
+
+The engine build itself (``PNR_BUILDS=engine``) is kept but left out of the
+default list. The fast-node datapath (``hnd_scl_node``) was 171,542 cells in one
+piece at N_MAX = 128, 71,646 of them outside its eight ranks (synthesis step with
+the ranks kept through ``HND_KEEP``). So the rest of it now sits in three modules
+with a build each: ``nodecap`` (one per path slot), ``beta`` and ``fork``. Their
+counts are from the RTL of that split, which is newer than release 1.1. The
+registers and their resets are unchanged, and the split was checked as described
+in the verification document (Hunedoara-SCL Verification, Checks outside the make
+targets).
+
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
 every net is routed, the router reports no DRC violation, and neither corner has
@@ -1154,6 +1302,207 @@ has not been laid out.
      - all nets
      - 73 min
 
+Layout runs
+~~~~~~~~~~~
+
+The layouts ran on a shared machine, with three cores a build by default
+(``PNR_CORES``). The release 1.0 layouts ran on four, and the engine-unit builds
+``rank``, ``pe``, ``crcpos``, ``list`` and ``crcfinal`` on two, with at most three
+layouts at a time. The second ``sched`` layout and the engine units are the first
+runs with the raised minimum input delay, all on the release 1.1 RTL. The table
+gives what each passing run took on the way. The input delay is the value that the
+hook set, as insertion delay plus clock-to-Q, and the violations are those left
+after each detailed-routing pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 17 17 15 26 14
+
+   * - Build
+     - Input delay (ps)
+     - Hold buffers (end points cleared)
+     - Global routing use (M2)
+     - Violations after each pass
+     - Detailed routing, peak memory
+   * - ``ctrl``
+     - 119 (82.4 + 36.8)
+     - 2,679 (1,021), 19.6% more area
+     -
+     -
+     - 4.4 GB
+   * - ``rank``
+     - 115 (78.7 + 36.7)
+     - 418 (211)
+     -
+     - 4,312, 735, 524, 20, 0
+     - 60 min, 4.2 GB
+   * - ``pe``
+     - 20 (no flop)
+     - none
+     -
+     -
+     - 2.5 GB
+   * - ``crcpos``
+     - 127 (90.0 + 37.2)
+     - 1,221 (827)
+     - 20.3% (41.5%)
+     - 10,898, 2,984, 2,777, 172, 0
+     - 96 min, 5.1 GB
+   * - ``list``
+     - 154 (117.6 + 36.7)
+     - 2,343 (790)
+     - 25.0% (42.9%)
+     - 6,947, 1,446, 1,051, 17, 0
+     - 63 min, 7.1 GB
+   * - ``crcfinal``
+     - 126 (85.0 + 41.8)
+     - 1,004 (644)
+     -
+     - 7,384, 1,375, 1,034, 52, 12, 4, 4, 0
+     - 68 min, 7.8 GB
+   * - ``ingest``
+     - 262 (224.7 + 37.4)
+     - 4,295 after clock tree synthesis, 382 after global routing
+     -
+     - 1,121, 70, 34, 3, 3, 0
+     - 24 min, 12.3 GB
+   * - ``crcfetch``
+     - 152 (111.4 + 40.8)
+     - 4,451 (1,845)
+     - 17.1%
+     - 3,444, 407, 385, 30, 4, 3, 3, 0
+     - 42 min, 7.5 GB
+   * - ``fork``
+     - 161 (121.1 + 40.5)
+     - 2,361 (955)
+     - 26.4%
+     - 11,199, 2,186, 1,947, 58, 5, 1, 1, 0
+     - 92 min, 8.4 GB
+   * - ``psum``
+     - 163 (115.9 + 47.2)
+     - 1,069 (763)
+     - 20.3%
+     - 6,555, 1,114, 857, 10, 1, 1, 0
+     - 61 min, 6.3 GB
+
+Several of these runs needed more than one attempt, and each ran into something
+of its own:
+
+* ``rank``. The first run, on three cores, was stopped from outside at the start of
+  its second detailed-routing pass (4,412 violations after the first), with +1.1 ps
+  of setup slack at WC after global routing. In the run that passes, the repair
+  after global routing brought 157 end points up from -106.0 ps to +2.2 ps. The
+  worst was ``half_q``, fed from the ``llr_i`` input through about 2.4 ns of logic,
+  and the routed layout's worst setup path runs from ``half_q`` through the merge to
+  ``order_o``.
+* ``crcpos``. The crossbars into and out of its 16-entry position queue are the
+  densest wiring of the engine units laid out so far.
+* ``crcfinal``. The first run stopped in pin placement. The unit has 3,168 ports,
+  because it reads the payloads, syndromes and metrics of all eight paths, and at
+  40% utilization the die edge gives 3,016 places at the default spacing of two
+  tracks (the perimeter would have to grow from 295.7 to 304.1 um). With pins one
+  track apart there are 6,040 places. Inside the engine these ports are nets, so
+  the setting only concerns the unit laid out alone. After global routing the
+  worst setup slack at WC was +1,466.4 ps.
+* ``list``. The worst setup path is the sorter's first-stage compare
+  (``u_pmsort.beats_q``). An earlier run was stopped from outside 16 minutes into
+  detailed routing, at 6.4 GB, to keep the layouts within the machine's memory.
+* ``ingest``. The input delay of 262 ps was read by the hook on the clock tree of
+  the first layout. That first layout still had the 20 ps floor and had 316
+  violations at 80% of the second detailed-routing pass, at 11 GB, when it was
+  stopped. The second run, with 262 ps, routed every net with no router DRC
+  violation in 41 minutes at 11.7 GB (919, 60, 41 and then no violations), but
+  ended at -17.5 ps of hold slack at BC (-300.2 ps in all) on the write data of the
+  macros. The worst path runs from ``wr_q[87]`` to ``wd_in[7]`` of
+  ``gen_half[0].u_ram.gen_col[2].u_macro``, which must hold 50 ps past a clock edge
+  that reaches the macro 4.1 ps after the launching flop, with the 50 ps clock
+  uncertainty on top. The hold margin of 60 ps fixed it. An earlier start of the run
+  that passes was stopped from outside as it began detailed routing. The die is
+  sized by the macros (230 um square), which is why so few cells need that much
+  memory.
+* ``fork``. Its detailed routing was held back for up to 7 minutes after global
+  routing, to keep the layouts within the machine's memory.
+
+The small units ``mstop``, ``nodecap``, ``nodeseq`` and ``pathmem`` (3,791, 3,352,
+1,140 and 2,684 cells after synthesis) peaked at 2.0, 5.2, 1.3 and 1.8 GB.
+
+The builds that do not pass went as follows.
+
+* ``sched``. The first layout, on the release 1.0 RTL (24,146 cells after
+  synthesis) with the 20 ps floor, was placed at 26,201 cells and 41.2%
+  utilization. Clock tree synthesis then inserted 23,039 hold buffers (49% more
+  cell area), mostly for walk registers loaded straight from the ``bank_i`` input,
+  and the run was ended from outside about 35 minutes into the detailed placement
+  that follows. The second layout (25,105 cells after synthesis, placed at 27,099
+  cells and 41% utilization) got 179 ps from the hook (142.7 + 37.0 ps). The hold
+  repair still found 3,496 end points below the 20 ps margin, the worst at
+  -105.5 ps, again walk registers (``u_walk.map_q`` and ``u_walk.carrier_o``) fed
+  from the input ports, and it inserted 9,586 hold buffers (19.8% more cell area,
+  37,096 cells at 51% utilization). For example, the input path to
+  ``u_walk.map_q[31]`` must arrive 242.6 ps after the edge at BC: the clock at that
+  flop (182.7 ps, 40 ps after the earliest flop), the 50 ps clock uncertainty and
+  the 9.9 ps hold time, to which the repair adds its 20 ps margin. At WC it is
+  341.5 ps (270.0, 50 and 21.6 ps). The 179 ps input delay plus about 33 ps of
+  logic at BC falls short at both corners, so the repair put five hold buffers on
+  the path, which now has +42.2 ps at BC and +65.3 ps at WC. Global routing
+  finished with no overflow, using 17.5% of the routing resources (37.9% on M2),
+  with +1,371.4 ps of setup slack at WC. Detailed routing was stopped from outside
+  after its first pass (7,372 violations), 68 minutes in, at 8.9 GB. It has had no
+  further run, because it needs about 9 GB for over an hour and the memory went to
+  the engine units.
+* ``ratercv``. On the release 1.0 RTL with the 20 ps floor, the run at the
+  configured 40% core utilization stopped in clock tree synthesis, where detailed
+  placement could not fit the hold buffers (about 22,000) that the input ports
+  needed. A run at 25% (``make pnr PNR_BUILDS=ratercv CORE_UTILIZATION=25``) got
+  through clock tree synthesis and stopped in global routing with congestion, which
+  was not analyzed. We took the deinterleaver's read of the whole combine buffer in
+  every lane as the likely cause and split the buffer into 16 banks (see Memories).
+  With the banks and the raised input delay (222 ps) the unit gets through clock
+  tree synthesis at 40% with 12,355 hold buffers, the worst hold before repair
+  being -133 ps on the input register of the store read data. It comes to
+  5,932 um^2 at 49% utilization there, with +1,114.8 ps of setup slack at WC.
+  Global routing then finishes with no overflow on any layer, using 21.0% of the
+  routing resources (42.8% on M2). Detailed routing was stopped before it finished,
+  so the unit has no routed nets, router DRC or final slack, and it had no further
+  run. The earlier RTL was not laid out again
+  with the new input delay, so which of the two changes let the unit route is not
+  known. The run was made on the RTL just before the lane offset of the
+  deinterleaver moved into its own statement, which keeps the logic. In the
+  synthesis step the unit went from 45,217 cells and 5,854 um^2 with the earlier
+  deinterleaver to 34,316 cells and 4,890 um^2 (5,681 flops) on the RTL of that
+  time.
+* ``code``. On the release 1.0 RTL the unit stopped in global routing with
+  congestion at 40% and at 25%. Its scan then set the info mask through eight
+  512-way decoders of the scanned positions, and read the entry being built back
+  through a second 512-bit mux. We now wire every mask bit to the one reliability
+  ROM word and lane that can mark it, so a mark is an AND of a one-hot word pointer
+  and the lane's select, and each cache entry is updated on its own enable. The
+  descriptors and the miss cycles are unchanged (``unit/code``). At 40% the unit now
+  gets through global routing with no overflow, using 14.6% of the routing
+  resources (34.3% of M2 and 28.8% of M3), at 38,873 cells, 4,779 um^2 and 46.5%
+  utilization. The hook set 213 ps, and after global routing the worst setup slack
+  at WC was +934.6 ps and the worst hold slack +20.1 ps. Detailed routing was
+  stopped before it finished, and the unit had no further run. In the synthesis step the new mask write gave 31,112 cells and 4,127 um^2
+  on the RTL of that time, against 31,845 cells and 4,606 um^2 before.
+* ``llrmem``. The hook set 232 ps (185.1 + 47.3 ps), and 10,109 hold buffers
+  cleared 4,909 end points behind its 1,712 input ports, which took the unit to 48%
+  utilization. Global routing used 28.2% of the routing resources with no
+  overflow, with +1,286.9 ps of setup slack at WC after it. Detailed routing was
+  stopped from outside after 35 minutes, at 60% of its first pass with 6,923
+  violations and 10.6 GB, because the rest of the memory was needed for the other
+  layouts and the test run.
+* ``chbuf`` was stopped from outside at the start of its second detailed-routing
+  pass (7,114 violations after the first, 7.1 GB).
+* ``sclresult`` needed 7,697 hold buffers for its 1,746 input ports (68%
+  utilization after the repair). The run was stopped from outside in its fourth
+  detailed-routing pass, with 3,838, 425 and 268 violations after the first three,
+  for lack of time.
+* ``beta`` was stopped after global routing and ``crcapply`` has not been laid out,
+  both for the machine's memory.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
 ``make gate`` runs the synthesized top with the PDK's cell models and our own
 model of the fakeram macro (one port, no write mask, read data one cycle after
 the address). Every run uses the netlist of the one-engine top with
@@ -1218,9 +1567,9 @@ example::
 In ``make gate`` the reduced netlist of release 1.1 (commit 5b847b9) has 561,319 cells (50,305
 flops, 12,268 of them with an asynchronous reset, and six macros) and 88,425 um2 of
 cell area. Its synthesis took 28 minutes with a peak of 2.1 GB on a loaded machine
-(release 1.0 took 41 minutes and 4.6 GB). Each Icarus bench takes 1.9 to 7.1
-minutes and 6.0 GB, about one minute of which compiles the netlist and another
-loads it. Verilator 5.052
+(release 1.0 gave 546,728 cells in 41 minutes and 4.6 GB). ``make gate-reset``
+took 2.2 minutes, ``make gate-regs`` 1.9 and ``make gate-top`` 7.1, each at 6.0 GB,
+and about one minute of each compiles the netlist and another loads it. Verilator 5.052
 had not finished building the flat netlist of release 1.0 with the top-level
 testbench after 66 minutes (33 minutes of processor time on two shared cores) at
 5.5 GB. On a 24,146-cell netlist of the reduced scheduler it took 46 s and 630 MB
@@ -1238,6 +1587,44 @@ fails when Icarus reports a port whose width differs from the netlist's.
 All three targets pass on the reduced netlist of commit 5b847b9. In ``make gate-top``
 the netlist replays 924 cycles with no output differing from the RTL run, and the
 top-level testbench passes 64 checks on its outputs.
+Outside the compared fields only the write data while WVALID is low differs,
+which the RTL run starts from random values and the replay puts out as 0 where the
+netlist has X. The register bench now expects the ID of release 1.1 (0x484E0101).
+
+We checked that the runs can fail by planting faults. On the netlist and traces of
+commit 445b8ec, which were not repeated on commit 5b847b9:
+
+* one flipped bit in a descriptor beat or in a status-record beat failed the
+  testbench, ``irq_o`` held low failed its interrupt check, and one flipped input
+  bit failed the player;
+* a stand-in for the netlist that plays back the RTL's outputs passes the replay,
+  and fails it when ``irq_o`` is flipped for one cycle, which the testbench alone
+  does not notice;
+* a copy of the netlist with the sign bit of the first PE lane of path 0 stuck at 0
+  failed the replay. It raised AWVALID and WVALID for a status record at cycle 496,
+  where the RTL run wrote nothing, and 482 outputs differed in all. Without the
+  comparison the same netlist failed at the player, because the testbench's answers
+  to that write left the recording. This fault was planted by hand, because cell
+  names repeat across the kept modules and ``scripts/plant_fault.py`` needs a name
+  that is unique in the file.
+
+On the netlist of release 1.0, a netlist with a missing reset flop and one with
+``irq_o`` forced to X both failed ``make gate-reset``. Copies of that netlist with one
+fault each, planted by cell name with ``scripts/plant_fault.py``, all failed ``make
+gate-regs``: the reset value of ``et_enable_q`` or of ``irq_en_q[3]`` inverted,
+read-data bit 0 or bit 7 stuck at 0, and the write enable of IRQ_ENABLE stuck
+inactive. The first, third and fourth of these were run before the bench gained its
+read-data patterns. None of them was repeated on the netlist of release 1.1.
+
+The gate-level runs leave a good deal out. They run only the reduced build, with no
+delays and no layout, and ``make gate-top`` runs one short case, so larger codes, the
+other aggregation levels and PBCH have not run on a netlist, and the full default
+netlist has not been simulated. The replay is cycle based, so a case with a reset in
+its middle is not supported. The top-level testbench samples ``irq_o`` only when it
+reads IRQ_PENDING, so only the comparison with the RTL run catches an interrupt that
+differs between those reads. ``make gate-regs`` keeps every APB byte strobe set, so
+byte strobes are not tested at gate level, and ``make gate-reset`` checks only the six
+control outputs.
 
 Synthesis
 ---------
@@ -1259,6 +1646,77 @@ the recovery and removal checks are turned off and only data pins are timed.
 ``scripts/synth_report.py`` prints the cells and area of each unit, the flop and
 macro counts, the worst and total negative slack and the ten worst end points.
 Flow output goes to ``build/synth``.
+
+Full default build
+~~~~~~~~~~~~~~~~~~
+
+One run of ``make synth`` took 8,374 s (2 h 20 min) on a shared machine, with a peak
+of 8.7 GB in Yosys. The netlist has 1,537,587 cells (153,301 flops and six macros)
+and 210,292 um^2, and it meets 3.0 ns at WC with no failing end point. The worst
+slack is +1,043.6 ps, the total negative slack is 0, and the ten worst end points
+are all first-stage compares of the path-metric sorter (``u_pmsort.beats_q``,
++1,044 to +1,067 ps).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 26 22
+
+   * - Unit (default build, WC)
+     - Cells
+     - Area (um^2)
+   * - ``hnd_scl``, each of two, without the three parts below
+     - 585,017 and 585,927
+     - 71,734 and 71,815
+   * - ``hnd_crc``, each of two
+     - 76,311 and 76,290
+     - 9,174 and 9,182
+   * - ``hnd_pmsort``, each of two
+     - 10,228
+     - 1,273
+   * - ``hnd_pathmem``, each of two
+     - 3,468
+     - 388
+   * - ``hnd_sched``
+     - 73,532
+     - 9,472
+   * - ``hnd_ratercv``
+     - 45,477
+     - 5,923
+   * - ``hnd_code``
+     - 32,561
+     - 4,634
+   * - ``hnd_csr``
+     - 23,621
+     - 3,351
+   * - ``hnd_result``
+     - 8,529
+     - 1,125
+   * - ``hnd_ingest`` with its six fakeram7_2048x39 macros
+     - 2,892
+     - 20,557
+   * - ``hnd_top`` in all
+     - 1,537,587
+     - 210,292
+
+The run was made on the RTL of release 1.0 and has not been repeated since the
+PBCH decode was added. It also predates the changes that typed the engine's
+node-class signals, gave the clipping and register-map functions a single return and
+moved the walk position and operand addressing of the engine controller into
+``hnd_scl_walk``. Those changes keep the logic (Hunedoara-SCL Verification, Checks
+outside the make targets), and every bench still matches the model bit for bit with
+unchanged cycle counts, but the netlist was not made again. The run also predates the move of the node's ranking into
+``hnd_scl_rank``, which was synthesized only in the engine build below, and the
+banked combine buffer of ``hnd_ratercv`` and the new mask write of ``hnd_code``,
+whose synthesis-step figures are given under Layout runs.
+
+``make synth SYNTH_BUILDS=mstop`` synthesizes the metric-stop threshold of one engine
+(``hnd_scl_mstop``) alone. It has 3,862 cells and 442.3 um^2 and meets 3.0 ns at WC by
++1,562.8 ps with the port budgets of the constraints (600 ps on every input). Its
+worst path is the step of the walked node into the entry register of a deferred
+Rate-0 pass, so every path through the level select has more slack than that.
+Each engine takes all 960 table bits from the register block and selects the 192 of
+its job's level in front of its own table register. What that bus costs in routing
+is not known, because the top has not been laid out.
 
 Engine timing
 ~~~~~~~~~~~~~
