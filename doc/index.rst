@@ -12,4 +12,5 @@ status record for every table entry in table order.
    interface
    architecture
    decoder
+   verification
    design_review

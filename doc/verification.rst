@@ -1,0 +1,209 @@
+Hunedoara-SCL Verification
+==========================
+
+Every unit is checked against the reference model in ``dv/model``, which was
+written from the interface and decoder specifications. The hardest units have a
+testbench of their own under ``dv/unit``, and the top-level testbench under
+``dv/top`` replays case files of the model on the default build and on each build
+option. The scheduler, the CCE store, the sorter and the pointer tables are also
+proved with SymbiYosys (Formal proofs). Everything that CI runs is reached through
+``make ci``, and ``.ci/run`` installs the Python packages (NumPy and py3gpp 0.6.0)
+and calls it.
+
+Test command
+------------
+
+``make ci`` runs the steps below in groups sized for the memory of a 24 GB machine.
+Each group prints its wall time, processor time and the machine's load. Tests that
+fail on the design as it stands are listed in ``dv/known_failures.txt`` and reported
+as known failures, and every other failure fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Checks
+   * - ``make tables-check``
+     - The generated constant tables match their generator, and every test, run,
+       proof and make target named in the design review exists.
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the four shipped builds, waivers in
+       ``rtl/lint/``.
+   * - ``make elab``
+     - Yosys elaborates each build and finds no latch, combinational loop,
+       undriven or multiply driven net.
+   * - ``make model-test``
+     - The reference model's self-tests.
+   * - ``make test``
+     - Every unit and top-level testbench, with the budgets of the cycle figures
+       (Hunedoara-SCL Architecture, Measured figures).
+   * - ``make coverage``
+     - Merged line, branch and cover-point coverage against 90%, waivers in
+       ``dv/coverage_waivers.txt``.
+   * - ``make mutants``
+     - The one-line RTL faults of ``dv/mutants/table.tsv``, each against the test
+       that the table names.
+   * - ``make formal-sva``, ``make formal``
+     - The proof properties as concurrent assertions in the unit testbenches, and
+       the SymbiYosys proofs.
+
+Run times
+~~~~~~~~~
+
+The runs below are of ``.ci/run`` on a clean clone with an empty HOME, on a
+machine shared with layouts. The aim is about 60 minutes on two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 12 48
+
+   * - Commit
+     - Cores, load
+     - Total
+     - Steps
+   * - a824feb
+     - two (``taskset``), 7 to 13
+     - 2,919 s
+     - tables-check 2 s, model-test 94 s, lint 144 s, elab 431 s, test and
+       coverage 1,478 s (132 passed, 2 known failures), mutants 594 s (35 killed,
+       2 waived), formal-sva 246 s, formal 170 s, 72 minutes of processor time
+       in all
+   * - 12f4880
+     - eight, 5 to 9
+     - 1,393 s
+     - elab 303 s, test and coverage 657 s, mutants 227 s, formal-sva 127 s,
+       formal 79 s
+   * - 0e8b27a
+     - four (``taskset``), 7 to 13
+     - 1,663 s
+     - elab 333 s, test and coverage 870 s, mutants 236 s, formal-sva 136 s,
+       formal 88 s
+
+Coverage
+--------
+
+Every bench is built with coverage except the build-option benches
+(``top/no_et``, ``top/one_engine``, ``top/plain`` and ``unit/engine_no_et``) and the
+figures benches (``top/figures`` and ``unit/engine_figures``). Their ``coverage``
+file says ``off``, or ``points`` for ``top/no_et`` and ``top/one_engine``. Those two
+are built with cover points alone, because the testbench's PBCH points of those
+builds are reached only there. Every run is judged either way.
+
+In the last run with every bench built with coverage, the build-option benches
+added no line, branch or cover point. The merge with and without them gave the same
+3,033 of 3,036 lines, 870 of 872 branches and 52 of 52 cover points. In the merge of
+release 1.1 the two benches with cover points add ``PbchDescNoEtBuild_C`` and
+``PbchDescOneEngine_C`` and no line or branch. Leaving the other benches out, and
+compiling the generated C++ at -O1 rather than Verilator's -Os, which halves the
+top-level coverage build, cut the processor time of ``make test coverage`` in CI
+from 135 to 44 minutes.
+
+The ``.ci/run`` of commit 0e8b27a reached 3,203 of 3,224 lines (99.3%), 932 of 932
+branches and 74 of 74 cover points (52 in the units and 22 PBCH points in the
+top-level testbench). Line coverage is below its release 1.0 figure. The lines that
+no run reaches are two elaboration-time functions (``mstop_reset_tables`` in the
+package and the bank check ``banks_distinct`` of ``hnd_ratercv``), which Verilator
+counts as code but which run only when the design elaborates. No waiver was added
+for them. The two controller lines and the branch that release 1.1 lost are reached
+again by the directed engine jobs of ``dv/tests/cases/engine_directed.txt``
+(described in the model's README). The lent write of the LLR memory no longer has an
+arm that only random start values reached, and the holes between the carrier
+registers are read through the carrier view, whose ``default`` arm the register
+bench now reaches.
+
+Mutants and proofs
+------------------
+
+``make mutants`` killed 35 of the 37 mutants of ``dv/mutants/table.tsv``, and the
+other two are waived as equivalent, with their reasons in the table.
+
+The proofs, their sizes, depths and run times are given in the formal document
+(Formal proofs). The full-size scheduler check is bounded at depth 20, and the
+completion bound of the scheduler is also checked in simulation by ``make
+formal-sva`` in the ``fair`` run of ``unit/sched``.
+
+Live registers
+--------------
+
+Live-register writes are checked against the table of the interface specification
+(Hunedoara-SCL Interface, Live registers), in which a write takes the new value,
+the old value, or either. The runs are ``top:et_switch``, ``top:mstop_switch``,
+``top:mstop_level_switch``, ``top:margin_switch`` and ``top/no_et:et_switch``, and for
+PBCH jobs ``top:pbch_et_switch`` and ``top/no_et:pbch_et_switch``, which reuse the
+write cycles of ``et_switch``. ``top:mstop_level_switch`` reuses the write cycles of
+``top:mstop_switch`` without tuning of its own. In ``make test`` on the present RTL
+it gives 16, 4 and 12 jobs that tell the old and new AL4 table apart in the new, old
+and either classes.
+
+The mid-slot write cycles were chosen from one run of the default build. So they
+land on the old-value limit of a decode or a match only while the design's timing
+stays as it is. The new-value side is tested only at its limit after the strobe,
+which the specification gives as safe rather than tight.
+
+Soak
+----
+
+``make soak`` runs random top-level cases outside CI (``scripts/soak.py``). The model
+writes the cases of ``SOAK_SEEDS`` (default 1-100) for the default build and of
+``SOAK_OPTION_SEEDS`` (default 1-30) for the no-early-termination and one-engine
+builds into ``build/soak/cases/``, and the top-level testbench judges them, at most
+``SOAK_JOBS`` (2) at a time. The target fails if any case fails.
+
+The soak cases (``gen_top_cases --soak``) go further than the three fixed random
+cases. Each runs three to seven slots on seeds of its own and also draws PBCH
+entries, PBCH jobs shared with 32-bit AL8 DCIs, sizes up to A = 140, invalid
+entries, candidates from clean to hopeless Es/N0, carriers rewritten between slots,
+short packets, level tables, small rings, early termination off and AXI stalls,
+holds and error responses. The strobes come held for two cycles, on a packet, with a
+COMMIT write or while the block is disabled, and some cut a decoding slot or meet a
+stalled bus that closes and loses slots. Resets come at once, in a burst or in a
+packet, and one live register may be written in mid-slot.
+
+A failing seed is run again alone with ``make soak SOAK_SEEDS=<seed>
+SOAK_OPTION_SEEDS=``, and its log is ``build/soak/top/run_soak<seed>.log``. A seed that
+fails on the design is kept as a case in ``dv/tests/cases/`` (``SOAK_KEPT`` in the
+generator), with a run in the bench and a line in ``dv/known_failures.txt``.
+
+The last run, ``make soak SOAK_SEEDS=1-300 SOAK_OPTION_SEEDS=1-100``, passed all 500
+cases (300, 100 and 100) in 1,387 s on two jobs of a shared machine, with the
+benches already built. A second run of seeds 301 to 600 and 101 to 180 passed all
+460 in 1,268 s. Building the three benches without coverage takes about 8 minutes.
+
+Checks outside the make targets
+-------------------------------
+
+A few checks were run by hand and are not part of the repository, or are run by a
+model command that no make target calls. None of them is a proof of the design.
+
+The CRC event queue does not fill through the ports of an engine or of ``hnd_top``.
+With its apply stage free, ``hnd_crc`` holds at most five of its eight events for any
+K and information mask, against a controller held to its fastest rates
+(Hunedoara-SCL Architecture, Decoding engine). That bound comes from a search by
+``python3 -m dv.model.crc_queue``, and it is not a proof. Cover point
+``c_evt_stall`` is therefore reached only in the ``crc_hold`` run of the engine
+testbench, which holds the apply stage by force, and every other engine run fails
+if the queue fills.
+
+The move of the walk position and operand addressing of the engine controller into
+``hnd_scl_walk`` was shown equivalent by a Yosys equivalence check of the old and new
+controller in the default, plain and no-early-termination builds.
+
+The split of ``hnd_crc`` into its four parts and of ``hnd_scl_node`` into
+``hnd_scl_nodecap``, ``hnd_scl_beta`` and ``hnd_scl_fork`` was checked by a
+register-matched equivalence check of the old and new modules. Each register was
+paired by name and unchanged submodules were black boxes (Yosys and ABC, at
+``HND_NMAX`` = 128 and 512). Both splits were proved equal for every input sequence,
+with registers without reset starting equal on both sides, and for ``hnd_crc`` it
+also held with undefined values modelled. Every run of ``unit/engine``,
+``unit/engine_fast`` and ``top`` gives the same output as before the split, line for
+line.
+
+When the node's ranking moved into ``hnd_scl_rank``, every decision and cycle count
+stayed the same. ``unit/rank`` checks every node size against a selection in the
+testbench and against the all-pairs rank counting, with random magnitudes, small
+alphabets full of ties and all 65,536 patterns of magnitudes 0 and 1 over 16 lanes
+(each shared by two lanes in different groups of eight). Every run of
+``unit/engine_fast``, the first three runs of ``unit/engine_no_et`` and ``top``, and
+``top:throughput`` gave the same output line for line as before the move, down to
+every decode's cycle count.
