@@ -1136,16 +1136,8 @@ configuration.
 The table gives the layouts of ``make pnr`` that pass every check, with the
 20 ps hold margin (60 ps for ``ingest``). The engine units are laid out at
 N_MAX = 128. An earlier ``hnd_csr`` run without the margin ended at -3.1 ps of
-hold slack at BC, on register-to-register paths of the table bank. The
-``crcfinal`` build places its pins one track apart, because the unit alone has
-3,168 ports and the die edge at 40% utilization has 3,016 places at the default
-spacing. The builds ``ratercv``, ``code`` and ``sched`` got through global
-routing with no overflow, but their detailed routing was stopped or had not
-finished. The ``llrmem`` build was stopped in its first detailed-routing pass,
-``chbuf`` at the start of its second and ``beta`` after global routing, each to
-keep the layouts within the machine's memory, ``sclresult`` in its fourth pass
-(268 violations after the third), and ``crcapply`` (40,127 cells)
-has not been laid out.
+hold slack at BC, on register-to-register paths of the table bank. The builds
+that do not pass are described under Layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -1363,7 +1355,7 @@ after each detailed-routing pass.
      - 7,384, 1,375, 1,034, 52, 12, 4, 4, 0
      - 68 min, 7.8 GB
    * - ``ingest``
-     - 262 (224.7 + 37.4)
+     - as above
      - 4,295 after clock tree synthesis, 382 after global routing
      -
      - 1,121, 70, 34, 3, 3, 0
@@ -1409,13 +1401,12 @@ of its own:
 * ``list``. The worst setup path is the sorter's first-stage compare
   (``u_pmsort.beats_q``). An earlier run was stopped from outside 16 minutes into
   detailed routing, at 6.4 GB, to keep the layouts within the machine's memory.
-* ``ingest``. The input delay of 262 ps was read by the hook on the clock tree of
-  the first layout. That first layout still had the 20 ps floor and had 316
-  violations at 80% of the second detailed-routing pass, at 11 GB, when it was
-  stopped. The second run, with 262 ps, routed every net with no router DRC
+* ``ingest``. The first layout still had the 20 ps floor and had 316 violations at
+  80% of the second detailed-routing pass, at 11 GB, when it was stopped. The
+  second run, with the raised input delay, routed every net with no router DRC
   violation in 41 minutes at 11.7 GB (919, 60, 41 and then no violations), but
-  ended at -17.5 ps of hold slack at BC (-300.2 ps in all) on the write data of the
-  macros. The worst path runs from ``wr_q[87]`` to ``wd_in[7]`` of
+  ended with negative hold slack at BC (-300.2 ps in all) on the write data of the
+  macros, as described above. The worst path runs from ``wr_q[87]`` to ``wd_in[7]`` of
   ``gen_half[0].u_ram.gen_col[2].u_macro``, which must hold 50 ps past a clock edge
   that reaches the macro 4.1 ps after the launching flop, with the 50 ps clock
   uncertainty on top. The hold margin of 60 ps fixed it. An earlier start of the run
@@ -1430,13 +1421,12 @@ The small units ``mstop``, ``nodecap``, ``nodeseq`` and ``pathmem`` (3,791, 3,35
 
 The builds that do not pass went as follows.
 
-* ``sched``. The first layout, on the release 1.0 RTL (24,146 cells after
-  synthesis) with the 20 ps floor, was placed at 26,201 cells and 41.2%
+* ``sched``. The first layout, on the release 1.0 RTL with the 20 ps floor, was
+  placed at 26,201 cells and 41.2%
   utilization. Clock tree synthesis then inserted 23,039 hold buffers (49% more
   cell area), mostly for walk registers loaded straight from the ``bank_i`` input,
   and the run was ended from outside about 35 minutes into the detailed placement
-  that follows. The second layout (25,105 cells after synthesis, placed at 27,099
-  cells and 41% utilization) got 179 ps from the hook (142.7 + 37.0 ps). The hold
+  that follows. The second layout (placed at 27,099 cells and 41% utilization) got 179 ps from the hook (142.7 + 37.0 ps). The hold
   repair still found 3,496 end points below the 20 ps margin, the worst at
   -105.5 ps, again walk registers (``u_walk.map_q`` and ``u_walk.carrier_o``) fed
   from the input ports, and it inserted 9,586 hold buffers (19.8% more cell area,
@@ -1454,8 +1444,8 @@ The builds that do not pass went as follows.
   the engine units.
 * ``ratercv``. On the release 1.0 RTL with the 20 ps floor, the run at the
   configured 40% core utilization stopped in clock tree synthesis, where detailed
-  placement could not fit the hold buffers (about 22,000) that the input ports
-  needed. A run at 25% (``make pnr PNR_BUILDS=ratercv CORE_UTILIZATION=25``) got
+  placement could not fit the hold buffers that the input ports needed (see
+  above). A run at 25% (``make pnr PNR_BUILDS=ratercv CORE_UTILIZATION=25``) got
   through clock tree synthesis and stopped in global routing with congestion, which
   was not analyzed. We took the deinterleaver's read of the whole combine buffer in
   every lane as the likely cause and split the buffer into 16 banks (see Memories).

@@ -185,13 +185,13 @@ Every item is a failing test, a missed target or work not yet done.
   by level alone cannot do better safely (Hunedoara-SCL Decoder, Metric-stop tables).
 - At K = 36, which is not one of the three accuracy points, the model loses more than
   1.25% with AL16 (2.10%) and AL1 (1.40%) on the report frames of `make model`. At AL16
-  the cause is the 8-bit engine LLR at low Es/N0. A gain
-  control at 6 units is the candidate fix, not yet run through `make model` or `make
-  figures` (Hunedoara-SCL Decoder, Fixed-point loss at low Es/N0).
+  the cause is the 8-bit engine LLR at low Es/N0. A gain control at 6 units is the
+  candidate fix, not yet run through `make model` or `make figures` (Hunedoara-SCL
+  Decoder, Fixed-point loss at low Es/N0).
 - The cost in routing of the 960-bit metric-stop table bus to both engines is not known,
   because the top has not been laid out (Hunedoara-SCL Architecture, Full default build).
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
-  build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and 9 GB.
+  build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and about 9 GB.
 - The layout misses its pass. `sched`, `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult`
   and `beta` have no finished layout and `crcapply` has not been laid out, for the
   machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
