@@ -2,8 +2,8 @@ Hunedoara-SCL Verification
 ==========================
 
 Every unit is checked against the reference model in ``dv/model``, which was
-written from the interface and decoder specifications. The hardest units have a
-testbench of their own under ``dv/unit``, and the top-level testbench under
+written from the interface and decoder specifications. Most units have a testbench
+of their own under ``dv/unit``, and the top-level testbench under
 ``dv/top`` replays case files of the model on the default build and on each build
 option. The scheduler, the CCE store, the sorter and the pointer tables are also
 proved with SymbiYosys (Formal proofs). Everything that CI runs is reached through
@@ -173,8 +173,9 @@ benches already built. A second run of seeds 301 to 600 and 101 to 180 passed al
 Checks outside the make targets
 -------------------------------
 
-A few checks were run by hand and are not part of the repository, or are run by a
-model command that no make target calls. None of them is a proof of the design.
+The checks below were run outside the make targets. The equivalence checks were run
+by hand with Yosys and are not part of the repository, and the queue search is a
+model command that no make target calls.
 
 The CRC event queue does not fill through the ports of an engine or of ``hnd_top``.
 With its apply stage free, ``hnd_crc`` holds at most five of its eight events for any
