@@ -88,8 +88,8 @@ Targets outside CI:
 
 | Target | What it does |
 |---|---|
-| `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner; `SYNTH_BUILDS=engine`, `rank` or `mstop` synthesizes `hnd_scl` at `HND_NMAX` = 128, `hnd_scl_rank` or `hnd_scl_mstop` alone |
-| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128 (the LLR memory at 64); `make pnr-synth` runs only the synthesis step of each build |
+| `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner. `SYNTH_BUILDS=engine`, `rank` or `mstop` synthesizes `hnd_scl` at `HND_NMAX` = 128, `hnd_scl_rank` or `hnd_scl_mstop` alone |
+| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128 (the LLR memory at 64). `make pnr-synth` runs only the synthesis step of each build |
 | `make gate` | `gate-reset`, `gate-regs` and `gate-top` on the reduced netlist (one engine, `HND_NMAX` = 128) in Icarus with the ASAP7 cell models (`dv/gate/gate.mk`) |
 | `make figures` | accuracy, false-alarm and early-termination figures on the RTL (`scripts/rtl_figures.py`) |
 | `make model` | the same figures on the reference model |
