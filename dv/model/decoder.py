@@ -65,11 +65,15 @@ ACCT_NODE_WORDS = 8
 ACCT_LEN = 9
 
 
-def _op_words(size, lend):
-    """Cycles of one f or g pass over size LLRs a path; before the first fork a path borrows all PEs."""
+def _op_words(size, share):
+    """Cycles of one f or g pass over size LLRs a path that uses the PEs of share slots.
+
+    Before the first fork the lone path borrows all eight slots' PEs, and in a list of L each
+    live path uses the PEs of 8 / L slots. A path uses borrowed PEs only for a pass of at least
+    share words, as the engine lends them."""
     words = -(-size // PE_LANES)
-    if lend and words >= LEND_WORDS:
-        return -(-words // LEND_WORDS)
+    if share > 1 and words >= share:
+        return -(-words // share)
     return words
 
 
@@ -237,8 +241,10 @@ def classify(mask, fast, n):
 class Decoder:
     """One decode of one job. Slots are the rows 0..7 of every per-path array."""
 
-    def __init__(self, job: DecodeJob, record_events=True, record_norm=False):
+    def __init__(self, job: DecodeJob, record_events=True, record_norm=False, list_size=LIST_SIZE):
+        assert list_size in (1, 2, 4, 8)
         self.job = job
+        self.list_size = list_size
         self.norm_trace = [] if record_norm else None
         self.n = 1 << job.n_log
         self.mask = tuple(bool(b) for b in job.info_mask)
@@ -323,6 +329,9 @@ class Decoder:
         return (int(self.frozen_pen[best]), int(self.frozen_mag[best]),
                 min(unmarked) if unmarked else PM_MAX + 1, len(unmarked))
 
+    def _pe_share(self):
+        return LEND_WORDS if self.forks == 0 else LIST_SIZE // self.list_size
+
     def _fork(self, cost0, cost1):
         """Rank the 2L candidates, place survivors, normalize. Returns (parent, bits)."""
         cands = []
@@ -330,12 +339,12 @@ class Decoder:
             for b, c in ((0, cost0[s]), (1, cost1[s])):
                 metric = satpm(self.pm[s] + c, self.job.pm_max) if self.active[s] else 0
                 cands.append((0 if self.active[s] else 1, metric, 2 * s + b))
-        if self.active.all():
-            if len({c[1] for c in cands}) == 1:
+        n_act = int(self.active.sum())
+        if n_act == self.list_size:
+            if len({c[1] for c in cands if not c[0]}) == 1:
                 self.tie16 = True
         cands.sort()
-        n_act = int(self.active.sum())
-        survivors = cands[: min(LIST_SIZE, 2 * n_act)]
+        survivors = cands[: min(self.list_size, 2 * n_act)]
         keep = {c[2]: c[1] for c in survivors}
 
         parent = [0] * LIST_SIZE
@@ -352,7 +361,7 @@ class Decoder:
                 parent[s], bits[s], metric[s], new_active[s] = s, b, keep[2 * s + b], True
             if has0 and has1:
                 movers.append(s)
-        free = [s for s in range(LIST_SIZE) if not new_active[s]]
+        free = [s for s in range(self.list_size) if not new_active[s]]
         for s, slot in zip(movers, free):
             parent[slot], bits[slot], metric[slot], new_active[slot] = s, 1, keep[2 * s + 1], True
 
@@ -474,11 +483,11 @@ class Decoder:
 
         half = size // 2
         self.acct[ACCT_OPS] += 1
-        self.acct[ACCT_WORDS] += _op_words(half, self.forks == 0)
+        self.acct[ACCT_WORDS] += _op_words(half, self._pe_share())
         self.alpha[s - 1] = f_node(alpha[:, :half], alpha[:, half:])
         self.beta_left[s] = self._node(s - 1, start)
         self.acct[ACCT_OPS] += 1
-        self.acct[ACCT_WORDS] += _op_words(half, self.forks == 0)
+        self.acct[ACCT_WORDS] += _op_words(half, self._pe_share())
         alpha = self.alpha[s]
         self.alpha[s - 1] = g_node(alpha[:, :half], alpha[:, half:], self.beta_left[s], self.job.llr_max)
         right = self._node(s - 1, start + half)
@@ -494,7 +503,7 @@ class Decoder:
         order = np.array([np.lexsort((idx, mag[slot])) for slot in range(LIST_SIZE)])
         rows = np.arange(LIST_SIZE)
         if kind == RATE1:
-            for t in range(min(LIST_SIZE - 1, size)):
+            for t in range(min(self.list_size - 1, size)):
                 x = alpha[rows, order[:, t]]
                 self.acct[ACCT_NODE_FORK] += 1
                 parent, bits = self._fork(cost(x, 0), cost(x, 1))
@@ -511,7 +520,7 @@ class Decoder:
                 if self.active[slot] and odd[slot]:
                     beta[slot, q0[slot]] ^= 1
                     self.pm[slot] = satpm(self.pm[slot] + mag[slot, q0[slot]], self.job.pm_max)
-            for t in range(1, min(LIST_SIZE, size)):
+            for t in range(1, min(self.list_size, size)):
                 q0 = order[:, 0]
                 qt = order[:, t]
                 keep_bit = beta[rows, qt]
@@ -579,5 +588,5 @@ class Decoder:
                             mean=int(np.abs(self.job.ch).sum()) >> self.job.n_log)
 
 
-def decode(job: DecodeJob, record_events=True, record_norm=False):
-    return Decoder(job, record_events, record_norm).run()
+def decode(job: DecodeJob, record_events=True, record_norm=False, list_size=LIST_SIZE):
+    return Decoder(job, record_events, record_norm, list_size).run()

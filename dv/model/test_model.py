@@ -1,11 +1,13 @@
 """Self-tests of the reference model (pytest, or python3 -m dv.model.test_model)."""
 import concurrent.futures as cf
+import itertools
 import multiprocessing as mp
 import os
 import pathlib
 import re
 import sys
 import time
+from dataclasses import replace as dataclasses_replace
 
 import numpy as np
 from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
@@ -548,6 +550,238 @@ def test_pbch_shared_job():
     assert (b0 >> 16) & 0x3F == 0 and pbch_desc.beats()[1] >> 96 == int("".join(str(b) for b in payloads[0]), 2)
     b0 = dci_desc.beats()[0]
     assert not (b0 >> 51) & 1 and (b0 >> 48) & 7 == 3 and (b0 >> 64) & 0xFFFF == rntis[3] and (b0 >> 16) & 0x3F == 2
+
+
+
+# adaptive list, first pass with a list of 2
+
+def _reference_scl(ch, mask, size):
+    """Plain-build list decoder written from the specification's leaf and fork rules, one bit at a
+    time from each path's own decisions. Returns the final metric of every slot (None when free)
+    and the normalization sum."""
+    n = len(ch)
+
+    def bit_llr(alpha, u):
+        if len(alpha) == 1:
+            return int(alpha[0])
+        h = len(alpha) // 2
+        a, b = np.asarray(alpha[:h]), np.asarray(alpha[h:])
+        if len(u) < h:
+            return bit_llr(np.where((a < 0) ^ (b < 0), -1, 1) * np.minimum(abs(a), abs(b)), u)
+        left = polar_transform(np.array(u[:h], dtype=np.int64))
+        return bit_llr(np.clip(np.where(left == 0, b + a, b - a), -127, 127), u[h:])
+
+    slots = [None] * size
+    slots[0] = (0, [])
+    normsum = 0
+    for i in range(n):
+        x = [None if p is None else bit_llr(ch, p[1]) for p in slots]
+        c = [None if p is None else [0 if (x[s] < 0) == bool(b) else abs(x[s]) for b in (0, 1)]
+             for s, p in enumerate(slots)]
+        if not mask[i]:
+            slots = [None if p is None else (min(p[0] + c[s][0], 4095), p[1] + [0]) for s, p in enumerate(slots)]
+        else:
+            cands = sorted((min(p[0] + c[s][b], 4095), 2 * s + b) for s, p in enumerate(slots)
+                           if p is not None for b in (0, 1))[:size]
+            keep = {idx for _, idx in cands}
+            metric = dict((idx, m) for m, idx in cands)
+            new = [None] * size
+            movers = []
+            for s, p in enumerate(slots):
+                if p is None:
+                    continue
+                for b in (0, 1):
+                    if 2 * s + b in keep:
+                        new[s] = (metric[2 * s + b], p[1] + [b])
+                        break
+                if 2 * s in keep and 2 * s + 1 in keep:
+                    movers.append(s)
+            for s, free in zip(movers, [t for t in range(size) if new[t] is None]):
+                new[free] = (metric[2 * s + 1], slots[s][1] + [1])
+            slots = new
+        low = min(p[0] for p in slots if p is not None)
+        slots = [None if p is None else (p[0] - low, p[1]) for p in slots]
+        normsum += low
+    return [None if p is None else p[0] for p in slots], normsum
+
+
+def _small_job(mask, ch, fast):
+    return DecodeJob(len(mask).bit_length() - 1, sum(mask), sum(mask) - CRC_LEN, tuple(mask),
+                     np.asarray(ch, dtype=np.int64), fast=fast)
+
+
+def test_list2_leaves_against_reference():
+    """Plain build at L = 2 (and L = 4 and 8) against the specification's rules run path by path."""
+    rng = np.random.default_rng(71)
+    for trial in range(24):
+        n = (32, 64)[trial % 2]
+        mask = [False] * n
+        for q in rng.choice(n, int(rng.integers(4, n // 2)), replace=False):
+            mask[q] = True
+        ch = rng.integers(-40, 41, n)
+        if trial % 3 == 0:
+            ch = rng.integers(-3, 4, n)
+        for size in ((2, 4, 8) if trial < 6 else (2,)):
+            res = decode(_small_job(mask, ch, False), record_events=True, list_size=size)
+            want, normsum = _reference_scl(ch, mask, size)
+            got = [m if (res.active >> s) & 1 else None for s, m in enumerate(res.metrics)]
+            assert got == want + [None] * (8 - size) and res.normsum == normsum, (trial, size)
+            assert all(ev.active < (1 << size) for ev in res.events)
+
+
+def test_list2_fast_nodes():
+    """Each fast-node class alone at L = 2: forks, metrics and the slots in use."""
+    rng = np.random.default_rng(72)
+    for _ in range(20):
+        ch = rng.integers(-30, 31, 32)
+        mag = np.abs(ch)
+        order = np.lexsort((np.arange(32), mag))
+        hard = (ch < 0).astype(int)
+
+        # Rate-1 root: one fork on the least reliable bit
+        res = decode(_small_job([True] * 32, ch, True), list_size=2)
+        assert res.forks == 1 and res.active == 0b11 and res.normsum == 0
+        assert sorted(res.metrics[:2]) == [0, int(mag[order[0]])]
+
+        # SPC root: parity fix on q0, then one fork on q1 that keeps parity
+        res = decode(_small_job([False] + [True] * 31, ch, True), list_size=2)
+        q0, q1 = order[0], order[1]
+        parity = int(hard.sum() & 1)
+        base = int(mag[q0]) if parity else 0
+        flip = int(mag[q1]) + (int(mag[q0]) if not parity else -int(mag[q0]))
+        pair = sorted([base, base + flip])
+        assert res.forks == 1 and res.active == 0b11 and res.normsum == pair[0]
+        assert sorted(res.metrics[:2]) == [0, pair[1] - pair[0]]
+
+        # REP root: one fork on the sum of costs
+        res = decode(_small_job([False] * 31 + [True], ch, True), list_size=2)
+        costs = sorted([int(mag[ch < 0].sum()), int(mag[ch >= 0].sum())])
+        assert res.forks == 1 and res.active == 0b11 and res.normsum == costs[0]
+        assert sorted(res.metrics[:2]) == [0, costs[1] - costs[0]]
+
+        # Rate-0 half, then a Rate-1 half: the penalty, then one fork
+        res = decode(_small_job([False] * 16 + [True] * 16, ch, True), list_size=2)
+        a, b = ch[:16], ch[16:]
+        left = np.where((a < 0) ^ (b < 0), -1, 1) * np.minimum(np.abs(a), np.abs(b))
+        penalty = int(np.abs(left[left < 0]).sum())
+        right = np.abs(np.clip(a + b, -127, 127))
+        assert res.forks == 1 and res.normsum == penalty
+        assert sorted(res.metrics[:2]) == [0, int(right.min())]
+
+
+def test_list2_fork_counts_at_512():
+    """Forks of a list of 2 on real frozen sets: Rate-1 min(L - 1, Ns), SPC min(L, Ns) - 1, REP one."""
+    from .adaptive_study import count_walk
+    from .decoder import RATE1, REP, SPC, LEAF
+    for k, e in ((36, 432), (80, 432), (120, 864), (164, 864), (164, 1728)):
+        code = build_code(k, e)
+        job = DecodeJob(code.n_log, k, k - CRC_LEN, code.info_mask, np.zeros(code.n, dtype=np.int64), fast=True)
+        runs = {}
+        for size in (2, 8):
+            res = runs[size] = decode(job, record_events=False, list_size=size)
+            acct, forks, nodes = count_walk(code.info_mask, size)
+            assert res.forks == sum(forks.values()) and np.array_equal(acct, res.acct), (k, e, size)
+            assert forks[REP] == nodes[REP] and forks[LEAF] == 0
+            if size == 2:
+                assert forks[RATE1] == nodes[RATE1] and forks[SPC] == nodes[SPC]
+        # same walk, fewer node forks and f/g cycles with four slots' PEs a path
+        assert runs[2].acct[0] == runs[8].acct[0] and runs[2].acct[1] < runs[8].acct[1]
+        assert runs[2].acct[7] < runs[8].acct[7]
+
+
+def test_list2_four_equal_metrics():
+    """All-zero LLRs at L = 2: the four candidates tie, so slot 0's two children survive."""
+    n = 32
+    mask = [False] * 8 + [True] * 24
+    res = decode(_small_job(mask, np.zeros(n), False), list_size=2)
+    forks = [ev for ev in res.events if ev.kind == "FORK"]
+    assert res.tie16 and res.metrics == (0,) * 8 and res.active == 0b11
+    assert forks[0].parent[:2] == (0, 0) and forks[0].active == 0b11
+    for ev in forks[1:]:
+        assert ev.parent == (0, 0) + (0,) * 6 and ev.bits[:2] == (0, 1) and ev.active == 0b11
+
+
+def _adaptive_frames(k, e, esn0, seed):
+    rng = np.random.default_rng(seed)
+    code = build_code(k, e)
+    rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
+    while True:
+        payload = random_payload(k - CRC_LEN, rng)
+        soft = quantize(qpsk_channel(transmit_bits(payload, rntis[0], k, e), esn0, rng))
+        job = DecodeJob(code.n_log, k, k - CRC_LEN, code.info_mask, rate_recover(code, soft), rntis, 0xFF, False,
+                        MSTOP_TABLE_RESET, True)
+        yield job, sum(int(b) << i for i, b in enumerate(payload))
+
+
+def test_adaptive_first_pass_matches():
+    from . import adaptive
+    frames = _adaptive_frames(60, 432, None, 73)
+    for _ in range(4):
+        job, want = next(frames)
+        out = adaptive.decode_job(job, adaptive.Settings(et_enable=True), adaptive.gate_never)
+        first = decode(dataclasses_replace(job, et_enable=True), record_events=False, list_size=2)
+        assert out.list_sizes == (2,) and not out.escalated and not out.gated and out.outcome == "detected"
+        assert [vars(m) for m in out.reported] == [vars(m) for m in first.matches]
+        assert out.reported[0].payload == want and out.reported[0].rnti_idx == 0
+        assert out.cycles == (adaptive.pass_cycles(first) + adaptive.GATE_CYCLES,)
+        # adaptive list off: one pass with a list of 8, as before
+        off = adaptive.decode_job(job, adaptive.Settings(adaptive=False))
+        assert off.list_sizes == (8,) and [vars(m) for m in off.reported] == [vars(m) for m in decode(job).matches]
+
+
+def test_adaptive_escalates():
+    """A frame that the list of 2 misses and the list of 8 finds, both with early termination on and off."""
+    from . import adaptive
+    found = 0
+    for job, want in itertools.islice(_adaptive_frames(36, 216, -3.6, 74), 400):
+        short = decode(job, record_events=False, list_size=2)
+        full = decode(job, record_events=False, list_size=8)
+        if short.matches or not any(m.payload == want for m in full.matches):
+            continue
+        for et in (False, True):
+            out = adaptive.decode_job(job, adaptive.Settings(et_enable=et), adaptive.gate_always)
+            assert out.escalated and out.list_sizes == (2, 8)
+            second = decode(dataclasses_replace(job, et_enable=et), record_events=False, list_size=8)
+            assert [vars(m) for m in out.reported] == [vars(m) for m in second.matches]
+            assert len(out.cycles) == 2 and out.cycles[1] == adaptive.pass_cycles(second)
+            assert out.total_cycles == sum(out.cycles)
+        assert any(m.payload == want for m in out.reported)
+        found += 1
+        if found == 2:
+            break
+    assert found == 2
+
+    # a first-pass match under MARGIN_THRESH escalates too
+    job, want = next(_adaptive_frames(60, 432, None, 75))
+    first = decode(job, record_events=False, list_size=2)
+    thresh = first.matches[0].margin + 1
+    out = adaptive.decode_job(job, adaptive.Settings(et_enable=False, margin_thresh=thresh), adaptive.gate_always)
+    assert out.escalated and all(m.margin >= thresh for m in out.reported)
+
+
+def test_adaptive_gate_stops():
+    from . import adaptive
+    rng = np.random.default_rng(76)
+    code = build_code(80, 432)
+    ch = rate_recover(code, quantize(noise_only(432, -3.27, rng)))
+    low = tuple(8 * (j + 1) for j in range(MSTOP_STEPS))
+    job = DecodeJob(code.n_log, 80, 80 - CRC_LEN, code.info_mask, ch, (1,) * 8, 0xFF, False, low, True)
+    first = decode(dataclasses_replace(job, et_enable=True), record_events=False, list_size=2)
+    assert first.early_cause == "metric"
+    out = adaptive.decode_job(job, adaptive.Settings(et_enable=True), adaptive.gate_no_metric_stop)
+    assert out.gated and not out.escalated and out.list_sizes == (2,) and out.outcome == "terminated early"
+
+    # with early termination off the metric gate decides from the unnormalized best metric
+    first = decode(job, record_events=False, list_size=2)
+    best = adaptive.unnormalized_best(first)
+    assert not first.early and best > 0 and first.mean > 0
+    entry = (best << 4) // first.mean
+    while adaptive.gate_limit(entry, first.mean) >= best:
+        entry -= 1
+    out = adaptive.decode_job(job, adaptive.Settings(et_enable=False), adaptive.gate_metric(entry))
+    assert out.gated and out.list_sizes == (2,) and out.outcome == "not detected" and not out.reported
+    out = adaptive.decode_job(job, adaptive.Settings(et_enable=False), adaptive.gate_metric(entry + 1))
+    assert out.escalated and out.list_sizes == (2, 8)
 
 
 def main():
