@@ -1064,3 +1064,266 @@ eighth. The gain control gets the same result without touching the design. It ha
 been run through ``make model`` or ``make figures`` at 6 units, so its effect on the
 false alarms and on the metric-stop tables, which are scaled by the mean magnitude and
 were fitted at the present level, is not known.
+
+Adaptive list
+-------------
+
+With the adaptive list enabled, a job is first decoded with a list of 2. Most jobs that
+carry a codeword at a useful Es/N0 are found by that short pass, and only the others
+are decoded again with the full list of 8. Each pass follows every rule above with L
+taken as the pass's list size. This section gives what changes with L, how the two
+passes make up one job, and the cycle budget of both passes as the model counts it. The
+model is ``dv/model/adaptive.py`` together with the list-size input of
+``dv/model/decoder.py`` (``decode(job, list_size=2)``).
+
+A pass with a list of L
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Only slots 0 to L - 1 take part. The pass starts with one active path in slot 0, and a
+fork keeps the best L of the candidates of the active slots, ranked by metric and then
+by candidate number 2s + b, with candidates of inactive slots last, exactly as for L =
+8. The bit-1 candidates of slots with both candidates surviving go to the free slots
+among 0 to L - 1 in ascending order. A Rate-1 node forks on T = min(L - 1, size)
+positions and an SPC node on q_1 to q_(T-1) with T = min(L, size), after its parity
+step. A REP node forks once and a Rate-0 node only adds its penalty, as before. So at
+L = 2 every Rate-1, SPC and REP node forks exactly once.
+
+For example, with all LLRs zero the four candidates of a full list of 2 are equal at
+every fork. Candidates 0 and 1 (both children of slot 0) then survive, so slot 0 keeps
+its bit-0 child and slot 1 is refilled from slot 0 with the bit-1 child, at every fork.
+
+Each pass starts from the job's channel LLRs with a clean list, normalization sum and
+CRC state (syndromes, hypothesis masks and marks). The distributed-CRC marks and the
+metric stop act in each pass, and both passes use the table that the job copied at the
+start of its decode. The final check and the margin are taken over the pass's own
+active paths, so in a full list of 2 the margin is the other path's metric minus the
+winner's.
+
+Passes of a job
+~~~~~~~~~~~~~~~
+
+At the start of its decode a job latches the early-termination enable, the
+adaptive-list enable and MARGIN_THRESH. With the adaptive list disabled, the job is one
+pass with L = 8, exactly as in release 1.1. With it enabled:
+
+1. The first pass runs with L = 2.
+2. When it reports a match with a margin at or above MARGIN_THRESH, the job is done, and
+   its matches at or above the threshold are its result.
+3. Otherwise the gate decides from the first pass whether to escalate. If it does, a
+   second pass with L = 8 decodes the same channel LLRs, and its result stands, with
+   MARGIN_THRESH applied as usual. If it does not, the job ends with the first pass's
+   outcome, not detected or terminated early.
+
+The gate is a function of the first pass in the model (``adaptive.decode_job(job,
+settings, gate)``), so any rule can be tried without touching the decode. The model
+provides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Escalates when
+   * - ``gate_always``
+     - every first pass without a match
+   * - ``gate_no_metric_stop``
+     - the metric stop did not end the first pass
+   * - ``gate_metric(entry)``
+     - the best path's unnormalized metric, the normalization sum plus the lowest active
+       metric, is at most (entry x mean) / 16, with mean the job's mean channel
+       magnitude as in the metric stop
+   * - ``gate_both(entry)``
+     - both of the two above
+
+The metric gate reads the first pass where it ended, so after a distributed-CRC stop it
+compares the metric reached at that point. It works with early termination off as well,
+when only the final check ends a pass.
+
+Cycle budget at N = 512
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The architecture allows an L = 2 pass at most 450 cycles at N = 512, including the gate
+decision and the restart, and an L = 8 pass at most 800. The slot must also hold 64
+decodes with every job escalating and early termination off. That is a lead-in of about
+808 cycles before engine 1's first decode, 32 jobs of both passes on each engine, and
+about 50 cycles for the last write, within 41,600 cycles.
+
+We counted both passes on the frozen sets of every DCI K from 36 to 164 at the three
+levels of N = 512 (E = 432, 864 and 1728, 387 codes), with the code construction of
+this specification, by
+
+::
+
+   python3 -m dv.model.adaptive_study budget
+
+The run walks each code tree from its info mask alone and checks the counts against the
+decoder's own node account at L = 2 and L = 8, which agreed in every code. No N = 512
+code has a frozen or an information leaf in the fast build, so every fork is a REP,
+Rate-1 or SPC fork. E = 864 and 1728 repeat the same frozen set, so their counts are
+equal. Each row below is the worst of the three levels for its K, and the job column is
+both passes of an escalated job, whose slot bound follows from 808 + 32 x job + 50.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Worst E
+     - L = 2 forks (REP, Rate-1, SPC)
+     - L = 8 forks
+     - L = 2 pass
+     - L = 8 pass
+     - Escalated job
+     - Slot bound
+   * - 36
+     - 432
+     - 6, 2, 4
+     - 28
+     - 207
+     - 328
+     - 535
+     - 17,976
+   * - 52
+     - 432
+     - 8, 2, 6
+     - 44
+     - 245
+     - 398
+     - 643
+     - 21,433
+   * - 68
+     - 432
+     - 10, 3, 8
+     - 59
+     - 286
+     - 466
+     - 752
+     - 24,918
+   * - 84
+     - 432
+     - 14, 7, 6
+     - 73
+     - 347
+     - 557
+     - 904
+     - 29,790
+   * - 100
+     - 432
+     - 10, 7, 8
+     - 74
+     - 350
+     - 568
+     - 918
+     - 30,244
+   * - 116
+     - 432
+     - 11, 7, 9
+     - 82
+     - 379
+     - 638
+     - 1,013
+     - 33,271
+   * - 132
+     - 864
+     - 14, 4, 12
+     - 91
+     - 402
+     - 683
+     - 1,085
+     - 35,578
+   * - 140
+     - 864
+     - 13, 8, 11
+     - 98
+     - 443
+     - 738
+     - 1,180
+     - 38,629
+   * - 156
+     - 864
+     - 15, 5, 13
+     - 105
+     - 428
+     - 739
+     - 1,168
+     - 38,220
+   * - 162
+     - 864
+     - 14, 8, 12
+     - 110
+     - 446
+     - 768
+     - 1,214
+     - 39,711
+   * - 163
+     - 864
+     - 13, 9, 12
+     - 111
+     - 459
+     - 784
+     - 1,243
+     - 40,625
+   * - 164
+     - 864
+     - 12, 10, 12
+     - 112
+     - 466
+     - 793
+     - 1,258
+     - 41,126
+
+The L = 2 pass goes over its 450-cycle budget at K = 163 and 164, at every level of N =
+512 (451 cycles at E = 432, 459 and 466 at E = 864 and 1728), and meets it for every K up
+to 162. The worst is 466 cycles at K = 164 with E = 864. The L = 8 pass stays within 800
+cycles for every K (793 at K = 164). The slot bound holds with every job escalating,
+41,126 cycles at K = 164 against 41,600. An escalated job of K = 164 takes 1,258 of the
+1,273 cycles a job that the bound leaves, so the bound does not need the 450-cycle limit
+of the first pass as long as the L = 8 pass stays near its present count.
+
+How the L = 2 pass is counted matters as much as its forks. Fewer forks save about 210
+cycles at K = 164 (22 node forks instead of 100), but the fixed cost of each Rate-1,
+SPC, REP and Rate-0 node stays, and so does every f and g pass of fewer than 32 LLRs a
+path. The run therefore gives the L = 2 pass under three rules for the PE sharing of the
+two live paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - PE sharing after the first fork
+     - Worst L = 2 pass
+     - Codes over 450 cycles
+   * - Four slots' PEs a path on f and g passes of at least 32 LLRs a path (the
+       decoder's account)
+     - 466 (K = 164)
+     - 6 (K = 163 and 164)
+   * - Four slots' PEs a path on every f and g pass
+     - 449 (K = 164)
+     - none
+   * - None, 8 PEs a path
+     - 592 (K = 164)
+     - 183 (K = 86 and up)
+
+So PE sharing is needed, as the architecture says, and it has to serve the short passes
+as well. The decoder's account follows the rule of the single path before the first
+fork, which borrows the other slots' PEs only for a pass of at least 64 LLRs, scaled to
+four slots. Sharing on every pass brings K = 164 to 449 cycles, 1.5 cycles under the
+budget, which is well within the error of the estimate.
+
+Assumptions of the estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cycles come from the node account and the weights of ``dv/model/cycles.py``, which
+were fitted to the fast-build engine bench with L = 8 (within 2.4% on the 78 full
+decodes of the DCI grid). No engine with a list of 2 exists yet, so every L = 2 figure
+above rests on model assumptions, not on RTL measurements:
+
+* Each Rate-1 and SPC node (6.87 cycles), REP node (6.27), Rate-0 node (1.31) and node
+  fork (2.67), and the start of a pass (9.9), costs the same at L = 2 as the L = 8 fit
+  gives. A shorter sort of 4 candidates or a shorter node set-up would lower them.
+* The f and g passes take the cycles of the PE sharing rule named, one cycle per word of
+  the PEs a path holds. The lone path before the first fork keeps all 64 PEs, as at L = 8.
+* The gate decision and the restart of the second pass take 8 cycles in all (2 for the
+  scaled compare, 6 to clear the list and CRC state and restart the walk). This is an
+  allowance, not a count, and it is added to every escalated first pass.
+* The CRC unit's event queue never stalls the engine. Its depth was checked for the node
+  sequences of L = 8 only (``python3 -m dv.model.crc_queue``), and at L = 2 the nodes
+  send their bits after one fork instead of seven.
+* The lead-in of 808 cycles and the last write of 50 are the architecture's estimates.

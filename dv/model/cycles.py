@@ -6,7 +6,7 @@ import sys
 import numpy as np
 
 from .code import build_code
-from .decoder import ACCT_LEN, DecodeJob, decode
+from .decoder import ACCT_LEN, LIST_SIZE, DecodeJob, decode
 
 # Cycles per count of the node account (decoder.ACCT_*), fitted with --fit to the cycles that
 # the engine_fast bench prints
@@ -27,10 +27,10 @@ def stop_cycles(acct_trace):
     return np.asarray(acct_trace, dtype=np.float64) @ WEIGHTS + START + STOP
 
 
-def full_acct(k, e):
+def full_acct(k, e, list_size=LIST_SIZE):
     code = build_code(k, e)
     job = DecodeJob(code.n_log, k, k - 24, code.info_mask, np.zeros(code.n, dtype=np.int64), fast=True)
-    return np.array(decode(job, record_events=False).acct, dtype=np.float64)
+    return np.array(decode(job, record_events=False, list_size=list_size).acct, dtype=np.float64)
 
 
 def bench_samples(log_text):
