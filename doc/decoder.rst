@@ -1323,7 +1323,272 @@ above rests on model assumptions, not on RTL measurements:
 * The gate decision and the restart of the second pass take 8 cycles in all (2 for the
   scaled compare, 6 to clear the list and CRC state and restart the walk). This is an
   allowance, not a count, and it is added to every escalated first pass.
-* The CRC unit's event queue never stalls the engine. Its depth was checked for the node
-  sequences of L = 8 only (``python3 -m dv.model.crc_queue``), and at L = 2 the nodes
-  send their bits after one fork instead of seven.
+* The CRC unit's event queue never stalls the engine. This does not hold in the worst
+  case. At L = 2 a Rate-1 or SPC node sends its bits after one fork instead of seven, and
+  the search of ``dv/model/crc_queue.py`` run with the forks of a list of 2 (``python3 -m
+  dv.model.adaptive_study queue``) fills all 8 entries at K = 35 and 37 and 7 entries at
+  21 other values of K. At L = 8 the same search stays at 5 (``--list-size 8``, as
+  ``python3 -m dv.model.crc_queue`` gives). The search takes any node sequence, not the
+  frozen sets of real codes, so the stall cycles of real decodes are not known. A full
+  queue only makes the engine wait, and the decisions do not change.
 * The lead-in of 808 cycles and the last write of 50 are the architecture's estimates.
+
+Escalation gate
+~~~~~~~~~~~~~~~
+
+We compared the gates of the model at the three accuracy points and the PBCH point, on
+tuning frames of their own (signal seeds 310 to 313, noise seeds 410 to 413), which no
+report, check or table fit uses. Each point has 4,000 frames and 3,000 noise-only decodes
+with eight random RNTIs each. The jobs are those of the figures runs: fast build, soft
+bits from the demodulator model with its gain control, the reset stop tables and
+MARGIN_THRESH at 0. Every frame is decoded with L = 2 and L = 8 with early termination
+on, and a pass that a stop ended is decoded again with it off, so that the gates can
+then be evaluated from the recorded passes for both settings. The run was
+
+::
+
+   python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000 --workers 2 \
+       --save build/gate_rows.pkl
+   python3 -m dv.model.adaptive_study gate --rows build/gate_rows.pkl
+
+and took 1,214 s on 2 workers of a shared machine (28,000 frames, about 23 a second).
+Cycles are the node account of each pass, with 2 cycles for the gate and 6 for a restart,
+as a share of a full L = 8 decode with early termination off.
+
+The list of 2 alone finds about 93% of the frames at these points. The frames that only
+the second pass finds are the weak ones, and no frame was found by the first pass and
+lost by the second or given a wrong match.
+
+.. list-table:: Early termination on, 4,000 frames a point
+   :header-rows: 1
+
+   * - Point
+     - Found with L = 2
+     - Found with L = 8
+     - Found only after escalating
+     - Noise-only cycles of the L = 2 pass alone
+   * - K = 36, AL2, -3.60 dB
+     - 3,714
+     - 3,962
+     - 248
+     - 45.5%
+   * - K = 80, AL4, -3.27 dB
+     - 3,719
+     - 3,967
+     - 248
+     - 50.8%
+   * - K = 164, AL8, -2.88 dB
+     - 3,697
+     - 3,961
+     - 264
+     - 48.0%
+   * - PBCH, K = 56, AL8, -7.92 dB
+     - 3,686
+     - 3,958
+     - 272
+     - 50.2%
+
+So even a gate that never escalates a noise-only decode leaves 45% to 51% of a full
+decode's cycles with the reset stop tables, above the 40% target, because the distributed
+CRC ends most L = 2 passes on noise only late in the code.
+
+The metric gate cannot tell these weak frames from noise. The table gives the gate's
+statistic as an entry, 16 x (unnormalized best metric) / mean, at the end of the first
+pass with early termination on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Frames found only after escalating: median, 90th percentile, largest
+     - Noise-only decodes: 1st percentile, 10th percentile, median
+   * - K = 36, AL2
+     - 826, 983, 1,122
+     - 640, 747, 925
+   * - K = 80, AL4
+     - 1,673, 1,949, 2,156
+     - 1,646, 1,771, 1,949
+   * - K = 164, AL8
+     - 921, 1,069, 1,267
+     - 942, 1,011, 1,141
+   * - PBCH, K = 56, AL8
+     - 2,100, 2,355, 2,586
+     - 1,995, 2,130, 2,343
+
+Every distributed-CRC stop of a first pass on noise comes with the same cause as in the
+weak frames (all paths marked), so the stop's cause does not help either. The metric
+stop ended 546 of the 3,000 noise-only first passes at K = 36 with AL2, the one level
+whose reset table stops, and none at the other points.
+
+The gate entries were fitted per point on the even frames in two ways: the smallest
+entry that loses no frame beyond escalating always, and the smallest that keeps the
+point within 1.25% of the even frames. The block errors are of all 4,000 frames, with
+the odd (held-out) frames in parentheses.
+
+.. list-table:: Early termination on
+   :header-rows: 1
+
+   * - Point
+     - Gate
+     - Entry
+     - Block errors (odd frames)
+     - Noise-only decodes escalated
+     - Noise-only cycles
+   * - K = 36, AL2
+     - adaptive list off
+     -
+     - 38
+     -
+     - 74.0%
+   * -
+     - always
+     -
+     - 38 (18)
+     - 3,000
+     - 121.9%
+   * -
+     - no metric stop
+     -
+     - 42 (20)
+     - 2,454
+     - 109.6%
+   * -
+     - metric, none lost
+     - 1,056
+     - 42 (22)
+     - 2,683
+     - 113.3%
+   * -
+     - metric, 1.25%
+     - 1,024
+     - 47 (23)
+     - 2,384
+     - 105.4%
+   * -
+     - both, 1.25%
+     - 1,024
+     - 47 (23)
+     - 2,198
+     - 102.3%
+   * - K = 80, AL4
+     - adaptive list off
+     -
+     - 33
+     -
+     - 90.5%
+   * -
+     - always
+     -
+     - 33 (14)
+     - 3,000
+     - 142.4%
+   * -
+     - metric, none lost
+     - 2,160
+     - 33 (14)
+     - 2,849
+     - 137.8%
+   * -
+     - metric, 1.25%
+     - 2,016
+     - 46 (22)
+     - 2,058
+     - 113.4%
+   * - K = 164, AL8
+     - adaptive list off
+     -
+     - 39
+     -
+     - 86.8%
+   * -
+     - always
+     -
+     - 39 (20)
+     - 3,000
+     - 135.6%
+   * -
+     - metric, none lost
+     - 1,280
+     - 39 (20)
+     - 2,735
+     - 127.4%
+   * -
+     - metric, 1.25%
+     - 1,120
+     - 59 (34)
+     - 1,323
+     - 83.9%
+   * - PBCH, K = 56, AL8
+     - adaptive list off
+     -
+     - 42
+     -
+     - 87.6%
+   * -
+     - always
+     -
+     - 42 (21)
+     - 3,000
+     - 139.3%
+   * -
+     - metric, none lost
+     - 2,592
+     - 42 (21)
+     - 2,912
+     - 136.6%
+   * -
+     - metric, 1.25%
+     - 2,432
+     - 55 (30)
+     - 2,227
+     - 116.0%
+
+Where the metric stop ends no first pass (K = 80, K = 164 and PBCH), the rule "no metric
+stop" escalates every first pass and the combination is the metric gate. At K = 36 the
+metric stop ends the first pass of 4 frames that the second pass would have found, so
+the rule "no metric stop" loses them, and no entry of the combination can win them back.
+
+.. list-table:: Early termination off
+   :header-rows: 1
+
+   * - Point
+     - Always: block errors, noise-only cycles
+     - Metric, none lost: entry, block errors, escalated, noise-only cycles
+     - Metric, 1.25%: entry, block errors (odd frames), escalated, noise-only cycles
+   * - K = 36, AL2
+     - 36, 172.1%
+     - 1,216, 36, 2,906, 168.9%
+     - 1,104, 45 (20), 1,894, 134.3%
+   * - K = 80, AL4
+     - 33, 162.2%
+     - 2,160, 35, 2,671, 151.1%
+     - 2,064, 44 (20), 1,863, 123.9%
+   * - K = 164, AL8
+     - 39, 158.8%
+     - 1,280, 39, 2,510, 142.3%
+     - 1,168, 52 (27), 665, 80.3%
+   * - PBCH, K = 56, AL8
+     - 42, 162.5%
+     - 2,736, 42, 2,993, 162.3%
+     - 2,528, 52 (27), 2,279, 138.1%
+
+With early termination off the adaptive list off takes 100% by definition. No
+noise-only decode gave a match in any of these runs, with either pass, so the false
+alarms are 0 of 3,000 at every point and for every gate.
+
+Frames with a codeword gain. With the adaptive list and any of these gates, a frame at
+these points takes 65% to 77% of a full decode's cycles on average (K = 36: 75.5%, K =
+80: 67.6%, K = 164: 65.3%, PBCH: 68.2%, with early termination on and the gate escalating
+always), against 99.8% to 100% without it.
+
+We conclude that none of the gates studied lowers the noise-only cycles while keeping the
+accuracy. The metric gates fitted to lose no frame beyond escalating always still
+escalate 84% to 100% of the noise-only decodes, which then take 113% to 169% of a full
+decode, where the adaptive list off takes 74% to 91% with early termination on. The fits
+that spend the whole 1.25% on the even frames stay above the adaptive-list-off figure
+everywhere except K = 164 with early termination on (83.9% against 86.8%), and they lose
+more than 1.25% of the odd frames at K = 164 and at PBCH (1.70% and 1.50% with early
+termination on, 1.35% and 1.35% with it off). So the reset enable and thresholds of the
+gate are not chosen here. With about 40 block errors a point the counts are good to about
+30%, which does not change the conclusion, because the statistic of the weak frames and
+that of noise overlap over most of their range.

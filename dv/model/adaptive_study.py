@@ -160,14 +160,228 @@ def budget(args):
     return 1 if fail else 0
 
 
+def queue_nodes(list_size):
+    """Node kinds of crc_queue with the forks of a pass with a list of list_size."""
+    return ([("leaf", 1, 1), ("rep", 1, 1)]
+            + [(f"rate1/{1 << s}", 1 << s, min(list_size - 1, 1 << s)) for s in range(1, 6)]
+            + [(f"spc/{1 << s}", (1 << s) - 1, min(list_size, 1 << s) - 1) for s in range(2, 6)])
+
+
+def _queue_worst(args):
+    from . import crc_queue
+    k, list_size = args
+    # worst_case reads the node kinds from the module, so each worker sets them for its list size
+    crc_queue.NODES = queue_nodes(list_size)
+    return crc_queue.worst_case(k)
+
+
+def queue(args):
+    import concurrent.futures
+    from . import crc_queue
+    ks = list(range(crc_queue.K_MIN, crc_queue.K_IL_MAX + 1))
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.workers) as pool:
+        worst = list(pool.map(_queue_worst, [(k, args.list_size) for k in ks]))
+    for k, (most, sequence) in zip(ks, worst):
+        if args.all or most >= crc_queue.QUEUE_DEPTH:
+            print(f"K={k} worst={most} nodes={' '.join(sequence[-4:])}")
+    top = max(most for most, _ in worst)
+    counts = {m: sum(1 for most, _ in worst if most == m) for m in sorted({most for most, _ in worst})}
+    print(f"list of {args.list_size}: worst over {len(ks)} K {top} of {crc_queue.QUEUE_DEPTH} entries; K values by "
+          f"worst fill {counts}")
+    return 0 if top < crc_queue.QUEUE_DEPTH else 1
+
+
+# Gate study: tuning frames of its own, on seeds that no report, check or table fit uses
+GATE_SEEDS = (310, 410)
+GATE_ENTRIES = tuple(range(0, 4096, 16))
+ACCURACY = 0.0125
+
+
+def _first(res, want=None, pbch=False):
+    """What the gate and the result writer see of one pass (MARGIN_THRESH at its reset value, 0)."""
+    if want is None:
+        ok = False
+    else:
+        ok = any(m.pbch == pbch and (pbch or m.rnti_idx == 0) and m.payload == want for m in res.matches)
+    return dict(ok=ok, matches=len(res.matches), early=res.early_cause, best=adaptive.unnormalized_best(res),
+                mean=res.mean, cycles=adaptive.pass_cycles(res))
+
+
+def _frame(job, want, pbch):
+    """Both passes with early termination on and off. A pass that no stop ended is the same with
+    early termination off, so it is decoded once."""
+    from dataclasses import replace
+    row = {}
+    for size in (2, 8):
+        on = decode(job, record_events=False, list_size=size)
+        off = on if not on.early else decode(replace(job, et_enable=False), record_events=False, list_size=size)
+        row[(size, True)] = _first(on, want, pbch)
+        row[(size, False)] = _first(off, want, pbch)
+    return row
+
+
+def _gate_chunk(args):
+    from .candidate import figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload
+    from .candidate import transmit_bits
+    from .code import rate_recover
+    from .decoder import MSTOP_CLASS_RESET
+    from .figures import TX_RNTI, _job
+    k, e, esn0, frames, seed, pbch, noise = args
+    rng = np.random.default_rng(seed)
+    code = build_code(k, e)
+    rows = []
+    for _ in range(frames):
+        if noise:
+            rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
+            soft = quantize(noise_only(e, esn0, rng), figures_amplitude(esn0))
+            want = None
+        else:
+            rntis = (TX_RNTI,) + tuple(int(v) for v in rng.integers(0, 0x10000, 7))
+            payload = random_payload(k - 24, rng)
+            bits = pbch_transmit_bits(payload) if pbch else transmit_bits(payload, TX_RNTI, k, e)
+            soft = quantize(qpsk_channel(bits, esn0, rng), figures_amplitude(esn0))
+            want = sum(int(b) << i for i, b in enumerate(payload))
+        ch = rate_recover(code, soft)
+        job = _job(k, e, ch, rntis, MSTOP_CLASS_RESET, e // 108, pbch)
+        rows.append(_frame(job, want, pbch))
+    return rows
+
+
+def gate_points():
+    from .figures import PBCH_POINTS_FILE, POINTS_FILE, read_points
+    return read_points(POINTS_FILE, PBCH_POINTS_FILE)
+
+
+def simulate_gate(frames, noise, workers, log):
+    import multiprocessing
+    data = []
+    with multiprocessing.Pool(workers) as pool:
+        for index, (k, e, esn0, name, pbch, _) in enumerate(gate_points()):
+            point = dict(k=k, e=e, esn0=esn0, name=name, pbch=pbch)
+            for kind, count, base in (("signal", frames, GATE_SEEDS[0]), ("noise", noise, GATE_SEEDS[1])):
+                jobs = [(k, e, esn0, min(50, count - start), (base + index) * 100003 + start, pbch, kind == "noise")
+                        for start in range(0, count, 50)]
+                point[kind] = [row for rows in pool.map(_gate_chunk, jobs) for row in rows]
+            data.append(point)
+            log(f"{name}: {esn0:+.2f} dB, {frames} frames and {noise} noise-only decodes")
+    return data
+
+
+def full_cycles(k, e):
+    return cycles.decode_cycles(count_walk(build_code(k, e).info_mask, LIST_SIZE)[0])
+
+
+def evaluate(rows, et, gate, full):
+    """Lost frames (or false alarms), escalations and the mean share of a full decode's cycles
+    with early termination off, for gate(first pass) -> escalate."""
+    lost = alarms = escalated = 0
+    spent = 0.0
+    for row in rows:
+        first, second = row[(2, et)], row[(8, et)]
+        used = first["cycles"] + adaptive.GATE_CYCLES
+        if first["matches"]:
+            hit, count = first["ok"], first["matches"]
+        elif gate(first):
+            escalated += 1
+            used += adaptive.RESTART_CYCLES + second["cycles"]
+            hit, count = second["ok"], second["matches"]
+        else:
+            hit, count = False, 0
+        lost += not hit
+        alarms += count
+        spent += used
+    return dict(lost=lost, alarms=alarms, escalated=escalated, share=spent / len(rows) / full, count=len(rows),
+                mean=spent / len(rows))
+
+
+def gate_rules(entry):
+    """Gate rules of the study, on the recorded first pass."""
+    def metric(first):
+        return first["best"] <= adaptive.gate_limit(entry, first["mean"])
+
+    def no_stop(first):
+        return first["early"] != "metric"
+
+    return {"always": lambda first: True, "no metric stop": no_stop, "metric": metric,
+            "both": lambda first: no_stop(first) and metric(first)}
+
+
+def fit_entry(rows, et, rule, budget_lost):
+    """Smallest entry whose lost frames stay within budget_lost on rows. A gate that escalates
+    more often never loses more frames, so the first such entry is the cheapest on noise."""
+    for entry in GATE_ENTRIES:
+        if evaluate(rows, et, gate_rules(entry)[rule], 1.0)["lost"] <= budget_lost:
+            return entry
+    return GATE_ENTRIES[-1]
+
+
+def gate_study(args):
+    import pickle
+    log = print
+    if args.rows:
+        data = pickle.load(open(args.rows, "rb"))
+    else:
+        start = time.time()
+        data = simulate_gate(args.frames, args.noise, args.workers, log)
+        log(f"simulated in {time.time() - start:.0f} s")
+        if args.save:
+            pickle.dump(data, open(args.save, "wb"))
+    for et in (True, False):
+        print(f"\nEarly termination {'on (reset stop tables)' if et else 'off'}")
+        print("point  rule  fit (even frames: none lost beyond escalating always, or within 1.25%)  entry  "
+              "lost of all frames (of the odd frames)  false alarms  noise escalated  noise-only share  "
+              "signal mean share")
+        for p in data:
+            full = full_cycles(p["k"], p["e"])
+            sig, noi = p["signal"], p["noise"]
+            even, odd = sig[0::2], sig[1::2]
+            ref_even = evaluate(even, et, gate_rules(0)["always"], full)["lost"]
+            off = [dict(lost=sum(not r[(8, et)]["ok"] for r in sig),
+                        alarms=sum(r[(8, et)]["matches"] for r in noi),
+                        share=np.mean([r[(8, et)]["cycles"] for r in noi]) / full,
+                        signal=np.mean([r[(8, et)]["cycles"] for r in sig]) / full)][0]
+            print(f"{p['name']}: adaptive list off: lost {off['lost']} of {len(sig)}, false alarms {off['alarms']} "
+                  f"of {len(noi)}, noise-only share {100 * off['share']:.1f}%, signal {100 * off['signal']:.1f}%")
+            fits = [("always", "", 0), ("no metric stop", "", 0)]
+            for rule in ("metric", "both"):
+                fits.append((rule, "none lost", fit_entry(even, et, rule, ref_even)))
+                fits.append((rule, "1.25%", fit_entry(even, et, rule, int(ACCURACY * len(even)))))
+            for rule, fit, entry in fits:
+                gate = gate_rules(entry)[rule]
+                s_all = evaluate(sig, et, gate, full)
+                s_odd = evaluate(odd, et, gate, full)
+                n = evaluate(noi, et, gate, full)
+                print(f"  {rule:15s} {fit:9s} {entry:5d}  {s_all['lost']:4d} of {len(sig)} ({s_odd['lost']} of {len(odd)})  "
+                      f"{n['alarms']:3d} of {len(noi)}  {n['escalated']:5d}  {100 * n['share']:5.1f}%  "
+                      f"{100 * s_all['share']:5.1f}% ({s_all['mean']:.0f} cycles, full {full:.0f})")
+            if args.curve:
+                for entry in args.curve:
+                    s_all = evaluate(sig, et, gate_rules(entry)["metric"], full)
+                    n = evaluate(noi, et, gate_rules(entry)["metric"], full)
+                    print(f"    metric {entry:5d}: lost {s_all['lost']:4d}, noise escalated {n['escalated']:5d}, "
+                          f"share {100 * n['share']:5.1f}%, alarms {n['alarms']}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
     cmd = sub.add_parser("budget", help="forks and cycles of both passes for every DCI K at N = 512")
     cmd.add_argument("--every", type=int, default=0, help="print every n-th K only (the summary covers all)")
+    cmd = sub.add_parser("queue", help="worst fill of the CRC unit's event queue for a pass with a list of L")
+    cmd.add_argument("--list-size", type=int, default=2)
+    cmd.add_argument("--workers", type=int, default=2)
+    cmd.add_argument("--all", action="store_true", help="print every K, not only those that fill the queue")
+    cmd = sub.add_parser("gate", help="gate rules on tuning frames: block errors, false alarms and cycles")
+    cmd.add_argument("--frames", type=int, default=2000, help="signal frames a point")
+    cmd.add_argument("--noise", type=int, default=2000, help="noise-only decodes a point, eight RNTIs each")
+    cmd.add_argument("--workers", type=int, default=2)
+    cmd.add_argument("--save", help="keep the recorded passes in this file")
+    cmd.add_argument("--rows", help="evaluate passes recorded by an earlier --save")
+    cmd.add_argument("--curve", type=int, nargs="*", help="also print the metric gate at these entries")
     args = parser.parse_args()
     start = time.time()
-    status = {"budget": budget}[args.command](args)
+    status = {"budget": budget, "queue": queue, "gate": gate_study}[args.command](args)
     print(f"{time.time() - start:.0f} s")
     return status
 
