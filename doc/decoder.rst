@@ -1340,8 +1340,8 @@ We compared the gates of the model at the three accuracy points and the PBCH poi
 tuning frames of their own (signal seeds 310 to 313, noise seeds 410 to 413), which no
 report, check or table fit uses. Each point has 4,000 frames and 3,000 noise-only decodes
 with eight random RNTIs each. The jobs are those of the figures runs: fast build, soft
-bits from the demodulator model with its gain control, the reset stop tables and
-MARGIN_THRESH at 0. Every frame is decoded with L = 2 and L = 8 with early termination
+bits from the demodulator model with its gain control, the reset stop tables of one
+table per level (AL2 stopping, the other levels at 4095) and MARGIN_THRESH at 0. Every frame is decoded with L = 2 and L = 8 with early termination
 on, and a pass that a stop ended is decoded again with it off, so that the gates can
 then be evaluated from the recorded passes for both settings. The run was
 

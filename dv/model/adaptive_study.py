@@ -220,11 +220,19 @@ def _frame(job, want, pbch):
     return row
 
 
+def reset_tables():
+    """Reset stop tables of the figures runs, one per level or one per level and code class."""
+    from . import decoder
+    for name in ("MSTOP_TABLES_RESET", "MSTOP_CLASS_RESET"):
+        if hasattr(decoder, name):
+            return getattr(decoder, name)
+    raise ImportError("no reset stop tables in the decoder model")
+
+
 def _gate_chunk(args):
     from .candidate import figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload
     from .candidate import transmit_bits
     from .code import rate_recover
-    from .decoder import MSTOP_CLASS_RESET
     from .figures import TX_RNTI, _job
     k, e, esn0, frames, seed, pbch, noise = args
     rng = np.random.default_rng(seed)
@@ -242,7 +250,7 @@ def _gate_chunk(args):
             soft = quantize(qpsk_channel(bits, esn0, rng), figures_amplitude(esn0))
             want = sum(int(b) << i for i, b in enumerate(payload))
         ch = rate_recover(code, soft)
-        job = _job(k, e, ch, rntis, MSTOP_CLASS_RESET, e // 108, pbch)
+        job = _job(k, e, ch, rntis, reset_tables(), e // 108, pbch)
         rows.append(_frame(job, want, pbch))
     return rows
 
