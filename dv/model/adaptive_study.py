@@ -22,13 +22,10 @@ JOBS_PER_ENGINE = 32
 EXTRA = adaptive.GATE_CYCLES + adaptive.RESTART_CYCLES
 
 
-# PE sharing after the first fork: borrowed PEs only on passes of at least as many words as
-# slots shared (the rule of the lone path before the first fork, and the decoder's account),
-# on passes of every size, or none at all
-SHARE_RULES = ("large", "every", "none")
-
-
 def op_words(size, share, rule="large"):
+    """Cycles of an f or g pass of size LLRs on the PEs of share slots. After the first fork the
+    rule is large (borrowed PEs only for a pass of at least share words, as the lone path borrows
+    them and as the decoder counts), every (every pass) or none (each path on its own 8 PEs)."""
     words = -(-size // PE_LANES)
     if share == 1 or rule == "none" or (rule == "large" and words < share):
         return words
@@ -43,6 +40,7 @@ def count_walk(mask, list_size, rule="large"):
     acct = np.zeros(ACCT_LEN, dtype=np.int64)
     forks = {LEAF: 0, REP: 0, RATE1: 0, SPC: 0}
     nodes = {RATE0: 0, REP: 0, RATE1: 0, SPC: 0}
+
     def share():
         return LEND_WORDS if sum(forks.values()) == 0 else LIST_SIZE // list_size
 
@@ -280,8 +278,8 @@ def full_cycles(k, e):
 
 
 def evaluate(rows, et, gate, full):
-    """Lost frames (or false alarms), escalations and the mean share of a full decode's cycles
-    with early termination off, for gate(first pass) -> escalate."""
+    """Lost frames, matches (false alarms on noise), escalations and the mean cycles of a job, also
+    as a share of full, for gate(first pass) -> escalate."""
     lost = alarms = escalated = 0
     spent = 0.0
     for row in rows:
@@ -344,10 +342,10 @@ def gate_study(args):
             sig, noi = p["signal"], p["noise"]
             even, odd = sig[0::2], sig[1::2]
             ref_even = evaluate(even, et, gate_rules(0)["always"], full)["lost"]
-            off = [dict(lost=sum(not r[(8, et)]["ok"] for r in sig),
-                        alarms=sum(r[(8, et)]["matches"] for r in noi),
-                        share=np.mean([r[(8, et)]["cycles"] for r in noi]) / full,
-                        signal=np.mean([r[(8, et)]["cycles"] for r in sig]) / full)][0]
+            off = dict(lost=sum(not r[(8, et)]["ok"] for r in sig),
+                       alarms=sum(r[(8, et)]["matches"] for r in noi),
+                       share=np.mean([r[(8, et)]["cycles"] for r in noi]) / full,
+                       signal=np.mean([r[(8, et)]["cycles"] for r in sig]) / full)
             print(f"{p['name']}: adaptive list off: lost {off['lost']} of {len(sig)}, false alarms {off['alarms']} "
                   f"of {len(noi)}, noise-only share {100 * off['share']:.1f}%, signal {100 * off['signal']:.1f}%")
             fits = [("always", "", 0), ("no metric stop", "", 0)]
@@ -359,9 +357,10 @@ def gate_study(args):
                 s_all = evaluate(sig, et, gate, full)
                 s_odd = evaluate(odd, et, gate, full)
                 n = evaluate(noi, et, gate, full)
-                print(f"  {rule:15s} {fit:9s} {entry:5d}  {s_all['lost']:4d} of {len(sig)} ({s_odd['lost']} of {len(odd)})  "
-                      f"{n['alarms']:3d} of {len(noi)}  {n['escalated']:5d}  {100 * n['share']:5.1f}%  "
-                      f"{100 * s_all['share']:5.1f}% ({s_all['mean']:.0f} cycles, full {full:.0f})")
+                print(f"  {rule:15s} {fit:9s} {entry:5d}  {s_all['lost']:4d} of {len(sig)} "
+                      f"({s_odd['lost']} of {len(odd)})  {n['alarms']:3d} of {len(noi)}  {n['escalated']:5d}  "
+                      f"{100 * n['share']:5.1f}%  {100 * s_all['share']:5.1f}% ({s_all['mean']:.0f} cycles, "
+                      f"full {full:.0f})")
             if args.curve:
                 for entry in args.curve:
                     s_all = evaluate(sig, et, gate_rules(entry)["metric"], full)
