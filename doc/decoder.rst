@@ -1159,8 +1159,10 @@ The run walks each code tree from its info mask alone and checks the counts agai
 decoder's own node account at L = 2 and L = 8, which agreed in every code. No N = 512
 code has a frozen or an information leaf in the fast build, so every fork is a REP,
 Rate-1 or SPC fork. E = 864 and 1728 repeat the same frozen set, so their counts are
-equal. Each row below is the worst of the three levels for its K, and the job column is
-both passes of an escalated job, whose slot bound follows from 808 + 32 x job + 50.
+equal. Each row below is the worst of the three levels for its K. The L = 2 pass includes
+8 cycles for the gate decision and the restart (see the assumptions below), and the job
+column is both passes of an escalated job, whose slot bound follows from 808 + 32 x job
++ 50.
 
 .. list-table::
    :header-rows: 1
@@ -1305,7 +1307,8 @@ So PE sharing is needed, as the architecture says, and it has to serve the short
 as well. The decoder's account follows the rule of the single path before the first
 fork, which borrows the other slots' PEs only for a pass of at least 64 LLRs, scaled to
 four slots. Sharing on every pass brings K = 164 to 449 cycles, 1.5 cycles under the
-budget, which is well within the error of the estimate.
+budget. That margin is far inside the error of the estimate (2.4% of 450 is 11 cycles),
+so the budget is met only if the L = 2 engine is no slower per node than the L = 8 fit.
 
 Assumptions of the estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1341,9 +1344,10 @@ tuning frames of their own (signal seeds 310 to 313, noise seeds 410 to 413), wh
 report, check or table fit uses. Each point has 4,000 frames and 3,000 noise-only decodes
 with eight random RNTIs each. The jobs are those of the figures runs: fast build, soft
 bits from the demodulator model with its gain control, the reset stop tables of one
-table per level (AL2 stopping, the other levels at 4095) and MARGIN_THRESH at 0. Every frame is decoded with L = 2 and L = 8 with early termination
-on, and a pass that a stop ended is decoded again with it off, so that the gates can
-then be evaluated from the recorded passes for both settings. The run was
+table per level (AL2 stopping, the other levels at 4095) and MARGIN_THRESH at 0. Every
+frame is decoded with L = 2 and L = 8 with early termination on, and a pass that a stop
+ended is decoded again with it off, so that the gates can then be evaluated from the
+recorded passes for both settings. The run was
 
 ::
 
@@ -1389,8 +1393,9 @@ lost by the second or given a wrong match.
      - 50.2%
 
 So even a gate that never escalates a noise-only decode leaves 45% to 51% of a full
-decode's cycles with the reset stop tables, above the 40% target, because the distributed
-CRC ends most L = 2 passes on noise only late in the code.
+decode's cycles with the reset stop tables, above the 40% target. A whole L = 2 pass
+already takes 58% to 70% of a full L = 8 decode (the fixed cost of each node stays), and
+on noise the distributed CRC shortens it only to these figures.
 
 The metric gate cannot tell these weak frames from noise. The table gives the gate's
 statistic as an entry, 16 x (unnormalized best metric) / mean, at the end of the first
