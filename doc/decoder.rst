@@ -1199,3 +1199,536 @@ left every run log of the unit and top-level benches identical, cycle counts
 included, and the new lent-write condition of the LLR memory left those of the
 engine benches identical. The read of the holes between the carrier registers
 changes only the register block.
+
+Adaptive list
+-------------
+
+With the adaptive list enabled, a job is first decoded with a list of 2. Most jobs that
+carry a codeword at a useful Es/N0 are found by that short pass, and only the others
+are decoded again with the full list of 8. Each pass follows every rule above with L
+taken as the pass's list size. This section gives what changes with L, how the two
+passes make up one job, and the cycle budget of both passes as the model counts it. The
+model is ``dv/model/adaptive.py`` together with the list-size input of
+``dv/model/decoder.py`` (``decode(job, list_size=2)``).
+
+A pass with a list of L
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Only slots 0 to L - 1 take part. The pass starts with one active path in slot 0, and a
+fork keeps the best L of the candidates of the active slots, ranked by metric and then
+by candidate number 2s + b, with candidates of inactive slots last, exactly as for L =
+8. The bit-1 candidates of slots with both candidates surviving go to the free slots
+among 0 to L - 1 in ascending order. A Rate-1 node forks on T = min(L - 1, size)
+positions and an SPC node on q_1 to q_(T-1) with T = min(L, size), after its parity
+step. A REP node forks once and a Rate-0 node only adds its penalty, as before. So at
+L = 2 every Rate-1, SPC and REP node forks exactly once.
+
+For example, with all LLRs zero the four candidates of a full list of 2 are equal at
+every fork. Candidates 0 and 1 (both children of slot 0) then survive, so slot 0 keeps
+its bit-0 child and slot 1 is refilled from slot 0 with the bit-1 child, at every fork.
+
+Each pass starts from the job's channel LLRs with a clean list, normalization sum and
+CRC state (syndromes, hypothesis masks and marks). The distributed-CRC marks and the
+metric stop act in each pass, and both passes use the table that the job copied at the
+start of its decode. The final check and the margin are taken over the pass's own
+active paths, so in a full list of 2 the margin is the other path's metric minus the
+winner's.
+
+Passes of a job
+~~~~~~~~~~~~~~~
+
+At the start of its decode a job latches the early-termination enable, the
+adaptive-list enable and MARGIN_THRESH. With the adaptive list disabled, the job is one
+pass with L = 8, exactly as in release 1.1. With it enabled:
+
+1. The first pass runs with L = 2.
+2. When it reports a match with a margin at or above MARGIN_THRESH, the job is done, and
+   its matches at or above the threshold are its result.
+3. Otherwise the gate decides from the first pass whether to escalate. If it does, a
+   second pass with L = 8 decodes the same channel LLRs, and its result stands, with
+   MARGIN_THRESH applied as usual. If it does not, the job ends with the first pass's
+   outcome, not detected or terminated early.
+
+The gate is a function of the first pass in the model (``adaptive.decode_job(job,
+settings, gate)``), so any rule can be tried without touching the decode. The model
+provides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Escalates when
+   * - ``gate_always``
+     - every first pass without a match
+   * - ``gate_no_metric_stop``
+     - the metric stop did not end the first pass
+   * - ``gate_metric(entry)``
+     - the best path's unnormalized metric, the normalization sum plus the lowest active
+       metric, is at most (entry x mean) / 16, with mean the job's mean channel
+       magnitude as in the metric stop
+   * - ``gate_both(entry)``
+     - both of the two above
+
+The metric gate reads the first pass where it ended, so after a distributed-CRC stop it
+compares the metric reached at that point. It works with early termination off as well,
+when only the final check ends a pass.
+
+Cycle budget at N = 512
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The architecture allows an L = 2 pass at most 450 cycles at N = 512, including the gate
+decision and the restart, and an L = 8 pass at most 800. The slot must also hold 64
+decodes with every job escalating and early termination off. That is a lead-in of about
+808 cycles before engine 1's first decode, 32 jobs of both passes on each engine, and
+about 50 cycles for the last write, within 41,600 cycles.
+
+We counted both passes on the frozen sets of every DCI K from 36 to 164 at the three
+levels of N = 512 (E = 432, 864 and 1728, 387 codes), with the code construction of
+this specification, by
+
+::
+
+   python3 -m dv.model.adaptive_study budget
+
+The run walks each code tree from its info mask alone and checks the counts against the
+decoder's own node account at L = 2 and L = 8, which agreed in every code. No N = 512
+code has a frozen or an information leaf in the fast build, so every fork is a REP,
+Rate-1 or SPC fork. E = 864 and 1728 repeat the same frozen set, so their counts are
+equal. Each row below is the worst of the three levels for its K. The L = 2 pass includes
+8 cycles for the gate decision and the restart (see the assumptions below), and the job
+column is both passes of an escalated job, whose slot bound follows from 808 + 32 x job
++ 50.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Worst E
+     - L = 2 forks (REP, Rate-1, SPC)
+     - L = 8 forks
+     - L = 2 pass
+     - L = 8 pass
+     - Escalated job
+     - Slot bound
+   * - 36
+     - 432
+     - 6, 2, 4
+     - 28
+     - 207
+     - 328
+     - 535
+     - 17,976
+   * - 52
+     - 432
+     - 8, 2, 6
+     - 44
+     - 245
+     - 398
+     - 643
+     - 21,433
+   * - 68
+     - 432
+     - 10, 3, 8
+     - 59
+     - 286
+     - 466
+     - 752
+     - 24,918
+   * - 84
+     - 432
+     - 14, 7, 6
+     - 73
+     - 347
+     - 557
+     - 904
+     - 29,790
+   * - 100
+     - 432
+     - 10, 7, 8
+     - 74
+     - 350
+     - 568
+     - 918
+     - 30,244
+   * - 116
+     - 432
+     - 11, 7, 9
+     - 82
+     - 379
+     - 638
+     - 1,013
+     - 33,271
+   * - 132
+     - 864
+     - 14, 4, 12
+     - 91
+     - 402
+     - 683
+     - 1,085
+     - 35,578
+   * - 140
+     - 864
+     - 13, 8, 11
+     - 98
+     - 443
+     - 738
+     - 1,180
+     - 38,629
+   * - 156
+     - 864
+     - 15, 5, 13
+     - 105
+     - 428
+     - 739
+     - 1,168
+     - 38,220
+   * - 162
+     - 864
+     - 14, 8, 12
+     - 110
+     - 446
+     - 768
+     - 1,214
+     - 39,711
+   * - 163
+     - 864
+     - 13, 9, 12
+     - 111
+     - 459
+     - 784
+     - 1,243
+     - 40,625
+   * - 164
+     - 864
+     - 12, 10, 12
+     - 112
+     - 466
+     - 793
+     - 1,258
+     - 41,126
+
+The L = 2 pass goes over its 450-cycle budget at K = 163 and 164, at every level of N =
+512 (451 cycles at E = 432, 459 and 466 at E = 864 and 1728), and meets it for every K up
+to 162. The worst is 466 cycles at K = 164 with E = 864. The L = 8 pass stays within 800
+cycles for every K (793 at K = 164). The slot bound holds with every job escalating,
+41,126 cycles at K = 164 against 41,600. An escalated job of K = 164 takes 1,258 of the
+1,273 cycles a job that the bound leaves, so the bound does not need the 450-cycle limit
+of the first pass as long as the L = 8 pass stays near its present count.
+
+How the L = 2 pass is counted matters as much as its forks. Fewer forks save about 210
+cycles at K = 164 (22 node forks instead of 100), but the fixed cost of each Rate-1,
+SPC, REP and Rate-0 node stays, and so does every f and g pass of fewer than 32 LLRs a
+path. The run therefore gives the L = 2 pass under three rules for the PE sharing of the
+two live paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - PE sharing after the first fork
+     - Worst L = 2 pass
+     - Codes over 450 cycles
+   * - Four slots' PEs a path on f and g passes of at least 32 LLRs a path (the
+       decoder's account)
+     - 466 (K = 164)
+     - 6 (K = 163 and 164)
+   * - Four slots' PEs a path on every f and g pass
+     - 449 (K = 164)
+     - none
+   * - None, 8 PEs a path
+     - 592 (K = 164)
+     - 183 (K = 86 and up)
+
+So PE sharing is needed, as the architecture says, and it has to serve the short passes
+as well. The decoder's account follows the rule of the single path before the first
+fork, which borrows the other slots' PEs only for a pass of at least 64 LLRs, scaled to
+four slots. Sharing on every pass brings K = 164 to 449 cycles, 1.5 cycles under the
+budget. That margin is far inside the error of the estimate (2.4% of 450 is 11 cycles),
+so the budget is met only if the L = 2 engine is no slower per node than the L = 8 fit.
+
+Assumptions of the estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cycles come from the node account and the weights of ``dv/model/cycles.py``, which
+were fitted to the fast-build engine bench with L = 8 (within 2.4% on the 78 full
+decodes of the DCI grid). No engine with a list of 2 exists yet, so every L = 2 figure
+above rests on model assumptions, not on RTL measurements:
+
+* Each Rate-1 and SPC node (6.87 cycles), REP node (6.27), Rate-0 node (1.31) and node
+  fork (2.67), and the start of a pass (9.9), costs the same at L = 2 as the L = 8 fit
+  gives. A shorter sort of 4 candidates or a shorter node set-up would lower them.
+* The f and g passes take the cycles of the PE sharing rule named, one cycle per word of
+  the PEs a path holds. The lone path before the first fork keeps all 64 PEs, as at L = 8.
+* The gate decision and the restart of the second pass take 8 cycles in all (2 for the
+  scaled compare, 6 to clear the list and CRC state and restart the walk). This is an
+  allowance, not a count, and it is added to every escalated first pass.
+* The CRC unit's event queue never stalls the engine. This does not hold in the worst
+  case. At L = 2 a Rate-1 or SPC node sends its bits after one fork instead of seven, and
+  the search of ``dv/model/crc_queue.py`` run with the forks of a list of 2 (``python3 -m
+  dv.model.adaptive_study queue``) fills all 8 entries at K = 35 and 37 and 7 entries at
+  21 other values of K. At L = 8 the same search stays at 5 (``--list-size 8``, as
+  ``python3 -m dv.model.crc_queue`` gives). The search takes any node sequence, not the
+  frozen sets of real codes, so the stall cycles of real decodes are not known. A full
+  queue only makes the engine wait, and the decisions do not change.
+* The lead-in of 808 cycles and the last write of 50 are the architecture's estimates.
+
+Escalation gate
+~~~~~~~~~~~~~~~
+
+We compared the gates of the model at the three accuracy points and the PBCH point, on
+tuning frames of their own (signal seeds 310 to 313, noise seeds 410 to 413), which no
+report, check or table fit uses. Each point has 4,000 frames and 3,000 noise-only decodes
+with eight random RNTIs each. The jobs are those of the figures runs: fast build, soft
+bits from the demodulator model with its gain control, the reset stop tables of one
+table per level (AL2 stopping, the other levels at 4095) and MARGIN_THRESH at 0. Every
+frame is decoded with L = 2 and L = 8 with early termination on, and a pass that a stop
+ended is decoded again with it off, so that the gates can then be evaluated from the
+recorded passes for both settings. The run was
+
+::
+
+   python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000 --workers 2 \
+       --save build/gate_rows.pkl
+   python3 -m dv.model.adaptive_study gate --rows build/gate_rows.pkl
+
+and took 1,214 s on 2 workers of a shared machine (28,000 frames, about 23 a second).
+Cycles are the node account of each pass, with 2 cycles for the gate and 6 for a restart,
+as a share of a full L = 8 decode with early termination off.
+
+The list of 2 alone finds about 93% of the frames at these points. The frames that only
+the second pass finds are the weak ones, and no frame was found by the first pass and
+lost by the second or given a wrong match.
+
+.. list-table:: Early termination on, 4,000 frames a point
+   :header-rows: 1
+
+   * - Point
+     - Found with L = 2
+     - Found with L = 8
+     - Found only after escalating
+     - Noise-only cycles of the L = 2 pass alone
+   * - K = 36, AL2, -3.60 dB
+     - 3,714
+     - 3,962
+     - 248
+     - 45.5%
+   * - K = 80, AL4, -3.27 dB
+     - 3,719
+     - 3,967
+     - 248
+     - 50.8%
+   * - K = 164, AL8, -2.88 dB
+     - 3,697
+     - 3,961
+     - 264
+     - 48.0%
+   * - PBCH, K = 56, AL8, -7.92 dB
+     - 3,686
+     - 3,958
+     - 272
+     - 50.2%
+
+So even a gate that never escalates a noise-only decode leaves 45% to 51% of a full
+decode's cycles with the reset stop tables, above the 40% target. A whole L = 2 pass
+already takes 58% to 70% of a full L = 8 decode (the fixed cost of each node stays), and
+on noise the distributed CRC shortens it only to these figures.
+
+The metric gate cannot tell these weak frames from noise. The table gives the gate's
+statistic as an entry, 16 x (unnormalized best metric) / mean, at the end of the first
+pass with early termination on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Frames found only after escalating: median, 90th percentile, largest
+     - Noise-only decodes: 1st percentile, 10th percentile, median
+   * - K = 36, AL2
+     - 826, 983, 1,122
+     - 640, 747, 925
+   * - K = 80, AL4
+     - 1,673, 1,949, 2,156
+     - 1,646, 1,771, 1,949
+   * - K = 164, AL8
+     - 921, 1,069, 1,267
+     - 942, 1,011, 1,141
+   * - PBCH, K = 56, AL8
+     - 2,100, 2,355, 2,586
+     - 1,995, 2,130, 2,343
+
+Every distributed-CRC stop of a first pass on noise comes with the same cause as in the
+weak frames (all paths marked), so the stop's cause does not help either. The metric
+stop ended 546 of the 3,000 noise-only first passes at K = 36 with AL2, the one level
+whose reset table stops, and none at the other points.
+
+The gate entries were fitted per point on the even frames in two ways: the smallest
+entry that loses no frame beyond escalating always, and the smallest that keeps the
+point within 1.25% of the even frames. The block errors are of all 4,000 frames, with
+the odd (held-out) frames in parentheses.
+
+.. list-table:: Early termination on
+   :header-rows: 1
+
+   * - Point
+     - Gate
+     - Entry
+     - Block errors (odd frames)
+     - Noise-only decodes escalated
+     - Noise-only cycles
+   * - K = 36, AL2
+     - adaptive list off
+     -
+     - 38
+     -
+     - 74.0%
+   * -
+     - always
+     -
+     - 38 (18)
+     - 3,000
+     - 121.9%
+   * -
+     - no metric stop
+     -
+     - 42 (20)
+     - 2,454
+     - 109.6%
+   * -
+     - metric, none lost
+     - 1,056
+     - 42 (22)
+     - 2,683
+     - 113.3%
+   * -
+     - metric, 1.25%
+     - 1,024
+     - 47 (23)
+     - 2,384
+     - 105.4%
+   * -
+     - both, 1.25%
+     - 1,024
+     - 47 (23)
+     - 2,198
+     - 102.3%
+   * - K = 80, AL4
+     - adaptive list off
+     -
+     - 33
+     -
+     - 90.5%
+   * -
+     - always
+     -
+     - 33 (14)
+     - 3,000
+     - 142.4%
+   * -
+     - metric, none lost
+     - 2,160
+     - 33 (14)
+     - 2,849
+     - 137.8%
+   * -
+     - metric, 1.25%
+     - 2,016
+     - 46 (22)
+     - 2,058
+     - 113.4%
+   * - K = 164, AL8
+     - adaptive list off
+     -
+     - 39
+     -
+     - 86.8%
+   * -
+     - always
+     -
+     - 39 (20)
+     - 3,000
+     - 135.6%
+   * -
+     - metric, none lost
+     - 1,280
+     - 39 (20)
+     - 2,735
+     - 127.4%
+   * -
+     - metric, 1.25%
+     - 1,120
+     - 59 (34)
+     - 1,323
+     - 83.9%
+   * - PBCH, K = 56, AL8
+     - adaptive list off
+     -
+     - 42
+     -
+     - 87.6%
+   * -
+     - always
+     -
+     - 42 (21)
+     - 3,000
+     - 139.3%
+   * -
+     - metric, none lost
+     - 2,592
+     - 42 (21)
+     - 2,912
+     - 136.6%
+   * -
+     - metric, 1.25%
+     - 2,432
+     - 55 (30)
+     - 2,227
+     - 116.0%
+
+Where the metric stop ends no first pass (K = 80, K = 164 and PBCH), the rule "no metric
+stop" escalates every first pass and the combination is the metric gate. At K = 36 the
+metric stop ends the first pass of 4 frames that the second pass would have found, so
+the rule "no metric stop" loses them, and no entry of the combination can win them back.
+
+.. list-table:: Early termination off
+   :header-rows: 1
+
+   * - Point
+     - Always: block errors, noise-only cycles
+     - Metric, none lost: entry, block errors, escalated, noise-only cycles
+     - Metric, 1.25%: entry, block errors (odd frames), escalated, noise-only cycles
+   * - K = 36, AL2
+     - 36, 172.1%
+     - 1,216, 36, 2,906, 168.9%
+     - 1,104, 45 (20), 1,894, 134.3%
+   * - K = 80, AL4
+     - 33, 162.2%
+     - 2,160, 35, 2,671, 151.1%
+     - 2,064, 44 (20), 1,863, 123.9%
+   * - K = 164, AL8
+     - 39, 158.8%
+     - 1,280, 39, 2,510, 142.3%
+     - 1,168, 52 (27), 665, 80.3%
+   * - PBCH, K = 56, AL8
+     - 42, 162.5%
+     - 2,736, 42, 2,993, 162.3%
+     - 2,528, 52 (27), 2,279, 138.1%
+
+With early termination off the adaptive list off takes 100% by definition. No
+noise-only decode gave a match in any of these runs, with either pass, so the false
+alarms are 0 of 3,000 at every point and for every gate.
+
+Frames with a codeword gain. With the adaptive list and any of these gates, a frame at
+these points takes 65% to 77% of a full decode's cycles on average (K = 36: 75.5%, K =
+80: 67.6%, K = 164: 65.3%, PBCH: 68.2%, with early termination on and the gate escalating
+always), against 99.8% to 100% without it.
+
+We conclude that none of the gates studied lowers the noise-only cycles while keeping the
+accuracy. The metric gates fitted to lose no frame beyond escalating always still
+escalate 84% to 100% of the noise-only decodes, which then take 113% to 169% of a full
+decode, where the adaptive list off takes 74% to 91% with early termination on. The fits
+that spend the whole 1.25% on the even frames stay above the adaptive-list-off figure
+everywhere except K = 164 with early termination on (83.9% against 86.8%), and they lose
+more than 1.25% of the odd frames at K = 164 and at PBCH (1.70% and 1.50% with early
+termination on, 1.35% and 1.35% with it off). So the reset enable and thresholds of the
+gate are not chosen here. With about 40 block errors a point the counts are good to about
+30%, which does not change the conclusion, because the statistic of the weak frames and
+that of noise overlap over most of their range.
