@@ -23,6 +23,8 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `et_study` | curves of the early-termination rule families and the fit of the per-level metric-stop tables (`make et-study`) |
 | `fixed_point_study` | block errors of the fixed-point chain with one stage at a time made ideal, and of cheaper changes to it, against the floating-point decoder on the check frames (Hunedoara-SCL Decoder, Fixed-point loss at low Es/N0) |
 | `gen_figures` | frames, top-level cases and engine vectors of the same figures measured on the RTL (`make figures`) |
+| `adaptive` | the two-pass decode of the adaptive list (a first pass with L = 2, the escalation gate and a second pass with L = 8), with the gates as plain functions |
+| `adaptive_study` | the cycle budget of an L = 2 pass on the real frozen sets, the CRC queue fill at L = 2, and the gate curves (Hunedoara-SCL Decoder, Adaptive list) |
 
 All commands run from the repository root:
 
@@ -41,6 +43,7 @@ python3 -m dv.model.crc_queue       # worst fill of the CRC unit's event queue, 
 python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
 python3 -m dv.model.et_study        # stop-rule curves on the tuning frames, see below
 python3 -m dv.model.fixed_point_study   # stage losses at K = 36, AL16, AL1 and AL2, 20 minutes on 2 workers
+python3 -m dv.model.adaptive_study budget   # L = 2 and L = 8 pass cycles for every DCI K at N = 512
 ```
 
 ## Vector files
