@@ -9,29 +9,34 @@ LIST_SIZE = 8
 MSTOP_STEPS = 16
 MSTOP_FRAC = 4
 MSTOP_ENTRY_MAX = 0xFFF
-# Reset values of the single metric-stop table (MSTOP_TABLE), fitted as one table for the three accuracy points
+# Single table of release 1.0, fitted as one table for the three accuracy points. Jobs that carry
+# one table (engine vectors, unit tests) default to it.
 MSTOP_TABLE_RESET = (166, 166, 246, 393, 463, 549, 686, 875, 978, 1169, 1312, 1480, 1618, 1762, 1908, 1908)
-# Per-level metric-stop tables fitted by python3 -m dv.model.et_study at the three accuracy points, one
-# for each aggregation level (1, 2, 4, 8, 16). AL1 and AL16 had no point and hold the shared table.
-MSTOP_CLASSES = (1, 2, 4, 8, 16)
-MSTOP_LEVEL_FITTED = (
-    MSTOP_TABLE_RESET,
-    (183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109),
-    (288, 288, 288, 288, 569, 569, 736, 877, 981, 1174, 1317, 1467, 1624, 1747, 1910, 1917),
-    (163, 163, 242, 396, 464, 567, 636, 673, 782, 854, 932, 966, 1027, 1039, 1045, 1045),
-    MSTOP_TABLE_RESET,
-)
 # Every entry at its maximum: the stop fires only far above any decode seen on the model
 MSTOP_TABLE_OFF = (MSTOP_ENTRY_MAX,) * MSTOP_STEPS
-# Reset tables: only a table fitted at the smallest K of its level stops at reset. The fitted tables of
-# AL4 and AL8 cut most correct decodes of smaller K at their own 1% points, so those levels, and the
-# levels never fitted, reset to the all-4095 table.
-MSTOP_CLASS_RESET = (
-    MSTOP_TABLE_OFF,
-    MSTOP_LEVEL_FITTED[1],
-    MSTOP_TABLE_OFF,
-    MSTOP_TABLE_OFF,
-    MSTOP_TABLE_OFF,
+
+# Stop tables by level and code class, table index 4 * level + class
+MSTOP_LEVELS = (1, 2, 4, 8, 16)
+MSTOP_CODE_CLASSES = 4
+MSTOP_TABLE_COUNT = len(MSTOP_LEVELS) * MSTOP_CODE_CLASSES
+MSTOP_BOUND_MAX = 0xFF
+
+# Reset values: the only place in the model where they are written down
+MSTOP_BOUNDS_RESET = (255, 255, 255)
+MSTOP_TABLES_RESET = (
+    # AL1
+    MSTOP_TABLE_OFF, MSTOP_TABLE_OFF, MSTOP_TABLE_OFF, MSTOP_TABLE_OFF,
+    # AL2
+    (183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109),
+    (183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109),
+    (183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109),
+    (183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109),
+    # AL4
+    MSTOP_TABLE_OFF, MSTOP_TABLE_OFF, MSTOP_TABLE_OFF, MSTOP_TABLE_OFF,
+    # AL8
+    MSTOP_TABLE_OFF, MSTOP_TABLE_OFF, MSTOP_TABLE_OFF, MSTOP_TABLE_OFF,
+    # AL16
+    MSTOP_TABLE_OFF, MSTOP_TABLE_OFF, MSTOP_TABLE_OFF, MSTOP_TABLE_OFF,
 )
 LLR_MAX = 127
 PM_MAX = 4095
@@ -89,6 +94,7 @@ class DecodeJob:
     pbch: bool = False
     al: int = 0
     mstop_tables: tuple = None
+    mstop_bounds: tuple = MSTOP_BOUNDS_RESET
     # Engine saturation limits, widened only by the fixed-point study
     llr_max: int = LLR_MAX
     pm_max: int = PM_MAX
@@ -148,16 +154,25 @@ def mstop_step(end, n_log):
     return ((end - 1) << 4) >> n_log
 
 
-def mstop_class(al):
-    """Class of a job: log2 of its aggregation level."""
-    return MSTOP_CLASSES.index(al)
+def mstop_level(al):
+    """Level code of an aggregation level: 0 for AL1 up to 4 for AL16."""
+    return MSTOP_LEVELS.index(al)
+
+
+def mstop_code_class(k, bounds):
+    """Code class of K: how many class boundaries it reaches. Out-of-order boundaries count the same way."""
+    return sum(k >= bound for bound in bounds)
+
+
+def mstop_table_index(al, k, bounds):
+    return MSTOP_CODE_CLASSES * mstop_level(al) + mstop_code_class(k, bounds)
 
 
 def job_table(job):
-    """Metric-stop table of a job: its own level's table when the job carries the per-level tables."""
+    """Metric-stop table of a job: the one of its level and class when the job carries all tables."""
     if job.mstop_tables is None:
         return job.mstop_table
-    return job.mstop_tables[mstop_class(job.al)]
+    return job.mstop_tables[mstop_table_index(job.al, job.k, job.mstop_bounds)]
 
 
 def mstop_limits(table, mean):

@@ -12,8 +12,9 @@ from . import cycles, float_scl
 from .candidate import (PBCH_E, PBCH_K, exact_llr, figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel,
                         quantize, random_payload, transmit_bits)
 from .code import build_code, rate_recover
-from .decoder import (MSTOP_CLASS_RESET, MSTOP_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVEL_FITTED, MSTOP_STEPS,
-                      MSTOP_TABLE_RESET, DecodeJob, decode, mstop_class, mstop_step)
+from .decoder import (MSTOP_BOUNDS_RESET, MSTOP_CODE_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVELS,
+                      MSTOP_STEPS, MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, DecodeJob, decode, mstop_step,
+                      mstop_table_index)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
@@ -40,7 +41,7 @@ def read_point_file(path, pbch=False):
         k, al, esn0, bler, frames = int(fields[0]), int(fields[1]), float(fields[2]), float(fields[3]), int(fields[4])
         if pbch and (k, 108 * al) != (PBCH_K, PBCH_E):
             raise ValueError(f"{path}:{number}: the PBCH point is K = {PBCH_K}, AL8")
-        if al not in MSTOP_CLASSES or not 36 <= k <= min(164, 108 * al) or frames <= 0:
+        if al not in MSTOP_LEVELS or not 36 <= k <= min(164, 108 * al) or frames <= 0:
             raise ValueError(f"{path}:{number}: no DCI candidate for K = {k}, AL{al}, {frames} frames")
         rows.append((k, al, esn0, bler, frames))
     if not rows:
@@ -62,7 +63,7 @@ def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE, extra_paths=()):
     return points
 
 
-def _job(k, e, ch, rntis, tables, al=0, pbch=False):
+def _job(k, e, ch, rntis, tables, al=0, pbch=False, bounds=MSTOP_BOUNDS_RESET):
     """Fast build with early termination on. Without tables only the distributed-CRC stop applies,
     so every normalization of the decode is recorded. A PBCH job is named by PBCH entries alone."""
     code = build_code(k, e)
@@ -70,7 +71,7 @@ def _job(k, e, ch, rntis, tables, al=0, pbch=False):
     if tables is None:
         return DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, valid, True, None, True, not pbch, pbch)
     return DecodeJob(code.n_log, k, k - 24, code.info_mask, ch, rntis, valid, True, fast=True, dci=not pbch,
-                     pbch=pbch, al=al, mstop_tables=tables)
+                     pbch=pbch, al=al, mstop_tables=tables, mstop_bounds=bounds)
 
 
 def _trace(res, ch=None, rntis=None):
@@ -149,6 +150,7 @@ class Point:
         self.name, self.n_log = point["name"], code.n_log
         self.data, self.order, self.frame_set, self.al = point, index, frame_set, point["e"] // 108
         self.pbch, self.extra = point.get("pbch", False), point.get("extra", False)
+        self.k = point["k"]
         self.full = cycles.decode_cycles(_full_acct(code))
         sig = point["signal"]
         self.ok = np.array([r["ok"] for r in sig])
@@ -168,6 +170,9 @@ class Point:
         self.mean = np.repeat([r["mean"] for r in noise], lengths)
         self.at_stop = np.concatenate([cycles.stop_cycles(r["acct"]) for r in noise])
         self.index = np.arange(len(self.norm))
+
+    def table_index(self, bounds):
+        return mstop_table_index(self.al, self.k, bounds)
 
     def _steps(self, row):
         return np.array([mstop_step(int(end), self.n_log) for end in row["end"]], dtype=np.int64)
@@ -206,23 +211,28 @@ def _full_acct(code):
     return np.array(decode(job, record_events=False).acct)
 
 
-def level_tables(points, log):
-    """Tune the table of every level that has a DCI point; the other levels keep their reset tables."""
+def fit_tables(points, bounds, log, extra=False):
+    """Tune the table that every DCI point selects; the other tables keep their reset values."""
     from .et_study import Point as StudyPoint, tune_level
-    tables = list(MSTOP_CLASS_RESET)
+    tables = list(MSTOP_TABLES_RESET)
+    fitted = {}
     for p in points:
-        if p.pbch or p.extra:
+        if p.pbch or (p.extra and not extra):
             continue
-        tables[mstop_class(p.al)] = tune_level(StudyPoint(p.data), log)
+        index = p.table_index(bounds)
+        if index in fitted:
+            raise ValueError(f"{p.name} and {fitted[index]} select the same table")
+        fitted[index] = p.name
+        tables[index] = tune_level(StudyPoint(p.data), log)
     return tuple(tables)
 
 
-def check_exact(points, tables, log, count=3):
+def check_exact(points, tables, bounds, log, count=3):
     """Decode the first frame of a few chunks again with the stop on and compare with the evaluation
     from the recorded normalizations."""
     checked = stopped = 0
     for p in points:
-        table = tables[mstop_class(p.al)]
+        table = tables[p.table_index(bounds)]
         d = p.data
         signal_seed, noise_seed = SEEDS[p.frame_set]
         for chunk in range(count):
@@ -234,7 +244,7 @@ def check_exact(points, tables, log, count=3):
                 stop = row["norm"].astype(np.int64) > (np.asarray(table)[p._steps(row)] * row["mean"] >> MSTOP_FRAC)
                 recorded = (d["signal"] if kind == "signal" else d["noise"])[100 * chunk]
                 assert np.array_equal(recorded["norm"], row["norm"]), f"{p.name}: {kind} frame not reproduced"
-                job = _job(d["k"], d["e"], row["ch"], row["rntis"], tables, p.al, p.pbch)
+                job = _job(d["k"], d["e"], row["ch"], row["rntis"], tables, p.al, p.pbch, bounds)
                 res = decode(job, record_events=False)
                 want_stop = bool(stop.any())
                 if (res.early_cause == "metric") != want_stop or (
@@ -246,13 +256,13 @@ def check_exact(points, tables, log, count=3):
         f"({stopped} stopped by it)")
 
 
-def report(points, tables, log):
+def report(points, tables, bounds, log, margin_thresh=0):
     """The mean cycle shares are over the DCI points, as the early-termination target is."""
     for p in points:
-        table = tables[mstop_class(p.al)]
-        base = p.lost(None).mean()
-        lost = p.lost(table).mean()
-        alarms, share = p.noise_figures(table)
+        table = tables[p.table_index(bounds)]
+        base = p.lost(None, margin_thresh).mean()
+        lost = p.lost(table, margin_thresh).mean()
+        alarms, share = p.noise_figures(table, margin_thresh)
         paired = "" if p.float_ok is None else f"float CA-SCL {1 - p.float_ok.mean():.4f}, "
         log(f"{p.name}: {paired}model {base:.4f}, with the metric stop "
             f"{lost:.4f} over {len(p.ok)} frames; {len(share)} noise-only decodes, {alarms} false alarms, "
@@ -264,14 +274,13 @@ def report(points, tables, log):
     if any(p.extra for p in points):
         groups.append(("with the extra points", [p for p in points if not p.pbch]))
     for name, group in groups:
-        shares = np.concatenate([p.noise_figures(tables[mstop_class(p.al)])[1] for p in group])
-        alarms = sum(p.noise_figures(tables[mstop_class(p.al)])[0] for p in group)
-        log(f"{name}: mean cycle share {shares.mean():.3f}, {alarms} false alarms in {len(shares)}")
-    for name, choice in (("fitted tables", lambda p: MSTOP_LEVEL_FITTED[mstop_class(p.al)]),
-                         ("shared table", lambda p: MSTOP_TABLE_RESET)):
-        shared = np.concatenate([p.noise_figures(choice(p))[1] for p in dci])
-        log(f"{name} instead: " + ", ".join(f"{p.name} {p.lost(choice(p)).mean():.4f}" for p in dci)
-            + f", mean cycle share {shared.mean():.3f}")
+        figures = [p.noise_figures(tables[p.table_index(bounds)], margin_thresh) for p in group]
+        shares = np.concatenate([f[1] for f in figures])
+        log(f"{name}: mean cycle share {shares.mean():.3f}, {sum(f[0] for f in figures)} false alarms in "
+            f"{len(shares)}")
+    shared = np.concatenate([p.noise_figures(MSTOP_TABLE_RESET)[1] for p in dci])
+    log("single table of release 1.0 instead: " + ", ".join(f"{p.name} {p.lost(MSTOP_TABLE_RESET).mean():.4f}"
+                                                          for p in dci) + f", mean cycle share {shared.mean():.3f}")
 
 
 def main():
@@ -285,7 +294,10 @@ def main():
     parser.add_argument("--points", default=str(POINTS_FILE), help="operating points file")
     parser.add_argument("--extra-points", nargs="*", default=[str(LEVEL_POINTS_FILE)],
                         help="more DCI points, simulated after the others and left out of the cycle-share mix")
-    parser.add_argument("--tables", help="take the stop tables from the output of an earlier run")
+    parser.add_argument("--tables", help="take the stop tables and class boundaries from the output of an earlier run")
+    parser.add_argument("--bounds", type=int, nargs=3, help="class boundaries B1 B2 B3 instead of the reset values")
+    parser.add_argument("--tune-extra", action="store_true", help="tune the tables of the extra points as well")
+    parser.add_argument("--margin-thresh", type=int, default=0, help="MARGIN_THRESH of the figures")
     parser.add_argument("--paired", action="store_true", help="also run the floating-point decoder on each frame")
     parser.add_argument("--pbch-points", default=str(PBCH_POINTS_FILE), help="PBCH operating point file")
     parser.add_argument("--no-pbch", action="store_true", help="leave the PBCH point out")
@@ -308,15 +320,20 @@ def main():
         out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
     points = [Point(p, index, args.set) for index, p in enumerate(data)]
     if args.tables:
-        tables = tuple(tuple(t) for t in json.loads(pathlib.Path(args.tables).read_text())["tables"])
+        saved = json.loads(pathlib.Path(args.tables).read_text())
+        tables = tuple(tuple(t) for t in saved["tables"])
+        bounds = tuple(saved["bounds"])
     else:
-        tables = level_tables(points, log) if args.tune else MSTOP_CLASS_RESET
-    for al, table in zip(MSTOP_CLASSES, tables):
-        log(f"AL{al} table " + " ".join(str(v) for v in table))
-    check_exact(points, tables, log)
-    report(points, tables, log)
+        bounds = tuple(args.bounds) if args.bounds else MSTOP_BOUNDS_RESET
+        tables = fit_tables(points, bounds, log, args.tune_extra) if args.tune else MSTOP_TABLES_RESET
+    log("class boundaries " + " ".join(str(v) for v in bounds))
+    for index, table in enumerate(tables):
+        log(f"AL{MSTOP_LEVELS[index // MSTOP_CODE_CLASSES]} class {index % MSTOP_CODE_CLASSES} table "
+            + " ".join(str(v) for v in table))
+    check_exact(points, tables, bounds, log)
+    report(points, tables, bounds, log, args.margin_thresh)
     log(f"run time {time.time() - start:.0f} s on {args.workers} workers")
-    out.with_suffix(".json").write_text(json.dumps(dict(log=lines, tables=tables), indent=1))
+    out.with_suffix(".json").write_text(json.dumps(dict(log=lines, tables=tables, bounds=bounds), indent=1))
 
 
 if __name__ == "__main__":

@@ -10,7 +10,7 @@ import numpy as np
 from .candidate import (figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload,
                         transmit_bits)
 from .code import build_code, rate_recover
-from .decoder import MSTOP_STEPS, NUM_RNTIS, DecodeJob, decode
+from .decoder import MSTOP_CODE_CLASSES, MSTOP_STEPS, NUM_RNTIS, DecodeJob, decode
 from .figures import PBCH_POINTS_FILE, POINTS_FILE, read_point_file
 from .gen_top_cases import AL_CODE, Case
 from .top_model import NUM_CARRIERS, TopModel, entry_word, pbch_word, tables_key
@@ -130,7 +130,7 @@ def generate(chunk, points, out, top=True, engine=True):
     case.lines[0] = head
     case.watchdog(SLOT_CYCLES * (slots + 1))
     case.r("MARGIN_THRESH", reset.margin)
-    for c, table in enumerate(reset.mstop):
+    for c, table in enumerate(reset.mstop[::MSTOP_CODE_CLASSES]):
         for i in range(MSTOP_STEPS // 2):
             case.r("MSTOP_TABLE_L", table[2 * i] | (table[2 * i + 1] << 16), c, i)
     case.r("CTRL", int(reset.et_enable) << 1)

@@ -105,8 +105,8 @@ import numpy as np
 from .candidate import (PBCH_A, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload,
                         transmit_bits)
 from .code import build_code, rate_recover
-from .decoder import (MSTOP_CLASS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, DecodeJob,
-                      decode, ones_term)
+from .decoder import (MSTOP_CODE_CLASSES, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET,
+                      MSTOP_TABLES_RESET, DecodeJob, decode, ones_term)
 from .top_model import (CLOSED, CUT, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
                         NUM_CARRIERS, WALKED, TopModel, entry_word, pbch_word)
 
@@ -881,8 +881,8 @@ def case_reset():
                        ("CNT_SLOT", 0)):
         case.r(reg, value)
     for i in range(MSTOP_STEPS // 2):
-        case.r("MSTOP_TABLE", mstop_pair(MSTOP_CLASS_RESET[0], i), i=i)
-        for c, reset in enumerate(MSTOP_CLASS_RESET):
+        case.r("MSTOP_TABLE", mstop_pair(MSTOP_TABLES_RESET[0], i), i=i)
+        for c, reset in enumerate(MSTOP_TABLES_RESET[::MSTOP_CODE_CLASSES]):
             case.r("MSTOP_TABLE_L", mstop_pair(reset, i), c, i)
     case.r("RAW", 0, i=0x44, err=1)
     case.r("RAW", 0, i=0x3A0, err=1)

@@ -8,8 +8,8 @@ import numpy as np
 from .candidate import (PBCH_A, PBCH_E, PBCH_K, noise_only, pbch_transmit_bits, qpsk_channel, quantize,
                         random_payload, transmit_bits)
 from .code import MODE_REPEAT, Code, build_code, rate_recover
-from .decoder import (MSTOP_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_STEPS, MSTOP_TABLE_OFF, MSTOP_TABLE_RESET,
-                      NUM_RNTIS, DecodeJob, decode, mstop_step)
+from .decoder import (MSTOP_CODE_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVELS, MSTOP_STEPS, MSTOP_TABLE_OFF,
+                      MSTOP_TABLE_RESET, NUM_RNTIS, DecodeJob, decode, mstop_step)
 from .tables import RELIABILITY
 from .vectors import crc_block, engine_block
 
@@ -50,6 +50,8 @@ def make_job(rng, k, e, *, kind="clean", esn0=None, rnti=None, valid=0xFF, tx_in
     else:
         soft = np.zeros(e, dtype=np.int64)
     ch = rate_recover(code, soft)
+    if tables is not None:
+        tables = tuple(table for table in tables for _ in range(MSTOP_CODE_CLASSES))
     return DecodeJob(code.n_log, k, a, code.info_mask, ch, rnti, valid, et, mstop, fast, dci, pbch, al, tables)
 
 
@@ -60,7 +62,7 @@ def outcome(res):
 def level_job(rng, al, k, kind, esn0, tables, opts, tries=50):
     """A job of level al with one table per level, whose outcome under its own level's table
     differs from its outcome under each of the other four."""
-    own = MSTOP_CLASSES.index(al)
+    own = MSTOP_LEVELS.index(al)
     for _ in range(tries):
         job = make_job(rng, k, AL_E[al], kind=kind, esn0=esn0, al=al, tables=tables, **opts)
         mine = outcome(decode(job, record_events=False))
@@ -177,7 +179,7 @@ def et_jobs(seed, fast=False):
     for al, k in ((1, 36), (2, 48), (4, 94), (8, 164), (16, 100)):
         jobs.append(level_job(rng, al, k, "noise", 0.0, distinct, opts))
     for al, k, esn0 in ((1, 36, -0.5), (2, 94, -1.5), (4, 36, -6.0), (8, 164, -5.0), (16, 36, -11.0)):
-        armed = tuple(MSTOP_TABLE_OFF if c == MSTOP_CLASSES.index(al) else flat(0x040) for c in range(len(MSTOP_CLASSES)))
+        armed = tuple(MSTOP_TABLE_OFF if c == MSTOP_LEVELS.index(al) else flat(0x040) for c in range(len(MSTOP_LEVELS)))
         jobs.append(level_job(rng, al, k, "noisy", esn0, armed, opts))
     return jobs
 

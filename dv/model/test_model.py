@@ -18,8 +18,9 @@ from .candidate import (PBCH_A, PBCH_E, PBCH_K, crc_attach, exact_llr, noise_onl
                         pbch_transmit_bits, polar_encode, qpsk_channel, quantize, random_payload, rate_match,
                         transmit_bits)
 from .code import MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN, build_code, rate_recover
-from .decoder import (MSTOP_CLASS_RESET, MSTOP_CLASSES, MSTOP_STEPS, MSTOP_TABLE_RESET, PBCH_HYP, DecodeJob, decode,
-                      mstop_class, mstop_limits, mstop_step, ones_term, polar_transform)
+from .decoder import (MSTOP_BOUND_MAX, MSTOP_BOUNDS_RESET, MSTOP_CODE_CLASSES, MSTOP_LEVELS, MSTOP_STEPS,
+                      MSTOP_TABLE_COUNT, MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, PBCH_HYP, DecodeJob, decode, job_table,
+                      mstop_code_class, mstop_limits, mstop_step, mstop_table_index, ones_term, polar_transform)
 from .gen_vectors import AL_E, et_jobs, make_job, plain_jobs
 from .tables import (CRC_LEN, CRC_POLY_LOW, RELIABILITY, SUBBLOCK_PATTERN, crc_columns, crc_order_violations,
                      interleaver, subblock_map)
@@ -179,39 +180,90 @@ def test_metric_stop_prefix():
 
 
 def test_metric_stop_class():
-    """A job with the per-level tables stops exactly as with its own level's table, and never by another's."""
+    """A job with all 20 tables stops exactly as with the table of its level and class alone."""
     rng = np.random.default_rng(53)
+    bounds = (60, 100, 140)
+    tables = tuple(tuple(40 * (j + 1) + 12 * t for j in range(MSTOP_STEPS)) for t in range(MSTOP_TABLE_COUNT))
     stops = 0
-    for al in (1, 2, 4, 8, 16):
-        for k in (36, 80, 140):
-            e = AL_E[al]
+    for al in MSTOP_LEVELS:
+        for k in (36, 80, 120, 150):
+            e = 108 * al
             if k > e:
                 continue
             code = build_code(k, e)
             ch = rate_recover(code, quantize(noise_only(e, -3.0, rng)))
-            tables = [tuple(40 * (j + 1) + 30 * c for j in range(MSTOP_STEPS)) for c in range(5)]
             job = DecodeJob(code.n_log, k, k - CRC_LEN, code.info_mask, ch, (1,) * 8, 0xFF, True, fast=True,
-                            al=al, mstop_tables=tuple(tables))
+                            al=al, mstop_tables=tables, mstop_bounds=bounds)
             own = DecodeJob(code.n_log, k, k - CRC_LEN, code.info_mask, ch, (1,) * 8, 0xFF, True,
-                            tables[mstop_class(al)], True)
+                            tables[mstop_table_index(al, k, bounds)], True)
             a, b = decode(job, record_events=False), decode(own, record_events=False)
             assert (a.early_cause, a.steps, a.normsum) == (b.early_cause, b.steps, b.normsum)
             stops += a.early_cause == "metric"
     assert stops >= 3
-    assert len(MSTOP_CLASS_RESET) == len(MSTOP_CLASSES)
-    assert all(len(t) == MSTOP_STEPS and max(t) <= 0xFFF and list(t) == sorted(t) for t in MSTOP_CLASS_RESET)
+
+
+def _class_by_sort(k, bounds):
+    """Class of K by its place among the sorted boundaries."""
+    ordered = sorted(bounds)
+    return next((j for j, bound in enumerate(ordered) if k < bound), len(ordered))
+
+
+def test_code_class_boundaries():
+    """Every K at, just below and just above each boundary, in order, out of order and at the ends."""
+    cases = [(50, 90, 130), (36, 80, 164), (60, 60, 120), (100, 100, 100), (130, 50, 90), (90, 130, 50),
+             (164, 36, 80), (0, 0, 0), (255, 255, 255), (0, 128, 255), (255, 1, 37)]
+    for bounds in cases:
+        for bound in bounds:
+            for k in (bound - 1, bound, bound + 1):
+                if 0 <= k <= MSTOP_BOUND_MAX:
+                    assert mstop_code_class(k, bounds) == _class_by_sort(k, bounds), (k, bounds)
+        for k in range(0, MSTOP_BOUND_MAX + 1):
+            assert mstop_code_class(k, bounds) == _class_by_sort(k, bounds), (k, bounds)
+    assert [mstop_code_class(k, (50, 90, 130)) for k in (49, 50, 89, 90, 129, 130)] == [0, 1, 1, 2, 2, 3]
+    assert [mstop_code_class(k, (130, 50, 90)) for k in (49, 50, 89, 90, 129, 130)] == [0, 1, 1, 2, 2, 3]
+    assert [mstop_code_class(k, (60, 60, 120)) for k in (59, 60, 119, 120)] == [0, 2, 2, 3]
+    assert all(mstop_code_class(k, MSTOP_BOUNDS_RESET) == _class_by_sort(k, MSTOP_BOUNDS_RESET)
+               for k in range(36, 165))
+
+
+def test_job_table_index():
+    """job_table picks table 4 * level + class of the job's K, and the single table without the set."""
+    tables = tuple((t,) * MSTOP_STEPS for t in range(MSTOP_TABLE_COUNT))
+    for bounds in ((50, 90, 130), (130, 50, 90), (36, 36, 164), MSTOP_BOUNDS_RESET):
+        for c, al in enumerate(MSTOP_LEVELS):
+            for k in sorted({36, 56, 164} | {b + d for b in bounds for d in (-1, 0)} - {-1, 255}):
+                job = DecodeJob(0, k, k - CRC_LEN, (), np.zeros(1), al=al, mstop_tables=tables, mstop_bounds=bounds)
+                want = MSTOP_CODE_CLASSES * c + _class_by_sort(k, bounds)
+                assert mstop_table_index(al, k, bounds) == want
+                assert job_table(job) == tables[want]
+                job.mstop_tables = None
+                assert job_table(job) == job.mstop_table
+    job = DecodeJob(0, 100, 76, (), np.zeros(1), al=4, mstop_tables=tables)
+    assert job.mstop_bounds == MSTOP_BOUNDS_RESET
+    assert job_table(job) == tables[4 * 2 + mstop_code_class(100, MSTOP_BOUNDS_RESET)]
+
+
+def test_metric_stop_reset_values():
+    assert len(MSTOP_TABLES_RESET) == MSTOP_TABLE_COUNT == len(MSTOP_LEVELS) * MSTOP_CODE_CLASSES
+    assert all(len(t) == MSTOP_STEPS and max(t) <= 0xFFF and list(t) == sorted(t) for t in MSTOP_TABLES_RESET)
+    assert len(MSTOP_BOUNDS_RESET) == 3 and all(0 <= b <= MSTOP_BOUND_MAX for b in MSTOP_BOUNDS_RESET)
 
 
 def test_metric_stop_reset_copies():
-    """The reset tables in hnd_pkg and in the register header are the model's, AL1 first."""
+    """The reset tables in hnd_pkg and in the register header are the model's, AL1 first. The package
+    holds one table per level, so it can only hold reset values whose four classes agree."""
     root = pathlib.Path(__file__).resolve().parents[2]
     pkg = (root / "rtl" / "hnd_pkg.sv").read_text()
     block = re.search(r"MstopResetEntries\[MstopLevels\]\[MstopSteps\] = '\{(.*?)\};", pkg, re.S)
     assert block, "MstopResetEntries not found in hnd_pkg"
     rows = re.findall(r"'\{([^{}]*)\}", block.group(1))
-    assert [tuple(int(v) for v in row.split(",")) for row in rows] == [tuple(t) for t in MSTOP_CLASS_RESET]
+    levels = MSTOP_TABLES_RESET[::MSTOP_CODE_CLASSES]
+    assert [tuple(int(v) for v in row.split(",")) for row in rows] == [tuple(t) for t in levels]
+    for c in range(len(MSTOP_LEVELS)):
+        own = MSTOP_TABLES_RESET[MSTOP_CODE_CLASSES * c:MSTOP_CODE_CLASSES * (c + 1)]
+        assert len(set(own)) == 1, f"level {c}: the package has no table per class"
     header = (root / "sw" / "include" / "hnd_regs.h").read_text()
-    for al, table in zip(MSTOP_CLASSES, MSTOP_CLASS_RESET):
+    for al, table in zip(MSTOP_LEVELS, levels):
         row = re.search(rf"#define HND_MSTOP_RESET_AL{al} \\\n\s*\{{([^}}]*)\}}", header)
         assert row, f"HND_MSTOP_RESET_AL{al} not found in the register header"
         assert tuple(int(v.strip().rstrip("u")) for v in row.group(1).split(",")) == tuple(table)

@@ -2,7 +2,7 @@
 from dataclasses import dataclass, field
 
 from . import sched
-from .decoder import MSTOP_CLASS_RESET, MSTOP_CLASSES, MSTOP_ENTRY_MAX, MSTOP_STEPS, NUM_RNTIS
+from .decoder import MSTOP_CODE_CLASSES, MSTOP_ENTRY_MAX, MSTOP_LEVELS, MSTOP_STEPS, MSTOP_TABLES_RESET, NUM_RNTIS
 
 NUM_CARRIERS = 4
 TABLE_DEPTH = 64
@@ -178,7 +178,7 @@ class TopModel:
         self.enable = False
         self.et_enable = True
         self.margin = 0
-        self.mstop = [list(table) for table in MSTOP_CLASS_RESET]
+        self.mstop = [list(table) for table in MSTOP_TABLES_RESET]
         self.irq_enable = 0
         self.slot_count = 0
         self.ingest = {}
@@ -206,10 +206,10 @@ class TopModel:
             self.margin = value & 0xFFF
         elif name in ("MSTOP_TABLE", "MSTOP_TABLE_L"):
             # MSTOP_TABLE(i) writes register i of every level, MSTOP_TABLE_L(i, j) register j of level i
-            reg, levels = (i, range(len(MSTOP_CLASSES))) if name == "MSTOP_TABLE" else (j, [i])
-            if reg < MSTOP_STEPS // 2 and all(c < len(MSTOP_CLASSES) for c in levels):
+            reg, levels = (i, range(len(MSTOP_LEVELS))) if name == "MSTOP_TABLE" else (j, [i])
+            if reg < MSTOP_STEPS // 2 and all(c < len(MSTOP_LEVELS) for c in levels):
                 tables = [list(table) for table in self.mstop]
-                for c in levels:
+                for c in [MSTOP_CODE_CLASSES * level + cls for level in levels for cls in range(MSTOP_CODE_CLASSES)]:
                     tables[c][2 * reg] = value & MSTOP_ENTRY_MAX
                     tables[c][2 * reg + 1] = (value >> 16) & MSTOP_ENTRY_MAX
                 self._switch(name, mstop=tables_key(tables))
