@@ -6,7 +6,8 @@
 // its access phase. The slot configuration lives in hnd_csr_bank, which copies the
 // shadow into the active bank at a turn start with a commit pending. The decode goes by
 // address group: a short case for the fixed registers, one layout for both rings, and
-// indexed views of the per-slot and error counters and of the metric-stop tables.
+// indexed views of the per-slot and error counters. The metric-stop boundaries and tables
+// live in hnd_csr_mstop and take writes only while STATUS.CFG_IDLE is set.
 module hnd_csr
   import hnd_pkg::*;
 #(
@@ -35,6 +36,7 @@ module hnd_csr
 
     // Status
     input logic                       turn_active_i,
+    input logic                       sched_idle_i,
     input logic                       walking_i,
     input logic                       in_flight_i,
     input logic                       ingest_half_i,
@@ -54,6 +56,14 @@ module hnd_csr
     input logic evt_bus_err_i,
     input logic evt_slot_done_i,
     input logic evt_desc_written_i,
+
+    // Metric-stop read port of the engines
+    input  logic         [NumEngines-1:0] mstop_req_valid_i,
+    input  mstop_req_t   [NumEngines-1:0] mstop_req_i,
+    output logic         [NumEngines-1:0] mstop_gnt_o,
+    output logic         [NumEngines-1:0] mstop_rsp_valid_o,
+    output mstop_table_t                  mstop_rsp_o,
+    input  logic                          engines_busy_i,
 
     output logic irq_o
 );
@@ -78,6 +88,7 @@ module hnd_csr
   localparam int unsigned StatusWalkBit = 1;
   localparam int unsigned StatusFlightBit = 2;
   localparam int unsigned StatusHalfBit = 3;
+  localparam int unsigned StatusCfgIdleBit = 4;
   localparam int unsigned BuildEnginesLsb = 0;
   localparam int unsigned BuildFastBit = 4;
   localparam int unsigned BuildEarlyBit = 5;
@@ -158,16 +169,6 @@ module hnd_csr
   localparam int unsigned ErrBus = widx(RegErrBus) - ErrFirst;
   localparam int unsigned ErrSlotLost = widx(RegErrSlotLost) - ErrFirst;
 
-  // Metric-stop tables, two entries a word: one block per level, and the release-1.0
-  // MSTOP_TABLE block that writes every level and reads level 0
-  localparam int unsigned MstopFirst = widx(RegMstopTable);
-  localparam int unsigned MstopIdxW = $clog2(MstopRegs);
-  localparam int unsigned MstopEnd = MstopFirst + MstopRegs;
-  localparam int unsigned MstopOddLsb = 16;
-  localparam int unsigned LevelFirst = widx(RegMstopLevelBase);
-  localparam int unsigned LevelWords = MstopLevelStride / 4;
-  localparam int unsigned LevelIdxW = $clog2(MstopLevels);
-  localparam int unsigned LevelEnd = LevelFirst + MstopLevels * LevelWords;
   localparam int unsigned CarrierEnd = widx(RegCarrierBase) + NumCarriers * CarrierStride / 4;
 
   // The groups follow the package offsets, so a map change that breaks them stops here
@@ -179,9 +180,8 @@ module hnd_csr
     fits &= (widx(RegStatWrIdx) - widx(RegStatBaseLo) == int'(RingWrIdx));
     fits &= (widx(RegStatRdIdx) - widx(RegStatBaseLo) == int'(RingRdIdx));
     fits &= (RingEnd <= SlotCntFirst) && (SlotCntEnd <= ErrFirst);
-    fits &= (ErrEnd <= MstopFirst) && (MstopEnd <= widx(RegEntryBase));
-    fits &= (LevelWords == MstopRegs) && (CarrierEnd <= LevelFirst);
-    fits &= (LevelEnd <= (1 << WordW));
+    fits &= (ErrEnd <= widx(RegMstopBounds)) && (widx(RegMstopBounds) < widx(RegEntryBase));
+    fits &= (CarrierEnd <= widx(RegMstopTableBase));
     fits &= ($bits(slot_stats_t) == NumSlotCounters * SlotCountW);
     return fits;
   endfunction
@@ -220,12 +220,6 @@ module hnd_csr
   logic [SlotCntIdxW-1:0] slot_cnt_sel;
   logic                   err_hit;
   logic [    ErrIdxW-1:0] err_sel;
-  logic                   mstop_hit;
-  logic [  MstopIdxW-1:0] mstop_sel;
-  logic                   level_hit;
-  logic [  LevelIdxW-1:0] level_sel;
-  logic [  MstopIdxW-1:0] level_reg;
-  logic [      WordW-1:0] level_offset;
   logic [   RingFieldW:0] ring_offset;
 
   assign ring_offset = (RingFieldW + 1)'(word_addr - WordW'(RingFirst));
@@ -237,12 +231,6 @@ module hnd_csr
   assign slot_cnt_sel = SlotCntIdxW'(word_addr - WordW'(SlotCntFirst));
   assign err_hit = (word_addr >= WordW'(ErrFirst)) && (word_addr < WordW'(ErrEnd));
   assign err_sel = ErrIdxW'(word_addr - WordW'(ErrFirst));
-  assign mstop_hit = (word_addr >= WordW'(MstopFirst)) && (word_addr < WordW'(MstopEnd));
-  assign mstop_sel = MstopIdxW'(word_addr - WordW'(MstopFirst));
-  assign level_offset = word_addr - WordW'(LevelFirst);
-  assign level_hit = (word_addr >= WordW'(LevelFirst)) && (word_addr < WordW'(LevelEnd));
-  assign level_sel = LevelIdxW'(level_offset >> MstopIdxW);
-  assign level_reg = level_offset[MstopIdxW-1:0];
 
   // ------------------------------------------------------------------
   // Registers
@@ -255,18 +243,17 @@ module hnd_csr
     logic [RingIdxW-1:0]     rd_idx;
   } ring_regs_t;
 
-  logic                                              enable_q;
-  logic                                              et_enable_q;
-  logic          [           PmW-1:0]                margin_q;
-  mstop_tables_t                                     mstop_q;
-  logic                                              commit_q;
-  logic          [          IrqW-1:0]                irq_en_q;
-  logic          [          IrqW-1:0]                irq_pend_q;
-  logic                                              bus_err_q;
-  ring_regs_t    [      NumRings-1:0]                ring_q;
-  ring_regs_t    [      NumRings-1:0]                ring_d;
-  slot_stats_t                                       stats_q;
-  logic          [NumErrCounters-1:0][ErrCountW-1:0] err_cnt_q;
+  logic                                            enable_q;
+  logic                                            et_enable_q;
+  logic        [           PmW-1:0]                margin_q;
+  logic                                            commit_q;
+  logic        [          IrqW-1:0]                irq_en_q;
+  logic        [          IrqW-1:0]                irq_pend_q;
+  logic                                            bus_err_q;
+  ring_regs_t  [      NumRings-1:0]                ring_q;
+  ring_regs_t  [      NumRings-1:0]                ring_d;
+  slot_stats_t                                     stats_q;
+  logic        [NumErrCounters-1:0][ErrCountW-1:0] err_cnt_q;
 
   // Access-phase write to one fixed register
   function automatic logic reg_write(logic en, logic [WordW-1:0] addr,
@@ -317,37 +304,20 @@ module hnd_csr
     ctrl_merged = merge(ctrl_word, apb_pwdata_i, apb_pstrb_i);
   end
 
-  // Addressed metric-stop word of each level
-  logic  [MstopLevels-1:0] mstop_wr;
-  logic  [  MstopIdxW-1:0] mstop_reg;
-  word_t [MstopLevels-1:0] mstop_word;
-  word_t [MstopLevels-1:0] mstop_merged;
-  logic                    unused_mstop;
+  // Configuration idle. The flop holds CFG_IDLE of the current cycle, and cfg_idle_d its
+  // value in the next, which is the access cycle of a transfer in its setup phase.
+  logic enable_d;
+  logic cfg_idle_d;
+  logic cfg_idle_q;
 
-  function automatic word_t mstop_pair(mstop_table_t entries, logic [MstopIdxW-1:0] pair);
-    word_t word;
-    word = '0;
-    word[MstopEntryW-1:0] = entries[{pair, 1'b0}];
-    word[MstopOddLsb+:MstopEntryW] = entries[{pair, 1'b1}];
-    return word;
-  endfunction
+  assign enable_d   = reg_write(wr_en, word_addr, RegCtrl) ? ctrl_merged[CtrlEnableBit] : enable_q;
+  assign cfg_idle_d = !enable_d && sched_idle_i;
 
-  assign mstop_reg = mstop_hit ? mstop_sel : level_reg;
-
-  // An MSTOP_TABLE write merges its byte lanes into each level's own register
-  always_comb begin
-    for (int c = 0; c < MstopLevels; c++) begin
-      mstop_wr[c] = wr_en && (mstop_hit || (level_hit && level_sel == LevelIdxW'(c)));
-      mstop_word[c] = mstop_pair(mstop_q[c], mstop_reg);
-      mstop_merged[c] = merge(mstop_word[c], apb_pwdata_i, apb_pstrb_i);
-    end
-  end
-
-  always_comb begin
-    unused_mstop = 1'b0;
-    for (int c = 0; c < MstopLevels; c++) begin
-      unused_mstop ^= ^{mstop_merged[c][ApbDataW-1:MstopOddLsb+MstopEntryW],
-                        mstop_merged[c][MstopOddLsb-1:MstopEntryW]};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_idle_q <= 1'b1;
+    end else begin
+      cfg_idle_q <= cfg_idle_d;
     end
   end
 
@@ -378,7 +348,6 @@ module hnd_csr
       enable_q <= 1'b0;
       et_enable_q <= 1'b1;
       margin_q <= MarginThreshReset;
-      mstop_q <= MstopTablesReset;
       commit_q <= 1'b0;
       irq_en_q <= '0;
       irq_pend_q <= '0;
@@ -392,17 +361,11 @@ module hnd_csr
 
       // Fixed read-write registers
       if (reg_write(wr_en, word_addr, RegCtrl)) begin
-        enable_q <= ctrl_merged[CtrlEnableBit];
+        enable_q <= enable_d;
         et_enable_q <= ctrl_merged[CtrlEtEnableBit];
       end
       if (reg_write(wr_en, word_addr, RegMarginThresh)) begin
         margin_q <= PmW'(merge(word_t'(margin_q), apb_pwdata_i, apb_pstrb_i));
-      end
-      for (int c = 0; c < MstopLevels; c++) begin
-        if (mstop_wr[c]) begin
-          mstop_q[c][{mstop_reg, 1'b0}] <= mstop_merged[c][MstopEntryW-1:0];
-          mstop_q[c][{mstop_reg, 1'b1}] <= mstop_merged[c][MstopOddLsb+:MstopEntryW];
-        end
       end
       if (reg_write(wr_en, word_addr, RegIrqEnable)) begin
         irq_en_q <= IrqW'(merge(word_t'(irq_en_q), apb_pwdata_i, apb_pstrb_i));
@@ -455,6 +418,33 @@ module hnd_csr
   );
 
   // ------------------------------------------------------------------
+  // Metric-stop register file
+  // ------------------------------------------------------------------
+
+  logic  mstop_hit;
+  word_t mstop_rdata;
+
+  hnd_csr_mstop #(
+      .NumEngines(NumEngines),
+      .EarlyTerm (EarlyTerm)
+  ) u_mstop (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .word_i        (word_addr),
+      .wr_en_i       (wr_en && cfg_idle_q),
+      .wdata_i       (apb_pwdata_i),
+      .wstrb_i       (apb_pstrb_i),
+      .hit_o         (mstop_hit),
+      .rdata_o       (mstop_rdata),
+      .req_valid_i   (mstop_req_valid_i),
+      .req_i         (mstop_req_i),
+      .gnt_o         (mstop_gnt_o),
+      .rsp_valid_o   (mstop_rsp_valid_o),
+      .rsp_o         (mstop_rsp_o),
+      .engines_busy_i(engines_busy_i)
+  );
+
+  // ------------------------------------------------------------------
   // Read decode
   // ------------------------------------------------------------------
 
@@ -477,6 +467,7 @@ module hnd_csr
     status_word[StatusWalkBit] = walking_i;
     status_word[StatusFlightBit] = in_flight_i;
     status_word[StatusHalfBit] = ingest_half_i;
+    status_word[StatusCfgIdleBit] = cfg_idle_q;
   end
 
   assign ring_wr_idx[RingDesc] = desc_wr_idx_i;
@@ -518,14 +509,6 @@ module hnd_csr
     end else if (err_hit) begin
       reg_rdata = err_cnt_q[err_sel];
       reg_ro = 1'b1;
-    end else if (mstop_hit) begin
-      reg_rdata = mstop_word[0];
-    end else if (level_hit) begin
-      for (int c = 0; c < MstopLevels; c++) begin
-        if (level_sel == LevelIdxW'(c)) begin
-          reg_rdata = mstop_word[c];
-        end
-      end
     end else begin
       reg_ro = (word_addr < WordW'(FixedWords)) && FixedReadOnly[FixedIdxW'(word_addr)];
       unique case (word_addr)
@@ -549,14 +532,16 @@ module hnd_csr
   logic  pslverr_q;
   logic  access_err;
 
-  assign access_err = !(reg_hit || bank_hit) || (apb_pwrite_i && reg_ro);
+  // The static rule uses CFG_IDLE of the access cycle, which is cfg_idle_d here
+  assign access_err = !(reg_hit || bank_hit || mstop_hit) || (apb_pwrite_i && reg_ro) ||
+      (apb_pwrite_i && mstop_hit && !cfg_idle_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
     end else if (capture) begin
-      prdata_q  <= apb_pwrite_i ? '0 : (reg_rdata | bank_rdata);
+      prdata_q  <= apb_pwrite_i ? '0 : (reg_rdata | bank_rdata | mstop_rdata);
       pslverr_q <= access_err;
     end else begin
       prdata_q  <= '0;
@@ -573,7 +558,6 @@ module hnd_csr
     ctrl_o.enable = enable_q;
     ctrl_o.et_enable = et_enable_q;
     ctrl_o.margin_thresh = margin_q;
-    ctrl_o.mstop_tables = mstop_q;
     ctrl_o.desc_base = {ring_q[RingDesc].base_hi, ring_q[RingDesc].base_lo};
     ctrl_o.desc_size_log = ring_q[RingDesc].size_log;
     ctrl_o.desc_rd_idx = ring_q[RingDesc].rd_idx;
@@ -597,6 +581,8 @@ module hnd_csr
   `HND_ASSERT(a_apb_known, !$isunknown({apb_pready_o, apb_pslverr_o, apb_prdata_o, irq_o}))
   `HND_ASSERT(a_irq_set_wins, $past(rst_ni) |-> ($past(irq_set) & ~irq_pend_q) == '0)
   `HND_ASSERT(a_bus_err_sticky, $past(rst_ni && evt_bus_err_i) |-> bus_err_q)
+  `HND_ASSERT(a_cfg_idle_quiet, cfg_idle_q |-> !enable_q && sched_idle_i && !engines_busy_i)
+  `HND_ASSERT(a_cfg_write_idle, (wr_en && mstop_hit) |-> (cfg_idle_q != apb_pslverr_o))
   `HND_ASSERT(a_commit_taken, $past(rst_ni && copy && !commit_set) |-> !commit_q)
   `HND_COVER(IrqSlotDone_C, irq_set[IrqSlotDone])
   `HND_COVER(IrqDescWritten_C, irq_set[IrqDescWritten])

@@ -46,37 +46,6 @@ package hnd_pkg;
   localparam int unsigned MstopThreshW = MstopEntryW + LlrW - 1 - MstopFrac;
   typedef logic [MstopSteps-1:0][MstopEntryW-1:0] mstop_table_t;
 
-  // One metric-stop table per aggregation level, indexed by the AL code (log2 AL)
-  localparam int unsigned MstopLevels = 5;
-  typedef logic [MstopLevels-1:0][MstopSteps-1:0][MstopEntryW-1:0] mstop_tables_t;
-
-  // Reset entries of the decoder specification, AL1 first, step 0 first
-  // verilog_format: off
-  localparam int unsigned MstopResetEntries[MstopLevels][MstopSteps] = '{
-      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
-        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
-      '{183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109},
-      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
-        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
-      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
-        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
-      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
-        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095}
-  };
-  // verilog_format: on
-
-  function automatic mstop_tables_t mstop_reset_tables();
-    mstop_tables_t tables;
-    for (int c = 0; c < MstopLevels; c++) begin
-      for (int j = 0; j < MstopSteps; j++) begin
-        tables[c][j] = MstopEntryW'(MstopResetEntries[c][j]);
-      end
-    end
-    return tables;
-  endfunction
-
-  localparam mstop_tables_t MstopTablesReset = mstop_reset_tables();
-
   // Soft-bit stream and CCE store
   localparam int unsigned Lanes = 16;
   localparam int unsigned StreamW = Lanes * LlrInW;
@@ -112,6 +81,103 @@ package hnd_pkg;
   localparam int unsigned KW = 8;
   localparam int unsigned EW = 11;
   localparam int unsigned SlotNumW = 16;
+
+  // Metric-stop tables by aggregation level and code class. The class of a job is the
+  // number of class boundaries at or below its K, and table 4 x level + class serves it.
+  localparam int unsigned MstopLevels = 5;
+  localparam int unsigned MstopClasses = 4;
+  localparam int unsigned MstopBounds = MstopClasses - 1;
+  localparam int unsigned MstopTables = MstopLevels * MstopClasses;
+  localparam int unsigned MstopClassW = $clog2(MstopClasses);
+  localparam int unsigned MstopIndexW = $clog2(MstopTables);
+  typedef logic [MstopBounds-1:0][KW-1:0] mstop_bounds_t;
+  typedef mstop_table_t [MstopTables-1:0] mstop_file_t;
+
+  // Read-port request of an engine at the start of a decode
+  typedef struct packed {
+    logic [2:0]    al;
+    logic [KW-1:0] k;
+  } mstop_req_t;
+
+  // Reset values, the only place in the RTL that holds them: the boundaries B1 to B3 and
+  // the 20 tables, table 4 x level + class first, step 0 first
+  // verilog_format: off
+  localparam int unsigned MstopBoundsResetValues[MstopBounds] = '{255, 255, 255};
+  localparam int unsigned MstopResetEntries[MstopTables][MstopSteps] = '{
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109},
+      '{183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109},
+      '{183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109},
+      '{183, 183, 183, 183, 368, 368, 441, 575, 721, 721, 784, 875, 966, 1037, 1098, 1109},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095},
+      '{4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095,
+        4095, 4095, 4095, 4095, 4095, 4095, 4095, 4095}
+  };
+  // verilog_format: on
+
+  function automatic mstop_file_t mstop_reset_file();
+    mstop_file_t file;
+    for (int t = 0; t < MstopTables; t++) begin
+      for (int j = 0; j < MstopSteps; j++) begin
+        file[t][j] = MstopEntryW'(MstopResetEntries[t][j]);
+      end
+    end
+    return file;
+  endfunction
+
+  function automatic mstop_bounds_t mstop_reset_bounds();
+    mstop_bounds_t bounds;
+    for (int b = 0; b < MstopBounds; b++) begin
+      bounds[b] = KW'(MstopBoundsResetValues[b]);
+    end
+    return bounds;
+  endfunction
+
+  localparam mstop_file_t MstopFileReset = mstop_reset_file();
+  localparam mstop_bounds_t MstopBoundsReset = mstop_reset_bounds();
+
+  // Class of a K, well defined for boundaries in any order
+  function automatic logic [MstopClassW-1:0] mstop_class(logic [KW-1:0] k, mstop_bounds_t bounds);
+    logic [MstopClassW-1:0] cls;
+    cls = '0;
+    for (int b = 0; b < MstopBounds; b++) begin
+      cls += MstopClassW'(k >= bounds[b]);
+    end
+    return cls;
+  endfunction
+
+  function automatic logic [MstopIndexW-1:0] mstop_index(logic [2:0] al,
+                                                         logic [MstopClassW-1:0] cls);
+    return MstopIndexW'({al, cls});
+  endfunction
 
   // Scheduler
 `ifdef HND_NUM_JOBS
@@ -152,7 +218,7 @@ package hnd_pkg;
   // Block identification, ASCII "HN" above the release number
   localparam logic [15:0] BlockTag = 16'h484E;
   localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd2;
   localparam logic [31:0] BlockId = {BlockTag, VersionMajor, VersionMinor};
 
   // ------------------------------------------------------------------
@@ -252,7 +318,6 @@ package hnd_pkg;
     logic                    enable;
     logic                    et_enable;
     logic [PmW-1:0]          margin_thresh;
-    mstop_tables_t           mstop_tables;
     logic [AxiAddrW-1:0]     desc_base;
     logic [RingSizeLogW-1:0] desc_size_log;
     logic [RingIdxW-1:0]     desc_rd_idx;
@@ -541,10 +606,10 @@ package hnd_pkg;
   localparam logic [ApbAddrW-1:0] RegErrBus = 12'h0B0;
   localparam logic [ApbAddrW-1:0] RegErrSlotLost = 12'h0B4;
 
-  localparam logic [ApbAddrW-1:0] RegMstopTable = 12'h0C0;
+  localparam logic [ApbAddrW-1:0] RegMstopBounds = 12'h0C0;
   localparam int unsigned MstopRegs = MstopSteps / 2;
-  localparam logic [ApbAddrW-1:0] RegMstopLevelBase = 12'h300;
-  localparam int unsigned MstopLevelStride = 'h20;
+  localparam logic [ApbAddrW-1:0] RegMstopTableBase = 12'h400;
+  localparam int unsigned MstopTableStride = 'h40;
 
   localparam logic [ApbAddrW-1:0] RegEntryBase = 12'h100;
   localparam logic [ApbAddrW-1:0] RegCarrierBase = 12'h200;

@@ -565,7 +565,7 @@ module hnd_result
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, ctrl_i.mstop_tables, m_axi_bresp_i[0]};
+  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, m_axi_bresp_i[0]};
 
   // Checks
 

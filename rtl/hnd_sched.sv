@@ -43,6 +43,7 @@ module hnd_sched
     output logic                       turn_active_o,
     output logic                       walking_o,
     output logic                       in_flight_o,
+    output logic                       idle_o,
     output logic                       slot_stats_valid_o,
     output slot_stats_t                slot_stats_o,
     output logic                       evt_strobe_err_o,
@@ -444,6 +445,9 @@ module hnd_sched
   assign walking_o     = walk_busy || jobs_busy;
   assign in_flight_o   = in_flight != '0;
 
+  // No turn, no waiting or decoding slot, and so no job anywhere in the pipeline
+  assign idle_o        = !turn_active_o && (fifo_count_q == '0) && !dec_active_q;
+
   // Record order checker
   logic [TableCountW-1:0] rec_count_q;
 
@@ -475,6 +479,7 @@ module hnd_sched
   `HND_ASSERT(sched_end_all_retired, end_done |-> all_retired && in_flight == '0)
   `HND_ASSERT(sched_fifo_bound, fifo_count_q <= FifoCountW'(ClosedSlotDepth))
   `HND_ASSERT(sched_dispatch_normal, job_valid_o |-> !drop_q)
+  `HND_ASSERT(sched_idle_empty, idle_o |-> (in_flight == '0) && !job_valid_o && !walking_o)
   `HND_ASSERT_KNOWN(sched_known_ctrl, {turn_start_o, swap_o, abort_o, job_valid_o, stat_valid_o,
                                        slot_stats_valid_o, evt_strobe_err_o, evt_slot_lost_o,
                                        evt_overrun_o, walking_o, in_flight_o})

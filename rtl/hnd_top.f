@@ -11,6 +11,7 @@ rtl/hnd_crc_final.sv
 rtl/hnd_crc_pos.sv
 rtl/hnd_csr.sv
 rtl/hnd_csr_bank.sv
+rtl/hnd_csr_mstop.sv
 rtl/hnd_ingest.sv
 rtl/hnd_pathmem.sv
 rtl/hnd_pmsort.sv

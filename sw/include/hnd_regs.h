@@ -45,30 +45,20 @@
 #define HND_REG_ERR_BUS            0x0B0u
 #define HND_REG_ERR_SLOT_LOST      0x0B4u
 
-/* Metric-stop tables: register i holds entries 2i and 2i + 1. Level c = log2 AL has its
-   own table, and a write to MSTOP_TABLE(i) writes register i of every level. */
+/* Metric-stop configuration, written only while STATUS.CFG_IDLE is set. The class of a
+   job is the number of boundaries B1 to B3 at or below its K, and table 4 x level + class
+   serves it. Register i of a table holds entries 2i and 2i + 1. */
 #define HND_MSTOP_STEPS            16u
 #define HND_MSTOP_LEVELS           5u
-#define HND_REG_MSTOP_TABLE_BASE   0x0C0u
-#define HND_REG_MSTOP_TABLE(i)     (HND_REG_MSTOP_TABLE_BASE + 4u * (unsigned)(i))
-#define HND_REG_MSTOP_LEVEL_BASE   0x300u
-#define HND_REG_MSTOP_LEVEL_STRIDE 0x020u
-#define HND_REG_MSTOP_TABLE_L(c, i) \
-  (HND_REG_MSTOP_LEVEL_BASE + HND_REG_MSTOP_LEVEL_STRIDE * (unsigned)(c) + 4u * (unsigned)(i))
-
-/* Reset entries of each level, step 0 first, for an initializer of [5][16] */
-#define HND_MSTOP_RESET_AL1 \
-  {4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u}
-#define HND_MSTOP_RESET_AL2 \
-  {183u, 183u, 183u, 183u, 368u, 368u, 441u, 575u, 721u, 721u, 784u, 875u, 966u, 1037u, 1098u, 1109u}
-#define HND_MSTOP_RESET_AL4 \
-  {4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u}
-#define HND_MSTOP_RESET_AL8 \
-  {4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u}
-#define HND_MSTOP_RESET_AL16 \
-  {4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u, 4095u}
-#define HND_MSTOP_RESET \
-  {HND_MSTOP_RESET_AL1, HND_MSTOP_RESET_AL2, HND_MSTOP_RESET_AL4, HND_MSTOP_RESET_AL8, HND_MSTOP_RESET_AL16}
+#define HND_MSTOP_CLASSES          4u
+#define HND_MSTOP_TABLES           20u
+#define HND_MSTOP_TABLE_REGS       8u
+#define HND_REG_MSTOP_BOUNDS       0x0C0u
+#define HND_REG_MSTOP_TABLE_BASE   0x400u
+#define HND_REG_MSTOP_TABLE_STRIDE 0x040u
+#define HND_REG_MSTOP_TABLE(t, i) \
+  (HND_REG_MSTOP_TABLE_BASE + HND_REG_MSTOP_TABLE_STRIDE * (unsigned)(t) + 4u * (unsigned)(i))
+#define HND_MSTOP_TABLE_INDEX(level, cls) (HND_MSTOP_CLASSES * (unsigned)(level) + (unsigned)(cls))
 
 /* Shadow configuration bank */
 #define HND_NUM_ENTRIES            64u
@@ -90,7 +80,7 @@
 #define HND_REG_CAR_CCE_BASE(c)    (HND_REG_CARRIER(c) + HND_CAR_CCE_BASE)
 #define HND_REG_CAR_CCE_COUNT(c)   (HND_REG_CARRIER(c) + HND_CAR_CCE_COUNT)
 
-/* ID: block tag and release 1.1 */
+/* ID: block tag and release 1.2 */
 #define HND_ID_TAG_SHIFT           16u
 #define HND_ID_TAG_MASK            0xFFFF0000u
 #define HND_ID_MAJOR_SHIFT         8u
@@ -99,7 +89,7 @@
 #define HND_ID_MINOR_MASK          0x000000FFu
 #define HND_ID_TAG                 0x484Eu
 #define HND_VERSION_MAJOR          1u
-#define HND_VERSION_MINOR          1u
+#define HND_VERSION_MINOR          2u
 #define HND_ID_VALUE               ((HND_ID_TAG << HND_ID_TAG_SHIFT) | \
                                     (HND_VERSION_MAJOR << HND_ID_MAJOR_SHIFT) | \
                                     (HND_VERSION_MINOR << HND_ID_MINOR_SHIFT))
@@ -124,7 +114,7 @@
 #define HND_COMMIT_PENDING_SHIFT   0u
 #define HND_COMMIT_PENDING_MASK    0x00000001u
 
-/* TABLE_COUNT, MARGIN_THRESH, MSTOP_TABLE and MSTOP_TABLE_L */
+/* TABLE_COUNT, MARGIN_THRESH, MSTOP_BOUNDS and MSTOP_TABLE */
 #define HND_TABLE_COUNT_SHIFT      0u
 #define HND_TABLE_COUNT_MASK       0x0000007Fu
 #define HND_MARGIN_THRESH_SHIFT    0u
@@ -133,6 +123,12 @@
 #define HND_MSTOP_EVEN_MASK        0x00000FFFu
 #define HND_MSTOP_ODD_SHIFT        16u
 #define HND_MSTOP_ODD_MASK         0x0FFF0000u
+#define HND_MSTOP_B1_SHIFT         0u
+#define HND_MSTOP_B1_MASK          0x000000FFu
+#define HND_MSTOP_B2_SHIFT         8u
+#define HND_MSTOP_B2_MASK          0x0000FF00u
+#define HND_MSTOP_B3_SHIFT         16u
+#define HND_MSTOP_B3_MASK          0x00FF0000u
 
 /* STATUS */
 #define HND_STATUS_TURN_SHIFT      0u
@@ -143,6 +139,9 @@
 #define HND_STATUS_IN_FLIGHT_MASK  0x00000004u
 #define HND_STATUS_HALF_SHIFT      3u
 #define HND_STATUS_HALF_MASK       0x00000008u
+#define HND_STATUS_CFG_IDLE_SHIFT  4u
+#define HND_STATUS_CFG_IDLE_MASK   0x00000010u
+#define HND_STATUS_CFG_IDLE        HND_STATUS_CFG_IDLE_MASK
 
 /* IRQ_ENABLE and IRQ_PENDING bits */
 #define HND_IRQ_SLOT_DONE          0u

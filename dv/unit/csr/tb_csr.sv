@@ -1,4 +1,4 @@
-// Unit testbench of the register block and the C register header
+// Unit testbench of the register block, its metric-stop read port and the C register header
 module tb_csr;
   import hnd_pkg::*;
 
@@ -12,7 +12,7 @@ module tb_csr;
   // Register map as specified, written out for the model
   localparam logic [15:0] IdTag = 16'h484E;
   localparam logic [7:0] IdMajor = 8'd1;
-  localparam logic [7:0] IdMinor = 8'd1;
+  localparam logic [7:0] IdMinor = 8'd2;
   localparam logic [31:0] IdValue = {IdTag, IdMajor, IdMinor};
   localparam logic [31:0] BuildValue = 32'(Engines) | (32'(Fast) << 4) | (32'(Early) << 5) |
       (32'd9 << 8);
@@ -21,10 +21,16 @@ module tb_csr;
   localparam logic [31:0] MarginMask = 32'hFFF;
   localparam logic [31:0] MarginReset = 32'h0;
   localparam logic [31:0] MstopMask = 32'h0FFF_0FFF;
-  localparam logic [11:0] MstopAlias = 12'h0C0;
-  localparam logic [11:0] MstopLevelFirst = 12'h300;
-  localparam logic [11:0] MstopLevelStride = 12'h020;
+  localparam logic [11:0] BoundsAddr = 12'h0C0;
+  localparam logic [31:0] BoundsMask = 32'h00FF_FFFF;
+  localparam logic [11:0] TableFirst = 12'h400;
+  localparam logic [11:0] TableStride = 12'h040;
   localparam int unsigned Levels = 5;
+  localparam int unsigned Classes = 4;
+  localparam int unsigned Tables = 20;
+  localparam int unsigned TableRegs = 8;
+  localparam int unsigned StatusCfgIdle = 4;
+  localparam string ResetFile = "dv/tests/cases/mstop_reset.txt";
   localparam logic [31:0] IrqMask = 32'h3F;
   localparam logic [31:0] BaseHiMask = 32'hFF;
   localparam logic [31:0] SizeLogMask = 32'hF;
@@ -62,8 +68,6 @@ module tb_csr;
   import "DPI-C" function int unsigned hnd_c_field_count();
   import "DPI-C" function int unsigned hnd_c_field(input int unsigned index);
   import "DPI-C" function int unsigned hnd_c_id_value();
-  import "DPI-C" function int unsigned hnd_c_mstop_reset(input int unsigned level,
-                                                         input int unsigned step);
 
   // Clock and reset
   logic clk = 1'b0;
@@ -95,6 +99,13 @@ module tb_csr;
   logic [RingIdxW-1:0]   stat_wr_idx = '0;
   logic [NumEvents-1:0]  evt = '0;
   logic                  irq;
+  logic                  sched_idle = 1'b1;
+  logic                  engines_busy = 1'b0;
+  logic [Engines-1:0]    req_valid = '0;
+  mstop_req_t [Engines-1:0] req = '0;
+  logic [Engines-1:0]    gnt;
+  logic [Engines-1:0]    rsp_valid;
+  mstop_table_t          rsp;
 
   hnd_csr #(
     .NumEngines(Engines),
@@ -116,6 +127,7 @@ module tb_csr;
     .ctrl_o            (ctrl),
     .bank_o            (bank),
     .turn_active_i     (turn_active),
+    .sched_idle_i      (sched_idle),
     .walking_i         (walking),
     .in_flight_i       (in_flight),
     .ingest_half_i     (ingest_half),
@@ -133,6 +145,12 @@ module tb_csr;
     .evt_bus_err_i     (evt[EvBusErr]),
     .evt_slot_done_i   (evt[EvSlotDone]),
     .evt_desc_written_i(evt[EvDescWritten]),
+    .mstop_req_valid_i (req_valid),
+    .mstop_req_i       (req),
+    .mstop_gnt_o       (gnt),
+    .mstop_rsp_valid_o (rsp_valid),
+    .mstop_rsp_o       (rsp),
+    .engines_busy_i    (engines_busy),
     .irq_o             (irq)
   );
 
@@ -165,9 +183,15 @@ module tb_csr;
   int unsigned n_first_cycle = 0;
   int unsigned n_resets = 0;
   int unsigned n_header_items = 0;
-  int unsigned n_alias_writes = 0;
-  int unsigned n_alias_partial = 0;
-  int unsigned n_level_writes[Levels] = '{default: 0};
+  int unsigned n_table_writes = 0;
+  int unsigned n_bounds_writes = 0;
+  int unsigned n_static_refused = 0;
+  int unsigned n_static_partial = 0;
+  int unsigned n_grants = 0;
+  int unsigned n_both_ask = 0;
+  int unsigned n_waits = 0;
+  int unsigned n_class[Classes] = '{default: 0};
+  int unsigned n_on_bound = 0;
 
   // ------------------------------------------------------------------
   // Register model
@@ -175,7 +199,11 @@ module tb_csr;
 
   logic [31:0] m_ctrl;
   logic [31:0] m_margin;
-  logic [31:0] m_mstop[Levels][MstopRegs];
+  logic [31:0] m_mstop[Tables][TableRegs];
+  logic [31:0] m_bounds;
+  logic        m_cfg_idle;
+  logic [31:0] r_mstop[Tables][TableRegs];
+  logic [31:0] r_bounds;
   logic        m_commit;
   logic [31:0] m_irq_en;
   logic [31:0] m_irq_pend;
@@ -205,40 +233,80 @@ module tb_csr;
     return (old & ~strb_mask(strb)) | (data & strb_mask(strb));
   endfunction
 
-  // Reset entries from the C header, which check_header holds against the package
-  function automatic logic [31:0] mstop_reset(int unsigned c, int unsigned i);
-    return (32'(hnd_c_mstop_reset(c, 2 * i + 1)) << 16) | 32'(hnd_c_mstop_reset(c, 2 * i));
-  endfunction
-
-  function automatic mstop_tables_t mstop_model();
-    mstop_tables_t t;
-    for (int c = 0; c < Levels; c++) begin
-      for (int i = 0; i < MstopRegs; i++) begin
-        t[c][2*i]   = m_mstop[c][i][MstopEntryW-1:0];
-        t[c][2*i+1] = m_mstop[c][i][16+:MstopEntryW];
+  // Reset values as the model writes them down
+  task automatic read_reset_file();
+    int fd;
+    string tok;
+    string line;
+    int unsigned t;
+    int unsigned b[3];
+    int unsigned e[MstopSteps];
+    bit seen[Tables];
+    bit bounds_seen = 0;
+    seen = '{default: 1'b0};
+    fd = $fopen(ResetFile, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", ResetFile);
+    while ($fscanf(fd, "%s", tok) == 1) begin
+      if (tok.substr(0, 0) == "#") begin
+        void'($fgets(line, fd));
+      end else if (tok == "BOUNDS") begin
+        if ($fscanf(fd, "%d %d %d", b[0], b[1], b[2]) != 3) $fatal(1, "%s: bad BOUNDS", ResetFile);
+        r_bounds = (32'(b[2]) << 16) | (32'(b[1]) << 8) | 32'(b[0]);
+        bounds_seen = 1;
+      end else if (tok == "TABLE") begin
+        if ($fscanf(fd, "%d", t) != 1 || t >= Tables) $fatal(1, "%s: bad TABLE", ResetFile);
+        for (int j = 0; j < MstopSteps; j++) begin
+          if ($fscanf(fd, "%h", e[j]) != 1) $fatal(1, "%s: short TABLE %0d", ResetFile, t);
+        end
+        for (int i = 0; i < TableRegs; i++) r_mstop[t][i] = (32'(e[2*i+1]) << 16) | 32'(e[2*i]);
+        seen[t] = 1;
+      end else begin
+        $fatal(1, "%s: unexpected token %s", ResetFile, tok);
       end
     end
-    return t;
+    $fclose(fd);
+    if (!bounds_seen || seen != '{default: 1'b1}) $fatal(1, "%s is incomplete", ResetFile);
+  endtask
+
+  initial read_reset_file();
+
+  // Class and table of a request, written out from the register specification
+  function automatic int unsigned class_of(logic [7:0] k, logic [31:0] bounds);
+    int unsigned cls = 0;
+    for (int b = 0; b < 3; b++) if (k >= bounds[8*b+:8]) cls++;
+    return cls;
   endfunction
 
-  // Metric-stop addresses: the alias block gives level -1
-  function automatic int mstop_of(logic [11:0] w, output int level);
-    if (w >= MstopAlias && w < MstopAlias + 12'(4 * MstopRegs)) begin
-      level = -1;
-      return int'(w - MstopAlias) / 4;
+  function automatic mstop_table_t table_model(int unsigned t);
+    mstop_table_t entries;
+    for (int i = 0; i < TableRegs; i++) begin
+      entries[2*i]   = m_mstop[t][i][MstopEntryW-1:0];
+      entries[2*i+1] = m_mstop[t][i][16+:MstopEntryW];
     end
-    if (w >= MstopLevelFirst && w < MstopLevelFirst + 12'(Levels) * MstopLevelStride) begin
-      level = int'(w - MstopLevelFirst) / int'(MstopLevelStride);
-      return (int'(w - MstopLevelFirst) % int'(MstopLevelStride)) / 4;
+    return entries;
+  endfunction
+
+  // Metric-stop addresses: the boundaries give table -1
+  function automatic int mstop_of(logic [11:0] w, output int t);
+    if (w == BoundsAddr) begin
+      t = -1;
+      return 0;
     end
-    level = -2;
+    if (w >= TableFirst && w < TableFirst + 12'(Tables) * TableStride &&
+        (w - TableFirst) % TableStride < 12'(4 * TableRegs)) begin
+      t = int'(w - TableFirst) / int'(TableStride);
+      return (int'(w - TableFirst) % int'(TableStride)) / 4;
+    end
+    t = -2;
     return -1;
   endfunction
 
   task automatic model_reset();
     m_ctrl = CtrlReset;
     m_margin = MarginReset;
-    foreach (m_mstop[c, i]) m_mstop[c][i] = mstop_reset(c, i);
+    m_mstop = r_mstop;
+    m_bounds = r_bounds;
+    m_cfg_idle = 1'b1;
     m_commit = 1'b0;
     m_irq_en = '0;
     m_irq_pend = '0;
@@ -265,7 +333,8 @@ module tb_csr;
     KRo,
     KW1c,
     KCommit,
-    KBank
+    KBank,
+    KStatic
   } kind_e;
 
   function automatic int ring_of(logic [11:0] w, output int slot);
@@ -290,7 +359,7 @@ module tb_csr;
     if (w inside {RegIrqPending, RegBusErrStatus}) return KW1c;
     if (w == RegCommit) return KCommit;
     if (w inside {RegCtrl, RegMarginThresh, RegIrqEnable}) return KRw;
-    if (mstop_of(w, level) >= 0) return KRw;
+    if (mstop_of(w, level) >= 0) return KStatic;
     if (ring_of(w, slot) >= 0) return KRw;
     if (w == RegTableCount) return KBank;
     if (w >= 12'h100 && w < 12'h200) return KBank;
@@ -307,7 +376,7 @@ module tb_csr;
     r = ring_of(w, slot);
     if (r >= 0) return m_ring[r][slot];
     i = mstop_of(w, level);
-    if (i >= 0) return m_mstop[level < 0 ? 0 : level][i];
+    if (i >= 0) return (level < 0) ? m_bounds : m_mstop[level][i];
     if (w >= RegCntSlot && w <= RegCntMissing) return m_stats[(w-RegCntSlot)/4];
     if (w >= RegErrFraming && w <= RegErrSlotLost) return m_err[(w-RegErrFraming)/4];
     if (w >= 12'h100 && w < 12'h200) return m_sh_entry[(w-12'h100)/4];
@@ -319,7 +388,7 @@ module tb_csr;
       RegCommit: return 32'(m_commit);
       RegTableCount: return m_sh_count;
       RegMarginThresh: return m_margin;
-      RegStatus: return {28'd0, ingest_half, in_flight, walking, turn_active};
+      RegStatus: return {27'd0, m_cfg_idle, ingest_half, in_flight, walking, turn_active};
       RegIrqEnable: return m_irq_en;
       RegIrqPending: return m_irq_pend;
       RegSlotCount: return 32'(slot_count);
@@ -348,14 +417,12 @@ module tb_csr;
         default: m_ring[r][slot] = value & IdxMask;
       endcase
     end else if (i >= 0) begin
-      for (int c = 0; c < Levels; c++) begin
-        if (level == -1 || level == c) m_mstop[c][i] = merged(m_mstop[c][i], data, strb) & MstopMask;
-      end
       if (level == -1) begin
-        n_alias_writes++;
-        if (strb != 4'hF && strb != 4'h0) n_alias_partial++;
+        m_bounds = merged(m_bounds, data, strb) & BoundsMask;
+        n_bounds_writes++;
       end else begin
-        n_level_writes[level]++;
+        m_mstop[level][i] = merged(m_mstop[level][i], data, strb) & MstopMask;
+        n_table_writes++;
       end
     end else if (w >= 12'h100 && w < 12'h200) begin
       m_sh_entry[(w-12'h100)/4] = merged(m_sh_entry[(w-12'h100)/4], data, strb) & EntryFieldMask;
@@ -418,7 +485,7 @@ module tb_csr;
                                  m_irq_pend, m_irq_en);
     if (irq) n_irq_high++;
     if (ctrl.enable !== m_ctrl[0] || ctrl.et_enable !== m_ctrl[1] ||
-        32'(ctrl.margin_thresh) !== m_margin || ctrl.mstop_tables !== mstop_model() ||
+        32'(ctrl.margin_thresh) !== m_margin ||
         ctrl.desc_base !== {m_ring[0][RingBaseHi][7:0], m_ring[0][RingBaseLo]} ||
         32'(ctrl.desc_size_log) !== m_ring[0][RingSizeLog] ||
         32'(ctrl.desc_rd_idx) !== m_ring[0][RingRdIdx] ||
@@ -450,10 +517,43 @@ module tb_csr;
   logic        next_err;
   logic        setup_first = 1'b0;
 
+  // Read port: grants against the fixed priority, and the table one cycle after its grant
+  logic [Engines-1:0] exp_rsp = '0;
+  mstop_req_t         exp_req;
+
+  task automatic check_port();
+    logic [Engines-1:0] want = '0;
+    for (int e = 0; e < int'(Engines); e++) begin
+      if (req_valid[e] && want == '0) want[e] = 1'b1;
+    end
+    if (gnt !== want) $fatal(1, "cycle %0d: grants %b for requests %b", cycle, gnt, req_valid);
+    if (rsp_valid !== exp_rsp) $fatal(1, "cycle %0d: responses %b, expected %b", cycle, rsp_valid, exp_rsp);
+    if (exp_rsp != '0) begin
+      int unsigned t = 4 * int'(exp_req.al) + class_of(exp_req.k, m_bounds);
+      if (rsp !== table_model(t)) begin
+        $fatal(1, "cycle %0d: table for level %0d K %0d is %h, expected table %0d %h", cycle,
+               exp_req.al, exp_req.k, rsp, t, table_model(t));
+      end
+      n_class[class_of(exp_req.k, m_bounds)]++;
+      for (int b = 0; b < 3; b++) if (exp_req.k == m_bounds[8*b+:8]) n_on_bound++;
+    end
+    exp_rsp = '0;
+    for (int e = 0; e < int'(Engines); e++) begin
+      if (want[e]) begin
+        exp_rsp[e] = 1'b1;
+        exp_req = req[e];
+        n_grants++;
+      end
+    end
+    if (&req_valid && Engines > 1) n_both_ask++;
+    if (req_valid != '0 && (req_valid & ~want) != '0) n_waits++;
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_reset();
       m_first = 1'b1;
+      exp_rsp = '0;
     end else begin
       logic done;
       logic [31:0] irq_set;
@@ -462,6 +562,7 @@ module tb_csr;
       cycle++;
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
       check_outputs();
+      check_port();
 
       // Completing transfer against the values of the cycle before
       done = psel && penable && pready;
@@ -511,10 +612,17 @@ module tb_csr;
 
       // Write, then the events, which win over a clear of the same bit
       irq_clear = '0;
-      if (done && pwrite && !next_err_of(paddr)) begin
+      if (done && pwrite && kind_of(paddr) == KStatic && !m_cfg_idle) begin
+        n_static_refused++;
+      end else if (done && pwrite && !next_err_of(paddr)) begin
         if ((paddr & 12'hFFC) == RegIrqPending) irq_clear = pwdata & strb_mask(pstrb);
+        if (kind_of(paddr) == KStatic && pstrb != 4'hF && pstrb != 4'h0) n_static_partial++;
         model_write(paddr, pwdata, pstrb);
       end
+
+      // CFG_IDLE of the next cycle, which is the access cycle of a transfer in its setup phase
+      m_cfg_idle = !m_ctrl[0] && sched_idle;
+      if (pwrite && kind_of(paddr) == KStatic && !m_cfg_idle) next_err = 1'b1;
       if ((irq_set & irq_clear) != 0) n_set_clear_meet++;
       m_irq_pend |= irq_set;
       if (evt[EvBusErr]) m_bus_err = 1'b1;
@@ -566,13 +674,54 @@ module tb_csr;
 
   // Background events, status, stats and turn starts
   bit bg_on = 1'b0;
+  logic idle_before = 1'b1;
+
+  // The scheduler leaves its idle state only while ENABLE is set, and the engines hold jobs
+  // only after it has been busy for a cycle. A granted request is dropped, a waiting one held,
+  // and engine 0 never asks in two cycles running, as an engine asks once per decode.
+  task automatic bg_work();
+    logic [Engines-1:0] asked;
+    logic [Engines-1:0] granted;
+    asked   = req_valid;
+    granted = gnt;
+    req_valid &= ~granted;
+    if (sched_idle && m_ctrl[0] && $urandom_range(15) == 0) sched_idle = 1'b0;
+    else if (!sched_idle && $urandom_range(25) == 0) sched_idle = 1'b1;
+    engines_busy = !sched_idle && !idle_before;
+    idle_before = sched_idle;
+    for (int e = 0; e < int'(Engines); e++) begin
+      if (!req_valid[e] && engines_busy && !(e == 0 && asked[0]) && $urandom_range(3) == 0) begin
+        req_valid[e] = 1'b1;
+        req[e] = random_req();
+      end
+    end
+  endtask
+
+  // Levels 0 to 4, and K at, just below or just above a class boundary or anywhere
+  function automatic mstop_req_t random_req();
+    mstop_req_t r;
+    int unsigned b = $urandom_range(2);
+    r.al = 3'($urandom_range(Levels - 1));
+    case ($urandom_range(3))
+      0: r.k = m_bounds[8*b+:8];
+      1: r.k = m_bounds[8*b+:8] - 8'd1;
+      2: r.k = m_bounds[8*b+:8] + 8'd1;
+      default: r.k = 8'($urandom);
+    endcase
+    return r;
+  endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
       evt = '0;
       turn_start = 1'b0;
       stats_valid = 1'b0;
+      sched_idle = 1'b1;
+      idle_before = 1'b1;
+      engines_busy = 1'b0;
+      req_valid = '0;
     end else if (bg_on) begin
+      bg_work();
       for (int i = 0; i < NumEvents; i++) evt[i] = ($urandom_range(24) == 0);
       turn_start = ($urandom_range(30) == 0);
       stats_valid = ($urandom_range(40) == 0);
@@ -669,9 +818,10 @@ module tb_csr;
         RegCntEarly, RegCntDropped, RegCntInvalid, RegCntMissing,
         RegErrFraming, RegErrStrobe, RegErrDescOvf, RegErrStatOvf,
         RegErrBus, RegErrSlotLost,
-        RegMstopTable, RegMstopTable, RegMstopTable + 12'(4 * (MstopRegs - 1)),
-        RegMstopLevelBase, 12'(MstopLevelStride), RegMstopLevelBase,
-        RegMstopLevelBase + 12'(MstopLevelStride * (MstopLevels - 1) + 4 * (MstopRegs - 1)),
+        RegMstopBounds, RegMstopTableBase, 12'(MstopTableStride),
+        RegMstopTableBase, RegMstopTableBase + 12'(MstopTableStride * 19 + 4 * 7),
+        RegMstopTableBase + 12'(MstopTableStride * (4 * 4 + 3)),
+        RegMstopTableBase + 12'(MstopTableStride * (4 * 2 + 1) + 4 * 5),
         RegEntryBase, RegCarrierBase, 12'(CarrierStride),
         CarRnti0, CarRntiValid, CarSizes, CarCceBase, CarCceCount,
         RegEntryBase, RegEntryBase + 12'(4 * (TableDepth - 1)),
@@ -697,8 +847,11 @@ module tb_csr;
         0, 32'h1,
         0, 32'h7F,
         0, MarginMask,
-        0, 32'hFFF, 16, 32'h0FFF_0000, MstopSteps, MstopLevels,
+        0, 32'hFFF, 16, 32'h0FFF_0000, MstopSteps, Levels,
+        Classes, Tables, TableRegs,
+        0, 32'hFF, 8, 32'hFF00, 16, 32'hFF_0000,
         0, 32'h1, 1, 32'h2, 2, 32'h4, 3, 32'h8,
+        StatusCfgIdle, 32'h1 << StatusCfgIdle, 32'h1 << StatusCfgIdle,
         0, 32'h1,
         0, 32'hFF, EntryAlShift, 32'h7 << EntryAlShift,
         EntryCarrierShift, 32'h3 << EntryCarrierShift,
@@ -741,15 +894,6 @@ module tb_csr;
       end
       n_header_items++;
     end
-    for (int c = 0; c < MstopLevels; c++) begin
-      for (int j = 0; j < MstopSteps; j++) begin
-        if (hnd_c_mstop_reset(c, j) != MstopResetEntries[c][j]) begin
-          $fatal(1, "C header metric-stop reset entry %0d of level %0d is %0d, the package has %0d",
-                 j, c, hnd_c_mstop_reset(c, j), MstopResetEntries[c][j]);
-        end
-        n_header_items++;
-      end
-    end
   endtask
 
   // ------------------------------------------------------------------
@@ -769,19 +913,15 @@ module tb_csr;
     expect_value("ID against the C header", value, hnd_c_id_value());
     rd(RegCtrl, value);
     expect_value("CTRL after reset", value, 32'h2);
-    for (int i = 0; i < MstopRegs; i++) begin
-      rd(MstopAlias + 12'(4 * i), value);
-      expect_value($sformatf("MSTOP_TABLE[%0d] after reset", i), value, mstop_reset(0, i));
-      for (int c = 0; c < Levels; c++) begin
-        rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * i), value);
-        expect_value($sformatf("MSTOP_TABLE_L[%0d][%0d] after reset", c, i), value,
-                     mstop_reset(c, i));
-      end
-    end
-    for (int c = 0; c < Levels; c++) begin
-      for (int j = 0; j < MstopSteps; j++) begin
-        expect_value($sformatf("level %0d entry %0d at the engines after reset", c, j),
-                     32'(ctrl.mstop_tables[c][j]), hnd_c_mstop_reset(c, j));
+    rd(RegStatus, value);
+    expect_value("STATUS.CFG_IDLE after reset", value & (32'h1 << StatusCfgIdle),
+                 32'h1 << StatusCfgIdle);
+    rd(BoundsAddr, value);
+    expect_value("MSTOP_BOUNDS after reset", value, r_bounds);
+    for (int t = 0; t < Tables; t++) begin
+      for (int i = 0; i < TableRegs; i++) begin
+        rd(TableFirst + 12'(t) * TableStride + 12'(4 * i), value);
+        expect_value($sformatf("MSTOP_TABLE[%0d][%0d] after reset", t, i), value, r_mstop[t][i]);
       end
     end
     rd(RegBuild, value);
@@ -796,7 +936,9 @@ module tb_csr;
       wr(a, $urandom());
       wr(a, $urandom(), 4'($urandom()));
       apb(1'b1, a, $urandom(), 4'hF, value, err);
-      if (err !== (kind_of(a) == KRo)) $fatal(1, "PSLVERR %b on a write to %h", err, a);
+      if (err !== (kind_of(a) == KRo || (kind_of(a) == KStatic && !m_cfg_idle))) begin
+        $fatal(1, "PSLVERR %b on a write to %h", err, a);
+      end
       rd(a, value);
     end
     for (int i = 0; i < 200; i++) begin
@@ -948,76 +1090,180 @@ module tb_csr;
     expect_value("CCE_COUNT byte 1 above 256", value, 256);
   endtask
 
-  function automatic int unsigned fewest_level_writes();
-    int unsigned fewest = n_level_writes[0];
-    foreach (n_level_writes[c]) if (n_level_writes[c] < fewest) fewest = n_level_writes[c];
-    return fewest;
+  function automatic logic [11:0] table_addr(int unsigned t, int unsigned i);
+    return TableFirst + 12'(t) * TableStride + 12'(4 * i);
   endfunction
 
-  // Level tables and the MSTOP_TABLE alias, with expectations from local copies
+  // Static configuration rule, byte lanes and the removed release 1.1 offsets, with
+  // expectations from local copies
   task automatic mstop_sequences();
     logic [31:0] value;
-    logic [31:0] sw_mstop[Levels][MstopRegs];
+    logic [31:0] sw_mstop[Tables][TableRegs];
+    logic [31:0] sw_bounds;
     logic err;
 
-    // Distinct contents in every level
-    for (int c = 0; c < Levels; c++) begin
-      for (int i = 0; i < MstopRegs; i++) begin
-        sw_mstop[c][i] = (32'(c * 8 + i + 1) << 20) | 32'(c * 8 + i + 1);
-        wr(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * i), sw_mstop[c][i] | 32'hF000_F000);
+    // Distinct contents in every table while the block is idle
+    wr(RegCtrl, 32'h2);
+    for (int t = 0; t < Tables; t++) begin
+      for (int i = 0; i < TableRegs; i++) begin
+        sw_mstop[t][i] = (32'(t * 8 + i + 1) << 20) | 32'(t * 8 + i + 3);
+        apb(1'b1, table_addr(t, i), sw_mstop[t][i] | 32'hF000_F000, 4'hF, value, err);
+        if (err !== 1'b0) $fatal(1, "PSLVERR on an idle write to MSTOP_TABLE[%0d][%0d]", t, i);
       end
     end
-    for (int c = 0; c < Levels; c++) begin
-      for (int i = 0; i < MstopRegs; i++) begin
-        rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * i), value);
-        expect_value($sformatf("MSTOP_TABLE_L[%0d][%0d]", c, i), value, sw_mstop[c][i]);
-        expect_value("level entry at the engines", 32'(ctrl.mstop_tables[c][2*i+1]),
-                     32'(sw_mstop[c][i][27:16]));
+    sw_bounds = 32'h008C_643C;
+    wr(BoundsAddr, sw_bounds | 32'hFF00_0000);
+    for (int t = 0; t < Tables; t++) begin
+      for (int i = 0; i < TableRegs; i++) begin
+        rd(table_addr(t, i), value);
+        expect_value($sformatf("MSTOP_TABLE[%0d][%0d]", t, i), value, sw_mstop[t][i]);
       end
     end
-    for (int i = 0; i < MstopRegs; i++) begin
-      rd(MstopAlias + 12'(4 * i), value);
-      expect_value($sformatf("MSTOP_TABLE[%0d] reads level 0", i), value, sw_mstop[0][i]);
-    end
+    rd(BoundsAddr, value);
+    expect_value("MSTOP_BOUNDS", value, sw_bounds);
 
-    // A full alias write lands in every level
-    wr(MstopAlias + 12'(4 * 3), 32'h0ABC_0123);
-    for (int c = 0; c < Levels; c++) begin
-      sw_mstop[c][3] = 32'h0ABC_0123;
-      for (int i = 0; i < MstopRegs; i++) begin
-        rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * i), value);
-        expect_value("level register after an alias write", value, sw_mstop[c][i]);
+    // Byte lanes of a table register and of the boundaries
+    wr(table_addr(7, 5), 32'hFFFF_FFFF, 4'b0100);
+    sw_mstop[7][5] = (sw_mstop[7][5] & 32'hFF00_FFFF) | 32'h00FF_0000;
+    rd(table_addr(7, 5), value);
+    expect_value("table register after a byte-2 write", value, sw_mstop[7][5]);
+    wr(table_addr(7, 5), 32'hFFFF_FFFF, 4'b1001);
+    sw_mstop[7][5] = (sw_mstop[7][5] & 32'h00FF_FF00) | 32'h0F00_00FF;
+    rd(table_addr(7, 5), value);
+    expect_value("table register after a byte-0 and byte-3 write", value, sw_mstop[7][5]);
+    wr(BoundsAddr, 32'h0050_2810, 4'b0010);
+    sw_bounds = (sw_bounds & 32'hFFFF_00FF) | 32'h0000_2800;
+    rd(BoundsAddr, value);
+    expect_value("MSTOP_BOUNDS after a byte-1 write", value, sw_bounds);
+    wr(BoundsAddr, 32'h0050_2810, 4'b0000);
+    rd(BoundsAddr, value);
+    expect_value("MSTOP_BOUNDS after a write with no strobe", value, sw_bounds);
+
+    // Enabled: every write is refused and changes nothing, and reads still work
+    wr(RegCtrl, 32'h3);
+    rd(RegStatus, value);
+    expect_value("CFG_IDLE while enabled", value & (32'h1 << StatusCfgIdle), 0);
+    apb(1'b1, table_addr(3, 2), 32'h0123_0456, 4'hF, value, err);
+    if (err !== 1'b1) $fatal(1, "no PSLVERR on a table write while enabled");
+    apb(1'b1, BoundsAddr, 32'h0001_0101, 4'hF, value, err);
+    if (err !== 1'b1) $fatal(1, "no PSLVERR on a boundary write while enabled");
+    rd(table_addr(3, 2), value);
+    expect_value("table after a refused write", value, sw_mstop[3][2]);
+    rd(BoundsAddr, value);
+    expect_value("MSTOP_BOUNDS after a refused write", value, sw_bounds);
+
+    // Disabled with work left: still refused until the block holds no work
+    @(negedge clk);
+    sched_idle = 1'b0;
+    @(negedge clk);
+    engines_busy = 1'b1;
+    wr(RegCtrl, 32'h2);
+    rd(RegStatus, value);
+    expect_value("CFG_IDLE with work left", value & (32'h1 << StatusCfgIdle), 0);
+    apb(1'b1, table_addr(19, 7), 32'h0FFF_0FFF, 4'hF, value, err);
+    if (err !== 1'b1) $fatal(1, "no PSLVERR on a table write while busy");
+    rd(table_addr(19, 7), value);
+    expect_value("table after a write while busy", value, sw_mstop[19][7]);
+
+    // The read port serves the tables while writes are refused
+    port_sequences(sw_bounds);
+
+    // Idle again: writes go through
+    @(negedge clk);
+    engines_busy = 1'b0;
+    @(negedge clk);
+    sched_idle = 1'b1;
+    idle(1);
+    rd(RegStatus, value);
+    expect_value("CFG_IDLE when idle", value & (32'h1 << StatusCfgIdle), 32'h1 << StatusCfgIdle);
+    apb(1'b1, table_addr(19, 7), 32'h0FFF_0FFF, 4'hF, value, err);
+    if (err !== 1'b0) $fatal(1, "PSLVERR on a table write while idle");
+    sw_mstop[19][7] = 32'h0FFF_0FFF;
+    rd(table_addr(19, 7), value);
+    expect_value("table after an idle write", value, sw_mstop[19][7]);
+
+    // The same port checks with boundaries out of order and with two of them equal
+    wr(BoundsAddr, 32'h0064_A03C);
+    rd(BoundsAddr, sw_bounds);
+    wr(RegCtrl, 32'h3);
+    @(negedge clk);
+    sched_idle = 1'b0;
+    @(negedge clk);
+    engines_busy = 1'b1;
+    port_sequences(sw_bounds);
+    wr(RegCtrl, 32'h2);
+    @(negedge clk);
+    engines_busy = 1'b0;
+    sched_idle = 1'b1;
+    wr(BoundsAddr, 32'h0050_5028);
+    rd(BoundsAddr, sw_bounds);
+    wr(RegCtrl, 32'h3);
+    @(negedge clk);
+    sched_idle = 1'b0;
+    @(negedge clk);
+    engines_busy = 1'b1;
+    port_sequences(sw_bounds);
+    wr(RegCtrl, 32'h2);
+    @(negedge clk);
+    engines_busy = 1'b0;
+    sched_idle = 1'b1;
+    idle(2);
+
+    // The release 1.1 offsets, the gate thresholds and the holes of the table windows
+    foreach (removed_addrs[n]) begin
+      apb(1'b1, removed_addrs[n], 32'h0123_0456, 4'hF, value, err);
+      if (err !== 1'b1) $fatal(1, "no PSLVERR on a write to %h", removed_addrs[n]);
+      apb(1'b0, removed_addrs[n], '0, 4'h0, value, err);
+      if (err !== 1'b1 || value !== '0) begin
+        $fatal(1, "read of %h gave %h, PSLVERR %b", removed_addrs[n], value, err);
       end
     end
+  endtask
 
-    // A partial alias write keeps each level's other byte lanes
-    wr(MstopAlias + 12'(4 * 5), 32'hFFFF_FFFF, 4'b0100);
-    for (int c = 0; c < Levels; c++) begin
-      sw_mstop[c][5] = (sw_mstop[c][5] & 32'hFF00_FFFF) | 32'h00FF_0000;
-      rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * 5), value);
-      expect_value("level register after a byte-2 alias write", value, sw_mstop[c][5]);
+  // Offsets that must be unmapped: MSTOP_TABLE and MSTOP_TABLE_L of release 1.1, each table's
+  // gate threshold and reserved words, and the first words above the last table
+  logic [11:0] removed_addrs[$];
+
+  initial begin
+    for (int a = 'h0C4; a < 'h100; a += 4) removed_addrs.push_back(12'(a));
+    for (int a = 'h300; a < 'h400; a += 4) removed_addrs.push_back(12'(a));
+    for (int t = 0; t < Tables; t++) begin
+      for (int a = 'h20; a < 'h40; a += 4) removed_addrs.push_back(table_addr(t, 0) + 12'(a));
     end
-    rd(MstopAlias + 12'(4 * 5), value);
-    expect_value("alias after a byte-2 alias write", value, sw_mstop[0][5]);
+    for (int a = 'h900; a < 'h940; a += 4) removed_addrs.push_back(12'(a));
+    removed_addrs.push_back(12'hFFC);
+  end
 
-    // A level write leaves the other levels and reaches the alias only for level 0
-    wr(MstopLevelFirst + 12'(2) * MstopLevelStride + 12'(4 * 6), 32'h0FFF_0FFF);
-    sw_mstop[2][6] = 32'h0FFF_0FFF;
-    for (int c = 0; c < Levels; c++) begin
-      rd(MstopLevelFirst + 12'(c) * MstopLevelStride + 12'(4 * 6), value);
-      expect_value("register 6 after a level-2 write", value, sw_mstop[c][6]);
+  // Both engines in one cycle and each alone, at every level and at K around each boundary
+  task automatic port_sequences(logic [31:0] bounds);
+    logic [7:0] ks[$];
+    ks = '{8'd0, 8'd36, 8'd56, 8'd164, 8'd255};
+    for (int b = 0; b < 3; b++) begin
+      ks.push_back(bounds[8*b+:8] - 8'd1);
+      ks.push_back(bounds[8*b+:8]);
+      ks.push_back(bounds[8*b+:8] + 8'd1);
     end
-    rd(MstopAlias + 12'(4 * 6), value);
-    expect_value("alias after a level-2 write", value, sw_mstop[0][6]);
-    wr(MstopLevelFirst + 12'(4 * 6), 32'h0765_0432);
-    rd(MstopAlias + 12'(4 * 6), value);
-    expect_value("alias after a level-0 write", value, 32'h0765_0432);
-
-    // Past the last level, and the gap below the alias, are unmapped
-    apb(1'b0, MstopLevelFirst + 12'(Levels) * MstopLevelStride, '0, 4'h0, value, err);
-    if (err !== 1'b1 || value !== '0) $fatal(1, "read past the level tables: %h, PSLVERR %b", value, err);
-    apb(1'b1, MstopAlias + 12'(4 * MstopRegs), 32'h1, 4'hF, value, err);
-    if (err !== 1'b1) $fatal(1, "no PSLVERR on a write above MSTOP_TABLE");
+    for (int c = 0; c < int'(Levels); c++) begin
+      foreach (ks[n]) begin
+        @(negedge clk);
+        for (int e = 0; e < int'(Engines); e++) begin
+          req_valid[e] = 1'b1;
+          req[e].al = 3'(c);
+          req[e].k = ks[n] + 8'(e * 37);
+        end
+        @(negedge clk);
+        req_valid &= ~gnt;
+        @(negedge clk);
+        req_valid = '0;
+        @(negedge clk);
+        req_valid[Engines-1] = 1'b1;
+        req[Engines-1].al = 3'(Levels - 1 - c);
+        req[Engines-1].k = ks[n];
+        @(negedge clk);
+        req_valid = '0;
+        idle(1);
+      end
+    end
   endtask
 
   task automatic irq_sequences();
@@ -1188,13 +1434,18 @@ module tb_csr;
              n_set_clear_meet, n_irq_high, n_saturated, n_stats);
     $display("resets %0d, first-cycle transfers %0d, header items %0d", n_resets, n_first_cycle,
              n_header_items);
-    $display("MSTOP_TABLE writes %0d (partial PSTRB %0d), level writes %p", n_alias_writes,
-             n_alias_partial, n_level_writes);
+    $display("MSTOP_TABLE writes %0d, MSTOP_BOUNDS writes %0d, refused %0d, partial PSTRB %0d",
+             n_table_writes, n_bounds_writes, n_static_refused, n_static_partial);
+    $display("read port: %0d grants, %0d cycles with both asking, %0d waits, classes %p, %0d at a boundary",
+             n_grants, n_both_ask, n_waits, n_class, n_on_bound);
     if (n_reads < 500 || n_writes < 500 || n_err_unmapped == 0 || n_err_ro == 0 ||
         n_partial_strb == 0 || n_copies < 5 || n_write_in_turn == 0 || n_commit_in_turn < 2 ||
         n_set_clear_meet < 2 || n_irq_high == 0 || n_saturated == 0 || n_stats < 3 ||
-        n_resets != 2 || n_first_cycle < 3 || n_header_items == 0 || n_alias_writes < 10 ||
-        n_alias_partial == 0 || fewest_level_writes() < 10) begin
+        n_resets != 2 || n_first_cycle < 3 || n_header_items == 0 || n_table_writes < 200 ||
+        n_bounds_writes < 5 || n_static_refused < 20 || n_static_partial == 0 ||
+        n_grants < 200 || (Engines > 1 && n_both_ask < 50) || (Engines > 1 && n_waits < 50) ||
+        n_class[0] == 0 || n_class[1] == 0 || n_class[2] == 0 || n_class[3] == 0 ||
+        n_on_bound < 30) begin
       $fatal(1, "a case was never reached");
     end
     $display("TEST PASSED");

@@ -1,0 +1,193 @@
+// Metric-stop register file and its engine read port
+//
+// We hold the class boundaries and the 20 tables in flops and serve APB accesses to
+// them by word address. Writes arrive already checked against the static configuration
+// rule. Both engines share one read port: a request is granted in its own cycle unless
+// the other engine asks in the same cycle (engine 0 goes first), the granted level and K
+// are registered, and in the next cycle the class is found from the boundaries and the
+// job's table is offered to that engine alone.
+module hnd_csr_mstop
+  import hnd_pkg::*;
+#(
+    parameter int unsigned NumEngines = DefaultNumEngines,
+    parameter bit EarlyTerm = DefaultEarlyTerm
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Register access by word address
+    input  logic [  ApbAddrW-3:0] word_i,
+    input  logic                  wr_en_i,
+    input  logic [  ApbDataW-1:0] wdata_i,
+    input  logic [ApbDataW/8-1:0] wstrb_i,
+    output logic                  hit_o,
+    output logic [  ApbDataW-1:0] rdata_o,
+
+    // Engine read port
+    input  logic         [NumEngines-1:0] req_valid_i,
+    input  mstop_req_t   [NumEngines-1:0] req_i,
+    output logic         [NumEngines-1:0] gnt_o,
+    output logic         [NumEngines-1:0] rsp_valid_o,
+    output mstop_table_t                  rsp_o,
+
+    // Some engine holds a job
+    input logic engines_busy_i
+);
+
+  `include "hnd_assert.svh"
+
+  localparam int unsigned WordW = ApbAddrW - 2;
+  localparam int unsigned EngineW = (NumEngines > 1) ? $clog2(NumEngines) : 1;
+  localparam int unsigned OddLsb = 16;
+  localparam int unsigned BoundW = KW;
+
+  // Word layout: one word of boundaries, then a window of words per table
+  localparam logic [WordW-1:0] BoundsWord = RegMstopBounds[ApbAddrW-1:2];
+  localparam int unsigned TableFirst = int'(RegMstopTableBase[ApbAddrW-1:2]);
+  localparam int unsigned TableWords = MstopTableStride / 4;
+  localparam int unsigned TableFieldW = $clog2(TableWords);
+  localparam int unsigned PairW = $clog2(MstopRegs);
+  localparam int unsigned TableEnd = TableFirst + MstopTables * TableWords;
+
+  if (TableEnd > (1 << WordW) || TableWords < MstopRegs) begin : gen_bad_map
+    $error("hnd_csr_mstop: the table windows do not fit the register map");
+  end
+
+  typedef logic [ApbDataW-1:0] word_t;
+
+  function automatic word_t merge(word_t old, word_t wdata, logic [ApbDataW/8-1:0] strb);
+    word_t merged;
+    for (int b = 0; b < ApbDataW / 8; b++) begin
+      merged[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  // Address decode
+  logic                   bounds_hit;
+  logic                   table_hit;
+  logic [      WordW-1:0] table_offset;
+  logic [MstopIndexW-1:0] table_sel;
+  logic [TableFieldW-1:0] table_field;
+  logic [      PairW-1:0] pair_sel;
+
+  assign table_offset = word_i - WordW'(TableFirst);
+  assign table_sel = MstopIndexW'(table_offset >> TableFieldW);
+  assign table_field = table_offset[TableFieldW-1:0];
+  assign pair_sel = table_field[PairW-1:0];
+  assign bounds_hit = (word_i == BoundsWord);
+  assign table_hit = (word_i >= WordW'(TableFirst)) && (word_i < WordW'(TableEnd)) &&
+      (table_field < TableFieldW'(MstopRegs));
+
+  assign hit_o = bounds_hit || table_hit;
+
+  // Register file
+  mstop_file_t   file_q;
+  mstop_bounds_t bounds_q;
+  word_t         bounds_word;
+  word_t         pair_word;
+  word_t         merged;
+
+  always_comb begin
+    bounds_word = '0;
+    for (int b = 0; b < MstopBounds; b++) begin
+      bounds_word[BoundW*b+:BoundW] = bounds_q[b];
+    end
+  end
+
+  always_comb begin
+    pair_word = '0;
+    pair_word[MstopEntryW-1:0] = file_q[table_sel][{pair_sel, 1'b0}];
+    pair_word[OddLsb+:MstopEntryW] = file_q[table_sel][{pair_sel, 1'b1}];
+  end
+
+  assign rdata_o = bounds_hit ? bounds_word : table_hit ? pair_word : '0;
+  assign merged  = merge(bounds_hit ? bounds_word : pair_word, wdata_i, wstrb_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      file_q   <= MstopFileReset;
+      bounds_q <= MstopBoundsReset;
+    end else if (wr_en_i) begin
+      if (bounds_hit) begin
+        for (int b = 0; b < MstopBounds; b++) begin
+          bounds_q[b] <= merged[BoundW*b+:BoundW];
+        end
+      end
+      if (table_hit) begin
+        file_q[table_sel][{pair_sel, 1'b0}] <= merged[MstopEntryW-1:0];
+        file_q[table_sel][{pair_sel, 1'b1}] <= merged[OddLsb+:MstopEntryW];
+      end
+    end
+  end
+
+  // Bits that no register field holds
+  logic unused_merged;
+  assign unused_merged = ^{merged[ApbDataW-1:OddLsb+MstopEntryW], merged[OddLsb-1:MstopEntryW]};
+
+  // Read port
+  if (EarlyTerm) begin : gen_port
+    logic                         sel_valid_q;
+    logic       [    EngineW-1:0] sel_engine_q;
+    mstop_req_t                   sel_req_q;
+    logic       [    EngineW-1:0] winner;
+    logic       [MstopIndexW-1:0] index;
+
+    // Fixed priority, lowest engine first
+    always_comb begin
+      gnt_o  = '0;
+      winner = '0;
+      for (int e = NumEngines - 1; e >= 0; e--) begin
+        if (req_valid_i[e]) begin
+          gnt_o  = NumEngines'(1) << e;
+          winner = EngineW'(e);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sel_valid_q  <= 1'b0;
+        sel_engine_q <= '0;
+        sel_req_q    <= '0;
+      end else begin
+        sel_valid_q <= |req_valid_i;
+        if (|req_valid_i) begin
+          sel_engine_q <= winner;
+          sel_req_q    <= req_i[winner];
+        end
+      end
+    end
+
+    assign index = mstop_index(sel_req_q.al, mstop_class(sel_req_q.k, bounds_q));
+    assign rsp_o = file_q[index];
+
+    for (genvar e = 0; e < NumEngines; e++) begin : gen_rsp
+      assign rsp_valid_o[e] = sel_valid_q && (sel_engine_q == EngineW'(e));
+    end
+
+    // Handshake at the engine ports: a request is held until its grant, no engine waits more
+    // than one cycle, and the table comes in the cycle after the grant and in no other
+    for (genvar e = 0; e < NumEngines; e++) begin : gen_port_checks
+      `HND_ASSERT(a_req_held, (req_valid_i[e] && !gnt_o[e]) |=> req_valid_i[e] && gnt_o[e])
+      `HND_ASSERT(a_req_stable, (req_valid_i[e] && !gnt_o[e]) |=> $stable(req_i[e]))
+      `HND_ASSERT(a_rsp_after_grant, rsp_valid_o[e] == $past(gnt_o[e]))
+    end
+    `HND_ASSERT(a_one_grant, $onehot0(gnt_o))
+    `HND_ASSERT(a_level_valid, sel_valid_q |-> sel_req_q.al < 3'(MstopLevels))
+    `HND_COVER(c_both_ask, &req_valid_i)
+  end else begin : gen_no_port
+    assign gnt_o       = '0;
+    assign rsp_valid_o = '0;
+    assign rsp_o       = '0;
+
+    logic unused_port;
+    assign unused_port = ^{req_valid_i, req_i};
+  end
+
+  // The file holds still while a job may still copy from it
+  `HND_ASSERT(a_static_file, (wr_en_i && hit_o) |-> !engines_busy_i)
+  `HND_ASSERT(a_static_hold, engines_busy_i |=> $stable(file_q) && $stable(bounds_q))
+  `HND_ASSERT(a_regions_apart, !(bounds_hit && table_hit))
+
+endmodule
