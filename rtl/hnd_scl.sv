@@ -7,7 +7,9 @@
 // nodes from the info mask, a node datapath turns each node's LLRs into costs, and
 // until the first fork the one live path borrows the PEs of the idle slots.
 // hnd_crc follows the decisions through an ordered event stream and delivers the
-// final check, which the result stage turns into beats.
+// final check, which the result stage turns into beats. With early termination built
+// in, each decode starts by copying its job's metric-stop table through the shared
+// read port of the register file.
 module hnd_scl
   import hnd_pkg::*;
 #(
@@ -17,9 +19,16 @@ module hnd_scl
     input logic clk_i,
     input logic rst_ni,
 
-    input logic          abort_i,
-    input logic          et_enable_i,
-    input mstop_tables_t mstop_tables_i,
+    input  logic abort_i,
+    input  logic et_enable_i,
+    output logic busy_o,
+
+    // Metric-stop table read port
+    output logic         mstop_req_valid_o,
+    output mstop_req_t   mstop_req_o,
+    input  logic         mstop_gnt_i,
+    input  logic         mstop_rsp_valid_i,
+    input  mstop_table_t mstop_rsp_i,
 
     // Channel-buffer loads
     output logic      [1:0] free_bufs_o,
@@ -95,6 +104,7 @@ module hnd_scl
 
   assign dec_job     = job_q[dec_ptr_q];
   assign free_bufs_o = 2'(!full_q[0]) + 2'(!full_q[1]);
+  assign busy_o      = |full_q;
   assign load_buf_o  = load_ptr_q;
 
   for (genvar b = 0; b < ChBufs; b++) begin : gen_clear
@@ -285,22 +295,57 @@ module hnd_scl
       .res_cycles_o           (res_cycles)
   );
 
-  // Metric-stop threshold
-  hnd_scl_mstop u_mstop (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (dec_start),
-      .tables_i    (mstop_tables_i),
-      .al_i        (dec_job.job.al),
-      .n_log_i     (dec_job.n_log),
-      .ch_sum_i    (ch_sum[dec_ptr_q]),
-      .node_pos_i  (upd_pos),
-      .node_stage_i(upd_stage),
-      .detach_i    (node_detach),
-      .launch_i    (list_launch),
-      .deferred_i  (list_prev_cost),
-      .thresh_o    (stop_thresh)
-  );
+  // Metric-stop table copy and threshold
+  if (EarlyTerm) begin : gen_mstop
+    logic       req_pend_q;
+    mstop_req_t req_q;
+    mstop_req_t req_start;
+
+    assign req_start.al = dec_job.job.al;
+    assign req_start.k  = dec_job.job.k;
+
+    // The request goes out with the decode start and is held until granted
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_pend_q <= 1'b0;
+        req_q      <= '0;
+      end else begin
+        req_pend_q <= mstop_req_valid_o && !mstop_gnt_i;
+        if (dec_start) begin
+          req_q <= req_start;
+        end
+      end
+    end
+
+    assign mstop_req_valid_o = dec_start || req_pend_q;
+    assign mstop_req_o       = req_pend_q ? req_q : req_start;
+
+    hnd_scl_mstop u_mstop (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .start_i     (dec_start),
+        .load_i      (mstop_rsp_valid_i),
+        .table_i     (mstop_rsp_i),
+        .n_log_i     (dec_job.n_log),
+        .ch_sum_i    (ch_sum[dec_ptr_q]),
+        .node_pos_i  (upd_pos),
+        .node_stage_i(upd_stage),
+        .detach_i    (node_detach),
+        .launch_i    (list_launch),
+        .deferred_i  (list_prev_cost),
+        .thresh_o    (stop_thresh)
+    );
+
+    `HND_ASSERT(a_no_start_waiting, dec_start |-> !req_pend_q)
+  end else begin : gen_no_mstop
+    assign mstop_req_valid_o = 1'b0;
+    assign mstop_req_o       = '0;
+    assign stop_thresh       = '0;
+
+    logic unused_mstop;
+    assign unused_mstop = ^{mstop_gnt_i, mstop_rsp_valid_i, mstop_rsp_i, ch_sum, node_detach,
+                            upd_stage};
+  end
 
   // Pointer tables
   logic [ListSize-1:0][SlotW-1:0] rd_block;

@@ -1,7 +1,8 @@
 // Metric-stop threshold of the node being decided
 //
-// The table of the job's aggregation level is picked and latched at the decode start,
-// and the step of a node is the sixteenth of the code that holds its last bit. We look
+// The job's table arrives from the register file's read port one or two cycles after
+// the decode start and is kept in our own register until the next start. The step of
+// a node is the sixteenth of the code that holds its last bit. We look
 // the step's entry up one cycle and scale it by the mean channel magnitude the next, so
 // a threshold is ready two cycles after the walk reaches a node. A Rate-0 node whose
 // pass is deferred keeps its own threshold, because the walk has moved on by the time
@@ -16,12 +17,12 @@ module hnd_scl_mstop
     input logic clk_i,
     input logic rst_ni,
 
-    // Decode start and its job
-    input logic                     start_i,
-    input mstop_tables_t            tables_i,
-    input logic          [     2:0] al_i,
-    input logic          [     3:0] n_log_i,
-    input logic          [SumW-1:0] ch_sum_i,
+    // Decode start, the job's table copy and its code
+    input logic                    start_i,
+    input logic                    load_i,
+    input mstop_table_t            table_i,
+    input logic         [     3:0] n_log_i,
+    input logic         [SumW-1:0] ch_sum_i,
 
     // Node being walked
     input logic [NMaxLog-1:0] node_pos_i,
@@ -38,7 +39,6 @@ module hnd_scl_mstop
 
   localparam int unsigned ProductW = MstopEntryW + MeanW;
 
-  mstop_table_t                    level_table;
   mstop_table_t                    table_q;
   logic         [       MeanW-1:0] mean_q;
   logic         [  MstopStepW-1:0] step;
@@ -48,16 +48,6 @@ module hnd_scl_mstop
   logic         [ MstopEntryW-1:0] r0_entry_q;
   logic         [MstopThreshW-1:0] node_thresh_q;
   logic         [MstopThreshW-1:0] r0_thresh_q;
-
-  // Table of the job's level
-  always_comb begin
-    level_table = tables_i[0];
-    for (int c = 1; c < MstopLevels; c++) begin
-      if (al_i == 3'(c)) begin
-        level_table = tables_i[c];
-      end
-    end
-  end
 
   // Step of the node's last bit
   always_comb begin
@@ -84,8 +74,8 @@ module hnd_scl_mstop
       node_thresh_q <= '0;
       r0_thresh_q   <= '0;
     end else begin
-      if (start_i) begin
-        table_q <= level_table;
+      if (load_i) begin
+        table_q <= table_i;
       end
       mean_q        <= MeanW'(ch_sum_i >> n_log_i);
       node_step_q   <= step;
@@ -101,7 +91,32 @@ module hnd_scl_mstop
 
   assign thresh_o = deferred_i ? r0_thresh_q : node_thresh_q;
 
-  `HND_ASSERT(a_level_valid, start_i |-> al_i < 3'(MstopLevels))
+  // Copy tracking: the table register, the looked-up entries and the thresholds each
+  // hold the current decode's table from one cycle later than the stage before
+  logic copied_q;
+  logic entry_copied_q;
+  logic thresh_copied_q;
+  logic r0_copied_q;
+  logic r0_thresh_copied_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copied_q           <= 1'b0;
+      entry_copied_q     <= 1'b0;
+      thresh_copied_q    <= 1'b0;
+      r0_copied_q        <= 1'b0;
+      r0_thresh_copied_q <= 1'b0;
+    end else begin
+      copied_q           <= !start_i && (copied_q || load_i);
+      entry_copied_q     <= !start_i && copied_q;
+      thresh_copied_q    <= !start_i && entry_copied_q;
+      r0_copied_q        <= !start_i && (detach_i ? copied_q : r0_copied_q);
+      r0_thresh_copied_q <= !start_i && r0_copied_q;
+    end
+  end
+
+  `HND_ASSERT(a_copy_before_use, launch_i |-> (deferred_i ? r0_thresh_copied_q : thresh_copied_q))
+  `HND_ASSERT(a_one_copy, load_i |-> !copied_q)
 
   // A launch of the walk's node finds its own threshold settled
   `HND_ASSERT(a_thresh_settled,

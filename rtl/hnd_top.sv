@@ -77,31 +77,40 @@ module hnd_top
   assign m_axi_wstrb_o   = '1;
 
   // Registers and configuration banks
-  ctrl_t                      ctrl;
-  bank_t                      bank;
-  logic                       turn_start;
-  logic                       swap;
-  logic                       abort;
-  logic                       turn_active;
-  logic                       walking;
-  logic                       in_flight;
-  logic                       ingest_half;
-  logic        [SlotNumW-1:0] slot_count;
-  logic                       slot_stats_valid;
-  slot_stats_t                slot_stats;
-  logic        [RingIdxW-1:0] desc_wr_idx;
-  logic        [RingIdxW-1:0] stat_wr_idx;
+  ctrl_t                         ctrl;
+  bank_t                         bank;
+  logic                          turn_start;
+  logic                          swap;
+  logic                          abort;
+  logic                          turn_active;
+  logic                          walking;
+  logic                          in_flight;
+  logic                          ingest_half;
+  logic         [  SlotNumW-1:0] slot_count;
+  logic                          slot_stats_valid;
+  slot_stats_t                   slot_stats;
+  logic         [  RingIdxW-1:0] desc_wr_idx;
+  logic         [  RingIdxW-1:0] stat_wr_idx;
+  logic                          sched_idle;
+
+  // Metric-stop read port
+  logic         [NumEngines-1:0] mstop_req_valid;
+  mstop_req_t   [NumEngines-1:0] mstop_req;
+  logic         [NumEngines-1:0] mstop_gnt;
+  logic         [NumEngines-1:0] mstop_rsp_valid;
+  mstop_table_t                  mstop_rsp;
+  logic         [NumEngines-1:0] eng_busy;
 
   // Events
-  logic                       evt_framing_err;
-  logic                       evt_strobe_err;
-  logic                       evt_slot_lost;
-  logic                       evt_overrun;
-  logic                       evt_desc_ovf;
-  logic                       evt_stat_ovf;
-  logic                       evt_bus_err;
-  logic                       evt_slot_done;
-  logic                       evt_desc_written;
+  logic                          evt_framing_err;
+  logic                          evt_strobe_err;
+  logic                          evt_slot_lost;
+  logic                          evt_overrun;
+  logic                          evt_desc_ovf;
+  logic                          evt_stat_ovf;
+  logic                          evt_bus_err;
+  logic                          evt_slot_done;
+  logic                          evt_desc_written;
 
   hnd_csr #(
       .NumEngines(NumEngines),
@@ -123,6 +132,7 @@ module hnd_top
       .ctrl_o            (ctrl),
       .bank_o            (bank),
       .turn_active_i     (turn_active),
+      .sched_idle_i      (sched_idle),
       .walking_i         (walking),
       .in_flight_i       (in_flight),
       .ingest_half_i     (ingest_half),
@@ -140,6 +150,12 @@ module hnd_top
       .evt_bus_err_i     (evt_bus_err),
       .evt_slot_done_i   (evt_slot_done),
       .evt_desc_written_i(evt_desc_written),
+      .mstop_req_valid_i (mstop_req_valid),
+      .mstop_req_i       (mstop_req),
+      .mstop_gnt_o       (mstop_gnt),
+      .mstop_rsp_valid_o (mstop_rsp_valid),
+      .mstop_rsp_o       (mstop_rsp),
+      .engines_busy_i    (|eng_busy),
       .irq_o             (irq_o)
   );
 
@@ -213,6 +229,7 @@ module hnd_top
       .turn_active_o     (turn_active),
       .walking_o         (walking),
       .in_flight_o       (in_flight),
+      .idle_o            (sched_idle),
       .slot_stats_valid_o(slot_stats_valid),
       .slot_stats_o      (slot_stats),
       .evt_strobe_err_o  (evt_strobe_err),
@@ -274,21 +291,26 @@ module hnd_top
         .FastNodes(FastNodes),
         .EarlyTerm(EarlyTerm)
     ) u_scl (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_n),
-        .abort_i         (abort),
-        .et_enable_i     (ctrl.et_enable),
-        .mstop_tables_i  (ctrl.mstop_tables),
-        .free_bufs_o     (eng_free_bufs[e]),
-        .load_buf_o      (eng_load_buf[e]),
-        .chbuf_wr_valid_i(chbuf_wr_valid[e]),
-        .chbuf_wr_i      (chbuf_wr),
-        .load_done_i     (load_done[e]),
-        .load_buf_i      (load_buf),
-        .load_job_i      (load_job),
-        .res_valid_o     (res_valid[e]),
-        .res_ready_i     (res_ready[e]),
-        .res_o           (res[e])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .abort_i          (abort),
+        .et_enable_i      (ctrl.et_enable),
+        .busy_o           (eng_busy[e]),
+        .mstop_req_valid_o(mstop_req_valid[e]),
+        .mstop_req_o      (mstop_req[e]),
+        .mstop_gnt_i      (mstop_gnt[e]),
+        .mstop_rsp_valid_i(mstop_rsp_valid[e]),
+        .mstop_rsp_i      (mstop_rsp),
+        .free_bufs_o      (eng_free_bufs[e]),
+        .load_buf_o       (eng_load_buf[e]),
+        .chbuf_wr_valid_i (chbuf_wr_valid[e]),
+        .chbuf_wr_i       (chbuf_wr),
+        .load_done_i      (load_done[e]),
+        .load_buf_i       (load_buf),
+        .load_job_i       (load_job),
+        .res_valid_o      (res_valid[e]),
+        .res_ready_i      (res_ready[e]),
+        .res_o            (res[e])
     );
   end
 

@@ -1,6 +1,7 @@
 """Writes the engine and CRC vector files into dv/tests/cases/ from fixed seeds."""
 import argparse
 import dataclasses
+import itertools
 import pathlib
 
 import numpy as np
@@ -8,8 +9,9 @@ import numpy as np
 from .candidate import (PBCH_A, PBCH_E, PBCH_K, noise_only, pbch_transmit_bits, qpsk_channel, quantize,
                         random_payload, transmit_bits)
 from .code import MODE_REPEAT, Code, build_code, rate_recover
-from .decoder import (MSTOP_CODE_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVELS, MSTOP_STEPS, MSTOP_TABLE_OFF,
-                      MSTOP_TABLE_RESET, NUM_RNTIS, DecodeJob, decode, mstop_step)
+from .decoder import (MSTOP_BOUNDS_RESET, MSTOP_CODE_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVELS, MSTOP_STEPS, MSTOP_TABLE_COUNT,
+                      MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, NUM_RNTIS, DecodeJob, decode, mstop_step,
+                      mstop_table_index)
 from .tables import RELIABILITY
 from .vectors import crc_block, engine_block
 
@@ -278,11 +280,81 @@ def directed_jobs(seed):
     return jobs
 
 
+def rising(slope):
+    return tuple(min(MSTOP_ENTRY_MAX, slope * (j + 1)) for j in range(MSTOP_STEPS))
+
+
+def decided_by_own(job, rivals):
+    """True when the job's outcome under its own table differs from its outcome under each rival table."""
+    own = mstop_table_index(job.al, job.k, job.mstop_bounds)
+    mine = outcome(decode(job, record_events=False))
+    for t in rivals:
+        if job.mstop_tables[t] == job.mstop_tables[own]:
+            continue
+        other = dataclasses.replace(job, mstop_tables=None, mstop_table=job.mstop_tables[t])
+        if outcome(decode(other, record_events=False)) == mine:
+            return False
+    return True
+
+
+def copy_pair(rng, pair, bounds, fast, tries=30):
+    """Two jobs of other levels and classes under one table file, in which their own tables rise at
+    two slopes and every other table is off. Each job's outcome differs under its partner's table,
+    under the other classes of its level and under its class at the other levels. The slopes are the
+    first pair of the list that does this, since a fast node can pass a low limit on its own."""
+    index = [mstop_table_index(al, k, bounds) for al, k, _, _ in pair]
+    rivals = []
+    for n, (al, k, _, _) in enumerate(pair):
+        level = MSTOP_LEVELS.index(al)
+        cls = index[n] - MSTOP_CODE_CLASSES * level
+        near = {index[1 - n]}
+        near |= {MSTOP_CODE_CLASSES * level + c for c in range(MSTOP_CODE_CLASSES)}
+        near |= {MSTOP_CODE_CLASSES * c + cls for c in range(len(MSTOP_LEVELS))}
+        near.discard(index[n])
+        rivals.append(sorted(near))
+    for _ in range(tries):
+        jobs = [make_job(rng, k, AL_E[al], kind=kind, esn0=esn0, tx_index=int(rng.integers(0, 8)), et=True,
+                         fast=fast, al=al) for al, k, kind, esn0 in pair]
+        for slopes in itertools.permutations((3, 10, 40, 120, 250), 2):
+            tables = [MSTOP_TABLE_OFF] * MSTOP_TABLE_COUNT
+            for n in range(2):
+                tables[index[n]] = rising(slopes[n])
+            placed = [dataclasses.replace(job, mstop_tables=tuple(tables), mstop_bounds=bounds) for job in jobs]
+            if all(decided_by_own(job, near) for job, near in zip(placed, rivals)):
+                return placed
+    raise RuntimeError(f"no job pair {pair} found that its own tables alone decide")
+
+
+def table_copy_jobs(seed):
+    """Pairs of jobs of other levels and classes, the second loaded while the first decodes. The
+    second set of boundaries is out of order."""
+    rng = np.random.default_rng(seed)
+    pairs = (((16, 164, "noise", 0.0), (1, 40, "noise", 0.0)),
+             ((2, 60, "noise", 0.0), (8, 100, "noise", 0.0)),
+             ((4, 140, "noise", 0.0), (2, 36, "noise", 0.0)),
+             ((1, 36, "noisy", -0.5), (16, 100, "noise", 0.0)))
+    jobs = []
+    for fast in (False, True):
+        for bounds in ((60, 100, 140), (140, 60, 100)):
+            for pair in pairs:
+                jobs += copy_pair(rng, pair, bounds, fast)
+    return jobs
+
+
 def write(path, blocks, title):
     with open(path, "w") as out:
         out.write(f"{HEADER} ({title})\n")
         for block in blocks:
             out.write("\n".join(block) + "\n")
+
+
+def write_reset(path):
+    """Reset values of the metric-stop boundaries and tables, for the register testbench."""
+    lines = [f"{HEADER} (metric-stop reset values of the model)",
+             "BOUNDS " + " ".join(str(b) for b in MSTOP_BOUNDS_RESET)]
+    for t, table in enumerate(MSTOP_TABLES_RESET):
+        lines.append(f"TABLE {t} " + " ".join(f"{v:03x}" for v in table))
+    pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 
 def engine_set(jobs):
@@ -297,9 +369,14 @@ def engine_set(jobs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=str(CASES))
+    parser.add_argument("--reset-only", action="store_true", help="write only mstop_reset.txt")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
+
+    write_reset(out / "mstop_reset.txt")
+    if args.reset_only:
+        return
 
     jobs = plain_jobs(seed=1)
     blocks, results = engine_set(jobs)
@@ -335,6 +412,10 @@ def main():
     blocks, results = engine_set(directed_jobs(seed=7))
     write(out / "engine_directed.txt", blocks, "both builds, a metric stop in the last node, the upper-half code")
     report("engine_directed", results)
+
+    blocks, results = engine_set(table_copy_jobs(seed=8))
+    write(out / "engine_table_copy.txt", blocks, "both builds, pairs of jobs of other levels and classes")
+    report("engine_table_copy", results)
 
 
 def report(name, results):

@@ -1,5 +1,5 @@
 """Writers for the engine and CRC vector files."""
-from .decoder import MSTOP_CODE_CLASSES, NUM_RNTIS, PBCH_HYP, job_table, mstop_code_class, mstop_level
+from .decoder import NUM_RNTIS, PBCH_HYP, job_table, mstop_level
 
 PAYLOAD_DIGITS = 35
 
@@ -26,9 +26,9 @@ def engine_block(job, res):
         + job_flags(job),
     ]
     if job.mstop_tables is not None:
-        # the table of the job's class at every level
-        own = job.mstop_tables[mstop_code_class(job.k, job.mstop_bounds)::MSTOP_CODE_CLASSES]
-        lines.append(f"TABLES {mstop_level(job.al)} " + " ".join(f"{v:03x}" for table in own for v in table))
+        # the level, the class boundaries and all 20 tables, table 4 x level + class first
+        lines.append(f"TABLES {mstop_level(job.al)} " + " ".join(str(b) for b in job.mstop_bounds) + " "
+                     + " ".join(f"{v:03x}" for table in job.mstop_tables for v in table))
     lines += [
         f"MASK {mask:0{n // 4}x}",
         "CH " + " ".join(f"{int(v) & 0xFF:02x}" for v in job.ch),

@@ -1,4 +1,5 @@
-// Engine testbench: model vectors through the load ports, with backpressure, aborts and CRC stalls
+// Engine testbench: model vectors through the load ports, with backpressure, aborts, CRC stalls
+// and a model of the metric-stop register file behind the table read port
 `timescale 1ns / 100ps
 
 module tb_engine;
@@ -33,7 +34,9 @@ module tb_engine;
     mstop_table_t                   mstop;
     bit                             has_tables;
     int unsigned                    level;
-    mstop_tables_t                  tables;
+    mstop_file_t                    file;
+    logic            [         7:0] bounds      [MstopBounds];
+    int unsigned                    requests;
     bit                             fast;
     logic            [    NMax-1:0] mask;
     logic            [    LlrW-1:0] ch          [    NMax];
@@ -64,7 +67,12 @@ module tb_engine;
   logic                rst_n = 1'b0;
   logic                abort = 1'b0;
   logic                et_enable = 1'b0;
-  mstop_tables_t       mstop_tables = '1;
+  logic                busy;
+  logic                mstop_req_valid;
+  mstop_req_t          mstop_req;
+  logic                mstop_gnt = 1'b0;
+  logic                mstop_rsp_valid = 1'b0;
+  mstop_table_t        mstop_rsp = '0;
   logic          [1:0] free_bufs;
   logic                load_buf;
   logic                chbuf_wr_valid = 1'b0;
@@ -110,8 +118,13 @@ module tb_engine;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .abort_i         (abort),
-      .et_enable_i     (et_enable),
-      .mstop_tables_i  (mstop_tables),
+      .et_enable_i      (et_enable),
+      .busy_o           (busy),
+      .mstop_req_valid_o(mstop_req_valid),
+      .mstop_req_o      (mstop_req),
+      .mstop_gnt_i      (mstop_gnt),
+      .mstop_rsp_valid_i(mstop_rsp_valid),
+      .mstop_rsp_i      (mstop_rsp),
       .free_bufs_o     (free_bufs),
       .load_buf_o      (load_buf),
       .chbuf_wr_valid_i(chbuf_wr_valid),
@@ -134,6 +147,23 @@ module tb_engine;
   int unsigned level_read = 0;
   int unsigned level_jobs = 0;
   int unsigned tables_scrambled = 0;
+
+  // Register file behind the read port, changed only while no job is loaded except in the
+  // tables that no loaded job uses
+  mstop_file_t file_now = '1;
+  logic [7:0] bounds_now[MstopBounds] = '{default: 8'hFF};
+
+  // Class and table of a job as the register specification gives them, written out here
+  function automatic int unsigned class_of(int unsigned k, logic [7:0] bounds[MstopBounds]);
+    int unsigned cls = 0;
+    foreach (bounds[b]) if (k >= int'(bounds[b])) cls++;
+    return cls;
+  endfunction
+
+  function automatic int unsigned table_of(int unsigned level, int unsigned k,
+                                           logic [7:0] bounds[MstopBounds]);
+    return 4 * level + class_of(k, bounds);
+  endfunction
 
   function automatic void read_vectors(string path, bit want_fast);
     int fd;
@@ -169,14 +199,19 @@ module tb_engine;
         j.has_tables = 0;
       end else if (tok == "TABLES") begin
         void'($fscanf(fd, "%d", j.level));
-        for (int c = 0; c < MstopLevels; c++) begin
+        for (int b = 0; b < MstopBounds; b++) begin
+          int unsigned bound;
+          void'($fscanf(fd, "%d", bound));
+          j.bounds[b] = 8'(bound);
+        end
+        for (int t = 0; t < MstopTables; t++) begin
           for (int s = 0; s < MstopSteps; s++) begin
             int unsigned entry;
             void'($fscanf(fd, "%h", entry));
-            j.tables[c][s] = MstopEntryW'(entry);
+            j.file[t][s] = MstopEntryW'(entry);
           end
         end
-        if (j.level >= MstopLevels || j.tables[j.level] != j.mstop) begin
+        if (j.level >= MstopLevels || j.file[table_of(j.level, j.k, j.bounds)] != j.mstop) begin
           $fatal(1, "%s: TABLES line does not fit its job", path);
         end
         j.has_tables = 1;
@@ -286,30 +321,46 @@ module tb_engine;
     pending.push_back(j);
   endfunction
 
-  // Level tables for a job: its own level's table, or all five where the vectors give them.
-  // Levels that no loaded job uses get new contents now and then, so that a decode which
-  // reads another level's table fails its check.
-  function automatic mstop_tables_t tables_for(job_c j);
-    mstop_tables_t next;
-    bit            held [MstopLevels];
-    if (j.has_tables) return j.tables;
-    next = mstop_tables;
-    next[j.job.al] = j.mstop;
+  // Register file for a job: the vector's own where it gives one. Otherwise, with the engine
+  // empty, new boundaries and new contents everywhere, and with jobs loaded, the job's table
+  // placed under the boundaries in force and new contents now and then in the tables that no
+  // loaded job uses. A decode that copies another job's table fails its check.
+  function automatic void tables_for(job_c j, output mstop_file_t file,
+                                     output logic [7:0] bounds[MstopBounds]);
+    bit held[MstopTables];
+    if (j.has_tables) begin
+      file   = j.file;
+      bounds = j.bounds;
+      return;
+    end
+    file   = file_now;
+    bounds = bounds_now;
+    if (inflight.size() == 0) begin
+      case ($urandom_range(0, 3))
+        0: bounds = '{default: 8'hFF};
+        1: foreach (bounds[b]) bounds[b] = 8'($urandom_range(30, 170));
+        default: begin
+          bounds[0] = 8'($urandom_range(30, 70));
+          bounds[1] = 8'($urandom_range(70, 110));
+          bounds[2] = 8'($urandom_range(110, 170));
+        end
+      endcase
+    end
     held = '{default: 1'b0};
-    held[j.job.al] = 1'b1;
-    foreach (inflight[i]) held[inflight[i].job.al] = 1'b1;
-    for (int c = 0; c < MstopLevels; c++) begin
-      if (!held[c] && $urandom_range(0, 1) == 1) begin
-        for (int s = 0; s < MstopSteps; s++) next[c][s] = MstopEntryW'($urandom);
+    foreach (inflight[i]) held[table_of(inflight[i].job.al, inflight[i].k, bounds)] = 1'b1;
+    for (int t = 0; t < MstopTables; t++) begin
+      if (!held[t] && $urandom_range(0, 1) == 1) begin
+        for (int s = 0; s < MstopSteps; s++) file[t][s] = MstopEntryW'($urandom);
       end
     end
-    return next;
+    file[table_of(j.job.al, j.k, bounds)] = j.mstop;
   endfunction
 
-  // Loaded jobs keep their own level's table until they finish
-  function automatic bit tables_fit(mstop_tables_t next);
+  // Loaded jobs keep their boundaries and their own table until they finish
+  function automatic bit tables_fit(mstop_file_t file, logic [7:0] bounds[MstopBounds]);
     foreach (inflight[i]) begin
-      if (next[inflight[i].job.al] != inflight[i].tables[inflight[i].job.al]) return 0;
+      int unsigned t = table_of(inflight[i].job.al, inflight[i].k, inflight[i].bounds);
+      if (bounds != inflight[i].bounds || file[t] != inflight[i].file[t]) return 0;
     end
     return 1;
   endfunction
@@ -326,6 +377,7 @@ module tb_engine;
   int unsigned abort_root_per_mille = 0;
   int unsigned resets_done = 0;
   int unsigned stall_per_mille = 0;
+  int unsigned port_wait_pct = 0;
   int unsigned crc_hold_per_mille = 0;
   int unsigned resets = 0;
   bit serial = 0;
@@ -355,6 +407,10 @@ module tb_engine;
   int unsigned budget_worst_k = 0;
   int unsigned budget_worst_e = 0;
   int unsigned res_beats = 0;
+  int unsigned port_requests = 0;
+  int unsigned port_waits = 0;
+  int unsigned copies_behind = 0;
+  longint unsigned abort_cycle = 0;
   longint unsigned last_progress = 0;
 
   // ------------------------------------------------------------------
@@ -393,6 +449,9 @@ module tb_engine;
       if (r.cycles == '0 || longint'(r.cycles) > cycle - j.load_cycle) begin
         $fatal(1, "job %0d: %0d decode cycles reported, %0d since its load", j.id, r.cycles,
                cycle - j.load_cycle);
+      end
+      if (j.requests != (EarlyTerm ? 1 : 0)) begin
+        $fatal(1, "job %0d: %0d table requests in its decode", j.id, j.requests);
       end
       if (!j.perf) begin
         if (j.beats != j.nmatch)
@@ -466,6 +525,9 @@ module tb_engine;
   bit              stalled = 0;
   bit              at_root = 0;
   bit              crc_held = 0;
+  bit              port_wait_q = 0;
+  bit              rsp_due = 0;
+  mstop_table_t    rsp_next;
   int unsigned     reset_after       [$];
   longint unsigned reset_cycle = 0;
   int unsigned     done_jobs = 0;
@@ -496,6 +558,7 @@ module tb_engine;
     ld_state = LdIdle;
     for (int i = back.size() - 1; i >= 0; i--) begin
       back[i].beats = 0;
+      back[i].requests = 0;
       pending.push_front(back[i]);
     end
   endfunction
@@ -507,6 +570,10 @@ module tb_engine;
       abort = 1'b0;
       chbuf_wr_valid = 1'b0;
       load_done = 1'b0;
+      mstop_gnt = 1'b0;
+      mstop_rsp_valid = rsp_due;
+      mstop_rsp = rsp_due ? rsp_next : {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      rsp_due = 1'b0;
       res_ready = ($urandom_range(0, 99) < ready_pct);
 
       // Reset in mid-traffic
@@ -520,6 +587,9 @@ module tb_engine;
         rst_n = 1'b0;
         resets_done++;
         requeue(0);
+        port_wait_q = 1'b0;
+        rsp_due = 1'b0;
+        mstop_rsp_valid = 1'b0;
         if (stalled) begin
           release dut.crc_evt_valid;
           release dut.crc_evt_ready;
@@ -595,17 +665,24 @@ module tb_engine;
         case (ld_state)
           LdIdle: begin
             if (pending.size() != 0 && free_bufs != 0) begin
-              job_c          j = pending[0];
-              mstop_tables_t next = tables_for(j);
-              bit            same = (et_enable == j.et) && tables_fit(next);
+              job_c        j = pending[0];
+              mstop_file_t next;
+              logic  [7:0] next_bounds[MstopBounds];
+              bit          same;
+              tables_for(j, next, next_bounds);
+              same = (et_enable == j.et) && tables_fit(next, next_bounds);
               if ((same && !serial) || inflight.size() == 0) begin
-                for (int c = 0; c < MstopLevels; c++) begin
-                  if (c != int'(j.job.al) && next[c] != mstop_tables[c]) tables_scrambled++;
+                for (int t = 0; t < MstopTables; t++) begin
+                  if (t != int'(table_of(j.job.al, j.k, next_bounds)) && next[t] != file_now[t]) begin
+                    tables_scrambled++;
+                  end
                 end
                 et_enable = j.et;
-                mstop_tables = next;
+                file_now = next;
+                bounds_now = next_bounds;
                 ld_job = pending.pop_front();
-                ld_job.tables = next;
+                ld_job.file = next;
+                ld_job.bounds = next_bounds;
                 if (ld_job.has_tables) level_jobs++;
                 ld_buf   = load_buf;
                 ld_word  = 0;
@@ -629,7 +706,18 @@ module tb_engine;
               load_done_buf = ld_buf;
               load_job = make_code_job(ld_job);
               ld_job.beats = 0;
+              ld_job.requests = 0;
               ld_job.load_cycle = cycle;
+              // Loaded behind a decode that uses another table: the decoding job is the
+              // last one that asked for its table
+              if (dut.decoding_q) begin
+                int n = -1;
+                foreach (inflight[i]) if (inflight[i].requests != 0) n = i;
+                if (n >= 0 && table_of(inflight[n].job.al, inflight[n].k, inflight[n].bounds) !=
+                    table_of(ld_job.job.al, ld_job.k, ld_job.bounds)) begin
+                  copies_behind++;
+                end
+              end
               inflight.push_back(ld_job);
               ld_state = LdIdle;
             end
@@ -639,8 +727,39 @@ module tb_engine;
 
       #1;
 
+      // Table read port: a grant in the request's cycle or, now and then, one cycle later as
+      // when the other engine asks first, and the table in the cycle after the grant
+      mstop_gnt = 1'b0;
+      if (mstop_req_valid) begin
+        if (port_wait_q || $urandom_range(0, 99) >= port_wait_pct) begin
+          mstop_gnt = 1'b1;
+          port_requests++;
+          port_wait_q = 1'b0;
+          rsp_next = file_now[table_of(mstop_req.al, mstop_req.k, bounds_now)];
+          rsp_due = 1'b1;
+          // Jobs start in load order, once each. A request held across an abort belongs to
+          // no job.
+          if (cycle - abort_cycle > 2) begin
+            int n = -1;
+            foreach (inflight[i]) if (n < 0 && inflight[i].requests == 0) n = i;
+            if (n < 0) $fatal(1, "table request with no job waiting for its decode");
+            if (mstop_req.al !== inflight[n].job.al || mstop_req.k !== inflight[n].job.k) begin
+              $fatal(1, "job %0d: table request for level %0d K %0d", inflight[n].id, mstop_req.al,
+                     mstop_req.k);
+            end
+            inflight[n].requests++;
+          end
+        end else begin
+          port_wait_q = 1'b1;
+          port_waits++;
+        end
+      end else if (port_wait_q) begin
+        $fatal(1, "table request withdrawn before its grant");
+      end
+
       // Abort: a result on offer stays, every other job goes back to the queue
       if (abort) begin
+        abort_cycle = cycle;
         aborts++;
         if (res_valid) aborts_with_offer++;
         if (at_root) aborts_at_root++;
@@ -672,6 +791,7 @@ module tb_engine;
     void'($value$plusargs("abort_offer=%d", abort_offer_per_mille));
     void'($value$plusargs("abort_root=%d", abort_root_per_mille));
     void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("port_wait=%d", port_wait_pct));
     serial = $test$plusargs("serial");
     print_cycles = $test$plusargs("print_cycles");
 
@@ -704,14 +824,23 @@ module tb_engine;
     if ($test$plusargs("pbch") && pbch_matches == 0) $fatal(1, "no PBCH match checked");
     if (g_clip_high == 0 || g_clip_low == 0)
       $fatal(1, "g never clipped both ways: %0d high, %0d low", g_clip_high, g_clip_low);
-    // Unused levels are scrambled only for jobs that bring no tables of their own
+    // Unused tables are scrambled only for jobs that bring no table file of their own
     if (level_jobs < level_read || (level_read < num_jobs && tables_scrambled == 0)) begin
-      $fatal(1, "%0d of %0d jobs with their own level tables loaded, %0d tables scrambled",
+      $fatal(1, "%0d of %0d jobs with their own table file loaded, %0d tables scrambled",
              level_jobs, level_read, tables_scrambled);
     end
+    if (EarlyTerm && (port_requests == 0 || (port_wait_pct != 0 && port_waits == 0))) begin
+      $fatal(1, "%0d table requests, %0d held a cycle", port_requests, port_waits);
+    end
+    if ($test$plusargs("table_copy") && copies_behind == 0) begin
+      $fatal(1, "no job loaded behind a decode of another table");
+    end
     $display(
-        "engine: %0d loads of jobs with one table per level (%0d in the vectors), %0d unused level tables scrambled",
+        "engine: %0d loads of jobs with their own table file (%0d in the vectors), %0d unused tables scrambled",
         level_jobs, level_read, tables_scrambled);
+    $display(
+        "engine: %0d table requests (%0d held a cycle), %0d loads behind a decode of another table",
+        port_requests, port_waits, copies_behind);
     $display(
         "engine: %0d cycles with hnd_crc's apply stage held, %0d with its queue full, queue peak %0d",
         crc_hold_cycles, crc_full_cycles, crc_queue_most);
