@@ -329,12 +329,15 @@ they stand in its setup cycle, so a change in the access cycle itself shows only
 in the next read. Reserved bits read as 0 and
 ignore writes.
 
-``apb_pslverr_o`` is set for an access to an unmapped address (a read returns 0)
-and for a write to a read-only register (the write is ignored). The access types
-are:
+``apb_pslverr_o`` is set for an access to an unmapped address (a read returns 0),
+for a write to a read-only register (the write is ignored) and for a write to
+the metric-stop configuration while STATUS.CFG_IDLE is clear (see Metric-stop
+tables). The access types are:
 
 - RO: read only.
 - RW: read and write.
+- RW, static: read and write, but a write is accepted only while STATUS.CFG_IDLE
+  is set.
 - W1C: writing 1 clears the bit, writing 0 has no effect.
 - W1S: writing 1 sets the bit, writing 0 has no effect.
 
@@ -356,8 +359,8 @@ Map
    * - 0x000
      - ID
      - RO
-     - 0x484E0101
-     - Block tag and release number (release 1.1).
+     - 0x484E0102
+     - Block tag and release number (release 1.2).
    * - 0x004
      - BUILD
      - RO
@@ -386,8 +389,8 @@ Map
    * - 0x01C
      - STATUS
      - RO
-     - 0
-     - Turn, walk and job state.
+     - 0x00000010
+     - Turn, walk and job state, and whether the configuration can be written.
    * - 0x020
      - IRQ_ENABLE
      - RW
@@ -508,12 +511,11 @@ Map
      - RO
      - 0
      - [31:0] slots lost at a full waiting-slot queue.
-   * - 0x0C0 + 4i
-     - MSTOP_TABLE[i], i = 0 to 7
-     - RW
+   * - 0x0C0
+     - MSTOP_BOUNDS
+     - RW, static
      - see text
-     - Release 1.0 metric-stop table. A write goes to register i of every
-       level table, a read returns MSTOP_TABLE_L[0][i].
+     - Metric-stop class boundaries B1 to B3.
    * - 0x100 + 4i
      - ENTRY[i], i = 0 to 63
      - RW
@@ -524,20 +526,22 @@ Map
      - RW
      - 0
      - Carrier record c (shadow bank), see below.
-   * - 0x300 + 0x20 x c + 4i
-     - MSTOP_TABLE_L[c][i], c = 0 to 4, i = 0 to 7
-     - RW
+   * - 0x400 + 0x40 x t + 4i
+     - MSTOP_TABLE[t][i], t = 0 to 19, i = 0 to 7
+     - RW, static
      - see text
-     - Metric-stop table of level c, [11:0] entry 2i, [27:16] entry 2i + 1.
+     - Metric-stop table t, [11:0] entry 2i, [27:16] entry 2i + 1.
 
 All other offsets are unmapped, including 0x018, 0x044 to 0x04C, 0x064 to 0x07C,
-0x0B8 to 0x0BC, 0x0E0 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record
-and everything from 0x3A0 up.
+0x0B8 to 0x0BC, 0x0C4 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record,
+0x300 to 0x3FC, offsets 0x20 to 0x3C inside each table's window and everything
+from 0x900 up. Offset 0x20 of table t's window is kept for a later register of
+that table.
 
-The reset values of MARGIN_THRESH and of the five metric-stop tables are given in
-the decoder specification, together with the meaning of the margin and of the
-metric stop. MARGIN_THRESH, the metric-stop tables and CTRL are live registers and
-are not banked.
+The reset values of MARGIN_THRESH, of the class boundaries and of the 20
+metric-stop tables are given in the decoder specification, together with the
+meaning of the margin and of the metric stop. MARGIN_THRESH and CTRL are live
+registers, the metric-stop configuration is static, and none of them is banked.
 
 The error counters count from reset, saturate at 2^32 - 1 and are cleared only
 by reset.
@@ -560,7 +564,7 @@ Fields
      - MAJOR, release major number (1).
    * -
      - [7:0]
-     - MINOR, release minor number (1).
+     - MINOR, release minor number (2).
    * - BUILD
      - [1:0]
      - ``NumEngines`` (1 or 2).
@@ -594,6 +598,27 @@ Fields
    * -
      - [3]
      - INGEST_HALF, the store half that receives the stream (0 after reset).
+   * -
+     - [4]
+     - CFG_IDLE, the metric-stop configuration can be written. Set while
+       ENABLE is clear and the block holds no work: no turn in progress, no slot
+       waiting or being walked, and no job waiting for dispatch or dispatched
+       and not yet retired (1 after reset).
+   * - MSTOP_BOUNDS
+     - [7:0]
+     - B1, first class boundary (a K value).
+   * -
+     - [15:8]
+     - B2, second class boundary.
+   * -
+     - [23:16]
+     - B3, third class boundary.
+   * - MSTOP_TABLE[t][i]
+     - [11:0]
+     - Entry 2i of table t.
+   * -
+     - [27:16]
+     - Entry 2i + 1 of table t.
    * - ENTRY[i]
      - [7:0]
      - FIRST_CCE, first CCE inside the carrier's store region.
@@ -639,14 +664,6 @@ A carrier record holds the following registers, at offsets from 0x200 + 0x40 x c
      - CCE_COUNT
      - [8:0] number of CCEs in the region (0 to 256).
 
-There is one metric-stop table for each aggregation level, and level c is the AL
-code of the entry (c = 0 for AL1 up to c = 4 for AL16). A decode uses the table of
-its job's level only. MSTOP_TABLE keeps software written for release 1.0 working.
-A write to MSTOP_TABLE[i] is a write to MSTOP_TABLE_L[c][i] for every c, with the
-same PSTRB, so a byte lane whose strobe is clear keeps each level's own value. For
-example, a release 1.0 driver that writes MSTOP_TABLE[0] to MSTOP_TABLE[7] gives
-all five levels the same table, which then acts as the single table did.
-
 A write that would store more than 64 in TABLE_COUNT stores 64, and one that
 would store more than 256 in CCE_COUNT stores 256 (after the byte-lane merge).
 Entry and size fields are stored as written, and the walk checks them.
@@ -675,20 +692,63 @@ every job carries its carrier's RNTIs from then on. A later commit therefore
 never changes what a job or a result of an older slot uses, and records written
 for entries that were never walked do not read the bank at all.
 
+Metric-stop tables
+~~~~~~~~~~~~~~~~~~
+
+A decode with the metric stop uses one of 20 tables, chosen by the job's
+aggregation level and by the class of its code size. The class of a job is the
+number of class boundaries that its K = A + 24 reaches::
+
+    class = (K >= B1) + (K >= B2) + (K >= B3)
+
+so it is 0 to 3, and the job uses table t = 4c + class, where c is the AL code
+(0 for AL1 up to 4 for AL16). A PBCH job is an AL8 job with K = 56. The boundaries are meant to
+ascend, but the count is well defined in any order. For example, with B1 = 60,
+B2 = 100 and B3 = 140, an AL16 job with A = 140 (K = 164) reaches all three and
+uses table 19, an AL1 job with A = 16 (K = 40) reaches none and uses table 0,
+and an AL4 job with K = 100 uses table 10. With all three boundaries at 255,
+every job is class 0.
+
+The boundaries and the tables are static configuration. A write to MSTOP_BOUNDS
+or to any MSTOP_TABLE register whose access cycle has STATUS.CFG_IDLE = 0
+completes with PSLVERR and changes nothing. With CFG_IDLE = 1 it writes as usual,
+under PSTRB. Reads are always allowed. Software therefore loads the tables and
+the boundaries after reset or after clearing ENABLE and waiting for CFG_IDLE, and
+then sets ENABLE. CFG_IDLE stays 1 until ENABLE is set, since no work can start
+while ENABLE is clear.
+
+Each engine copies the job's table when it starts the decode and keeps the copy
+until the job retires, so a job always uses the boundaries and tables as they
+stood when its decode started. Because they can change only while CFG_IDLE is
+set, that is what was written before the block was last enabled, and the cycle of
+the copy is not visible at the ports.
+
+The rule replaces the live table writes of release 1.1 for two reasons. A table
+takes eight writes, and a copy could fall between two of them, which would give
+a job a table that nobody fitted. And a boundary written between a job's class
+choice and its copy would give the job a table fitted at another K. With the
+static rule, the expected result of a job never depends on the design's timing.
+
+Release 1.1's MSTOP_TABLE (0x0C0 to 0x0DC, the release 1.0 single table) and
+MSTOP_TABLE_L (0x300 to 0x39C, one table per level) are removed, and their
+offsets are unmapped except 0x0C0, which now holds MSTOP_BOUNDS. Software for
+release 1.1 writes the table of level c to tables 4c to 4c + 3 instead, or to
+table 4c alone with the boundaries at 255.
+
 Live registers
 ~~~~~~~~~~~~~~
 
-CTRL.ET_ENABLE, the metric-stop tables and MARGIN_THRESH act on decodes and results that are
-already under way, so the cycle in which each one is read is fixed here. Let t
+CTRL.ET_ENABLE and MARGIN_THRESH act on decodes and results that are already
+under way, so the cycle in which each one is read is fixed here. Let t
 be the access cycle of a write, the cycle in which PSEL, PENABLE and PREADY are
 all high. The register holds the new value from cycle t + 1, and the engines and
 the result writer read it straight from the register with no copy in between.
 
-An engine reads ET_ENABLE and all sixteen metric-stop entries of its job's level
-once per decode, in the cycle in which it takes the job, and keeps them to the end
-of the decode. It reads no other level's table. We call the cycle after that F. It is the first cycle that the
-descriptor's cycles field counts. The result writer compares a match with
-MARGIN_THRESH once, in the cycle m in which it takes the match from the engine.
+An engine reads ET_ENABLE once per decode, in the cycle in which it takes the
+job, and keeps it to the end of the decode. We call the cycle after that F. It is
+the first cycle that the descriptor's cycles field counts. The result writer
+compares a match with MARGIN_THRESH once, in the cycle m in which it takes the
+match from the engine.
 
 .. list-table::
    :header-rows: 1
@@ -697,7 +757,7 @@ MARGIN_THRESH once, in the cycle m in which it takes the match from the engine.
    * - Register
      - Read in cycle
      - The new value applies if
-   * - CTRL.ET_ENABLE, MSTOP_TABLE_L[c][i] of the job's level c, MSTOP_TABLE[i]
+   * - CTRL.ET_ENABLE
      - F - 1, once per decode
      - t <= F - 2
    * - MARGIN_THRESH
@@ -749,7 +809,7 @@ with.
    * - Register
      - New value if
      - Old value if
-   * - ET_ENABLE, MSTOP_TABLE_L[c][i] of the job's level c, MSTOP_TABLE[i]
+   * - ET_ENABLE
      - t <= T + 3
      - t >= t_first - C - 4 or t >= t_beat3 - C - 7 for a descriptor of the
        job, or t >= t_rec - 10
@@ -763,13 +823,6 @@ For example, take a descriptor with cycles 1500 whose AW handshake is in cycle
 ET_ENABLE write with access cycle 8496 or later therefore did not reach the
 decode, and a MARGIN_THRESH write with access cycle 9998 or later did not reach
 the match.
-
-A table takes eight writes, and a decode can start between two of them. A table
-rewritten while jobs of its level are in flight can therefore give a decode a mix
-of old and new entries. The sixteen entries are read in one cycle, so a decode sees
-each access whole and the mix is only between accesses. Software should clear
-CTRL.ET_ENABLE, or wait for the end of the slot, before it rewrites a table. A
-write to MSTOP_TABLE_L of another level never reaches the decode.
 
 Slot turn
 ---------
@@ -1176,8 +1229,7 @@ and words 4, 5 and 8 to 11 are 0.
      - 12, [20]
      - et_enabled
      - The CTRL.ET_ENABLE value the decode ran with, as it stood in cycle
-       F - 1, the cycle in which the engine took the job. The metric-stop
-       table is read in the same cycle. The bit is recorded in every build,
+       F - 1, the cycle in which the engine took the job. The bit is recorded in every build,
        so with early_build = 0 it shows the control bit although no early
        termination ran.
    * - [127:21]
@@ -1410,10 +1462,12 @@ Requests that meet
    * - Ring base or size written while records are in flight
      - A record in flight can use the old or the new values. Software changes
        them only while ENABLE is clear and no slot is pending.
-   * - ET_ENABLE or MSTOP_TABLE written during a decode
-     - A decode uses the values of cycle F - 1, the cycle in which its engine
+   * - ET_ENABLE written during a decode
+     - A decode uses the value of cycle F - 1, the cycle in which its engine
        takes the job, so a write with access cycle t reaches the decodes with
        F >= t + 2 and no other (see Live registers).
+   * - MSTOP_BOUNDS or MSTOP_TABLE written while CFG_IDLE is clear
+     - PSLVERR, and nothing changes (see Metric-stop tables).
    * - MARGIN_THRESH written while results are pending
      - A match uses the value of the cycle m in which the writer takes it from
        the engine, so a write with access cycle t reaches the matches with
