@@ -410,6 +410,9 @@ module tb_engine;
   int unsigned port_requests = 0;
   int unsigned port_waits = 0;
   int unsigned copies_behind = 0;
+  longint unsigned start_cycle = 0;
+  bit first_launch = 0;
+  int unsigned launch_gap_least = '1;
   longint unsigned abort_cycle = 0;
   longint unsigned last_progress = 0;
 
@@ -766,6 +769,16 @@ module tb_engine;
         requeue(res_valid ? 1 : 0);
       end
 
+      // Cycles from a decode start to its first list pass, the first use of a threshold
+      if (dut.dec_start) begin
+        start_cycle  = cycle;
+        first_launch = 1;
+      end else if (first_launch && dut.list_launch) begin
+        first_launch = 0;
+        if (cycle - start_cycle < launch_gap_least) launch_gap_least = int'(cycle - start_cycle);
+      end
+      if (abort) first_launch = 0;
+
       if (dut.u_ctrl.res_load_o) check_list();
       if (res_valid && res_ready) check_beat(res);
 
@@ -841,6 +854,7 @@ module tb_engine;
     $display(
         "engine: %0d table requests (%0d held a cycle), %0d loads behind a decode of another table",
         port_requests, port_waits, copies_behind);
+    $display("engine: first list pass at least %0d cycles after its decode start", launch_gap_least);
     $display(
         "engine: %0d cycles with hnd_crc's apply stage held, %0d with its queue full, queue peak %0d",
         crc_hold_cycles, crc_full_cycles, crc_queue_most);
