@@ -111,7 +111,8 @@ def slot_capacity(point):
 def engine_job(code, point, ch, rntis, et_enable, reset):
     return DecodeJob(n_log=code.n_log, k=point.k, a=point.a, info_mask=code.info_mask, ch=ch,
                      rnti=tuple(rntis), rnti_valid=RNTI_VALID, et_enable=et_enable,
-                     mstop_tables=tables_key(reset.mstop), al=point.al, fast=reset.fast, dci=not point.pbch,
+                     mstop_tables=tables_key(reset.mstop), mstop_bounds=tuple(reset.bounds), al=point.al,
+                     fast=reset.fast, dci=not point.pbch,
                      pbch=point.pbch)
 
 
@@ -130,9 +131,10 @@ def generate(chunk, points, out, top=True, engine=True):
     case.lines[0] = head
     case.watchdog(SLOT_CYCLES * (slots + 1))
     case.r("MARGIN_THRESH", reset.margin)
-    for c, table in enumerate(reset.mstop):
+    case.r("MSTOP_BOUNDS", reset.static_value("MSTOP_BOUNDS"))
+    for t in range(len(reset.mstop)):
         for i in range(MSTOP_STEPS // 2):
-            case.r("MSTOP_TABLE_L", table[2 * i] | (table[2 * i + 1] << 16), c, i)
+            case.r("MSTOP_TABLE", reset.static_value("MSTOP_TABLE", t, i), t, i)
     case.r("CTRL", int(reset.et_enable) << 1)
     case.rings(desc_log=8, stat_log=9)
     truth = [head]

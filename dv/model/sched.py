@@ -194,12 +194,13 @@ def job_llrs(job: Job, store):
 
 
 def decode_job(job: Job, table: SlotTable, store, *, et_enable=False, mstop_table=MSTOP_TABLE_OFF, fast=False,
-               record_events=False, mstop_tables=None):
+               record_events=False, mstop_tables=None, mstop_bounds=None):
     code = build_code(job.k, job.e)
     carrier = table.carriers[job.carrier]
     ch = rate_recover(code, job_llrs(job, store))
     djob = DecodeJob(code.n_log, job.k, job.a, code.info_mask, ch, tuple(carrier.rnti), carrier.rnti_valid,
-                     et_enable, tuple(mstop_table), fast, job.dci, job.pbch, 1 << job.al, mstop_tables)
+                     et_enable, tuple(mstop_table), fast, job.dci, job.pbch, 1 << job.al, mstop_tables=mstop_tables,
+                     mstop_bounds=mstop_bounds)
     return decode(djob, record_events)
 
 

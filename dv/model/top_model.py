@@ -2,7 +2,8 @@
 from dataclasses import dataclass, field
 
 from . import sched
-from .decoder import MSTOP_CLASS_RESET, MSTOP_CLASSES, MSTOP_ENTRY_MAX, MSTOP_STEPS, NUM_RNTIS
+from .decoder import (MSTOP_BOUNDS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_COUNT, MSTOP_TABLES_RESET,
+                      NUM_RNTIS)
 
 NUM_CARRIERS = 4
 TABLE_DEPTH = 64
@@ -12,6 +13,12 @@ CCE_LLRS = 108
 STORE_CCES = 256
 
 OUT_DROPPED = 3
+
+MSTOP_REGS = MSTOP_STEPS // 2
+MSTOP_BOUND_COUNT = 3
+STATUS_CFG_IDLE = 1 << 4
+# Static configuration: written only while STATUS.CFG_IDLE is set, otherwise PSLVERR and no change
+STATIC_REGS = ("MSTOP_BOUNDS", "MSTOP_TABLE")
 
 IRQ_SLOT_DONE = 0
 IRQ_DESC_WRITTEN = 1
@@ -178,7 +185,8 @@ class TopModel:
         self.enable = False
         self.et_enable = True
         self.margin = 0
-        self.mstop = [list(table) for table in MSTOP_CLASS_RESET]
+        self.mstop = [list(table) for table in MSTOP_TABLES_RESET]
+        self.bounds = list(MSTOP_BOUNDS_RESET)
         self.irq_enable = 0
         self.slot_count = 0
         self.ingest = {}
@@ -189,8 +197,35 @@ class TopModel:
         self.errors = dict(framing=0, strobe=0, desc_ovf=0, stat_ovf=0, bus=0, slot_lost=0)
         self.irq_events = 0
 
+    def cfg_idle(self):
+        """STATUS.CFG_IDLE as the script sees it once the block has settled: disabled and every
+        slot checked. The case must wait for the bit before it relies on a static write."""
+        return not self.enable and not self.unfinished
+
+    def static_value(self, name, i=0, j=0):
+        """Read value of MSTOP_BOUNDS or MSTOP_TABLE(i, j)."""
+        if name == "MSTOP_BOUNDS":
+            return sum(bound << (8 * n) for n, bound in enumerate(self.bounds))
+        table = self.mstop[i]
+        return table[2 * j] | table[2 * j + 1] << 16
+
     # register writes, by the names of the register header
-    def write(self, name, i=0, j=0, value=0):
+    def write(self, name, i=0, j=0, value=0, strobe=0xF):
+        """One APB write. Returns False where the block answers PSLVERR and keeps its state."""
+        lanes = sum(0xFF << (8 * n) for n in range(4) if (strobe >> n) & 1)
+        if name in STATIC_REGS:
+            if name == "MSTOP_TABLE" and not (0 <= i < MSTOP_TABLE_COUNT and 0 <= j < MSTOP_REGS):
+                raise ValueError(f"no MSTOP_TABLE({i}, {j})")
+            if not self.cfg_idle():
+                return False
+            word = (self.static_value(name, i, j) & ~lanes) | (value & lanes)
+            if name == "MSTOP_BOUNDS":
+                self.bounds = [(word >> (8 * n)) & 0xFF for n in range(MSTOP_BOUND_COUNT)]
+            else:
+                self.mstop[i][2 * j] = word & MSTOP_ENTRY_MAX
+                self.mstop[i][2 * j + 1] = (word >> 16) & MSTOP_ENTRY_MAX
+            return True
+        assert strobe == 0xF, f"no model of a byte-lane write to {name}"
         bank = self.shadow
         if name == "CTRL":
             self.enable = bool(value & 1)
@@ -204,16 +239,6 @@ class TopModel:
         elif name == "MARGIN_THRESH":
             self._switch("MARGIN_THRESH", margin=value & 0xFFF)
             self.margin = value & 0xFFF
-        elif name in ("MSTOP_TABLE", "MSTOP_TABLE_L"):
-            # MSTOP_TABLE(i) writes register i of every level, MSTOP_TABLE_L(i, j) register j of level i
-            reg, levels = (i, range(len(MSTOP_CLASSES))) if name == "MSTOP_TABLE" else (j, [i])
-            if reg < MSTOP_STEPS // 2 and all(c < len(MSTOP_CLASSES) for c in levels):
-                tables = [list(table) for table in self.mstop]
-                for c in levels:
-                    tables[c][2 * reg] = value & MSTOP_ENTRY_MAX
-                    tables[c][2 * reg + 1] = (value >> 16) & MSTOP_ENTRY_MAX
-                self._switch(name, mstop=tables_key(tables))
-                self.mstop = tables
         elif name == "IRQ_ENABLE":
             self.irq_enable = value & 0x3F
         elif name in ("IRQ_PENDING", "BUS_ERR_STATUS"):
@@ -248,12 +273,13 @@ class TopModel:
             bank.carriers[i].cce_count = min(value & 0x1FF, STORE_CCES)
         else:
             raise ValueError(f"no model of a write to {name}")
+        return True
 
     def _switch(self, register, **changed):
         """A live setting written while slots are unfinished.
 
-        A decode runs with the ET_ENABLE and its own level's metric-stop table seen at its start, and a match is
-        compared with the MARGIN_THRESH seen when the writer takes it. Which decodes of a pending
+        A decode runs with the ET_ENABLE seen at its start, and a match is compared with the
+        MARGIN_THRESH seen when the writer takes it. Which decodes of a pending
         slot started, and which matches were taken, before the write is not known here, so each
         job of a walked slot may have run with the old or the new settings.
         """
@@ -310,7 +336,8 @@ class TopModel:
             self.errors["framing"] += 1
             self.partial = None
         slot = Slot(self.slot_count, self.active.count, self.active.copy(), cces,
-                    dict(et=self.et_enable, mstop=tables_key(self.mstop), margin=self.margin))
+                    dict(et=self.et_enable, mstop=tables_key(self.mstop), bounds=tuple(self.bounds),
+                         margin=self.margin))
         waiting = len([s for s in self.unfinished[1:] if s.mode != LOST])
         if state == "stalled" and waiting >= QUEUE_DEPTH:
             slot.mode = LOST
@@ -375,7 +402,7 @@ class TopModel:
             results[label] = {}
             for job in walked.jobs:
                 decoded = sched.decode_job(job, table, store, et_enable=self.early_build and ctrl["et"],
-                                           mstop_tables=ctrl["mstop"], fast=self.fast)
+                                           mstop_tables=ctrl["mstop"], mstop_bounds=ctrl["bounds"], fast=self.fast)
                 results[label][job.index] = sched.job_result(decoded, ctrl["margin"])
                 # The matches of one job can be taken on either side of a MARGIN_THRESH write,
                 # and each may then use a different value, which the case format cannot express
