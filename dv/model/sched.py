@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .code import build_code, rate_recover
-from .decoder import MSTOP_TABLE_OFF, DecodeJob, decode
+from .decoder import MSTOP_BOUNDS_RESET, MSTOP_TABLE_OFF, DecodeJob, decode
 
 NUM_CARRIERS = 4
 NUM_SIZES = 4
@@ -194,7 +194,7 @@ def job_llrs(job: Job, store):
 
 
 def decode_job(job: Job, table: SlotTable, store, *, et_enable=False, mstop_table=MSTOP_TABLE_OFF, fast=False,
-               record_events=False, mstop_tables=None, mstop_bounds=None):
+               record_events=False, mstop_tables=None, mstop_bounds=MSTOP_BOUNDS_RESET):
     code = build_code(job.k, job.e)
     carrier = table.carriers[job.carrier]
     ch = rate_recover(code, job_llrs(job, store))
