@@ -140,9 +140,12 @@ def run_one(bench, out, label, plusargs, timeout, name=None):
     return ok, log
 
 
-def bench_runs(bench, first=0):
-    """Label and plusargs of each run a bench lists, only the first ones when first is set."""
+def bench_runs(bench, first=0, only=()):
+    """Label and plusargs of each run a bench lists, only the first ones when first is set and
+    only the named ones when only is given."""
     lines = read_list(bench / "runs") or ["default"]
+    if only:
+        lines = [line for line in lines if line.split()[0] in only]
     if first:
         lines = lines[:first]
     return [(line.split()[0], line.split()[1:]) for line in lines]
@@ -189,7 +192,7 @@ def schedule(benches, build_root, args):
                 if not ok:
                     results.append((name + ":build", False, log))
                     continue
-                for label, plusargs in bench_runs(item, args.first):
+                for label, plusargs in bench_runs(item, args.first, args.runs):
                     run = pool.submit(run_one, item, out, label, plusargs + args.plusargs, args.timeout)
                     futures[run] = ("run", f"{name}:{label}")
     return results
@@ -202,6 +205,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=CORES)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--first", type=int, default=0, help="run only the first N runs of each bench")
+    parser.add_argument("--run", dest="runs", action="append", default=[],
+                        help="run only the runs of this label in each bench (repeatable)")
     parser.add_argument("--coverage", action="store_true", help="build with line, branch and cover-point coverage")
     parser.add_argument("--plusarg", dest="plusargs", action="append", default=[], help="added to every run")
     args = parser.parse_args()

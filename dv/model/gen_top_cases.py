@@ -1168,13 +1168,14 @@ def armed_mstop_table():
 def static_slots(case, table, slot_data, writes):
     """One slot for each list of (register, i, j, value, offset) writes, made at T + offset while
     the slot decodes. Each must fail and change nothing, and the registers read back as before."""
+    case.table(table)
     for slot_writes in writes:
         slot_data()
         case.strobe()
         for reg, i, j, value, offset in slot_writes:
             case.timed_write(reg, i, value, offset, j)
         case.check()
-    for reg, i, j, _, _ in sorted({w for slot_writes in writes for w in slot_writes}):
+    for reg, i, j in sorted({w[:3] for slot_writes in writes for w in slot_writes}):
         case.r(reg, case.model.static_value(reg, i, j), i, j)
 
 
@@ -1272,13 +1273,17 @@ def case_mstop_level_switch():
 
 # Tables of the class cases: an armed table ends most decodes at moderate Es/N0, an off table
 # none. Each table gets values of its own, so that a copy of the wrong one reads differently.
-CLASS_ARMED = 0x040
-CLASS_SIZES = [12, 24, 60, 76]
-# K = 36, 48, 84 and 100 against these boundaries fall in classes 0 to 3, two of them on a
-# boundary. AL1 takes K up to 108, so every level has all four classes.
-CLASS_BOUNDS = (48, 70, 100)
-CLASS_ESN0 = {1: (8.0, 6.0, 5.0, 4.0, 3.0), 2: (5.0, 4.0, 3.0, 2.0), 4: (2.0, 1.0, 0.0, -1.0),
-              8: (0.0, -1.0, -2.0, -3.0), 16: (-2.0, -3.0, -4.0, -5.0, -6.0)}
+CLASS_ARMED = 0x010
+CLASS_SIZES = [12, 20, 24, 36]
+# K = 36, 44, 48 and 60 against these boundaries fall in classes 0 to 3, the last two on a
+# boundary. Every level then has all four classes at a code rate whose decodes an armed
+# table can end (at AL1 and K of 84 or more, a table that ends the DCI ends the noise too).
+CLASS_BOUNDS = (40, 48, 60)
+# Where the search for a DCI that only an armed table ends starts at each level, in dB
+CLASS_ESN0_TOP = {1: 8.0, 2: 5.0, 4: 3.0, 8: 1.0, 16: -1.0}
+CLASS_ESN0_SPAN = 8.0
+CLASS_ESN0_STEP = 0.5
+CLASS_TRIES = 3
 CLASS_LEVELS = (1, 2, 4, 8, 16)
 
 
@@ -1287,22 +1292,19 @@ def class_table(t, armed):
 
 
 def telling_cces(case, a, rntis, valid, tx, al, stops, runs_on):
-    """CCEs whose decode under the table that stops differs from that under the table it runs
-    on: a DCI that only the stopping table ends, or noise that only it ends early."""
-    try:
-        return case.split_dci(a, rntis, valid, tx, al, (True, runs_on), (True, stops), CLASS_ESN0[al])
-    except RuntimeError:
-        pass
+    """CCEs of a DCI that the model detects under the table it runs on and ends early under the
+    table that stops, searched downwards from an Es/N0 where both detect."""
     k, e = a + 24, 108 * al
     code = build_code(k, e)
-    for _ in range(ET_SENSITIVE_TRIES):
-        cces = [case.noise() for _ in range(al)]
-        ch = rate_recover(code, [v for cce in cces for v in cce])
-        runs = [decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(rntis), valid, True, table,
-                                 BUILD["fast"]), record_events=False) for table in (stops, runs_on)]
-        if runs[0].early != runs[1].early:
-            return cces
-    raise RuntimeError(f"no candidate with A = {a}, AL{al} tells the tables apart")
+    for esn0 in np.arange(CLASS_ESN0_TOP[al], CLASS_ESN0_TOP[al] - CLASS_ESN0_SPAN, -CLASS_ESN0_STEP):
+        for _ in range(CLASS_TRIES):
+            cces = case.dci(a, rntis[tx], al, float(esn0))
+            ch = rate_recover(code, [v for cce in cces for v in cce])
+            runs = [decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(rntis), valid, True, table,
+                                     BUILD["fast"]), record_events=False) for table in (runs_on, stops)]
+            if runs[1].early and not runs[0].early and any(m.rnti_idx == tx for m in runs[0].matches):
+                return cces
+    raise RuntimeError(f"no DCI with A = {a}, AL{al} found that only the stopping table ends")
 
 
 def class_layout(levels, carriers):

@@ -18,6 +18,8 @@ module tb_top
   localparam int unsigned NoOffset = 32'hFFFF_FFFF;
   localparam longint DefaultWatchdog = 4_000_000;
   localparam int PollGap = 24;
+  localparam int StatusCfgIdleBit = 4;
+  localparam longint IdleWaitLimit = 100_000;
 
   // ------------------------------------------------------------------
   // Clock, reset and cycle count
@@ -465,6 +467,7 @@ module tb_top
     bit                  write;
     logic [ApbAddrW-1:0] addr;
     logic [31:0]         wdata;
+    logic [3:0]          strb;
     bit                  with_strobe;
     bit                  timed;
     bit                  expect_err;
@@ -527,7 +530,7 @@ module tb_top
           apb_pwrite  <= apb_current.write;
           apb_paddr   <= apb_current.addr;
           apb_pwdata  <= apb_current.wdata;
-          apb_pstrb   <= 4'hF;
+          apb_pstrb   <= apb_current.strb;
           apb_pprot   <= 3'($urandom);
           apb_state = 1;
         end else begin
@@ -549,6 +552,7 @@ module tb_top
     req.write = write;
     req.addr = addr;
     req.wdata = wdata;
+    req.strb = 4'hF;
     req.with_strobe = with_strobe;
     req.timed = 1'b0;
     req.check_err = 1'b0;
@@ -563,11 +567,12 @@ module tb_top
 
   // A write that nobody waits for; the driver checks its PSLVERR
   task automatic apb_post(string name, logic [ApbAddrW-1:0] addr, logic [31:0] wdata,
-                          bit expect_err, bit timed = 1'b0);
+                          bit expect_err, bit timed = 1'b0, logic [3:0] strb = 4'hF);
     apb_req_t req;
     req.write = 1'b1;
     req.addr = addr;
     req.wdata = wdata;
+    req.strb = strb;
     req.with_strobe = 1'b0;
     req.timed = timed;
     req.check_err = 1'b1;
@@ -611,8 +616,9 @@ module tb_top
     endcase
   endfunction
 
-  task automatic reg_write(string name, int i, int j, logic [31:0] value, bit expect_err = 1'b0);
-    apb_post(name, offset_of(name, i, j), value, expect_err);
+  task automatic reg_write(string name, int i, int j, logic [31:0] value, bit expect_err = 1'b0,
+                           logic [3:0] strb = 4'hF);
+    apb_post(name, offset_of(name, i, j), value, expect_err, 1'b0, strb);
     checks++;
     if (!expect_err) begin
       snoop_write(name, value);
@@ -665,6 +671,8 @@ module tb_top
   // Strobes and live-register writes at the ports
   // ------------------------------------------------------------------
 
+  // The metric-stop tables and boundaries are static, so CTRL and MARGIN_THRESH are the only
+  // live registers
   typedef struct {
     string name;
     longint access;
@@ -672,20 +680,14 @@ module tb_top
 
   logic        [ApbAddrW-1:0] ctrl_offset;
   logic        [ApbAddrW-1:0] margin_offset;
-  logic        [ApbAddrW-1:0] mstop_first;
-  logic        [ApbAddrW-1:0] mstop_last;
-  logic        [ApbAddrW-1:0] level_first;
-  logic        [ApbAddrW-1:0] level_last;
-  live_write_t                live_writes   [$];
-  longint                     strobe_cycles [$];
+  live_write_t                live_writes       [$];
+  longint                     strobe_cycles     [$];
+  longint                     last_write_access;
 
   initial begin
     ctrl_offset   = offset_of("CTRL", 0, 0);
     margin_offset = offset_of("MARGIN_THRESH", 0, 0);
-    mstop_first   = offset_of("MSTOP_TABLE", 0, 0);
-    mstop_last    = offset_of("MSTOP_TABLE", MstopRegs - 1, 0);
-    level_first   = offset_of("MSTOP_TABLE_L", 0, 0);
-    level_last    = offset_of("MSTOP_TABLE_L", MstopLevels - 1, MstopRegs - 1);
+    last_write_access = -1;
   end
 
   // Both lists are emptied at the end of each check
@@ -694,14 +696,11 @@ module tb_top
     word = {apb_paddr[ApbAddrW-1:2], 2'b00};
     if (slot_strobe && !in_reset) strobe_cycles.push_back(port_cycle);
     if (apb_psel && apb_penable && apb_pready && apb_pwrite && !in_reset) begin
+      last_write_access = port_cycle;
       if (word == ctrl_offset) begin
         live_writes.push_back('{name: "CTRL", access : port_cycle});
       end else if (word == margin_offset) begin
         live_writes.push_back('{name: "MARGIN_THRESH", access : port_cycle});
-      end else if (word >= mstop_first && word <= mstop_last) begin
-        live_writes.push_back('{name: "MSTOP_TABLE", access : port_cycle});
-      end else if (word >= level_first && word <= level_last) begin
-        live_writes.push_back('{name: "MSTOP_TABLE_L", access : port_cycle});
       end
     end
   end
@@ -1465,7 +1464,8 @@ module tb_top
         end
         "WATCHDOG": watchdog_limit = longint'(toks[1].atoi());
         "W":
-        reg_write(toks[1], toks[2].atoi(), toks[3].atoi(), toks[4].atohex(), toks[5].atoi() != 0);
+        reg_write(toks[1], toks[2].atoi(), toks[3].atoi(), toks[4].atohex(), toks[5].atoi() != 0,
+                  toks.size() > 6 ? 4'(toks[6].atohex()) : 4'hF);
         "R": begin
           logic [31:0] value;
           bit          err;
@@ -1532,13 +1532,25 @@ module tb_top
             #1;
           end
           apb_post(toks[1], offset_of(toks[1], toks[2].atoi(), toks[3].atoi()), toks[4].atohex(),
-                   1'b0, 1'b1);
+                   toks.size() > 6 && toks[6].atoi() != 0, 1'b1);
           checks++;
           apb_drain();
           #1;
-          if (live_writes.size() == 0 || live_writes[$].access != target) begin
+          if (last_write_access != target) begin
             $fatal(1, "line %0d: write of %s not in cycle T + %s", line_no, toks[1], toks[5]);
           end
+        end
+        "WAITIDLE": begin
+          logic   [31:0] value;
+          longint        start = cycle;
+          do begin
+            if (cycle - start > IdleWaitLimit) begin
+              $fatal(1, "line %0d: STATUS.CFG_IDLE still clear after %0d cycles", line_no,
+                     IdleWaitLimit);
+            end
+            reg_read("STATUS", 0, 0, value);
+          end while (!value[StatusCfgIdleBit]);
+          checks++;
         end
         "LIVECLASSES": begin
           for (int n = 1; n < toks.size(); n++) begin

@@ -1,4 +1,4 @@
-// PBCH cover points of the top-level testbench, seen at the ports of hnd_top
+// PBCH and static-register cover points of the top-level testbench, seen at the ports of hnd_top
 `include "hnd_assert.svh"
 
 module tb_top_cover
@@ -33,6 +33,8 @@ module tb_top_cover
   );
 
   localparam int EntryCount = int'(TableDepth);
+  localparam int StopTables = 20;
+  localparam int StopTableRegs = 8;
   localparam int PbchCces = 8;
   // The monitor cannot see the swap cycle S (at most T + 16), so it ignores every strobe
   // within 16 cycles of a turn. A turn that starts between S + 1 and T + 16 is missed, and
@@ -74,6 +76,8 @@ module tb_top_cover
     CovStrobePending,
     CovResetPending,
     CovResetInDescriptor,
+    CovStaticRejected,
+    CovStaticAccepted,
     CovCount
   } cover_e;
 
@@ -97,6 +101,8 @@ module tb_top_cover
   logic [ApbAddrW-1:0] sizes_offset    [NumCarriers];
   logic [ApbAddrW-1:0] cce_base_offset [NumCarriers];
   logic [ApbAddrW-1:0] cce_count_offset[NumCarriers];
+  logic [ApbAddrW-1:0] bounds_offset;
+  logic [ApbAddrW-1:0] stop_offset     [StopTables*StopTableRegs];
 
   initial begin
     ctrl_offset   = ApbAddrW'(tb_top_reg_offset("CTRL", 0, 0));
@@ -110,7 +116,21 @@ module tb_top_cover
       cce_base_offset[c]  = ApbAddrW'(tb_top_reg_offset("CAR_CCE_BASE", c, 0));
       cce_count_offset[c] = ApbAddrW'(tb_top_reg_offset("CAR_CCE_COUNT", c, 0));
     end
+    bounds_offset = ApbAddrW'(tb_top_reg_offset("MSTOP_BOUNDS", 0, 0));
+    for (int t = 0; t < StopTables; t++) begin
+      for (int i = 0; i < StopTableRegs; i++) begin
+        stop_offset[t*StopTableRegs+i] = ApbAddrW'(tb_top_reg_offset("MSTOP_TABLE", t, i));
+      end
+    end
   end
+
+  function automatic bit is_static(logic [ApbAddrW-1:0] word);
+    if (word == bounds_offset) return 1'b1;
+    foreach (stop_offset[k]) begin
+      if (word == stop_offset[k]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // ------------------------------------------------------------------
   // Configuration banks as software wrote them
@@ -393,6 +413,10 @@ module tb_top_cover
       if (apb_psel_i && apb_penable_i && apb_pready_i) begin
         word = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
         if (!apb_pwrite_i && word == build_offset) engines = int'(apb_prdata_i[1:0]);
+        if (apb_pwrite_i && is_static(word)) begin
+          hit[CovStaticRejected] = apb_pslverr_i;
+          hit[CovStaticAccepted] = !apb_pslverr_i;
+        end
         if (apb_pwrite_i && !apb_pslverr_i) begin
           if (word == ctrl_offset) enable = apb_pwdata_i[0];
           if (word == commit_offset && apb_pwdata_i[0]) commit_pending = 1'b1;
@@ -457,5 +481,9 @@ module tb_top_cover
   `HND_COVER(PbchStrobePending_C, hit_q[CovStrobePending], clk_i, armed_q)
   `HND_COVER(PbchResetPending_C, hit_q[CovResetPending], clk_i, armed_q)
   `HND_COVER(PbchResetInDescriptor_C, hit_q[CovResetInDescriptor], clk_i, armed_q)
+
+  // Metric-stop tables and boundaries written while the block is busy and while it is idle
+  `HND_COVER(StaticWriteRejected_C, hit_q[CovStaticRejected], clk_i, armed_q)
+  `HND_COVER(StaticWriteAccepted_C, hit_q[CovStaticAccepted], clk_i, armed_q)
 
 endmodule

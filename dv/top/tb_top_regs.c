@@ -3,6 +3,13 @@
 
 #include "../../sw/include/hnd_regs.h"
 
+/* Release 1.2 stop-table registers, until the register header has them */
+#ifndef HND_REG_MSTOP_BOUNDS
+#undef HND_REG_MSTOP_TABLE
+#define HND_REG_MSTOP_BOUNDS 0x0C0u
+#define HND_REG_MSTOP_TABLE(t, i) (0x400u + 0x40u * (unsigned)(t) + 4u * (unsigned)(i))
+#endif
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -19,6 +26,7 @@ static const struct reg_name plain_regs[] = {
   {"COMMIT", HND_REG_COMMIT},
   {"TABLE_COUNT", HND_REG_TABLE_COUNT},
   {"MARGIN_THRESH", HND_REG_MARGIN_THRESH},
+  {"MSTOP_BOUNDS", HND_REG_MSTOP_BOUNDS},
   {"STATUS", HND_REG_STATUS},
   {"IRQ_ENABLE", HND_REG_IRQ_ENABLE},
   {"IRQ_PENDING", HND_REG_IRQ_PENDING},
@@ -51,8 +59,8 @@ static const struct reg_name plain_regs[] = {
 };
 
 /* Byte offset of a named register, or 0xFFFFFFFF for an unknown name.
-   ENTRY and MSTOP_TABLE take the register index, MSTOP_TABLE_L the level and the register index,
-   CAR_* the carrier and the RNTI index, RAW the offset itself. */
+   ENTRY takes the register index, MSTOP_TABLE the table and the register index, CAR_* the
+   carrier and the RNTI index, RAW the offset itself. */
 unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   unsigned int k;
 
@@ -63,8 +71,7 @@ unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   }
   if (strcmp(name, "RAW") == 0) return (unsigned int)i;
   if (strcmp(name, "ENTRY") == 0) return HND_REG_ENTRY(i);
-  if (strcmp(name, "MSTOP_TABLE") == 0) return HND_REG_MSTOP_TABLE(i);
-  if (strcmp(name, "MSTOP_TABLE_L") == 0) return HND_REG_MSTOP_TABLE_L(i, j);
+  if (strcmp(name, "MSTOP_TABLE") == 0) return HND_REG_MSTOP_TABLE(i, j);
   if (strcmp(name, "CAR_RNTI") == 0) return HND_REG_CAR_RNTI(i, j);
   if (strcmp(name, "CAR_RNTI_VALID") == 0) return HND_REG_CAR_RNTI_VALID(i);
   if (strcmp(name, "CAR_SIZES") == 0) return HND_REG_CAR_SIZES(i);
