@@ -94,13 +94,18 @@ FAILED shows the marks of active slots only.
   The `zero` jobs of the PBCH vector files and `test_pbch_shared_job` hold this.
 - The fast-node classes apply to the root too, so at N = 32 a code with K = 32 is one
   Rate-1 node and one with K = 31 one SPC node.
-- A write of CTRL.ET_ENABLE, MARGIN_THRESH or one MSTOP_TABLE or MSTOP_TABLE_L register
-  while a slot is pending gives every job of that slot two results, one with the old and
-  one with the new value. A job decodes with its own level's table, so a level-table write
-  gives the jobs of other levels the same result twice. The testbench demands the one that the live-register rule of the interface
-  specification gives, from the cycles of the strobe, the write and the job's descriptors
-  and records at the ports, and accepts either where the rule allows both. Only one such
-  write per slot is modelled, and a MARGIN_THRESH write needs at most one match per job.
+- A write of CTRL.ET_ENABLE or MARGIN_THRESH while a slot is pending gives every job of
+  that slot two results, one with the old and one with the new value. The testbench
+  demands the one that the live-register rule of the interface specification gives, from
+  the cycles of the strobe, the write and the job's descriptors and records at the ports,
+  and accepts either where the rule allows both. Only one such write per slot is
+  modelled, and a MARGIN_THRESH write needs at most one match per job.
+- The metric-stop tables and class boundaries are static. `top_model` accepts a write of
+  them only while the block is disabled and no slot is left unchecked, and answers any
+  other with PSLVERR and no change. Each slot takes the tables and boundaries as they are
+  at its strobe, which for a case are the ones written before the block was enabled. A
+  case relies on an accepted write only after `WAITIDLE`, which reads STATUS until
+  CFG_IDLE is set, or right after a reset.
 - Descriptors that meet a full ring are known exactly when at most one job of the slot
   has descriptors, since a job's descriptors are taken in RNTI index order and the ring
   stays full to the end of the slot. Otherwise only their number is known.
