@@ -3,13 +3,6 @@
 
 #include "../../sw/include/hnd_regs.h"
 
-/* Release 1.2 stop-table registers, until the register header has them */
-#ifndef HND_REG_MSTOP_BOUNDS
-#undef HND_REG_MSTOP_TABLE
-#define HND_REG_MSTOP_BOUNDS 0x0C0u
-#define HND_REG_MSTOP_TABLE(t, i) (0x400u + 0x40u * (unsigned)(t) + 4u * (unsigned)(i))
-#endif
-
 #ifdef __cplusplus
 extern "C" {
 #endif
