@@ -1276,8 +1276,8 @@ def case_mstop_level_switch():
 CLASS_ARMED = 0x010
 CLASS_SIZES = [12, 20, 24, 36]
 # K = 36, 44, 48 and 60 against these boundaries fall in classes 0 to 3, the last two on a
-# boundary. Every level then has all four classes at a code rate whose decodes an armed
-# table can end (at AL1 and K of 84 or more, a table that ends the DCI ends the noise too).
+# boundary. Every level then has all four classes at a code rate where an armed table ends
+# DCIs that an off table detects. At AL1 with K of 84 or more no Es/N0 was found for that.
 CLASS_BOUNDS = (40, 48, 60)
 # Where the search for a DCI that only an armed table ends starts at each level, in dB
 CLASS_ESN0_TOP = {1: 8.0, 2: 5.0, 4: 3.0, 8: 1.0, 16: -1.0}
@@ -1394,8 +1394,9 @@ def case_mstop_static():
         case.carrier(c, *setting)
 
     # K = 48 is class 0 under the first boundaries and class 1 under the second, K = 100 class 1
-    # and then class 2. The tables each job uses flip from armed to off or back, and so do those
-    # a job would use if only the boundaries or only the tables had changed.
+    # and then class 2. The table each job uses flips from armed to off or back, and at every
+    # level some job also tells the new tables apart from the ones it would use if only the
+    # boundaries or only the tables had changed.
     first_bounds, second_bounds = (60, 255, 255), (90, 255, 40)
     first = [class_table(t, t % 4 in (0, 3)) for t in range(MSTOP_TABLE_COUNT)]
     second = [class_table(t, t % 4 in (0, 2)) for t in range(MSTOP_TABLE_COUNT)]
