@@ -1285,6 +1285,11 @@ CLASS_ESN0_SPAN = 8.0
 CLASS_ESN0_STEP = 0.5
 CLASS_TRIES = 3
 CLASS_LEVELS = (1, 2, 4, 8, 16)
+# Clean AL1 DCIs of A = 52 on carrier 0 (in a size slot that its class jobs leave free) and
+# A = 12 on carrier 1 that pace the engines in the last slot of mstop_classes
+PACER_SIZES = (52, 12)
+PACER_SIZE_INDEX = 1
+PACER_FIRST = 40
 
 
 def class_table(t, armed):
@@ -1346,6 +1351,7 @@ def case_mstop_classes():
     case = Case("mstop_classes", 130)
     case.bus(aw=10, w=10, b=4, gap=10, apb=2)
     cfg = {c: (case.random_rntis(), 0xFF, list(CLASS_SIZES), 64 * c, 64) for c in range(NUM_CARRIERS)}
+    cfg[0][2][PACER_SIZE_INDEX] = PACER_SIZES[0]
     case.rings()
     for c, setting in cfg.items():
         case.carrier(c, *setting)
@@ -1377,6 +1383,31 @@ def case_mstop_classes():
         class_slot(case, entries, cfg, mine, wrong)
         case.strobe()
         case.check()
+
+    # Both engines start a decode in the same cycle, which the ports do not show. Two clean
+    # AL1 DCIs decode to the end first, one on each engine, and their lengths differ by the
+    # gap between their starts, so the two AL4 jobs queued behind them (classes 2 and 3,
+    # one table armed and the other off) start together. The sizes were found with the
+    # register file's cover point of both engines asking at once, on a default build with an
+    # idle bus, so this holds only while the design's timing stays as it is.
+    case.bus()
+    entries = [entry_word(PACER_FIRST, AL_CODE[1], 0, 1 << PACER_SIZE_INDEX), entry_word(PACER_FIRST, AL_CODE[1], 1, 1),
+               entry_word(PACER_FIRST, AL_CODE[4], 2, 1 << 2, prio=1), entry_word(PACER_FIRST, AL_CODE[4], 3, 1 << 3, prio=1)]
+    case.table(entries)
+    data = {addr: case.noise() for addr in used_addrs(entries, cfg)}
+    for c, a in enumerate(PACER_SIZES):
+        for i, llrs in enumerate(case.dci(a, cfg[c][0][0], 1)):
+            data[cfg[c][3] + PACER_FIRST + i] = llrs
+    for n, c in enumerate((2, 3)):
+        a = cfg[c][2][c]
+        own = mstop_table_index(4, a + 24, CLASS_BOUNDS)
+        pair = (tables[own], tables[own ^ 1])
+        stops, runs_on = pair if is_armed(pair[0]) else pair[::-1]
+        for i, llrs in enumerate(telling_cces(case, a, cfg[c][0], cfg[c][1], 2 + n, 4, stops, runs_on)):
+            data[cfg[c][3] + PACER_FIRST + i] = llrs
+    case.deliver(data)
+    case.strobe()
+    case.check()
     return case
 
 
