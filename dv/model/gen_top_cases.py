@@ -1785,8 +1785,9 @@ def soak_reset(case):
 
 def soak_case(seed):
     """Random slots that also draw what random_case leaves out, such as PBCH entries, weak
-    candidates, strobes that cut a slot or meet a stalled bus, resets and mid-slot writes of
-    the live registers."""
+    candidates, strobes that cut a slot or meet a stalled bus, resets, mid-slot writes of
+    the live registers, and stop tables and boundaries written while the block is idle or,
+    failing with PSLVERR, while it is not."""
     case = Case(f"soak{seed}", SOAK_SEED_BASE + seed)
     rng = case.rng
     profile = int(rng.choice(3, p=[0.2, 0.55, 0.25]))
