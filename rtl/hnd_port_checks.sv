@@ -118,14 +118,14 @@ module hnd_port_checks
       result = 1'b1;
     end else if (offset >= 12'h080 && offset <= 12'h0B4) begin
       result = 1'b1;
-    end else if (offset >= 12'h0C0 && offset <= 12'h0DC) begin
+    end else if (offset == 12'h0C0) begin
       result = 1'b1;
     end else if (offset >= 12'h100 && offset <= 12'h1FC) begin
       result = 1'b1;
     end else if (offset >= 12'h200 && offset <= 12'h2FF) begin
       result = offset[5:0] <= 6'h2C;
-    end else if (offset >= 12'h300 && offset <= 12'h39C) begin
-      result = 1'b1;
+    end else if (offset >= 12'h400 && offset <= 12'h8FC) begin
+      result = offset[5:0] <= 6'h1C;
     end else begin
       result = 1'b0;
     end
@@ -142,15 +142,44 @@ module hnd_port_checks
     return result;
   endfunction
 
+  // Metric-stop boundaries and tables, written only while the block is disabled and idle
+  function automatic logic static_config(logic [ApbAddrW-1:0] offset);
+    return offset == 12'h0C0 || offset >= 12'h400;
+  endfunction
+
   logic [ApbAddrW-1:0] apb_offset;
 
   assign apb_offset = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
 
+  // CTRL.ENABLE as the accepted writes set it
+  logic enabled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+    end else if (apb_done && apb_pwrite_i && !apb_pslverr_i && apb_offset == 12'h008 &&
+                 apb_pstrb_i[0]) begin
+      enabled_q <= apb_pwdata_i[0];
+    end
+  end
+
+  // Whether the block holds work is not seen here, so an idle-time write to the static
+  // configuration may end either way, and the top-level testbench checks it against the
+  // model. While enabled it must fail.
+  logic offset_mapped;
+  logic offset_read_only;
+  logic offset_static;
   logic pslverr_expected;
+  logic pslverr_free;
 
-  assign pslverr_expected = !mapped(apb_offset) || (apb_pwrite_i && read_only(apb_offset));
+  assign offset_mapped = mapped(apb_offset);
+  assign offset_read_only = read_only(apb_offset);
+  assign offset_static = static_config(apb_offset);
+  assign pslverr_expected = !offset_mapped || (apb_pwrite_i && offset_read_only) ||
+      (apb_pwrite_i && offset_static && enabled_q);
+  assign pslverr_free = apb_pwrite_i && offset_mapped && offset_static && !enabled_q;
 
-  `HND_ASSERT(a_pslverr_map, apb_done |-> apb_pslverr_i == pslverr_expected)
+  `HND_ASSERT(a_pslverr_map, apb_done && !pslverr_free |-> apb_pslverr_i == pslverr_expected)
 
   // ------------------------------------------------------------------
   // AXI4 write channels
