@@ -3,10 +3,11 @@
 // The engine's events wait in an eight-entry queue and are applied strictly in order,
 // one event a cycle, so the path state is exact however far we lag. The fetch stage
 // (hnd_crc_fetch) pairs each event with its bits' interleaver positions and CRC columns
-// from hnd_crc_pos, and the apply stage (hnd_crc_apply) updates all eight slots from the
-// old state at once. Every syndrome starts from zero, and each of the nine hypotheses
-// (eight RNTIs, then PBCH) compares it with its own expected value. After EvtEnd the
-// apply stage holds until hnd_crc_final has delivered its result.
+// from hnd_crc_pos, and the apply stage (hnd_crc_apply, with the payload rows in
+// hnd_crc_payload) updates all eight slots from the old state at once. Every syndrome
+// starts from zero, and each of the nine hypotheses (eight RNTIs, then PBCH) compares it
+// with its own expected value. After EvtEnd the apply stage holds until hnd_crc_final
+// has delivered its result.
 module hnd_crc
   import hnd_pkg::*;
 #(
@@ -97,11 +98,22 @@ module hnd_crc
       .batch_valid_i(batch_valid),
       .batch_i      (batch),
       .syndrome_o   (syndrome),
-      .payload_o    (payload),
       .failed_o     (failed_o),
       .all_failed_o (all_failed_o),
       .expect_o     (expected),
       .first_o      (first)
+  );
+
+  hnd_crc_payload u_payload (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .batch_valid_i(batch_valid),
+      .kind_i       (batch.kind),
+      .parent_i     (batch.parent),
+      .bits_i       (batch.bits),
+      .write_i      (batch.write),
+      .pos_i        (batch.pos),
+      .payload_o    (payload)
   );
 
   // Final check

@@ -1,9 +1,10 @@
 // Apply stage of the CRC unit, the path state of all eight slots
 //
-// Each batch from hnd_crc_fetch is applied in one cycle. Every slot takes the syndrome,
-// hypothesis mask and payload of its parent, adds the batch's bits and checks the CRC
-// bits that the batch finalizes. A start event clears slot 0 and registers the nine
-// expected values, and hnd_crc_final reads the state as it stands after the end event.
+// Each batch from hnd_crc_fetch is applied in one cycle. Every slot takes the syndrome
+// and hypothesis mask of its parent, adds the batch's bits and checks the CRC bits that
+// the batch finalizes. A start event clears slot 0 and registers the nine expected
+// values, and hnd_crc_final reads the state as it stands after the end event. The
+// payload rows are updated alongside by hnd_crc_payload.
 module hnd_crc_apply
   import hnd_pkg::*;
 #(
@@ -16,7 +17,6 @@ module hnd_crc_apply
     input  logic                                  batch_valid_i,
     input  crc_batch_t                            batch_i,
     output logic       [ListSize-1:0][CrcLen-1:0] syndrome_o,
-    output logic       [ListSize-1:0][  AMax-1:0] payload_o,
     output logic       [ListSize-1:0]             failed_o,
     output logic                                  all_failed_o,
     output logic       [ NumHyps-1:0][CrcLen-1:0] expect_o,
@@ -35,7 +35,6 @@ module hnd_crc_apply
   // Path state
   logic       [ListSize-1:0][ CrcLen-1:0] syndrome_q;
   logic       [ListSize-1:0][NumHyps-1:0] mask_q;
-  logic       [ListSize-1:0][   AMax-1:0] payload_q;
   slot_mask_t                             failed_q;
   slot_mask_t                             active_q;
   logic                                   all_failed_q;
@@ -44,46 +43,32 @@ module hnd_crc_apply
 
   logic       [ListSize-1:0][ CrcLen-1:0] syndrome_d;
   logic       [ListSize-1:0][NumHyps-1:0] mask_d;
-  logic       [ListSize-1:0][   AMax-1:0] payload_d;
   slot_mask_t                             failed_d;
-  logic       [BitLanes-1:0][   AMax-1:0] hit;
-  logic       [    AMax-1:0]              hit_any;
   logic                                   apply_bits;
   logic                                   apply_start;
 
   assign apply_bits  = batch_valid_i && ((batch_i.kind == EvtFork) || (batch_i.kind == EvtBits));
   assign apply_start = batch_valid_i && (batch_i.kind == EvtStart);
 
-  // Payload write decode, shared by all slots
-  always_comb begin
-    hit_any = '0;
-    for (int i = 0; i < BitLanes; i++) begin
-      for (int q = 0; q < AMax; q++) begin
-        hit[i][q] = batch_i.write[i] && (batch_i.pos[i] == KW'(q));
-      end
-      hit_any = hit_any | hit[i];
-    end
-  end
+  // The payload writes go to hnd_crc_payload
+  logic unused_writes;
+  assign unused_writes = ^{batch_i.write, batch_i.pos};
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
       logic [SlotW-1:0] parent;
       logic [CrcLen-1:0] syndrome;
       logic [NumHyps-1:0] mask;
-      logic [AMax-1:0] written;
       logic mask_fail;
 
       parent   = batch_i.parent[s];
       syndrome = syndrome_q[parent];
-      written  = '0;
       for (int i = 0; i < BitLanes; i++) begin
         if (batch_i.bits[s][i]) begin
           syndrome = syndrome ^ batch_i.col[i];
-          written  = written | hit[i];
         end
       end
       syndrome_d[s] = syndrome;
-      payload_d[s] = (payload_q[parent] & ~hit_any) | written;
 
       // Checks of the CRC bits in this event, whose syndrome bits are final by now
       mask = mask_q[parent];
@@ -102,7 +87,6 @@ module hnd_crc_apply
     if (apply_start) begin
       syndrome_q[0] <= '0;
       mask_q[0] <= batch_i.hyp_valid;
-      payload_q[0] <= '0;
       for (int r = 0; r < NumRntis; r++) begin
         expect_q[r] <= batch_i.ones_term ^ CrcLen'(batch_i.rnti[r]);
       end
@@ -111,7 +95,6 @@ module hnd_crc_apply
     end else if (apply_bits) begin
       syndrome_q <= syndrome_d;
       mask_q <= mask_d;
-      payload_q <= payload_d;
     end
   end
 
@@ -136,7 +119,6 @@ module hnd_crc_apply
   end
 
   assign syndrome_o   = syndrome_q;
-  assign payload_o    = payload_q;
   assign failed_o     = failed_q;
   assign all_failed_o = all_failed_q;
   assign expect_o     = expect_q;
@@ -149,7 +131,6 @@ module hnd_crc_apply
               (batch_valid_i && (batch_i.kind == EvtBits)) |-> (batch_i.active == active_q))
   `HND_ASSERT(end_same_list,
               (batch_valid_i && (batch_i.kind == EvtEnd)) |-> (batch_i.active == active_q))
-  `HND_ASSERT(writes_distinct, apply_bits |-> ($countones(hit_any) == $countones(batch_i.write)))
   `HND_ASSERT(all_failed_exact,
               all_failed_q == ((active_q != '0) && ((active_q & ~failed_q) == '0)))
   `HND_ASSERT(marks_on_active, (failed_q & ~active_q) == '0)

@@ -8,6 +8,7 @@ rtl/hnd_crc.sv
 rtl/hnd_crc_apply.sv
 rtl/hnd_crc_fetch.sv
 rtl/hnd_crc_final.sv
+rtl/hnd_crc_payload.sv
 rtl/hnd_crc_pos.sv
 rtl/hnd_csr.sv
 rtl/hnd_csr_bank.sv

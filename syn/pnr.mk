@@ -10,14 +10,14 @@
 # its parts are laid out instead: the reliability order of one path (hnd_scl_rank),
 # the capture and penalty sums of one path slot (hnd_scl_nodecap, 3,352 cells), the
 # decisions of every slot (hnd_scl_beta, 20,848) and their order and fork costs
-# (hnd_scl_fork, 26,155). The CRC unit is laid out as its four parts (crcpos,
-# crcfetch, crcapply and crcfinal). The engine build itself stays defined but is not
-# in the default list. No other build sets these defines.
+# (hnd_scl_fork, 26,155). The CRC unit is laid out as its five parts (crcpos,
+# crcfetch, crcapply, crcpayload and crcfinal). The engine build itself stays defined
+# but is not in the default list. No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
-PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcfinal rank nodecap \
-  beta fork chbuf mstop pathmem psum nodeseq sclresult
+PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcpayload crcfinal rank \
+  nodecap beta fork chbuf mstop pathmem psum nodeseq sclresult
 PNR_BUILDS ?= csr result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
 
 pnr_top_ingest := hnd_ingest
@@ -40,6 +40,7 @@ pnr_top_llrmem := hnd_scl_llrmem
 pnr_top_crcpos := hnd_crc_pos
 pnr_top_crcfetch := hnd_crc_fetch
 pnr_top_crcapply := hnd_crc_apply
+pnr_top_crcpayload := hnd_crc_payload
 pnr_top_crcfinal := hnd_crc_final
 pnr_top_nodecap := hnd_scl_nodecap
 pnr_top_beta := hnd_scl_beta

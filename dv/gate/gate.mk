@@ -17,7 +17,8 @@ GATE_REDUCED_PARAMS := NumEngines=1
 # The units and the engine's own units stay modules of their own in the netlist, so
 # the simulators elaborate a few hundred module bodies instead of one flat top, and
 # the synthesis log counts the cells of each.
-GATE_KEEP := $(sort $(SYNTH_KEEP) $(SYNTH_ENGINE_KEEP) hnd_crc_pos hnd_crc_fetch hnd_crc_apply hnd_crc_final hnd_scl_evtq)
+GATE_KEEP := $(sort $(SYNTH_KEEP) $(SYNTH_ENGINE_KEEP) hnd_crc_pos hnd_crc_fetch hnd_crc_apply \
+  hnd_crc_payload hnd_crc_final hnd_scl_evtq)
 GATE_REDUCED_NETLIST := $(GATE_WORK)/reduced/results/asap7/hnd/base/1_2_yosys.v
 
 GATE_NETLIST ?= $(GATE_REDUCED_NETLIST)

@@ -7,6 +7,7 @@ rtl/hnd_crc_final.sv
 rtl/hnd_fifo.sv
 rtl/hnd_crc_fetch.sv
 rtl/hnd_crc_apply.sv
+rtl/hnd_crc_payload.sv
 rtl/hnd_crc.sv
 rtl/hnd_scl_chbuf.sv
 rtl/hnd_scl_llrmem.sv
