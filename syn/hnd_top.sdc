@@ -12,10 +12,12 @@ set clk_period 3000
 # The 20 ps minimum input delay is a floor for synthesis and placement only. Against a
 # propagated clock it would treat the neighbour's flop as if it had no clock latency,
 # and a unit laid out alone then needs hold buffers on every input (about 22,000 in
-# hnd_ratercv). The layout therefore raises it after CTS to the unit's smallest flop
-# insertion delay plus the smallest clock-to-Q at the fast corner, because a neighbour
-# on the same clock tree launches no earlier than that. This holds for the top as long
+# hnd_ratercv). The layout therefore replaces it after CTS by the smallest clock-to-Q
+# at the fast corner, counted from the clock pin of the unit's earliest flop
+# (-reference_pin), because a neighbour on the same clock tree launches no earlier than
+# that. Each corner then adds its own insertion delay. This holds for the top as long
 # as no flop of a neighbour sees a shorter insertion delay than the unit's own. The
+# maximum input delay keeps its value but also counts from that pin after CTS, and the
 # output minimum delay stays at 20 ps.
 set io_max [expr {$clk_period * 0.2}]
 set io_min 20

@@ -7,6 +7,7 @@ source [file join [file dirname [info script]] pnr_hold.tcl]
 
 proc hnd_launch_delay {} {
   set clock_arrival [dict create]
+  set clock_pin [dict create]
   foreach pin [all_registers -edge_triggered -clock_pins] {
     set cell [get_cells -of_objects $pin]
     if { [get_property [get_property $cell liberty_cell] is_memory] } {
@@ -16,13 +17,21 @@ proc hnd_launch_delay {} {
     set arrival [get_property $pin arrival_min_rise]
     if { [string is double -strict $arrival] } {
       dict set clock_arrival [get_full_name $cell] $arrival
+      dict set clock_pin [get_full_name $cell] $pin
     }
   }
   if { [dict size $clock_arrival] == 0 } {
     return {}
   }
 
-  set insertion [tcl::mathfunc::min {*}[dict values $clock_arrival]]
+  set reference ""
+  set insertion ""
+  dict for {name arrival} $clock_arrival {
+    if { $insertion eq "" || $arrival < $insertion } {
+      set insertion $arrival
+      set reference [dict get $clock_pin $name]
+    }
+  }
   set clock_to_q {}
   foreach pin [all_registers -edge_triggered -output_pins] {
     set name [get_full_name [get_cells -of_objects $pin]]
@@ -42,7 +51,7 @@ proc hnd_launch_delay {} {
   if { $clock_to_q eq "" || $clock_to_q <= 0.0 } {
     error "input hold: no flop clock-to-Q found"
   }
-  return [list $insertion $clock_to_q]
+  return [list $reference $insertion $clock_to_q]
 }
 
 proc hnd_set_input_hold {} {
@@ -59,17 +68,39 @@ proc hnd_set_input_hold {} {
   # A unit without flops (the PE array) has no tree to measure and keeps the SDC floor
   set measured [hnd_launch_delay]
   if { [llength $measured] == 0 } {
-    set line "input hold: no flop, min_input_delay left as in the SDC"
+    set lines [list "input hold: no flop, min_input_delay left as in the SDC"]
   } else {
-    lassign $measured insertion clock_to_q
-    set launch [expr {floor($insertion + $clock_to_q)}]
-    set_input_delay -min $launch -clock core_clock $data_inputs
-    set line [format "input hold: insertion %.1f clock_to_q %.1f min_input_delay %.0f ports %d" \
-      $insertion $clock_to_q $launch [llength $data_inputs]]
+    # The arrivals read above are the earliest over both corners, so they are BC values.
+    # As one fixed delay they would also stand for the neighbour at WC, whose clock comes
+    # much later (176 against 108 ps in hnd_scl_result), and every input then failed hold
+    # at WC. So the delay counts from the clock pin of the earliest flop, which each
+    # corner times with its own insertion delay. The clock-to-Q stays the BC value, which
+    # is short of every WC clock-to-Q by far more than another flop may lead the
+    # reference at WC. The reference pin also holds for the maximum delay of the same
+    # ports, so their setup budget now starts at that flop's clock too, which is stricter.
+    lassign $measured reference insertion clock_to_q
+    set launch [expr {floor($clock_to_q)}]
+    set_input_delay -min $launch -clock core_clock -reference_pin $reference $data_inputs
+    set line [format "input hold: insertion %.1f clock_to_q %.1f min_input_delay %.0f" \
+      $insertion $clock_to_q $launch]
+    set lines [list "$line from [get_full_name $reference] ports [llength $data_inputs]"]
+    foreach scene $::env(CORNERS) {
+      sta::redirect_string_begin
+      report_clock_latency -scenes $scene -digits 1
+      set latency [sta::redirect_string_end]
+      foreach line [split $latency "\n"] {
+        if { [regexp {^\s*([\d.]+)\s+network latency (\S+)$} $line -> value pin] } {
+          lappend lines "input hold: $scene earliest flop clock $value at $pin"
+          break
+        }
+      }
+    }
   }
-  puts $line
   set rpt [open $::env(REPORTS_DIR)/4_input_hold.rpt w]
-  puts $rpt $line
+  foreach line $lines {
+    puts $line
+    puts $rpt $line
+  }
   close $rpt
 }
 
