@@ -356,8 +356,11 @@ inside ``hnd_scl``.
      - Inside ``hnd_crc``. The input interleaver walk, up to eight bit positions
        a cycle.
    * - ``hnd_crc_apply``
-     - Inside ``hnd_crc``. Syndromes, hypothesis masks, payloads and failed
-       marks of the eight path slots, and the nine expected values of the job.
+     - Inside ``hnd_crc``. Syndromes, hypothesis masks and failed marks of the
+       eight path slots, and the nine expected values of the job.
+   * - ``hnd_crc_payload``
+     - Inside ``hnd_crc``, beside ``hnd_crc_apply``. The payload of each path
+       slot in natural bit order, updated from the same batch in the same cycle.
    * - ``hnd_crc_final``
      - Inside ``hnd_crc``. The final check of all nine hypotheses on the eight
        paths.
@@ -1016,8 +1019,8 @@ engine's units one by one at N_MAX = 128, the LLR memory at 64, and the engine
 build stays out of the default list. Every module of the engine has a build
 except the wrappers: ``ctrl`` (with ``hnd_scl_walk`` and ``hnd_scl_evtq``),
 ``list`` (with ``hnd_pmsort``), ``pe``, ``llrmem``, ``chbuf``, ``mstop``,
-``pathmem``, ``psum``, ``nodeseq``, ``sclresult``, the four parts of ``hnd_crc``
-(``crcpos``, ``crcfetch``, ``crcapply`` and ``crcfinal``) and the parts of the
+``pathmem``, ``psum``, ``nodeseq``, ``sclresult``, the five parts of ``hnd_crc``
+(``crcpos``, ``crcfetch``, ``crcapply``, ``crcpayload`` and ``crcfinal``) and the parts of the
 node datapath (``rank`` and ``nodecap``, one instance each of eight, ``beta``
 and ``fork``). Left out are the wrapper gates of ``hnd_crc``, the set-up and
 capture banks of ``hnd_scl_node`` (2,004 cells) and the wiring of ``hnd_scl``.
@@ -1036,15 +1039,42 @@ behind the clock port, while the 20 ps still treats the neighbour's launching
 flop as if it had none. A unit laid out alone then needs hold buffers on nearly
 every input (``hnd_ratercv`` needed about 22,000 of them). So after clock tree
 synthesis, just before its hold repair, the layout raises the minimum input
-delay to the smallest insertion delay of the unit's own flops plus the smallest
-flop clock-to-Q, both at the fast corner (``syn/pnr_cts.tcl``). A neighbour on
-the same tree launches no earlier than that. For example, the clock tree of the
-first ``hnd_ingest`` layout gives 224.7 + 37.4 ps, so its inputs get 262 ps.
-The flow writes the value into the SDC that the later steps read, and the hook
-also writes it to ``4_input_hold.rpt``. The output minimum delays and every
-maximum delay stay as the SDC sets them. Note that this holds at the top only
-while no neighbour's flop sees a shorter insertion delay than the unit's own
-smallest. Hold is repaired to a 20 ps margin rather than to zero,
+delay to the smallest flop clock-to-Q at the fast corner, counted from the clock
+pin of the unit's earliest flop (``set_input_delay -reference_pin``, in
+``syn/pnr_cts.tcl``). A neighbour on the same tree launches no earlier than
+that, and each corner adds the clock arrival that it computes at that pin. The
+flow writes the setting into the SDC that the later steps read, and the hook
+also writes the measured values and the earliest flop clock of each corner to
+``4_input_hold.rpt``. The output minimum delays stay as the SDC sets them. The
+maximum input delays keep their values, but OpenSTA applies the reference pin
+to them as well, so after clock tree synthesis they also count from that pin,
+which is stricter than before. Note that all this holds at the top only while no
+neighbour's flop sees a shorter insertion delay than the unit's own smallest.
+
+The layouts in the table below were made with the earlier form of this hook,
+which raised the minimum input delay by one fixed value, the earliest insertion
+delay plus the clock-to-Q (224.7 + 37.4 ps for the first ``hnd_ingest``
+layout). The timer reports both as the earliest over the two corners, so both
+were fast-corner values, and the slow corner used them as well. In
+``make pnr-sclresult`` this gave 107.9 + 37.1 ps, while at WC the unit's flops
+see their clock 176 to 203 ps after the port and their clock-to-Q is about
+91 ps. The modelled neighbour therefore launched more than 100 ps too early at
+WC, and after clock tree synthesis 1,745 of the unit's 2,167 timing end points
+failed hold, worst at -73.3 ps at WC against -19.0 ps at BC. The repair put in
+7,697 hold buffers for 1,746 input ports. On the same clock tree, loaded in
+OpenROAD, the reference pin takes the worst WC hold slack to -5.1 ps (106 end
+points below zero instead of 1,742), and the hold deficit to the 20 ps margin,
+summed over all end points, falls from 129,000 ps to 47,000 ps.
+
+What remains is at BC, and it comes from the SDC's clock uncertainty of 50 ps,
+which applies to hold as well, and from the spread of the tree. A
+register-to-register path gets part of it back as clock reconvergence
+pessimism (8.9 ps on the worst one), but a port shares no clock path with its
+capture flop. For example, ``final_i[1147]`` of ``hnd_scl_result`` reaches its
+flop at 171.3 ps at BC (reference clock 107.9 ps, clock-to-Q 37.1 ps, input
+buffer and AO21 26.3 ps), and the flop needs it no earlier than 190.2 ps (its
+clock at 127.8 ps, 50 ps of uncertainty and 12.4 ps of hold time), which is
+-18.9 ps of slack before the 20 ps margin. Hold is repaired to a 20 ps margin rather than to zero,
 because the last repair runs after global routing and the routed clock nets
 still add a few picoseconds of skew. The ``hnd_ingest`` build repairs to 60 ps,
 because the write data into its macros lost at least 37.5 ps of hold slack in

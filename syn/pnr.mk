@@ -63,6 +63,12 @@ pnr_defines_llrmem := -DHND_NMAX=64
 # this build places its pins one track apart.
 pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 
+# The result beats of an engine have 2,170 ports, which fill 2,170 of the 2,304 pin places
+# at 40% utilization, and their inputs take about 6,700 hold buffers, which raise the
+# core to 66%. The hold buffers come from the SDC's 50 ps clock uncertainty, which a
+# port path cannot get back as reconvergence pessimism. So this build takes a larger die.
+pnr_flow_sclresult := CORE_UTILIZATION=25
+
 # The write data into the CCE store macros ended at -17.5 ps of hold slack at BC after
 # detailed routing, although the repair after global routing had left every end point
 # at 20 ps or more, so this build repairs hold to 60 ps.
