@@ -1092,9 +1092,22 @@ spacing. The builds ``ratercv``, ``code`` and ``sched`` got through global
 routing with no overflow, but their detailed routing was stopped or had not
 finished. The ``llrmem`` build was stopped in its first detailed-routing pass,
 ``chbuf`` at the start of its second and ``beta`` after global routing, each to
-keep the layouts within the machine's memory, ``sclresult`` in its fourth pass
-(268 violations after the third), and ``crcapply`` (40,127 cells)
-has not been laid out.
+keep the layouts within the machine's memory, and an earlier ``sclresult`` run
+in its fourth pass (268 violations after the third).
+
+The apply stage of ``hnd_crc`` came to 40,127 cells as one build, so its payload
+rows (the payload of each path slot in natural bit order, with their write
+decode) now sit in ``hnd_crc_payload``, beside the rest of the stage. Every
+register and reset is unchanged, and every run of ``unit/crc``,
+``unit/engine``, ``unit/engine_fast``, ``unit/engine_no_et`` and
+``top/one_engine`` prints the same lines as before the split. After synthesis
+``crcapply`` has 13,164 cells and ``crcpayload`` 28,793
+(``make pnr-synth-crcapply`` and ``make pnr-synth-crcpayload``). Neither has been
+laid out yet.
+
+The ``sclresult`` build takes 25% core utilization instead of 40%. Its 2,170
+ports fill 2,170 of the 2,304 pin places at 40%, and the hold repair of its
+inputs (see above) took the core from 43% to 66%.
 
 .. list-table::
    :header-rows: 1
