@@ -1100,7 +1100,8 @@ rows (the payload of each path slot in natural bit order, with their write
 decode) now sit in ``hnd_crc_payload``, beside the rest of the stage. Every
 register and reset is unchanged, and every run of ``unit/crc``,
 ``unit/engine``, ``unit/engine_fast``, ``unit/engine_no_et`` and
-``top/one_engine`` prints the same lines as before the split. After synthesis
+``top/one_engine`` prints the same lines as before the split, apart from
+Verilator's own run-time lines. After synthesis
 ``crcapply`` has 13,164 cells and ``crcpayload`` 28,793
 (``make pnr-synth-crcapply`` and ``make pnr-synth-crcpayload``). Neither has been
 laid out yet.
