@@ -1074,7 +1074,11 @@ capture flop. For example, ``final_i[1147]`` of ``hnd_scl_result`` reaches its
 flop at 171.3 ps at BC (reference clock 107.9 ps, clock-to-Q 37.1 ps, input
 buffer and AO21 26.3 ps), and the flop needs it no earlier than 190.2 ps (its
 clock at 127.8 ps, 50 ps of uncertainty and 12.4 ps of hold time), which is
--18.9 ps of slack before the 20 ps margin. Hold is repaired to a 20 ps margin rather than to zero,
+-18.9 ps of slack before the 20 ps margin. In ``make pnr-sclresult`` at 40%
+utilization with the reference pin, the worst hold slack after clock tree
+synthesis was -19.0 ps, and the repair still put in 6,753 buffers (7,697 with
+the fixed delay), because BC buffers are short and nearly every input needs a
+few of them. Hold is repaired to a 20 ps margin rather than to zero,
 because the last repair runs after global routing and the routed clock nets
 still add a few picoseconds of skew. The ``hnd_ingest`` build repairs to 60 ps,
 because the write data into its macros lost at least 37.5 ps of hold slack in
