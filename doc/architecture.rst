@@ -1112,7 +1112,13 @@ laid out yet.
 
 The ``sclresult`` build takes 25% core utilization instead of 40%. Its 2,170
 ports fill 2,170 of the 2,304 pin places at 40%, and the hold repair of its
-inputs (see above) took the core from 43% to 66%.
+inputs (see above) took the core from 43% to 66%. At 25% the die has 2,908 pin
+places, but the wider clock tree left -39.7 ps of hold slack after clock tree
+synthesis, and the repair put in 8,583 buffers (44% utilization after it). That
+run of ``make pnr-sclresult`` passed global routing with no overflow, 20,603
+cells, +1,137.1 ps of setup slack and +21.2 ps of hold slack. It was stopped at
+90% of the first detailed-routing pass (2,200 violations, 4.9 GB), because the
+machine's free memory had fallen below 3 GB, so it has no final report.
 
 .. list-table::
    :header-rows: 1
