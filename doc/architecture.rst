@@ -1116,7 +1116,8 @@ inputs (see above) took the core from 43% to 66%. At 25% the die has 2,908 pin
 places, but the wider clock tree left -39.7 ps of hold slack after clock tree
 synthesis, and the repair put in 8,583 buffers (44% utilization after it). That
 run of ``make pnr-sclresult`` passed global routing with no overflow, 20,603
-cells, +1,137.1 ps of setup slack and +21.2 ps of hold slack. It was stopped at
+cells, +1,137.1 ps of setup slack and +21.2 ps of hold slack (worst of both
+corners). It was stopped at
 90% of the first detailed-routing pass (2,200 violations, 4.9 GB), because the
 machine's free memory had fallen below 3 GB, so it has no final report.
 
