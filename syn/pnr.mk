@@ -10,14 +10,14 @@
 # its parts are laid out instead: the reliability order of one path (hnd_scl_rank),
 # the capture and penalty sums of one path slot (hnd_scl_nodecap, 3,352 cells), the
 # decisions of every slot (hnd_scl_beta, 20,848) and their order and fork costs
-# (hnd_scl_fork, 26,155). The CRC unit is laid out as its four parts (crcpos,
-# crcfetch, crcapply and crcfinal). The engine build itself stays defined but is not
-# in the default list. No other build sets these defines.
+# (hnd_scl_fork, 26,155). The CRC unit is laid out as its five parts (crcpos,
+# crcfetch, crcapply, crcpayload and crcfinal). The engine build itself stays defined
+# but is not in the default list. No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
-PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcfinal rank nodecap \
-  beta fork chbuf mstop pathmem psum nodeseq sclresult
+PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcpayload crcfinal rank \
+  nodecap beta fork chbuf mstop pathmem psum nodeseq sclresult
 PNR_BUILDS ?= csr result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
 
 pnr_top_ingest := hnd_ingest
@@ -40,6 +40,7 @@ pnr_top_llrmem := hnd_scl_llrmem
 pnr_top_crcpos := hnd_crc_pos
 pnr_top_crcfetch := hnd_crc_fetch
 pnr_top_crcapply := hnd_crc_apply
+pnr_top_crcpayload := hnd_crc_payload
 pnr_top_crcfinal := hnd_crc_final
 pnr_top_nodecap := hnd_scl_nodecap
 pnr_top_beta := hnd_scl_beta
@@ -61,6 +62,12 @@ pnr_defines_llrmem := -DHND_NMAX=64
 # utilization the die edge has 3,016 pin places at the flow's spacing of two tracks, so
 # this build places its pins one track apart.
 pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+
+# The result beats of an engine have 2,170 ports, which fill 2,170 of the 2,304 pin places
+# at 40% utilization, and their inputs take about 6,700 hold buffers, which raise the
+# core to 66%. The hold buffers come from the SDC's 50 ps clock uncertainty, which a
+# port path cannot get back as reconvergence pessimism. So this build takes a larger die.
+pnr_flow_sclresult := CORE_UTILIZATION=25
 
 # The write data into the CCE store macros ended at -17.5 ps of hold slack at BC after
 # detailed routing, although the repair after global routing had left every end point
