@@ -414,13 +414,13 @@ the same received frames.
        0x300 leaves 0x0C0 unmapped, so 1.0 software gets PSLVERR and keeps the
        reset tables.
      - minor
-     - The interface specification states that an engine reads the sixteen
-       entries of the job's level at F - 1 and no other, and that software
-       rewrites a table with ET_ENABLE clear or between slots. MSTOP_TABLE at
-       0x0C0 stays as an alias that writes all five levels.
-     - ``top:mstop_level_switch`` (mid-slot writes of one level's table),
-       ``top:mstop_switch`` (the alias), ``unit/csr`` (the level tables, the
-       alias and their reset values).
+     - Release 1.1 stated that an engine reads the sixteen entries of the
+       job's level at F - 1 and no other, and kept MSTOP_TABLE at 0x0C0 as an
+       alias that wrote all five levels. Release 1.2 replaces both with the
+       static tables of case A4, and 0x0C0 now holds MSTOP_BOUNDS.
+     - ``top:mstop_level_switch`` and ``top:mstop_switch`` (their mid-slot
+       writes now fail and change nothing), ``unit/csr`` (the tables and their
+       reset values).
    * - M6
      - AL1 and AL16 keep the single table, which loses 80% to 92% of the frames
        at K = 56 AL8 in M1. At K = 36 with AL16 (E = 1728) and -12.0 dB, above
@@ -446,3 +446,110 @@ overflow, because the product is at most 4095 x 127 = 520,065 and the limit at
 most 32,504, below the 65,535 at which the normalization sum saturates. A mean
 of 0 sets every limit to 0, so such a decode stops at its first nonzero
 normalization sum, which is harmless because it cannot succeed.
+
+Stop tables by code class and adaptive list review
+--------------------------------------------------
+
+The redesign of the metric-stop tables (one table per aggregation level and
+payload-size class) and the adaptive list were reviewed before their design work
+in the same way, with the requirements and the whole architecture in hand. The
+review confirmed the size of the register file, that a table copy fits inside the
+shortest job, and that a second pass adds about 1e-6 false alarms a decode, so
+neither the second pass nor the margin of two paths threatens the false-alarm
+target. It found the seven cases below. The adaptive list is not built yet, so
+its rows name no test so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A1
+     - Engine 0 decodes job A (AL16, K = 164) while job B (AL1, K = 40) loads
+       into its other channel buffer. A table copy made during B's load
+       overwrites the one table register that A is using, so the rest of A,
+       and with the adaptive list its whole second pass, runs on B's
+       thresholds.
+     - serious
+     - The table is copied at the start of the job's decode, in one cycle
+       through a read port that both engines share, with at most one cycle's
+       wait when both start together, and it is kept until the job retires.
+     - ``unit/engine:table_copy``, ``unit/engine:table_copy_abort``,
+       ``unit/engine_fast:table_copy`` and ``unit/engine_fast:table_copy_stress``
+       (a job of another level and class loads behind a decoding job, and each
+       result differs under the partner's table), ``unit/csr`` (both engines
+       asking in one cycle, every class at its boundary K), ``top:mstop_classes``
+       (every level and class in one slot, and two jobs that start together,
+       which holds only at the present design's timing), ``a_copy_before_use``.
+       Covered.
+   * - A2
+     - Every job escalates with early termination off. The 480-cycle allowance
+       of an L = 2 pass left out the lead-in before engine 1's first decode
+       (walk 320, first descriptor miss 140, two loads on one combine buffer
+       348), so engine 1's last job ends at about 41,768 and the strobe at
+       41,625 drops it.
+     - serious
+     - The lead-in is in the budget. An L = 2 pass takes at most 450 cycles at
+       N = 512 with the gate and the restart, which requires the PE sharing
+       of four slots per path, and the model counts the L = 2 forks on the
+       real frozen sets before the RTL changes.
+     - Not covered. The adaptive list is not built yet. The model's count of
+       the L = 2 forks and cycles is in Hunedoara-SCL Decoder, Adaptive list.
+   * - A3
+     - An escalated job takes up to 450 + 800 cycles, which reads against the
+       800 cycles that one engine decode may take.
+     - serious
+     - No change to the target. An escalated job is two engine decodes, so the
+       800-cycle limit applies to each pass, and the slot bound holds with
+       every job escalating.
+     - Not covered. The adaptive list is not built yet.
+   * - A4
+     - A table takes several APB writes, and a copy can fall between them, so
+       a job gets a table that nobody fitted. A boundary raised between a
+       job's class choice and its copy gives it a table fitted at a larger K.
+       The expected result would then depend on the design's timing.
+     - serious
+     - The tables and the class boundaries are static configuration, written
+       only while the block is disabled and holds no work (STATUS.CFG_IDLE),
+       and otherwise the write completes with PSLVERR and changes nothing. The
+       class is found at the copy.
+     - ``top:mstop_static``, ``top/no_et:mstop_static`` and
+       ``top/one_engine:mstop_static`` (writes while enabled, while a slot
+       decodes and while disabled with work left fail and change nothing, then
+       the writes after CFG_IDLE act on the next slot), ``top:mstop_switch`` and
+       ``top:mstop_level_switch`` (the mid-slot writes of release 1.1 now fail),
+       ``unit/csr`` (the rule, byte lanes, reset values), ``a_static_hold``.
+       Covered.
+   * - A5
+     - In a build with the adaptive list and without early termination, the
+       gate's class and unnormalized metric belonged to the metric stop, which
+       that build leaves out.
+     - minor
+     - The class boundaries and the normalization sum are kept whenever either
+       feature is built.
+     - ``top/no_et:mstop_classes`` runs a build without early termination, which
+       keeps the tables as registers. The adaptive list is not built yet, so the
+       build with it and without early termination does not exist, and the case
+       is not covered.
+   * - A6
+     - MARGIN_THRESH raised between the engine's escalation decision and the
+       result writer's filter: the engine takes a match and does not escalate,
+       the result writer drops it, and the job ends with neither result. An
+       enable cleared in mid-pass gives a similar mix.
+     - minor
+     - Each job latches its enables and MARGIN_THRESH at its decode start. The
+       engine flags first-pass matches against its latched threshold, and the
+       result writer follows the flag.
+     - Not covered. The adaptive list is not built yet.
+   * - A7
+     - The test that early termination on and off give the same descriptors
+       fails with the adaptive list on, because a stop that ends the first
+       pass changes what the gate sees.
+     - minor
+     - The test runs with the adaptive list off as before, and with it on
+       checks every job in which neither stop ended the first pass.
+     - Not covered. The adaptive list is not built yet.
