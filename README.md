@@ -46,6 +46,11 @@ store.
   three-stage 8-of-16 sorter, lazy path copy through pointer tables, per-path CRC24C
   syndromes through the input interleaver, distributed-CRC marks and a metric stop
   looked up in a 16-step threshold table by the decode's progress.
+- Metric-stop tables by code class (release 1.2): twenty static tables, one for each
+  aggregation level and payload-size class, with the class found from K against three
+  programmable boundaries. Each engine copies its job's table at the start of the decode
+  through one read port that both engines share. The tables and boundaries can be
+  written only while the block is disabled and idle (STATUS.CFG_IDLE).
 - PBCH decode (release 1.1): a PBCH table entry (A = 32, AL8) is a job like any other and
   merges with an AL8 DCI job of 32 bits over the same CCEs. The CRC unit keeps one
   zero-start syndrome per path with eight RNTI hypotheses and a ninth PBCH hypothesis, and
@@ -66,8 +71,11 @@ Review). The proofs are described in Formal proofs. Software sees the block thro
 
 ## Building and testing
 
-This is release 1.1 of the block, which adds the PBCH decode to release 1.0. The ID
-register reads 0x484E0101 (tag "HN", version 1.1), as `HND_VERSION_MAJOR` and
+This is release 1.2 of the block as far as it is built. Release 1.1 added the PBCH
+decode to release 1.0, and release 1.2 replaces the per-level metric-stop tables by the
+tables by code class. The adaptive list, the second feature of release 1.2, has its
+reference model and budget study (Hunedoara-SCL Decoder, Adaptive list) but no RTL yet.
+The ID register reads 0x484E0102 (tag "HN", version 1.2), as `HND_VERSION_MAJOR` and
 `HND_VERSION_MINOR` in `sw/include/hnd_regs.h` say, and the csr testbench checks the one
 against the other. The release was built and measured with Verilator 5.052, slang
 11.0.0, Yosys 0.69 with `read_slang`, SymbiYosys 0.68, Icarus Verilog 13.0, OpenROAD
