@@ -266,14 +266,42 @@ With early termination built in and enabled, a decode ends as terminated early:
   limit of the step that the normalization belongs to.
 
 The metric stop follows the growth of the correct path's metric through the code.
-It has one table for each aggregation level, and a job uses the table of its own
-level. A table holds sixteen 12-bit entries MSTOP_c[0] to MSTOP_c[15], one for each
-sixteenth of the bit positions, where c = log2 AL (0 for AL1 up to 4 for AL16). The
-entries are scaled by the job's mean channel magnitude mean = (sum over i of
-\|ch[i]\|) / N, taken over the N rate-recovered LLRs of the root. The limit of step j
-is (MSTOP_c[j] x mean) / 16, and the decode stops when the normalization sum is
-strictly greater than the limit. Both divisions round down, and both are shifts
-(by n and by 4). The compare is unsigned.
+How fast that metric grows depends on the code rate, so a job's table is chosen by its
+aggregation level and by the class of its payload size. Three class boundaries B1, B2
+and B3 (8-bit K values) split the payload sizes into four classes. The class of a job is
+the number of boundaries that its K reaches, which is the count of j in {1, 2, 3} with
+K >= Bj. The boundaries are meant to be ascending, but the count is defined for any order,
+and equal boundaries leave a class empty. The table index is t = 4c + class, where c =
+log2 AL (0 for AL1 up to 4 for AL16), so there are 20 tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundaries (B1, B2, B3)
+     - K
+     - Class
+   * - 56, 80, 164
+     - 36 to 55
+     - 0
+   * - 56, 80, 164
+     - 56 to 79 (the PBCH, K = 56, among them)
+     - 1
+   * - 56, 80, 164
+     - 80 to 163
+     - 2
+   * - 56, 80, 164
+     - 164
+     - 3
+   * - 80, 56, 164 (out of order)
+     - 56 to 79
+     - 1, since K >= 56 holds and K >= 80 does not
+
+A table holds sixteen 12-bit entries MSTOP_t[0] to MSTOP_t[15], one for each sixteenth of
+the bit positions. The entries are scaled by the job's mean channel magnitude mean =
+(sum over i of \|ch[i]\|) / N, taken over the N rate-recovered LLRs of the root. The limit
+of step j is (MSTOP_t[j] x mean) / 16, and the decode stops when the normalization sum is
+strictly greater than the limit. Both divisions round down, and both are shifts (by n and
+by 4). The compare is unsigned.
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +312,7 @@ strictly greater than the limit. Both divisions round down, and both are shifts
    * - mean
      - 7 bits
      - 0 to 127
-   * - MSTOP_c[j] x mean
+   * - MSTOP_t[j] x mean
      - 19 bits
      - 0 to 520,065
    * - Limit (product / 16)
@@ -294,10 +322,11 @@ strictly greater than the limit. Both divisions round down, and both are shifts
      - 16 bits
      - 0 to 65,535
 
-The level is fixed for the whole decode, so the engine can take the sixteen entries of
-the job's table when the job starts and index them by step as before. Everything else
-about the stop (the steps, the check after every normalization, the scaling) is the
-same for every level.
+The level and K are fixed for the whole decode, so the engine takes the sixteen entries
+of the job's table when the decode starts and indexes them by step. The tables and
+boundaries can only be written while the block is idle, so a job always uses them as
+they stood when its decode started. Everything else about the stop (the steps, the check
+after every normalization, the scaling) is the same for every table.
 
 A normalization belongs to the node whose decision caused it: a frozen leaf, the
 fork of a leaf, REP, Rate-1 or SPC node, or the pass of a Rate-0 node. A node that

@@ -211,14 +211,16 @@ def integer_table(table):
     return tuple(int(v) for v in np.minimum(np.maximum.accumulate(table), MSTOP_ENTRY_MAX))
 
 
-def tune_level(point, log, margins=range(0, 17)):
-    """One level's metric-stop table. The level may add what separates its own block error rate on
-    the tuning frames from ACCURACY_LIMIT. The entries are raised by the smallest margin that keeps
-    the added losses within that budget when fitted on the even frames and checked on the odd ones."""
+def tune_level(point, log, margins=range(0, 17), cap=None):
+    """One table, fitted on one point. The point may add what separates its own block error rate on
+    the tuning frames from ACCURACY_LIMIT, and at most cap. The entries are raised by the smallest margin
+    that keeps the added losses within that budget when fitted on the even frames and checked on the odd ones."""
     rule = Rule(point, [_metric])
     even = np.arange(len(point.ok)) % 2 == 0
     base = float((~point.ok).mean())
     allowed = max(0.0, ACCURACY_LIMIT - base)
+    if cap is not None:
+        allowed = min(allowed, cap)
     half = fit([rule], [int(allowed * even.sum())], [even])
     chosen = margins[-1]
     for margin in margins:
@@ -233,6 +235,74 @@ def tune_level(point, log, margins=range(0, 17)):
         f"margin {chosen}/64, noise-only share {share:.3f}")
     log("  table " + " ".join(str(v) for v in table))
     return table
+
+
+# The three accuracy points, whose noise-only decodes make the cycle-share mix
+ACCURACY_POINTS = ((36, 2), (80, 4), (164, 8))
+SMALLEST_K = 36
+
+
+def class_start(k, bounds):
+    """Smallest K of the class of k: the largest boundary at or below k, or the smallest DCI K."""
+    return max([SMALLEST_K] + [b for b in bounds if b <= k])
+
+
+def fit_even(point, cap, margin):
+    """Table fitted on the even frames of a point with its budget capped, raised by margin/64."""
+    rule = Rule(point, [_metric])
+    even = np.arange(len(point.ok)) % 2 == 0
+    allowed = max(0.0, min(cap, ACCURACY_LIMIT - float((~point.ok).mean())))
+    half = fit([rule], [int(allowed * even.sum())], [even])
+    return np.array(integer_table(raise_table(half, margin)), dtype=float)
+
+
+def class_curves(points, choices, caps, margins, log):
+    """Noise-only cycle share of the accuracy points against their block errors on the odd frames, for
+    each set of class boundaries. Each point takes the table fitted at the smallest K of its class."""
+    rules = {key: Rule(p, [_metric]) for key, p in points.items()}
+    fits = {}
+    for cap in caps:
+        for margin in margins:
+            for key, p in points.items():
+                fits[key, cap, margin] = fit_even(p, cap, margin)
+            for bounds in choices:
+                starts = [(class_start(k, bounds), al) for k, al in ACCURACY_POINTS]
+                if any(s not in points for s in starts) or any(a not in points for a in ACCURACY_POINTS):
+                    log(f"bounds {bounds}: no tuning frames for {[s for s in starts if s not in points]}")
+                    continue
+                lost, shares = [], []
+                for key, start in zip(ACCURACY_POINTS, starts):
+                    rule, table = rules[key], fits[start, cap, margin]
+                    odd = np.arange(len(rule.point.ok)) % 2 == 1
+                    lost.append(float(rule.lost(table)[odd].mean()))
+                    shares.append(rule.noise(table)[0])
+                mix = float(np.concatenate(shares).mean())
+                log(f"bounds {bounds[0]:3d} {bounds[1]:3d} {bounds[2]:3d} cap {100 * cap:.2f}% m{margin:<2d} "
+                    f"mix {100 * mix:4.1f}% | " + " | ".join(
+                        f"K = {k}, AL{al}: {100 * b:.2f}% {100 * sh.mean():4.1f}%"
+                        for (k, al), b, sh in zip(ACCURACY_POINTS, lost, shares)))
+    return fits
+
+
+def class_tables(points, bounds, cap, log):
+    """Reset set: every (level, class) table fitted at the smallest K of its class where tuning frames
+    exist, the others at 4095. A class that holds no K of its level copies the class below it."""
+    from .decoder import MSTOP_CODE_CLASSES, MSTOP_LEVELS, MSTOP_TABLE_OFF
+    tables = []
+    for al in MSTOP_LEVELS:
+        starts = [SMALLEST_K] + sorted(bounds)
+        for cls, start in enumerate(starts):
+            if start > min(164, 108 * al) and cls:
+                tables.append(tables[-1])
+                log(f"AL{al} class {cls}: no K of this level, copies class {cls - 1}")
+            elif (start, al) in points:
+                log(f"AL{al} class {cls}:")
+                tables.append(tune_level(points[start, al], log, cap=cap))
+            else:
+                tables.append(MSTOP_TABLE_OFF)
+                log(f"AL{al} class {cls}: no tuning frames at K = {start}, never stops")
+    assert len(tables) == len(MSTOP_LEVELS) * MSTOP_CODE_CLASSES
+    return tables
 
 
 def study(points, log, added, margins):
@@ -256,6 +326,13 @@ def main():
     parser.add_argument("--out", default="build/model/et_study")
     parser.add_argument("--added", default="0,0.1,0.2,0.3,0.5", help="added block errors in percent")
     parser.add_argument("--margins", default="0,1,2,4", help="raise of the fitted entries in 1/64")
+    parser.add_argument("--class-rows", nargs="*", help="tuning frames saved by figures runs: curves of the class "
+                        "boundaries and the tables by class instead")
+    parser.add_argument("--choices", nargs="*", default=["56,80,164", "56,80,120", "80,120,164", "100,120,164",
+                                                        "255,255,255"], help="class boundaries B1,B2,B3 to compare")
+    parser.add_argument("--caps", default="0,0.1,0.2,0.3,1.25", help="caps of the added block errors in percent")
+    parser.add_argument("--bounds", help="class boundaries B1,B2,B3 of the fitted reset set")
+    parser.add_argument("--cap", type=float, default=1.25, help="cap of the added block errors of the reset set, %%")
     args = parser.parse_args()
     start = time.time()
     lines = []
@@ -266,6 +343,23 @@ def main():
 
     out = pathlib.Path(args.out)
     out.parent.mkdir(parents=True, exist_ok=True)
+    if args.class_rows:
+        points = {}
+        for path in args.class_rows:
+            for p in pickle.loads(pathlib.Path(path).read_bytes()):
+                if not p.get("pbch"):
+                    points[p["k"], p["e"] // 108] = Point(p)
+        log("tuning frames at " + ", ".join(f"K = {k}, AL{al}" for k, al in sorted(points, key=lambda x: x[::-1])))
+        choices = [tuple(int(v) for v in c.split(",")) for c in args.choices]
+        class_curves(points, choices, [float(v) / 100 for v in args.caps.split(",")],
+                     [int(v) for v in args.margins.split(",")], log)
+        result = {}
+        if args.bounds:
+            bounds = tuple(int(v) for v in args.bounds.split(","))
+            result = dict(bounds=bounds, tables=class_tables(points, bounds, args.cap / 100, log))
+        log(f"run time {time.time() - start:.0f} s")
+        out.with_suffix(".json").write_text(json.dumps(dict(log=lines, **result), indent=1))
+        return
     if args.rows:
         data = pickle.loads(pathlib.Path(args.rows).read_bytes())
     else:

@@ -8,7 +8,7 @@ import time
 
 import numpy as np
 
-from . import cycles, float_scl
+from . import candidate, cycles, float_scl
 from .candidate import (PBCH_E, PBCH_K, exact_llr, figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel,
                         quantize, random_payload, transmit_bits)
 from .code import build_code, rate_recover
@@ -25,7 +25,7 @@ WORKERS = 3
 ACCURACY_LIMIT = 0.0125
 
 # Frame sets: tuning, checking and reporting never share a seed
-SEEDS = {"tune": (300, 400), "check": (500, 600), "report": (77, 91)}
+SEEDS = {"tune": (300, 400), "check": (500, 600), "report": (77, 91), "alarm": (700, 800)}
 
 
 def read_point_file(path, pbch=False):
@@ -121,14 +121,48 @@ def _noise_chunk(args):
     return rows
 
 
+def _alarm_chunk(args):
+    """Noise-only decodes with the metric stop on: the margin of every match, and whether the stop fired."""
+    k, e, esn0, frames, seed, tables, bounds = args
+    rng = np.random.default_rng(seed)
+    code = build_code(k, e)
+    rows = []
+    for _ in range(frames):
+        rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
+        ch = rate_recover(code, quantize(noise_only(e, esn0, rng), figures_amplitude(esn0)))
+        res = decode(_job(k, e, ch, rntis, tables, e // 108, bounds=bounds), record_events=False)
+        rows.append((res.early_cause == "metric", [m.margin for m in res.matches]))
+    return rows
+
+
+def count_alarms(points, decodes, tables, bounds, log, workers=WORKERS, thresholds=range(0, 9), chunk=500):
+    """False alarms of noise-only decodes shared by the DCI points, against MARGIN_THRESH."""
+    dci = [p for p in points if not p[4] and not p[5]]
+    _, noise_seed = SEEDS["alarm"]
+    jobs = []
+    for index, (k, e, esn0, name, _, _) in enumerate(dci):
+        share = decodes // len(dci) + (1 if index < decodes % len(dci) else 0)
+        jobs += [(k, e, esn0, min(chunk, share - start), (noise_seed + index) * 100003 + start, tables, bounds)
+                 for start in range(0, share, chunk)]
+    with multiprocessing.Pool(workers) as pool:
+        rows = [row for result in pool.map(_alarm_chunk, jobs) for row in result]
+    margins = np.array([m for _, found in rows for m in found], dtype=np.int64)
+    stopped = sum(stop for stop, _ in rows)
+    log(f"{len(rows)} noise-only decodes over {', '.join(p[3] for p in dci)}, {stopped} ended by the metric "
+        f"stop, {len(margins)} matches, margins {sorted(margins.tolist())}")
+    for thresh in thresholds:
+        log(f"MARGIN_THRESH {thresh}: {int((margins >= thresh).sum())} false alarms in {len(rows)}")
+    return margins, len(rows)
+
+
 def _split(pool, fn, k, e, esn0, frames, seed, paired=False, pbch=False, chunk=100):
     jobs = [(k, e, esn0, min(chunk, frames - start), seed * 100003 + start, paired, pbch)
             for start in range(0, frames, chunk)]
     return [row for rows in pool.map(fn, jobs) for row in rows]
 
 
-def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKERS):
-    signal_seed, noise_seed = SEEDS[frame_set]
+def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKERS, seed_offset=0):
+    signal_seed, noise_seed = (seed + seed_offset for seed in SEEDS[frame_set])
     data = []
     dci = [p for p in points if not p[4] and not p[5]] or points
     with multiprocessing.Pool(workers) as pool:
@@ -137,7 +171,8 @@ def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKER
             # the PBCH point and every extra point take as many noise-only decodes as one DCI point
             share = noise // len(dci) + (1 if index < noise % len(dci) else 0)
             noise_rows = _split(pool, _noise_chunk, k, e, esn0, share, noise_seed + index, pbch=pbch)
-            data.append(dict(k=k, e=e, esn0=esn0, name=name, pbch=pbch, extra=extra, signal=rows, noise=noise_rows))
+            data.append(dict(k=k, e=e, esn0=esn0, name=name, pbch=pbch, extra=extra, signal=rows, noise=noise_rows,
+                             seed_offset=seed_offset, noise_units=candidate.FIGURES_NOISE))
             log(f"{name}: {esn0:+.2f} dB, {frames} frames and {share} noise-only decodes simulated")
     return data
 
@@ -234,7 +269,7 @@ def check_exact(points, tables, bounds, log, count=3):
     for p in points:
         table = tables[p.table_index(bounds)]
         d = p.data
-        signal_seed, noise_seed = SEEDS[p.frame_set]
+        signal_seed, noise_seed = (seed + d.get("seed_offset", 0) for seed in SEEDS[p.frame_set])
         for chunk in range(count):
             for fn, seed, kind in ((_signal_chunk, signal_seed, "signal"), (_noise_chunk, noise_seed, "noise")):
                 if 100 * chunk >= len(d[kind]):
@@ -298,11 +333,18 @@ def main():
     parser.add_argument("--bounds", type=int, nargs=3, help="class boundaries B1 B2 B3 instead of the reset values")
     parser.add_argument("--tune-extra", action="store_true", help="tune the tables of the extra points as well")
     parser.add_argument("--margin-thresh", type=int, default=0, help="MARGIN_THRESH of the figures")
+    parser.add_argument("--alarms", type=int, help="only count the false alarms of this many noise-only decodes "
+                        "with the stop on, shared by the DCI points, from seeds of their own")
     parser.add_argument("--paired", action="store_true", help="also run the floating-point decoder on each frame")
     parser.add_argument("--pbch-points", default=str(PBCH_POINTS_FILE), help="PBCH operating point file")
     parser.add_argument("--no-pbch", action="store_true", help="leave the PBCH point out")
     parser.add_argument("--workers", type=int, default=WORKERS)
+    parser.add_argument("--seed-offset", type=int, default=0, help="added to the set's signal and noise seeds")
+    parser.add_argument("--noise-units", type=float, help="noise level of the demodulator's gain control in soft-bit "
+                        "units, instead of the model's")
     args = parser.parse_args()
+    if args.noise_units:
+        candidate.FIGURES_NOISE = args.noise_units
     start = time.time()
     lines = []
 
@@ -312,11 +354,23 @@ def main():
 
     out = pathlib.Path(args.out + f"_{args.set}")
     out.parent.mkdir(parents=True, exist_ok=True)
+    if args.alarms:
+        saved = json.loads(pathlib.Path(args.tables).read_text()) if args.tables else {}
+        tables = tuple(tuple(t) for t in saved.get("tables", MSTOP_TABLES_RESET))
+        bounds = tuple(saved.get("bounds", MSTOP_BOUNDS_RESET))
+        points = read_points(args.points, None, ())
+        margins, decodes = count_alarms(points, args.alarms, tables, bounds, log, args.workers)
+        log(f"run time {time.time() - start:.0f} s on {args.workers} workers")
+        out = pathlib.Path(args.out + "_alarms")
+        out.with_suffix(".json").write_text(json.dumps(dict(log=lines, margins=margins.tolist(), decodes=decodes,
+                                                            noise_units=candidate.FIGURES_NOISE), indent=1))
+        return
     if args.rows:
         data = pickle.loads(pathlib.Path(args.rows).read_bytes())
+        candidate.FIGURES_NOISE = data[0].get("noise_units", candidate.FIGURES_NOISE)
     else:
         points = read_points(args.points, None if args.no_pbch else args.pbch_points, args.extra_points)
-        data = simulate(points, args.frames, args.noise, args.set, log, args.paired, args.workers)
+        data = simulate(points, args.frames, args.noise, args.set, log, args.paired, args.workers, args.seed_offset)
         out.with_suffix(".pkl").write_bytes(pickle.dumps(data))
     points = [Point(p, index, args.set) for index, p in enumerate(data)]
     if args.tables:
