@@ -1089,7 +1089,67 @@ more check frames (frames 4,000 to 7,999) with 5 and 6 units alone.
 The two design changes recover AL16 as well (39 and 37), and they leave the other points
 where the design chain has them. The halved sum is nearly free in logic but changes the
 bit-exact rate recovery, and the 9-bit LLR widens all 64 PEs and the LLR memories by an
-eighth. The gain control gets the same result without touching the design. It has not
-been run through ``make model`` or ``make figures`` at 6 units, so its effect on the
-false alarms and on the metric-stop tables, which are scaled by the mean magnitude and
-were fitted at the present level, is not known.
+eighth. The gain control gets the same result without touching the design.
+
+Gain control at 6 units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We adopted the gain control at 6 soft-bit units for every model run (``FIGURES_NOISE`` in
+``candidate.py``), and the stop tables of this release were fitted with it. Before the
+change we ran the figures of ``make model`` at 6 units on the report frames, with fewer
+noise-only decodes than the full run (4,000 frames a point and 4,000 noise-only decodes a
+point, without any metric stop):
+
+::
+
+   python3 -m dv.model.figures --frames 4000 --noise 12000 --noise-units 6 --workers 2
+
+The same frames at 10 units are those of the earlier report run. Every figure holds: the
+three accuracy points and the PBCH point stay at or below 1.05%, K = 36 with AL16 drops
+from 2.10% to 1.15%, and no noise-only decode gave a match.
+
+.. list-table:: Block errors of 4,000 report frames, model without the metric stop
+   :header-rows: 1
+
+   * - Point
+     - Noise at 10 units
+     - Noise at 6 units
+     - Noise-only cycles at 10 and 6 units
+   * - K = 36, AL2, -3.60 dB
+     - 40
+     - 39
+     - 77.0%, 76.9%
+   * - K = 80, AL4, -3.27 dB
+     - 34
+     - 39
+     - 90.4%, 90.5%
+   * - K = 164, AL8, -2.88 dB
+     - 38
+     - 39
+     - 86.5%, 86.8%
+   * - PBCH, K = 56, AL8, -7.92 dB
+     - 42
+     - 42
+     - 87.6%, 87.7%
+   * - K = 36, AL1, -0.32 dB
+     - 56
+     - 57
+     - 76.1%, 76.0%
+   * - K = 36, AL4, -6.85 dB
+     - 45
+     - 47
+     - 82.5%, 82.4%
+   * - K = 36, AL8, -9.81 dB
+     - 39
+     - 35
+     - 82.5%, 82.5%
+   * - K = 36, AL16, -12.86 dB
+     - 84
+     - 46
+     - 82.5%, 82.6%
+
+At 6 units no noise-only decode gave a match, in 28,000 DCI decodes and 4,000 PBCH
+decodes with eight RNTIs each. K = 80 with AL4 loses 5 more frames than at 10 units,
+which is within the spread of the counts (the check frames gave 35 at both levels), and
+K = 36 with AL1 stays above 1.25% at both levels, for the reason given above. The RTL
+figures (``make figures``) have not been run at 6 units.

@@ -11,7 +11,8 @@ from .tables import CRC_LEN, interleaver, subblock_map
 # Demodulator output: a noiseless QPSK component lands at +-LLR_AMPLITUDE
 LLR_AMPLITUDE = 8
 LLR_CLIP = 31
-FIGURES_NOISE = 10
+# Noise of the figures runs in soft-bit units. At 10 units the engine's LLR limit clipped K = 36 with AL16.
+FIGURES_NOISE = 6
 
 # PBCH code of TS 38.212 section 7.1
 PBCH_A = 32

@@ -284,7 +284,7 @@ def class_curves(points, choices, caps, margins, log):
     return fits
 
 
-def class_tables(points, bounds, cap, log):
+def class_tables(points, bounds, cap, log, min_margin=0):
     """Reset set: every (level, class) table fitted at the smallest K of its class where tuning frames
     exist, the others at 4095. A class that holds no K of its level copies the class below it."""
     from .decoder import MSTOP_CODE_CLASSES, MSTOP_LEVELS, MSTOP_TABLE_OFF
@@ -297,7 +297,7 @@ def class_tables(points, bounds, cap, log):
                 log(f"AL{al} class {cls}: no K of this level, copies class {cls - 1}")
             elif (start, al) in points:
                 log(f"AL{al} class {cls}:")
-                tables.append(tune_level(points[start, al], log, cap=cap))
+                tables.append(tune_level(points[start, al], log, range(min_margin, 17), cap))
             else:
                 tables.append(MSTOP_TABLE_OFF)
                 log(f"AL{al} class {cls}: no tuning frames at K = {start}, never stops")
@@ -333,6 +333,7 @@ def main():
     parser.add_argument("--caps", default="0,0.1,0.2,0.3,1.25", help="caps of the added block errors in percent")
     parser.add_argument("--bounds", help="class boundaries B1,B2,B3 of the fitted reset set")
     parser.add_argument("--cap", type=float, default=1.25, help="cap of the added block errors of the reset set, %%")
+    parser.add_argument("--min-margin", type=int, default=0, help="smallest raise of the reset set's entries, in 1/64")
     args = parser.parse_args()
     start = time.time()
     lines = []
@@ -356,7 +357,7 @@ def main():
         result = {}
         if args.bounds:
             bounds = tuple(int(v) for v in args.bounds.split(","))
-            result = dict(bounds=bounds, tables=class_tables(points, bounds, args.cap / 100, log))
+            result = dict(bounds=bounds, tables=class_tables(points, bounds, args.cap / 100, log, args.min_margin))
         log(f"run time {time.time() - start:.0f} s")
         out.with_suffix(".json").write_text(json.dumps(dict(log=lines, **result), indent=1))
         return

@@ -135,15 +135,16 @@ def _alarm_chunk(args):
     return rows
 
 
-def count_alarms(points, decodes, tables, bounds, log, workers=WORKERS, thresholds=range(0, 9), chunk=500):
-    """False alarms of noise-only decodes shared by the DCI points, against MARGIN_THRESH."""
+def count_alarms(points, decodes, tables, bounds, log, workers=WORKERS, first=0, thresholds=range(0, 9), chunk=500):
+    """False alarms of noise-only decodes shared by the DCI points, against MARGIN_THRESH. Each point's
+    decodes are numbered from first on, so that later runs can add decodes of their own."""
     dci = [p for p in points if not p[4] and not p[5]]
     _, noise_seed = SEEDS["alarm"]
     jobs = []
     for index, (k, e, esn0, name, _, _) in enumerate(dci):
         share = decodes // len(dci) + (1 if index < decodes % len(dci) else 0)
-        jobs += [(k, e, esn0, min(chunk, share - start), (noise_seed + index) * 100003 + start, tables, bounds)
-                 for start in range(0, share, chunk)]
+        jobs += [(k, e, esn0, min(chunk, first + share - start), (noise_seed + index) * 100003 + start, tables,
+                  bounds) for start in range(first, first + share, chunk)]
     with multiprocessing.Pool(workers) as pool:
         rows = [row for result in pool.map(_alarm_chunk, jobs) for row in result]
     margins = np.array([m for _, found in rows for m in found], dtype=np.int64)
@@ -335,6 +336,8 @@ def main():
     parser.add_argument("--margin-thresh", type=int, default=0, help="MARGIN_THRESH of the figures")
     parser.add_argument("--alarms", type=int, help="only count the false alarms of this many noise-only decodes "
                         "with the stop on, shared by the DCI points, from seeds of their own")
+    parser.add_argument("--alarm-first", type=int, default=0, help="number of each point's first decode, "
+                        "a multiple of 500")
     parser.add_argument("--paired", action="store_true", help="also run the floating-point decoder on each frame")
     parser.add_argument("--pbch-points", default=str(PBCH_POINTS_FILE), help="PBCH operating point file")
     parser.add_argument("--no-pbch", action="store_true", help="leave the PBCH point out")
@@ -359,9 +362,9 @@ def main():
         tables = tuple(tuple(t) for t in saved.get("tables", MSTOP_TABLES_RESET))
         bounds = tuple(saved.get("bounds", MSTOP_BOUNDS_RESET))
         points = read_points(args.points, None, ())
-        margins, decodes = count_alarms(points, args.alarms, tables, bounds, log, args.workers)
+        margins, decodes = count_alarms(points, args.alarms, tables, bounds, log, args.workers, args.alarm_first)
         log(f"run time {time.time() - start:.0f} s on {args.workers} workers")
-        out = pathlib.Path(args.out + "_alarms")
+        out = pathlib.Path(args.out + f"_alarms_{args.alarm_first}")
         out.with_suffix(".json").write_text(json.dumps(dict(log=lines, margins=margins.tolist(), decodes=decodes,
                                                             noise_units=candidate.FIGURES_NOISE), indent=1))
         return

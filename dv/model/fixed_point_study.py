@@ -55,6 +55,7 @@ STAGES = {
 # Cheap changes to the chain
 CANDIDATES = {
     "design": Chain(),
+    "noise at 10": Chain(noise=10),
     "noise at 8": Chain(noise=8),
     "noise at 6": Chain(noise=6),
     "noise at 5": Chain(noise=5),
