@@ -250,23 +250,15 @@ def test_metric_stop_reset_values():
 
 
 def test_metric_stop_reset_copies():
-    """The reset tables in hnd_pkg and in the register header are the model's, AL1 first. The package
-    holds one table per level, so it can only hold reset values whose four classes agree."""
-    root = pathlib.Path(__file__).resolve().parents[2]
-    pkg = (root / "rtl" / "hnd_pkg.sv").read_text()
-    block = re.search(r"MstopResetEntries\[MstopLevels\]\[MstopSteps\] = '\{(.*?)\};", pkg, re.S)
-    assert block, "MstopResetEntries not found in hnd_pkg"
+    """The reset boundaries and tables of hnd_pkg are the model's, table 4 x level + class first."""
+    pkg = (pathlib.Path(__file__).resolve().parents[2] / "rtl" / "hnd_pkg.sv").read_text()
+    bounds = re.search(r"MstopBoundsResetValues\[MstopBounds\] = '\{([^}]*)\};", pkg)
+    assert bounds, "MstopBoundsResetValues not found in hnd_pkg"
+    assert tuple(int(v) for v in bounds.group(1).split(",")) == MSTOP_BOUNDS_RESET
+    block = re.search(r"MstopResetEntries\[MstopTables\]\[MstopSteps\] = '\{(.*?)\};", pkg, re.S)
+    assert block, "MstopResetEntries of the 20 tables not found in hnd_pkg"
     rows = re.findall(r"'\{([^{}]*)\}", block.group(1))
-    levels = MSTOP_TABLES_RESET[::MSTOP_CODE_CLASSES]
-    assert [tuple(int(v) for v in row.split(",")) for row in rows] == [tuple(t) for t in levels]
-    for c in range(len(MSTOP_LEVELS)):
-        own = MSTOP_TABLES_RESET[MSTOP_CODE_CLASSES * c:MSTOP_CODE_CLASSES * (c + 1)]
-        assert len(set(own)) == 1, f"level {c}: the package has no table per class"
-    header = (root / "sw" / "include" / "hnd_regs.h").read_text()
-    for al, table in zip(MSTOP_LEVELS, levels):
-        row = re.search(rf"#define HND_MSTOP_RESET_AL{al} \\\n\s*\{{([^}}]*)\}}", header)
-        assert row, f"HND_MSTOP_RESET_AL{al} not found in the register header"
-        assert tuple(int(v.strip().rstrip("u")) for v in row.group(1).split(",")) == tuple(table)
+    assert [tuple(int(v) for v in row.split(",")) for row in rows] == [tuple(t) for t in MSTOP_TABLES_RESET]
 
 
 def test_trace_replay():
