@@ -362,124 +362,315 @@ The result writer drops a match whose margin is below MARGIN_THRESH.
 Threshold reset values
 ----------------------
 
-MARGIN_THRESH resets to 0. The value was chosen on the model runs of ``make model`` at
-the operating points of that time, where no false alarm was seen in 20,000 noise-only
-decodes with eight RNTIs at a margin threshold of 0, while a threshold of 4 already cost
-4% to 8% block errors. On the RTL, ``make figures`` counts 2 false alarms in 20,000 at
-the reset value, which is exactly the limit.
+MARGIN_THRESH resets to 0. The result writer drops a match whose margin is below it, and
+a correct decode often has a margin of 0, because another path of the final list ties the
+winner's metric. So any threshold above 0 costs far more block errors than it could save
+in false alarms. The table gives the block errors of 4,000 report frames with the reset
+stop tables, against the threshold, from the frames of the gain run below (``python3 -m
+dv.model.figures --rows build/model/figures_report.pkl --margin-thresh N``, on the frames of
+that run).
+
+.. list-table:: Block errors of 4,000 report frames against MARGIN_THRESH
+   :header-rows: 1
+
+   * - Point
+     - 0
+     - 1
+     - 2
+     - 4
+     - 8
+   * - K = 36, AL2, -3.60 dB
+     - 40 (1.00%)
+     - 266
+     - 284
+     - 328
+     - 439
+   * - K = 80, AL4, -3.27 dB
+     - 39 (0.97%)
+     - 192
+     - 209
+     - 248
+     - 345
+   * - K = 164, AL8, -2.88 dB
+     - 40 (1.00%)
+     - 175
+     - 192
+     - 234
+     - 319
+   * - PBCH, K = 56, AL8, -7.92 dB
+     - 44 (1.10%)
+     - 168
+     - 174
+     - 194
+     - 241
+
+No noise-only decode of the model gave a match at any threshold, so the false alarms
+do not depend on it. We counted them with the reset tables and the gain control at 6
+units, over noise-only decodes with eight random RNTIs each, shared equally by the three
+accuracy points, from seeds that no other run uses (noise 800 to 802):
+
+::
+
+   python3 -m dv.model.figures --alarms 45000 --alarm-first 10000 --tables build/model/figures_report.json
+   python3 -m dv.model.figures --alarms 30000 --alarm-first 25000 --tables build/model/figures_report.json
+
+where the JSON file, written by the run of Results below, holds the reset tables and
+boundaries. Runs of 45,000 decodes from 10,000 and of 30,000 decodes from 25,000,
+35,000 and 45,000 gave ALARM_TOTAL decodes in all, and none gave a match. Another 30,000
+(from 0) ran with a table of K = 164 with AL8 raised by 1/64 instead of 3/64 and gave
+none either, as did the 28,000 DCI and 4,000 PBCH noise-only decodes of the report
+frames. With no event the rate cannot be measured, only bounded: ALARM_TOTAL decodes
+without a match put it below ALARM_BOUND per 10,000 with 95% confidence, against the
+target of 1 per 10,000. Note that the RTL counted 2 false alarms in 20,000 noise-only
+decodes of ``make figures`` with the tables of release 1.1.
 
 Metric-stop tables
 ~~~~~~~~~~~~~~~~~~
 
-Only AL2 has a stopping table at reset. Every entry of the other four levels resets to
-4095, which gives a limit of 256 times the mean magnitude and never fired in any
-signal frame of the model runs below.
+The class boundaries reset to B1 = 56, B2 = 80 and B3 = 164. Each accuracy point and
+the PBCH then begins a class of its own level, and each of their tables is fitted at
+that point. Every table with a fit was fitted at the smallest K of its class, and the
+tables of the other classes reset to 4095 in every step. That entry gives a limit of
+256 times the mean magnitude and never fired in any signal frame of the model runs.
+AL1 has no K of 164 (K is at most E = 108), so its class 3 is never used.
+
+RESET_TABLE
+
+Each fitted table stops safely for every payload of its class at or above its own
+operating point, because a larger K at the same level runs at a higher Es/N0 and
+collects less metric per unit of mean magnitude. The fitted tables of each level fall
+with K (step 15 of AL8 holds 3,258 at K = 36, 2,613 at K = 56, 2,128 at K = 80 and
+1,098 at K = 164), and K = 100 with AL4, which no fit used, lost nothing to the table
+of its class (see Results below).
+
+Fitting a class table
+~~~~~~~~~~~~~~~~~~~~~
+
+A table is fitted at the smallest K of its class, at the Es/N0 where the floating-point
+CA-SCL decoder (L = 8) gives 1% block errors for that (K, E). The points of K = 36 and of
+the accuracy points are those of the operating-point files above. The class starts were
+searched with fewer frames, 700 at each of three Es/N0 and 2,000 in the final run:
+
+::
+
+   python3 -m dv.model.gen_operating_points --classes --only 56,4 80,8 120,8 164,4 100,4 120,4 \
+       --search-frames 700 --final-frames 2000
+CLASSES_AL2_CMD
+The starting Es/N0 of each search came from Eb/N0 = 0.717 + 1.648 K/E + 0.028 log2 K
+dB, a fit to the seven older points that lands within 0.15 dB of each of them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Level
-     - Steps 0 to 3
-     - Steps 4 to 7
-     - Steps 8 to 11
-     - Steps 12 to 15
-   * - AL2 (c = 1)
-     - 183, 183, 183, 183
-     - 368, 368, 441, 575
-     - 721, 721, 784, 875
-     - 966, 1037, 1098, 1109
-   * - AL1, AL4, AL8, AL16
-     - 4095 in every step
-     -
-     -
-     -
-
-The tables were first fitted at the three accuracy points, one level each, and those
-fitted tables are given below. The fitted AL4 and AL8 tables proved unsafe for smaller
-payloads. At K = 36 with AL4 (-6.8 dB) the AL4 table cut 898 of the 990 frames the
-model decoded correctly, and at K = 56 with AL8 (-8.0 dB) the AL8 table cut all 1,149.
-A larger K at the same level runs at a higher Es/N0 and collected less metric per unit
-of mean magnitude in every case we ran (K = 164 with AL4 lost nothing to the AL4
-table), so a level's table must be fitted at the smallest K of that level. Only the
-AL2 table was, because K = 36 is the smallest DCI payload. Software that decodes only
-codes near a fitted point can load the fitted table of that level.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Fitted at
-     - Steps 0 to 3
-     - Steps 4 to 7
-     - Steps 8 to 11
-     - Steps 12 to 15
-   * - K = 80, AL4
-     - 288, 288, 288, 288
-     - 569, 569, 736, 877
-     - 981, 1174, 1317, 1467
-     - 1624, 1747, 1910, 1917
-   * - K = 164, AL8
-     - 163, 163, 242, 396
-     - 464, 567, 636, 673
-     - 782, 854, 932, 966
-     - 1027, 1039, 1045, 1045
-   * - Three points together (the single table of release 1.0)
-     - 166, 166, 246, 393
-     - 463, 549, 686, 875
-     - 978, 1169, 1312, 1480
-     - 1618, 1762, 1908, 1908
-
-The tables of AL2, AL4 and AL8 were fitted by ``make et-study`` (``python3 -m
-dv.model.et_study``), each on its own accuracy point (K = 36 with AL2, K = 80 with AL4
-and K = 164 with AL8) at the Es/N0 of the operating points. The fit used 6,000 frames
-and 3,000 noise-only decodes a point, with eight RNTIs a decode, drawn from the tuning
-seeds of ``python3 -m dv.model.figures --set tune`` (signal 300 to 302, noise 400 to
-402), which the report run never uses. A level may add the block errors that separate
-its own model rate on these frames from 1.25%.
+   * - Point
+     - Es/N0
+     - Floating-point decoder, final run
+     - Use
+   * - K = 56, AL4 (E = 432)
+     - -4.83 dB
+     - 0.85% of 2,000
+     - AL4 class 1
+   * - K = 164, AL4 (E = 432)
+     - +0.38 dB
+     - 0.95% of 2,000
+     - AL4 class 3
+   * - K = 80, AL8 (E = 864)
+     - -6.31 dB
+     - 0.75% of 2,000
+     - AL8 class 2
+   * - K = 56, AL8 (E = 864)
+     - -7.92 dB
+     - 1.14% of 20,000 (PBCH point)
+     - AL8 class 1
+   * - K = 120, AL4 (E = 432)
+     - -1.25 dB
+     - 1.20% of 2,000
+     - boundary curves only
+   * - K = 120, AL8 (E = 864)
+     - -4.47 dB
+     - 1.55% of 2,000, refined once and still above 1%
+     - boundary curves only
+   * - K = 100, AL4 (E = 432)
+     - -2.08 dB
+     - 0.80% of 2,000
+     - check, used by no fit
+CLASSES_AL2_ROWS
+The DCI of K = 56 with AL8 is the PBCH code, so we fitted it on DCI frames at the PBCH
+point. The 95% intervals of the 2,000-frame runs span about a factor of two, so these
+points are good to about 0.15 dB. The point of K = 120 with AL8 lies low, so its table
+is looser than a table fitted at its true 1% point.
 
 We fit on the even frames first. Every entry starts at the largest value that the
 correctly decoded frames reach in its step, and frames are then given up one step at a
-time where that saves the most noise-only cycles, within the level's budget. The
-entries are then raised by the smallest margin, in 1/64 of the entry, that keeps the
-losses on the odd frames within the budget. The final table is fitted in the same way
-on all frames with the same budget, raised by that margin, rounded up and made
-non-decreasing. A step where the normalization sum stayed at 0 in every frame takes
-the entry of the next step, because other payload sizes of the level do collect
-metric there.
+time where that saves the most noise-only cycles, within the point's budget. A point may
+add at most 0.1% block errors (4 frames in 4,000) to what the model loses alone on its
+tuning frames, and never more than separates that from 1.25%. The entries are then
+raised by the smallest margin, in 1/64 of the entry and at least 3/64, that keeps the
+losses on the odd frames within the budget. The final table is fitted in the same way on
+all frames with the same budget, raised by that margin, rounded up and made
+non-decreasing. A step where the normalization sum stayed at 0 in every frame takes the
+entry of the next step, because other payload sizes of the class do collect metric
+there. Release 1.1 fitted its tables in the same way, but without the cap and the floor
+on the margin. The first fit, without the floor on the margin, chose 1/64 for K = 164 with AL8,
+which lost 9 of the 4,000 report frames there. The floor was chosen on the odd tuning
+frames (Class boundaries below). At 3/64 no point gives up more than 3 of its 2,000 odd
+frames (2, 3 and none), against 5 at 2/64. The report frames are therefore not fully
+held out from this one choice.
+
+The tuning frames come from seeds that no report or check run uses. The points of K =
+36, the three accuracy points and K = 56 with AL8 have 4,000 frames and 2,000 noise-only
+decodes each (signal seeds 300 to 307, noise 400 to 407), and the class starts 3,000
+frames and 1,500 noise-only decodes each (signal 320 to 325, noise 420 to 425), all with
+the gain control at 6 units:
+
+::
+
+   python3 -m dv.model.figures --set tune --frames 4000 --noise 6000 --no-pbch --out build/model/known \
+       --extra-points dv/tests/cases/operating_points_levels.txt dv/tests/cases/operating_points_pbch.txt
+   python3 -m dv.model.figures --set tune --seed-offset 20 --frames 3000 --noise 9000 --no-pbch \
+       --out build/model/classes --extra-points --points dv/tests/cases/operating_points_classes.txt
+CLASSES_AL2_TUNE
+   python3 -m dv.model.et_study --class-rows build/model/known_tune.pkl build/model/classes_tune.pkl \
+       CLASS_ROWS_MORE--bounds 56,80,164 --cap 0.1 --min-margin 3
 
 .. list-table::
    :header-rows: 1
 
-   * - Level
+   * - Table
+     - Fitted at
      - Model on the tuning frames
      - May add
      - Margin
-     - Noise-only cycles on the tuning frames
-   * - AL2
-     - 1.18%
-     - 0.07%
-     - 5/64
-     - 75.5%
-   * - AL4
-     - 0.93%
-     - 0.32%
-     - 2/64
-     - 60.9%
-   * - AL8
-     - 0.97%
-     - 0.28%
-     - 1/64
-     - 30.9%
+     - Noise-only cycles at the point
+FIT_ROWS
 
-In this fitted set AL1 and AL16, which have no accuracy point, hold the single table of
-release 1.0. That table was fitted in the same way but as one table for the three points
-together, on 6,000 frames a point at -3.64, -3.24 and -2.88 dB, with every point held
-to 1.15% and a margin of 2/64. No other (K, E) took part in any fit, so payload sizes
-far from the tuning points are not covered by the figures below.
+Class boundaries
+~~~~~~~~~~~~~~~~
+
+The boundaries were chosen from the curves below. For each set of boundaries, every
+accuracy point takes the table fitted at the smallest K of its class. The tables were
+fitted on the even tuning frames with at most 0.1% added, raised by the margin of the
+row, and checked on the odd frames (2,000 a point). The cycles are over all 2,000
+noise-only decodes of each point. Without any stop the odd frames give 0.80%, 0.75%
+and 1.50% block errors.
+
+.. list-table:: Noise-only cycles of the three accuracy points, and block errors on the odd tuning frames
+   :header-rows: 1
+
+   * - Margin
+     - 56, 80, 164
+     - 56, 80, 120
+     - 255, 255, 255 (tables by level alone)
+   * - 0
+     - 54.7% (1.40%, 1.50%, 1.80%)
+     - 69.0% (1.40%, 1.50%, 1.75%)
+     - 78.5% (1.40%, 0.85%, 1.50%)
+   * - 2/64
+     - 60.8% (1.05%, 1.00%, 1.50%)
+     - 71.6% (1.05%, 1.00%, 1.65%)
+     - 80.0% (1.05%, 0.80%, 1.50%)
+   * - 3/64
+     - 63.7% (0.90%, 0.90%, 1.50%)
+     - 72.9% (0.90%, 0.90%, 1.55%)
+     - 80.6% (0.90%, 0.80%, 1.50%)
+   * - 4/64
+     - 66.7% (0.90%, 0.85%, 1.50%)
+     - 74.2% (0.90%, 0.85%, 1.50%)
+     - 81.2% (0.90%, 0.80%, 1.50%)
+   * - 6/64
+     - 72.2% (0.80%, 0.80%, 1.50%)
+     - 77.3% (0.80%, 0.80%, 1.50%)
+     - 82.6% (0.80%, 0.80%, 1.50%)
+
+::
+
+   python3 -m dv.model.et_study --class-rows build/model/known_tune.pkl build/model/classes_tune.pkl \
+       --choices 56,80,164 56,80,120 80,120,164 255,255,255 --caps 0.1 --margins 0,2,3,4,6
+
+B3 = 164 gives K = 164 with AL8 its own table. The table fitted at K = 120 hardly ever
+fires on noise at K = 164 (86.0% against 58.7% at 3/64), so B3 = 120 gives up most of
+what the classes gain. B2 = 80 gives the AL4 point its own table, and with B2 = 120 it
+would fall back to the table of K = 56. The boundaries (80, 120, 164) give the same
+curve at the three points as (56, 80, 164), since none of them lies between 56 and 80,
+but B1 = 56 gives the PBCH its own table. On the report frames the PBCH takes 81.4% of
+a full decode's cycles with the K = 56 table and 87.7% with the K = 36 table of AL8,
+which it would use with B1 = 80. The cost is that K from 81 to 163 shares the table of
+K = 80, which saves little at the upper end of that range (K = 100 with AL4 below).
+
+Results
+~~~~~~~
+
+The reset tables were checked on the report frames of ``make model`` with the gain
+control at 6 units (4,000 frames and 4,000 noise-only decodes a point, the run of Gain
+control at 6 units below, evaluated again with ``--rows``), whose seeds no fit used,
+and on K = 100 with AL4 at its own 1% point, which no fit used, with 4,000 frames and
+2,000 noise-only decodes from report seeds 107 and 121:
+
+::
+
+   python3 -m dv.model.figures --rows build/model/figures_report.pkl
+   python3 -m dv.model.figures --points POINT.txt --no-pbch --extra-points --seed-offset 30 \
+       --frames 4000 --noise 2000
+
+where POINT.txt holds the line of K = 100 with AL4 of ``operating_points_classes.txt``.
+The cycles are the mean share of a full decode's cycles over the noise-only decodes with
+eight RNTIs each, from the model's node account.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Block errors: no metric stop, tables of release 1.1, reset tables
+     - Noise-only cycles: no metric stop, tables of release 1.1, reset tables
+   * - K = 36, AL2, -3.60 dB
+     - 0.97%, 1.35%, 1.00%
+     - 76.9%, 62.6%, 73.7%
+   * - K = 80, AL4, -3.27 dB
+     - 0.97%, 0.97%, 0.97%
+     - 90.5%, 90.5%, 70.6%
+   * - K = 164, AL8, -2.88 dB
+     - 0.97%, 0.97%, 1.00%
+     - 86.8%, 86.8%, 54.2%
+   * - PBCH, K = 56, AL8, -7.92 dB
+     - 1.05%, 1.05%, 1.10%
+     - 87.7%, 87.7%, 81.4%
+   * - K = 36, AL1, -0.32 dB
+     - 1.43%, 1.43%, 1.45%
+     - 76.0%, 76.0%, 72.8%
+   * - K = 36, AL4, -6.85 dB
+     - 1.18%, 1.18%, 1.20%
+     - 82.4%, 82.4%, 65.1%
+   * - K = 36, AL8, -9.81 dB
+     - 0.88%, 0.88%, 0.88%
+     - 82.5%, 82.5%, 80.8%
+   * - K = 36, AL16, -12.86 dB
+     - 1.15%, 1.15%, 1.15%
+     - 82.6%, 82.6%, 80.1%
+   * - K = 100, AL4, -2.08 dB (no fit)
+     - 0.80%, 0.80%, 0.80%
+     - 96.2%, 96.2%, 95.3%
+
+Over the noise-only decodes of the three accuracy points the share is 66.1% with the
+reset tables, against 80.0% with the tables of release 1.1 and 84.7% without any metric
+stop, so the 40% target is still missed. With the K = 36 points included it is 71.0%.
+Note that the AL2 table of release 1.1, which was fitted at the fixed amplitude of 8,
+loses 1.35% at K = 36 with AL2 at 6 units, so it could not have stayed. No noise-only
+decode gave a match.
+
+The gain is limited by the rule, not by the classes. Each accuracy point now has a table
+fitted at itself, and even with no margin the curves above stay at 54.7% over the mix,
+with up to 1.8% block errors on the odd frames. The comparison of rule families found
+that 40% takes about twice the allowed block errors.
+K = 36 with AL1 stays above 1.25% with or without a stop, because its Es/N0 was found on
+10,000 frames and the floating-point decoder itself loses about 1.3% of the check frames
+there (Fixed-point loss at low Es/N0).
 
 Choice of the rule
 ~~~~~~~~~~~~~~~~~~
 
-We compared the rule families below on the tuning frames (``make et-study``). Every
+For release 1.1 we compared the rule families below on the tuning frames of that time
+(``make et-study``, at the fixed soft-bit amplitude of 8), and the metric stop with its
+16 scaled steps is still the rule. Every
 rule is checked after each normalization, next to the distributed-CRC stop, with the
 marks as they stand at that normalization. A combination stops when any of its members would. Each family
 was fitted both with one set of thresholds per level and with one set for every level.
@@ -608,256 +799,22 @@ So the 40% target needs about twice the allowed block errors with this rule. Eve
 table at the largest value that 3,000 correct frames reach in each step, with no frame
 given up, leaves K = 36 at 63% and K = 80 at 64% of a full decode.
 
-Results
-~~~~~~~
+Tables by level alone
+~~~~~~~~~~~~~~~~~~~~~
 
-The tables were checked on the report frames of ``make model`` (``python3 -m
-dv.model.figures --frames 4000 --noise 20000``), whose seeds no fit used, at the 1%
-points of the floating-point decoder. The soft bits of these runs come from the
-demodulator model with its gain control (noise at 10 soft-bit units), while the fit
-and the comparison of rule families above used the fixed amplitude of 8. Block errors
-are over 4,000 frames a point, and cycles are the mean share of a full decode's cycles
-over 6,667, 6,667 and 6,666 noise-only decodes with eight RNTIs each, from the model's
-node account.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - Model without the stop
-     - Reset tables
-     - Fitted tables
-     - Noise-only cycles, distributed CRC alone
-     - Reset tables
-   * - K = 36, AL2, -3.60 dB
-     - 1.00%
-     - 1.00%
-     - 1.00%
-     - 77.0%
-     - 74.0%
-   * - K = 80, AL4, -3.27 dB
-     - 0.85%
-     - 0.85%
-     - 1.07%
-     - 90.4%
-     - 90.4%
-   * - K = 164, AL8, -2.88 dB
-     - 0.95%
-     - 0.95%
-     - 1.18%
-     - 86.5%
-     - 86.5%
-
-No noise-only decode gave a match. Over all 20,000 noise-only decodes the share is
-83.6% with the reset tables, 53.1% with the fitted tables and 68.6% with the single
-table of release 1.0, so the 40% target is missed by every safe choice and by the
-tables fitted to the three points as well. The PBCH point (K = 56 with AL8 at -7.92
-dB) lost 1.05% of its 4,000 frames with the reset tables, and its 6,666 noise-only
-decodes took 87.6% of a full decode's cycles and gave no match.
-
-Two things limit the stop. K = 36 with AL2 leaves almost no budget, because the model
-alone already gave 1.18% there on the fitting frames, and even a table that gives up
-no fitting frame leaves 63% of the cycles at that point. Reaching 40% over the mix
-takes about 2% block errors at every point (see the curve above). And a table indexed
-by level alone must serve the smallest payload of its level, where the correct path's
-metric grows much faster than at the payload it was fitted on.
-
-Tables fitted at the smallest payload
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-We then fitted the tables of AL1, AL4, AL8 and AL16 at K = 36, the smallest DCI
-payload, each at the Es/N0 where the floating-point decoder gives about 1% block
-errors. The points were searched with ``python3 -m dv.model.gen_operating_points
---levels``, with 3,000 frames at each of three Es/N0 and 10,000 in the final run (AL4
-and AL8 needed a second final run, 96,000 frames in all).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - Es/N0
-     - Floating-point decoder, final run
-   * - K = 36, AL1 (E = 108)
-     - -0.32 dB
-     - 1.06% (106 of 10,000)
-   * - K = 36, AL4 (E = 432)
-     - -6.85 dB
-     - 0.92% (92 of 10,000)
-   * - K = 36, AL8 (E = 864)
-     - -9.81 dB
-     - 0.99% (99 of 10,000)
-   * - K = 36, AL16 (E = 1728)
-     - -12.86 dB
-     - 1.06% (106 of 10,000)
-
-Each table was fitted as described above, with the same budget and margin rule, on
-6,000 frames and 3,000 noise-only decodes a point from the tuning seeds (signal 300 to
-303, noise 400 to 403), by
-
-::
-
-   python3 -m dv.model.figures --set tune --tune --no-pbch --extra-points \
-       --points dv/tests/cases/operating_points_levels.txt --frames 6000 --noise 12000
-
-AL2 kept its table. At AL1 and AL16 the model alone already loses more than 1.25% of
-the tuning frames, so these two levels had no budget, and their tables give up no
-tuning frame.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Level
-     - Steps 0 to 3
-     - Steps 4 to 7
-     - Steps 8 to 11
-     - Steps 12 to 15
-   * - AL1
-     - 96, 96, 96, 96
-     - 140, 140, 175, 195
-     - 251, 251, 289, 316
-     - 338, 338, 342, 342
-   * - AL4
-     - 337, 337, 337, 337
-     - 634, 634, 848, 1198
-     - 1452, 1452, 1709, 1923
-     - 2178, 2408, 2733, 2801
-   * - AL8
-     - 517, 517, 517, 517
-     - 828, 828, 1038, 1357
-     - 1637, 1637, 1832, 2067
-     - 2262, 2502, 2714, 2836
-   * - AL16
-     - 559, 559, 559, 559
-     - 812, 812, 1004, 1331
-     - 1593, 1593, 1815, 2111
-     - 2356, 2538, 2768, 2912
-
-.. list-table::
-   :header-rows: 1
-
-   * - Level
-     - Model on the tuning frames
-     - May add
-     - Margin
-     - With the table
-     - Noise-only cycles without and with the table
-   * - AL1
-     - 1.37% (82 of 6,000)
-     - 0
-     - 1/64
-     - 1.37%
-     - 76.3%, 73.3%
-   * - AL4
-     - 0.95% (57)
-     - 0.30%
-     - 1/64
-     - 1.13% (68)
-     - 82.5%, 68.6%
-   * - AL8
-     - 1.10% (66)
-     - 0.15%
-     - 1/64
-     - 1.17% (70)
-     - 82.3%, 76.1%
-   * - AL16
-     - 1.80% (108)
-     - 0
-     - 2/64
-     - 1.80%
-     - 82.7%, 81.3%
-
-The four tables, with the AL2 table as it is, were then checked as a reset set on
-frames that neither the fit nor the report run uses (``--set check``, signal seeds 500
-to 507 and noise 600 to 607, with the floating-point decoder on the same frames), and on
-the report frames of ``make model``. Every point has 4,000 frames, and 6,666 or 6,667
-noise-only decodes with eight RNTIs each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block errors of 4,000 frames
-     - Check frames: floating-point decoder, model without the stop, with the
-       new tables
-     - Report frames: model without the stop, with the new tables
-   * - K = 36, AL2, -3.60 dB
-     - 30, 31, 31
-     - 40, 40
-   * - K = 80, AL4, -3.27 dB
-     - 33, 35, 35
-     - 34, 34
-   * - K = 164, AL8, -2.88 dB
-     - 40, 41, 41
-     - 38, 38
-   * - PBCH, K = 56, AL8, -7.92 dB
-     - 33, 38, 38
-     - 42, 42
-   * - K = 36, AL1, -0.32 dB
-     - 46, 47, 49 (1.23%)
-     - 56, 60 (1.50%)
-   * - K = 36, AL4, -6.85 dB
-     - 37, 37, 42 (1.05%)
-     - 45, 61 (1.52%)
-   * - K = 36, AL8, -9.81 dB
-     - 39, 46, 51 (1.28%)
-     - 39, 42 (1.05%)
-   * - K = 36, AL16, -12.86 dB
-     - 36, 74, 77 (1.93%)
-     - 84, 84 (2.10%)
-
-.. list-table::
-   :header-rows: 1
-
-   * - Noise-only cycles
-     - Check frames: reset tables, new tables
-     - Report frames: reset tables, new tables
-   * - K = 36, AL2
-     - 73.9%, 73.9%
-     - 74.0%, 74.0%
-   * - K = 80, AL4
-     - 90.5%, 90.5%
-     - 90.4%, 90.4%
-   * - K = 164, AL8
-     - 86.5%, 86.5%
-     - 86.5%, 86.5%
-   * - PBCH, K = 56, AL8
-     - 87.8%, 87.7%
-     - 87.6%, 87.6%
-   * - K = 36, AL1
-     - 75.7%, 73.0%
-     - 76.1%, 73.5%
-   * - K = 36, AL4
-     - 82.4%, 68.2%
-     - 82.5%, 67.6%
-   * - K = 36, AL8
-     - 82.5%, 75.7%
-     - 82.5%, 75.5%
-   * - K = 36, AL16
-     - 82.4%, 81.4%
-     - 82.5%, 81.6%
-   * - The three accuracy points
-     - 83.7%, 83.7%
-     - 83.6%, 83.6%
-   * - All seven DCI points
-     - 82.0%, 78.5%
-     - 82.1%, 78.4%
-
-No noise-only decode gave a match. We kept the reset tables, for two reasons. The new
-tables lose more than 1.25% at K = 36 with AL4 on the report frames (61 of 4,000,
-where the model alone loses 45) and with AL8 on the check frames (51, against 46).
-K = 36 with AL16 is above 1.25% with or without any stop on both frame sets, and K = 36
-with AL1 on the report frames (56 without the stop, 60 with it). And the new tables save
-nothing at the three accuracy points. A table that lets the correct path of K = 36
-through sits far above what noise collects at K = 80 and K = 164 of the same level. In
-step 15 the K = 36 tables of AL4 and AL8 hold 2,801 and 2,836, where the tables fitted
-at K = 80 and K = 164 hold 1,917 and 1,045, so the new tables almost never fire on noise
-at the accuracy points. The cycles they save are nearly all at the K = 36 points
-themselves. A table chosen by the level alone cannot serve both ends of a level, so a
-gain at the accuracy points would need tables chosen by payload size as well.
-
-Note that the model without any stop loses about twice as many frames as the
-floating-point decoder at K = 36 with AL16 (74 against 36 on the check frames), and
-more at K = 36 with AL8 (46 against 39). The three accuracy points show no such gap.
-The next section gives the cause.
+Release 1.1 had one table per aggregation level, and only the AL2 table, fitted at K = 36
+with AL2, stopped at reset. Its model figures (report frames at 10 units) were 83.6% of
+a full decode's cycles over the noise-only decodes of the three accuracy points, at
+1.00%, 0.85% and 0.95% block errors. Tables fitted at the accuracy points themselves
+(K = 80 for AL4, K = 164 for AL8) reached 53.1% but were unsafe for smaller payloads of
+their level. At K = 36 with AL4 (-6.8 dB) the AL4 table cut 898 of the 990 frames the
+model decoded correctly, and at K = 56 with AL8 (-8.0 dB) the AL8 table cut all 1,149.
+Tables fitted at K = 36 for every level were safe but saved nothing at K = 80 and K =
+164, because a table loose enough for K = 36 almost never fires on noise at a larger K
+of the same level (step 15 of the K = 36 tables of AL4 and AL8 held 2,801 and 2,836,
+where the tables fitted at K = 80 and K = 164 held 1,917 and 1,045). They also lost more
+than 1.25% at K = 36 itself (61 of 4,000 report frames with AL4). That is why the tables
+are now chosen by payload class as well as by level.
 
 Fixed-point loss at low Es/N0
 -----------------------------
@@ -1153,3 +1110,7 @@ decodes with eight RNTIs each. K = 80 with AL4 loses 5 more frames than at 10 un
 which is within the spread of the counts (the check frames gave 35 at both levels), and
 K = 36 with AL1 stays above 1.25% at both levels, for the reason given above. The RTL
 figures (``make figures``) have not been run at 6 units.
+
+The stage and candidate tables above were measured at 10 units. The design chain of
+``fixed_point_study`` now follows the model at 6 units, and its chain "noise at 10"
+gives the former design.
