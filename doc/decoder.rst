@@ -363,12 +363,12 @@ Threshold reset values
 ----------------------
 
 MARGIN_THRESH resets to 0. The result writer drops a match whose margin is below it, and
-a correct decode often has a margin of 0, because another path of the final list ties the
-winner's metric. So any threshold above 0 costs far more block errors than it could save
-in false alarms. The table gives the block errors of 4,000 report frames with the reset
-stop tables, against the threshold, from the frames of the gain run below (``python3 -m
-dv.model.figures --rows build/model/figures_report.pkl --margin-thresh N``, on the frames of
-that run).
+a correct decode has a margin of 0 surprisingly often (226 of the 3,960 correct decodes
+at K = 36 with AL2), because another path of the final list ties the winner's metric. So
+any threshold above 0 costs far more block errors than it could save in false alarms.
+The table gives the block errors of 4,000 report frames with the reset stop tables
+against the threshold, on the frames of the gain run below (``python3 -m
+dv.model.figures --rows build/model/figures_report.pkl --margin-thresh N``).
 
 .. list-table:: Block errors of 4,000 report frames against MARGIN_THRESH
    :header-rows: 1
@@ -416,11 +416,11 @@ accuracy points, from seeds that no other run uses (noise 800 to 802):
 
 where the JSON file, written by the run of Results below, holds the reset tables and
 boundaries. Runs of 45,000 decodes from 10,000 and of 30,000 decodes from 25,000,
-35,000 and 45,000 gave ALARM_TOTAL decodes in all, and none gave a match. Another 30,000
+35,000, 45,000 and 55,000 gave 165,000 decodes in all, and none gave a match. Another 30,000
 (from 0) ran with a table of K = 164 with AL8 raised by 1/64 instead of 3/64 and gave
 none either, as did the 28,000 DCI and 4,000 PBCH noise-only decodes of the report
-frames. With no event the rate cannot be measured, only bounded: ALARM_TOTAL decodes
-without a match put it below ALARM_BOUND per 10,000 with 95% confidence, against the
+frames. With no event the rate cannot be measured, only bounded: 165,000 decodes
+without a match put it below 0.18 per 10,000 with 95% confidence, against the
 target of 1 per 10,000. Note that the RTL counted 2 false alarms in 20,000 noise-only
 decodes of ``make figures`` with the tables of release 1.1.
 
@@ -448,16 +448,23 @@ Fitting a class table
 
 A table is fitted at the smallest K of its class, at the Es/N0 where the floating-point
 CA-SCL decoder (L = 8) gives 1% block errors for that (K, E). The points of K = 36 and of
-the accuracy points are those of the operating-point files above. The class starts were
-searched with fewer frames, 700 at each of three Es/N0 and 2,000 in the final run:
+the accuracy points are those of the operating-point files in ``dv/tests/cases``. The
+class starts were searched with fewer frames, 700 at each of three Es/N0 and 2,000 in the
+final run (500 and 1,500 for AL1, AL2 and AL16):
 
 ::
 
    python3 -m dv.model.gen_operating_points --classes --only 56,4 80,8 120,8 164,4 100,4 120,4 \
        --search-frames 700 --final-frames 2000
-CLASSES_AL2_CMD
+   python3 -m dv.model.gen_operating_points --classes --only 56,2 80,2 164,2 \
+       --search-frames 500 --final-frames 1500 --out dv/tests/cases/operating_points_classes_al2.txt
+   python3 -m dv.model.gen_operating_points --classes --only 56,16 80,16 164,16 56,1 80,1 \
+       --search-frames 500 --final-frames 1500 --out dv/tests/cases/operating_points_classes_al1_al16.txt
+
 The starting Es/N0 of each search came from Eb/N0 = 0.717 + 1.648 K/E + 0.028 log2 K
-dB, a fit to the seven older points that lands within 0.15 dB of each of them.
+dB, a fit to the seven older points that lands within 0.15 dB of each of them. It was
+about 1 dB low for the two codes of the highest rate (K = 164 with AL2 and K = 80 with
+AL1), whose final runs were refined once.
 
 .. list-table::
    :header-rows: 1
@@ -494,10 +501,42 @@ dB, a fit to the seven older points that lands within 0.15 dB of each of them.
      - -2.08 dB
      - 0.80% of 2,000
      - check, used by no fit
-CLASSES_AL2_ROWS
+   * - K = 56, AL2 (E = 216)
+     - -1.62 dB
+     - 0.80% of 1,500
+     - AL2 class 1
+   * - K = 80, AL2 (E = 216)
+     - +0.41 dB
+     - 1.07% of 1,500
+     - AL2 class 2
+   * - K = 164, AL2 (E = 216)
+     - +4.95 dB
+     - 0.73% of 1,500
+     - AL2 class 3 (not used, see above)
+   * - K = 56, AL16 (E = 1728)
+     - -10.94 dB
+     - 1.33% of 1,500
+     - AL16 class 1
+   * - K = 80, AL16 (E = 1728)
+     - -9.49 dB
+     - 1.47% of 1,500
+     - AL16 class 2
+   * - K = 164, AL16 (E = 1728)
+     - -5.87 dB
+     - 0.67% of 1,500
+     - AL16 class 3
+   * - K = 56, AL1 (E = 108)
+     - +2.20 dB
+     - 1.20% of 1,500
+     - AL1 class 1
+   * - K = 80, AL1 (E = 108)
+     - +4.77 dB
+     - 0.67% of 1,500
+     - AL1 class 2
+
 The DCI of K = 56 with AL8 is the PBCH code, so we fitted it on DCI frames at the PBCH
-point. The 95% intervals of the 2,000-frame runs span about a factor of two, so these
-points are good to about 0.15 dB. The point of K = 120 with AL8 lies low, so its table
+point. The 95% intervals of the runs of 1,500 and 2,000 frames span about a factor of
+two, so these points are good to about 0.15 dB. The point of K = 120 with AL8 lies low, so its table
 is looser than a table fitted at its true 1% point.
 
 We fit on the even frames first. Every entry starts at the largest value that the
@@ -520,8 +559,8 @@ held out from this one choice.
 The tuning frames come from seeds that no report or check run uses. The points of K =
 36, the three accuracy points and K = 56 with AL8 have 4,000 frames and 2,000 noise-only
 decodes each (signal seeds 300 to 307, noise 400 to 407), and the class starts 3,000
-frames and 1,500 noise-only decodes each (signal 320 to 325, noise 420 to 425), all with
-the gain control at 6 units:
+frames and 1,500 noise-only decodes each (signal 320 to 325, 340 to 342 and 360 to 364,
+noise 420 to 425, 440 to 442 and 460 to 464), all with the gain control at 6 units:
 
 ::
 
@@ -529,9 +568,12 @@ the gain control at 6 units:
        --extra-points dv/tests/cases/operating_points_levels.txt dv/tests/cases/operating_points_pbch.txt
    python3 -m dv.model.figures --set tune --seed-offset 20 --frames 3000 --noise 9000 --no-pbch \
        --out build/model/classes --extra-points --points dv/tests/cases/operating_points_classes.txt
-CLASSES_AL2_TUNE
+   python3 -m dv.model.figures --set tune --seed-offset 40 --frames 3000 --noise 4500 --no-pbch \
+       --out build/model/al2 --extra-points --points dv/tests/cases/operating_points_classes_al2.txt
+   python3 -m dv.model.figures --set tune --seed-offset 60 --frames 3000 --noise 7500 --no-pbch \
+       --out build/model/al1_al16 --extra-points --points dv/tests/cases/operating_points_classes_al1_al16.txt
    python3 -m dv.model.et_study --class-rows build/model/known_tune.pkl build/model/classes_tune.pkl \
-       CLASS_ROWS_MORE--bounds 56,80,164 --cap 0.1 --min-margin 3
+       build/model/al2_tune.pkl build/model/al1_al16_tune.pkl --bounds 56,80,164 --cap 0.1 --min-margin 3
 
 .. list-table::
    :header-rows: 1

@@ -284,6 +284,9 @@ def class_curves(points, choices, caps, margins, log):
     return fits
 
 
+MIN_SAVING = 0.005
+
+
 def class_tables(points, bounds, cap, log, min_margin=0):
     """Reset set: every (level, class) table fitted at the smallest K of its class where tuning frames
     exist, the others at 4095. A class that holds no K of its level copies the class below it."""
@@ -297,7 +300,15 @@ def class_tables(points, bounds, cap, log, min_margin=0):
                 log(f"AL{al} class {cls}: no K of this level, copies class {cls - 1}")
             elif (start, al) in points:
                 log(f"AL{al} class {cls}:")
-                tables.append(tune_level(points[start, al], log, range(min_margin, 17), cap))
+                point = points[start, al]
+                table = tune_level(point, log, range(min_margin, 17), cap)
+                # A table that saves no cycles at its own point only adds risk, so it never stops
+                with_stop = float(Rule(point, [_metric]).noise(np.array(table, dtype=float))[0].mean())
+                without = float(np.mean(point.noise_end / point.full))
+                if with_stop > without - MIN_SAVING:
+                    log(f"  saves {100 * (without - with_stop):.1f}% of the cycles, never stops instead")
+                    table = MSTOP_TABLE_OFF
+                tables.append(table)
             else:
                 tables.append(MSTOP_TABLE_OFF)
                 log(f"AL{al} class {cls}: no tuning frames at K = {start}, never stops")
