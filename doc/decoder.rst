@@ -429,19 +429,151 @@ Metric-stop tables
 
 The class boundaries reset to B1 = 56, B2 = 80 and B3 = 164. Each accuracy point and
 the PBCH then begins a class of its own level, and each of their tables is fitted at
-that point. Every table with a fit was fitted at the smallest K of its class, and the
-tables of the other classes reset to 4095 in every step. That entry gives a limit of
-256 times the mean magnitude and never fired in any signal frame of the model runs.
-AL1 has no K of 164 (K is at most E = 108), so its class 3 is never used.
+that point. Every other table was fitted in the same way at the smallest K of its class.
+Three fitted tables saved no noise-only cycles at their own point, those of K = 56 and
+K = 80 with AL1 and of K = 164 with AL2, and these reset to 4095 in every step, which
+gives a limit of 256 times the mean magnitude and never fired in any signal frame of the
+model runs. These three are shortened codes of high rate, and their fitted tables did not
+fire on noise. AL1 has no K of 164 (K is at most E = 108), so its class 3 is
+never used and resets to 4095 as well.
 
-RESET_TABLE
+.. list-table::
+   :header-rows: 1
 
-Each fitted table stops safely for every payload of its class at or above its own
-operating point, because a larger K at the same level runs at a higher Es/N0 and
-collects less metric per unit of mean magnitude. The fitted tables of each level fall
+   * - Table t
+     - Level, class
+     - Steps 0 to 3
+     - Steps 4 to 7
+     - Steps 8 to 11
+     - Steps 12 to 15
+   * - 0
+     - AL1, 0
+     - 104, 104, 104, 104
+     - 151, 151, 192, 245
+     - 284, 284, 320, 324
+     - 382, 400, 400, 400
+   * - 1
+     - AL1, 1
+     - 4095 in every step
+     -
+     -
+     -
+   * - 2
+     - AL1, 2
+     - 4095 in every step
+     -
+     -
+     -
+   * - 3
+     - AL1, 3
+     - 4095 in every step
+     -
+     -
+     -
+   * - 4
+     - AL2, 0
+     - 189, 189, 189, 189
+     - 403, 403, 490, 617
+     - 823, 823, 884, 967
+     - 1059, 1177, 1239, 1243
+   * - 5
+     - AL2, 1
+     - 170, 170, 170, 170
+     - 286, 286, 374, 425
+     - 595, 595, 680, 742
+     - 782, 838, 863, 863
+   * - 6
+     - AL2, 2
+     - 164, 164, 164, 164
+     - 277, 277, 324, 331
+     - 380, 448, 497, 519
+     - 565, 583, 583, 583
+   * - 7
+     - AL2, 3
+     - 4095 in every step
+     -
+     -
+     -
+   * - 8
+     - AL4, 0
+     - 348, 348, 348, 348
+     - 624, 624, 894, 1248
+     - 1571, 1571, 1768, 2128
+     - 2407, 2668, 2887, 2954
+   * - 9
+     - AL4, 1
+     - 328, 328, 328, 328
+     - 643, 643, 893, 1299
+     - 1596, 1596, 1838, 2049
+     - 2260, 2519, 2614, 2614
+   * - 10
+     - AL4, 2
+     - 340, 340, 340, 340
+     - 676, 676, 863, 1012
+     - 1131, 1301, 1496, 1683
+     - 1870, 2002, 2083, 2113
+   * - 11
+     - AL4, 3
+     - 235, 235, 235, 235
+     - 320, 448, 537, 615
+     - 721, 806, 941, 977
+     - 1005, 1005, 1023, 1023
+   * - 12
+     - AL8, 0
+     - 593, 593, 593, 593
+     - 904, 904, 1111, 1488
+     - 1780, 1780, 1972, 2284
+     - 2468, 2754, 3118, 3258
+   * - 13
+     - AL8, 1
+     - 559, 559, 559, 559
+     - 888, 888, 1042, 1352
+     - 1555, 1555, 1784, 1991
+     - 2220, 2387, 2544, 2613
+   * - 14
+     - AL8, 2
+     - 506, 506, 506, 506
+     - 814, 814, 933, 1193
+     - 1271, 1438, 1583, 1765
+     - 1871, 1994, 2083, 2128
+   * - 15
+     - AL8, 3
+     - 176, 176, 266, 436
+     - 490, 589, 685, 752
+     - 828, 918, 1001, 1014
+     - 1079, 1098, 1098, 1098
+   * - 16
+     - AL16, 0
+     - 555, 555, 555, 555
+     - 855, 855, 1052, 1409
+     - 1696, 1696, 1906, 2159
+     - 2357, 2628, 2890, 2946
+   * - 17
+     - AL16, 1
+     - 555, 555, 555, 555
+     - 845, 845, 1017, 1253
+     - 1564, 1564, 1703, 1951
+     - 2139, 2278, 2465, 2537
+   * - 18
+     - AL16, 2
+     - 536, 536, 536, 536
+     - 811, 811, 963, 1181
+     - 1275, 1485, 1623, 1751
+     - 1933, 2057, 2118, 2139
+   * - 19
+     - AL16, 3
+     - 186, 186, 276, 452
+     - 521, 632, 711, 748
+     - 836, 947, 1031, 1052
+     - 1123, 1127, 1170, 1170
+
+A fitted table should be safe for every payload of its class at or above that payload's
+own operating point, because a larger K at the same level runs at a higher Es/N0 and
+collects less metric per unit of mean magnitude. The fitted tables of each level do fall
 with K (step 15 of AL8 holds 3,258 at K = 36, 2,613 at K = 56, 2,128 at K = 80 and
-1,098 at K = 164), and K = 100 with AL4, which no fit used, lost nothing to the table
-of its class (see Results below).
+1,098 at K = 164). We checked this at one payload that no fit used, K = 100 with AL4,
+which lost nothing to the table of its class (see Results below). Other payloads inside
+a class were not run.
 
 Fitting a class table
 ~~~~~~~~~~~~~~~~~~~~~
@@ -584,7 +716,120 @@ noise 420 to 425, 440 to 442 and 460 to 464), all with the gain control at 6 uni
      - May add
      - Margin
      - Noise-only cycles at the point
-FIT_ROWS
+   * - 0
+     - K = 36, AL1
+     - 1.02% (41 of 4,000)
+     - 0.10%
+     - 7/64
+     - 73.5%
+   * - 1 (4095 at reset)
+     - K = 56, AL1
+     - 1.30% (39 of 3,000)
+     - 0.00%
+     - 6/64
+     - 71.8%
+   * - 2 (4095 at reset)
+     - K = 80, AL1
+     - 0.83% (25 of 3,000)
+     - 0.10%
+     - 3/64
+     - 76.9%
+   * - 4
+     - K = 36, AL2
+     - 0.97% (39 of 4,000)
+     - 0.10%
+     - 6/64
+     - 73.7%
+   * - 5
+     - K = 56, AL2
+     - 1.10% (33 of 3,000)
+     - 0.10%
+     - 4/64
+     - 71.5%
+   * - 6
+     - K = 80, AL2
+     - 0.70% (21 of 3,000)
+     - 0.10%
+     - 7/64
+     - 74.2%
+   * - 7 (4095 at reset)
+     - K = 164, AL2
+     - 0.77% (23 of 3,000)
+     - 0.10%
+     - 12/64
+     - 77.0%
+   * - 8
+     - K = 36, AL4
+     - 1.20% (48 of 4,000)
+     - 0.05%
+     - 3/64
+     - 65.1%
+   * - 9
+     - K = 56, AL4
+     - 1.23% (37 of 3,000)
+     - 0.02%
+     - 5/64
+     - 80.8%
+   * - 10
+     - K = 80, AL4
+     - 1.12% (45 of 4,000)
+     - 0.10%
+     - 4/64
+     - 69.1%
+   * - 11
+     - K = 164, AL4
+     - 1.10% (33 of 3,000)
+     - 0.10%
+     - 7/64
+     - 61.5%
+   * - 12
+     - K = 36, AL8
+     - 1.20% (48 of 4,000)
+     - 0.05%
+     - 4/64
+     - 81.1%
+   * - 13
+     - K = 56, AL8
+     - 0.90% (36 of 4,000)
+     - 0.10%
+     - 3/64
+     - 81.2%
+   * - 14
+     - K = 80, AL8
+     - 1.03% (31 of 3,000)
+     - 0.10%
+     - 3/64
+     - 77.6%
+   * - 15
+     - K = 164, AL8
+     - 1.18% (47 of 4,000)
+     - 0.08%
+     - 3/64
+     - 54.2%
+   * - 16
+     - K = 36, AL16
+     - 0.95% (38 of 4,000)
+     - 0.10%
+     - 3/64
+     - 80.1%
+   * - 17
+     - K = 56, AL16
+     - 0.90% (27 of 3,000)
+     - 0.10%
+     - 3/64
+     - 79.4%
+   * - 18
+     - K = 80, AL16
+     - 1.60% (48 of 3,000)
+     - 0.00%
+     - 4/64
+     - 85.9%
+   * - 19
+     - K = 164, AL16
+     - 0.67% (20 of 3,000)
+     - 0.10%
+     - 6/64
+     - 56.6%
 
 Class boundaries
 ~~~~~~~~~~~~~~~~
