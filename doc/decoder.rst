@@ -415,12 +415,13 @@ accuracy points, from seeds that no other run uses (noise 800 to 802):
    python3 -m dv.model.figures --alarms 30000 --alarm-first 25000 --tables build/model/figures_report.json
 
 where the JSON file, written by the run of Results below, holds the reset tables and
-boundaries. Runs of 45,000 decodes from 10,000 and of 30,000 decodes from 25,000,
-35,000, 45,000 and 55,000 gave 165,000 decodes in all, and none gave a match. Another 30,000
+boundaries. Runs of 45,000 decodes from 10,000, of 30,000 decodes from 25,000, 35,000,
+45,000 and 55,000, and of 36,000 decodes from 65,000 gave 201,000 decodes in all, and
+none gave a match. Another 30,000
 (from 0) ran with a table of K = 164 with AL8 raised by 1/64 instead of 3/64 and gave
 none either, as did the 28,000 DCI and 4,000 PBCH noise-only decodes of the report
-frames. With no event the rate cannot be measured, only bounded: 165,000 decodes
-without a match put it below 0.18 per 10,000 with 95% confidence, against the
+frames. With no event the rate cannot be measured, only bounded: 201,000 decodes
+without a match put it below 0.15 per 10,000 with 95% confidence, against the
 target of 1 per 10,000. Note that the RTL counted 2 false alarms in 20,000 noise-only
 decodes of ``make figures`` with the tables of release 1.1.
 
