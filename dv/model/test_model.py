@@ -460,17 +460,14 @@ def test_top_live_writes():
     (res,) = case.model.finish()
     assert res.switch is None and res.descs == []
 
-    # a metric-stop write that ends a decode at 2 dB in its last steps, and one that changes
-    # no entry
+    # a metric-stop write while the slot decodes is refused and changes nothing, since the
+    # tables are static configuration
     case.w("MARGIN_THRESH", value=0)
     slot(2.0)
-    case.w("MSTOP_TABLE", 7, value=0)
+    before = case.model.static_value("MSTOP_TABLE", 7, 0)
+    assert not case.w("MSTOP_TABLE", 7, value=0)
     (res,) = case.model.finish()
-    assert res.switch == "MSTOP_TABLE" and [d.setting for d in res.descs] == [0]
-    slot(2.0)
-    case.w("MSTOP_TABLE", 7, value=0)
-    (res,) = case.model.finish()
-    assert res.switch is None and res.descs == [] and (res.records[0].alts[0][2] >> 24) & 3 == 2
+    assert res.switch is None and case.model.static_value("MSTOP_TABLE", 7, 0) == before != 0
 
 
 # PBCH
