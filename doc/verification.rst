@@ -128,13 +128,20 @@ Live registers
 
 Live-register writes are checked against the table of the interface specification
 (Hunedoara-SCL Interface, Live registers), in which a write takes the new value,
-the old value, or either. The runs are ``top:et_switch``, ``top:mstop_switch``,
-``top:mstop_level_switch``, ``top:margin_switch`` and ``top/no_et:et_switch``, and for
-PBCH jobs ``top:pbch_et_switch`` and ``top/no_et:pbch_et_switch``, which reuse the
-write cycles of ``et_switch``. ``top:mstop_level_switch`` reuses the write cycles of
-``top:mstop_switch`` without tuning of its own. In ``make test`` on the present RTL
-it gives 16, 4 and 12 jobs that tell the old and new AL4 table apart in the new, old
-and either classes.
+the old value, or either. The runs are ``top:et_switch``, ``top:margin_switch`` and
+``top/no_et:et_switch``, and for PBCH jobs ``top:pbch_et_switch`` and
+``top/no_et:pbch_et_switch``, which reuse the write cycles of ``et_switch``.
+
+The metric-stop tables and the class boundaries are static configuration from
+release 1.2 on. ``top:mstop_switch`` and ``top:mstop_level_switch`` keep the
+mid-slot writes of release 1.1 and now check that each one ends with PSLVERR and
+changes neither the read-back nor any decode. ``top:mstop_static`` (also on the
+one-engine and no-early-termination builds) writes the tables and boundaries while
+the block is enabled, while a slot decodes and while it is disabled with work left,
+all refused, and then after STATUS.CFG_IDLE, when the next slot must use them.
+``top:mstop_classes`` decodes every level and class in one slot with twenty
+distinct tables, chosen so that each job's outcome differs under the table of its
+neighbouring class and level.
 
 The mid-slot write cycles were chosen from one run of the default build. So they
 land on the old-value limit of a decode or a match only while the design's timing

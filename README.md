@@ -160,14 +160,20 @@ Verification.
 | Strobe to first job offer, 64 entries x 4 sizes | 320 | 303 to 305 | `make test`, `unit/sched` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
 | Code descriptor miss | about 140 | 45 to 138 | `make test`, `unit/code` |
-| Block errors, K = 36, AL2, -3.60 dB | at most 1.25% | 1.11% | `make figures` |
-| Block errors, K = 80, AL4, -3.27 dB | at most 1.25% | 1.07% | `make figures` |
-| Block errors, K = 164, AL8, -2.88 dB | at most 1.25% | 1.07% | `make figures` |
-| Block errors, PBCH, K = 56, AL8, -7.92 dB | at most 1.25% | 0.88% | `make figures` |
-| False alarms, eight RNTIs, noise only | at most 2 in 20,000 | 2 in 20,000 | `make figures` |
-| False PBCH results, noise only | at most 2 in 20,000 | 0 in 20,000 | `make figures` |
-| Noise-only decode cycles, early termination on over off | at most 40% | 85.7% (misses) | `make figures` |
-| The same at the PBCH point | | 87.1% | `make figures` |
+| Block errors, K = 36, AL2, -3.60 dB, release 1.1 RTL | at most 1.25% | 1.11% | `make figures` |
+| Block errors, K = 80, AL4, -3.27 dB, release 1.1 RTL | at most 1.25% | 1.07% | `make figures` |
+| Block errors, K = 164, AL8, -2.88 dB, release 1.1 RTL | at most 1.25% | 1.07% | `make figures` |
+| Block errors, PBCH, K = 56, AL8, -7.92 dB, release 1.1 RTL | at most 1.25% | 0.88% | `make figures` |
+| False alarms, eight RNTIs, noise only, release 1.1 RTL | at most 2 in 20,000 | 2 in 20,000 | `make figures` |
+| False PBCH results, noise only, release 1.1 RTL | at most 2 in 20,000 | 0 in 20,000 | `make figures` |
+| Noise-only decode cycles, early termination on over off, release 1.1 RTL | at most 40% | 85.7% (misses) | `make figures` |
+| The same at the PBCH point, release 1.1 RTL | | 87.1% | `make figures` |
+| Block errors at the three points and PBCH, class tables, model, 4,000 frames each | at most 1.25% | 1.00%, 0.97%, 1.00%, 1.10% | `make model` |
+| False alarms, class tables, model, eight RNTIs | at most 1 in 10,000 | 0 in 201,000 | `python3 -m dv.model.figures --alarms` |
+| Noise-only decode cycles, class tables, model, over the three points | at most 40% | 66.1% (misses): 73.7%, 70.6%, 54.2% | `make model` |
+| The same at the PBCH point and at K = 100 with AL4, which no fit used, model | | 81.4% and 95.3% | `make model` |
+| L = 2 pass of the adaptive list, N = 512, every DCI K, model estimate | at most 450 | 207 to 466 (misses at K = 163 and 164) | `python3 -m dv.model.adaptive_study budget` |
+| 64 escalated decodes of N = 512, model estimate | at most 41,600 | 41,126 | `python3 -m dv.model.adaptive_study budget` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps | `make synth` |
 | Cells and area, full default build | | 1,537,587 cells, 210,292 um2 | `make synth` |
 | Layout builds that pass every check | all | 16 of 24 (misses) | `make pnr` |
@@ -188,16 +194,20 @@ Verification.
 
 Every item is a failing test, a missed target or work not yet done.
 
-- Early termination misses its target: noise-only decodes take 85.7% of a full decode
-  on the RTL (`make figures`) and 83.6% on the model (`make model`), against 40%. Tables
-  by level alone cannot do better safely (Hunedoara-SCL Decoder, Metric-stop tables).
-- At K = 36, which is not one of the three accuracy points, the model loses more than
-  1.25% with AL16 (2.10%) and AL1 (1.40%) on the report frames of `make model`. At AL16
-  the cause is the 8-bit engine LLR at low Es/N0. A gain control at 6 units is the
-  candidate fix, not yet run through `make model` or `make figures` (Hunedoara-SCL
-  Decoder, Fixed-point loss at low Es/N0).
-- The cost in routing of the 960-bit metric-stop table bus to both engines is not known,
-  because the top has not been laid out (Hunedoara-SCL Architecture, Full default build).
+- Early termination misses its target. With the tables by code class, noise-only decodes
+  take 66.1% of a full decode over the three points on the model (`make model`), against
+  40% (85.7% on the release 1.1 RTL). `make figures` has not been run on the release 1.2
+  RTL, so its accuracy, false-alarm and cycle figures are still those of release 1.1
+  (Hunedoara-SCL Decoder, Threshold reset values).
+- The adaptive list has no RTL yet. By the model's estimate its L = 2 pass takes up to 466
+  cycles at K = 164 against the plan's 450, and no escalation gate studied on the model
+  beat the single L = 8 pass on noise-only cycles without losing accuracy, so its gate
+  and reset values are not chosen (Hunedoara-SCL Decoder, Adaptive list).
+- At K = 36 with AL1, which is not one of the three accuracy points, the model loses
+  1.43% with or without the metric stop (`make model`). The demodulator model's gain
+  control now holds the noise at 6 soft-bit units, which brought K = 36 with AL16 from
+  2.10% to 1.15%. `make figures` has not been run at 6 units (Hunedoara-SCL Decoder,
+  Fixed-point loss at low Es/N0).
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
   build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and about 9 GB.
 - The layout misses its pass. `sched`, `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult`
@@ -214,10 +224,14 @@ Every item is a failing test, a missed target or work not yet done.
   core to itself, so `make formal` runs one proof per two cores, and the simulation
   counterpart of the completion bound covers only tables of one entry with one size
   (Formal proofs).
-- The DCI false alarms sit at the limit (2 in 20,000), so one more would miss the target.
-  The trade of a higher MARGIN_THRESH against block errors was not measured.
+- The DCI false alarms of the release 1.1 RTL sit at the limit (2 in 20,000), where the
+  model counts none in 201,000 with the class tables. MARGIN_THRESH stays 0, because many
+  correct decodes have a margin of 0 and a threshold of 1 loses 4 to 7 times as many
+  blocks (Hunedoara-SCL Decoder, Threshold reset values).
 - An all-zero block is a valid PBCH codeword, reported with payload 0 and margin 0, which
   passes MARGIN_THRESH at reset (Hunedoara-SCL Interface, PBCH soft bits).
-- The mid-slot write cycles of the live-register runs were chosen from one run, so they
-  hit their limits only while the design's timing stays as it is (Hunedoara-SCL
-  Verification, Live registers).
+- The mid-slot write cycles of the live-register runs (CTRL.ET_ENABLE and MARGIN_THRESH)
+  were chosen from one run, so they hit their limits only while the design's timing stays
+  as it is (Hunedoara-SCL Verification, Live registers). Likewise `top:mstop_classes`
+  starts two jobs on both engines in one cycle, which only the register file's cover
+  point `c_both_ask` shows, only at the present timing.
