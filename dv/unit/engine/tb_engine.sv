@@ -734,6 +734,8 @@ module tb_engine;
       // when the other engine asks first, and the table in the cycle after the grant
       mstop_gnt = 1'b0;
       if (mstop_req_valid) begin
+        if (!EarlyTerm) $fatal(1, "table request from a build without early termination");
+        if (!dut.dec_start && !port_wait_q) $fatal(1, "table request with no decode start");
         if (port_wait_q || $urandom_range(0, 99) >= port_wait_pct) begin
           mstop_gnt = 1'b1;
           port_requests++;
