@@ -43,7 +43,7 @@ as known failures, and every other failure fails the run.
        ``dv/coverage_waivers.txt``.
    * - ``make mutants``
      - The one-line RTL faults of ``dv/mutants/table.tsv``, each against the test
-       that the table names.
+       that the table names, or proved equivalent to the design.
    * - ``make formal-sva``, ``make formal``
      - The proof properties as concurrent assertions in the unit testbenches, and
        the SymbiYosys proofs.
@@ -117,6 +117,11 @@ Mutants and proofs
 
 ``make mutants`` killed 35 of the 37 mutants of ``dv/mutants/table.tsv``, and the
 other two are waived as equivalent, with their reasons in the table.
+
+A mutant in state ``equivalent`` is not simulated. Its module is read from our tree
+and from a copy with the mutant line, as the elaboration check reads it, and Yosys
+proves the two equal by induction (``dv/mutants/equiv.tcl``). The mutant passes only
+when the proof completes, so an error, a time-out or an unproven point fails it.
 
 The proofs, their sizes, depths and run times are given in the formal document
 (Formal proofs). The full-size scheduler check is bounded at depth 20, and the
