@@ -1100,6 +1100,7 @@ module tb_csr;
     logic [31:0] value;
     logic [31:0] sw_mstop[Tables][TableRegs];
     logic [31:0] sw_bounds;
+    logic [31:0] odd_bounds[2] = '{32'h0064_A03C, 32'h0050_5028};
     logic err;
 
     // Distinct contents in every table while the block is idle
@@ -1183,30 +1184,20 @@ module tb_csr;
     expect_value("table after an idle write", value, sw_mstop[19][7]);
 
     // The same port checks with boundaries out of order and with two of them equal
-    wr(BoundsAddr, 32'h0064_A03C);
-    rd(BoundsAddr, sw_bounds);
-    wr(RegCtrl, 32'h3);
-    @(negedge clk);
-    sched_idle = 1'b0;
-    @(negedge clk);
-    engines_busy = 1'b1;
-    port_sequences(sw_bounds);
-    wr(RegCtrl, 32'h2);
-    @(negedge clk);
-    engines_busy = 1'b0;
-    sched_idle = 1'b1;
-    wr(BoundsAddr, 32'h0050_5028);
-    rd(BoundsAddr, sw_bounds);
-    wr(RegCtrl, 32'h3);
-    @(negedge clk);
-    sched_idle = 1'b0;
-    @(negedge clk);
-    engines_busy = 1'b1;
-    port_sequences(sw_bounds);
-    wr(RegCtrl, 32'h2);
-    @(negedge clk);
-    engines_busy = 1'b0;
-    sched_idle = 1'b1;
+    foreach (odd_bounds[b]) begin
+      wr(BoundsAddr, odd_bounds[b]);
+      rd(BoundsAddr, sw_bounds);
+      wr(RegCtrl, 32'h3);
+      @(negedge clk);
+      sched_idle = 1'b0;
+      @(negedge clk);
+      engines_busy = 1'b1;
+      port_sequences(sw_bounds);
+      wr(RegCtrl, 32'h2);
+      @(negedge clk);
+      engines_busy = 1'b0;
+      sched_idle = 1'b1;
+    end
     idle(2);
 
     // The release 1.1 offsets, the gate thresholds and the holes of the table windows
