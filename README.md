@@ -211,8 +211,13 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
   build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and about 9 GB.
 - The layout misses its pass. `sched`, `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult`
-  and `beta` have no finished layout and `crcapply` has not been laid out, for the
+  and `beta` have no finished layout, and the two parts of the CRC apply stage
+  (`crcapply`, 13,164 cells, and `crcpayload`, 28,793) have not been laid out, for the
   machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
+- Unit inputs still need thousands of hold buffers at BC. The minimum input delay now
+  follows the earliest flop's clock at each corner, but the SDC's 50 ps clock
+  uncertainty also applies to hold, and a port path gets none of it back as clock
+  reconvergence pessimism (Hunedoara-SCL Architecture, Layout plan).
 - The gate-level runs cover one short case of the reduced build, with no delays, no
   layout and no byte strobes (Hunedoara-SCL Architecture, Gate-level runs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles`
