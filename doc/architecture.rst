@@ -1434,6 +1434,12 @@ after each detailed-routing pass.
      - 20.3%
      - 6,555, 1,114, 857, 10, 1, 1, 0
      - 61 min, 6.3 GB
+   * - ``sched``
+     - 178 (142.0 + 36.9)
+     - 9,541 (3,444), then 5 after global routing
+     -
+     - 8,150, 1,122, 863, 29, 1, 1, 0
+     - 110 min, 10.2 GB
 
 Several of these runs needed more than one attempt, and each ran into something
 of its own:
@@ -1477,7 +1483,7 @@ The small units ``mstop``, ``nodecap``, ``nodeseq`` and ``pathmem`` (3,791, 3,35
 
 The builds that do not pass went as follows.
 
-* ``sched``. The first layout, on the release 1.0 RTL with the 20 ps floor, was
+* ``sched`` (passes on its third run). The first layout, on the release 1.0 RTL with the 20 ps floor, was
   placed at 26,201 cells and 41.2%
   utilization. Clock tree synthesis then inserted 23,039 hold buffers (49% more
   cell area), mostly for walk registers loaded straight from the ``bank_i`` input,
@@ -1495,9 +1501,12 @@ The builds that do not pass went as follows.
   the path, which now has +42.2 ps at BC and +65.3 ps at WC. Global routing
   finished with no overflow, using 17.5% of the routing resources (37.9% on M2),
   with +1,371.4 ps of setup slack at WC. Detailed routing was stopped from outside
-  after its first pass (7,372 violations), 68 minutes in, at 8.9 GB. It has had no
-  further run, because it needs about 9 GB for over an hour and the memory went to
-  the engine units.
+  after its first pass (7,372 violations), 68 minutes in, at 8.9 GB. The third run,
+  on the release 1.1 RTL with four cores and the same hook (178 ps), ran to the end
+  of the flow and passes every check of ``make pnr``: 37,031 nets routed with no
+  router DRC violation, setup slack +1,397.0 ps at WC and +1,587.5 ps at BC, hold
+  slack +69.4 ps at WC and +6.5 ps at BC, 37,279 cells and 4,242 um^2 at 51.1%
+  utilization, in 150 minutes with a peak of 10.2 GB in detailed routing.
 * ``ratercv``. On the release 1.0 RTL with the 20 ps floor, the run at the
   configured 40% core utilization stopped in clock tree synthesis, where detailed
   placement could not fit the hold buffers that the input ports needed (see
@@ -1540,7 +1549,10 @@ The builds that do not pass went as follows.
   violations and 10.6 GB, because the rest of the memory was needed for the other
   layouts and the test run.
 * ``chbuf`` was stopped from outside at the start of its second detailed-routing
-  pass (7,114 violations after the first, 7.1 GB).
+  pass (7,114 violations after the first, 7.1 GB). A later run, beside the
+  ``sched`` layout, was stopped at 70% of its first detailed-routing pass (2,962
+  violations, 5.7 GB) to make room in the memory for a full test run, so it is not
+  a full attempt either.
 * ``sclresult`` needed 7,697 hold buffers for its 1,746 input ports (68%
   utilization after the repair). The run was stopped from outside in its fourth
   detailed-routing pass, with 3,838, 425 and 268 violations after the first three,
