@@ -178,7 +178,7 @@ Verification.
 | Cells and area, full default build | | 1,537,587 cells, 210,292 um2 | `make synth` |
 | Layout builds that pass every check | all | 17 of 25 (misses); `csr` and `mstop` passed on the release 1.1 RTL | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +49.3 ps (`rank`) | `make pnr` |
-| Worst hold slack of the passing layouts, BC | at least 0 | +12.1 ps (`csr`) | `make pnr` |
+| Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
 | Register reset values and read-back, reduced netlist | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level case on the reduced netlist | passes | passes, 64 checks | `make gate-top` |
