@@ -1297,15 +1297,15 @@ machine's free memory had fallen below 3 GB, so it has no final report.
      - 0
      - all nets
      - 54 min
-   * - ``mstop`` (``hnd_scl_mstop``)
-     - 5,563
-     - 550
-     - 50.6%
-     - +1,426.4 / +1,640.5
-     - +23.1 / +16.0
+   * - ``mstop`` (``hnd_scl_mstop``), release 1.2
+     - 3,648
+     - 392
+     - 52.5%
+     - +1,106.0 / +1,573.2
+     - +65.4 / +17.5
      - 0
      - all nets
-     - 18 min
+     - 15 min
    * - ``nodecap`` (``hnd_scl_nodecap``)
      - 4,828
      - 547
@@ -1774,9 +1774,14 @@ whose synthesis-step figures are given under Layout runs.
 +1,562.8 ps with the port budgets of the constraints (600 ps on every input). Its
 worst path is the step of the walked node into the entry register of a deferred
 Rate-0 pass, so every path through the level select has more slack than that.
-Each engine takes all 960 table bits from the register block and selects the 192 of
-its job's level in front of its own table register. What that bus costs in routing
-is not known, because the top has not been laid out.
+That run was made on release 1.1, in which each engine took all 960 table bits from
+the register block and selected the 192 of its job's level. In release 1.2 the
+engine receives only its job's 192 bits through the register file's read port, and
+the unit has 226 input ports instead of about 1,000. Its layout on the release 1.2
+RTL (``make pnr``, build ``mstop``, with the hold hook of the earliest flop)
+passes with 774 hold buffers and 636, 44, 9 and then no violations after its
+detailed-routing passes, at a peak of 1.8 GB. The unit was not synthesized alone
+again.
 
 Engine timing
 ~~~~~~~~~~~~~

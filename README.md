@@ -176,7 +176,7 @@ Verification.
 | 64 escalated decodes of N = 512, model estimate | at most 41,600 | 41,126 | `python3 -m dv.model.adaptive_study budget` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps | `make synth` |
 | Cells and area, full default build | | 1,537,587 cells, 210,292 um2 | `make synth` |
-| Layout builds that pass every check | all | 17 of 25 (misses); `csr` and `mstop` passed on the release 1.1 RTL | `make pnr` |
+| Layout builds that pass every check | all | 17 of 25 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +49.3 ps (`rank`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
@@ -211,8 +211,8 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
   build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and about 9 GB.
 - The layout misses its pass. `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult` and
-  `beta` have no finished layout, `csr` and `mstop` have not been laid out again since
-  release 1.2 changed them, and the two parts of the CRC apply stage
+  `beta` have no finished layout, `csr` has not been laid out again since release 1.2
+  added the stop-table register file to it, and the two parts of the CRC apply stage
   (`crcapply`, 13,164 cells, and `crcpayload`, 28,793) have not been laid out, for the
   machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
 - Unit inputs still need thousands of hold buffers at BC. The minimum input delay now
