@@ -101,11 +101,16 @@ from 135 to 44 minutes.
 
 The ``.ci/run`` of commit 0e8b27a reached 3,203 of 3,224 lines (99.3%), 932 of 932
 branches and 74 of 74 cover points (52 in the units and 22 PBCH points in the
-top-level testbench). Line coverage is below its release 1.0 figure. The lines that
-no run reaches are two elaboration-time functions (``mstop_reset_tables`` in the
-package and the bank check ``banks_distinct`` of ``hnd_ratercv``), which Verilator
-counts as code but which run only when the design elaborates. No waiver was added
-for them. The two controller lines and the branch that release 1.1 lost are reached
+top-level testbench). On the release 1.2 tree, the coverage data of a ``.ci/run``
+merged with the waivers of this release gives 3,259 of 3,274 lines (99.5%), 960 of
+960 branches and 77 of 77 cover points (``make coverage``). Line coverage is below
+its release 1.0 figure. The lines that no run reaches are the bank check
+``banks_distinct`` of ``hnd_ratercv``, an elaboration-time function that Verilator
+counts as code but that runs only when the design elaborates. No waiver was added
+for it. From release 1.2 on Verilator places no coverage point in ``hnd_pkg`` at
+all, so the release 1.1 waiver of the lines of ``al_cces()`` and ``al_e_bits()``
+now names the whole file, and the reset-table function of release 1.1 that was
+counted there as unreached is gone. The two controller lines and the branch that release 1.1 lost are reached
 again by the directed engine jobs of ``dv/tests/cases/engine_directed.txt``
 (described in the model's README). The lent write of the LLR memory no longer has an
 arm that only random start values reached, and the holes between the carrier

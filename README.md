@@ -183,9 +183,9 @@ Verification.
 | Register reset values and read-back, reduced netlist | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level case on the reduced netlist | passes | passes, 64 checks | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 24 cycles over 96 slots | `make formal-sva`, `unit/sched:fair` |
-| Line coverage | 90% | 99.3% | `make coverage` |
+| Line coverage | 90% | 99.5% | `make coverage` |
 | Branch coverage | 90% | 100% | `make coverage` |
-| Cover points hit | all | 74 of 74 | `make coverage` |
+| Cover points hit | all | 77 of 77 | `make coverage` |
 | Mutants killed | 30, at most two waived | 35 of 37, 2 waived | `make mutants` |
 | Soak cases passed | all | 500 of 500, and 460 of 460 | `make soak` |
 | `.ci/run` on a clean clone, two cores | about 60 minutes | 2,919 s | `.ci/run` (`make ci`) |
@@ -223,9 +223,10 @@ Every item is a failing test, a missed target or work not yet done.
   layout and no byte strobes (Hunedoara-SCL Architecture, Gate-level runs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles`
   and `top/plain:throughput` are listed as known failures.
-- Line coverage stays below its release 1.0 figure, because two elaboration-time
-  functions count as unreached lines and have no waiver (Hunedoara-SCL Verification,
-  Coverage).
+- Line coverage stays below its release 1.0 figure, because an elaboration-time function
+  (`banks_distinct` of `hnd_ratercv`) counts as unreached lines and has no waiver. From
+  release 1.2 on Verilator places no coverage point in `hnd_pkg`, whose waiver now names
+  the whole file (Hunedoara-SCL Verification, Coverage).
 - The full-size scheduler check decides within a third of its 300 s limit only with a
   core to itself, so `make formal` runs one proof per two cores, and the simulation
   counterpart of the completion bound covers only tables of one entry with one size
