@@ -120,8 +120,12 @@ bench now reaches.
 Mutants and proofs
 ------------------
 
-``make mutants`` killed 35 of the 37 mutants of ``dv/mutants/table.tsv``, and the
-other two are waived as equivalent, with their reasons in the table.
+``dv/mutants/table.tsv`` holds 44 mutants. In the ``.ci/run`` of the release 1.2
+tree, ``make mutants`` killed 37 and proved 3 equivalent, and M08 had left the table
+with its line. Of the two drawn in its place, M48 was killed and M49 proved
+equivalent in a run of those two alone (``python3 scripts/mutants.py run --only
+M48,M49``). So 38 are killed, 4 are proved equivalent, and two are waived, each with
+its reason in the table.
 
 A mutant in state ``equivalent`` is not simulated. Its module is read from our tree
 and from a copy with the mutant line, as the elaboration check reads it, and Yosys

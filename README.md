@@ -186,7 +186,7 @@ Verification.
 | Line coverage | 90% | 99.5% | `make coverage` |
 | Branch coverage | 90% | 100% | `make coverage` |
 | Cover points hit | all | 77 of 77 | `make coverage` |
-| Mutants killed | 30, at most two waived | 35 of 37, 2 waived | `make mutants` |
+| Mutants killed | 30, at most two waived | 38 of 44, 4 proved equivalent, 2 waived | `make mutants` |
 | Soak cases passed | all | 500 of 500, and 460 of 460 | `make soak` |
 | `.ci/run` on a clean clone, two cores | about 60 minutes | 2,919 s | `.ci/run` (`make ci`) |
 
