@@ -1559,6 +1559,13 @@ The builds that do not pass went as follows.
   for lack of time.
 * ``beta`` was stopped after global routing and ``crcapply`` has not been laid out,
   both for the machine's memory.
+* ``csr`` on the release 1.2 RTL, with the 20 metric-stop tables and their read port
+  in ``hnd_csr_mstop``, comes to 52,842 cells after synthesis (23,621 in release 1.1
+  in ``make synth``), past the 40,000 that one build may take, so the register file
+  needs a build of its own. Its one run (``make pnr``, build ``csr``) set the input
+  hold delay from ``u_mstop.file_q[224]`` (clock at 210.8 ps at BC and 311.0 ps at
+  WC), inserted 16,949 hold buffers after clock tree synthesis, and was stopped
+  from outside early in detailed routing, so it has no final report.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~

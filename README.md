@@ -211,8 +211,9 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
   build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and about 9 GB.
 - The layout misses its pass. `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult` and
-  `beta` have no finished layout, `csr` has not been laid out again since release 1.2
-  added the stop-table register file to it, and the two parts of the CRC apply stage
+  `beta` have no finished layout, `csr` with the stop-table register file of release 1.2
+  comes to 52,842 cells (past 40,000, so its file needs a build of its own) and its one
+  run, with 16,949 hold buffers, was stopped in detailed routing, and the two parts of the CRC apply stage
   (`crcapply`, 13,164 cells, and `crcpayload`, 28,793) have not been laid out, for the
   machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
 - Unit inputs still need thousands of hold buffers at BC. The minimum input delay now
