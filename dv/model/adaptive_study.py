@@ -7,7 +7,7 @@ import numpy as np
 
 from . import adaptive, cycles
 from .code import build_code
-from .decoder import (ACCT_FROZEN, ACCT_LEAF_FORK, ACCT_LEN, ACCT_NODE, ACCT_NODE_FORK, ACCT_NODE_WORDS,
+from .decoder import (MSTOP_TABLES_RESET, ACCT_FROZEN, ACCT_LEAF_FORK, ACCT_LEN, ACCT_NODE, ACCT_NODE_FORK, ACCT_NODE_WORDS,
                       ACCT_OPS, ACCT_RATE0, ACCT_REP, ACCT_WORDS, LEAF, LEND_WORDS, LIST_SIZE, PE_LANES, RATE0,
                       RATE1, REP, SPC, DecodeJob, classify, decode)
 
@@ -218,15 +218,6 @@ def _frame(job, want, pbch):
     return row
 
 
-def reset_tables():
-    """Reset stop tables of the figures runs, one per level or one per level and code class."""
-    from . import decoder
-    for name in ("MSTOP_TABLES_RESET", "MSTOP_CLASS_RESET"):
-        if hasattr(decoder, name):
-            return getattr(decoder, name)
-    raise ImportError("no reset stop tables in the decoder model")
-
-
 def _gate_chunk(args):
     from .candidate import figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload
     from .candidate import transmit_bits
@@ -248,7 +239,7 @@ def _gate_chunk(args):
             soft = quantize(qpsk_channel(bits, esn0, rng), figures_amplitude(esn0))
             want = sum(int(b) << i for i, b in enumerate(payload))
         ch = rate_recover(code, soft)
-        job = _job(k, e, ch, rntis, reset_tables(), e // 108, pbch)
+        job = _job(k, e, ch, rntis, MSTOP_TABLES_RESET, e // 108, pbch)
         rows.append(_frame(job, want, pbch))
     return rows
 

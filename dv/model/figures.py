@@ -108,14 +108,19 @@ def _signal_chunk(args):
     return rows
 
 
-def _noise_chunk(args):
-    k, e, esn0, frames, seed, _, pbch = args
+def _noise_frames(k, e, esn0, frames, seed):
+    """Eight random RNTIs and the recovered channel of each noise-only frame of a chunk."""
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
-    rows = []
     for _ in range(frames):
         rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
-        ch = rate_recover(code, quantize(noise_only(e, esn0, rng), figures_amplitude(esn0)))
+        yield rntis, rate_recover(code, quantize(noise_only(e, esn0, rng), figures_amplitude(esn0)))
+
+
+def _noise_chunk(args):
+    k, e, esn0, frames, seed, _, pbch = args
+    rows = []
+    for rntis, ch in _noise_frames(k, e, esn0, frames, seed):
         res = decode(_job(k, e, ch, rntis, None, pbch=pbch), record_events=False, record_norm=True)
         rows.append(dict(margins=[m.margin for m in res.matches], **_trace(res, ch if frames == 1 else None, rntis)))
     return rows
@@ -124,12 +129,8 @@ def _noise_chunk(args):
 def _alarm_chunk(args):
     """Noise-only decodes with the metric stop on: the margin of every match, and whether the stop fired."""
     k, e, esn0, frames, seed, tables, bounds = args
-    rng = np.random.default_rng(seed)
-    code = build_code(k, e)
     rows = []
-    for _ in range(frames):
-        rntis = tuple(int(v) for v in rng.integers(0, 0x10000, 8))
-        ch = rate_recover(code, quantize(noise_only(e, esn0, rng), figures_amplitude(esn0)))
+    for rntis, ch in _noise_frames(k, e, esn0, frames, seed):
         res = decode(_job(k, e, ch, rntis, tables, e // 108, bounds=bounds), record_events=False)
         rows.append((res.early_cause == "metric", [m.margin for m in res.matches]))
     return rows
