@@ -5,6 +5,7 @@ package hnd_pkg;
   localparam int unsigned DefaultNumEngines = 2;
   localparam bit DefaultFastNodes = 1'b1;
   localparam bit DefaultEarlyTerm = 1'b1;
+  localparam bit DefaultAdaptiveList = 1'b1;
 
   // Code sizes
   // Layout builds may set a smaller mother code through HND_NMAX
@@ -17,6 +18,13 @@ package hnd_pkg;
   localparam int unsigned NMinLog = 5;
   localparam int unsigned ListSize = 8;
   localparam int unsigned SlotW = $clog2(ListSize);
+  localparam int unsigned ShortListSize = 2;
+
+  // List size of one decode pass
+  typedef enum logic {
+    ListFull  = 1'b0,
+    ListShort = 1'b1
+  } list_e;
   localparam int unsigned KMax = 164;
   localparam int unsigned AMin = 12;
   localparam int unsigned AMax = 140;
@@ -93,6 +101,12 @@ package hnd_pkg;
   typedef logic [MstopBounds-1:0][KW-1:0] mstop_bounds_t;
   typedef mstop_table_t [MstopTables-1:0] mstop_file_t;
 
+  // What an engine copies at the start of a decode: the stop steps and the gate entry
+  typedef struct packed {
+    logic [MstopEntryW-1:0] gate;
+    mstop_table_t           steps;
+  } mstop_copy_t;
+
   // Read-port request of an engine at the start of a decode
   typedef struct packed {
     logic [2:0]    al;
@@ -164,6 +178,31 @@ package hnd_pkg;
     end
     return bounds;
   endfunction
+
+  // Adaptive list at reset: the enable and the gate entry of each table (4095: no limit)
+  localparam bit AlEnableReset = 1'b1;
+  localparam int unsigned GateResetEntries[MstopTables] = '{
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095,
+      4095
+  };
 
   localparam mstop_file_t MstopFileReset = mstop_reset_file();
   localparam mstop_bounds_t MstopBoundsReset = mstop_reset_bounds();
@@ -321,6 +360,7 @@ package hnd_pkg;
   typedef struct packed {
     logic                    enable;
     logic                    et_enable;
+    logic                    al_enable;
     logic [PmW-1:0]          margin_thresh;
     logic [AxiAddrW-1:0]     desc_base;
     logic [RingSizeLogW-1:0] desc_size_log;
@@ -388,6 +428,10 @@ package hnd_pkg;
     logic [AMax-1:0]     payload;
     logic [CycleW-1:0]   cycles;
     logic                et_enabled;
+    logic                accept;
+    list_e               list;
+    logic                al_enabled;
+    logic                escalated;
   } eng_res_t;
 
   // Retire of one job into the scheduler, with the outcome each entry kind sees
@@ -510,6 +554,9 @@ package hnd_pkg;
     logic [SlotW-1:0]    path;
     logic [CycleW-1:0]   cycles;
     logic                et_enabled;
+    list_e               list;
+    logic                al_enabled;
+    logic                escalated;
     logic [AMax-1:0]     payload;
   } desc_info_t;
 
@@ -536,7 +583,10 @@ package hnd_pkg;
 
   // Descriptor beat 3
   typedef struct packed {
-    logic [106:0]      reserved_21;
+    logic [99:0]       reserved_28;
+    logic              escalated;
+    logic              al_enabled;
+    logic [4:0]        list;
     logic              et_enabled;
     logic              early_build;
     logic [SlotW-1:0]  path;
@@ -609,6 +659,7 @@ package hnd_pkg;
   localparam logic [ApbAddrW-1:0] RegErrStatOvf = 12'h0AC;
   localparam logic [ApbAddrW-1:0] RegErrBus = 12'h0B0;
   localparam logic [ApbAddrW-1:0] RegErrSlotLost = 12'h0B4;
+  localparam logic [ApbAddrW-1:0] RegCntEscalated = 12'h0B8;
 
   localparam logic [ApbAddrW-1:0] RegMstopBounds = 12'h0C0;
   localparam int unsigned MstopRegs = MstopSteps / 2;
