@@ -22,17 +22,17 @@ JOBS_PER_ENGINE = 32
 EXTRA = adaptive.GATE_CYCLES + adaptive.RESTART_CYCLES
 
 
-def op_words(size, share, rule="large"):
+def op_words(size, share, rule="every"):
     """Cycles of an f or g pass of size LLRs on the PEs of share slots. After the first fork the
-    rule is large (borrowed PEs only for a pass of at least share words, as the lone path borrows
-    them and as the decoder counts), every (every pass) or none (each path on its own 8 PEs)."""
+    rule is every (every pass, as the decoder counts), large (borrowed PEs only for a pass of at
+    least share words, as the lone path borrows them) or none (each path on its own 8 PEs)."""
     words = -(-size // PE_LANES)
     if share == 1 or rule == "none" or (rule == "large" and words < share):
         return words
     return -(-words // share)
 
 
-def count_walk(mask, list_size, rule="large"):
+def count_walk(mask, list_size, rule="every"):
     """Node account and forks by node kind of a fast-build decode, from the info mask alone.
 
     Written apart from the decoder's walk so that each checks the other."""
@@ -100,7 +100,7 @@ def budget_rows(ks=K_RANGE, es=N512_E):
                 if not np.array_equal(acct, model_acct) or sum(forks.values()) != model_forks:
                     raise AssertionError(f"K={k} E={e} L={size}: walk {acct.tolist()} decoder {model_acct.tolist()}")
                 row[size] = dict(acct=acct, forks=forks, nodes=nodes, cycles=cycles.decode_cycles(acct))
-            for rule in ("every", "none"):
+            for rule in ("large", "none"):
                 row[rule] = cycles.decode_cycles(count_walk(mask, 2, rule)[0]) + EXTRA
             row["first"] = row[2]["cycles"] + EXTRA
             row["both"] = row["first"] + row[8]["cycles"]
@@ -134,12 +134,12 @@ def budget(args):
         if args.every and k % args.every and k not in (K_RANGE[0], K_RANGE[-1]):
             continue
         print(f"{k:3d} {row['e']:4d}  {f[LEAF]:3d} {f[REP]:3d} {f[RATE1]:3d} {f[SPC]:3d}  "
-              f"{sum(l8[8]['forks'].values()):4d}  {row['first']:6.1f} {max(r['every'] for r in mine):6.1f} "
+              f"{sum(l8[8]['forks'].values()):4d}  {max(r['large'] for r in mine):6.1f} {row['first']:6.1f} "
               f"{max(r['none'] for r in mine):6.1f}  {l8[8]['cycles']:6.1f}  {both:6.1f}  {slot_bound(both):6.0f}")
     print(f"{len(rows)} codes (K = {K_RANGE[0]} to {K_RANGE[-1]}, E = {', '.join(map(str, N512_E))}); "
           "the decoder's account equals the walk's in every code at L = 2 and L = 8")
     for rule in ("large", "every", "none"):
-        key = "first" if rule == "large" else rule
+        key = "first" if rule == "every" else rule
         worst = max(rows, key=lambda r: r[key])
         over = sorted({(r["k"], r["e"]) for r in rows if r[key] > PASS_BUDGET[2]})
         print(f"L = 2 pass, PE sharing {rule}: worst {worst[key]:.1f} cycles at K = {worst['k']}, E = {worst['e']}, "

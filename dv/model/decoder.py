@@ -82,14 +82,14 @@ ACCT_NODE_WORDS = 8
 ACCT_LEN = 9
 
 
-def _op_words(size, share):
+def _op_words(size, share, every=False):
     """Cycles of one f or g pass over size LLRs a path that uses the PEs of share slots.
 
-    Before the first fork the lone path borrows all eight slots' PEs, and in a list of L each
-    live path uses the PEs of 8 / L slots. A path uses borrowed PEs only for a pass of at least
-    share words, as the engine lends them."""
+    Before the first fork the lone path borrows all eight slots' PEs, but only for a pass of at
+    least share words, as the engine lends them. In a list of L < 8 each live path holds the PEs
+    of 8 / L slots on every pass (every)."""
     words = -(-size // PE_LANES)
-    if share > 1 and words >= share:
+    if share > 1 and (every or words >= share):
         return -(-words // share)
     return words
 
@@ -356,8 +356,10 @@ class Decoder:
         return (int(self.frozen_pen[best]), int(self.frozen_mag[best]),
                 min(unmarked) if unmarked else PM_MAX + 1, len(unmarked))
 
-    def _pe_share(self):
-        return LEND_WORDS if self.forks == 0 else LIST_SIZE // self.list_size
+    def _op_cycles(self, size):
+        if self.forks == 0:
+            return _op_words(size, LEND_WORDS)
+        return _op_words(size, LIST_SIZE // self.list_size, every=True)
 
     def _fork(self, cost0, cost1):
         """Rank the 2L candidates, place survivors, normalize. Returns (parent, bits)."""
@@ -510,11 +512,11 @@ class Decoder:
 
         half = size // 2
         self.acct[ACCT_OPS] += 1
-        self.acct[ACCT_WORDS] += _op_words(half, self._pe_share())
+        self.acct[ACCT_WORDS] += self._op_cycles(half)
         self.alpha[s - 1] = f_node(alpha[:, :half], alpha[:, half:])
         self.beta_left[s] = self._node(s - 1, start)
         self.acct[ACCT_OPS] += 1
-        self.acct[ACCT_WORDS] += _op_words(half, self._pe_share())
+        self.acct[ACCT_WORDS] += self._op_cycles(half)
         alpha = self.alpha[s]
         self.alpha[s - 1] = g_node(alpha[:, :half], alpha[:, half:], self.beta_left[s], self.job.llr_max)
         right = self._node(s - 1, start + half)
