@@ -3,7 +3,7 @@ import dataclasses
 from dataclasses import dataclass
 
 from . import cycles
-from .decoder import LIST_SIZE, MSTOP_FRAC, DecodeJob, DecodeResult, decode
+from .decoder import LIST_SIZE, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_TABLE_COUNT, DecodeJob, DecodeResult, decode
 
 FIRST_LIST = 2
 
@@ -12,6 +12,14 @@ FIRST_LIST = 2
 # CRC state and start the tree walk again.
 GATE_CYCLES = 2
 RESTART_CYCLES = 6
+
+# A gate entry at its maximum sets no limit: the metric condition always holds
+GATE_NO_LIMIT = MSTOP_ENTRY_MAX
+
+# Reset values from the gate study (python3 -m dv.model.adaptive_study gate). No entry lowered the
+# noise-only cycles without losing frames, so the list is left off and every entry escalates.
+AL_ENABLE_RESET = False
+GATE_ENTRIES_RESET = (GATE_NO_LIMIT,) * MSTOP_TABLE_COUNT
 
 
 @dataclass(frozen=True)
@@ -73,7 +81,7 @@ def gate_no_metric_stop(job, first):
 
 def gate_metric(entry):
     def gate(job, first):
-        return unnormalized_best(first) <= gate_limit(entry, first.mean)
+        return entry == GATE_NO_LIMIT or unnormalized_best(first) <= gate_limit(entry, first.mean)
     return gate
 
 
@@ -83,6 +91,21 @@ def gate_both(entry):
     def gate(job, first):
         return gate_no_metric_stop(job, first) and metric(job, first)
     return gate
+
+
+# The engine's gate is the metric condition alone. The stop condition is left out because the
+# stop tables, fitted for a list of 8, end first passes of frames that the second pass finds.
+GATE_RULES = {"metric": gate_metric, "stop": lambda entry: gate_no_metric_stop, "both": gate_both}
+GATE_RULE = "metric"
+
+
+def gate_rule(entry):
+    return GATE_RULES[GATE_RULE](entry)
+
+
+def gate_reset(table):
+    """Gate of a job whose table index is table, at the reset entries."""
+    return gate_rule(GATE_ENTRIES_RESET[table])
 
 
 def pass_cycles(res: DecodeResult):

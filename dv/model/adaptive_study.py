@@ -7,9 +7,9 @@ import numpy as np
 
 from . import adaptive, cycles
 from .code import build_code
-from .decoder import (MSTOP_TABLES_RESET, ACCT_FROZEN, ACCT_LEAF_FORK, ACCT_LEN, ACCT_NODE, ACCT_NODE_FORK, ACCT_NODE_WORDS,
+from .decoder import (MSTOP_BOUNDS_RESET, MSTOP_TABLES_RESET, ACCT_FROZEN, ACCT_LEAF_FORK, ACCT_LEN, ACCT_NODE, ACCT_NODE_FORK, ACCT_NODE_WORDS,
                       ACCT_OPS, ACCT_RATE0, ACCT_REP, ACCT_WORDS, LEAF, LEND_WORDS, LIST_SIZE, PE_LANES, RATE0,
-                      RATE1, REP, SPC, DecodeJob, classify, decode)
+                      RATE1, REP, SPC, DecodeJob, classify, decode, mstop_table_index)
 
 # N = 512 levels of the DCI grid, and the slot bound of the architecture
 N512_E = (432, 864, 1728)
@@ -294,7 +294,7 @@ def evaluate(rows, et, gate, full):
 def gate_rules(entry):
     """Gate rules of the study, on the recorded first pass."""
     def metric(first):
-        return first["best"] <= adaptive.gate_limit(entry, first["mean"])
+        return entry == adaptive.GATE_NO_LIMIT or first["best"] <= adaptive.gate_limit(entry, first["mean"])
 
     def no_stop(first):
         return first["early"] != "metric"
@@ -312,6 +312,58 @@ def fit_entry(rows, et, rule, budget_lost):
     return GATE_ENTRIES[-1]
 
 
+def point_table(point):
+    return mstop_table_index(point["e"] // 108, point["k"], MSTOP_BOUNDS_RESET)
+
+
+def reset_summary(data):
+    """Every gate of the study against the adaptive list off. The metric and combined gates take the
+    entry fitted on the even frames to lose none beyond escalating always, apart for early
+    termination on and off, and the last row is the engine's rule at its reset entries."""
+    dci = [p for p in data if not p["pbch"]]
+    rule = {"metric": "metric", "stop": "no metric stop", "both": "both"}[adaptive.GATE_RULE]
+    print(f"\nReset: AL_ENABLE {int(adaptive.AL_ENABLE_RESET)}, rule {adaptive.GATE_RULE}, entries "
+          + " ".join(f"t{point_table(p)}={adaptive.GATE_ENTRIES_RESET[point_table(p)]}" for p in data)
+          + ", others " + ",".join(sorted({str(v) for v in adaptive.GATE_ENTRIES_RESET})))
+    for et in (True, False):
+        print(f"Early termination {'on' if et else 'off'}: block errors of each point, false alarms of all "
+              "noise-only decodes, and per point the noise escalated, the noise-only share and the mean "
+              "cycles of frames")
+        gates = ["adaptive list off", "always", "no metric stop", "metric", "both", "reset"]
+        for name in gates:
+            cells, alarms, shares = [], 0, []
+            for p in data:
+                full = full_cycles(p["k"], p["e"])
+                sig, noi = p["signal"], p["noise"]
+                if name == "adaptive list off":
+                    lost = sum(not r[(8, et)]["ok"] for r in sig)
+                    alarms += sum(r[(8, et)]["matches"] for r in noi)
+                    share = np.mean([r[(8, et)]["cycles"] for r in noi]) / full
+                    mean = np.mean([r[(8, et)]["cycles"] for r in sig])
+                    cells.append(f"{lost:3d}    -  {100 * share:5.1f}% {mean:4.0f}")
+                else:
+                    if name in ("metric", "both"):
+                        entry = fit_entry(sig[0::2], et, name,
+                                          evaluate(sig[0::2], et, gate_rules(0)["always"], full)["lost"])
+                        gate = gate_rules(entry)[name]
+                    elif name == "reset":
+                        entry = adaptive.GATE_ENTRIES_RESET[point_table(p)]
+                        gate = gate_rules(entry)[rule]
+                    else:
+                        entry, gate = None, gate_rules(0)[name]
+                    s_all, n = evaluate(sig, et, gate, full), evaluate(noi, et, gate, full)
+                    alarms += n["alarms"]
+                    share = n["share"]
+                    text = f"{s_all['lost']:3d} {n['escalated']:4d}  {100 * share:5.1f}% {s_all['mean']:4.0f}"
+                    cells.append(text + (f" ({entry})" if entry is not None else ""))
+                if not p["pbch"]:
+                    shares.append(share)
+            print(f"  {name:18s} " + " | ".join(cells) + f" | alarms {alarms}, DCI mean noise-only share "
+                  f"{100 * np.mean(shares):.1f}%")
+    print("points: " + ", ".join(f"{p['name']} (table {point_table(p)})" for p in data)
+          + f"; DCI mean over {len(dci)} points")
+
+
 def gate_study(args):
     import pickle
     log = print
@@ -323,6 +375,9 @@ def gate_study(args):
         log(f"simulated in {time.time() - start:.0f} s")
         if args.save:
             pickle.dump(data, open(args.save, "wb"))
+    if args.summary:
+        reset_summary(data)
+        return 0
     for et in (True, False):
         print(f"\nEarly termination {'on (reset stop tables)' if et else 'off'}")
         print("point  rule  fit (even frames: none lost beyond escalating always, or within 1.25%)  entry  "
@@ -377,6 +432,7 @@ def main():
     cmd.add_argument("--save", help="keep the recorded passes in this file")
     cmd.add_argument("--rows", help="evaluate passes recorded by an earlier --save")
     cmd.add_argument("--curve", type=int, nargs="*", help="also print the metric gate at these entries")
+    cmd.add_argument("--summary", action="store_true", help="print only the gates against the reset values")
     args = parser.parse_args()
     start = time.time()
     status = {"budget": budget, "queue": queue, "gate": gate_study}[args.command](args)

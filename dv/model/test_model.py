@@ -828,6 +828,21 @@ def test_adaptive_gate_stops():
     assert out.escalated and out.list_sizes == (2, 8)
 
 
+def test_adaptive_gate_reset():
+    from . import adaptive
+    from .decoder import DecodeResult
+    assert len(adaptive.GATE_ENTRIES_RESET) == MSTOP_TABLE_COUNT
+    assert all(0 <= entry <= adaptive.GATE_NO_LIMIT for entry in adaptive.GATE_ENTRIES_RESET)
+
+    # far above any scaled entry, so only the no-limit entry lets the job through
+    first = DecodeResult(False, "", [], 0b11, (0, 9) + (0,) * 6, 60000, 0, False, [], (), (), mean=1)
+    assert adaptive.unnormalized_best(first) == 60000
+    assert adaptive.gate_metric(adaptive.GATE_NO_LIMIT)(None, first)
+    assert not adaptive.gate_metric(adaptive.GATE_NO_LIMIT - 1)(None, first)
+    for table, entry in enumerate(adaptive.GATE_ENTRIES_RESET):
+        assert adaptive.gate_reset(table)(None, first) == adaptive.gate_rule(entry)(None, first)
+
+
 def main():
     tests = [(name, fn) for name, fn in sorted(globals().items()) if name.startswith("test_") and callable(fn)]
     failed = 0
