@@ -1632,10 +1632,11 @@ The run walks each code tree from its info mask alone and checks the counts agai
 decoder's own node account at L = 2 and L = 8, which agreed in every code. No N = 512
 code has a frozen or an information leaf in the fast build, so every fork is a REP,
 Rate-1 or SPC fork. E = 864 and 1728 repeat the same frozen set, so their counts are
-equal. Each row below is the worst of the three levels for its K. The L = 2 pass includes
-8 cycles for the gate decision and the restart (see the assumptions below), and the job
-column is both passes of an escalated job, whose slot bound follows from 808 + 32 x job
-+ 50.
+equal. Each row below is the worst of the three levels for its K. The L = 2 pass is
+counted with each of the two live paths on the PEs of four slots for every f and g pass
+after the first fork, as the engine will share them, and it includes 8 cycles for the
+gate decision and the restart (see the assumptions below). The job column is both passes
+of an escalated job, whose slot bound follows from 808 + 32 x job + 50.
 
 .. list-table::
    :header-rows: 1
@@ -1652,112 +1653,108 @@ column is both passes of an escalated job, whose slot bound follows from 808 + 3
      - 432
      - 6, 2, 4
      - 28
-     - 207
+     - 199
      - 328
-     - 535
-     - 17,976
+     - 527
+     - 17,731
    * - 52
      - 432
      - 8, 2, 6
      - 44
-     - 245
+     - 237
      - 398
-     - 643
-     - 21,433
+     - 635
+     - 21,188
    * - 68
      - 432
      - 10, 3, 8
      - 59
-     - 286
+     - 278
      - 466
-     - 752
-     - 24,918
+     - 744
+     - 24,672
    * - 84
      - 432
      - 14, 7, 6
      - 73
-     - 347
+     - 336
      - 557
-     - 904
-     - 29,790
+     - 893
+     - 29,423
    * - 100
      - 432
      - 10, 7, 8
      - 74
-     - 350
+     - 339
      - 568
-     - 918
-     - 30,244
+     - 907
+     - 29,876
    * - 116
      - 432
      - 11, 7, 9
      - 82
-     - 379
+     - 365
      - 638
-     - 1,013
-     - 33,271
+     - 1,001
+     - 32,903
    * - 132
      - 864
      - 14, 4, 12
      - 91
-     - 402
+     - 386
      - 683
-     - 1,085
-     - 35,578
+     - 1,070
+     - 35,088
    * - 140
      - 864
      - 13, 8, 11
      - 98
-     - 443
+     - 426
      - 738
-     - 1,180
-     - 38,629
+     - 1,163
+     - 38,078
    * - 156
      - 864
      - 15, 5, 13
      - 105
-     - 428
+     - 411
      - 739
-     - 1,168
-     - 38,220
+     - 1,150
+     - 37,668
    * - 162
-     - 864
-     - 14, 8, 12
+     - 432
+     - 12, 9, 12
      - 110
-     - 446
+     - 430
      - 768
-     - 1,214
-     - 39,711
+     - 1,197
+     - 39,159
    * - 163
      - 864
      - 13, 9, 12
      - 111
-     - 459
+     - 442
      - 784
-     - 1,243
-     - 40,625
+     - 1,226
+     - 40,073
    * - 164
      - 864
      - 12, 10, 12
      - 112
-     - 466
+     - 449
      - 793
-     - 1,258
-     - 41,126
+     - 1,241
+     - 40,574
 
-The L = 2 pass goes over its 450-cycle budget at K = 163 and 164, at every level of N =
-512 (451 cycles at E = 432, 459 and 466 at E = 864 and 1728), and meets it for every K up
-to 162. The worst is 466 cycles at K = 164 with E = 864. The L = 8 pass stays within 800
-cycles for every K (793 at K = 164). The slot bound holds with every job escalating,
-41,126 cycles at K = 164 against 41,600. An escalated job of K = 164 takes 1,258 of the
-1,273 cycles a job that the bound leaves, so the bound does not need the 450-cycle limit
-of the first pass as long as the L = 8 pass stays near its present count.
+Every L = 2 pass meets its 450-cycle budget. The worst is 449 cycles (448.5) at K = 164
+with E = 864, and K = 163 follows with 442. The L = 8 pass stays within 800 cycles for
+every K (793 at K = 164). The slot bound holds with every job escalating, 40,574 cycles
+at K = 164 against 41,600.
 
-How the L = 2 pass is counted matters as much as its forks. Fewer forks save about 210
-cycles at K = 164 (22 node forks instead of 100), but the fixed cost of each Rate-1,
+How the two live paths share the PEs matters as much as the forks. Fewer forks save about
+210 cycles at K = 164 (22 node forks instead of 100), but the fixed cost of each Rate-1,
 SPC, REP and Rate-0 node stays, and so does every f and g pass of fewer than 32 LLRs a
-path. The run therefore gives the L = 2 pass under three rules for the PE sharing of the
-two live paths:
+path. The run therefore also gives the L = 2 pass under two other sharing rules:
 
 .. list-table::
    :header-rows: 1
@@ -1765,23 +1762,22 @@ two live paths:
    * - PE sharing after the first fork
      - Worst L = 2 pass
      - Codes over 450 cycles
-   * - Four slots' PEs a path on f and g passes of at least 32 LLRs a path (the
-       decoder's account)
-     - 466 (K = 164)
-     - 6 (K = 163 and 164)
-   * - Four slots' PEs a path on every f and g pass
+   * - Four slots' PEs a path on every f and g pass (the decoder's account)
      - 449 (K = 164)
      - none
+   * - Four slots' PEs a path only on f and g passes of at least 32 LLRs a path
+     - 466 (K = 164)
+     - 6 (K = 163 and 164)
    * - None, 8 PEs a path
      - 592 (K = 164)
      - 183 (K = 86 and up)
 
-So PE sharing is needed, as the architecture says, and it has to serve the short passes
-as well. The decoder's account follows the rule of the single path before the first
-fork, which borrows the other slots' PEs only for a pass of at least 64 LLRs, scaled to
-four slots. Sharing on every pass brings K = 164 to 449 cycles, 1.5 cycles under the
-budget. That margin is far inside the error of the estimate (2.4% of 450 is 11 cycles),
-so the budget is met only if the L = 2 engine is no slower per node than the L = 8 fit.
+Sharing only on the long passes is the rule of the lone path before the first fork, which
+borrows the other slots' PEs only for a pass of at least 64 LLRs. Scaled to four slots it
+leaves K = 163 and 164 over the budget at every level, so the engine shares on every pass.
+The 1.5 cycles left at K = 164 are far inside the error of the estimate (2.4% of 450 is 11
+cycles), so the budget is met only if the L = 2 engine is no slower per node than the L =
+8 fit.
 
 Assumptions of the estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1794,8 +1790,9 @@ above rests on model assumptions, not on RTL measurements:
 * Each Rate-1 and SPC node (6.87 cycles), REP node (6.27), Rate-0 node (1.31) and node
   fork (2.67), and the start of a pass (9.9), costs the same at L = 2 as the L = 8 fit
   gives. A shorter sort of 4 candidates or a shorter node set-up would lower them.
-* The f and g passes take the cycles of the PE sharing rule named, one cycle per word of
-  the PEs a path holds. The lone path before the first fork keeps all 64 PEs, as at L = 8.
+* An f or g pass takes one cycle per word of the PEs a path holds. The lone path before the
+  first fork keeps all 64 PEs for passes of at least 64 LLRs, as at L = 8, and each live path
+  of a list of 2 holds 32 PEs on every pass.
 * The gate decision and the restart of the second pass take 8 cycles in all (2 for the
   scaled compare, 6 to clear the list and CRC state and restart the walk). This is an
   allowance, not a count, and it is added to every escalated first pass.
@@ -1812,29 +1809,42 @@ above rests on model assumptions, not on RTL measurements:
 Escalation gate
 ~~~~~~~~~~~~~~~
 
-We compared the gates of the model at the three accuracy points and the PBCH point, on
-tuning frames of their own (signal seeds 310 to 313, noise seeds 410 to 413), which no
-report, check or table fit uses. Each point has 4,000 frames and 3,000 noise-only decodes
-with eight random RNTIs each. The jobs are those of the figures runs: fast build, soft
-bits from the demodulator model with its gain control, the reset stop tables of one
-table per level (AL2 stopping, the other levels at 4095) and MARGIN_THRESH at 0. Every
-frame is decoded with L = 2 and L = 8 with early termination on, and a pass that a stop
-ended is decoded again with it off, so that the gates can then be evaluated from the
-recorded passes for both settings. The run was
+The gate sees a first pass that gave no match and decides whether the job gets its
+second pass. We compared the gates of the model on the configuration of release 1.2: the
+stop tables by code class and the class boundaries (56, 80, 164) at their reset values,
+the demodulator model's gain control at 6 soft-bit units, MARGIN_THRESH at 0, the fast
+build, and the L = 2 pass counted with the PE sharing of the budget above. The points are
+the three accuracy points and the PBCH point, which use tables 4, 10, 15 and 13. The
+frames are tuning frames of their own (signal seeds 310 to 313, noise seeds 410 to 413)
+that no report, check or table fit uses. Each point has 4,000 frames and 3,000
+noise-only decodes with eight random RNTIs each. Every frame is decoded with L = 2 and L
+= 8 with early termination on, and a pass that a stop ended is decoded again with it
+off, so every gate can be evaluated afterwards from the recorded passes for both
+settings. The runs were
 
 ::
 
-   python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000 --workers 2 \
+   python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000 --workers 3 \
        --save build/gate_rows.pkl
+   python3 -m dv.model.adaptive_study gate --rows build/gate_rows.pkl --summary
    python3 -m dv.model.adaptive_study gate --rows build/gate_rows.pkl
 
-and took 1,214 s on 2 workers of a shared machine (28,000 frames, about 23 a second).
-Cycles are the node account of each pass, with 2 cycles for the gate and 6 for a restart,
-as a share of a full L = 8 decode with early termination off.
+The first took 1,104 s on 3 workers of a shared machine. The second prints the tables
+below, and the third the entry fits with their even and odd frames (``--curve`` adds the
+metric gate at given entries). Cycles are the node account of each pass, with 2 cycles
+for the gate and 6 for a restart. The noise-only cycles count both passes of every
+noise-only decode as a share of a full L = 8 decode with early termination off (248, 534,
+793 and 416 cycles at the four points).
 
-The list of 2 alone finds about 93% of the frames at these points. The frames that only
-the second pass finds are the weak ones, and no frame was found by the first pass and
-lost by the second or given a wrong match.
+What each pass finds
+^^^^^^^^^^^^^^^^^^^^
+
+The list of 2 alone finds about 92.5% of the frames at these points, and the list of 8
+finds 6.3% to 6.7% of them on top. No frame was found by the first pass and lost by the
+second. Two frames at K = 36 gave a second match beside the transmitted DCI, one in both
+passes and one in the list of 8 only. The block errors below count frames without the
+transmitted DCI and leave these two out. No noise-only decode gave a match in either pass,
+so the false alarms are 0 of 12,000 for every gate with early termination on and off.
 
 .. list-table:: Early termination on, 4,000 frames a point
    :header-rows: 1
@@ -1845,228 +1855,327 @@ lost by the second or given a wrong match.
      - Found only after escalating
      - Noise-only cycles of the L = 2 pass alone
    * - K = 36, AL2, -3.60 dB
-     - 3,714
-     - 3,962
-     - 248
-     - 45.5%
-   * - K = 80, AL4, -3.27 dB
-     - 3,719
-     - 3,967
-     - 248
-     - 50.8%
-   * - K = 164, AL8, -2.88 dB
-     - 3,697
+     - 3,702
      - 3,961
-     - 264
-     - 48.0%
-   * - PBCH, K = 56, AL8, -7.92 dB
-     - 3,686
+     - 259
+     - 44.1%
+   * - K = 80, AL4, -3.27 dB
+     - 3,710
+     - 3,962
+     - 252
+     - 38.4%
+   * - K = 164, AL8, -2.88 dB
+     - 3,700
      - 3,958
-     - 272
-     - 50.2%
+     - 258
+     - 27.8%
+   * - PBCH, K = 56, AL8, -7.92 dB
+     - 3,688
+     - 3,957
+     - 269
+     - 44.9%
 
-So even a gate that never escalates a noise-only decode leaves 45% to 51% of a full
-decode's cycles with the reset stop tables, above the 40% target. A whole L = 2 pass
-already takes 58% to 70% of a full L = 8 decode (the fixed cost of each node stays), and
-on noise the distributed CRC shortens it only to these figures.
+A gate that escalated no noise-only decode would meet the 40% target at the DCI points
+(36.8% on average), since the L = 2 pass with the present PE sharing is cheap. Everything
+therefore rests on telling the weak frames from noise after the first pass.
 
-The metric gate cannot tell these weak frames from noise. The table gives the gate's
-statistic as an entry, 16 x (unnormalized best metric) / mean, at the end of the first
-pass with early termination on.
+Gates compared
+^^^^^^^^^^^^^^
+
+The metric and combined gates take, at each point, the smallest entry that loses no even
+frame beyond escalating always, fitted apart for early termination on and off (the entry
+is given in parentheses). Where no entry of the combined gate gets there, it is shown at
+its largest entry, 4,080. A block error is a frame without its transmitted DCI (or
+PBCH), and 50 of 4,000 is 1.25%. The mean cycles of a frame are over all 4,000 frames,
+and the average of the noise-only cycles is over the three DCI points. The reset gate
+chosen below escalates exactly as "always" does.
+
+.. list-table:: Early termination on: block errors, noise-only cycles
+   :header-rows: 1
+
+   * - Gate
+     - K = 36, AL2
+     - K = 80, AL4
+     - K = 164, AL8
+     - PBCH, K = 56, AL8
+     - DCI average
+   * - adaptive list off
+     - 39, 73.7%
+     - 38, 70.8%
+     - 42, 54.3%
+     - 43, 81.1%
+     - 66.3%
+   * - always (and the reset gate)
+     - 39, 120.2%
+     - 38, 110.3%
+     - 42, 82.9%
+     - 43, 127.5%
+     - 104.5%
+   * - no metric stop
+     - 39, 111.5%
+     - 69, 93.3%
+     - 84, 38.2%
+     - 53, 114.4%
+     - 81.0%
+   * - metric
+     - 40 (1,168), 112.8%
+     - 38 (2,144), 110.2%
+     - 43 (1,136), 82.8%
+     - 43 (2,592), 126.3%
+     - 101.9%
+   * - both
+     - 40 (1,168), 108.6%
+     - 69 (4,080), 93.3%
+     - 84 (4,080), 38.2%
+     - 53 (4,080), 114.4%
+     - 80.0%
+
+.. list-table:: Early termination on: noise-only decodes escalated, mean cycles of a frame
+   :header-rows: 1
+
+   * - Gate
+     - K = 36, AL2
+     - K = 80, AL4
+     - K = 164, AL8
+     - PBCH, K = 56, AL8
+   * - adaptive list off
+     - -, 248
+     - -, 534
+     - -, 792
+     - -, 415
+   * - always (and the reset gate)
+     - 3,000, 182
+     - 3,000, 350
+     - 3,000, 498
+     - 3,000, 276
+   * - no metric stop
+     - 2,561, 182
+     - 1,800, 345
+     - 413, 487
+     - 2,343, 274
+   * - metric
+     - 2,722, 182
+     - 2,995, 350
+     - 2,995, 497
+     - 2,958, 276
+   * - both
+     - 2,460, 182
+     - 1,800, 345
+     - 413, 487
+     - 2,343, 274
+
+With early termination off no stop acts, so "no metric stop" is "always" and "both" is
+"metric":
+
+.. list-table:: Early termination off: block errors, noise-only cycles
+   :header-rows: 1
+
+   * - Gate
+     - K = 36, AL2
+     - K = 80, AL4
+     - K = 164, AL8
+     - PBCH, K = 56, AL8
+     - DCI average
+   * - adaptive list off
+     - 37, 100.0%
+     - 36, 100.0%
+     - 39, 100.0%
+     - 43, 100.0%
+     - 100.0%
+   * - always (and the reset gate)
+     - 37, 169.8%
+     - 36, 160.1%
+     - 39, 156.6%
+     - 43, 160.7%
+     - 162.1%
+   * - no metric stop
+     - 37, 169.8%
+     - 36, 160.1%
+     - 39, 156.6%
+     - 43, 160.7%
+     - 162.1%
+   * - metric
+     - 38 (1,280), 150.8%
+     - 36 (2,432), 147.9%
+     - 42 (1,264), 123.2%
+     - 44 (2,752), 149.9%
+     - 140.6%
+   * - both
+     - 38 (1,280), 150.8%
+     - 36 (2,432), 147.9%
+     - 42 (1,264), 123.2%
+     - 44 (2,752), 149.9%
+     - 140.6%
+
+.. list-table:: Early termination off: noise-only decodes escalated, mean cycles of a frame
+   :header-rows: 1
+
+   * - Gate
+     - K = 36, AL2
+     - K = 80, AL4
+     - K = 164, AL8
+     - PBCH, K = 56, AL8
+   * - adaptive list off
+     - -, 248
+     - -, 534
+     - -, 793
+     - -, 416
+   * - always (and the reset gate)
+     - 3,000, 186
+     - 3,000, 354
+     - 3,000, 502
+     - 3,000, 279
+   * - no metric stop
+     - 3,000, 186
+     - 3,000, 354
+     - 3,000, 502
+     - 3,000, 279
+   * - metric
+     - 2,444, 186
+     - 2,638, 354
+     - 2,005, 502
+     - 2,681, 279
+   * - both
+     - 2,444, 186
+     - 2,638, 354
+     - 2,005, 502
+     - 2,681, 279
+
+Why the gates fail
+^^^^^^^^^^^^^^^^^^
+
+The stop condition loses frames. The metric stop ends the first pass of 38, 55 and 14
+frames at K = 80, K = 164 and PBCH (2 at K = 36), and 31, 42 and 10 of them are frames
+that the list of 8 finds. The stop tables were fitted on decodes with a list of 8, not
+on first passes with a list of 2, where the list holds fewer paths near the transmitted
+one. So "no metric stop" and "both" lose those frames, and K = 164 ends at 84 block errors (2.1%), even though its noise-only
+cycles fall to 38.2%.
+
+The metric condition cannot separate the weak frames from noise. The table gives its
+statistic as an entry, 16 x U / mean with U the unnormalized best metric, at the end of
+the first pass.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
+     - Early termination
      - Frames found only after escalating: median, 90th percentile, largest
      - Noise-only decodes: 1st percentile, 10th percentile, median
    * - K = 36, AL2
-     - 826, 983, 1,122
-     - 640, 747, 925
+     - on
+     - 892, 1,056, 1,172
+     - 624, 748, 952
+   * -
+     - off
+     - 996, 1,144, 1,296
+     - 904, 976, 1,112
    * - K = 80, AL4
-     - 1,673, 1,949, 2,156
-     - 1,646, 1,771, 1,949
+     - on
+     - 1,796, 2,056, 2,144
+     - 1,013, 1,344, 1,796
+   * -
+     - off
+     - 1,852, 2,160, 2,424
+     - 1,724, 1,824, 1,988
    * - K = 164, AL8
-     - 921, 1,069, 1,267
-     - 942, 1,011, 1,141
+     - on
+     - 944, 1,081, 1,138
+     - 589, 691, 987
+   * -
+     - off
+     - 973, 1,158, 1,300
+     - 1,072, 1,133, 1,224
    * - PBCH, K = 56, AL8
-     - 2,100, 2,355, 2,586
-     - 1,995, 2,130, 2,343
+     - on
+     - 2,194, 2,454, 2,579
+     - 1,562, 2,019, 2,331
+   * -
+     - off
+     - 2,290, 2,531, 2,771
+     - 2,205, 2,312, 2,459
 
-Every distributed-CRC stop of a first pass on noise comes with the same cause as in the
-weak frames (all paths marked), so the stop's cause does not help either. The metric
-stop ended 546 of the 3,000 noise-only first passes at K = 36 with AL2, the one level
-whose reset table stops, and none at the other points.
+With early termination on, the distributed-CRC and metric stops end every noise-only
+first pass early, where the metric is still low, so much of the noise sits below the weak
+frames and the gate lets it through. With it off, the two overlap over most of their range. Note
+also that the mean channel magnitude is only 3 to 6 with the gain control at 6 units, so
+the scaled limit moves in steps of 20% to 33% of itself between neighbouring means. The
+fitted entries also differ between the two settings of early termination by 6% to 13%,
+and one table entry has to serve both.
 
-The gate entries were fitted per point on the even frames in two ways: the smallest
-entry that loses no frame beyond escalating always, and the smallest that keeps the
-point within 1.25% of the even frames. The block errors are of all 4,000 frames, with
-the odd (held-out) frames in parentheses.
+One decibel higher
+^^^^^^^^^^^^^^^^^^
 
-.. list-table:: Early termination on
+At 1 dB above each point nearly every frame is found by the first pass, which is where
+the adaptive list could pay off. We ran 1,000 frames and 500 noise-only decodes a
+point on the same seeds, with
+
+::
+
+   python3 -m dv.model.adaptive_study gate --frames 1000 --noise 500 --offset 1.0 \
+       --workers 3 --save build/gate_rows_1db.pkl --summary
+
+which took 619 s. The list of 8 alone had 1, 0, 0 and 0 block errors with early
+termination on and none with it off, and escalating always gave the same. Frames took 168, 318, 444 and 250 cycles on average against 248,
+534, 793 and 416 with the adaptive list off (early termination on). The noise-only
+decodes cost about as much as at the operating points, 107.5% on average over the DCI points
+against 68.3%. Taking both together, the adaptive list with every entry at 4095 saves
+cycles only when more than 60%, 50%, 41% and 54% of the candidates at the four points
+carry a codeword. The metric entries fitted at the operating points for early
+termination on, applied to these frames, lost no frame beyond the list of 8 with it on
+and one at K = 36 with it off, and they still left the noise-only cycles at 113.9%,
+112.5%, 87.8% and 126.1%.
+
+Choice
+^^^^^^
+
+We chose the metric condition alone as the rule, the adaptive list disabled at reset,
+and every gate entry at 4095:
+
+.. list-table::
    :header-rows: 1
 
-   * - Point
-     - Gate
-     - Entry
-     - Block errors (odd frames)
-     - Noise-only decodes escalated
-     - Noise-only cycles
-   * - K = 36, AL2
-     - adaptive list off
-     -
-     - 38
-     -
-     - 74.0%
-   * -
-     - always
-     -
-     - 38 (18)
-     - 3,000
-     - 121.9%
-   * -
-     - no metric stop
-     -
-     - 42 (20)
-     - 2,454
-     - 109.6%
-   * -
-     - metric, none lost
-     - 1,056
-     - 42 (22)
-     - 2,683
-     - 113.3%
-   * -
-     - metric, 1.25%
-     - 1,024
-     - 47 (23)
-     - 2,384
-     - 105.4%
-   * -
-     - both, 1.25%
-     - 1,024
-     - 47 (23)
-     - 2,198
-     - 102.3%
-   * - K = 80, AL4
-     - adaptive list off
-     -
-     - 33
-     -
-     - 90.5%
-   * -
-     - always
-     -
-     - 33 (14)
-     - 3,000
-     - 142.4%
-   * -
-     - metric, none lost
-     - 2,160
-     - 33 (14)
-     - 2,849
-     - 137.8%
-   * -
-     - metric, 1.25%
-     - 2,016
-     - 46 (22)
-     - 2,058
-     - 113.4%
-   * - K = 164, AL8
-     - adaptive list off
-     -
-     - 39
-     -
-     - 86.8%
-   * -
-     - always
-     -
-     - 39 (20)
-     - 3,000
-     - 135.6%
-   * -
-     - metric, none lost
-     - 1,280
-     - 39 (20)
-     - 2,735
-     - 127.4%
-   * -
-     - metric, 1.25%
-     - 1,120
-     - 59 (34)
-     - 1,323
-     - 83.9%
-   * - PBCH, K = 56, AL8
-     - adaptive list off
-     -
-     - 42
-     -
-     - 87.6%
-   * -
-     - always
-     -
-     - 42 (21)
-     - 3,000
-     - 139.3%
-   * -
-     - metric, none lost
-     - 2,592
-     - 42 (21)
-     - 2,912
-     - 136.6%
-   * -
-     - metric, 1.25%
-     - 2,432
-     - 55 (30)
-     - 2,227
-     - 116.0%
+   * - Field
+     - Reset
+     - Meaning
+   * - CTRL.AL_ENABLE
+     - 0
+     - Every job is one pass with L = 8.
+   * - GATE_THRESH[t], t = 0 to 19
+     - 4095
+     - No limit. A first pass without a match always escalates.
+   * - Gate rule
+     - metric
+     - Escalate when 16 x U <= entry x mean, or when the entry is 4095.
 
-Where the metric stop ends no first pass (K = 80, K = 164 and PBCH), the rule "no metric
-stop" escalates every first pass and the combination is the metric gate. At K = 36 the
-metric stop ends the first pass of 4 frames that the second pass would have found, so
-the rule "no metric stop" loses them, and no entry of the combination can win them back.
+The reasons, in the order of the criteria, are these.
 
-.. list-table:: Early termination off
-   :header-rows: 1
+* Accuracy. Only the metric rule keeps the accuracy of the list of 8. The stop
+  condition, alone or in the combination, loses 10 to 42 frames at three of the points
+  with the present tables (84 block errors at K = 164), and it cannot act with early
+  termination off. The metric rule at 4095 escalates every first pass without a match
+  and gave the block errors of the list of 8 at every point (39, 38, 42 and 43 of 4,000
+  with early termination on, 37, 36, 39 and 43 with it off), which leaves 7 to 14 frames
+  of room to the 1.25% limit.
+* False alarms. Every gate gave 0 in 12,000.
+* Noise-only cycles. No gate lowered them below the adaptive list off without losing
+  frames. The best accurate gate takes 101.9% on average over the DCI points with early
+  termination on, against 66.3% with the list off, and 140.6% with it off, against 100%.
+  So the adaptive list stays off at reset. Software can enable it when most candidates
+  carry a codeword, since a frame then takes 56% to 68% of its cycles at 1 dB above the
+  points.
+* Entries. The metric entries fitted at tables 4, 10, 15 and 13 save at most 7.4 points
+  of noise-only cycles with early termination on, and 11 to 33 points with it off, where
+  123% to 151% remain. They cost one to three frames at three of the four points, and
+  the other 16 tables were not studied. So we left every entry at 4095, where the gate
+  never holds a job back, and software that enables the list can write its own entries
+  from the curves (``--curve``).
 
-   * - Point
-     - Always: block errors, noise-only cycles
-     - Metric, none lost: entry, block errors, escalated, noise-only cycles
-     - Metric, 1.25%: entry, block errors (odd frames), escalated, noise-only cycles
-   * - K = 36, AL2
-     - 36, 172.1%
-     - 1,216, 36, 2,906, 168.9%
-     - 1,104, 45 (20), 1,894, 134.3%
-   * - K = 80, AL4
-     - 33, 162.2%
-     - 2,160, 35, 2,671, 151.1%
-     - 2,064, 44 (20), 1,863, 123.9%
-   * - K = 164, AL8
-     - 39, 158.8%
-     - 1,280, 39, 2,510, 142.3%
-     - 1,168, 52 (27), 665, 80.3%
-   * - PBCH, K = 56, AL8
-     - 42, 162.5%
-     - 2,736, 42, 2,993, 162.3%
-     - 2,528, 52 (27), 2,279, 138.1%
+The model holds the reset values as ``AL_ENABLE_RESET`` and ``GATE_ENTRIES_RESET`` in
+``dv/model/adaptive.py``, the rule as ``gate_rule(entry)`` and the gate of a job at reset
+as ``gate_reset(t)``, with t = 4 x level + class of the job's table.
 
-With early termination off the adaptive list off takes 100% by definition. No
-noise-only decode gave a match in any of these runs, with either pass, so the false
-alarms are 0 of 3,000 at every point and for every gate.
-
-Frames with a codeword gain. With the adaptive list and any of these gates, a frame at
-these points takes 65% to 77% of a full decode's cycles on average (K = 36: 75.5%, K =
-80: 67.6%, K = 164: 65.3%, PBCH: 68.2%, with early termination on and the gate escalating
-always), against 99.8% to 100% without it.
-
-We conclude that none of the gates studied lowers the noise-only cycles while keeping the
-accuracy. The metric gates fitted to lose no frame beyond escalating always still
-escalate 84% to 100% of the noise-only decodes, which then take 113% to 169% of a full
-decode, where the adaptive list off takes 74% to 91% with early termination on. The fits
-that spend the whole 1.25% on the even frames stay above the adaptive-list-off figure
-everywhere except K = 164 with early termination on (83.9% against 86.8%), and they lose
-more than 1.25% of the odd frames at K = 164 and at PBCH (1.70% and 1.50% with early
-termination on, 1.35% and 1.35% with it off). So the reset enable and thresholds of the
-gate are not chosen here. With about 40 block errors a point the counts are good to about
-30%, which does not change the conclusion, because the statistic of the weak frames and
-that of noise overlap over most of their range.
+Neither the adaptive list nor this configuration with it has been through ``make model``,
+``make figures`` or an RTL run. The false alarms were counted on 12,000 noise-only
+decodes, not the 20,000 of the requirement, and the 40% target is missed at these
+points with the adaptive list off as well (66.3% on these frames).

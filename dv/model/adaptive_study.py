@@ -249,11 +249,12 @@ def gate_points():
     return read_points(POINTS_FILE, PBCH_POINTS_FILE)
 
 
-def simulate_gate(frames, noise, workers, log):
+def simulate_gate(frames, noise, workers, log, offset=0.0):
     import multiprocessing
     data = []
     with multiprocessing.Pool(workers) as pool:
         for index, (k, e, esn0, name, pbch, _) in enumerate(gate_points()):
+            esn0 += offset
             point = dict(k=k, e=e, esn0=esn0, name=name, pbch=pbch)
             for kind, count, base in (("signal", frames, GATE_SEEDS[0]), ("noise", noise, GATE_SEEDS[1])):
                 jobs = [(k, e, esn0, min(50, count - start), (base + index) * 100003 + start, pbch, kind == "noise")
@@ -371,7 +372,7 @@ def gate_study(args):
         data = pickle.load(open(args.rows, "rb"))
     else:
         start = time.time()
-        data = simulate_gate(args.frames, args.noise, args.workers, log)
+        data = simulate_gate(args.frames, args.noise, args.workers, log, args.offset)
         log(f"simulated in {time.time() - start:.0f} s")
         if args.save:
             pickle.dump(data, open(args.save, "wb"))
@@ -433,6 +434,7 @@ def main():
     cmd.add_argument("--rows", help="evaluate passes recorded by an earlier --save")
     cmd.add_argument("--curve", type=int, nargs="*", help="also print the metric gate at these entries")
     cmd.add_argument("--summary", action="store_true", help="print only the gates against the reset values")
+    cmd.add_argument("--offset", type=float, default=0.0, help="Es/N0 above each operating point, in dB")
     args = parser.parse_args()
     start = time.time()
     status = {"budget": budget, "queue": queue, "gate": gate_study}[args.command](args)

@@ -172,8 +172,9 @@ Verification.
 | False alarms, class tables, model, eight RNTIs | at most 1 in 10,000 | 0 in 201,000 | `python3 -m dv.model.figures --alarms` |
 | Noise-only decode cycles, class tables, model, over the three points | at most 40% | 66.1% (misses): 73.7%, 70.6%, 54.2% | `make model` |
 | The same at the PBCH point and at K = 100 with AL4, which no fit used, model | | 81.4% and 95.3% | `make model` |
-| L = 2 pass of the adaptive list, N = 512, every DCI K, model estimate | at most 450 | 207 to 466 (misses at K = 163 and 164) | `python3 -m dv.model.adaptive_study budget` |
-| 64 escalated decodes of N = 512, model estimate | at most 41,600 | 41,126 | `python3 -m dv.model.adaptive_study budget` |
+| L = 2 pass of the adaptive list, N = 512, every DCI K, model estimate | at most 450 | 199 to 449 | `python3 -m dv.model.adaptive_study budget` |
+| 64 escalated decodes of N = 512, model estimate | at most 41,600 | 40,574 | `python3 -m dv.model.adaptive_study budget` |
+| Noise-only decode cycles with the adaptive list enabled and its reset gate, model, over the three points | at most 40% | 104.5% (misses), against 66.3% with it off | `python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps | `make synth` |
 | Cells and area, full default build | | 1,537,587 cells, 210,292 um2 | `make synth` |
 | Layout builds that pass every check | all | 17 of 25 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
@@ -199,10 +200,11 @@ Every item is a failing test, a missed target or work not yet done.
   40% (85.7% on the release 1.1 RTL). `make figures` has not been run on the release 1.2
   RTL, so its accuracy, false-alarm and cycle figures are still those of release 1.1
   (Hunedoara-SCL Decoder, Threshold reset values).
-- The adaptive list has no RTL yet. By the model's estimate its L = 2 pass takes up to 466
-  cycles at K = 164 against the plan's 450, and no escalation gate studied on the model
-  beat the single L = 8 pass on noise-only cycles without losing accuracy, so its gate
-  and reset values are not chosen (Hunedoara-SCL Decoder, Adaptive list).
+- The adaptive list has no RTL yet. Its L = 2 pass meets the plan's 450 cycles by the
+  model's estimate (449 at K = 164) only with the two live paths sharing the PEs on every
+  f and g pass. No escalation gate studied on the model beat the single L = 8 pass on
+  noise-only cycles without losing accuracy, so the list is disabled at reset and every
+  gate entry is 4095 (Hunedoara-SCL Decoder, Adaptive list).
 - At K = 36 with AL1, which is not one of the three accuracy points, the model loses
   1.43% with or without the metric stop (`make model`). The demodulator model's gain
   control now holds the noise at 6 soft-bit units, which brought K = 36 with AL16 from

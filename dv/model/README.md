@@ -44,6 +44,9 @@ python3 -m dv.model.figures         # 45 minutes on 8 shared cores, see below
 python3 -m dv.model.et_study        # stop-rule curves on the tuning frames, see below
 python3 -m dv.model.fixed_point_study   # stage losses at K = 36, AL16, AL1 and AL2, 20 minutes on 2 workers
 python3 -m dv.model.adaptive_study budget   # L = 2 and L = 8 pass cycles for every DCI K at N = 512
+python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000 --workers 3 --save build/gate_rows.pkl
+                                    # escalation gates on the tuning frames, 20 minutes on 3 workers
+python3 -m dv.model.adaptive_study gate --rows build/gate_rows.pkl --summary   # every gate against the reset values
 ```
 
 ## Vector files
