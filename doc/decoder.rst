@@ -1544,9 +1544,9 @@ Adaptive list
 With the adaptive list enabled, a job is first decoded with a list of 2. Most jobs that
 carry a codeword at a useful Es/N0 are found by that short pass, and only the others
 are decoded again with the full list of 8. Each pass follows every rule above with L
-taken as the pass's list size. This section gives what changes with L, how the two
-passes make up one job, and the cycle budget of both passes as the model counts it. The
-model is ``dv/model/adaptive.py`` together with the list-size input of
+taken as the pass's list size. The list is disabled at reset (CTRL.AL_ENABLE = 0),
+because no escalation gate that we studied kept the accuracy and saved cycles on
+noise-only decodes, and software can enable it. The model is ``dv/model/adaptive.py`` together with the list-size input of
 ``dv/model/decoder.py`` (``decode(job, list_size=2)``).
 
 A pass with a list of L

@@ -17,7 +17,7 @@ RESTART_CYCLES = 6
 GATE_NO_LIMIT = MSTOP_ENTRY_MAX
 
 # Reset values from the gate study (python3 -m dv.model.adaptive_study gate). No entry lowered the
-# noise-only cycles without losing frames, so the list is left off and every entry escalates.
+# noise-only cycles without losing frames, so the list is left off and no entry sets a limit.
 AL_ENABLE_RESET = False
 GATE_ENTRIES_RESET = (GATE_NO_LIMIT,) * MSTOP_TABLE_COUNT
 
