@@ -180,7 +180,7 @@ package hnd_pkg;
   endfunction
 
   // Adaptive list at reset: the enable and the gate entry of each table (4095: no limit)
-  localparam bit AlEnableReset = 1'b1;
+  localparam bit AlEnableReset = 1'b0;
   localparam int unsigned GateResetEntries[MstopTables] = '{
       4095,
       4095,
