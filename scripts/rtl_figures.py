@@ -88,6 +88,8 @@ def run_chunk(chunk, args, sims):
     out = pathlib.Path(args.build) / "runs"
     cmd = [sys.executable, "-m", "dv.model.gen_figures", "--points", args.points, "--pbch-points", args.pbch_points,
            "--out", str(out), "--chunk", chunk.name, "--noise", str(args.noise), "--pbch-noise", str(args.pbch_noise)]
+    if args.no_pbch:
+        cmd.append("--no-pbch")
     if args.frames:
         cmd += ["--frames", str(args.frames)]
     gen = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
@@ -202,6 +204,7 @@ def main():
     parser.add_argument("--noise", type=int, default=gen_figures.NOISE_DECODES)
     parser.add_argument("--pbch-points", default=str(gen_figures.PBCH_POINTS_FILE), help="PBCH operating point file")
     parser.add_argument("--pbch-noise", type=int, default=gen_figures.PBCH_NOISE_DECODES)
+    parser.add_argument("--no-pbch", action="store_true", help="DCI points only")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds a simulation may take")
     args = parser.parse_args()
     start = time.time()
@@ -209,7 +212,7 @@ def main():
     def log(text):
         print(text, flush=True)
 
-    points = gen_figures.read_points(args.points, args.pbch_points)
+    points = gen_figures.read_points(args.points, None if args.no_pbch else args.pbch_points)
     chunks = gen_figures.plan(points, args.frames, args.noise, pbch_noise=args.pbch_noise)
     build = pathlib.Path(args.build)
     log(f"operating points from {args.points}:")

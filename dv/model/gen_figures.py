@@ -222,6 +222,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--points", default=str(POINTS_FILE), help="operating points file")
     parser.add_argument("--pbch-points", default=str(PBCH_POINTS_FILE), help="PBCH operating point file")
+    parser.add_argument("--no-pbch", action="store_true", help="DCI points only")
     parser.add_argument("--out", required=True, help="folder for the generated files")
     parser.add_argument("--sample", action="store_true", help="the make test sample")
     parser.add_argument("--chunk", help="one chunk of the full run, by name")
@@ -231,7 +232,7 @@ def main():
     parser.add_argument("--top", action="store_true", help="top-level cases only")
     parser.add_argument("--engine", action="store_true", help="engine vectors only")
     args = parser.parse_args()
-    points = read_points(args.points, args.pbch_points)
+    points = read_points(args.points, None if args.no_pbch else args.pbch_points)
     chunks = sample_plan(points) if args.sample else plan(points, args.frames, args.noise,
                                                            pbch_noise=args.pbch_noise)
     if args.chunk:
