@@ -13,7 +13,7 @@ FIRST_LIST = 2
 GATE_CYCLES = 2
 RESTART_CYCLES = 6
 
-# A gate entry at its maximum sets no limit: the metric condition always holds
+# A gate entry at its maximum is a bypass, not a limit: it escalates even when the mean is 0
 GATE_NO_LIMIT = MSTOP_ENTRY_MAX
 
 # Reset values from the gate study (python3 -m dv.model.adaptive_study gate). No entry lowered the

@@ -201,8 +201,8 @@ def _first(res, want=None, pbch=False):
         ok = False
     else:
         ok = any(m.pbch == pbch and (pbch or m.rnti_idx == 0) and m.payload == want for m in res.matches)
-    return dict(ok=ok, matches=len(res.matches), early=res.early_cause, best=adaptive.unnormalized_best(res),
-                mean=res.mean, cycles=adaptive.pass_cycles(res))
+    return dict(ok=ok, matches=len(res.matches), margins=[m.margin for m in res.matches], early=res.early_cause,
+                best=adaptive.unnormalized_best(res), mean=res.mean, cycles=adaptive.pass_cycles(res))
 
 
 def _frame(job, want, pbch):
@@ -417,6 +417,87 @@ def gate_study(args):
     return 0
 
 
+# False alarms at the reset gate: noise-only decodes on seeds of their own, shared by the points
+# as in the figures' noise runs (each DCI point and the PBCH point a third of the DCI decodes)
+ALARM_SEED = 900
+ALARM_CHUNK = 50
+
+
+def upper_bound(events, count, confidence=0.95):
+    """One-sided Clopper-Pearson bound on the rate of events in count trials."""
+    from scipy.stats import beta
+    return 1.0 if events >= count else float(beta.ppf(confidence, events + 1, count - events))
+
+
+def simulate_alarms(noise, workers, log, save=None):
+    import multiprocessing
+    import pickle
+    points = gate_points()
+    dci = [p for p in points if not p[4]]
+    jobs, owners = [], []
+    for index, (k, e, esn0, name, pbch, _) in enumerate(points):
+        share = noise // len(dci) + (1 if index < noise % len(dci) else 0)
+        for start in range(0, share, ALARM_CHUNK):
+            jobs.append((k, e, esn0, min(ALARM_CHUNK, share - start), (ALARM_SEED + index) * 100003 + start, pbch, True))
+            owners.append(index)
+    data = [dict(k=k, e=e, esn0=esn0, name=name, pbch=pbch, noise=[]) for k, e, esn0, name, pbch, _ in points]
+    start = time.time()
+    with multiprocessing.Pool(workers) as pool:
+        for done, rows in enumerate(pool.imap(_gate_chunk, jobs), 1):
+            data[owners[done - 1]]["noise"] += rows
+
+            # Keep what is done, so that a stopped run still leaves its rows
+            if save and (done % 40 == 0 or done == len(jobs)):
+                pickle.dump(data, open(save, "wb"))
+                log(f"{done} of {len(jobs)} chunks, {time.time() - start:.0f} s")
+    return data
+
+
+def alarm_table(data):
+    """False alarms of every noise-only decode with the list at its reset gate and with it off."""
+    print("kind  early termination  list  decodes  escalated  decodes with a match (matches)  95% upper bound "
+          "per 10,000  (matches of the L = 2 pass, of the L = 8 pass)")
+    for kind, pbch in (("DCI, eight RNTIs", False), ("PBCH", True)):
+        points = [p for p in data if p["pbch"] == pbch]
+        for et in (True, False):
+            for on in (True, False):
+                count = hits = matches = escalated = 0
+                for p in points:
+                    gate = gate_rules(adaptive.GATE_ENTRIES_RESET[point_table(p)])[adaptive.GATE_RULE]
+                    for row in p["noise"]:
+                        first, second = row[(2, et)], row[(8, et)]
+                        if not on:
+                            found = second["matches"]
+                        elif first["matches"]:
+                            found = first["matches"]
+                        elif gate(first):
+                            escalated += 1
+                            found = second["matches"]
+                        else:
+                            found = 0
+                        count += 1
+                        hits += found > 0
+                        matches += found
+                short = sum(r[(2, et)]["matches"] for p in points for r in p["noise"])
+                full = sum(r[(8, et)]["matches"] for p in points for r in p["noise"])
+                print(f"{kind:17s} {'on ' if et else 'off'}  {'on ' if on else 'off'}  {count:6d}  "
+                      f"{escalated if on else '-':>6}  {hits:3d} ({matches})  {1e4 * upper_bound(hits, count):.2f}  "
+                      f"({short}, {full})")
+    print("decodes a point: " + ", ".join(f"{p['name']} {len(p['noise'])} (table {point_table(p)})" for p in data))
+
+
+def alarms(args):
+    import pickle
+    if args.rows:
+        data = pickle.load(open(args.rows, "rb"))
+    else:
+        start = time.time()
+        data = simulate_alarms(args.noise, args.workers, print, args.save)
+        print(f"simulated in {time.time() - start:.0f} s")
+    alarm_table(data)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -435,9 +516,15 @@ def main():
     cmd.add_argument("--curve", type=int, nargs="*", help="also print the metric gate at these entries")
     cmd.add_argument("--summary", action="store_true", help="print only the gates against the reset values")
     cmd.add_argument("--offset", type=float, default=0.0, help="Es/N0 above each operating point, in dB")
+    cmd = sub.add_parser("alarms", help="false alarms of noise-only decodes at the reset gate, list on and off")
+    cmd.add_argument("--noise", type=int, default=20000, help="noise-only DCI decodes, eight RNTIs each; the PBCH "
+                     "point takes a third as many")
+    cmd.add_argument("--workers", type=int, default=3)
+    cmd.add_argument("--save", help="keep the recorded passes in this file")
+    cmd.add_argument("--rows", help="count the passes recorded by an earlier --save")
     args = parser.parse_args()
     start = time.time()
-    status = {"budget": budget, "queue": queue, "gate": gate_study}[args.command](args)
+    status = {"budget": budget, "queue": queue, "gate": gate_study, "alarms": alarms}[args.command](args)
     print(f"{time.time() - start:.0f} s")
     return status
 

@@ -843,6 +843,45 @@ def test_adaptive_gate_reset():
         assert adaptive.gate_reset(table)(None, first) == adaptive.gate_rule(entry)(None, first)
 
 
+
+def test_adaptive_gate_compare():
+    from . import adaptive
+    from .decoder import DecodeResult
+
+    def first_pass(best, mean):
+        # the lowest active metric sits in slot 1, so U needs both the sum and the metric
+        lowest = min(best, 3)
+        return DecodeResult(False, "", [], 0b11, (7, lowest) + (0,) * 6, best - lowest, 0, False, [], (), (),
+                            mean=mean)
+
+    def escalates(entry, best, mean):
+        return adaptive.gate_metric(entry)(None, first_pass(best, mean))
+
+    # no-limit entry with mean 0
+    for best in (1, 2, 4095, 65535, 70000):
+        assert adaptive.unnormalized_best(first_pass(best, 0)) == best
+        assert escalates(adaptive.GATE_NO_LIMIT, best, 0)
+        assert not escalates(adaptive.GATE_NO_LIMIT - 1, best, 0)
+        assert not escalates(0, best, 0)
+
+    # 16 U exactly at entry x mean, and one above
+    for entry, mean in ((4094, 8), (1168, 5), (2592, 3), (1136, 6), (16, 1), (1, 16), (4088, 254)):
+        best = entry * mean // 16
+        assert 16 * best == entry * mean
+        assert escalates(entry, best, mean)
+        assert not escalates(entry, best + 1, mean)
+
+    # a limit with a fraction keeps its integer part
+    assert escalates(4094, 767, 3) and not escalates(4094, 768, 3)
+
+    # against the integer compare on a grid around each limit
+    for entry in list(range(0, adaptive.GATE_NO_LIMIT, 37)) + [adaptive.GATE_NO_LIMIT - 1]:
+        for mean in range(0, 20):
+            middle = entry * mean // 16
+            for best in range(max(0, middle - 2), middle + 3):
+                assert escalates(entry, best, mean) == (16 * best <= entry * mean), (entry, mean, best)
+
+
 def main():
     tests = [(name, fn) for name, fn in sorted(globals().items()) if name.startswith("test_") and callable(fn)]
     failed = 0
