@@ -1545,8 +1545,9 @@ With the adaptive list enabled, a job is first decoded with a list of 2. Most jo
 carry a codeword at a useful Es/N0 are found by that short pass, and only the others
 are decoded again with the full list of 8. Each pass follows every rule above with L
 taken as the pass's list size. The list is disabled at reset (CTRL.AL_ENABLE = 0),
-because no escalation gate that we studied kept the accuracy and saved cycles on
-noise-only decodes, and software can enable it. The model is ``dv/model/adaptive.py`` together with the list-size input of
+because at the four operating points where we studied the escalation gate, no gate that
+kept the block errors within 1.25% took fewer noise-only cycles than a single pass with
+L = 8. Software can enable it. The model is ``dv/model/adaptive.py`` together with the list-size input of
 ``dv/model/decoder.py`` (``decode(job, list_size=2)``).
 
 A pass with a list of L
@@ -1601,15 +1602,16 @@ provides:
    * - ``gate_no_metric_stop``
      - the metric stop did not end the first pass
    * - ``gate_metric(entry)``
-     - the best path's unnormalized metric, the normalization sum plus the lowest active
-       metric, is at most (entry x mean) / 16, with mean the job's mean channel
-       magnitude as in the metric stop
+     - the entry is 4095, or 16 x U <= entry x mean, with U the best path's
+       unnormalized metric (the normalization sum plus the lowest active metric) and
+       mean the job's mean channel magnitude as in the metric stop
    * - ``gate_both(entry)``
      - both of the two above
 
-The metric gate reads the first pass where it ended, so after a distributed-CRC stop it
-compares the metric reached at that point. It works with early termination off as well,
-when only the final check ends a pass.
+The metric gate is the one the engine builds. It reads the first pass where it ended,
+so after a distributed-CRC stop it compares the metric reached at that point, and it
+works with early termination off as well, when only the final check ends a pass. The
+exact rule is given under Choice below.
 
 Cycle budget at N = 512
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1843,8 +1845,9 @@ The list of 2 alone finds about 92.5% of the frames at these points, and the lis
 finds 6.3% to 6.7% of them on top. No frame was found by the first pass and lost by the
 second. Two frames at K = 36 gave a second match beside the transmitted DCI, one in both
 passes and one in the list of 8 only. The block errors below count frames without the
-transmitted DCI and leave these two out. No noise-only decode gave a match in either pass,
-so the false alarms are 0 of 12,000 for every gate with early termination on and off.
+transmitted DCI and leave these two out. No noise-only decode of these runs gave a match
+in either pass. The false alarms were counted on decodes of their own (see False alarms
+below).
 
 .. list-table:: Early termination on, 4,000 frames a point
    :header-rows: 1
@@ -1883,14 +1886,16 @@ Gates compared
 ^^^^^^^^^^^^^^
 
 The metric and combined gates take, at each point, the smallest entry that loses no even
-frame beyond escalating always, fitted apart for early termination on and off (the entry
-is given in parentheses). Where no entry of the combined gate gets there, it is shown at
-its largest entry, 4,080. A block error is a frame without its transmitted DCI (or
-PBCH), and 50 of 4,000 is 1.25%. The mean cycles of a frame are over all 4,000 frames,
-and the average of the noise-only cycles is over the three DCI points. The reset gate
-chosen below escalates exactly as "always" does.
+frame beyond escalating always, fitted apart for early termination on and off. Where no
+entry of the combined gate gets there, it is shown at its largest entry, 4,080. The odd
+frames are held out of every fit. A block error is a frame without its transmitted DCI
+(or PBCH), and 50 of 4,000 is 1.25%. Each block-error cell gives the errors of all 4,000
+frames, with those of the 2,000 odd frames in parentheses, and then the noise-only
+cycles. The mean cycles of a frame are over all 4,000 frames, and the average of the
+noise-only cycles is over the three DCI points. The reset gate chosen below escalates
+exactly as "always" does.
 
-.. list-table:: Early termination on: block errors, noise-only cycles
+.. list-table:: Early termination on: block errors (odd frames), noise-only cycles
    :header-rows: 1
 
    * - Gate
@@ -1906,28 +1911,28 @@ chosen below escalates exactly as "always" does.
      - 43, 81.1%
      - 66.3%
    * - always (and the reset gate)
-     - 39, 120.2%
-     - 38, 110.3%
-     - 42, 82.9%
-     - 43, 127.5%
+     - 39 (18), 120.2%
+     - 38 (17), 110.3%
+     - 42 (21), 82.9%
+     - 43 (19), 127.5%
      - 104.5%
    * - no metric stop
-     - 39, 111.5%
-     - 69, 93.3%
-     - 84, 38.2%
-     - 53, 114.4%
+     - 39 (18), 111.5%
+     - 69 (33), 93.3%
+     - 84 (43), 38.2%
+     - 53 (23), 114.4%
      - 81.0%
    * - metric
-     - 40 (1,168), 112.8%
-     - 38 (2,144), 110.2%
-     - 43 (1,136), 82.8%
-     - 43 (2,592), 126.3%
+     - 40 (19), 112.8%
+     - 38 (17), 110.2%
+     - 43 (22), 82.8%
+     - 43 (19), 126.3%
      - 101.9%
    * - both
-     - 40 (1,168), 108.6%
-     - 69 (4,080), 93.3%
-     - 84 (4,080), 38.2%
-     - 53 (4,080), 114.4%
+     - 40 (19), 108.6%
+     - 69 (33), 93.3%
+     - 84 (43), 38.2%
+     - 53 (23), 114.4%
      - 80.0%
 
 .. list-table:: Early termination on: noise-only decodes escalated, mean cycles of a frame
@@ -1967,7 +1972,7 @@ chosen below escalates exactly as "always" does.
 With early termination off no stop acts, so "no metric stop" is "always" and "both" is
 "metric":
 
-.. list-table:: Early termination off: block errors, noise-only cycles
+.. list-table:: Early termination off: block errors (odd frames), noise-only cycles
    :header-rows: 1
 
    * - Gate
@@ -1983,28 +1988,28 @@ With early termination off no stop acts, so "no metric stop" is "always" and "bo
      - 43, 100.0%
      - 100.0%
    * - always (and the reset gate)
-     - 37, 169.8%
-     - 36, 160.1%
-     - 39, 156.6%
-     - 43, 160.7%
+     - 37 (16), 169.8%
+     - 36 (16), 160.1%
+     - 39 (19), 156.6%
+     - 43 (19), 160.7%
      - 162.1%
    * - no metric stop
-     - 37, 169.8%
-     - 36, 160.1%
-     - 39, 156.6%
-     - 43, 160.7%
+     - 37 (16), 169.8%
+     - 36 (16), 160.1%
+     - 39 (19), 156.6%
+     - 43 (19), 160.7%
      - 162.1%
    * - metric
-     - 38 (1,280), 150.8%
-     - 36 (2,432), 147.9%
-     - 42 (1,264), 123.2%
-     - 44 (2,752), 149.9%
+     - 38 (17), 150.8%
+     - 36 (16), 147.9%
+     - 42 (22), 123.2%
+     - 44 (20), 149.9%
      - 140.6%
    * - both
-     - 38 (1,280), 150.8%
-     - 36 (2,432), 147.9%
-     - 42 (1,264), 123.2%
-     - 44 (2,752), 149.9%
+     - 38 (17), 150.8%
+     - 36 (16), 147.9%
+     - 42 (22), 123.2%
+     - 44 (20), 149.9%
      - 140.6%
 
 .. list-table:: Early termination off: noise-only decodes escalated, mean cycles of a frame
@@ -2040,6 +2045,80 @@ With early termination off no stop acts, so "no metric stop" is "always" and "bo
      - 2,638, 354
      - 2,005, 502
      - 2,681, 279
+
+The script also fits each entry to the accuracy limit itself, the smallest entry that
+keeps the even frames within 1.25% (25 of 2,000). The entries of the metric gate are:
+
+.. list-table:: Metric gate: entries fitted on the even frames
+   :header-rows: 1
+
+   * - Point
+     - Early termination
+     - No loss beyond always: entry
+     - Block errors (odd frames), noise-only cycles
+     - Within 1.25%: entry
+     - Block errors (odd frames), noise-only cycles
+   * - K = 36, AL2
+     - on
+     - 1,168
+     - 40 (19), 112.8%
+     - 1,120
+     - 46 (21), 108.7%
+   * -
+     - off
+     - 1,280
+     - 38 (17), 150.8%
+     - 1,232
+     - 43 (18), 140.0%
+   * - K = 80, AL4
+     - on
+     - 2,144
+     - 38 (17), 110.2%
+     - 2,112
+     - 45 (21), 109.6%
+   * -
+     - off
+     - 2,432
+     - 36 (16), 147.9%
+     - 2,208
+     - 52 (28), 122.0%
+   * - K = 164, AL8
+     - on
+     - 1,136
+     - 43 (22), 82.8%
+     - 1,104
+     - 52 (27), 80.0%
+   * -
+     - off
+     - 1,264
+     - 42 (22), 123.2%
+     - 1,232
+     - 48 (24), 109.8%
+   * - PBCH, K = 56, AL8
+     - on
+     - 2,592
+     - 43 (19), 126.3%
+     - 2,576
+     - 44 (19), 125.4%
+   * -
+     - off
+     - 2,752
+     - 44 (20), 149.9%
+     - 2,704
+     - 45 (20), 144.8%
+
+The combined gate takes the same entries with early termination off. With it on, it
+reaches either fit only at K = 36 (1,168 and 1,120), where the 1.25% fit gives 46 (21)
+block errors and 104.5% noise-only cycles. At the other three points even its largest
+entry loses more than 1.25% of the even frames.
+
+The best gate of each point that stays within 1.25% on the even frames is the combined
+gate at K = 36 with early termination on and the metric gate everywhere else. Averaged
+over the DCI points, these take 98.0% noise-only cycles with early termination on,
+against 66.3% with the list off, and 123.9% with it off, against 100%. So a 1.25%
+criterion does not change the choice below. Note also that the 1.25% fits do not hold on
+the held-out frames at every point. K = 164 with early termination on has 27 odd-frame
+errors and K = 80 with it off has 28, both above 25 of 2,000.
 
 Why the gates fail
 ^^^^^^^^^^^^^^^^^^
@@ -2108,23 +2187,73 @@ One decibel higher
 
 At 1 dB above each point nearly every frame is found by the first pass, which is where
 the adaptive list could pay off. We ran 1,000 frames and 500 noise-only decodes a
-point on the same seeds, with
+point, with
 
 ::
 
    python3 -m dv.model.adaptive_study gate --frames 1000 --noise 500 --offset 1.0 \
        --workers 3 --save build/gate_rows_1db.pkl --summary
+   python3 -m dv.model.adaptive_study gate --rows build/gate_rows_1db.pkl
 
-which took 619 s. The list of 8 alone had 1, 0, 0 and 0 block errors with early
-termination on and none with it off, and escalating always gave the same. Frames took 168, 318, 444 and 250 cycles on average against 248,
-534, 793 and 416 with the adaptive list off (early termination on). The noise-only
-decodes cost about as much as at the operating points, 107.5% on average over the DCI points
-against 68.3%. Taking both together, the adaptive list with every entry at 4095 saves
-cycles only when more than 60%, 50%, 41% and 54% of the candidates at the four points
-carry a codeword. The metric entries fitted at the operating points for early
-termination on, applied to these frames, lost no frame beyond the list of 8 with it on
-and one at K = 36 with it off, and they still left the noise-only cycles at 113.9%,
-112.5%, 87.8% and 126.1%.
+The first took 619 s and the second prints the fits. These runs draw from the same seeds
+as the runs at the points, so their noise is that of the frames above at a lower level
+and not an independent sample, and 500 even frames are a small base for a fit. Every
+figure of this part carries that caveat.
+
+The list of 8 alone had 1, 0, 0 and 0 block errors with early termination on and none
+with it off, and escalating always gave the same. Frames took 168, 318, 444 and 250
+cycles on average against 248, 534, 793 and 416 with the adaptive list off (early
+termination on). The noise-only decodes cost about as much as at the operating points,
+107.5% on average over the DCI points against 68.3%. Taking both together, the adaptive
+list with every entry at 4095 saves cycles only when more than 60%, 50%, 41% and 54% of
+the candidates at the four points carry a codeword.
+
+The entries fitted at the operating points for early termination on, applied to these
+frames, lost no frame beyond the list of 8 with it on and one at K = 36 with it off, and
+they still left the noise-only cycles at 113.9%, 112.5%, 87.8% and 126.1%. Fitted again
+on these frames, with no loss beyond always on the even frames, the entries of the
+metric gate come out lower:
+
+.. list-table:: Metric gate fitted at 1 dB above each point
+   :header-rows: 1
+
+   * - Point
+     - Entry, early termination on
+     - Block errors (odd frames), noise-only cycles
+     - Entry, early termination off
+     - Block errors (odd frames), noise-only cycles
+   * - K = 36, AL2
+     - 864
+     - 2 (2), 60.5%
+     - 1,280
+     - 0 (0), 150.7%
+   * - K = 80, AL4
+     - 2,032
+     - 0 (0), 108.1%
+     - 2,032
+     - 0 (0), 117.8%
+   * - K = 164, AL8
+     - 736
+     - 0 (0), 31.6%
+     - 736
+     - 0 (0), 55.8%
+   * - PBCH, K = 56, AL8
+     - 2,480
+     - 0 (0), 118.9%
+     - 2,528
+     - 0 (0), 128.0%
+
+With early termination on, these entries take 66.7% noise-only cycles on average over
+the DCI points, against 68.3% with the list off, at the cost of one frame at K = 36
+(2 of 1,000 against 1, and it is an odd frame). With it off they take 108.1% against
+100%. So at this Es/N0 the metric gate does save a little with early termination on.
+The fit within 1.25% goes further and gives entry 0 at every point, which keeps nearly
+every job in the list of 2. It loses 5, 6, 2 and 11 frames of 1,000 (3, 3, 0 and 6 of the
+500 odd frames) and takes 37.8% noise-only cycles with early termination on and 60.7%
+with it off. The entries that suit 1 dB above the points (864, 2,032, 736 and 2,480
+with early termination on) differ from those fitted at the points (1,168, 2,144, 1,136
+and 2,592), so the right entry depends on Es/N0, and one table entry serves every Es/N0
+of its code class.
 
 Choice
 ^^^^^^
@@ -2143,39 +2272,58 @@ and every gate entry at 4095:
      - Every job is one pass with L = 8.
    * - GATE_THRESH[t], t = 0 to 19
      - 4095
-     - No limit. A first pass without a match always escalates.
+     - Bypass. A first pass without a match always escalates.
    * - Gate rule
      - metric
-     - Escalate when 16 x U <= entry x mean, or when the entry is 4095.
+     - As below.
+
+The engine escalates a first pass that has no match at or above MARGIN_THRESH when the
+entry of the job's table is 4095, or when 16 x U <= entry x mean, compared as integers.
+U is the normalization sum plus the lowest active path metric where the first pass
+ended, taken without wrapping (17 bits), and mean is the job's mean channel magnitude.
+Entry 4095 is an explicit bypass and sets no limit, so it escalates every such first
+pass, even when the mean is 0. For entries up to 4094 the compare is exactly the model's
+U <= (entry x mean) >> 4, and with a mean of 0 only a first pass with U = 0 escalates.
+For example, entry 1,168 with a mean of 5 gives 16 x U <= 5,840, so the job escalates
+up to U = 365 and is held back from U = 366 on. The gate has no stop condition.
 
 The reasons, in the order of the criteria, are these.
 
-* Accuracy. Only the metric rule keeps the accuracy of the list of 8. The stop
-  condition, alone or in the combination, loses 10 to 42 frames at three of the points
-  with the present tables (84 block errors at K = 164), and it cannot act with early
-  termination off. The metric rule at 4095 escalates every first pass without a match
-  and gave the block errors of the list of 8 at every point (39, 38, 42 and 43 of 4,000
-  with early termination on, 37, 36, 39 and 43 with it off), which leaves 7 to 14 frames
-  of room to the 1.25% limit.
-* False alarms. Every gate gave 0 in 12,000.
-* Noise-only cycles. No gate lowered them below the adaptive list off without losing
-  frames. The best accurate gate takes 101.9% on average over the DCI points with early
+* Accuracy. "Always" keeps the accuracy of the list of 8, and so does the metric rule
+  at 4095, which escalates exactly as "always" does. Both gave the block errors of the
+  list of 8 at every point (39, 38, 42 and 43 of 4,000 with early termination on, 37,
+  36, 39 and 43 with it off), which leaves 7 to 14 frames of room to the 1.25% limit.
+  The stop condition, alone or in the combination, loses 10 to 42 frames at three of the
+  points with the present tables (84 block errors at K = 164), and it cannot act with
+  early termination off.
+* False alarms. ALARM_SUMMARY
+* Noise-only cycles. At the four points no gate lowered them below the adaptive list
+  off, neither the fits that lose no frame beyond always nor those within 1.25%. The
+  best gates of the first kind take 101.9% on average over the DCI points with early
   termination on, against 66.3% with the list off, and 140.6% with it off, against 100%.
-  So the adaptive list stays off at reset. Software can enable it when most candidates
-  carry a codeword, since a frame then takes 56% to 68% of its cycles at 1 dB above the
-  points.
+  Those of the second kind take 98.0% and 123.9%. So the adaptive list stays off at
+  reset.
+* Enabling. Software can enable the list where most candidates carry a codeword. At 1 dB
+  above the points a frame takes 56% to 68% of its cycles with every entry at 4095, and
+  the list saves cycles once more than 41% to 60% of the candidates carry a codeword.
+  Note that this rests on 1,000 frames and 500 noise-only decodes a point, drawn from the
+  seeds of the runs at the points.
 * Entries. The metric entries fitted at tables 4, 10, 15 and 13 save at most 7.4 points
   of noise-only cycles with early termination on, and 11 to 33 points with it off, where
-  123% to 151% remain. They cost one to three frames at three of the four points, and
-  the other 16 tables were not studied. So we left every entry at 4095, where the gate
-  never holds a job back, and software that enables the list can write its own entries
-  from the curves (``--curve``).
+  123% to 151% remain. With early termination on they cost one frame at two of the
+  points (K = 36 and K = 164), and with it off one to three frames at three points (K =
+  36, K = 164 and PBCH), on the held-out odd frames as on all frames. The fitted entries
+  also move with Es/N0 (864, 2,032, 736 and 2,480 at 1 dB above the points), and the
+  other 16 tables were not studied. So we left every entry at 4095, where the gate never
+  holds a job back. Software that enables the list can fit its own entries for the Es/N0
+  it expects, from the curves (``--curve``).
 
 The model holds the reset values as ``AL_ENABLE_RESET`` and ``GATE_ENTRIES_RESET`` in
 ``dv/model/adaptive.py``, the rule as ``gate_rule(entry)`` and the gate of a job at reset
-as ``gate_reset(t)``, with t = 4 x level + class of the job's table.
+as ``gate_reset(t)``, with t = 4 x level + class of the job's table. The model tests
+check the bypass with a mean of 0 and the compare at 16 x U = entry x mean.
 
 Neither the adaptive list nor this configuration with it has been through ``make model``,
-``make figures`` or an RTL run. The false alarms were counted on 12,000 noise-only
-decodes, not the 20,000 of the requirement, and the 40% target is missed at these
-points with the adaptive list off as well (66.3% on these frames).
+``make figures`` or an RTL run, and the false alarms above were counted on the model
+only. The 40% target is missed at these points with the adaptive list off as well (66.3%
+on these frames).

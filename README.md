@@ -202,9 +202,10 @@ Every item is a failing test, a missed target or work not yet done.
   (Hunedoara-SCL Decoder, Threshold reset values).
 - The adaptive list has no RTL yet. Its L = 2 pass meets the plan's 450 cycles by the
   model's estimate (449 at K = 164) only with the two live paths sharing the PEs on every
-  f and g pass. No escalation gate studied on the model beat the single L = 8 pass on
-  noise-only cycles without losing accuracy, so the list is disabled at reset and every
-  gate entry is 4095 (Hunedoara-SCL Decoder, Adaptive list).
+  f and g pass. At the four operating points of the gate study, no escalation gate that
+  kept the block errors within 1.25% on the model took fewer noise-only cycles than the
+  single L = 8 pass, so the list is disabled at reset and every gate entry is 4095
+  (Hunedoara-SCL Decoder, Adaptive list).
 - At K = 36 with AL1, which is not one of the three accuracy points, the model loses
   1.43% with or without the metric stop (`make model`). The demodulator model's gain
   control now holds the noise at 6 soft-bit units, which brought K = 36 with AL16 from

@@ -24,7 +24,7 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `fixed_point_study` | block errors of the fixed-point chain with one stage at a time made ideal, and of cheaper changes to it, against the floating-point decoder on the check frames (Hunedoara-SCL Decoder, Fixed-point loss at low Es/N0) |
 | `gen_figures` | frames, top-level cases and engine vectors of the same figures measured on the RTL (`make figures`) |
 | `adaptive` | the two-pass decode of the adaptive list (a first pass with L = 2, the escalation gate and a second pass with L = 8), with the gates as plain functions |
-| `adaptive_study` | the cycle budget of an L = 2 pass on the real frozen sets, the CRC queue fill at L = 2, and the gate curves (Hunedoara-SCL Decoder, Adaptive list) |
+| `adaptive_study` | the cycle budget of an L = 2 pass on the real frozen sets, the CRC queue fill at L = 2, the gate curves and the false alarms at the reset gate (Hunedoara-SCL Decoder, Adaptive list) |
 
 All commands run from the repository root:
 
@@ -47,6 +47,8 @@ python3 -m dv.model.adaptive_study budget   # L = 2 and L = 8 pass cycles for ev
 python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000 --workers 3 --save build/gate_rows.pkl
                                     # escalation gates on the tuning frames, 20 minutes on 3 workers
 python3 -m dv.model.adaptive_study gate --rows build/gate_rows.pkl --summary   # every gate against the reset values
+python3 -m dv.model.adaptive_study alarms --noise 20000 --workers 3 --save build/alarm_rows.pkl
+                                    # false alarms at the reset gate, list on and off, noise seeds 900 to 903
 ```
 
 ## Vector files
