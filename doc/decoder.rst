@@ -2255,6 +2255,100 @@ with early termination on) differ from those fitted at the points (1,168, 2,144,
 and 2,592), so the right entry depends on Es/N0, and one table entry serves every Es/N0
 of its code class.
 
+False alarms
+^^^^^^^^^^^^
+
+At the reset entries every first pass without a match escalates, so a noise-only decode
+with the list enabled runs a pass with L = 2 and then one with L = 8, and either pass can
+report a false match. We counted these on noise-only decodes of their own, shared by the
+points as in the noise runs of the figures: 20,000 DCI decodes with eight random RNTIs
+each, split 6,667, 6,667 and 6,666 over the three accuracy points, and 6,666 PBCH
+decodes at the PBCH point. They come from noise seeds 900 to 903, which no other run
+uses. The configuration is that of the study above, with the reset gate. Every decode is
+run with early termination on and off, and the list off is counted on the same decodes
+as their pass with L = 8 alone. The run
+
+::
+
+   python3 -m dv.model.adaptive_study alarms --noise 20000 --workers 3 \
+       --save build/alarm_rows.pkl
+
+took 3,028 s on 3 workers of a shared machine (``--rows`` counts a saved run again). The
+bound is the one-sided 95% Clopper-Pearson bound on the share of decodes with a false
+alarm.
+
+.. list-table:: False alarms of noise-only decodes, reset gate
+   :header-rows: 1
+
+   * - Kind
+     - Early termination
+     - Adaptive list
+     - Decodes
+     - Escalated
+     - False alarms
+     - 95% upper bound
+   * - DCI, eight RNTIs
+     - on
+     - on
+     - 20,000
+     - 20,000
+     - 0
+     - 1.5 per 10,000
+   * -
+     - on
+     - off
+     - 20,000
+     - -
+     - 0
+     - 1.5 per 10,000
+   * -
+     - off
+     - on
+     - 20,000
+     - 20,000
+     - 0
+     - 1.5 per 10,000
+   * -
+     - off
+     - off
+     - 20,000
+     - -
+     - 0
+     - 1.5 per 10,000
+   * - PBCH
+     - on
+     - on
+     - 6,666
+     - 6,666
+     - 0
+     - 4.5 per 10,000
+   * -
+     - on
+     - off
+     - 6,666
+     - -
+     - 0
+     - 4.5 per 10,000
+   * -
+     - off
+     - on
+     - 6,666
+     - 6,666
+     - 0
+     - 4.5 per 10,000
+   * -
+     - off
+     - off
+     - 6,666
+     - -
+     - 0
+     - 4.5 per 10,000
+
+No pass gave a match, neither the list of 2 nor the list of 8, so the list on and off
+cannot be told apart on these decodes. With no event the rate can only be bounded. The
+bound of 1.5 per 10,000 for the DCI decodes does not show the target of 1 per 10,000,
+which would need about 30,000 decodes without a match.
+
 Choice
 ^^^^^^
 
@@ -2296,7 +2390,9 @@ The reasons, in the order of the criteria, are these.
   The stop condition, alone or in the combination, loses 10 to 42 frames at three of the
   points with the present tables (84 block errors at K = 164), and it cannot act with
   early termination off.
-* False alarms. ALARM_SUMMARY
+* False alarms. No noise-only decode gave a false alarm at the reset gate, with the list
+  on or off and with early termination on or off (0 in 20,000 DCI decodes with eight
+  RNTIs, below 1.5 per 10,000 with 95% confidence, and 0 in 6,666 PBCH decodes).
 * Noise-only cycles. At the four points no gate lowered them below the adaptive list
   off, neither the fits that lose no frame beyond always nor those within 1.25%. The
   best gates of the first kind take 101.9% on average over the DCI points with early

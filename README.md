@@ -175,6 +175,7 @@ Verification.
 | L = 2 pass of the adaptive list, N = 512, every DCI K, model estimate | at most 450 | 199 to 449 | `python3 -m dv.model.adaptive_study budget` |
 | 64 escalated decodes of N = 512, model estimate | at most 41,600 | 40,574 | `python3 -m dv.model.adaptive_study budget` |
 | Noise-only decode cycles with the adaptive list enabled and its reset gate, model, over the three points | at most 40% | 104.5% (misses), against 66.3% with it off | `python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000` |
+| False alarms with the adaptive list enabled and its reset gate, model, eight RNTIs, early termination on and off | at most 1 in 10,000 | 0 in 20,000 each, a 95% bound of 1.5 in 10,000 that does not show the target | `python3 -m dv.model.adaptive_study alarms --noise 20000` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps | `make synth` |
 | Cells and area, full default build | | 1,537,587 cells, 210,292 um2 | `make synth` |
 | Layout builds that pass every check | all | 17 of 25 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
