@@ -1547,8 +1547,8 @@ are decoded again with the full list of 8. Each pass follows every rule above wi
 taken as the pass's list size. The list is disabled at reset (CTRL.AL_ENABLE = 0),
 because at the four operating points where we studied the escalation gate, no gate that
 kept the block errors within 1.25% took fewer noise-only cycles than a single pass with
-L = 8. Software can enable it. The model is ``dv/model/adaptive.py`` together with the list-size input of
-``dv/model/decoder.py`` (``decode(job, list_size=2)``).
+L = 8. Software can enable it. The model is ``dv/model/adaptive.py`` together with the
+list-size input of ``dv/model/decoder.py`` (``decode(job, list_size=2)``).
 
 A pass with a list of L
 ~~~~~~~~~~~~~~~~~~~~~~~
