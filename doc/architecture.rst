@@ -345,7 +345,10 @@ inside ``hnd_scl``.
        metric-stop compare.
    * - ``hnd_scl_mstop``
      - Metric-stop threshold of the node being decided, from the table of the
-       job's aggregation level.
+       job's aggregation level. Also keeps the job's gate entry.
+   * - ``hnd_scl_gate``
+     - Adaptive-list build only. At the end of a first pass, whether a match
+       reaches MARGIN_THRESH and whether the job escalates.
    * - ``hnd_scl_psum``
      - Partial sums of every stage per path slot.
    * - ``hnd_crc_fetch``
@@ -460,6 +463,113 @@ only in the ``crc_hold`` run of the engine testbench, which holds the apply stag
 force, and every other run of the engine benches fails if the queue fills. In those
 runs the queue held at most four events, with an SPC or Rate-1 root node at N = 32
 (K = 31 and 32), the node for which the search also gives four at K = 31.
+
+Passes of a job
+~~~~~~~~~~~~~~~
+
+With the adaptive list built in (``AdaptiveList``, fast build only), a job can take two
+passes on the same channel buffer. The controller latches ET_ENABLE, AL_ENABLE and
+MARGIN_THRESH in the cycle it takes the job, the cycle of the table copy request, and
+uses only these copies until the job retires. A job with AL_ENABLE clear is one pass with
+the full list, exactly as in a build without the feature.
+
+The list size of the pass is ``list_q`` of ``hnd_scl_ctrl`` (``list_e``, ``ListShort``
+or ``ListFull``), and it goes out as ``list_o`` for the walk and the PE sharing. In a
+short pass only slots 0 and 1 are ever live. The sorter is the same, because its strict
+order (metric, then candidate number 2s + b, inactive candidates last) already puts the
+best two of a list of two first, so a short sort only keeps two survivors instead of
+eight. The placement needs no change either, because with two survivors a slot whose
+both candidates survive always finds slot 0 or 1 free. A Rate-1 node forks once (min(L -
+1, size) with L = 2) and an SPC node forks once after its parity step (min(L, size) - 1),
+which ``hnd_scl_fork`` takes from ``list_e``. ``hnd_crc`` needs nothing new, since it
+follows the active mask of every event.
+
+When the first pass ends, at its final check or at a stop, the controller waits in
+``StGate``. ``hnd_scl_gate`` registers the accept (some match with a margin at or above
+the latched MARGIN_THRESH), the lowest live metric and the gate entry times the mean
+channel magnitude. A cycle later it compares the unnormalized best metric U (the
+normalization sum plus the lowest live metric) with (entry x mean) / 16, the same fixed
+point as the metric stop, where an entry of 4095 is no limit. The two conditions stay
+separate signals up to the single line that combines them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Set when
+   * - ``stop_ok``
+     - The metric stop did not end the first pass.
+   * - ``metric_ok``
+     - The entry is 4095, or U <= (entry x mean) / 16.
+   * - ``escalate_o``
+     - ``stop_ok`` and ``metric_ok``.
+
+The decision is out three cycles after the pass ends. If the pass accepts a match, or the
+gate does not let the job through, the first pass's result is loaded as usual. Otherwise
+the controller flushes ``hnd_crc`` and the event queue, and in ``StRestart`` one cycle
+later starts the second pass from the root with a clean list, normalization sum and CRC
+state. This is a job start without the table request, so the copy made at the job start
+serves both passes. The load of the next job into the other channel buffer goes on
+meanwhile. An abort or a reset in either pass drops the job as before.
+
+Only the last pass produces beats. They carry these fields in addition to those of
+release 1.1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``accept``
+     - Match beats: the margin is at or above the latched MARGIN_THRESH.
+       ``hnd_result`` writes a match beat only when it is set.
+   * - ``list``
+     - List size of the pass that produced the beat.
+   * - ``al_enabled``
+     - Latched AL_ENABLE, recorded in every build.
+   * - ``escalated``
+     - The job ran a second pass.
+   * - ``cycles``
+     - From the cycle after the job was taken to the result load of the last
+       pass, so it covers both passes, the gate and the restart.
+
+A short pass with early termination on must end exactly where the model ends it, since
+the gate reads the list at that point. In a full pass the controller sees the marks of
+``hnd_crc`` a few cycles late, and the list may have taken more normalizations by then.
+That would change U and could even turn a CRC stop into a metric stop. So in a short
+pass with early termination each list pass is launched only once the event queue and
+``hnd_crc`` are empty, and an all-failed list is seen before the next normalization.
+The wait costs little, because the walk to the next node mostly covers it. A deferred
+Rate-0 pass can then come long after the walk has left its node, so every capture bank
+of ``hnd_scl_node`` records whether its node was captured with borrowed PEs, rather than
+taking that from the walk at the detach.
+
+The ``al_cycles`` run of ``unit/engine_fast`` measures the cycles of each pass at N =
+512, on noise-only jobs of every DCI K from 36 to 164 at the three levels, with early
+termination off and every job escalating. The first pass includes the gate and the
+restart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Pass
+     - Worst cycles
+     - K
+     - Limit
+   * - L = 2
+     - 561
+     - 164
+     - 450
+   * - L = 8
+     - 791
+     - 164
+     - 800
+
+The L = 2 pass misses its limit because each of the two live paths still computes on
+the eight PEs of its own slot. Each path must use the PEs of four slots to meet it.
 
 Reliability order
 ~~~~~~~~~~~~~~~~~

@@ -4,7 +4,8 @@
 // candidates that beat it in the second, and the third stage picks the candidate of
 // each rank. Candidates rank by metric, then by index, and inactive candidates rank
 // after every active one, so the ranks form a strict order and the selection is a
-// plain one-hot match.
+// plain one-hot match. A short sort keeps only the best ShortListSize as survivors,
+// which under that order are exactly the best of a list of that size.
 module hnd_pmsort
   import hnd_pkg::*;
 #(
@@ -19,6 +20,7 @@ module hnd_pmsort
     input logic flush_i,
 
     input logic                      valid_i,
+    input logic                      short_i,
     input logic [NumIn-1:0]          active_i,
     input logic [NumIn-1:0][PmW-1:0] metric_i,
 
@@ -58,6 +60,7 @@ module hnd_pmsort
   logic [NumIn-1:0][NumIn-1:0] beats_q;
   logic [NumIn-1:0]            active1_q;
   logic [NumIn-1:0][  PmW-1:0] metric1_q;
+  logic                        short1_q;
 
   always_comb begin
     beats_d = '0;
@@ -72,6 +75,7 @@ module hnd_pmsort
     beats_q   <= beats_d;
     active1_q <= active_i;
     metric1_q <= metric_i;
+    short1_q  <= short_i;
   end
 
   // Stage 2: rank of each candidate
@@ -79,6 +83,7 @@ module hnd_pmsort
   logic [NumIn-1:0][RankW-1:0] rank_q;
   logic [NumIn-1:0]            active2_q;
   logic [NumIn-1:0][  PmW-1:0] metric2_q;
+  logic [RankW-1:0]            keep2_q;
 
   always_comb begin
     for (int i = 0; i < NumIn; i++) begin
@@ -97,6 +102,7 @@ module hnd_pmsort
     rank_q    <= rank_d;
     active2_q <= active1_q;
     metric2_q <= metric1_q;
+    keep2_q   <= short1_q ? RankW'(ShortListSize) : RankW'(NumOut);
   end
 
   // Stage 3: one candidate per rank
@@ -119,7 +125,7 @@ module hnd_pmsort
       end
     end
     for (int i = 0; i < NumIn; i++) begin
-      survive_d[i] = active2_q[i] && (rank_q[i] < RankW'(NumOut));
+      survive_d[i] = active2_q[i] && (rank_q[i] < keep2_q);
     end
   end
 
@@ -142,9 +148,11 @@ module hnd_pmsort
 
   `HND_ASSERT(a_ranks_distinct, valid_q[1] |-> (&rank_seen))
   `HND_ASSERT(a_valid_known, !$isunknown({valid_i, flush_i}))
-  `HND_ASSERT(a_input_known, valid_i |-> !$isunknown({active_i, metric_i}))
+  `HND_ASSERT(a_input_known, valid_i |-> !$isunknown({short_i, active_i, metric_i}))
   `HND_ASSERT(a_active_first, valid_o |-> (out_active_o == NumOut'((1 << $countones(out_active_o)
                               ) - 1)))
-  `HND_ASSERT(a_survivors, valid_o |-> ($countones(survive_o) == $countones(out_active_o)))
+  `HND_ASSERT(a_survivors, valid_o |-> ($countones(survive_o) == (($past(short_i, 3) && $countones
+                           (out_active_o) > ShortListSize) ? ShortListSize : $countones
+                           (out_active_o))))
 
 endmodule

@@ -9,26 +9,31 @@
 // hnd_crc follows the decisions through an ordered event stream and delivers the
 // final check, which the result stage turns into beats. With early termination built
 // in, each decode starts by copying its job's metric-stop table through the shared
-// read port of the register file.
+// read port of the register file. With the adaptive list built in, a job can take a
+// short first pass with two live paths and, when the gate lets it through, a full second
+// pass on the same channel buffer while the other buffer goes on loading.
 module hnd_scl
   import hnd_pkg::*;
 #(
     parameter bit FastNodes = DefaultFastNodes,
-    parameter bit EarlyTerm = DefaultEarlyTerm
+    parameter bit EarlyTerm = DefaultEarlyTerm,
+    parameter bit AdaptiveList = DefaultAdaptiveList
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic abort_i,
-    input  logic et_enable_i,
-    output logic busy_o,
+    input  logic           abort_i,
+    input  logic           et_enable_i,
+    input  logic           al_enable_i,
+    input  logic [PmW-1:0] margin_thresh_i,
+    output logic           busy_o,
 
     // Metric-stop table read port
-    output logic         mstop_req_valid_o,
-    output mstop_req_t   mstop_req_o,
-    input  logic         mstop_gnt_i,
-    input  logic         mstop_rsp_valid_i,
-    input  mstop_table_t mstop_rsp_i,
+    output logic        mstop_req_valid_o,
+    output mstop_req_t  mstop_req_o,
+    input  logic        mstop_gnt_i,
+    input  logic        mstop_rsp_valid_i,
+    input  mstop_copy_t mstop_rsp_i,
 
     // Channel-buffer loads
     output logic      [1:0] free_bufs_o,
@@ -56,6 +61,10 @@ module hnd_scl
   localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1);
   localparam int unsigned ForkW = $clog2(ListSize + 1);
   localparam int unsigned InfoCountW = $clog2(FastNodeMax + 1);
+  localparam int unsigned MeanW = LlrW - 1;
+
+  // The adaptive list needs the fast build; the plain build is single-bit only
+  localparam bit Adaptive = AdaptiveList && FastNodes;
 
   // Buffer ownership: loads and decodes both go round the two buffers in order
   logic      [ChBufs-1:0] full_q;
@@ -137,85 +146,96 @@ module hnd_scl
   );
 
   // Controller
-  logic                                                          list_busy;
-  logic                                                          list_stop;
-  logic        [  ListSize-1:0]                                  list_active;
-  logic        [  ListSize-1:0][        PmW-1:0]                 list_metric;
-  logic        [  NormSumW-1:0]                                  list_normsum;
-  logic                                                          list_place_valid;
-  logic        [  ListSize-1:0][      SlotW-1:0]                 list_place_src;
-  logic        [  ListSize-1:0]                                  list_place_bit;
-  logic                                                          list_init;
-  logic                                                          list_launch;
-  logic                                                          list_info;
-  logic                                                          list_node_cost;
-  logic                                                          list_prev_cost;
-  logic                                                          node_forking;
-  logic                                                          node_detach;
-  logic                                                          node_detach_lend;
-  logic                                                          node_cap;
-  logic        [  ListSize-1:0]                                  list_place_now_active;
-  logic                                                          rd_lend;
-  logic                                                          wr_lend;
-  logic        [  ListSize-1:0][      CostW-1:0]                 node_prev_cost0;
-  logic                                                          list_place_now;
-  logic        [  ListSize-1:0][      SlotW-1:0]                 list_place_now_src;
-  logic        [  ListSize-1:0]                                  list_place_now_bit;
-  logic                                                          seq_valid;
-  logic        [    StageW-1:0]                                  seq_stage;
-  node_class_e                                                   seq_class;
-  logic                                                          seq_pop;
-  logic                                                          node_begin;
-  logic        [    StageW-1:0]                                  node_stage;
-  node_class_e                                                   node_class;
-  logic                                                          node_cap_root;
-  logic                                                          node_ready;
-  logic        [     ForkW-1:0]                                  node_forks;
-  logic        [  ListSize-1:0][FastNodeMax-1:0]                 node_beta;
-  logic        [  ListSize-1:0][FastNodeMax-1:0]                 node_info;
-  logic        [InfoCountW-1:0]                                  node_info_count;
-  logic        [  ListSize-1:0][      CostW-1:0]                 node_cost0;
-  logic        [  ListSize-1:0][      CostW-1:0]                 node_cost1;
-  logic        [  ListSize-1:0][            1:0][1:0][CostW-1:0] node_next_cost;
-  logic                                                          list_chain;
-  logic                                                          list_chained;
-  logic                                                          stop_en;
-  logic        [   ThreshW-1:0]                                  stop_thresh;
-  logic                                                          rd;
-  logic                                                          rd_root;
-  logic                                                          rd_fwd;
-  logic        [    StageW-1:0]                                  rd_stage;
-  logic        [     WordW-1:0]                                  rd_word;
-  logic                                                          pe_g;
-  logic                                                          wr;
-  logic        [    StageW-1:0]                                  wr_stage;
-  logic        [     WordW-1:0]                                  wr_word;
-  logic                                                          path_fork;
-  logic                                                          upd;
-  logic                                                          upd_xor;
-  logic        [   NMaxLog-1:0]                                  upd_pos;
-  logic        [    StageW-1:0]                                  upd_stage;
-  logic        [  ListSize-1:0][      SlotW-1:0]                 upd_src;
-  logic        [  ListSize-1:0][FastNodeMax-1:0]                 upd_beta;
-  logic                                                          crc_flush;
-  logic                                                          crc_et_enable;
-  logic                                                          crc_evt_valid;
-  logic                                                          crc_evt_ready;
-  crc_evt_t                                                      crc_evt;
-  logic                                                          crc_all_failed;
-  logic        [  ListSize-1:0]                                  crc_failed;
-  logic                                                          crc_final_valid;
-  logic                                                          crc_final_ready;
-  crc_final_t                                                    crc_final;
-  logic                                                          crc_idle;
-  logic                                                          res_free;
-  logic                                                          res_load;
-  logic                                                          res_early;
-  logic        [    CycleW-1:0]                                  res_cycles;
+  logic                                                           list_busy;
+  logic                                                           list_stop;
+  logic        [   ListSize-1:0]                                  list_active;
+  logic        [   ListSize-1:0][        PmW-1:0]                 list_metric;
+  logic        [   NormSumW-1:0]                                  list_normsum;
+  logic                                                           list_place_valid;
+  logic        [   ListSize-1:0][      SlotW-1:0]                 list_place_src;
+  logic        [   ListSize-1:0]                                  list_place_bit;
+  logic                                                           list_init;
+  logic                                                           list_launch;
+  logic                                                           list_info;
+  logic                                                           list_node_cost;
+  logic                                                           list_prev_cost;
+  logic                                                           node_forking;
+  logic                                                           node_detach;
+  logic                                                           node_cap;
+  logic        [   ListSize-1:0]                                  list_place_now_active;
+  logic                                                           rd_lend;
+  logic                                                           wr_lend;
+  logic        [   ListSize-1:0][      CostW-1:0]                 node_prev_cost0;
+  logic                                                           list_place_now;
+  logic        [   ListSize-1:0][      SlotW-1:0]                 list_place_now_src;
+  logic        [   ListSize-1:0]                                  list_place_now_bit;
+  logic                                                           seq_valid;
+  logic        [     StageW-1:0]                                  seq_stage;
+  node_class_e                                                    seq_class;
+  logic                                                           seq_pop;
+  logic                                                           node_begin;
+  logic        [     StageW-1:0]                                  node_stage;
+  node_class_e                                                    node_class;
+  logic                                                           node_cap_root;
+  logic                                                           node_ready;
+  logic        [      ForkW-1:0]                                  node_forks;
+  logic        [   ListSize-1:0][FastNodeMax-1:0]                 node_beta;
+  logic        [   ListSize-1:0][FastNodeMax-1:0]                 node_info;
+  logic        [ InfoCountW-1:0]                                  node_info_count;
+  logic        [   ListSize-1:0][      CostW-1:0]                 node_cost0;
+  logic        [   ListSize-1:0][      CostW-1:0]                 node_cost1;
+  logic        [   ListSize-1:0][            1:0][1:0][CostW-1:0] node_next_cost;
+  logic                                                           list_chain;
+  logic                                                           list_chained;
+  logic                                                           stop_en;
+  logic        [    ThreshW-1:0]                                  stop_thresh;
+  logic                                                           rd;
+  logic                                                           rd_root;
+  logic                                                           rd_fwd;
+  logic        [     StageW-1:0]                                  rd_stage;
+  logic        [      WordW-1:0]                                  rd_word;
+  logic                                                           pe_g;
+  logic                                                           wr;
+  logic        [     StageW-1:0]                                  wr_stage;
+  logic        [      WordW-1:0]                                  wr_word;
+  logic                                                           path_fork;
+  logic                                                           upd;
+  logic                                                           upd_xor;
+  logic        [    NMaxLog-1:0]                                  upd_pos;
+  logic        [     StageW-1:0]                                  upd_stage;
+  logic        [   ListSize-1:0][      SlotW-1:0]                 upd_src;
+  logic        [   ListSize-1:0][FastNodeMax-1:0]                 upd_beta;
+  logic                                                           crc_flush;
+  logic                                                           crc_et_enable;
+  logic                                                           crc_evt_valid;
+  logic                                                           crc_evt_ready;
+  crc_evt_t                                                       crc_evt;
+  logic                                                           crc_all_failed;
+  logic        [   ListSize-1:0]                                  crc_failed;
+  logic                                                           crc_final_valid;
+  logic                                                           crc_final_ready;
+  crc_final_t                                                     crc_final;
+  logic                                                           crc_idle;
+  logic                                                           res_free;
+  logic                                                           res_load;
+  logic                                                           res_early;
+  logic        [     CycleW-1:0]                                  res_cycles;
+  logic                                                           res_al;
+  logic                                                           res_escalated;
+  list_e                                                          pass_list;
+  logic                                                           gate_start;
+  logic                                                           gate_metric_stop;
+  logic        [        PmW-1:0]                                  margin_thresh;
+  logic                                                           gate_valid;
+  logic                                                           gate_accept;
+  logic                                                           gate_escalate;
+  logic        [MstopEntryW-1:0]                                  gate_entry;
+  logic        [      MeanW-1:0]                                  ch_mean;
 
   hnd_scl_ctrl #(
-      .EarlyTerm(EarlyTerm),
-      .FastNodes(FastNodes)
+      .EarlyTerm   (EarlyTerm),
+      .FastNodes   (FastNodes),
+      .AdaptiveList(Adaptive)
   ) u_ctrl (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -223,8 +243,11 @@ module hnd_scl
       .job_valid_i            (full_q[dec_ptr_q] && !decoding_q),
       .job_i                  (dec_job),
       .et_enable_i            (et_enable_i),
+      .al_enable_i            (al_enable_i),
+      .margin_thresh_i        (margin_thresh_i),
       .start_o                (dec_start),
       .end_o                  (dec_end),
+      .list_o                 (pass_list),
       .list_busy_i            (list_busy),
       .list_stop_i            (list_stop),
       .list_active_i          (list_active),
@@ -239,7 +262,6 @@ module hnd_scl
       .list_prev_cost_o       (list_prev_cost),
       .node_forking_o         (node_forking),
       .node_detach_o          (node_detach),
-      .node_detach_lend_o     (node_detach_lend),
       .node_cap_o             (node_cap),
       .list_place_now_i       (list_place_now),
       .list_place_now_src_i   (list_place_now_src),
@@ -289,14 +311,23 @@ module hnd_scl
       .all_failed_i           (crc_all_failed),
       .final_valid_i          (crc_final_valid),
       .final_ready_o          (crc_final_ready),
+      .crc_idle_i             (crc_idle),
+      .gate_start_o           (gate_start),
+      .gate_metric_stop_o     (gate_metric_stop),
+      .margin_thresh_o        (margin_thresh),
+      .gate_valid_i           (gate_valid),
+      .gate_accept_i          (gate_accept),
+      .gate_escalate_i        (gate_escalate),
       .res_free_i             (res_free),
       .res_load_o             (res_load),
       .res_early_o            (res_early),
-      .res_cycles_o           (res_cycles)
+      .res_cycles_o           (res_cycles),
+      .res_al_o               (res_al),
+      .res_escalated_o        (res_escalated)
   );
 
-  // Metric-stop table copy and threshold
-  if (EarlyTerm) begin : gen_mstop
+  // Table copy, metric-stop threshold and gate entry
+  if (EarlyTerm || Adaptive) begin : gen_mstop
     logic       req_pend_q;
     mstop_req_t req_q;
     mstop_req_t req_start;
@@ -333,7 +364,9 @@ module hnd_scl
         .detach_i    (node_detach),
         .launch_i    (list_launch),
         .deferred_i  (list_prev_cost),
-        .thresh_o    (stop_thresh)
+        .thresh_o    (stop_thresh),
+        .gate_entry_o(gate_entry),
+        .mean_o      (ch_mean)
     );
 
     `HND_ASSERT(a_no_start_waiting, dec_start |-> !req_pend_q)
@@ -341,6 +374,8 @@ module hnd_scl
     assign mstop_req_valid_o = 1'b0;
     assign mstop_req_o       = '0;
     assign stop_thresh       = '0;
+    assign gate_entry        = '0;
+    assign ch_mean           = '0;
 
     logic unused_mstop;
     assign unused_mstop = ^{mstop_gnt_i, mstop_rsp_valid_i, mstop_rsp_i, ch_sum, node_detach,
@@ -461,6 +496,7 @@ module hnd_scl
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .clear_i        (abort_i || list_init),
+        .list_i         (pass_list),
         .begin_i        (node_begin),
         .stage_i        (node_stage),
         .class_i        (node_class),
@@ -478,7 +514,6 @@ module hnd_scl
         .cost1_o        (node_cost1),
         .next_cost_o    (node_next_cost),
         .detach_i       (node_detach),
-        .detach_lend_i  (node_detach_lend),
         .prev_cost0_o   (node_prev_cost0),
         .place_now_i    (list_place_now && node_forking),
         .place_now_src_i(list_place_now_src),
@@ -506,7 +541,7 @@ module hnd_scl
 
     logic unused_node;
     assign unused_node = ^{seq_pop, list_chain, list_prev_cost, node_forking, node_detach,
-                           node_detach_lend, node_cap, list_chained, node_begin, node_stage, node_class, node_cap_root,
+                           node_cap, list_chained, node_begin, node_stage, node_class, node_cap_root,
                            list_place_now_src, list_place_now_bit};
   end
 
@@ -516,6 +551,7 @@ module hnd_scl
       .rst_ni            (rst_ni),
       .init_i            (list_init),
       .abort_i           (abort_i),
+      .list_i            (pass_list),
       .launch_i          (list_launch),
       .info_i            (list_info),
       .cost0_i           (cost0),
@@ -558,6 +594,35 @@ module hnd_scl
       .idle_o       (crc_idle)
   );
 
+  // Escalation gate
+  if (Adaptive) begin : gen_gate
+    hnd_scl_gate u_gate (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .start_i        (gate_start),
+        .metric_stop_i  (gate_metric_stop),
+        .final_valid_i  (crc_final_valid),
+        .match_i        (crc_final.match),
+        .margin_i       (crc_final.margin),
+        .active_i       (list_active),
+        .metric_i       (list_metric),
+        .normsum_i      (list_normsum),
+        .margin_thresh_i(margin_thresh),
+        .entry_i        (gate_entry),
+        .mean_i         (ch_mean),
+        .valid_o        (gate_valid),
+        .accept_o       (gate_accept),
+        .escalate_o     (gate_escalate)
+    );
+  end else begin : gen_no_gate
+    assign gate_valid    = 1'b0;
+    assign gate_accept   = 1'b0;
+    assign gate_escalate = 1'b0;
+
+    logic unused_gate;
+    assign unused_gate = ^{gate_start, gate_metric_stop, gate_entry, ch_mean};
+  end
+
   // Result beats
   hnd_scl_result u_result (
       .clk_i      (clk_i),
@@ -567,6 +632,10 @@ module hnd_scl
       .early_i    (res_early),
       .cycles_i   (res_cycles),
       .et_enable_i(crc_et_enable),
+      .al_i       (res_al),
+      .escalated_i(res_escalated),
+      .list_i     (pass_list),
+      .thresh_i   (margin_thresh),
       .job_i      (dec_job.job),
       .final_i    (crc_final),
       .res_valid_o(res_valid_o),
@@ -575,7 +644,7 @@ module hnd_scl
   );
 
   logic unused_state;
-  assign unused_state = ^{list_normsum, crc_failed, crc_idle};
+  assign unused_state = ^{list_normsum, crc_failed};
 
   // Buffer ownership
   `HND_ASSERT(a_load_to_free, load_done_i |-> (!full_q[load_buf_i] && (load_buf_i == load_buf_o)))
@@ -586,5 +655,6 @@ module hnd_scl
   `HND_ASSERT_KNOWN(a_free_known, free_bufs_o)
   `HND_COVER(c_both_full, full_q == '1)
   `HND_COVER(c_abort_offer, abort_i && res_valid_o)
+  `HND_COVER(c_second_pass_loading, Adaptive && res_escalated && decoding_q && chbuf_wr_valid_i)
 
 endmodule

@@ -6,12 +6,15 @@
 // is passed at once, while a fork waits for its placement before the partial sums are
 // updated and its event is queued for hnd_crc. Rate-0 passes and the bits of Rate-1 and
 // SPC nodes finish behind the walk, so the walk waits on hnd_crc only when the two-entry
-// event queue is full or at the end of the job.
+// event queue is full or at the end of the job. With the adaptive list a job may take two
+// passes: a short first pass, the gate decision, and a full second pass that restarts the
+// walk, the list and hnd_crc on the same channel buffer.
 module hnd_scl_ctrl
   import hnd_pkg::*;
 #(
     parameter bit EarlyTerm = 1'b1,
     parameter bit FastNodes = 1'b0,
+    parameter bit AdaptiveList = 1'b0,
     localparam int unsigned PeLanes = ListSize,
     localparam int unsigned StageW = $clog2(NMaxLog + 2),
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
@@ -24,11 +27,14 @@ module hnd_scl_ctrl
     input logic abort_i,
 
     // Job of the decode buffer
-    input  logic      job_valid_i,
-    input  code_job_t job_i,
-    input  logic      et_enable_i,
-    output logic      start_o,
-    output logic      end_o,
+    input  logic                job_valid_i,
+    input  code_job_t           job_i,
+    input  logic                et_enable_i,
+    input  logic                al_enable_i,
+    input  logic      [PmW-1:0] margin_thresh_i,
+    output logic                start_o,
+    output logic                end_o,
+    output list_e               list_o,
 
     // Path list
     input  logic                           list_busy_i,
@@ -45,7 +51,6 @@ module hnd_scl_ctrl
     output logic                           list_prev_cost_o,
     output logic                           node_forking_o,
     output logic                           node_detach_o,
-    output logic                           node_detach_lend_o,
     output logic                           node_cap_o,
 
     // Placement in the list's own cycle, taken by the fast build to save a cycle a fork
@@ -107,12 +112,23 @@ module hnd_scl_ctrl
     input  logic     all_failed_i,
     input  logic     final_valid_i,
     output logic     final_ready_o,
+    input  logic     crc_idle_i,
+
+    // Escalation gate
+    output logic           gate_start_o,
+    output logic           gate_metric_stop_o,
+    output logic [PmW-1:0] margin_thresh_o,
+    input  logic           gate_valid_i,
+    input  logic           gate_accept_i,
+    input  logic           gate_escalate_i,
 
     // Result stage
     input  logic              res_free_i,
     output logic              res_load_o,
     output logic              res_early_o,
-    output logic [CycleW-1:0] res_cycles_o
+    output logic [CycleW-1:0] res_cycles_o,
+    output logic              res_al_o,
+    output logic              res_escalated_o
 );
 
   `include "hnd_assert.svh"
@@ -129,7 +145,9 @@ module hnd_scl_ctrl
     StNodeFork,
     StEnd,
     StFinal,
-    StEarly
+    StEarly,
+    StGate,
+    StRestart
   } state_e;
 
   state_e                   state_q;
@@ -140,6 +158,25 @@ module hnd_scl_ctrl
   logic        [CycleW-1:0] cycles_d;
   logic                     flush_q;
   logic                     flush_d;
+
+  // Pass of the job and what it latched at its start
+  list_e                    list_q;
+  list_e                    list_d;
+  logic                     al_q;
+  logic                     al_d;
+  logic        [   PmW-1:0] thresh_q;
+  logic        [   PmW-1:0] thresh_d;
+  logic                     escalated_q;
+  logic                     escalated_d;
+  logic                     early_q;
+  logic                     early_d;
+  logic                     metric_stop_q;
+  logic                     metric_stop_d;
+  logic                     gate_start_q;
+  logic                     gate_seen_q;
+  logic                     short_exact;
+  logic                     settled;
+  logic                     r0_ok;
 
   // Current node
   logic        [StageW-1:0] node_stage_q;
@@ -206,6 +243,13 @@ module hnd_scl_ctrl
   assign failed_now = et_on && all_failed_i;
   assign stopped = !list_busy_i && list_stop_i;
 
+  // A short pass with early termination ends exactly where the model ends it, because the
+  // gate reads the list there. Every launch waits until hnd_crc has applied every event
+  // before it, so an all-failed list is seen before the next normalization.
+  assign short_exact = AdaptiveList && (list_q == ListShort) && et_on;
+  assign settled = !short_exact || (evt_idle && crc_idle_i && !bits_pend);
+  assign r0_ok = !short_exact || (settled && !failed_now);
+
   // Event fields common to every kind
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic crc_evt_t job_event(job_t job, crc_evt_e kind);
@@ -225,6 +269,12 @@ module hnd_scl_ctrl
   always_comb begin
     state_d = state_q;
     et_d = et_q;
+    list_d = list_q;
+    al_d = al_q;
+    thresh_d = thresh_q;
+    escalated_d = escalated_q;
+    early_d = early_q;
+    metric_stop_d = metric_stop_q;
     flush_d = 1'b0;
     walk_load = 1'b0;
     node_stage_d = node_stage_q;
@@ -269,6 +319,12 @@ module hnd_scl_ctrl
           list_init_o = 1'b1;
           walk_load = 1'b1;
           et_d = et_enable_i;
+          al_d = al_enable_i;
+          list_d = (AdaptiveList && al_enable_i) ? ListShort : ListFull;
+          thresh_d = margin_thresh_i;
+          escalated_d = 1'b0;
+          early_d = 1'b0;
+          metric_stop_d = 1'b0;
           evt_push = 1'b1;
           evt_new = job_event(job_i.job, EvtStart);
           evt_new.active = ListSize'(1);
@@ -323,7 +379,7 @@ module hnd_scl_ctrl
       StLeaf: begin
         if (failed_now || stopped) begin
           state_d = StEarly;
-        end else if (!list_busy_i && !r0_pend_q && !bits_pend &&
+        end else if (!list_busy_i && !r0_pend_q && !bits_pend && settled &&
                      (!leaf_info || evt_count <= 2'd1)) begin
           list_launch_o = 1'b1;
           if (leaf_info) begin
@@ -348,7 +404,7 @@ module hnd_scl_ctrl
             r0_pend_d = 1'b1;
             r0_wait_d = wr_lend_o ? 2'd2 : 2'd1;
           end
-        end else if (node_ready_i && !list_busy_i && !r0_pend_q && !bits_pend) begin
+        end else if (node_ready_i && !list_busy_i && !r0_pend_q && !bits_pend && settled) begin
           if (node_class_q == ClsRep) begin
             if (evt_count <= 2'd1) begin
               list_launch_o = 1'b1;
@@ -415,7 +471,7 @@ module hnd_scl_ctrl
           end
           if (failed_now || stopped) begin
             state_d = StEarly;
-          end else if (!list_busy_i && !r0_pend_q && launched_q != node_forks_i &&
+          end else if (!list_busy_i && !r0_pend_q && launched_q != node_forks_i && settled &&
                        (evt_count + 2'(evt_push)) <= 2'd1) begin
             list_launch_o = 1'b1;
             launched_d = launched_q + ForkW'(1);
@@ -424,7 +480,7 @@ module hnd_scl_ctrl
       end
 
       StEnd: begin
-        if (stopped) begin
+        if (stopped || (short_exact && failed_now)) begin
           state_d = StEarly;
         end else if (!list_busy_i && !r0_pend_q && !bits_pend && evt_count <= 2'd1) begin
           evt_push = 1'b1;
@@ -436,7 +492,10 @@ module hnd_scl_ctrl
       end
 
       StFinal: begin
-        if (final_valid_i && res_free_i) begin
+        if (final_valid_i && list_q == ListShort) begin
+          early_d = failed_now;
+          state_d = StGate;
+        end else if (final_valid_i && res_free_i) begin
           final_ready_o = 1'b1;
           res_load_o    = 1'b1;
           res_early_o   = failed_now;
@@ -447,12 +506,48 @@ module hnd_scl_ctrl
       end
 
       StEarly: begin
-        if (res_free_i) begin
+        if (list_q == ListShort) begin
+          early_d = 1'b1;
+          state_d = StGate;
+        end else if (res_free_i) begin
           res_load_o  = 1'b1;
           res_early_o = 1'b1;
           end_o       = 1'b1;
           flush_d     = 1'b1;
           state_d     = StIdle;
+        end
+      end
+
+      // First pass over: its result stands, or the job goes on with the full list
+      StGate: begin
+        if ((gate_valid_i || gate_seen_q) && !gate_accept_i && gate_escalate_i) begin
+          final_ready_o = final_valid_i;
+          flush_d       = 1'b1;
+          list_d        = ListFull;
+          escalated_d   = 1'b1;
+          state_d       = StRestart;
+        end else if ((gate_valid_i || gate_seen_q) && res_free_i) begin
+          final_ready_o = final_valid_i;
+          res_load_o    = 1'b1;
+          res_early_o   = early_q;
+          end_o         = 1'b1;
+          flush_d       = 1'b1;
+          state_d       = StIdle;
+        end
+      end
+
+      // Second pass from the root, once the flush of the first is through
+      StRestart: begin
+        if (!flush_q) begin
+          list_init_o = 1'b1;
+          walk_load = 1'b1;
+          evt_push = 1'b1;
+          evt_new = job_event(job_i.job, EvtStart);
+          evt_new.active = ListSize'(1);
+          node_stage_d = '0;
+          node_class_d = ClsFrozen;
+          r0_pend_d = 1'b0;
+          state_d = FastNodes ? StSeek : StOp;
         end
       end
 
@@ -462,11 +557,17 @@ module hnd_scl_ctrl
     endcase
 
     // Deferred Rate-0 pass, ahead of every later launch
-    if (r0_pend_q && (r0_wait_q == '0) && !list_busy_i && !list_stop_i && state_q != StEarly && state_q != StIdle &&
-        state_q != StFinal) begin
+    if (r0_pend_q && (r0_wait_q == '0) && !list_busy_i && !list_stop_i && r0_ok && state_q != StEarly &&
+        state_q != StIdle && state_q != StFinal && state_q != StGate && state_q != StRestart) begin
       list_launch_o = 1'b1;
       r0_launch     = 1'b1;
       r0_pend_d     = 1'b0;
+    end
+
+    // A pass that both stops and fails ends by its metric stop, since the model normalizes
+    // before it checks the CRC marks of the same fork
+    if (state_q != StEarly && state_d == StEarly) begin
+      metric_stop_d = stopped;
     end
 
     // Walk on to the next node once this one is decided
@@ -507,6 +608,7 @@ module hnd_scl_ctrl
       bits_load     = 1'b0;
       r0_pend_d     = 1'b0;
       r0_launch     = 1'b0;
+      list_d        = ListFull;
     end
   end
 
@@ -519,7 +621,7 @@ module hnd_scl_ctrl
       .push_i(evt_push),
       .push_evt_i(evt_new),
       .clear_i(abort_i),
-      .drop_i(state_q == StEarly),
+      .drop_i(state_q == StEarly || state_q == StGate),
       .flush_i(flush_o),
       .count_o(evt_count),
       .idle_o(evt_idle),
@@ -527,7 +629,7 @@ module hnd_scl_ctrl
       .bits_i(node_info_i),
       .bits_count_i(node_info_count_i),
       .bits_active_i(list_place_now_active_i),
-      .bits_en_i(state_q != StEarly && state_q != StIdle),
+      .bits_en_i(state_q != StEarly && state_q != StIdle && state_q != StGate),
       .bits_evt_i(job_event(job_i.job, EvtBits)),
       .bits_pend_o(bits_pend),
       .evt_valid_o(evt_valid_o),
@@ -537,27 +639,43 @@ module hnd_scl_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= StIdle;
-      et_q         <= 1'b0;
-      cycles_q     <= '0;
-      flush_q      <= 1'b0;
-      node_stage_q <= '0;
-      node_class_q <= ClsFrozen;
-      launched_q   <= '0;
-      placed_q     <= '0;
-      r0_pend_q    <= 1'b0;
-      r0_wait_q    <= '0;
+      state_q       <= StIdle;
+      et_q          <= 1'b0;
+      list_q        <= ListFull;
+      al_q          <= 1'b0;
+      thresh_q      <= '0;
+      escalated_q   <= 1'b0;
+      early_q       <= 1'b0;
+      metric_stop_q <= 1'b0;
+      gate_start_q  <= 1'b0;
+      gate_seen_q   <= 1'b0;
+      cycles_q      <= '0;
+      flush_q       <= 1'b0;
+      node_stage_q  <= '0;
+      node_class_q  <= ClsFrozen;
+      launched_q    <= '0;
+      placed_q      <= '0;
+      r0_pend_q     <= 1'b0;
+      r0_wait_q     <= '0;
     end else begin
-      state_q      <= state_d;
-      et_q         <= et_d;
-      cycles_q     <= cycles_d;
-      flush_q      <= flush_d;
-      node_stage_q <= FastNodes ? node_stage_d : '0;
-      node_class_q <= FastNodes ? node_class_d : ClsFrozen;
-      launched_q   <= launched_d;
-      placed_q     <= placed_d;
-      r0_pend_q    <= FastNodes && r0_pend_d;
-      r0_wait_q    <= r0_wait_d;
+      state_q       <= state_d;
+      et_q          <= et_d;
+      list_q        <= AdaptiveList ? list_d : ListFull;
+      al_q          <= al_d;
+      thresh_q      <= thresh_d;
+      escalated_q   <= AdaptiveList && escalated_d;
+      early_q       <= early_d;
+      metric_stop_q <= metric_stop_d;
+      gate_start_q  <= AdaptiveList && (state_d == StGate) && (state_q != StGate) && !abort_i;
+      gate_seen_q   <= (state_q == StGate) && (state_d == StGate) && (gate_seen_q || gate_valid_i);
+      cycles_q      <= cycles_d;
+      flush_q       <= flush_d;
+      node_stage_q  <= FastNodes ? node_stage_d : '0;
+      node_class_q  <= FastNodes ? node_class_d : ClsFrozen;
+      launched_q    <= launched_d;
+      placed_q      <= placed_d;
+      r0_pend_q     <= FastNodes && r0_pend_d;
+      r0_wait_q     <= r0_wait_d;
     end
   end
 
@@ -603,7 +721,6 @@ module hnd_scl_ctrl
       .node_cap_root_o(node_cap_root_o)
   );
 
-  assign node_detach_lend_o = (state_q == StOp) ? rd_lend_o : wr_lend_o;
   assign upd_stage_o = node_stage_q;
   assign node_stage_o = node_stage_d;
   assign node_class_o = node_class_d;
@@ -620,12 +737,27 @@ module hnd_scl_ctrl
   assign flush_o = abort_i || flush_q || (state_q == StEarly && res_free_i);
   assign et_enable_o = et_q;
   assign res_cycles_o = cycles_q;
+  assign res_al_o = al_q;
+  assign res_escalated_o = escalated_q;
+  assign list_o = list_q;
+  assign gate_start_o = gate_start_q;
+  assign gate_metric_stop_o = metric_stop_q;
+  assign margin_thresh_o = thresh_q;
 
   `HND_ASSERT_HANDSHAKE(evt, evt_valid_o && !flush_o, evt_ready_i, evt_o)
   `HND_ASSERT(a_start_clean, start_o |-> evt_idle)
   `HND_ASSERT(a_idle_no_bits, (state_q == StIdle) |-> !bits_pend)
   `HND_ASSERT(a_r0_alone, r0_launch |-> (state_q != StNodeFork && !list_chain_o))
-  `HND_ASSERT(a_final_in_final, final_valid_i |-> (state_q == StFinal || state_q == StIdle))
+  `HND_ASSERT(a_final_in_final,
+              final_valid_i |-> (state_q == StFinal || state_q == StIdle || state_q == StGate))
+  `HND_ASSERT(a_full_second, escalated_q |-> (list_q == ListFull))
+  `HND_ASSERT(a_gate_list_still, (state_q == StGate) |-> !list_launch_o)
+  if (!AdaptiveList) begin : gen_full_checks
+    `HND_ASSERT(a_full_only, list_q == ListFull && !escalated_q)
+    `HND_ASSERT(a_no_gate, state_q != StGate && state_q != StRestart)
+  end
+  `HND_COVER(c_escalate, (state_q == StGate) && (state_d == StRestart))
+  `HND_COVER(c_first_pass_stands, (state_q == StGate) && res_load_o)
   `HND_ASSERT(a_stage_range,
               (state_q == StOp) |-> (rd_stage_o >= StageW'(1) && rd_stage_o <= StageW'(n_log)))
   `HND_ASSERT(a_n_range, (state_q != StIdle) |-> (n_log >= 4'(NMinLog) && n_log <= 4'(NMaxLog)))

@@ -20,6 +20,7 @@ module hnd_scl_fork
     input logic begin_i,
 
     // Node, its order and the slots' decisions
+    input list_e                                       list_i,
     input logic                                        load_i,
     input logic        [  StageW-1:0]                  stage_i,
     input node_class_e                                 class_i,
@@ -57,9 +58,17 @@ module hnd_scl_fork
   logic        [ListSize-1:0][   CostW-1:0] cost0_q;
   logic        [ListSize-1:0][   CostW-1:0] cost1_q;
 
-  assign fork_end = (class_i == ClsRate1) ?
-      ((stage_i >= StageW'(3)) ? ForkW'(ListSize - 1) : ForkW'(1 << stage_i)) :
-      ((stage_i >= StageW'(3)) ? ForkW'(ListSize) : ForkW'(1 << stage_i));
+  // Fork end: min(L - 1, size) for Rate-1 and min(L, size) for SPC, whose first entry
+  // takes the parity. An SPC node has at least four bits, so a short pass needs no size.
+  always_comb begin
+    if (list_i == ListShort) begin
+      fork_end = (class_i == ClsRate1) ? ForkW'(ShortListSize - 1) : ForkW'(ShortListSize);
+    end else if (class_i == ClsRate1) begin
+      fork_end = (stage_i >= StageW'(3)) ? ForkW'(ListSize - 1) : ForkW'(1 << stage_i);
+    end else begin
+      fork_end = (stage_i >= StageW'(3)) ? ForkW'(ListSize) : ForkW'(1 << stage_i);
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < ListSize; s++) begin
@@ -160,5 +169,7 @@ module hnd_scl_fork
 
   `HND_ASSERT(a_fork_range, (place_i && sorted_node) |-> (fork_q < fork_end))
   `HND_ASSERT_KNOWN(a_place_known, {clear_i, begin_i, load_i, place_i, place_now_i})
+  `HND_ASSERT(a_short_spc_size,
+              (load_i && list_i == ListShort && class_i == ClsSpc) |-> (stage_i >= StageW'(2)))
 
 endmodule

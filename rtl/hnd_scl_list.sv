@@ -10,7 +10,8 @@
 // takes three cycles. The placement goes out both in its own cycle and registered
 // once more, for the partial sums, the pointer tables and the CRC event. A pass takes
 // its metric-stop threshold at launch, and the room left under it is registered ahead
-// of the placement, so the stop is a single compare against the best survivor.
+// of the placement, so the stop is a single compare against the best survivor. In a
+// short pass only slots 0 and 1 are ever live, and the sorter keeps two survivors.
 module hnd_scl_list
   import hnd_pkg::*;
 #(
@@ -21,8 +22,9 @@ module hnd_scl_list
     input logic clk_i,
     input logic rst_ni,
 
-    input logic init_i,
-    input logic abort_i,
+    input logic  init_i,
+    input logic  abort_i,
+    input list_e list_i,
 
     // Decision pass
     input logic                           launch_i,
@@ -113,6 +115,7 @@ module hnd_scl_list
       .rst_ni      (rst_ni),
       .flush_i     (abort_i || init_i),
       .valid_i     (launch_i || chain),
+      .short_i     (list_i == ListShort),
       .active_i    (chain ? chain_active : cand_active),
       .metric_i    (chain ? chain_metric : cand_metric),
       .valid_o     (sort_valid),
@@ -311,7 +314,8 @@ module hnd_scl_list
   `HND_ASSERT(a_children_matched, place |-> ($countones(child) == $countones(both)))
   `HND_ASSERT(a_not_empty, place |-> ((keep | child) != '0))
   `HND_ASSERT(a_children_in_free_slots, place |-> ((keep & child) == '0))
-  `HND_ASSERT(a_known, !$isunknown({init_i, abort_i, launch_i}))
+  `HND_ASSERT(a_known, !$isunknown({init_i, abort_i, launch_i, list_i}))
+  `HND_ASSERT(a_short_slots, (list_i == ListShort) |-> (active_q[ListSize-1:ShortListSize] == '0))
   for (genvar s = 0; s < ListSize; s++) begin : gen_slot_check
     `HND_ASSERT(a_metric_order, (place && (keep[s] || child[s])) |-> (chosen[s] >= best))
   end

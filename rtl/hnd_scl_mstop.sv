@@ -6,7 +6,8 @@
 // the step's entry up one cycle and scale it by the mean channel magnitude the next, so
 // a threshold is ready two cycles after the walk reaches a node. A Rate-0 node whose
 // pass is deferred keeps its own threshold, because the walk has moved on by the time
-// the pass is launched.
+// the pass is launched. The copy also holds the job's gate entry, which stays with the
+// steps through both passes of the job.
 module hnd_scl_mstop
   import hnd_pkg::*;
 #(
@@ -18,11 +19,11 @@ module hnd_scl_mstop
     input logic rst_ni,
 
     // Decode start, the job's table copy and its code
-    input logic                    start_i,
-    input logic                    load_i,
-    input mstop_table_t            table_i,
-    input logic         [     3:0] n_log_i,
-    input logic         [SumW-1:0] ch_sum_i,
+    input logic                   start_i,
+    input logic                   load_i,
+    input mstop_copy_t            table_i,
+    input logic        [     3:0] n_log_i,
+    input logic        [SumW-1:0] ch_sum_i,
 
     // Node being walked
     input logic [NMaxLog-1:0] node_pos_i,
@@ -32,7 +33,11 @@ module hnd_scl_mstop
     // List passes
     input  logic                    launch_i,
     input  logic                    deferred_i,
-    output logic [MstopThreshW-1:0] thresh_o
+    output logic [MstopThreshW-1:0] thresh_o,
+
+    // Gate entry and mean channel magnitude of the job
+    output logic [MstopEntryW-1:0] gate_entry_o,
+    output logic [      MeanW-1:0] mean_o
 );
 
   `include "hnd_assert.svh"
@@ -40,6 +45,7 @@ module hnd_scl_mstop
   localparam int unsigned ProductW = MstopEntryW + MeanW;
 
   mstop_table_t                    table_q;
+  logic         [ MstopEntryW-1:0] gate_q;
   logic         [       MeanW-1:0] mean_q;
   logic         [  MstopStepW-1:0] step;
   logic         [  MstopStepW-1:0] node_step_q;
@@ -66,6 +72,7 @@ module hnd_scl_mstop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_q       <= '0;
+      gate_q        <= '0;
       mean_q        <= '0;
       node_step_q   <= '0;
       thresh_step_q <= '0;
@@ -75,7 +82,8 @@ module hnd_scl_mstop
       r0_thresh_q   <= '0;
     end else begin
       if (load_i) begin
-        table_q <= table_i;
+        table_q <= table_i.steps;
+        gate_q  <= table_i.gate;
       end
       mean_q        <= MeanW'(ch_sum_i >> n_log_i);
       node_step_q   <= step;
@@ -89,7 +97,9 @@ module hnd_scl_mstop
     end
   end
 
-  assign thresh_o = deferred_i ? r0_thresh_q : node_thresh_q;
+  assign thresh_o     = deferred_i ? r0_thresh_q : node_thresh_q;
+  assign gate_entry_o = gate_q;
+  assign mean_o       = mean_q;
 
   // Copy tracking: the table register, the looked-up entries and the thresholds each
   // hold the current decode's table from one cycle later than the stage before

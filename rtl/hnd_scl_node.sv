@@ -18,9 +18,10 @@ module hnd_scl_node
     localparam int unsigned CountW = $clog2(FastNodeMax + 1),
     localparam int unsigned ForkW = $clog2(ListSize + 1)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic clear_i,
+    input logic  clk_i,
+    input logic  rst_ni,
+    input logic  clear_i,
+    input list_e list_i,
 
     // Node set-up when the walk heads for it
     input logic                     begin_i,
@@ -44,7 +45,6 @@ module hnd_scl_node
     output logic [ListSize-1:0][CostW-1:0]                 cost1_o,
     output logic [ListSize-1:0][      1:0][1:0][CostW-1:0] next_cost_o,
     input  logic                                           detach_i,
-    input  logic                                           detach_lend_i,
     output logic [ListSize-1:0][CostW-1:0]                 prev_cost0_o,
 
     // List placement, in its own cycle and registered
@@ -91,7 +91,7 @@ module hnd_scl_node
   logic bank_q;
   logic cap_bank_q;
   logic detach_bank_q;
-  logic detach_lend_q;
+  logic [1:0] lend_q;
   logic rd_bank_q;
   logic own;
   logic [PeLanes-1:0] rd_lanes_q;
@@ -110,11 +110,19 @@ module hnd_scl_node
       cap_bank_q    <= 1'b0;
       rd_bank_q     <= 1'b0;
       detach_bank_q <= 1'b0;
-      detach_lend_q <= 1'b0;
+      lend_q        <= '0;
     end else if (clear_i) begin
       words_q <= '0;
       cap_q   <= 1'b0;
     end else begin
+      // A bank remembers whether its node was captured with borrowed PEs, since a Rate-0
+      // pass can be launched long after the walk has left the node
+      if (begin_i) begin
+        lend_q[!bank_q] <= 1'b0;
+      end
+      if (take && cap_lend_i) begin
+        lend_q[rd_bank_q] <= 1'b1;
+      end
       if (begin_i) begin
         stage_q <= stage_i;
         class_q <= class_i;
@@ -129,7 +137,6 @@ module hnd_scl_node
       rd_bank_q  <= bank_q;
       if (detach_i) begin
         detach_bank_q <= bank_q;
-        detach_lend_q <= detach_lend_i;
       end
     end
   end
@@ -251,6 +258,7 @@ module hnd_scl_node
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),
       .begin_i        (begin_i),
+      .list_i         (list_i),
       .load_i         (phase_q == 2'd1),
       .stage_i        (stage_q),
       .class_i        (class_q),
@@ -284,7 +292,7 @@ module hnd_scl_node
 
   always_comb begin
     prev_cost0_o = sum0[detach_bank_q];
-    if (detach_lend_q) begin
+    if (lend_q[detach_bank_q]) begin
       prev_cost0_o[0] = lend_total_q;
     end
   end

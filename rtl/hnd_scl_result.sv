@@ -3,7 +3,8 @@
 //
 // The stage takes the final check of a job and offers its beats back to back. Once
 // loaded it no longer listens to the abort, so a result that has been offered is
-// always delivered in full.
+// always delivered in full. Every match goes out, flagged with whether its margin reaches
+// the job's latched MARGIN_THRESH.
 module hnd_scl_result
   import hnd_pkg::*;
 (
@@ -15,6 +16,10 @@ module hnd_scl_result
     input  logic                    early_i,
     input  logic       [CycleW-1:0] cycles_i,
     input  logic                    et_enable_i,
+    input  logic                    al_i,
+    input  logic                    escalated_i,
+    input  list_e                   list_i,
+    input  logic       [   PmW-1:0] thresh_i,
     input  job_t                    job_i,
     input  crc_final_t              final_i,
 
@@ -31,6 +36,10 @@ module hnd_scl_result
   logic                     early_q;
   logic       [ CycleW-1:0] cycles_q;
   logic                     et_q;
+  logic                     al_q;
+  logic                     escalated_q;
+  list_e                    list_q;
+  logic       [NumHyps-1:0] accept_q;
   job_t                     job_q;
   crc_final_t               final_q;
   eng_res_t                 beat;
@@ -47,22 +56,32 @@ module hnd_scl_result
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= 1'b0;
-      left_q   <= '0;
-      early_q  <= 1'b0;
-      cycles_q <= '0;
-      et_q     <= 1'b0;
-      job_q    <= '0;
-      final_q  <= '0;
+      valid_q     <= 1'b0;
+      left_q      <= '0;
+      early_q     <= 1'b0;
+      cycles_q    <= '0;
+      et_q        <= 1'b0;
+      al_q        <= 1'b0;
+      escalated_q <= 1'b0;
+      list_q      <= ListFull;
+      accept_q    <= '0;
+      job_q       <= '0;
+      final_q     <= '0;
     end else begin
       left_q <= left_d;
       if (load_i) begin
-        valid_q  <= 1'b1;
-        early_q  <= early_i;
-        cycles_q <= cycles_i;
-        et_q     <= et_enable_i;
-        job_q    <= job_i;
-        final_q  <= final_i;
+        valid_q     <= 1'b1;
+        early_q     <= early_i;
+        cycles_q    <= cycles_i;
+        et_q        <= et_enable_i;
+        al_q        <= al_i;
+        escalated_q <= escalated_i;
+        list_q      <= list_i;
+        for (int h = 0; h < NumHyps; h++) begin
+          accept_q[h] <= final_i.margin[h] >= thresh_i;
+        end
+        job_q   <= job_i;
+        final_q <= final_i;
       end else if (valid_q && res_ready_i && (res_o.kind == ResDone)) begin
         valid_q <= 1'b0;
       end
@@ -76,6 +95,9 @@ module hnd_scl_result
     beat.early      = early_q;
     beat.cycles     = cycles_q;
     beat.et_enabled = et_q;
+    beat.al_enabled = al_q;
+    beat.escalated  = escalated_q;
+    beat.list       = list_q;
     beat.kind       = ResDone;
     for (int r = NumHyps - 1; r >= 0; r--) begin
       if (left_q[r]) begin
@@ -93,6 +115,7 @@ module hnd_scl_result
         beat.margin  = final_q.margin[r];
         beat.path    = final_q.path[r];
         beat.payload = final_q.payload[r];
+        beat.accept  = accept_q[r];
       end
     end
   end

@@ -31,6 +31,7 @@ rtl/hnd_scl_walk.sv
 rtl/hnd_scl_ctrl.sv
 rtl/hnd_scl_list.sv
 rtl/hnd_scl_mstop.sv
+rtl/hnd_scl_gate.sv
 rtl/hnd_scl_rank.sv
 rtl/hnd_scl_nodecap.sv
 rtl/hnd_scl_beta.sv

@@ -6,6 +6,7 @@ bind tb_pmsort fv_pmsort #(
     .rst_ni  (u_small.rst_ni),
     .flush_i (u_small.flush_i),
     .valid_i (u_small.valid_i),
+    .short_i (u_small.short_i),
     .active_i(u_small.active_i),
     .metric_i(u_small.metric_i)
 );
@@ -17,6 +18,7 @@ bind tb_pmsort fv_pmsort #(
     .rst_ni  (u_big.rst_ni),
     .flush_i (u_big.flush_i),
     .valid_i (u_big.valid_i),
+    .short_i (u_big.short_i),
     .active_i(u_big.active_i),
     .metric_i(u_big.metric_i)
 );

@@ -1,4 +1,5 @@
-// Sorter proof harness: the NumOut best of 2 x NumOut candidates under the tie rule
+// Sorter proof harness: the NumOut best of 2 x NumOut candidates under the tie rule, and the
+// best ShortListSize as survivors of a short sort
 module fv_pmsort
   import hnd_pkg::*;
 #(
@@ -12,6 +13,7 @@ module fv_pmsort
 
     input logic                      flush_i,
     input logic                      valid_i,
+    input logic                      short_i,
     input logic [NumIn-1:0]          active_i,
     input logic [NumIn-1:0][PmW-1:0] metric_i
 );
@@ -29,6 +31,7 @@ module fv_pmsort
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .valid_i     (valid_i),
+      .short_i     (short_i),
       .active_i    (active_i),
       .metric_i    (metric_i),
       .valid_o     (valid_o),
@@ -67,12 +70,14 @@ module fv_pmsort
 
   // Outputs of one sort against the reference
   function automatic logic sort_ok(
-      logic [NumIn-1:0] active, logic [NumIn-1:0][PmW-1:0] metric, logic [NumOut-1:0] out_active,
-      logic [NumOut-1:0][IdxW-1:0] out_index, logic [NumOut-1:0][PmW-1:0] out_metric,
-      logic [NumIn-1:0] survive);
+      logic short_sort, logic [NumIn-1:0] active, logic [NumIn-1:0][PmW-1:0] metric,
+      logic [NumOut-1:0] out_active, logic [NumOut-1:0][IdxW-1:0] out_index,
+      logic [NumOut-1:0][PmW-1:0] out_metric, logic [NumIn-1:0] survive);
     logic [NumIn-1:0][IdxW:0] rank;
+    logic [   IdxW:0]         keep;
     logic                     ok;
     rank = ranks(active, metric);
+    keep = short_sort ? (IdxW + 1)'(ShortListSize) : (IdxW + 1)'(NumOut);
     ok   = 1'b1;
     for (int unsigned r = 0; r < NumOut; r++) begin
       ok = ok && (rank[out_index[r]] == (IdxW + 1)'(r));
@@ -80,13 +85,14 @@ module fv_pmsort
       ok = ok && (out_metric[r] == metric[out_index[r]]);
     end
     for (int unsigned i = 0; i < NumIn; i++) begin
-      ok = ok && (survive[i] == (active[i] && rank[i] < (IdxW + 1)'(NumOut)));
+      ok = ok && (survive[i] == (active[i] && rank[i] < keep));
     end
     return ok;
   endfunction
 
   // Shadow pipeline of the inputs
   logic [Latency-1:0]                     shadow_valid_q;
+  logic [Latency-1:0]                     shadow_short_q;
   logic [Latency-1:0][NumIn-1:0]          shadow_active_q;
   logic [Latency-1:0][NumIn-1:0][PmW-1:0] shadow_metric_q;
 
@@ -101,6 +107,7 @@ module fv_pmsort
   end
 
   always_ff @(posedge clk_i) begin
+    shadow_short_q  <= {shadow_short_q[Latency-2:0], short_i};
     shadow_active_q <= {shadow_active_q[Latency-2:0], active_i};
     shadow_metric_q <= {shadow_metric_q[Latency-2:0], metric_i};
   end
@@ -124,6 +131,7 @@ module fv_pmsort
     if (rst_ni) begin
       assert (valid_o == shadow_valid_q[Latency-1]);
       assert (!valid_o || sort_ok(
+          shadow_short_q[Latency-1],
           shadow_active_q[Latency-1],
           shadow_metric_q[Latency-1],
           out_active_o,
@@ -145,6 +153,9 @@ module fv_pmsort
 
   p_sorted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> sort_ok(
+      $past(
+          short_i, Latency
+      ),
       $past(
           active_i, Latency
       ),

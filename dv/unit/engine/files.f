@@ -15,6 +15,7 @@ rtl/hnd_scl_psum.sv
 rtl/hnd_scl_pe.sv
 rtl/hnd_scl_list.sv
 rtl/hnd_scl_mstop.sv
+rtl/hnd_scl_gate.sv
 rtl/hnd_scl_nodeseq.sv
 rtl/hnd_scl_rank.sv
 rtl/hnd_scl_nodecap.sv

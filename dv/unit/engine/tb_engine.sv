@@ -1,5 +1,5 @@
 // Engine testbench: model vectors through the load ports, with backpressure, aborts, CRC stalls
-// and a model of the metric-stop register file behind the table read port
+// and a model of the metric-stop and gate register file behind the table read port
 `timescale 1ns / 100ps
 
 module tb_engine;
@@ -7,6 +7,11 @@ module tb_engine;
 
   parameter bit FastNodes = 1'b0;
   parameter bit EarlyTerm = 1'b1;
+  parameter bit AdaptiveList = 1'b1;
+
+  // The adaptive list needs the fast build
+  localparam bit Adaptive = AdaptiveList && FastNodes;
+  localparam bit TableCopy = EarlyTerm || Adaptive;
 
   localparam int unsigned Period = 10;
   localparam longint unsigned WatchdogCycles = 20_000_000;
@@ -16,6 +21,9 @@ module tb_engine;
   // Decode budget of the specification, judged on every measured N = 512 decode
   localparam int unsigned DecodeCycleLimit = 800;
   localparam int unsigned BudgetNLog = 9;
+  localparam int unsigned ShortPassLimit = 450;
+  localparam int unsigned FullPassLimit = 800;
+  localparam int unsigned GateNoLimit = (1 << MstopEntryW) - 1;
 
   // ------------------------------------------------------------------
   // One decode with its expected outcome
@@ -27,62 +35,72 @@ module tb_engine;
     int unsigned                    k;
     int unsigned                    a;
     logic            [NumRntis-1:0] rnti_valid;
-    logic            [   RntiW-1:0] rnti        [NumRntis];
+    logic            [   RntiW-1:0] rnti         [   NumRntis];
     bit                             dci;
     bit                             pbch;
     bit                             et;
+    bit                             al;
+    int unsigned                    thresh;
+    int unsigned                    gate;
+    bit                             escalated;
+    int unsigned                    last_list;
     mstop_table_t                   mstop;
     bit                             has_tables;
     int unsigned                    level;
     mstop_file_t                    file;
-    logic            [         7:0] bounds      [MstopBounds];
+    logic            [         7:0] bounds       [MstopBounds];
     int unsigned                    requests;
     bit                             fast;
     logic            [    NMax-1:0] mask;
-    logic            [    LlrW-1:0] ch          [    NMax];
+    logic            [    LlrW-1:0] ch           [       NMax];
     bit                             early;
     bit                             metric_stop;
     int unsigned                    nmatch;
-    int unsigned                    m_idx       [ NumHyps];
-    logic            [   RntiW-1:0] m_rnti      [ NumHyps];
-    int unsigned                    m_metric    [ NumHyps];
-    int unsigned                    m_margin    [ NumHyps];
-    int unsigned                    m_path      [ NumHyps];
-    logic            [    AMax-1:0] m_payload   [ NumHyps];
+    int unsigned                    m_idx        [    NumHyps];
+    logic            [   RntiW-1:0] m_rnti       [    NumHyps];
+    int unsigned                    m_metric     [    NumHyps];
+    int unsigned                    m_margin     [    NumHyps];
+    int unsigned                    m_path       [    NumHyps];
+    logic            [    AMax-1:0] m_payload    [    NumHyps];
     logic            [ListSize-1:0] list_active;
-    int unsigned                    list_metric [ListSize];
+    int unsigned                    list_metric  [   ListSize];
     int unsigned                    normsum;
     bit                             perf;
     int unsigned                    e;
     job_t                           job;
     int unsigned                    beats;
     longint unsigned                load_cycle;
+    bit                             started;
+    int unsigned                    first_cycles;
+    bit                             restarted;
   endclass
 
   // ------------------------------------------------------------------
   // DUT
   // ------------------------------------------------------------------
 
-  logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
-  logic                abort = 1'b0;
-  logic                et_enable = 1'b0;
-  logic                busy;
-  logic                mstop_req_valid;
-  mstop_req_t          mstop_req;
-  logic                mstop_gnt = 1'b0;
-  logic                mstop_rsp_valid = 1'b0;
-  mstop_table_t        mstop_rsp = '0;
-  logic          [1:0] free_bufs;
-  logic                load_buf;
-  logic                chbuf_wr_valid = 1'b0;
-  chbuf_wr_t           chbuf_wr = '0;
-  logic                load_done = 1'b0;
-  logic                load_done_buf = 1'b0;
-  code_job_t           load_job = '0;
-  logic                res_valid;
-  logic                res_ready = 1'b0;
-  eng_res_t            res;
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic                  abort = 1'b0;
+  logic                  et_enable = 1'b0;
+  logic                  al_enable = 1'b0;
+  logic        [PmW-1:0] margin_thresh = '0;
+  logic                  busy;
+  logic                  mstop_req_valid;
+  mstop_req_t            mstop_req;
+  logic                  mstop_gnt = 1'b0;
+  logic                  mstop_rsp_valid = 1'b0;
+  mstop_copy_t           mstop_rsp = '0;
+  logic        [    1:0] free_bufs;
+  logic                  load_buf;
+  logic                  chbuf_wr_valid = 1'b0;
+  chbuf_wr_t             chbuf_wr = '0;
+  logic                  load_done = 1'b0;
+  logic                  load_done_buf = 1'b0;
+  code_job_t             load_job = '0;
+  logic                  res_valid;
+  logic                  res_ready = 1'b0;
+  eng_res_t              res;
 
   always #(Period / 2) clk = ~clk;
 
@@ -112,29 +130,32 @@ module tb_engine;
   end
 
   hnd_scl #(
-      .FastNodes(FastNodes),
-      .EarlyTerm(EarlyTerm)
+      .FastNodes   (FastNodes),
+      .EarlyTerm   (EarlyTerm),
+      .AdaptiveList(AdaptiveList)
   ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .abort_i         (abort),
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .abort_i          (abort),
       .et_enable_i      (et_enable),
+      .al_enable_i      (al_enable),
+      .margin_thresh_i  (margin_thresh),
       .busy_o           (busy),
       .mstop_req_valid_o(mstop_req_valid),
       .mstop_req_o      (mstop_req),
       .mstop_gnt_i      (mstop_gnt),
       .mstop_rsp_valid_i(mstop_rsp_valid),
       .mstop_rsp_i      (mstop_rsp),
-      .free_bufs_o     (free_bufs),
-      .load_buf_o      (load_buf),
-      .chbuf_wr_valid_i(chbuf_wr_valid),
-      .chbuf_wr_i      (chbuf_wr),
-      .load_done_i     (load_done),
-      .load_buf_i      (load_done_buf),
-      .load_job_i      (load_job),
-      .res_valid_o     (res_valid),
-      .res_ready_i     (res_ready),
-      .res_o           (res)
+      .free_bufs_o      (free_bufs),
+      .load_buf_o       (load_buf),
+      .chbuf_wr_valid_i (chbuf_wr_valid),
+      .chbuf_wr_i       (chbuf_wr),
+      .load_done_i      (load_done),
+      .load_buf_i       (load_done_buf),
+      .load_job_i       (load_job),
+      .res_valid_o      (res_valid),
+      .res_ready_i      (res_ready),
+      .res_o            (res)
   );
 
   // ------------------------------------------------------------------
@@ -151,6 +172,7 @@ module tb_engine;
   // Register file behind the read port, changed only while no job is loaded except in the
   // tables that no loaded job uses
   mstop_file_t file_now = '1;
+  logic [MstopEntryW-1:0] gate_now[MstopTables] = '{default: '1};
   logic [7:0] bounds_now[MstopBounds] = '{default: 8'hFF};
 
   // Class and table of a job as the register specification gives them, written out here
@@ -197,6 +219,14 @@ module tb_engine;
         end
         j.nmatch = 0;
         j.has_tables = 0;
+        j.al = 0;
+        j.thresh = 0;
+        j.gate = GateNoLimit;
+        j.escalated = 0;
+        j.last_list = ListSize;
+      end else if (tok == "AL") begin
+        // Adaptive-list settings of the job and the model's passes
+        void'($fscanf(fd, "%d %d %h %d %d", j.al, j.thresh, j.gate, j.escalated, j.last_list));
       end else if (tok == "TABLES") begin
         void'($fscanf(fd, "%d", j.level));
         for (int b = 0; b < MstopBounds; b++) begin
@@ -257,7 +287,7 @@ module tb_engine;
   endfunction
 
   // Measurement jobs: the code masks of the DCI grid with noise-only channel LLRs
-  function automatic void read_grid(string path, int unsigned k_step);
+  function automatic void read_grid(string path, int unsigned k_step, bit grid_al);
     int fd;
     string tok;
     string line;
@@ -290,6 +320,9 @@ module tb_engine;
       j.pbch = 0;
       for (int r = 0; r < NumRntis; r++) j.rnti[r] = 16'($urandom);
       j.et = 0;
+      j.al = grid_al;
+      j.thresh = 0;
+      j.gate = GateNoLimit;
       j.mstop = '1;
       j.has_tables = 0;
       j.fast = FastNodes;
@@ -326,8 +359,10 @@ module tb_engine;
   // placed under the boundaries in force and new contents now and then in the tables that no
   // loaded job uses. A decode that copies another job's table fails its check.
   function automatic void tables_for(job_c j, output mstop_file_t file,
-                                     output logic [7:0] bounds[MstopBounds]);
+                                     output logic [7:0] bounds[MstopBounds],
+                                     output logic [MstopEntryW-1:0] gates[MstopTables]);
     bit held[MstopTables];
+    gates = gate_now;
     if (j.has_tables) begin
       file   = j.file;
       bounds = j.bounds;
@@ -336,7 +371,9 @@ module tb_engine;
     file   = file_now;
     bounds = bounds_now;
     if (inflight.size() == 0) begin
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: bounds = '{default: 8'hFF};
         1: foreach (bounds[b]) bounds[b] = 8'($urandom_range(30, 170));
         default: begin
@@ -351,17 +388,30 @@ module tb_engine;
     for (int t = 0; t < MstopTables; t++) begin
       if (!held[t] && $urandom_range(0, 1) == 1) begin
         for (int s = 0; s < MstopSteps; s++) file[t][s] = MstopEntryW'($urandom);
+        gates[t] = MstopEntryW'($urandom);
       end
     end
-    file[table_of(j.job.al, j.k, bounds)] = j.mstop;
+    file[table_of(j.job.al, j.k, bounds)]  = j.mstop;
+    gates[table_of(j.job.al, j.k, bounds)] = MstopEntryW'(j.gate);
   endfunction
 
-  // Loaded jobs keep their boundaries and their own table until they finish
-  function automatic bit tables_fit(mstop_file_t file, logic [7:0] bounds[MstopBounds]);
+  // Loaded jobs keep their boundaries, their own table and gate entry until they finish
+  function automatic bit tables_fit(mstop_file_t file, logic [7:0] bounds[MstopBounds],
+                                    logic [MstopEntryW-1:0] gates[MstopTables]);
     foreach (inflight[i]) begin
       int unsigned t = table_of(inflight[i].job.al, inflight[i].k, inflight[i].bounds);
-      if (bounds != inflight[i].bounds || file[t] != inflight[i].file[t]) return 0;
+      if (bounds != inflight[i].bounds || file[t] != inflight[i].file[t] ||
+          gates[t] != MstopEntryW'(inflight[i].gate)) begin
+        return 0;
+      end
     end
+    return 1;
+  endfunction
+
+  // The live settings may change once every loaded job has latched its own
+  function automatic bit settings_fit(job_c j);
+    if (et_enable == j.et && al_enable == j.al && margin_thresh == PmW'(j.thresh)) return 1;
+    foreach (inflight[i]) if (!inflight[i].started) return 0;
     return 1;
   endfunction
 
@@ -382,6 +432,9 @@ module tb_engine;
   int unsigned resets = 0;
   bit serial = 0;
   bit print_cycles = 0;
+  int unsigned abort_pass_per_mille = 0;
+  int unsigned resets_second_pass = 0;
+  longint unsigned pass_abort_cycle = 0;
 
   // Counters
   longint unsigned cycle = 0;
@@ -410,6 +463,25 @@ module tb_engine;
   int unsigned port_requests = 0;
   int unsigned port_waits = 0;
   int unsigned copies_behind = 0;
+  int unsigned settings_changed = 0;
+  int unsigned al_jobs = 0;
+  int unsigned escalated_jobs = 0;
+  int unsigned short_results = 0;
+  int unsigned accepted_matches = 0;
+  int unsigned refused_matches = 0;
+  int unsigned second_pass_loads = 0;
+  int unsigned aborts_short = 0;
+  int unsigned aborts_second = 0;
+  int unsigned resets_second = 0;
+  int unsigned short_passes = 0;
+  int unsigned short_over = 0;
+  int unsigned short_worst = 0;
+  int unsigned short_worst_k = 0;
+  int unsigned full_passes = 0;
+  int unsigned full_over = 0;
+  int unsigned full_worst = 0;
+  int unsigned full_worst_k = 0;
+  job_c decoding_job;
   longint unsigned start_cycle = 0;
   bit first_launch = 0;
   int unsigned launch_gap_least = '1;
@@ -440,20 +512,29 @@ module tb_engine;
           $fatal(
               1, {
               "job %0d match %0d: got kind %0d index %0d RNTI %h metric %0d margin %0d path %0d payload %h, ",
-              "expected hypothesis %0d %h %0d %0d %0d %h"}, j.id, m, r.match_kind, r.rnti_idx, r.rnti, r.metric, r.margin,
-              r.path, r.payload, j.m_idx[m], j.m_rnti[m], j.m_metric[m], j.m_margin[m],
-              j.m_path[m], j.m_payload[m]);
+              "expected hypothesis %0d %h %0d %0d %0d %h"}, j.id, m, r.match_kind, r.rnti_idx,
+              r.rnti, r.metric, r.margin, r.path, r.payload, j.m_idx[m], j.m_rnti[m],
+              j.m_metric[m], j.m_margin[m], j.m_path[m], j.m_payload[m]);
         end
+        if (r.accept !== (j.m_margin[m] >= j.thresh)) begin
+          $fatal(1, "job %0d match %0d: accept %0b with margin %0d and threshold %0d", j.id, m,
+                 r.accept, j.m_margin[m], j.thresh);
+        end
+        if (r.accept) accepted_matches++;
+        else refused_matches++;
         checked_matches++;
         if (r.match_kind == KindPbch) pbch_matches++;
       end
+      check_passes(j, r);
       j.beats++;
     end else begin
       if (r.cycles == '0 || longint'(r.cycles) > cycle - j.load_cycle) begin
         $fatal(1, "job %0d: %0d decode cycles reported, %0d since its load", j.id, r.cycles,
                cycle - j.load_cycle);
       end
-      if (j.requests != (EarlyTerm ? 1 : 0)) begin
+      check_passes(j, r);
+      measure_passes(j, r);
+      if (j.requests != (TableCopy ? 1 : 0)) begin
         $fatal(1, "job %0d: %0d table requests in its decode", j.id, j.requests);
       end
       if (!j.perf) begin
@@ -467,6 +548,9 @@ module tb_engine;
                    1 << j.n_log, j.k, j.early, j.metric_stop, r.cycles);
         end
         if (j.early) early_jobs++;
+        if (j.al) al_jobs++;
+        if (Adaptive && j.al && j.escalated) escalated_jobs++;
+        if (Adaptive && j.al && !j.escalated) short_results++;
       end else begin
         perf_jobs++;
         $display("perf N=%0d E=%0d K=%0d cycles=%0d load-to-result=%0d", 1 << j.n_log, j.e, j.k,
@@ -487,6 +571,74 @@ module tb_engine;
     end
   endfunction
 
+  // Pass fields of every beat: the list size of the pass that reported and the job's flags
+  function automatic void check_passes(job_c j, eng_res_t r);
+    list_e want_list;
+    bit    want_escalated;
+    if (r.al_enabled !== j.al || r.et_enabled !== j.et) begin
+      $fatal(1,
+             "job %0d: beat with adaptive list %0b and early termination %0b, loaded with %0b %0b",
+             j.id, r.al_enabled, r.et_enabled, j.al, j.et);
+    end
+    if (r.kind == ResDone && r.escalated !== j.restarted) begin
+      $fatal(1, "job %0d: escalated %0b, second pass seen %0b", j.id, r.escalated, j.restarted);
+    end
+    if (j.perf) begin
+      want_escalated = Adaptive && j.al && j.restarted;
+      want_list = (Adaptive && j.al && !j.restarted) ? ListShort : ListFull;
+    end else begin
+      want_escalated = Adaptive && j.al && j.escalated;
+      want_list = (Adaptive && j.al && !j.escalated) ? ListShort : ListFull;
+      if (Adaptive && j.al && (j.last_list == ShortListSize) == j.escalated) begin
+        $fatal(1, "job %0d: vector gives list %0d for escalated %0b", j.id, j.last_list,
+               j.escalated);
+      end
+    end
+    if (r.escalated !== want_escalated || r.list !== want_list) begin
+      $fatal(1, "job %0d: escalated %0b list %s, expected %0b %s", j.id, r.escalated,
+             r.list.name(), want_escalated, want_list.name());
+    end
+  endfunction
+
+  // Cycles of each pass: the first up to the restart, gate and restart included
+  function automatic void measure_passes(job_c j, eng_res_t r);
+    int unsigned passes      [2];
+    bit          short_first;
+    int unsigned count;
+    short_first = (r.list == ListShort) || r.escalated;
+    count = r.escalated ? 2 : 1;
+    passes[0] = r.escalated ? j.first_cycles : int'(r.cycles);
+    passes[1] = int'(r.cycles) - j.first_cycles;
+    if (r.escalated && (j.first_cycles == 0 || j.first_cycles >= int'(r.cycles))) begin
+      $fatal(1, "job %0d: first pass of %0d cycles in a job of %0d", j.id, j.first_cycles,
+             r.cycles);
+    end
+    if (print_cycles || j.perf) begin
+      $display(
+          "passes job=%0d N=%0d E=%0d K=%0d escalated=%0b first=%0d (L=%0d) second=%0d total=%0d",
+          j.id, 1 << j.n_log, j.e, j.k, r.escalated, passes[0],
+          short_first ? ShortListSize : ListSize, r.escalated ? passes[1] : 0, r.cycles);
+    end
+    if (!j.perf || j.n_log != BudgetNLog) return;
+    for (int p = 0; p < int'(count); p++) begin
+      if (p == 0 && short_first) begin
+        short_passes++;
+        if (passes[p] > ShortPassLimit) short_over++;
+        if (passes[p] > short_worst) begin
+          short_worst   = passes[p];
+          short_worst_k = j.k;
+        end
+      end else begin
+        full_passes++;
+        if (passes[p] > FullPassLimit) full_over++;
+        if (passes[p] > full_worst) begin
+          full_worst   = passes[p];
+          full_worst_k = j.k;
+        end
+      end
+    end
+  endfunction
+
   // The list after the last step, sampled when the decode hands over its result
   function automatic void check_list();
     job_c j;
@@ -496,7 +648,9 @@ module tb_engine;
     if (j.perf) return;
     // A decode stopped by the CRC marks is seen late by the engine, so its list is not
     // the model's; a metric stop is exact.
-    compare = !j.early || j.metric_stop;
+    // A short pass with early termination waits for hnd_crc before each normalization, so
+    // its list is exact at either stop.
+    compare = !j.early || j.metric_stop || (Adaptive && j.al && !j.escalated);
     if (!compare) return;
     if (dut.u_list.active_q !== j.list_active || dut.u_list.normsum_q !== NormSumW'(j.normsum)) begin
       $fatal(1, "job %0d: list %h normalization sum %0d, expected %h %0d", j.id,
@@ -530,7 +684,7 @@ module tb_engine;
   bit              crc_held = 0;
   bit              port_wait_q = 0;
   bit              rsp_due = 0;
-  mstop_table_t    rsp_next;
+  mstop_copy_t     rsp_next;
   int unsigned     reset_after       [$];
   longint unsigned reset_cycle = 0;
   int unsigned     done_jobs = 0;
@@ -562,6 +716,8 @@ module tb_engine;
     for (int i = back.size() - 1; i >= 0; i--) begin
       back[i].beats = 0;
       back[i].requests = 0;
+      back[i].started = 0;
+      back[i].restarted = 0;
       pending.push_front(back[i]);
     end
   endfunction
@@ -575,14 +731,23 @@ module tb_engine;
       load_done = 1'b0;
       mstop_gnt = 1'b0;
       mstop_rsp_valid = rsp_due;
-      mstop_rsp = rsp_due ? rsp_next : {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      mstop_rsp = rsp_due ? rsp_next : {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                         $urandom};
       rsp_due = 1'b0;
       res_ready = ($urandom_range(0, 99) < ready_pct);
 
       // Reset in mid-traffic
-      // A reset goes off a short random time after its share of the jobs has finished
+      // A reset goes off a short random time after its share of the jobs has finished, or
+      // now and then in a second pass
       if (reset_after.size() != 0 && reset_cycle == 0 && done_jobs >= reset_after[0]) begin
         reset_cycle = cycle + longint'($urandom_range(1, 600));
+      end
+      if (resets_second < resets_second_pass && dut.decoding_q && dut.u_ctrl.escalated_q && chance(
+              5
+          )) begin
+        resets_second++;
+        reset_cycle = cycle;
+        reset_after.push_front(0);
       end
       if (reset_cycle != 0 && cycle >= reset_cycle) begin
         void'(reset_after.pop_front());
@@ -653,6 +818,21 @@ module tb_engine;
         $fatal(1, "hnd_crc's queue full at cycle %0d with its apply stage free", cycle);
       end
 
+      // Aborts aimed at either pass of a job: one a random time after a pass starts
+      if (abort_pass_per_mille != 0 && pass_abort_cycle == 0 && dut.list_init && chance(
+              abort_pass_per_mille
+          )) begin
+        pass_abort_cycle = cycle + longint'($urandom_range(1, 400));
+      end
+      if (pass_abort_cycle != 0 && cycle >= pass_abort_cycle) begin
+        pass_abort_cycle = 0;
+        if (dut.decoding_q) begin
+          abort = 1'b1;
+          if (dut.u_ctrl.escalated_q) aborts_second++;
+          else if (dut.u_ctrl.list_q == ListShort) aborts_short++;
+        end
+      end
+
       if ((abort_per_100k != 0 && rare(
               abort_per_100k
           )) || (res_valid && abort_offer_per_mille != 0 && chance(
@@ -668,21 +848,31 @@ module tb_engine;
         case (ld_state)
           LdIdle: begin
             if (pending.size() != 0 && free_bufs != 0) begin
-              job_c        j = pending[0];
-              mstop_file_t next;
-              logic  [7:0] next_bounds[MstopBounds];
-              bit          same;
-              tables_for(j, next, next_bounds);
-              same = (et_enable == j.et) && tables_fit(next, next_bounds);
+              job_c                          j = pending[0];
+              mstop_file_t                   next;
+              logic        [            7:0] next_bounds    [MstopBounds];
+              logic        [MstopEntryW-1:0] next_gates     [MstopTables];
+              bit                            same;
+              tables_for(j, next, next_bounds, next_gates);
+              same = settings_fit(j) && tables_fit(next, next_bounds, next_gates);
               if ((same && !serial) || inflight.size() == 0) begin
                 for (int t = 0; t < MstopTables; t++) begin
-                  if (t != int'(table_of(j.job.al, j.k, next_bounds)) && next[t] != file_now[t]) begin
+                  if (t != int'(table_of(
+                          j.job.al, j.k, next_bounds
+                      )) && next[t] != file_now[t]) begin
                     tables_scrambled++;
                   end
                 end
+                if (inflight.size() != 0 &&
+                    (et_enable != j.et || al_enable != j.al || margin_thresh != PmW'(j.thresh))) begin
+                  settings_changed++;
+                end
                 et_enable = j.et;
+                al_enable = j.al;
+                margin_thresh = PmW'(j.thresh);
                 file_now = next;
                 bounds_now = next_bounds;
+                gate_now = next_gates;
                 ld_job = pending.pop_front();
                 ld_job.file = next;
                 ld_job.bounds = next_bounds;
@@ -710,14 +900,19 @@ module tb_engine;
               load_job = make_code_job(ld_job);
               ld_job.beats = 0;
               ld_job.requests = 0;
+              ld_job.started = 0;
+              ld_job.restarted = 0;
               ld_job.load_cycle = cycle;
               // Loaded behind a decode that uses another table: the decoding job is the
               // last one that asked for its table
               if (dut.decoding_q) begin
                 int n = -1;
                 foreach (inflight[i]) if (inflight[i].requests != 0) n = i;
-                if (n >= 0 && table_of(inflight[n].job.al, inflight[n].k, inflight[n].bounds) !=
-                    table_of(ld_job.job.al, ld_job.k, ld_job.bounds)) begin
+                if (n >= 0 && table_of(
+                        inflight[n].job.al, inflight[n].k, inflight[n].bounds
+                    ) != table_of(
+                        ld_job.job.al, ld_job.k, ld_job.bounds
+                    )) begin
                   copies_behind++;
                 end
               end
@@ -734,13 +929,15 @@ module tb_engine;
       // when the other engine asks first, and the table in the cycle after the grant
       mstop_gnt = 1'b0;
       if (mstop_req_valid) begin
-        if (!EarlyTerm) $fatal(1, "table request from a build without early termination");
+        if (!TableCopy)
+          $fatal(1, "table request from a build without early termination or adaptive list");
         if (!dut.dec_start && !port_wait_q) $fatal(1, "table request with no decode start");
         if (port_wait_q || $urandom_range(0, 99) >= port_wait_pct) begin
           mstop_gnt = 1'b1;
           port_requests++;
           port_wait_q = 1'b0;
-          rsp_next = file_now[table_of(mstop_req.al, mstop_req.k, bounds_now)];
+          rsp_next.steps = file_now[table_of(mstop_req.al, mstop_req.k, bounds_now)];
+          rsp_next.gate = gate_now[table_of(mstop_req.al, mstop_req.k, bounds_now)];
           rsp_due = 1'b1;
           // Jobs start in load order, once each. A request held across an abort belongs to
           // no job.
@@ -770,6 +967,26 @@ module tb_engine;
         if (at_root) aborts_at_root++;
         requeue(res_valid ? 1 : 0);
       end
+
+      // Decode starts, where the job latches its settings, and second-pass restarts
+      if (!abort && dut.dec_start) begin
+        decoding_job = null;
+        foreach (inflight[i]) begin
+          if (decoding_job == null && !inflight[i].started) decoding_job = inflight[i];
+        end
+        if (decoding_job == null) $fatal(1, "decode start with no job waiting");
+        decoding_job.started = 1;
+      end
+      if (!abort && dut.list_init && !dut.dec_start) begin
+        if (decoding_job == null || !decoding_job.started || decoding_job.restarted) begin
+          $fatal(1, "second pass with no first pass decoding");
+        end
+        if (!decoding_job.al)
+          $fatal(1, "job %0d: second pass without the adaptive list", decoding_job.id);
+        decoding_job.restarted = 1;
+        decoding_job.first_cycles = int'(dut.u_ctrl.cycles_q);
+      end
+      if (dut.decoding_q && dut.u_ctrl.escalated_q && chbuf_wr_valid) second_pass_loads++;
 
       // Cycles from a decode start to its first list pass, the first use of a threshold
       if (dut.dec_start) begin
@@ -807,6 +1024,8 @@ module tb_engine;
     void'($value$plusargs("abort_root=%d", abort_root_per_mille));
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("port_wait=%d", port_wait_pct));
+    void'($value$plusargs("abort_pass=%d", abort_pass_per_mille));
+    void'($value$plusargs("resets_second=%d", resets_second_pass));
     serial = $test$plusargs("serial");
     print_cycles = $test$plusargs("print_cycles");
 
@@ -815,7 +1034,7 @@ module tb_engine;
     if (num_jobs == 0) $fatal(1, "no job of this build in %s", vectors);
     if ($value$plusargs("grid=%s", grid)) begin
       if (!$value$plusargs("k_step=%d", k_step)) k_step = 8;
-      read_grid(grid, k_step);
+      read_grid(grid, k_step, $test$plusargs("grid_al"));
     end
 
     // Resets spread over the run
@@ -830,7 +1049,9 @@ module tb_engine;
 
     if (res_valid) $fatal(1, "result offered after the last job");
     if (checked_jobs == 0) $fatal(1, "nothing checked");
-    if (resets_done != resets) $fatal(1, "%0d of %0d resets applied", resets_done, resets);
+    if (resets_done != resets + resets_second_pass) begin
+      $fatal(1, "%0d of %0d resets applied", resets_done, resets + resets_second_pass);
+    end
     if (abort_offer_per_mille != 0 && aborts_with_offer == 0)
       $fatal(1, "no abort met a result on offer");
     if (abort_root_per_mille != 0 && aborts_at_root == 0) $fatal(1, "no abort met a root read");
@@ -844,7 +1065,33 @@ module tb_engine;
       $fatal(1, "%0d of %0d jobs with their own table file loaded, %0d tables scrambled",
              level_jobs, level_read, tables_scrambled);
     end
-    if (EarlyTerm && (port_requests == 0 || (port_wait_pct != 0 && port_waits == 0))) begin
+    if (abort_pass_per_mille != 0 && (aborts_short == 0 || aborts_second == 0)) begin
+      $fatal(1, "aborts in the first pass %0d, in the second %0d", aborts_short, aborts_second);
+    end
+    if (resets_second != resets_second_pass) begin
+      $fatal(1, "%0d of %0d resets in a second pass", resets_second, resets_second_pass);
+    end
+    if ($test$plusargs("al_overlap") && second_pass_loads == 0) begin
+      $fatal(1, "no load while a second pass decoded");
+    end
+    if ($test$plusargs(
+            "al_mix"
+        ) && (escalated_jobs == 0 || short_results == 0 || al_jobs == checked_jobs ||
+              refused_matches == 0 || accepted_matches == 0 || settings_changed == 0)) begin
+      $fatal(1, {
+             "adaptive-list mix not reached: %0d escalated, %0d first passes standing, %0d of %0d ",
+             "jobs with the adaptive list, %0d matches refused, %0d accepted, %0d setting changes"
+             }, escalated_jobs, short_results, al_jobs, checked_jobs, refused_matches,
+             accepted_matches, settings_changed);
+    end
+    $display(
+        "engine: adaptive list on %0d jobs, %0d escalated, %0d first passes standing, matches %0d accepted %0d refused, %0d setting changes in mid-decode",
+        al_jobs, escalated_jobs, short_results, accepted_matches, refused_matches,
+        settings_changed);
+    $display(
+        "engine: %0d cycles loading behind a second pass, aborts %0d in a first pass and %0d in a second, %0d resets in a second pass",
+        second_pass_loads, aborts_short, aborts_second, resets_second);
+    if (TableCopy && (port_requests == 0 || (port_wait_pct != 0 && port_waits == 0))) begin
       $fatal(1, "%0d table requests, %0d held a cycle", port_requests, port_waits);
     end
     if ($test$plusargs("table_copy") && copies_behind == 0) begin
@@ -856,7 +1103,8 @@ module tb_engine;
     $display(
         "engine: %0d table requests (%0d held a cycle), %0d loads behind a decode of another table",
         port_requests, port_waits, copies_behind);
-    $display("engine: first list pass at least %0d cycles after its decode start", launch_gap_least);
+    $display("engine: first list pass at least %0d cycles after its decode start",
+             launch_gap_least);
     $display(
         "engine: %0d cycles with hnd_crc's apply stage held, %0d with its queue full, queue peak %0d",
         crc_hold_cycles, crc_full_cycles, crc_queue_most);
@@ -873,9 +1121,21 @@ module tb_engine;
       if (budget_jobs == 0) $fatal(1, "no N = 512 decode measured");
       $display("measure: %0d decodes of N = 512, worst %0d cycles (K = %0d, E = %0d), limit %0d",
                budget_jobs, budget_worst, budget_worst_k, budget_worst_e, DecodeCycleLimit);
-      if (budget_over != 0) begin
+      if (short_passes != 0) begin
+        $display("measure: %0d L = %0d passes of N = 512, worst %0d cycles (K = %0d), limit %0d",
+                 short_passes, ShortListSize, short_worst, short_worst_k, ShortPassLimit);
+      end
+      $display("measure: %0d L = %0d passes of N = 512, worst %0d cycles (K = %0d), limit %0d",
+               full_passes, ListSize, full_worst, full_worst_k, FullPassLimit);
+      if (budget_over != 0 && short_passes == 0) begin
         $fatal(1, "%0d decodes of N = 512 over the limit of %0d cycles", budget_over,
                DecodeCycleLimit);
+      end
+      if (short_over != 0 || full_over != 0) begin
+        $fatal(
+            1,
+            "passes of N = 512 over their limit: %0d of L = %0d over %0d, %0d of L = %0d over %0d",
+            short_over, ShortListSize, ShortPassLimit, full_over, ListSize, FullPassLimit);
       end
     end
     $display("TEST PASSED");

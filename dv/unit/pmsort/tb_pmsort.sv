@@ -1,4 +1,5 @@
-// Sorter testbench: both widths against a selection sort, random and corner metric sets
+// Sorter testbench: both widths against a selection sort, random and corner metric sets, full and
+// short sorts
 module tb_pmsort;
   import hnd_pkg::*;
 
@@ -14,6 +15,7 @@ module tb_pmsort;
 
   // Stimulus shared by both widths; the narrow sorter sees the first 8 candidates
   logic                 in_valid;
+  logic                 in_short;
   logic [15:0]          in_active;
   logic [15:0][PmW-1:0] in_metric;
 
@@ -36,6 +38,7 @@ module tb_pmsort;
       .rst_ni      (rst_n),
       .flush_i     (flush),
       .valid_i     (in_valid),
+      .short_i     (in_short),
       .active_i    (in_active),
       .metric_i    (in_metric),
       .valid_o     (big_valid),
@@ -52,6 +55,7 @@ module tb_pmsort;
       .rst_ni      (rst_n),
       .flush_i     (flush),
       .valid_i     (in_valid),
+      .short_i     (in_short),
       .active_i    (in_active[7:0]),
       .metric_i    (in_metric[7:0]),
       .valid_o     (small_valid),
@@ -104,6 +108,7 @@ module tb_pmsort;
   int unsigned checks;
   int unsigned corner_all_equal;
   int unsigned corner_inactive;
+  int unsigned short_sorts;
 
   // Metric sets
   int unsigned seed;
@@ -150,9 +155,11 @@ module tb_pmsort;
     rst_n = 1'b0;
     flush = 1'b0;
     in_valid = 1'b0;
+    in_short = 1'b0;
     in_active = '0;
     in_metric = '0;
     checks = 0;
+    short_sorts = 0;
     corner_all_equal = 0;
     corner_inactive = 0;
     repeat (3) @(posedge clk);
@@ -162,6 +169,7 @@ module tb_pmsort;
       @(negedge clk);
       flush = 1'b0;
       in_valid = $urandom_range(0, 3) != 0;
+      in_short = $urandom_range(0, 3) == 0;
       draw();
 
       // Reset or flush in mid-traffic: drop what is in flight
@@ -181,8 +189,9 @@ module tb_pmsort;
       end
 
       if (in_valid && rst_n) begin
-        big_q.push_back(reference(16, 8, in_active, in_metric));
-        small_q.push_back(reference(8, 4, in_active, in_metric));
+        big_q.push_back(reference(16, in_short ? ShortListSize : 8, in_active, in_metric));
+        small_q.push_back(reference(8, in_short ? ShortListSize : 4, in_active, in_metric));
+        if (in_short) short_sorts++;
         if (mode == 0 && in_active == '1) corner_all_equal++;
         if (in_active != '1) corner_inactive++;
       end
@@ -193,9 +202,11 @@ module tb_pmsort;
 
     if (big_q.size() != 0 || small_q.size() != 0) $fatal(1, "sorts left unchecked");
     if (checks < NumCycles / 2) $fatal(1, "only %0d checks", checks);
-    if (corner_all_equal == 0 || corner_inactive == 0) $fatal(1, "corner cases not reached");
-    $display("pmsort: %0d checks, %0d all-equal sets, %0d with inactive candidates", checks,
-             corner_all_equal, corner_inactive);
+    if (corner_all_equal == 0 || corner_inactive == 0 || short_sorts == 0)
+      $fatal(1, "corner cases not reached");
+    $display(
+        "pmsort: %0d checks, %0d all-equal sets, %0d with inactive candidates, %0d short sorts",
+        checks, corner_all_equal, corner_inactive, short_sorts);
     $display("TEST PASSED");
     $finish;
   end

@@ -224,6 +224,10 @@ Every item is a failing test, a missed target or work not yet done.
   layout and no byte strobes (Hunedoara-SCL Architecture, Gate-level runs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles`
   and `top/plain:throughput` are listed as known failures.
+- A first pass with L = 2 still runs each live path on the PEs of its own slot, so at
+  N = 512 it takes up to 561 cycles (K = 164) against its limit of 450, and
+  `unit/engine_fast:al_cycles` is listed as a known failure. The L = 8 passes of the same
+  run stay within 800 (worst 791).
 - Line coverage stays below its release 1.0 figure, because an elaboration-time function
   (`banks_distinct` of `hnd_ratercv`) counts as unreached lines and has no waiver. From
   release 1.2 on Verilator places no coverage point in `hnd_pkg`, whose waiver now names
