@@ -6,14 +6,15 @@
 // its access phase. The slot configuration lives in hnd_csr_bank, which copies the
 // shadow into the active bank at a turn start with a commit pending. The decode goes by
 // address group: a short case for the fixed registers, one layout for both rings, and
-// indexed views of the per-slot and error counters. The metric-stop boundaries and tables
-// live in hnd_csr_mstop and take writes only while STATUS.CFG_IDLE is set.
+// indexed views of the per-slot and error counters. The metric-stop boundaries, tables and
+// gate thresholds live in hnd_csr_mstop and take writes only while STATUS.CFG_IDLE is set.
 module hnd_csr
   import hnd_pkg::*;
 #(
     parameter int unsigned NumEngines = DefaultNumEngines,
     parameter bit FastNodes = DefaultFastNodes,
-    parameter bit EarlyTerm = DefaultEarlyTerm
+    parameter bit EarlyTerm = DefaultEarlyTerm,
+    parameter bit AdaptiveList = DefaultAdaptiveList
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -58,12 +59,12 @@ module hnd_csr
     input logic evt_desc_written_i,
 
     // Metric-stop read port of the engines
-    input  logic         [NumEngines-1:0] mstop_req_valid_i,
-    input  mstop_req_t   [NumEngines-1:0] mstop_req_i,
-    output logic         [NumEngines-1:0] mstop_gnt_o,
-    output logic         [NumEngines-1:0] mstop_rsp_valid_o,
-    output mstop_table_t                  mstop_rsp_o,
-    input  logic                          engines_busy_i,
+    input  logic        [NumEngines-1:0] mstop_req_valid_i,
+    input  mstop_req_t  [NumEngines-1:0] mstop_req_i,
+    output logic        [NumEngines-1:0] mstop_gnt_o,
+    output logic        [NumEngines-1:0] mstop_rsp_valid_o,
+    output mstop_copy_t                  mstop_rsp_o,
+    input  logic                         engines_busy_i,
 
     output logic irq_o
 );
@@ -82,6 +83,7 @@ module hnd_csr
   // Field positions
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlEtEnableBit = 1;
+  localparam int unsigned CtrlAlEnableBit = 2;
   localparam int unsigned CommitBit = 0;
   localparam int unsigned BusErrBit = 0;
   localparam int unsigned StatusTurnBit = 0;
@@ -92,6 +94,7 @@ module hnd_csr
   localparam int unsigned BuildEnginesLsb = 0;
   localparam int unsigned BuildFastBit = 4;
   localparam int unsigned BuildEarlyBit = 5;
+  localparam int unsigned BuildAdaptiveBit = 6;
   localparam int unsigned BuildNLogLsb = 8;
 
   typedef logic [ApbDataW-1:0] word_t;
@@ -147,8 +150,8 @@ module hnd_csr
   localparam logic [RingFieldW-1:0] RingWrIdx = RingFieldW'(widx(RegDescWrIdx) - RingFirst);
   localparam logic [RingFieldW-1:0] RingRdIdx = RingFieldW'(widx(RegDescRdIdx) - RingFirst);
 
-  // Per-slot counters from CNT_SLOT
-  localparam int unsigned NumSlotCounters = $bits(slot_stats_t) / SlotCountW;
+  // Per-slot counters from CNT_SLOT up, and CNT_ESCALATED on its own past the error counters
+  localparam int unsigned NumSlotCounters = widx(RegCntMissing) - widx(RegCntSlot) + 1;
   localparam int unsigned SlotCntIdxW = $clog2(NumSlotCounters);
   localparam int unsigned SlotCntFirst = widx(RegCntSlot);
   localparam int unsigned SlotCntEnd = SlotCntFirst + NumSlotCounters;
@@ -182,7 +185,8 @@ module hnd_csr
     fits &= (RingEnd <= SlotCntFirst) && (SlotCntEnd <= ErrFirst);
     fits &= (ErrEnd <= widx(RegMstopBounds)) && (widx(RegMstopBounds) < widx(RegEntryBase));
     fits &= (CarrierEnd <= widx(RegMstopTableBase));
-    fits &= ($bits(slot_stats_t) == NumSlotCounters * SlotCountW);
+    fits &= ($bits(slot_stats_t) == (NumSlotCounters + 1) * SlotCountW);
+    fits &= (ErrEnd == widx(RegCntEscalated)) && (widx(RegCntEscalated) < widx(RegMstopBounds));
     return fits;
   endfunction
 
@@ -245,6 +249,7 @@ module hnd_csr
 
   logic                                            enable_q;
   logic                                            et_enable_q;
+  logic                                            al_enable_q;
   logic        [           PmW-1:0]                margin_q;
   logic                                            commit_q;
   logic        [          IrqW-1:0]                irq_en_q;
@@ -301,6 +306,7 @@ module hnd_csr
     ctrl_word = '0;
     ctrl_word[CtrlEnableBit] = enable_q;
     ctrl_word[CtrlEtEnableBit] = et_enable_q;
+    ctrl_word[CtrlAlEnableBit] = al_enable_q;
     ctrl_merged = merge(ctrl_word, apb_pwdata_i, apb_pstrb_i);
   end
 
@@ -347,6 +353,7 @@ module hnd_csr
       pready_q <= 1'b0;
       enable_q <= 1'b0;
       et_enable_q <= 1'b1;
+      al_enable_q <= AdaptiveList && AlEnableReset;
       margin_q <= MarginThreshReset;
       commit_q <= 1'b0;
       irq_en_q <= '0;
@@ -363,6 +370,7 @@ module hnd_csr
       if (reg_write(wr_en, word_addr, RegCtrl)) begin
         enable_q <= enable_d;
         et_enable_q <= ctrl_merged[CtrlEtEnableBit];
+        al_enable_q <= AdaptiveList && ctrl_merged[CtrlAlEnableBit];
       end
       if (reg_write(wr_en, word_addr, RegMarginThresh)) begin
         margin_q <= PmW'(merge(word_t'(margin_q), apb_pwdata_i, apb_pstrb_i));
@@ -425,8 +433,9 @@ module hnd_csr
   word_t mstop_rdata;
 
   hnd_csr_mstop #(
-      .NumEngines(NumEngines),
-      .EarlyTerm (EarlyTerm)
+      .NumEngines  (NumEngines),
+      .EarlyTerm   (EarlyTerm),
+      .AdaptiveList(AdaptiveList)
   ) u_mstop (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -458,6 +467,7 @@ module hnd_csr
     build_word[BuildEnginesLsb+:2] = 2'(NumEngines);
     build_word[BuildFastBit] = FastNodes;
     build_word[BuildEarlyBit] = EarlyTerm;
+    build_word[BuildAdaptiveBit] = AdaptiveList;
     build_word[BuildNLogLsb+:4] = 4'(NMaxLog);
   end
 
@@ -509,6 +519,9 @@ module hnd_csr
     end else if (err_hit) begin
       reg_rdata = err_cnt_q[err_sel];
       reg_ro = 1'b1;
+    end else if (word_addr == word_of(RegCntEscalated)) begin
+      reg_rdata[SlotCountW-1:0] = stats_q.escalated;
+      reg_ro = 1'b1;
     end else begin
       reg_ro = (word_addr < WordW'(FixedWords)) && FixedReadOnly[FixedIdxW'(word_addr)];
       unique case (word_addr)
@@ -557,6 +570,7 @@ module hnd_csr
     ctrl_o = '0;
     ctrl_o.enable = enable_q;
     ctrl_o.et_enable = et_enable_q;
+    ctrl_o.al_enable = al_enable_q;
     ctrl_o.margin_thresh = margin_q;
     ctrl_o.desc_base = {ring_q[RingDesc].base_hi, ring_q[RingDesc].base_lo};
     ctrl_o.desc_size_log = ring_q[RingDesc].size_log;

@@ -1,16 +1,18 @@
-// Metric-stop register file and its engine read port
+// Metric-stop register file, gate thresholds and the engine read port
 //
-// We hold the class boundaries and the 20 tables in flops and serve APB accesses to
-// them by word address. Writes arrive already checked against the static configuration
-// rule. Both engines share one read port: a request is granted in its own cycle unless
-// the other engine asks in the same cycle (engine 0 goes first), the granted level and K
-// are registered, and in the next cycle the class is found from the boundaries and the
-// job's table is offered to that engine alone.
+// We hold the class boundaries, the 20 stop tables and, with the adaptive list, one gate
+// threshold per table in flops, and serve APB accesses to them by word address. Writes
+// arrive already checked against the static configuration rule. Both engines share one
+// read port: a request is granted in its own cycle unless the other engine asks in the
+// same cycle (engine 0 goes first), the granted level and K are registered, and in the
+// next cycle the class is found from the boundaries and the job's table with its gate
+// entry is offered to that engine alone.
 module hnd_csr_mstop
   import hnd_pkg::*;
 #(
     parameter int unsigned NumEngines = DefaultNumEngines,
-    parameter bit EarlyTerm = DefaultEarlyTerm
+    parameter bit EarlyTerm = DefaultEarlyTerm,
+    parameter bit AdaptiveList = DefaultAdaptiveList
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,11 +26,11 @@ module hnd_csr_mstop
     output logic [  ApbDataW-1:0] rdata_o,
 
     // Engine read port
-    input  logic         [NumEngines-1:0] req_valid_i,
-    input  mstop_req_t   [NumEngines-1:0] req_i,
-    output logic         [NumEngines-1:0] gnt_o,
-    output logic         [NumEngines-1:0] rsp_valid_o,
-    output mstop_table_t                  rsp_o,
+    input  logic        [NumEngines-1:0] req_valid_i,
+    input  mstop_req_t  [NumEngines-1:0] req_i,
+    output logic        [NumEngines-1:0] gnt_o,
+    output logic        [NumEngines-1:0] rsp_valid_o,
+    output mstop_copy_t                  rsp_o,
 
     // Some engine holds a job
     input logic engines_busy_i
@@ -41,15 +43,19 @@ module hnd_csr_mstop
   localparam int unsigned OddLsb = 16;
   localparam int unsigned BoundW = KW;
 
-  // Word layout: one word of boundaries, then a window of words per table
+  // Word layout: one word of boundaries, then a window per table with its gate at GateField
   localparam logic [WordW-1:0] BoundsWord = RegMstopBounds[ApbAddrW-1:2];
   localparam int unsigned TableFirst = int'(RegMstopTableBase[ApbAddrW-1:2]);
   localparam int unsigned TableWords = MstopTableStride / 4;
   localparam int unsigned TableFieldW = $clog2(TableWords);
   localparam int unsigned PairW = $clog2(MstopRegs);
+  localparam int unsigned GateField = GateThreshOffset / 4;
   localparam int unsigned TableEnd = TableFirst + MstopTables * TableWords;
 
-  if (TableEnd > (1 << WordW) || TableWords < MstopRegs) begin : gen_bad_map
+  localparam bit MapFits = (TableEnd <= (1 << WordW)) && (GateField >= MstopRegs) &&
+      (GateField < TableWords);
+
+  if (!MapFits) begin : gen_bad_map
     $error("hnd_csr_mstop: the table windows do not fit the register map");
   end
 
@@ -65,7 +71,9 @@ module hnd_csr_mstop
 
   // Address decode
   logic                   bounds_hit;
+  logic                   window_hit;
   logic                   table_hit;
+  logic                   gate_hit;
   logic [      WordW-1:0] table_offset;
   logic [MstopIndexW-1:0] table_sel;
   logic [TableFieldW-1:0] table_field;
@@ -76,17 +84,20 @@ module hnd_csr_mstop
   assign table_field = table_offset[TableFieldW-1:0];
   assign pair_sel = table_field[PairW-1:0];
   assign bounds_hit = (word_i == BoundsWord);
-  assign table_hit = (word_i >= WordW'(TableFirst)) && (word_i < WordW'(TableEnd)) &&
-      (table_field < TableFieldW'(MstopRegs));
+  assign window_hit = (word_i >= WordW'(TableFirst)) && (word_i < WordW'(TableEnd));
+  assign table_hit = window_hit && (table_field < TableFieldW'(MstopRegs));
+  assign gate_hit = window_hit && (table_field == TableFieldW'(GateField));
 
-  assign hit_o = bounds_hit || table_hit;
+  assign hit_o = bounds_hit || table_hit || gate_hit;
 
   // Register file
-  mstop_file_t   file_q;
-  mstop_bounds_t bounds_q;
-  word_t         bounds_word;
-  word_t         pair_word;
-  word_t         merged;
+  mstop_file_t                                      file_q;
+  mstop_bounds_t                                    bounds_q;
+  logic          [MstopTables-1:0][MstopEntryW-1:0] gate;
+  word_t                                            bounds_word;
+  word_t                                            pair_word;
+  word_t                                            gate_word;
+  word_t                                            merged;
 
   always_comb begin
     bounds_word = '0;
@@ -101,8 +112,23 @@ module hnd_csr_mstop
     pair_word[OddLsb+:MstopEntryW] = file_q[table_sel][{pair_sel, 1'b1}];
   end
 
-  assign rdata_o = bounds_hit ? bounds_word : table_hit ? pair_word : '0;
-  assign merged  = merge(bounds_hit ? bounds_word : pair_word, wdata_i, wstrb_i);
+  always_comb begin
+    gate_word = '0;
+    gate_word[MstopEntryW-1:0] = gate[table_sel];
+  end
+
+  always_comb begin
+    rdata_o = '0;
+    if (bounds_hit) begin
+      rdata_o = bounds_word;
+    end else if (table_hit) begin
+      rdata_o = pair_word;
+    end else if (gate_hit) begin
+      rdata_o = gate_word;
+    end
+  end
+
+  assign merged = merge(rdata_o, wdata_i, wstrb_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,12 +147,31 @@ module hnd_csr_mstop
     end
   end
 
+  // Gate thresholds. Without the adaptive list the offsets stay mapped and read 0.
+  if (AdaptiveList) begin : gen_gate
+    logic [MstopTables-1:0][MstopEntryW-1:0] gate_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int t = 0; t < MstopTables; t++) begin
+          gate_q[t] <= MstopEntryW'(GateResetEntries[t]);
+        end
+      end else if (wr_en_i && gate_hit) begin
+        gate_q[table_sel] <= merged[MstopEntryW-1:0];
+      end
+    end
+
+    assign gate = gate_q;
+  end else begin : gen_no_gate
+    assign gate = '0;
+  end
+
   // Bits that no register field holds
   logic unused_merged;
   assign unused_merged = ^{merged[ApbDataW-1:OddLsb+MstopEntryW], merged[OddLsb-1:MstopEntryW]};
 
-  // Read port
-  if (EarlyTerm) begin : gen_port
+  // Read port, built with either feature because the gate entry also goes by the class
+  if (EarlyTerm || AdaptiveList) begin : gen_port
     logic                         sel_valid_q;
     logic       [    EngineW-1:0] sel_engine_q;
     mstop_req_t                   sel_req_q;
@@ -160,7 +205,8 @@ module hnd_csr_mstop
     end
 
     assign index = mstop_index(sel_req_q.al, mstop_class(sel_req_q.k, bounds_q));
-    assign rsp_o = file_q[index];
+    assign rsp_o.steps = file_q[index];
+    assign rsp_o.gate = gate[index];
 
     for (genvar e = 0; e < NumEngines; e++) begin : gen_rsp
       assign rsp_valid_o[e] = sel_valid_q && (sel_engine_q == EngineW'(e));
@@ -187,7 +233,8 @@ module hnd_csr_mstop
 
   // The file holds still while a job may still copy from it
   `HND_ASSERT(a_static_file, (wr_en_i && hit_o) |-> !engines_busy_i)
-  `HND_ASSERT(a_static_hold, engines_busy_i |=> $stable(file_q) && $stable(bounds_q))
-  `HND_ASSERT(a_regions_apart, !(bounds_hit && table_hit))
+  `HND_ASSERT(a_static_hold, engines_busy_i |=> $stable(file_q) && $stable(bounds_q) && $stable
+                             (gate))
+  `HND_ASSERT(a_regions_apart, $onehot0({bounds_hit, table_hit, gate_hit}))
 
 endmodule

@@ -439,6 +439,7 @@ package hnd_pkg;
     logic [JobW-1:0]         job;
     outcome_e [NumKinds-1:0] outcome;
     logic [NumKinds-1:0]     lost_desc;
+    logic                    escalated;
   } retire_t;
 
   // ------------------------------------------------------------------
@@ -603,6 +604,7 @@ package hnd_pkg;
     logic [15:0]         dropped;
     logic [15:0]         invalid;
     logic [15:0]         missing_cce;
+    logic [15:0]         escalated;
   } slot_stats_t;
 
   // ------------------------------------------------------------------
@@ -665,6 +667,7 @@ package hnd_pkg;
   localparam int unsigned MstopRegs = MstopSteps / 2;
   localparam logic [ApbAddrW-1:0] RegMstopTableBase = 12'h400;
   localparam int unsigned MstopTableStride = 'h40;
+  localparam int unsigned GateThreshOffset = 'h20;
 
   localparam logic [ApbAddrW-1:0] RegEntryBase = 12'h100;
   localparam logic [ApbAddrW-1:0] RegCarrierBase = 12'h200;

@@ -45,6 +45,9 @@
 #define HND_REG_ERR_BUS            0x0B0u
 #define HND_REG_ERR_SLOT_LOST      0x0B4u
 
+/* Per-slot counter of jobs whose second pass ran, latched with the others */
+#define HND_REG_CNT_ESCALATED      0x0B8u
+
 /* Metric-stop configuration, written only while STATUS.CFG_IDLE is set. The class of a
    job is the number of boundaries B1 to B3 at or below its K, and table 4 x level + class
    serves it. Register i of a table holds entries 2i and 2i + 1. */
@@ -59,6 +62,15 @@
 #define HND_REG_MSTOP_TABLE(t, i) \
   (HND_REG_MSTOP_TABLE_BASE + HND_REG_MSTOP_TABLE_STRIDE * (unsigned)(t) + 4u * (unsigned)(i))
 #define HND_MSTOP_TABLE_INDEX(level, cls) (HND_MSTOP_CLASSES * (unsigned)(level) + (unsigned)(cls))
+
+/* Gate threshold of table t, static like the tables. Reads 0 without the adaptive list. */
+#define HND_REG_GATE_THRESH_OFFSET 0x020u
+#define HND_REG_GATE_THRESH(t) \
+  (HND_REG_MSTOP_TABLE_BASE + HND_REG_MSTOP_TABLE_STRIDE * (unsigned)(t) + \
+   HND_REG_GATE_THRESH_OFFSET)
+#define HND_GATE_THRESH_SHIFT      0u
+#define HND_GATE_THRESH_MASK       0x00000FFFu
+#define HND_GATE_THRESH_NO_LIMIT   0xFFFu
 
 /* Shadow configuration bank */
 #define HND_NUM_ENTRIES            64u
@@ -101,6 +113,9 @@
 #define HND_BUILD_FAST_MASK        0x00000010u
 #define HND_BUILD_EARLY_SHIFT      5u
 #define HND_BUILD_EARLY_MASK       0x00000020u
+#define HND_BUILD_ADAPTIVE_SHIFT   6u
+#define HND_BUILD_ADAPTIVE_MASK    0x00000040u
+#define HND_BUILD_ADAPTIVE         HND_BUILD_ADAPTIVE_MASK
 #define HND_BUILD_NMAX_LOG_SHIFT   8u
 #define HND_BUILD_NMAX_LOG_MASK    0x00000F00u
 
@@ -109,6 +124,9 @@
 #define HND_CTRL_ENABLE_MASK       0x00000001u
 #define HND_CTRL_ET_ENABLE_SHIFT   1u
 #define HND_CTRL_ET_ENABLE_MASK    0x00000002u
+#define HND_CTRL_AL_ENABLE_SHIFT   2u
+#define HND_CTRL_AL_ENABLE_MASK    0x00000004u
+#define HND_CTRL_AL_ENABLE         HND_CTRL_AL_ENABLE_MASK
 
 /* COMMIT */
 #define HND_COMMIT_PENDING_SHIFT   0u
@@ -201,6 +219,24 @@
 #define HND_DESC_W1_KIND_MASK      0x00080000u
 #define HND_DESC_KIND_RNTI         0u
 #define HND_DESC_KIND_PBCH         1u
+
+/* Descriptor word 12, the first word of beat 3 */
+#define HND_DESC_W12_CYCLES_SHIFT      0u
+#define HND_DESC_W12_CYCLES_MASK       0x0000FFFFu
+#define HND_DESC_W12_PATH_SHIFT        16u
+#define HND_DESC_W12_PATH_MASK         0x00070000u
+#define HND_DESC_W12_EARLY_BUILD_SHIFT 19u
+#define HND_DESC_W12_EARLY_BUILD_MASK  0x00080000u
+#define HND_DESC_W12_ET_ENABLED_SHIFT  20u
+#define HND_DESC_W12_ET_ENABLED_MASK   0x00100000u
+#define HND_DESC_W12_LIST_SHIFT        21u
+#define HND_DESC_W12_LIST_MASK         0x03E00000u
+#define HND_DESC_W12_AL_ENABLED_SHIFT  26u
+#define HND_DESC_W12_AL_ENABLED_MASK   0x04000000u
+#define HND_DESC_W12_ESCALATED_SHIFT   27u
+#define HND_DESC_W12_ESCALATED_MASK    0x08000000u
+#define HND_DESC_LIST_SHORT            2u
+#define HND_DESC_LIST_FULL             8u
 
 /* Status record word 1: entry kind */
 #define HND_STAT_W1_KIND_SHIFT     27u

@@ -1,6 +1,9 @@
 // Unit testbench of the register block, its metric-stop read port and the C register header
-module tb_csr;
+module tb_csr
   import hnd_pkg::*;
+#(
+    parameter bit AdaptiveList = DefaultAdaptiveList
+);
 
   localparam int unsigned Engines = DefaultNumEngines;
   localparam bit Fast = DefaultFastNodes;
@@ -15,9 +18,16 @@ module tb_csr;
   localparam logic [7:0] IdMinor = 8'd2;
   localparam logic [31:0] IdValue = {IdTag, IdMajor, IdMinor};
   localparam logic [31:0] BuildValue = 32'(Engines) | (32'(Fast) << 4) | (32'(Early) << 5) |
-      (32'd9 << 8);
-  localparam logic [31:0] CtrlMask = 32'h3;
-  localparam logic [31:0] CtrlReset = 32'h2;
+      (32'(AdaptiveList) << 6) | (32'd9 << 8);
+  localparam logic [31:0] CtrlMask = AdaptiveList ? 32'h7 : 32'h3;
+
+  // Reset values of the adaptive list as the interface gives them until the gate study
+  // sets them: AL_ENABLE 1 and every gate entry 4095
+  localparam logic [31:0] CtrlReset = AdaptiveList ? 32'h6 : 32'h2;
+  localparam logic [31:0] GateReset = AdaptiveList ? 32'hFFF : 32'h0;
+  localparam logic [31:0] GateMask = AdaptiveList ? 32'hFFF : 32'h0;
+  localparam logic [11:0] GateOffset = 12'h020;
+  localparam logic [11:0] CntEscalatedAddr = 12'h0B8;
   localparam logic [31:0] MarginMask = 32'hFFF;
   localparam logic [31:0] MarginReset = 32'h0;
   localparam logic [31:0] MstopMask = 32'h0FFF_0FFF;
@@ -29,6 +39,7 @@ module tb_csr;
   localparam int unsigned Classes = 4;
   localparam int unsigned Tables = 20;
   localparam int unsigned TableRegs = 8;
+  localparam int unsigned GateReg = TableRegs;
   localparam int unsigned StatusCfgIdle = 4;
   localparam string ResetFile = "dv/tests/cases/mstop_reset.txt";
   localparam logic [31:0] IrqMask = 32'h3F;
@@ -105,12 +116,13 @@ module tb_csr;
   mstop_req_t [Engines-1:0] req = '0;
   logic [Engines-1:0]    gnt;
   logic [Engines-1:0]    rsp_valid;
-  mstop_table_t          rsp;
+  mstop_copy_t           rsp;
 
   hnd_csr #(
-    .NumEngines(Engines),
-    .FastNodes (Fast),
-    .EarlyTerm (Early)
+    .NumEngines  (Engines),
+    .FastNodes   (Fast),
+    .EarlyTerm   (Early),
+    .AdaptiveList(AdaptiveList)
   ) u_dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
@@ -192,6 +204,11 @@ module tb_csr;
   int unsigned n_waits = 0;
   int unsigned n_class[Classes] = '{default: 0};
   int unsigned n_on_bound = 0;
+  int unsigned n_gate_writes = 0;
+  int unsigned n_gate_refused = 0;
+  int unsigned n_gate_partial = 0;
+  int unsigned n_gate_reads = 0;
+  int unsigned n_escalated_reads = 0;
 
   // ------------------------------------------------------------------
   // Register model
@@ -200,6 +217,7 @@ module tb_csr;
   logic [31:0] m_ctrl;
   logic [31:0] m_margin;
   logic [31:0] m_mstop[Tables][TableRegs];
+  logic [31:0] m_gate[Tables];
   logic [31:0] m_bounds;
   logic        m_cfg_idle;
   logic [31:0] r_mstop[Tables][TableRegs];
@@ -209,7 +227,7 @@ module tb_csr;
   logic [31:0] m_irq_pend;
   logic        m_bus_err;
   logic [31:0] m_ring[2][4];
-  logic [31:0] m_stats[8];
+  logic [31:0] m_stats[9];
   logic [31:0] m_err[6];
   logic [31:0] m_sh_count;
   logic [31:0] m_act_count;
@@ -277,23 +295,25 @@ module tb_csr;
     return cls;
   endfunction
 
-  function automatic mstop_table_t table_model(int unsigned t);
-    mstop_table_t entries;
+  function automatic mstop_copy_t table_model(int unsigned t);
+    mstop_copy_t entries;
     for (int i = 0; i < TableRegs; i++) begin
-      entries[2*i]   = m_mstop[t][i][MstopEntryW-1:0];
-      entries[2*i+1] = m_mstop[t][i][16+:MstopEntryW];
+      entries.steps[2*i]   = m_mstop[t][i][MstopEntryW-1:0];
+      entries.steps[2*i+1] = m_mstop[t][i][16+:MstopEntryW];
     end
+    entries.gate = m_gate[t][MstopEntryW-1:0];
     return entries;
   endfunction
 
-  // Metric-stop addresses: the boundaries give table -1
+  // Metric-stop addresses: the boundaries give table -1, and a gate threshold register GateReg
   function automatic int mstop_of(logic [11:0] w, output int t);
     if (w == BoundsAddr) begin
       t = -1;
       return 0;
     end
     if (w >= TableFirst && w < TableFirst + 12'(Tables) * TableStride &&
-        (w - TableFirst) % TableStride < 12'(4 * TableRegs)) begin
+        ((w - TableFirst) % TableStride < 12'(4 * TableRegs) ||
+         (w - TableFirst) % TableStride == GateOffset)) begin
       t = int'(w - TableFirst) / int'(TableStride);
       return (int'(w - TableFirst) % int'(TableStride)) / 4;
     end
@@ -305,6 +325,7 @@ module tb_csr;
     m_ctrl = CtrlReset;
     m_margin = MarginReset;
     m_mstop = r_mstop;
+    foreach (m_gate[t]) m_gate[t] = GateReset;
     m_bounds = r_bounds;
     m_cfg_idle = 1'b1;
     m_commit = 1'b0;
@@ -355,6 +376,7 @@ module tb_csr;
     if (w inside {RegId, RegBuild, RegStatus, RegSlotCount, RegDescWrIdx, RegStatWrIdx})
       return KRo;
     if (w >= RegCntSlot && w <= RegCntMissing) return KRo;
+    if (w == CntEscalatedAddr) return KRo;
     if (w >= RegErrFraming && w <= RegErrSlotLost) return KRo;
     if (w inside {RegIrqPending, RegBusErrStatus}) return KW1c;
     if (w == RegCommit) return KCommit;
@@ -376,8 +398,9 @@ module tb_csr;
     r = ring_of(w, slot);
     if (r >= 0) return m_ring[r][slot];
     i = mstop_of(w, level);
-    if (i >= 0) return (level < 0) ? m_bounds : m_mstop[level][i];
+    if (i >= 0) return (level < 0) ? m_bounds : (i == GateReg) ? m_gate[level] : m_mstop[level][i];
     if (w >= RegCntSlot && w <= RegCntMissing) return m_stats[(w-RegCntSlot)/4];
+    if (w == CntEscalatedAddr) return m_stats[8];
     if (w >= RegErrFraming && w <= RegErrSlotLost) return m_err[(w-RegErrFraming)/4];
     if (w >= 12'h100 && w < 12'h200) return m_sh_entry[(w-12'h100)/4];
     if (w >= 12'h200 && w < 12'h300 && w[5:2] < NumCarFields) return m_sh_car[w[7:6]][w[5:2]];
@@ -420,6 +443,10 @@ module tb_csr;
       if (level == -1) begin
         m_bounds = merged(m_bounds, data, strb) & BoundsMask;
         n_bounds_writes++;
+      end else if (i == GateReg) begin
+        m_gate[level] = merged(m_gate[level], data, strb) & GateMask;
+        n_gate_writes++;
+        if (strb != 4'hF && strb != 4'h0) n_gate_partial++;
       end else begin
         m_mstop[level][i] = merged(m_mstop[level][i], data, strb) & MstopMask;
         n_table_writes++;
@@ -484,7 +511,7 @@ module tb_csr;
     if (irq !== |pend_en) $fatal(1, "cycle %0d: irq %b, pending %h enable %h", cycle, irq,
                                  m_irq_pend, m_irq_en);
     if (irq) n_irq_high++;
-    if (ctrl.enable !== m_ctrl[0] || ctrl.et_enable !== m_ctrl[1] ||
+    if (ctrl.enable !== m_ctrl[0] || ctrl.et_enable !== m_ctrl[1] || ctrl.al_enable !== m_ctrl[2] ||
         32'(ctrl.margin_thresh) !== m_margin ||
         ctrl.desc_base !== {m_ring[0][RingBaseHi][7:0], m_ring[0][RingBaseLo]} ||
         32'(ctrl.desc_size_log) !== m_ring[0][RingSizeLog] ||
@@ -567,6 +594,8 @@ module tb_csr;
       // Completing transfer against the values of the cycle before
       done = psel && penable && pready;
       if (done) begin
+        if (!pwrite && is_gate(paddr)) n_gate_reads++;
+        if (!pwrite && (paddr & 12'hFFC) == CntEscalatedAddr) n_escalated_reads++;
         if (pslverr !== next_err) begin
           $fatal(1, "cycle %0d: PSLVERR %b for %s of %h, expected %b", cycle, pslverr,
                  pwrite ? "write" : "read", paddr, next_err);
@@ -614,6 +643,7 @@ module tb_csr;
       irq_clear = '0;
       if (done && pwrite && kind_of(paddr) == KStatic && !m_cfg_idle) begin
         n_static_refused++;
+        if (is_gate(paddr)) n_gate_refused++;
       end else if (done && pwrite && !next_err_of(paddr)) begin
         if ((paddr & 12'hFFC) == RegIrqPending) irq_clear = pwdata & strb_mask(pstrb);
         if (kind_of(paddr) == KStatic && pstrb != 4'hF && pstrb != 4'h0) n_static_partial++;
@@ -637,6 +667,7 @@ module tb_csr;
         m_stats[5] = 32'(stats.dropped);
         m_stats[6] = 32'(stats.invalid);
         m_stats[7] = 32'(stats.missing_cce);
+        m_stats[8] = 32'(stats.escalated);
         n_stats++;
       end
       count_error(0, evt[EvFraming]);
@@ -649,6 +680,11 @@ module tb_csr;
       m_first = 1'b0;
     end
   end
+
+  function automatic bit is_gate(logic [11:0] addr);
+    int t;
+    return mstop_of(addr & 12'hFFC, t) == GateReg;
+  endfunction
 
   function automatic logic next_err_of(logic [11:0] addr);
     return kind_of(addr) == KUnmapped || kind_of(addr) == KRo;
@@ -697,6 +733,10 @@ module tb_csr;
     end
   endtask
 
+  function automatic slot_stats_t random_stats();
+    return slot_stats_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+  endfunction
+
   // Levels 0 to 4, and K at, just below or just above a class boundary or anywhere
   function automatic mstop_req_t random_req();
     mstop_req_t r;
@@ -725,7 +765,7 @@ module tb_csr;
       for (int i = 0; i < NumEvents; i++) evt[i] = ($urandom_range(24) == 0);
       turn_start = ($urandom_range(30) == 0);
       stats_valid = ($urandom_range(40) == 0);
-      stats = {$urandom(), $urandom(), $urandom(), $urandom()};
+      stats = random_stats();
       if ($urandom_range(7) == 0) begin
         {turn_active, walking, in_flight, ingest_half} = 4'($urandom());
         slot_count = SlotNumW'($urandom());
@@ -830,8 +870,10 @@ module tb_csr;
         RegCarrierBase + 12'(1 * CarrierStride) + CarRntiValid,
         RegCarrierBase + 12'(2 * CarrierStride) + CarSizes,
         RegCarrierBase + 12'(3 * CarrierStride) + CarCceBase,
-        RegCarrierBase + 12'(3 * CarrierStride) + CarCceCount
+        RegCarrierBase + 12'(3 * CarrierStride) + CarCceCount,
+        CntEscalatedAddr, GateOffset, gate_addr(0), gate_addr(19), gate_addr(4 * 2 + 3)
     };
+    desc_beat3_t beat3;
 
     desc_kind = '0;
     desc_kind.kind = KindPbch;
@@ -870,8 +912,29 @@ module tb_csr;
         IrqSlotDone, IrqDescWritten, IrqRingOverflow, IrqBusError, IrqStreamError, IrqOverrun,
         TableDepth, NumCarriers, NumRntis, BlockId,
         16, 32'hFFFF_0000, 8, 32'h0000_FF00, 0, 32'h0000_00FF,
-        32'(IdTag), 32'(IdMajor), 32'(IdMinor)
+        32'(IdTag), 32'(IdMajor), 32'(IdMinor),
+        6, 32'h40, 32'h40,
+        2, 32'h4, 32'h4,
+        0, 32'hFFF, 32'hFFF,
+        0, 32'h0000_FFFF, 16, 32'h0007_0000, 19, 32'h0008_0000, 20, 32'h0010_0000,
+        21, 32'h03E0_0000, 26, 32'h0400_0000, 27, 32'h0800_0000,
+        2, 8
     };
+
+    // The package and the descriptor layout agree with the interface on the new offsets
+    if (RegCntEscalated != CntEscalatedAddr || GateThreshOffset != int'(GateOffset)) begin
+      $fatal(1, "package offsets of CNT_ESCALATED or GATE_THRESH differ from the interface");
+    end
+    beat3 = '0;
+    beat3.list = '1;
+    if (beat3 != 128'h03E0_0000) $fatal(1, "descriptor list field at %h", beat3);
+    beat3 = '0;
+    beat3.al_enabled = 1'b1;
+    if (one_bit(beat3) != 26) $fatal(1, "descriptor al_enabled at bit %0d", one_bit(beat3));
+    beat3 = '0;
+    beat3.escalated = 1'b1;
+    if (one_bit(beat3) != 27) $fatal(1, "descriptor escalated at bit %0d", one_bit(beat3));
+    n_header_items += 3;
 
     if (hnd_c_reg_count() != pkg_offsets.size()) begin
       $fatal(1, "C header lists %0d offsets, the package %0d", hnd_c_reg_count(),
@@ -912,7 +975,13 @@ module tb_csr;
     expect_value("ID", value, IdValue);
     expect_value("ID against the C header", value, hnd_c_id_value());
     rd(RegCtrl, value);
-    expect_value("CTRL after reset", value, 32'h2);
+    expect_value("CTRL after reset", value, CtrlReset);
+    for (int t = 0; t < Tables; t++) begin
+      rd(gate_addr(t), value);
+      expect_value($sformatf("GATE_THRESH[%0d] after reset", t), value, GateReset);
+    end
+    rd(CntEscalatedAddr, value);
+    expect_value("CNT_ESCALATED after reset", value, 0);
     rd(RegStatus, value);
     expect_value("STATUS.CFG_IDLE after reset", value & (32'h1 << StatusCfgIdle),
                  32'h1 << StatusCfgIdle);
@@ -1094,11 +1163,39 @@ module tb_csr;
     return TableFirst + 12'(t) * TableStride + 12'(4 * i);
   endfunction
 
+  function automatic logic [11:0] gate_addr(int unsigned t);
+    return TableFirst + 12'(t) * TableStride + GateOffset;
+  endfunction
+
+  // CTRL.AL_ENABLE on its own and beside the other bits, under byte lanes. Without the adaptive
+  // list the bit reads 0 whatever is written.
+  task automatic ctrl_sequences();
+    logic [31:0] value;
+    wr(RegCtrl, 32'h4);
+    rd(RegCtrl, value);
+    expect_value("CTRL with AL_ENABLE alone", value, 32'h4 & CtrlMask);
+    if (ctrl.al_enable !== AdaptiveList) $fatal(1, "al_enable output %b", ctrl.al_enable);
+    wr(RegCtrl, 32'h0);
+    rd(RegCtrl, value);
+    expect_value("CTRL cleared", value, 0);
+    if (ctrl.al_enable !== 1'b0) $fatal(1, "al_enable output %b after a clear", ctrl.al_enable);
+    wr(RegCtrl, 32'hFFFF_FFFF, 4'b1110);
+    rd(RegCtrl, value);
+    expect_value("CTRL after a write without byte 0", value, 0);
+    wr(RegCtrl, 32'hFFFF_FFFE);
+    rd(RegCtrl, value);
+    expect_value("CTRL with every bit but ENABLE written", value, 32'h6 & CtrlMask);
+    wr(RegCtrl, 32'h2);
+    rd(RegCtrl, value);
+    expect_value("CTRL with AL_ENABLE cleared", value, 32'h2);
+  endtask
+
   // Static configuration rule, byte lanes and the removed release 1.1 offsets, with
   // expectations from local copies
   task automatic mstop_sequences();
     logic [31:0] value;
     logic [31:0] sw_mstop[Tables][TableRegs];
+    logic [31:0] sw_gate[Tables];
     logic [31:0] sw_bounds;
     logic [31:0] odd_bounds[2] = '{32'h0064_A03C, 32'h0050_5028};
     logic err;
@@ -1112,6 +1209,11 @@ module tb_csr;
         if (err !== 1'b0) $fatal(1, "PSLVERR on an idle write to MSTOP_TABLE[%0d][%0d]", t, i);
       end
     end
+    for (int t = 0; t < Tables; t++) begin
+      sw_gate[t] = 32'(t * 97 + 5) & GateMask;
+      apb(1'b1, gate_addr(t), 32'(t * 97 + 5) | 32'hFFFF_F000, 4'hF, value, err);
+      if (err !== 1'b0) $fatal(1, "PSLVERR on an idle write to GATE_THRESH[%0d]", t);
+    end
     sw_bounds = 32'h008C_643C;
     wr(BoundsAddr, sw_bounds | 32'hFF00_0000);
     for (int t = 0; t < Tables; t++) begin
@@ -1122,6 +1224,23 @@ module tb_csr;
     end
     rd(BoundsAddr, value);
     expect_value("MSTOP_BOUNDS", value, sw_bounds);
+    for (int t = 0; t < Tables; t++) begin
+      rd(gate_addr(t), value);
+      expect_value($sformatf("GATE_THRESH[%0d]", t), value, sw_gate[t]);
+    end
+
+    // Byte lanes of a gate threshold: byte 1 holds bits 11:8 of the entry
+    wr(gate_addr(13), 32'hFFFF_FFA5, 4'b0001);
+    sw_gate[13] = ((sw_gate[13] & 32'hF00) | 32'h0A5) & GateMask;
+    rd(gate_addr(13), value);
+    expect_value("GATE_THRESH after a byte-0 write", value, sw_gate[13]);
+    wr(gate_addr(13), 32'hFFFF_F3FF, 4'b0010);
+    sw_gate[13] = ((sw_gate[13] & 32'h0FF) | 32'h300) & GateMask;
+    rd(gate_addr(13), value);
+    expect_value("GATE_THRESH after a byte-1 write", value, sw_gate[13]);
+    wr(gate_addr(13), 32'hFFFF_FFFF, 4'b1100);
+    rd(gate_addr(13), value);
+    expect_value("GATE_THRESH after a write to bytes 2 and 3", value, sw_gate[13]);
 
     // Byte lanes of a table register and of the boundaries
     wr(table_addr(7, 5), 32'hFFFF_FFFF, 4'b0100);
@@ -1152,6 +1271,10 @@ module tb_csr;
     expect_value("table after a refused write", value, sw_mstop[3][2]);
     rd(BoundsAddr, value);
     expect_value("MSTOP_BOUNDS after a refused write", value, sw_bounds);
+    apb(1'b1, gate_addr(6), 32'h0000_0123, 4'hF, value, err);
+    if (err !== 1'b1) $fatal(1, "no PSLVERR on a gate write while enabled");
+    rd(gate_addr(6), value);
+    expect_value("GATE_THRESH after a refused write", value, sw_gate[6]);
 
     // Disabled with work left: still refused until the block holds no work
     @(negedge clk);
@@ -1165,6 +1288,10 @@ module tb_csr;
     if (err !== 1'b1) $fatal(1, "no PSLVERR on a table write while busy");
     rd(table_addr(19, 7), value);
     expect_value("table after a write while busy", value, sw_mstop[19][7]);
+    apb(1'b1, gate_addr(19), 32'h0000_0ABC, 4'hF, value, err);
+    if (err !== 1'b1) $fatal(1, "no PSLVERR on a gate write while busy");
+    rd(gate_addr(19), value);
+    expect_value("GATE_THRESH after a write while busy", value, sw_gate[19]);
 
     // The read port serves the tables while writes are refused
     port_sequences(sw_bounds);
@@ -1182,6 +1309,11 @@ module tb_csr;
     sw_mstop[19][7] = 32'h0FFF_0FFF;
     rd(table_addr(19, 7), value);
     expect_value("table after an idle write", value, sw_mstop[19][7]);
+    apb(1'b1, gate_addr(19), 32'h0000_0ABC, 4'hF, value, err);
+    if (err !== 1'b0) $fatal(1, "PSLVERR on a gate write while idle");
+    sw_gate[19] = 32'hABC & GateMask;
+    rd(gate_addr(19), value);
+    expect_value("GATE_THRESH after an idle write", value, sw_gate[19]);
 
     // The same port checks with boundaries out of order and with two of them equal
     foreach (odd_bounds[b]) begin
@@ -1211,15 +1343,17 @@ module tb_csr;
     end
   endtask
 
-  // Offsets that must be unmapped: MSTOP_TABLE and MSTOP_TABLE_L of release 1.1, each table's
-  // gate threshold and reserved words, and the first words above the last table
+  // Offsets that must be unmapped: MSTOP_TABLE and MSTOP_TABLE_L of release 1.1, the word
+  // after CNT_ESCALATED, the reserved words of each table window after its gate threshold,
+  // and the first words above the last table
   logic [11:0] removed_addrs[$];
 
   initial begin
+    removed_addrs.push_back(12'h0BC);
     for (int a = 'h0C4; a < 'h100; a += 4) removed_addrs.push_back(12'(a));
     for (int a = 'h300; a < 'h400; a += 4) removed_addrs.push_back(12'(a));
     for (int t = 0; t < Tables; t++) begin
-      for (int a = 'h20; a < 'h40; a += 4) removed_addrs.push_back(table_addr(t, 0) + 12'(a));
+      for (int a = 'h24; a < 'h40; a += 4) removed_addrs.push_back(table_addr(t, 0) + 12'(a));
     end
     for (int a = 'h900; a < 'h940; a += 4) removed_addrs.push_back(12'(a));
     removed_addrs.push_back(12'hFFC);
@@ -1310,16 +1444,26 @@ module tb_csr;
 
   task automatic counter_sequences();
     logic [31:0] value;
+    logic err;
+    slot_stats_t expected;
 
     // Latched per-slot counters
     for (int i = 0; i < 3; i++) begin
       @(negedge clk);
-      stats = {$urandom(), $urandom(), $urandom(), $urandom()};
+      stats = random_stats();
       stats_valid = 1'b1;
       @(negedge clk);
       stats_valid = 1'b0;
-      stats = {$urandom(), $urandom(), $urandom(), $urandom()};
+      expected = stats;
+      stats = random_stats();
       for (int r = 0; r < 8; r++) rd(RegCntSlot + 12'(4 * r), value);
+      rd(CntEscalatedAddr, value);
+      expect_value("CNT_ESCALATED", value, 32'(expected.escalated));
+      apb(1'b1, CntEscalatedAddr, 32'hFFFF, 4'hF, value, err);
+      if (err !== 1'b1) $fatal(1, "no PSLVERR on a write to CNT_ESCALATED");
+      rd(CntEscalatedAddr, value);
+      expect_value("CNT_ESCALATED after a write", value, 32'(expected.escalated));
+      rd(CntEscalatedAddr + 12'h4, value);
     end
 
     // Saturation: the counters are loaded near the top, in the model as well
@@ -1402,6 +1546,7 @@ module tb_csr;
     check_header();
     reset_values();
     access_types();
+    ctrl_sequences();
     bank_sequences();
     mstop_sequences();
     irq_sequences();
@@ -1417,6 +1562,7 @@ module tb_csr;
     idle(2);
     read_all();
 
+    $display("BUILD %h, adaptive list %0d", BuildValue, AdaptiveList);
     $display("reads %0d, writes %0d, PSLVERR unmapped %0d, read-only %0d, partial PSTRB %0d",
              n_reads, n_writes, n_err_unmapped, n_err_ro, n_partial_strb);
     $display("copies %0d, shadow writes in a turn %0d, COMMIT writes in a turn %0d", n_copies,
@@ -1429,6 +1575,8 @@ module tb_csr;
              n_table_writes, n_bounds_writes, n_static_refused, n_static_partial);
     $display("read port: %0d grants, %0d cycles with both asking, %0d waits, classes %p, %0d at a boundary",
              n_grants, n_both_ask, n_waits, n_class, n_on_bound);
+    $display("GATE_THRESH writes %0d, refused %0d, partial PSTRB %0d, reads %0d, CNT_ESCALATED reads %0d",
+             n_gate_writes, n_gate_refused, n_gate_partial, n_gate_reads, n_escalated_reads);
     if (n_reads < 500 || n_writes < 500 || n_err_unmapped == 0 || n_err_ro == 0 ||
         n_partial_strb == 0 || n_copies < 5 || n_write_in_turn == 0 || n_commit_in_turn < 2 ||
         n_set_clear_meet < 2 || n_irq_high == 0 || n_saturated == 0 || n_stats < 3 ||
@@ -1436,7 +1584,8 @@ module tb_csr;
         n_bounds_writes < 5 || n_static_refused < 20 || n_static_partial == 0 ||
         n_grants < 200 || (Engines > 1 && n_both_ask < 50) || (Engines > 1 && n_waits < 50) ||
         n_class[0] == 0 || n_class[1] == 0 || n_class[2] == 0 || n_class[3] == 0 ||
-        n_on_bound < 30) begin
+        n_on_bound < 30 || n_gate_writes < 40 || n_gate_refused < 3 || n_gate_partial < 3 ||
+        n_gate_reads < 60 || n_escalated_reads < 6) begin
       $fatal(1, "a case was never reached");
     end
     $display("TEST PASSED");

@@ -1,0 +1,2 @@
+-f dv/unit/csr/files.f
+-GAdaptiveList=0
