@@ -1,7 +1,7 @@
 // Result writer
 //
 // Engine result beats and status requests are taken round robin into a short command
-// queue. A match at or above the margin threshold becomes a 64-byte descriptor, a status
+// queue. A match that its engine accepted becomes a 64-byte descriptor, a status
 // record a 16-byte record, and both are written to their rings over AXI4 in queue order.
 // Retires and slot ends take the same queue and then wait in the burst tracker behind
 // every burst issued before them, so they fire only once those bursts have their B
@@ -185,8 +185,11 @@ module hnd_result
     end
   end
 
+  // The engine judged the margin against the MARGIN_THRESH it latched with the job. We
+  // follow its flag, because a threshold written since then could contradict the
+  // engine's choice not to escalate and leave the job with no result at all.
   assign sel_res  = res_i[sel_engine];
-  assign sel_pass = (sel_res.margin >= ctrl_i.margin_thresh);
+  assign sel_pass = sel_res.accept;
 
   // Payload bits past A are not part of the payload
   always_comb begin
@@ -212,6 +215,9 @@ module hnd_result
     sel_desc.path       = sel_res.path;
     sel_desc.cycles     = sel_res.cycles;
     sel_desc.et_enabled = sel_res.et_enabled;
+    sel_desc.list       = sel_res.list;
+    sel_desc.al_enabled = sel_res.al_enabled;
+    sel_desc.escalated  = sel_res.escalated;
     sel_desc.payload    = sel_payload;
   end
 
@@ -220,6 +226,7 @@ module hnd_result
     sel_retire           = '0;
     sel_retire.job       = sel_res.job.job;
     sel_retire.lost_desc = '0;
+    sel_retire.escalated = sel_res.escalated;
     for (int k = 0; k < NumKinds; k++) begin
       if (detected_q[sel_engine][k]) begin
         sel_retire.outcome[k] = OutDetected;
@@ -566,6 +573,9 @@ module hnd_result
   // Unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, m_axi_bresp_i[0]};
+
+  logic unused_live;
+  assign unused_live = ^{ctrl_i.al_enable, ctrl_i.margin_thresh};
 
   // Checks
 

@@ -54,6 +54,9 @@ module hnd_result_beats
 
   always_comb begin
     w_beat3             = '0;
+    w_beat3.escalated   = rec_i.escalated;
+    w_beat3.al_enabled  = rec_i.al_enabled;
+    w_beat3.list        = (rec_i.list == ListShort) ? 5'(ShortListSize) : 5'(ListSize);
     w_beat3.et_enabled  = rec_i.et_enabled;
     w_beat3.early_build = EarlyTerm;
     w_beat3.path        = rec_i.path;

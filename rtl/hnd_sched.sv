@@ -277,7 +277,7 @@ module hnd_sched
     if (retire_valid_i) begin
       ret_q <= retire_i;
     end else if (drop_valid) begin
-      ret_q <= '{job: drop_job, outcome: {NumKinds{OutDropped}}, lost_desc: '0};
+      ret_q <= '{job: drop_job, outcome: {NumKinds{OutDropped}}, lost_desc: '0, escalated: 1'b0};
     end
   end
 
@@ -381,6 +381,7 @@ module hnd_sched
   logic [StatW-1:0] dropped_q;
   logic [StatW-1:0] invalid_q;
   logic [StatW-1:0] missing_q;
+  logic [StatW-1:0] escalated_q;
 
   assign rec_done = stat_valid_o && stat_ready_i && (stat_o.kind == StatRecord);
 
@@ -393,6 +394,7 @@ module hnd_sched
       dropped_q  <= '0;
       invalid_q  <= '0;
       missing_q  <= '0;
+      escalated_q <= '0;
     end else if (pop) begin
       jobs_q     <= '0;
       merged_q   <= '0;
@@ -401,9 +403,13 @@ module hnd_sched
       dropped_q  <= '0;
       invalid_q  <= '0;
       missing_q  <= '0;
+      escalated_q <= '0;
     end else begin
       if (ret_valid_q && ret_q.outcome[KindPdcch] != OutDropped) begin
         jobs_q <= jobs_q + 1'b1;
+      end
+      if (ret_valid_q && ret_q.escalated) begin
+        escalated_q <= escalated_q + 1'b1;
       end
       if (merged) begin
         merged_q <= merged_q + 1'b1;
@@ -427,6 +433,7 @@ module hnd_sched
   assign slot_stats_o.dropped        = dropped_q;
   assign slot_stats_o.invalid        = invalid_q;
   assign slot_stats_o.missing_cce    = missing_q;
+  assign slot_stats_o.escalated      = escalated_q;
 
   // A full job table, a drop at a strobe and a not-walked record all count as overrun
   logic evt_overrun_q;

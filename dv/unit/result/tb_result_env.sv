@@ -151,6 +151,7 @@ module tb_result_env
   bit                           job_busy       [   NumJobs];
   bit                           job_done       [   NumJobs];
   bit                           job_early      [   NumJobs];
+  bit                           job_escalated  [   NumJobs];
   int unsigned                  job_engine     [   NumJobs];
   int unsigned                  job_first      [   NumJobs];
   int unsigned                  job_ndesc      [   NumJobs];
@@ -261,6 +262,11 @@ module tb_result_env
   int unsigned                n_retire_split;
   int unsigned                n_retire_lost_pbch;
   int unsigned                n_below_thresh;
+  int unsigned                n_accepted_below;
+  int unsigned                n_refused_above;
+  int unsigned                n_short_list;
+  int unsigned                n_escalated_desc;
+  int unsigned                n_retire_escalated;
   int unsigned                n_slot_done;
   int unsigned                n_empty_slot_done;
   int unsigned                n_bus_err;
@@ -332,6 +338,12 @@ module tb_result_env
     b3.early_build = EarlyTerm;
     b3.path = r.path;
     b3.cycles = r.cycles;
+
+    // Adaptive-list fields at their interface positions: list size in [25:21], then
+    // al_enabled and escalated
+    b3[25:21] = (r.list == ListShort) ? 5'd2 : 5'd8;
+    b3[26] = r.al_enabled;
+    b3[27] = r.escalated;
     return {b3, b2, b1, b0};
   endfunction
 
@@ -358,6 +370,7 @@ module tb_result_env
       job_busy[j]   = 0;
       job_done[j]   = 0;
       job_early[j]  = 0;
+      job_escalated[j] = 0;
       job_engine[j] = 0;
       job_first[j]  = 0;
       job_ndesc[j]  = 0;
@@ -622,6 +635,10 @@ module tb_result_env
       end else begin
         expected[k] = OutNotDetected;
       end
+      if (retire.escalated != job_escalated[j]) begin
+        fail($sformatf("job %0d retired with escalated %0b, its done beat had %0b", j,
+                       retire.escalated, job_escalated[j]));
+      end
       if (retire.outcome[k] != expected[k] || retire.lost_desc[k] != lost_kind[k]) begin
         fail($sformatf(
              "job %0d retired with kind %0d outcome %0d lost %0b, expected %0d lost %0b",
@@ -635,6 +652,7 @@ module tb_result_env
       end
     end
     n_retire++;
+    if (retire.escalated) n_retire_escalated++;
     n_retire_outcome[retire.outcome[KindPdcch]]++;
     if (retire.outcome[KindPbch] == OutDetected) n_retire_pbch_detected++;
     if (retire.outcome[KindPbch] != retire.outcome[KindPdcch]) n_retire_split++;
@@ -903,7 +921,10 @@ module tb_result_env
         j = beat.job.job;
         taken++;
         if (beat.kind == ResMatch) begin
-          if (beat.margin >= ctrl_now.margin_thresh) begin
+          // The engine's accept flag alone decides, whatever MARGIN_THRESH holds now
+          if (beat.accept && beat.margin < ctrl_now.margin_thresh) n_accepted_below++;
+          if (!beat.accept && beat.margin >= ctrl_now.margin_thresh) n_refused_above++;
+          if (beat.accept) begin
             if (desc_count[e] >= MaxDesc) begin
               fail("testbench descriptor table full");
             end
@@ -914,12 +935,15 @@ module tb_result_env
             desc_count[e]++;
             job_ndesc[j]++;
             job_ndesc_kind[j][beat.match_kind]++;
+            if (beat.list == ListShort) n_short_list++;
+            if (beat.escalated) n_escalated_desc++;
           end else begin
             n_below_thresh++;
           end
         end else begin
           job_done[j]  = 1;
           job_early[j] = beat.early;
+          job_escalated[j] = beat.escalated;
           drv_busy[e]  = 0;
         end
         drv_pos[e]++;
@@ -1124,7 +1148,7 @@ module tb_result_env
   endtask
 
   task automatic final_report();
-    $display("[env%0d] engines %0d: %0d descriptors written, %0d dropped, %0d below threshold",
+    $display("[env%0d] engines %0d: %0d descriptors written, %0d dropped, %0d not accepted",
              EnvId, NumEngines, n_desc_written, n_desc_dropped, n_below_thresh);
     $display("[env%0d] %0d status records written, %0d dropped, %0d slots done (%0d empty)", EnvId,
              n_stat_written, n_stat_dropped, n_slot_done, n_empty_slot_done);
@@ -1137,13 +1161,19 @@ module tb_result_env
              EnvId, n_bus_err, n_consumed, n_mid_resets, n_drains);
     $display("[env%0d] max outstanding %0d, both engines busy %0d cycles", EnvId, max_outstanding,
              n_both_engines);
+    $display("[env%0d] accepted below MARGIN_THRESH %0d, refused at or above it %0d", EnvId,
+             n_accepted_below, n_refused_above);
+    $display("[env%0d] descriptors of an L = 2 pass %0d, of escalated jobs %0d, escalated retires %0d",
+             EnvId, n_short_list, n_escalated_desc, n_retire_escalated);
     if (n_desc_written < 50 || n_stat_written < 50 || n_desc_dropped == 0 || n_stat_dropped == 0 ||
         n_retire < 50 || n_retire_lost == 0 || n_slot_done < 10 || n_empty_slot_done == 0 ||
         n_retire_pbch_detected == 0 || n_retire_split == 0 || n_retire_lost_pbch == 0 ||
         n_bus_err == 0 || n_consumed < 50 || n_mid_resets == 0 || n_drains == 0 ||
         n_below_thresh == 0 || n_retire_outcome[OutEarlyTerm] == 0 ||
         n_retire_outcome[OutNotDetected] == 0 || max_outstanding != AxiMaxOutstanding ||
-        n_first_cycle_offers == 0 || (NumEngines > 1 && n_both_engines == 0)) begin
+        n_first_cycle_offers == 0 || (NumEngines > 1 && n_both_engines == 0) ||
+        n_accepted_below == 0 || n_refused_above == 0 || n_short_list == 0 ||
+        n_escalated_desc == 0 || n_retire_escalated == 0) begin
       fail("too little was exercised to trust this run");
     end
   endtask
@@ -1187,6 +1217,11 @@ module tb_result_env
     n_retire_lost_pbch = 0;
     for (int k = 0; k < 4; k++) n_retire_outcome[k] = 0;
     n_below_thresh = 0;
+    n_accepted_below = 0;
+    n_refused_above = 0;
+    n_short_list = 0;
+    n_escalated_desc = 0;
+    n_retire_escalated = 0;
     n_slot_done = 0;
     n_empty_slot_done = 0;
     n_bus_err = 0;

@@ -71,6 +71,7 @@ module tb_sched;
     int             next_rec;
     int             boundary;
     int             ext_retires;
+    int             ext_escalated;
     int             overruns;
     int             cnt_detected;
     int             cnt_early;
@@ -92,6 +93,7 @@ module tb_sched;
       next_rec = 0;
       boundary = -1;
       ext_retires = 0;
+      ext_escalated = 0;
       overruns = 0;
       cnt_detected = 0;
       cnt_early = 0;
@@ -482,6 +484,8 @@ module tb_sched;
   int                n_ends;
   int                n_dispatch;
   int                n_retire;
+  int                n_retire_escalated;
+  int                n_slots_escalated;
   int                n_aborts;
   int                n_lost;
   int                n_strobe_err;
@@ -874,6 +878,8 @@ module tb_sched;
     n_ends = 0;
     n_dispatch = 0;
     n_retire = 0;
+    n_retire_escalated = 0;
+    n_slots_escalated = 0;
     n_aborts = 0;
     n_lost = 0;
     n_strobe_err = 0;
@@ -1032,6 +1038,11 @@ module tb_sched;
         retire.outcome[KindPbch] = outcome_e'(d.outcome_pbch);
         retire.lost_desc[KindPdcch] = d.lost;
         retire.lost_desc[KindPbch] = d.lost_pbch;
+        retire.escalated = chance(40);
+        if (retire.escalated) begin
+          d.slot.ext_escalated++;
+          n_retire_escalated++;
+        end
         d.slot.key_state[d.key] = StRetired;
         d.slot.key_outcome[d.key] = d.outcome;
         d.slot.key_lost[d.key] = d.lost;
@@ -1369,13 +1380,15 @@ module tb_sched;
           || int'(slot_stats.early_term) != s.cnt_early
           || int'(slot_stats.dropped) != s.cnt_dropped
           || int'(slot_stats.invalid) != s.cnt_invalid
-          || int'(slot_stats.missing_cce) != s.cnt_missing) begin
+          || int'(slot_stats.missing_cce) != s.cnt_missing
+          || int'(slot_stats.escalated) != s.ext_escalated) begin
         $fatal(
             1,
-            "slot %0d statistics %p, expected jobs %0d merged %0d det %0d early %0d drop %0d inv %0d miss %0d",
+            "slot %0d statistics %p, expected jobs %0d merged %0d det %0d early %0d drop %0d inv %0d miss %0d esc %0d",
             s.num, slot_stats, s.ext_retires, s.merged_upto[s.boundary], s.cnt_detected,
-            s.cnt_early, s.cnt_dropped, s.cnt_invalid, s.cnt_missing);
+            s.cnt_early, s.cnt_dropped, s.cnt_invalid, s.cnt_missing, s.ext_escalated);
       end
+      if (s.ext_escalated > 0) n_slots_escalated++;
       // Overrun: full job table, every job dropped at a strobe, every not-walked record
       begin
         int made;
@@ -1477,6 +1490,9 @@ module tb_sched;
     if (n_records == 0 || n_ends == 0 || n_dispatch == 0 || n_retire == 0) begin
       $fatal(1, "nothing checked");
     end
+    $display("escalated retires %0d, slots counting escalated jobs %0d", n_retire_escalated,
+             n_slots_escalated);
+    if (n_retire_escalated == 0 || n_slots_escalated == 0) $fatal(1, "CNT_ESCALATED not exercised");
     $display("PBCH jobs %0d, jobs of both kinds %0d, PBCH records %0d valid and %0d invalid",
              n_pbch_jobs, n_both_kinds, n_pbch_records, n_pbch_invalid);
     if (n_pbch_jobs == 0 || n_both_kinds == 0 || n_pbch_records == 0 || n_pbch_invalid == 0) begin
