@@ -236,6 +236,10 @@ module hnd_sched_rob
   assign stat_o       = stat_q;
   assign end_done_o   = stat_valid_q && stat_ready_i && (stat_q.kind == StatSlotEnd);
 
+  // The scheduler counts escalated jobs itself
+  logic unused_escalated;
+  assign unused_escalated = ret_i.escalated;
+
   // Assertions
   `HND_ASSERT(rob_link_in_order,
               (link_valid_i && link_last_i) |-> link_entry_i == walked_q[EntryW-1:0])
