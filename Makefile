@@ -10,9 +10,9 @@ RTL_F := rtl/hnd_top.f
 INC := -Irtl/include
 
 # Shipped builds: name and hnd_top parameters
-BUILDS := default one_engine no_fast no_et
+BUILDS := default one_engine no_fast no_et no_al
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
-  no_et) p="-GEarlyTerm=0";; *) p="";; esac
+  no_et) p="-GEarlyTerm=0";; no_al) p="-GAdaptiveList=0";; *) p="";; esac
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test et-study figures help synth soak
 

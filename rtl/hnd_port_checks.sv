@@ -7,7 +7,9 @@
 // Reset here means the synchronized reset that the units run from.
 module hnd_port_checks
   import hnd_pkg::*;
-(
+#(
+    parameter bit AdaptiveList = DefaultAdaptiveList
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -24,6 +26,7 @@ module hnd_port_checks
     input logic [  ApbDataW-1:0] apb_pwdata_i,
     input logic [ApbDataW/8-1:0] apb_pstrb_i,
     input logic [           2:0] apb_pprot_i,
+    input logic [  ApbDataW-1:0] apb_prdata_i,
     input logic                  apb_pready_i,
     input logic                  apb_pslverr_i,
 
@@ -116,7 +119,7 @@ module hnd_port_checks
       result = offset[11:2] != 10'h006;
     end else if (offset >= 12'h050 && offset <= 12'h060) begin
       result = 1'b1;
-    end else if (offset >= 12'h080 && offset <= 12'h0B4) begin
+    end else if (offset >= 12'h080 && offset <= 12'h0B8) begin
       result = 1'b1;
     end else if (offset == 12'h0C0) begin
       result = 1'b1;
@@ -125,7 +128,7 @@ module hnd_port_checks
     end else if (offset >= 12'h200 && offset <= 12'h2FF) begin
       result = offset[5:0] <= 6'h2C;
     end else if (offset >= 12'h400 && offset <= 12'h8FC) begin
-      result = offset[5:0] <= 6'h1C;
+      result = offset[5:0] <= 6'h20;
     end else begin
       result = 1'b0;
     end
@@ -137,12 +140,13 @@ module hnd_port_checks
     if (offset inside {12'h000, 12'h004, 12'h01C, 12'h028, 12'h03C, 12'h05C}) begin
       result = 1'b1;
     end else begin
-      result = offset >= 12'h080 && offset <= 12'h0B4;
+      result = offset >= 12'h080 && offset <= 12'h0B8;
     end
     return result;
   endfunction
 
-  // Metric-stop boundaries and tables, written only while the block is disabled and idle
+  // Metric-stop boundaries, tables and gate thresholds, written only while the block is
+  // disabled and idle
   function automatic logic static_config(logic [ApbAddrW-1:0] offset);
     return offset == 12'h0C0 || offset >= 12'h400;
   endfunction
@@ -151,17 +155,27 @@ module hnd_port_checks
 
   assign apb_offset = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
 
-  // CTRL.ENABLE as the accepted writes set it
-  logic enabled_q;
+  // CTRL as the accepted writes set it. AL_ENABLE reads 0 in a build without the adaptive
+  // list, whatever is written.
+  localparam logic [2:0] CtrlReset = {AdaptiveList && AlEnableReset, 2'b10};
+  localparam logic [2:0] CtrlMask = {AdaptiveList, 2'b11};
+
+  logic [2:0] ctrl_q;
+  logic       enabled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enabled_q <= 1'b0;
+      ctrl_q <= CtrlReset;
     end else if (apb_done && apb_pwrite_i && !apb_pslverr_i && apb_offset == 12'h008 &&
                  apb_pstrb_i[0]) begin
-      enabled_q <= apb_pwdata_i[0];
+      ctrl_q <= apb_pwdata_i[2:0] & CtrlMask;
     end
   end
+
+  assign enabled = ctrl_q[0];
+
+  `HND_ASSERT(a_ctrl_read,
+              apb_done && !apb_pwrite_i && apb_offset == 12'h008 |-> apb_prdata_i == 32'(ctrl_q))
 
   // Whether the block holds work is not seen here, so an idle-time write to the static
   // configuration may end either way, and the top-level testbench checks it against the
@@ -176,8 +190,8 @@ module hnd_port_checks
   assign offset_read_only = read_only(apb_offset);
   assign offset_static = static_config(apb_offset);
   assign pslverr_expected = !offset_mapped || (apb_pwrite_i && offset_read_only) ||
-      (apb_pwrite_i && offset_static && enabled_q);
-  assign pslverr_free = apb_pwrite_i && offset_mapped && offset_static && !enabled_q;
+      (apb_pwrite_i && offset_static && enabled);
+  assign pslverr_free = apb_pwrite_i && offset_mapped && offset_static && !enabled;
 
   `HND_ASSERT(a_pslverr_map, apb_done && !pslverr_free |-> apb_pslverr_i == pslverr_expected)
 

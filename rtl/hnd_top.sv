@@ -3,13 +3,15 @@
 // The soft-bit store, the slot scheduler with code construction and rate recovery,
 // one or two list engines and the result writer, all on one clock. The reset is
 // asserted asynchronously and released through the synchronizer, and every unit
-// runs from the synchronized reset.
+// runs from the synchronized reset. The adaptive list needs the fast nodes, so a
+// plain build leaves it out whatever AdaptiveList says.
 module hnd_top
   import hnd_pkg::*;
 #(
     parameter int unsigned NumEngines = DefaultNumEngines,
     parameter bit FastNodes = DefaultFastNodes,
-    parameter bit EarlyTerm = DefaultEarlyTerm
+    parameter bit EarlyTerm = DefaultEarlyTerm,
+    parameter bit AdaptiveList = DefaultAdaptiveList
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -59,6 +61,8 @@ module hnd_top
     output logic irq_o
 );
 
+  localparam bit Adaptive = AdaptiveList && FastNodes;
+
   // Reset release
   logic rst_n;
 
@@ -77,45 +81,46 @@ module hnd_top
   assign m_axi_wstrb_o   = '1;
 
   // Registers and configuration banks
-  ctrl_t                         ctrl;
-  bank_t                         bank;
-  logic                          turn_start;
-  logic                          swap;
-  logic                          abort;
-  logic                          turn_active;
-  logic                          walking;
-  logic                          in_flight;
-  logic                          ingest_half;
-  logic         [  SlotNumW-1:0] slot_count;
-  logic                          slot_stats_valid;
-  slot_stats_t                   slot_stats;
-  logic         [  RingIdxW-1:0] desc_wr_idx;
-  logic         [  RingIdxW-1:0] stat_wr_idx;
-  logic                          sched_idle;
+  ctrl_t                        ctrl;
+  bank_t                        bank;
+  logic                         turn_start;
+  logic                         swap;
+  logic                         abort;
+  logic                         turn_active;
+  logic                         walking;
+  logic                         in_flight;
+  logic                         ingest_half;
+  logic        [  SlotNumW-1:0] slot_count;
+  logic                         slot_stats_valid;
+  slot_stats_t                  slot_stats;
+  logic        [  RingIdxW-1:0] desc_wr_idx;
+  logic        [  RingIdxW-1:0] stat_wr_idx;
+  logic                         sched_idle;
 
   // Metric-stop read port
-  logic         [NumEngines-1:0] mstop_req_valid;
-  mstop_req_t   [NumEngines-1:0] mstop_req;
-  logic         [NumEngines-1:0] mstop_gnt;
-  logic         [NumEngines-1:0] mstop_rsp_valid;
-  mstop_table_t                  mstop_rsp;
-  logic         [NumEngines-1:0] eng_busy;
+  logic        [NumEngines-1:0] mstop_req_valid;
+  mstop_req_t  [NumEngines-1:0] mstop_req;
+  logic        [NumEngines-1:0] mstop_gnt;
+  logic        [NumEngines-1:0] mstop_rsp_valid;
+  mstop_copy_t                  mstop_rsp;
+  logic        [NumEngines-1:0] eng_busy;
 
   // Events
-  logic                          evt_framing_err;
-  logic                          evt_strobe_err;
-  logic                          evt_slot_lost;
-  logic                          evt_overrun;
-  logic                          evt_desc_ovf;
-  logic                          evt_stat_ovf;
-  logic                          evt_bus_err;
-  logic                          evt_slot_done;
-  logic                          evt_desc_written;
+  logic                         evt_framing_err;
+  logic                         evt_strobe_err;
+  logic                         evt_slot_lost;
+  logic                         evt_overrun;
+  logic                         evt_desc_ovf;
+  logic                         evt_stat_ovf;
+  logic                         evt_bus_err;
+  logic                         evt_slot_done;
+  logic                         evt_desc_written;
 
   hnd_csr #(
-      .NumEngines(NumEngines),
-      .FastNodes (FastNodes),
-      .EarlyTerm (EarlyTerm)
+      .NumEngines  (NumEngines),
+      .FastNodes   (FastNodes),
+      .EarlyTerm   (EarlyTerm),
+      .AdaptiveList(Adaptive)
   ) u_csr (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -288,13 +293,16 @@ module hnd_top
   // List engines
   for (genvar e = 0; e < NumEngines; e++) begin : gen_engine
     hnd_scl #(
-        .FastNodes(FastNodes),
-        .EarlyTerm(EarlyTerm)
+        .FastNodes   (FastNodes),
+        .EarlyTerm   (EarlyTerm),
+        .AdaptiveList(Adaptive)
     ) u_scl (
         .clk_i            (clk_i),
         .rst_ni           (rst_n),
         .abort_i          (abort),
         .et_enable_i      (ctrl.et_enable),
+        .al_enable_i      (ctrl.al_enable),
+        .margin_thresh_i  (ctrl.margin_thresh),
         .busy_o           (eng_busy[e]),
         .mstop_req_valid_o(mstop_req_valid[e]),
         .mstop_req_o      (mstop_req[e]),
@@ -356,7 +364,9 @@ module hnd_top
 
   // Port protocols, in simulation only
 `ifndef SYNTHESIS
-  hnd_port_checks u_port_checks (
+  hnd_port_checks #(
+      .AdaptiveList(Adaptive)
+  ) u_port_checks (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .s_axis_tvalid_i(s_axis_tvalid_i),
@@ -371,6 +381,7 @@ module hnd_top
       .apb_pwdata_i   (apb_pwdata_i),
       .apb_pstrb_i    (apb_pstrb_i),
       .apb_pprot_i    (apb_pprot_i),
+      .apb_prdata_i   (apb_prdata_o),
       .apb_pready_i   (apb_pready_o),
       .apb_pslverr_i  (apb_pslverr_o),
       .m_axi_awvalid_i(m_axi_awvalid_o),
