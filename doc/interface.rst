@@ -164,10 +164,12 @@ given here.
      - 1
      - Level, active high, decoded from register bits (see Interrupt).
 
-``hnd_top`` has three parameters, ``NumEngines`` (1 or 2, default 2),
-``FastNodes`` (default 1) and ``EarlyTerm`` (default 1). They change the
-decode rate and whether early termination exists, and the BUILD register reports
-them. Nothing else at the ports depends on them.
+``hnd_top`` has four parameters, ``NumEngines`` (1 or 2, default 2),
+``FastNodes`` (default 1), ``EarlyTerm`` (default 1) and ``AdaptiveList``
+(default 1). They change the decode rate and whether early termination and the
+adaptive list exist, and the BUILD register reports them. The adaptive list
+needs the fast nodes, so a build with ``FastNodes`` = 0 leaves it out whatever
+``AdaptiveList`` says. Nothing else at the ports depends on them.
 
 Operation in brief
 ------------------
@@ -331,8 +333,9 @@ ignore writes.
 
 ``apb_pslverr_o`` is set for an access to an unmapped address (a read returns 0),
 for a write to a read-only register (the write is ignored) and for a write to
-the metric-stop configuration while STATUS.CFG_IDLE is clear (see Metric-stop
-tables). The access types are:
+the static configuration (the metric-stop boundaries and tables and the gate
+thresholds) while STATUS.CFG_IDLE is clear (see Metric-stop tables). The access
+types are:
 
 - RO: read only.
 - RW: read and write.
@@ -364,13 +367,14 @@ Map
    * - 0x004
      - BUILD
      - RO
-     - 0x00000932
+     - 0x00000972
      - Build options (default build shown).
    * - 0x008
      - CTRL
      - RW
-     - 0x00000002
-     - Block enable and early-termination enable.
+     - 0x00000006
+     - Block enable, early-termination and adaptive-list enables (default
+       build shown).
    * - 0x00C
      - COMMIT
      - W1S
@@ -511,6 +515,11 @@ Map
      - RO
      - 0
      - [31:0] slots lost at a full waiting-slot queue.
+   * - 0x0B8
+     - CNT_ESCALATED
+     - RO
+     - 0
+     - [15:0] jobs whose second pass ran.
    * - 0x0C0
      - MSTOP_BOUNDS
      - RW, static
@@ -531,17 +540,24 @@ Map
      - RW, static
      - see text
      - Metric-stop table t, [11:0] entry 2i, [27:16] entry 2i + 1.
+   * - 0x420 + 0x40 x t
+     - GATE_THRESH[t], t = 0 to 19
+     - RW, static
+     - 0x00000FFF
+     - [11:0] escalation-gate threshold of table t.
 
 All other offsets are unmapped, including 0x018, 0x044 to 0x04C, 0x064 to 0x07C,
-0x0B8 to 0x0BC, 0x0C4 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record,
-0x300 to 0x3FC, offsets 0x20 to 0x3C inside each table's window and everything
-from 0x900 up. Offset 0x20 of table t's window is kept for a later register of
-that table.
+0x0BC, 0x0C4 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record,
+0x300 to 0x3FC, offsets 0x24 to 0x3C inside each table's window and everything
+from 0x900 up.
 
 The reset values of MARGIN_THRESH, of the class boundaries and of the 20
 metric-stop tables are given in the decoder specification, together with the
-meaning of the margin and of the metric stop. MARGIN_THRESH and CTRL are live
-registers, the metric-stop configuration is static, and none of them is banked.
+meaning of the margin and of the metric stop. AL_ENABLE resets to 1 and every
+gate threshold to 4095, which sets no limit, because the gate study has not yet
+chosen them (Hunedoara-SCL Decoder, Escalation gate). MARGIN_THRESH and CTRL
+are live registers, the metric-stop tables, their boundaries and the gate
+thresholds are static configuration, and none of them is banked.
 
 The error counters count from reset, saturate at 2^32 - 1 and are cleared only
 by reset.
@@ -575,6 +591,9 @@ Fields
      - [5]
      - ``EarlyTerm``.
    * -
+     - [6]
+     - ``AdaptiveList`` as built, so 0 whenever ``FastNodes`` is 0.
+   * -
      - [11:8]
      - log2(N_MAX), 9 in every shipped build.
    * - CTRL
@@ -584,6 +603,10 @@ Fields
      - [1]
      - ET_ENABLE, reset 1. Enables early termination in a build that has it.
        In a build without it the bit reads back as written and has no effect.
+   * -
+     - [2]
+     - AL_ENABLE, reset 1. Enables the adaptive list. In a build without it
+       the bit reads 0 and ignores writes.
    * - STATUS
      - [0]
      - TURN, a slot turn is in progress.
@@ -600,7 +623,7 @@ Fields
      - INGEST_HALF, the store half that receives the stream (0 after reset).
    * -
      - [4]
-     - CFG_IDLE, the metric-stop configuration can be written. Set while
+     - CFG_IDLE, the static configuration can be written. Set while
        ENABLE is clear and the block holds no work: no turn in progress, no slot
        waiting or being walked, and no job waiting for dispatch or dispatched
        and not yet retired (1 after reset).
@@ -619,6 +642,10 @@ Fields
    * -
      - [27:16]
      - Entry 2i + 1 of table t.
+   * - GATE_THRESH[t]
+     - [11:0]
+     - Gate threshold of table t, 4095 for no limit. Reads 0 in a build
+       without the adaptive list.
    * - ENTRY[i]
      - [7:0]
      - FIRST_CCE, first CCE inside the carrier's store region.
@@ -709,19 +736,29 @@ uses table 19, an AL1 job with A = 16 (K = 40) reaches none and uses table 0,
 and an AL4 job with K = 100 uses table 10. With all three boundaries at 255,
 every job is class 0.
 
-The boundaries and the tables are static configuration. A write to MSTOP_BOUNDS
-or to any MSTOP_TABLE register whose access cycle has STATUS.CFG_IDLE = 0
-completes with PSLVERR and changes nothing. With CFG_IDLE = 1 it writes as usual,
+Each table t also has a gate threshold, GATE_THRESH[t], at offset 0x20 of its
+window. The escalation gate of the adaptive list uses the threshold of the
+job's table, scaled by the job's mean channel magnitude as the metric stop
+scales its entries, and 4095 sets no limit (Hunedoara-SCL Decoder, Adaptive
+list). So the AL4 job with K = 100 above is gated by GATE_THRESH[10] at 0x6A0.
+In a build without the adaptive list the 20 thresholds stay mapped, read 0 and
+keep nothing that is written.
+
+The boundaries, the tables and the gate thresholds are static configuration. A
+write to MSTOP_BOUNDS, to any MSTOP_TABLE register or to any GATE_THRESH
+register whose access cycle has STATUS.CFG_IDLE = 0 completes with PSLVERR and
+changes nothing, in every build. With CFG_IDLE = 1 it writes as usual,
 under PSTRB. Reads are always allowed. Software therefore loads the tables and
 the boundaries after reset or after clearing ENABLE and waiting for CFG_IDLE, and
 then sets ENABLE. CFG_IDLE stays 1 until ENABLE is set, since no work can start
 while ENABLE is clear.
 
-Each engine copies the job's table when it starts the decode and keeps the copy
-until the job retires, so a job always uses the boundaries and tables as they
-stood when its decode started. Because they can change only while CFG_IDLE is
-set, that is what was written before the block was last enabled, and the cycle of
-the copy is not visible at the ports.
+Each engine copies the job's table with its gate threshold when it starts the
+decode, and keeps the copy until the job retires, through both passes of an
+escalated job. A job therefore always uses the boundaries, tables and
+thresholds as they stood when its decode started. Because they can change only
+while CFG_IDLE is set, that is what was written before the block was last
+enabled, and the cycle of the copy is not visible at the ports.
 
 The rule replaces the live table writes of release 1.1 for two reasons. A table
 takes eight writes, and a copy could fall between two of them, which would give
@@ -738,17 +775,27 @@ table 4c alone with the boundaries at 255.
 Live registers
 ~~~~~~~~~~~~~~
 
-CTRL.ET_ENABLE and MARGIN_THRESH act on decodes and results that are already
-under way, so the cycle in which each one is read is fixed here. Let t
+CTRL.ET_ENABLE, CTRL.AL_ENABLE and MARGIN_THRESH act on decodes that are
+already under way, so the cycle in which each one is read is fixed here. Let t
 be the access cycle of a write, the cycle in which PSEL, PENABLE and PREADY are
-all high. The register holds the new value from cycle t + 1, and the engines and
-the result writer read it straight from the register with no copy in between.
+all high. The register holds the new value from cycle t + 1, and the engines
+read it straight from the register with no copy in between.
 
-An engine reads ET_ENABLE once per decode, in the cycle in which it takes the
-job, and keeps it to the end of the decode. We call the cycle after that F. It is
-the first cycle that the descriptor's cycles field counts. The result writer
-compares a match with MARGIN_THRESH once, in the cycle m in which it takes the
-match from the engine.
+An engine reads all three once per job, in the cycle in which it takes the
+job, and keeps them to the end of the job, through both passes of an escalated
+job. We call the cycle after that F. It is the first cycle that the
+descriptor's cycles field counts. The engine flags each match whose margin is
+at least the MARGIN_THRESH it read, and the result writer writes a descriptor
+for a flagged match and drops the others, without looking at the register
+again.
+
+We latch MARGIN_THRESH with the enables because the engine decides from it
+whether a first pass ends the job or goes to the gate. If the writer compared
+each match again when it takes it, as release 1.1 did,
+a threshold raised in between could make the engine keep a first-pass match and
+skip the second pass, and then make the writer drop that match, so the job
+would end with neither result. The same holds for an enable that changes
+between the passes of a job.
 
 .. list-table::
    :header-rows: 1
@@ -757,20 +804,18 @@ match from the engine.
    * - Register
      - Read in cycle
      - The new value applies if
-   * - CTRL.ET_ENABLE
-     - F - 1, once per decode
+   * - CTRL.ET_ENABLE, CTRL.AL_ENABLE, MARGIN_THRESH
+     - F - 1, once per job
      - t <= F - 2
-   * - MARGIN_THRESH
-     - m, once per match
-     - t <= m - 1
 
-F and m are not seen at the ports, but the following bounds place them. In the
-table, T is the strobe cycle that started the turn of the job's slot, C is the
-cycles field of a descriptor of the job, t_first is the cycle of the AW
-handshake or of the first W handshake of that descriptor (the bounds hold for
-either), and t_beat3 is the W handshake of its beat 3. t_rec is the AW handshake
-or the W handshake of the status record of an entry that names the job, where
-the job is not dropped.
+F is not seen at the ports, but the following bounds place it. In the table, T
+is the strobe cycle that started the turn of the job's slot, C is the cycles
+field of a descriptor of the job, t_first is the cycle of the AW handshake or
+of the first W handshake of that descriptor (the bounds hold for either), and
+t_beat3 is the W handshake of its beat 3. t_rec is the AW handshake or the W
+handshake of the status record of an entry that names the job, where the job is
+not dropped. m is the cycle in which the result writer takes a match from the
+engine.
 
 .. list-table::
    :header-rows: 1
@@ -779,14 +824,13 @@ the job is not dropped.
    * - Bound
      - Holds for
    * - F >= T + 5
-     - Every decode of the slot.
+     - Every job of the slot.
    * - m >= F + C + 1
-     - Every match of the decode.
+     - Every match of the job.
    * - m <= t_first - 2 and m <= t_beat3 - 5
      - The match that the descriptor reports.
    * - F <= t_rec - 9 and m <= t_rec - 9
-     - The decode of the job and every match of it, whether the match passed
-       the threshold or not.
+     - The job and every match of it, whether the match was flagged or not.
 
 F >= T + 5 holds because the walk of a slot starts only after its swap. The
 walk, code construction and rate recovery add many more cycles, so it is a safe
@@ -797,10 +841,9 @@ result until the writer takes it, and the writer waits for the records queued
 ahead, for AWREADY and WREADY, and for write responses while four bursts are
 outstanding.
 
-Put together, a write with access cycle t reaches a decode or a match of a slot
-as follows. Between the two limits of each row either value is correct, and the
-et_enabled field of a descriptor tells which ET_ENABLE value its decode ran
-with.
+Put together, a write with access cycle t reaches a job of a slot as follows.
+Between the two limits either value is correct. The et_enabled and al_enabled
+fields of a descriptor tell which enables its job ran with.
 
 .. list-table::
    :header-rows: 1
@@ -809,20 +852,15 @@ with.
    * - Register
      - New value if
      - Old value if
-   * - ET_ENABLE
+   * - ET_ENABLE, AL_ENABLE, MARGIN_THRESH
      - t <= T + 3
      - t >= t_first - C - 4 or t >= t_beat3 - C - 7 for a descriptor of the
        job, or t >= t_rec - 10
-   * - MARGIN_THRESH
-     - t <= T + 5
-     - t >= t_first - 2 or t >= t_beat3 - 5 for the match's descriptor, or
-       t >= t_rec - 9
 
 For example, take a descriptor with cycles 1500 whose AW handshake is in cycle
-10,000. Its engine took the job in cycle 8496 or earlier (F <= 8497). An
-ET_ENABLE write with access cycle 8496 or later therefore did not reach the
-decode, and a MARGIN_THRESH write with access cycle 9998 or later did not reach
-the match.
+10,000. Its engine took the job in cycle 8496 or earlier (F <= 8497). A write of
+ET_ENABLE, AL_ENABLE or MARGIN_THRESH with access cycle 8496 or later therefore
+did not reach the job.
 
 Slot turn
 ---------
@@ -1004,7 +1042,8 @@ Entry outcome
 
 A job has an outcome for each kind of entry. For PDCCH entries it is detected if
 at least one of its RNTI descriptors passed the margin threshold (written, or
-lost at a full ring), and for PBCH entries if its PBCH descriptor did.
+lost at a full ring), and for PBCH entries if its PBCH descriptor did. With the
+adaptive list, these are the descriptors of the job's last pass.
 Otherwise the outcome is terminated early if the engine ended the job early,
 and not detected if it did not. An aborted job, and a request that found the
 job table full, count as dropped for both kinds. Every entry uses the outcome
@@ -1096,8 +1135,10 @@ of every descriptor of its entry's jobs.
 Result descriptor
 ~~~~~~~~~~~~~~~~~
 
-A descriptor reports one match of one job whose margin is at least
-MARGIN_THRESH. A match below the threshold is dropped without count. A match is
+A descriptor reports one match of one job whose margin is at least the
+MARGIN_THRESH that the job latched (see Live registers). A match below the
+threshold is dropped without count. An escalated job reports only the matches
+of its second pass. A match is
 either an RNTI match (kind 0), which needs the job's DCI flag, or a PBCH match
 (kind 1), which needs its PBCH flag. A job gives at most one RNTI descriptor per
 distinct valid RNTI value and at most one PBCH descriptor. When two valid RNTI
@@ -1214,9 +1255,10 @@ and words 4, 5 and 8 to 11 are 0.
      - cycles
      - Engine cycles spent on the job, saturating at 65,535. The count starts
        in cycle F, the cycle after the engine takes the job, and stops before
-       the engine loads its result, so an unsaturated count C puts the first
-       result beat on offer to the writer in cycle F + C + 1 (see Live
-       registers).
+       the engine loads the result of the job's last pass, so an unsaturated
+       count C puts the first result beat on offer to the writer in cycle
+       F + C + 1 (see Live registers). For an escalated job it covers both
+       passes, the gate and the restart.
    * - [18:16]
      - 12, [18:16]
      - path
@@ -1232,13 +1274,29 @@ and words 4, 5 and 8 to 11 are 0.
        F - 1, the cycle in which the engine took the job. The bit is recorded in every build,
        so with early_build = 0 it shows the control bit although no early
        termination ran.
-   * - [127:21]
-     - 12 [31:21] to 15
+   * - [25:21]
+     - 12, [25:21]
+     - list
+     - List size of the pass that reported the match, 2 or 8.
+   * - [26]
+     - 12, [26]
+     - al_enabled
+     - The CTRL.AL_ENABLE value the job ran with, read in cycle F - 1 like
+       et_enabled and recorded in every build.
+   * - [27]
+     - 12, [27]
+     - escalated
+     - The job ran a second pass.
+   * - [127:28]
+     - 12 [31:28] to 15
      - reserved
      -
 
 The metric, the margin and the list slot are defined in the decoder
-specification.
+specification. For example, a job that the first pass with a list of 2 decodes
+gives list = 2, al_enabled = 1 and escalated = 0, one that needs the second pass
+gives 8, 1 and 1, and every job with AL_ENABLE clear, as in every job of a build
+without the adaptive list, gives 8, 0 and 0.
 
 Status record
 ~~~~~~~~~~~~~
@@ -1396,9 +1454,12 @@ software finds the details in the rings and the counters.
 Counters
 --------
 
-The per-slot counters CNT_SLOT to CNT_MISSING are latched together, in one cycle,
-when a slot end is handed to the result writer. They count the records and jobs
-of the slot named in CNT_SLOT. An empty slot latches its number and zeros, and a
+The per-slot counters CNT_SLOT to CNT_MISSING and CNT_ESCALATED are latched
+together, in one cycle, when a slot end is handed to the result writer. They
+count the records and jobs of the slot named in CNT_SLOT. CNT_ESCALATED counts
+the jobs whose second pass ran and whose result reached the writer, so a job
+dropped in either pass is not counted, and it stays 0 with the adaptive list
+disabled or left out. An empty slot latches its number and zeros, and a
 closed slot latches its count in CNT_DROPPED and zeros elsewhere. PBCH entries,
 their records and their jobs are counted like all others, and a job named by
 both kinds counts once in CNT_JOBS. Because the
@@ -1462,16 +1523,13 @@ Requests that meet
    * - Ring base or size written while records are in flight
      - A record in flight can use the old or the new values. Software changes
        them only while ENABLE is clear and no slot is pending.
-   * - ET_ENABLE written during a decode
-     - A decode uses the value of cycle F - 1, the cycle in which its engine
-       takes the job, so a write with access cycle t reaches the decodes with
-       F >= t + 2 and no other (see Live registers).
-   * - MSTOP_BOUNDS or MSTOP_TABLE written while CFG_IDLE is clear
+   * - ET_ENABLE, AL_ENABLE or MARGIN_THRESH written during a job
+     - A job uses the values of cycle F - 1, the cycle in which its engine
+       takes the job, in both passes and for every match, so a write with
+       access cycle t reaches the jobs with F >= t + 2 and no other (see Live
+       registers).
+   * - MSTOP_BOUNDS, MSTOP_TABLE or GATE_THRESH written while CFG_IDLE is clear
      - PSLVERR, and nothing changes (see Metric-stop tables).
-   * - MARGIN_THRESH written while results are pending
-     - A match uses the value of the cycle m in which the writer takes it from
-       the engine, so a write with access cycle t reaches the matches with
-       m >= t + 1 and no other (see Live registers).
    * - ENABLE cleared while a slot decodes
      - The slot completes normally, and later strobes are ignored.
 

@@ -57,7 +57,10 @@ store.
   each entry's status record counts only matches of its own kind.
 - A 128-bit AXI4 write master for 64-byte descriptors and 16-byte status records, ring
   overflow accounting, a reliability-margin threshold and one interrupt.
-- Build options of `hnd_top`: `NumEngines` (1 or 2), `FastNodes` and `EarlyTerm`.
+- Build options of `hnd_top`: `NumEngines` (1 or 2), `FastNodes`, `EarlyTerm` and
+  `AdaptiveList` (off whenever `FastNodes` is 0). `make lint` and `make elab` cover the
+  default, one-engine, plain (`no_fast`), no-early-termination and no-adaptive-list
+  (`no_al`) builds.
 - Port protocol assertions on every interface of `hnd_top` (`rtl/hnd_port_checks.sv`),
   cover points of the test plan in the units, and the PBCH cover points in a port monitor
   of the top-level testbench (`dv/top/tb_top_cover.sv`).
@@ -74,7 +77,11 @@ Review). The proofs are described in Formal proofs. Software sees the block thro
 This is release 1.2 of the block as far as it is built. Release 1.1 added the PBCH
 decode to release 1.0, and release 1.2 replaces the per-level metric-stop tables by the
 tables by code class. The adaptive list, the second feature of release 1.2, has its
-reference model and budget study (Hunedoara-SCL Decoder, Adaptive list) but no RTL yet.
+reference model and budget study (Hunedoara-SCL Decoder, Adaptive list). Its registers
+(CTRL.AL_ENABLE, GATE_THRESH, CNT_ESCALATED and BUILD bit 6, which makes the default
+BUILD 0x00000972), its descriptor fields and its build option are in the register block,
+the result writer and the top level, and the csr, result and sched unit benches check
+them (`unit/csr_no_al` runs the csr bench without the adaptive list).
 The ID register reads 0x484E0102 (tag "HN", version 1.2), as `HND_VERSION_MAJOR` and
 `HND_VERSION_MINOR` in `sw/include/hnd_regs.h` say, and the csr testbench checks the one
 against the other. The release was built and measured with Verilator 5.052, slang
@@ -199,10 +206,13 @@ Every item is a failing test, a missed target or work not yet done.
   40% (85.7% on the release 1.1 RTL). `make figures` has not been run on the release 1.2
   RTL, so its accuracy, false-alarm and cycle figures are still those of release 1.1
   (Hunedoara-SCL Decoder, Threshold reset values).
-- The adaptive list has no RTL yet. By the model's estimate its L = 2 pass takes up to 466
-  cycles at K = 164 against the plan's 450, and no escalation gate studied on the model
-  beat the single L = 8 pass on noise-only cycles without losing accuracy, so its gate
-  and reset values are not chosen (Hunedoara-SCL Decoder, Adaptive list).
+- The engine's two passes are not in the RTL yet, and the top level, which passes the
+  engines AL_ENABLE, MARGIN_THRESH and the 204-bit table copy, does not elaborate until
+  they are. By the model's estimate the L = 2 pass takes up to 466 cycles at K = 164
+  against the plan's 450, and no escalation gate studied on the model beat the single
+  L = 8 pass on noise-only cycles without losing accuracy, so its gate and reset values
+  are not chosen (Hunedoara-SCL Decoder, Adaptive list). Until they are, AL_ENABLE
+  resets to 1 and every GATE_THRESH to 4095 (no limit).
 - At K = 36 with AL1, which is not one of the three accuracy points, the model loses
   1.43% with or without the metric stop (`make model`). The demodulator model's gain
   control now holds the noise at 6 soft-bit units, which brought K = 36 with AL16 from
