@@ -791,11 +791,11 @@ again.
 
 We latch MARGIN_THRESH with the enables because the engine decides from it
 whether a first pass ends the job or goes to the gate. If the writer compared
-each match again when it takes it, as release 1.1 did,
-a threshold raised in between could make the engine keep a first-pass match and
-skip the second pass, and then make the writer drop that match, so the job
-would end with neither result. The same holds for an enable that changes
-between the passes of a job.
+each match again when it takes it, as release 1.1 did, a threshold raised in
+between could make the engine keep a first-pass match and skip the second
+pass, and then make the writer drop that match, so the job would end with
+neither result. An enable that changed between the two passes of a job would
+mix the rules in a similar way.
 
 .. list-table::
    :header-rows: 1
