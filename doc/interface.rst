@@ -1493,6 +1493,9 @@ Requests that meet
      - The retire is applied normally and the job is not dropped.
    * - Engine handoff and abort in the same cycle
      - The handoff wins, and the job is reported in full.
+   * - Abort during either pass of an escalated job
+     - The job is dropped like any other, and nothing of its first pass is
+       reported.
    * - Strobe during a turn
      - Ignored and counted as a strobe error.
    * - Strobe during a walk
