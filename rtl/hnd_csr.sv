@@ -7,7 +7,9 @@
 // shadow into the active bank at a turn start with a commit pending. The decode goes by
 // address group: a short case for the fixed registers, one layout for both rings, and
 // indexed views of the per-slot and error counters. The metric-stop boundaries, tables and
-// gate thresholds live in hnd_csr_mstop and take writes only while STATUS.CFG_IDLE is set.
+// gate thresholds sit beside this block in hnd_csr_mstop, which sees every transfer on
+// mstop_reg_req_o and answers in the access phase from its own flops. Its read data and
+// error are ORed into ours at the APB outputs.
 module hnd_csr
   import hnd_pkg::*;
 #(
@@ -58,13 +60,10 @@ module hnd_csr
     input logic evt_slot_done_i,
     input logic evt_desc_written_i,
 
-    // Metric-stop read port of the engines
-    input  logic        [NumEngines-1:0] mstop_req_valid_i,
-    input  mstop_req_t  [NumEngines-1:0] mstop_req_i,
-    output logic        [NumEngines-1:0] mstop_gnt_o,
-    output logic        [NumEngines-1:0] mstop_rsp_valid_o,
-    output mstop_copy_t                  mstop_rsp_o,
-    input  logic                         engines_busy_i,
+    // Metric-stop register file
+    output reg_req_t mstop_reg_req_o,
+    input  reg_rsp_t mstop_reg_rsp_i,
+    input  logic     engines_busy_i,
 
     output logic irq_o
 );
@@ -406,52 +405,30 @@ module hnd_csr
   assign irq_o = |(irq_pend_q & irq_en_q);
 
   // ------------------------------------------------------------------
-  // Configuration banks
+  // Configuration banks and the metric-stop file
   // ------------------------------------------------------------------
 
-  logic  bank_hit;
-  word_t bank_rdata;
+  reg_req_t reg_req;
+  reg_rsp_t bank_rsp;
+
+  assign reg_req.capture = capture;
+  assign reg_req.write = apb_pwrite_i;
+  assign reg_req.cfg_idle = cfg_idle_d;
+  assign reg_req.wr_en = wr_en;
+  assign reg_req.word = word_addr;
+  assign reg_req.wdata = apb_pwdata_i;
+  assign reg_req.wstrb = apb_pstrb_i;
 
   hnd_csr_bank u_bank (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .word_i (word_addr),
-      .wr_en_i(wr_en),
-      .wdata_i(apb_pwdata_i),
-      .wstrb_i(apb_pstrb_i),
-      .hit_o  (bank_hit),
-      .rdata_o(bank_rdata),
-      .copy_i (copy),
-      .bank_o (bank_o)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (reg_req),
+      .rsp_o (bank_rsp),
+      .copy_i(copy),
+      .bank_o(bank_o)
   );
 
-  // ------------------------------------------------------------------
-  // Metric-stop register file
-  // ------------------------------------------------------------------
-
-  logic  mstop_hit;
-  word_t mstop_rdata;
-
-  hnd_csr_mstop #(
-      .NumEngines  (NumEngines),
-      .EarlyTerm   (EarlyTerm),
-      .AdaptiveList(AdaptiveList)
-  ) u_mstop (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .word_i        (word_addr),
-      .wr_en_i       (wr_en && cfg_idle_q),
-      .wdata_i       (apb_pwdata_i),
-      .wstrb_i       (apb_pstrb_i),
-      .hit_o         (mstop_hit),
-      .rdata_o       (mstop_rdata),
-      .req_valid_i   (mstop_req_valid_i),
-      .req_i         (mstop_req_i),
-      .gnt_o         (mstop_gnt_o),
-      .rsp_valid_o   (mstop_rsp_valid_o),
-      .rsp_o         (mstop_rsp_o),
-      .engines_busy_i(engines_busy_i)
-  );
+  assign mstop_reg_req_o = reg_req;
 
   // ------------------------------------------------------------------
   // Read decode
@@ -543,27 +520,27 @@ module hnd_csr
   // Read data and error, registered ahead of the completing cycle
   word_t prdata_q;
   logic  pslverr_q;
-  logic  access_err;
-
-  // The static rule uses CFG_IDLE of the access cycle, which is cfg_idle_d here
-  assign access_err = !(reg_hit || bank_hit || mstop_hit) || (apb_pwrite_i && reg_ro) ||
-      (apb_pwrite_i && mstop_hit && !cfg_idle_d);
+  logic  miss_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
+      miss_q    <= 1'b0;
     end else if (capture) begin
-      prdata_q  <= apb_pwrite_i ? '0 : (reg_rdata | bank_rdata | mstop_rdata);
-      pslverr_q <= access_err;
+      prdata_q  <= apb_pwrite_i ? '0 : (reg_rdata | bank_rsp.rdata);
+      pslverr_q <= (apb_pwrite_i && reg_ro) || bank_rsp.err;
+      miss_q    <= !(reg_hit || bank_rsp.hit);
     end else begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
+      miss_q    <= 1'b0;
     end
   end
 
-  assign apb_prdata_o  = prdata_q;
-  assign apb_pslverr_o = pslverr_q;
+  // The metric-stop file answers from its flops in the same cycle as ours
+  assign apb_prdata_o  = prdata_q | mstop_reg_rsp_i.rdata;
+  assign apb_pslverr_o = pslverr_q || mstop_reg_rsp_i.err || (miss_q && !mstop_reg_rsp_i.hit);
 
   // Control outputs
   always_comb begin
@@ -596,7 +573,7 @@ module hnd_csr
   `HND_ASSERT(a_irq_set_wins, $past(rst_ni) |-> ($past(irq_set) & ~irq_pend_q) == '0)
   `HND_ASSERT(a_bus_err_sticky, $past(rst_ni && evt_bus_err_i) |-> bus_err_q)
   `HND_ASSERT(a_cfg_idle_quiet, cfg_idle_q |-> !enable_q && sched_idle_i && !engines_busy_i)
-  `HND_ASSERT(a_cfg_write_idle, (wr_en && mstop_hit) |-> (cfg_idle_q != apb_pslverr_o))
+  `HND_ASSERT(a_cfg_write_idle, (wr_en && mstop_reg_rsp_i.hit) |-> (cfg_idle_q != apb_pslverr_o))
   `HND_ASSERT(a_commit_taken, $past(rst_ni && copy && !commit_set) |-> !commit_q)
   `HND_COVER(IrqSlotDone_C, irq_set[IrqSlotDone])
   `HND_COVER(IrqDescWritten_C, irq_set[IrqDescWritten])

@@ -10,13 +10,9 @@ module hnd_csr_bank
     input logic clk_i,
     input logic rst_ni,
 
-    // Register access by word address, shared by the read and the write
-    input  logic [  ApbAddrW-3:0] word_i,
-    input  logic                  wr_en_i,
-    input  logic [  ApbDataW-1:0] wdata_i,
-    input  logic [ApbDataW/8-1:0] wstrb_i,
-    output logic                  hit_o,
-    output logic [  ApbDataW-1:0] rdata_o,
+    // Register access, answered in the same cycle
+    input  reg_req_t req_i,
+    output reg_rsp_t rsp_o,
 
     input  logic  copy_i,
     output bank_t bank_o
@@ -96,8 +92,28 @@ module hnd_csr_bank
     return (word > word_t'(CcesPerHalf)) ? CceCountW'(CcesPerHalf) : word[CceCountW-1:0];
   endfunction
 
+  // Request fields
+  logic  [     WordW-1:0] word_addr;
+  logic                   wr_en;
+  word_t                  wdata;
+  logic  [ApbDataW/8-1:0] wstrb;
+  logic                   hit;
+  word_t                  rdata;
+
+  assign word_addr = req_i.word;
+  assign wr_en = req_i.wr_en;
+  assign wdata = req_i.wdata;
+  assign wstrb = req_i.wstrb;
+
+  assign rsp_o.hit = hit;
+  assign rsp_o.err = 1'b0;
+  assign rsp_o.rdata = rdata;
+
+  // The bank refuses nothing and reads in any phase, so the phase fields go unused
+  logic unused_req;
+  assign unused_req = ^{req_i.capture, req_i.write, req_i.cfg_idle};
+
   // Address decode
-  logic [         WordW-1:0] word_addr;
   logic                      count_hit;
   logic                      entry_hit;
   logic                      carrier_hit;
@@ -109,7 +125,6 @@ module hnd_csr_bank
   logic                      field_hit;
   logic [CarrierOffsetW-1:0] carrier_offset;
 
-  assign word_addr = word_i;
   assign count_hit = (word_addr == CountWord);
   assign entry_hit = (word_addr >= WordW'(EntryFirst)) && (word_addr < WordW'(EntryEnd));
   assign carrier_hit = (word_addr >= WordW'(CarrierFirst)) && (word_addr < WordW'(CarrierEnd));
@@ -123,7 +138,7 @@ module hnd_csr_bank
   assign field_hit = field_rnti || (field == FieldRntiValid) || (field == FieldSizes) ||
       (field == FieldCceBase) || (field == FieldCceCount);
 
-  assign hit_o = count_hit || entry_hit || (carrier_hit && field_hit);
+  assign hit = count_hit || entry_hit || (carrier_hit && field_hit);
 
   // Carrier register views
   function automatic word_t carrier_word(carrier_t car, logic [CarrierFieldW-1:0] sel,
@@ -150,14 +165,14 @@ module hnd_csr_bank
   bank_t active_q;
 
   always_comb begin
-    rdata_o = '0;
+    rdata = '0;
     if (count_hit) begin
-      rdata_o[TableCountW-1:0] = shadow_q.count;
+      rdata[TableCountW-1:0] = shadow_q.count;
     end else if (entry_hit) begin
-      rdata_o = entry_word(shadow_q.entry[entry_idx]);
+      rdata = entry_word(shadow_q.entry[entry_idx]);
     end else if (carrier_hit) begin
       // Holes between the carrier fields read zero through the view's default
-      rdata_o = carrier_word(shadow_q.carrier[carrier_idx], field, rnti_idx);
+      rdata = carrier_word(shadow_q.carrier[carrier_idx], field, rnti_idx);
     end
   end
 
@@ -165,38 +180,38 @@ module hnd_csr_bank
   always_comb begin
     shadow_d = shadow_q;
 
-    if (wr_en_i && count_hit) begin
-      shadow_d.count = clamp_count(merge(word_t'(shadow_q.count), wdata_i, wstrb_i));
+    if (wr_en && count_hit) begin
+      shadow_d.count = clamp_count(merge(word_t'(shadow_q.count), wdata, wstrb));
     end
 
     for (int i = 0; i < TableDepth; i++) begin
-      if (wr_en_i && entry_hit && entry_idx == EntryW'(i)) begin
-        shadow_d.entry[i] = word_entry(merge(entry_word(shadow_q.entry[i]), wdata_i, wstrb_i));
+      if (wr_en && entry_hit && entry_idx == EntryW'(i)) begin
+        shadow_d.entry[i] = word_entry(merge(entry_word(shadow_q.entry[i]), wdata, wstrb));
       end
     end
 
     for (int c = 0; c < NumCarriers; c++) begin
-      if (wr_en_i && carrier_hit && carrier_idx == CarrierW'(c)) begin
+      if (wr_en && carrier_hit && carrier_idx == CarrierW'(c)) begin
         for (int j = 0; j < NumRntis; j++) begin
           if (field_rnti && rnti_idx == RntiIdxW'(j)) begin
             shadow_d.carrier[c].rnti[j] =
-                RntiW'(merge(word_t'(shadow_q.carrier[c].rnti[j]), wdata_i, wstrb_i));
+                RntiW'(merge(word_t'(shadow_q.carrier[c].rnti[j]), wdata, wstrb));
           end
         end
         if (field == FieldRntiValid) begin
           shadow_d.carrier[c].rnti_valid =
-              NumRntis'(merge(word_t'(shadow_q.carrier[c].rnti_valid), wdata_i, wstrb_i));
+              NumRntis'(merge(word_t'(shadow_q.carrier[c].rnti_valid), wdata, wstrb));
         end
         if (field == FieldSizes) begin
-          shadow_d.carrier[c].size_a = merge(shadow_q.carrier[c].size_a, wdata_i, wstrb_i);
+          shadow_d.carrier[c].size_a = merge(shadow_q.carrier[c].size_a, wdata, wstrb);
         end
         if (field == FieldCceBase) begin
           shadow_d.carrier[c].cce_base =
-              CceW'(merge(word_t'(shadow_q.carrier[c].cce_base), wdata_i, wstrb_i));
+              CceW'(merge(word_t'(shadow_q.carrier[c].cce_base), wdata, wstrb));
         end
         if (field == FieldCceCount) begin
           shadow_d.carrier[c].cce_count =
-              clamp_cces(merge(word_t'(shadow_q.carrier[c].cce_count), wdata_i, wstrb_i));
+              clamp_cces(merge(word_t'(shadow_q.carrier[c].cce_count), wdata, wstrb));
         end
       end
     end
@@ -220,6 +235,6 @@ module hnd_csr_bank
   `HND_ASSERT(a_active_only_on_copy, !$past(copy_i) |-> $stable(active_q))
   `HND_ASSERT(a_count_range, shadow_q.count <= TableCountW'(TableDepth))
   `HND_ASSERT(a_regions_apart, $onehot0({count_hit, entry_hit, carrier_hit}))
-  `HND_ASSERT(a_inputs_known, !$isunknown({wr_en_i, copy_i}))
+  `HND_ASSERT(a_inputs_known, !$isunknown({wr_en, copy_i}))
 
 endmodule

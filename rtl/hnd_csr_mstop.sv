@@ -1,11 +1,12 @@
 // Metric-stop register file, gate thresholds and the engine read port
 //
 // We hold the class boundaries, the 20 stop tables and, with the adaptive list, one gate
-// threshold per table in flops, and serve APB accesses to them by word address. Writes
-// arrive already checked against the static configuration rule. Both engines share one
-// read port: a request is granted in its own cycle unless the other engine asks in the
-// same cycle (engine 0 goes first), the granted level and K are registered, and in the
-// next cycle the class is found from the boundaries and the job's table with its gate
+// threshold per table in flops. hnd_csr decodes the APB side and forwards every transfer
+// here, and we answer from our own flops in the access phase with the hit, the refusal of
+// a write outside CFG_IDLE and the read data sampled in the setup phase. Both engines
+// share one read port: a request is granted in its own cycle unless the other engine asks
+// in the same cycle (engine 0 goes first), the granted level and K are registered, and in
+// the next cycle the class is found from the boundaries and the job's table with its gate
 // entry is offered to that engine alone.
 module hnd_csr_mstop
   import hnd_pkg::*;
@@ -17,13 +18,9 @@ module hnd_csr_mstop
     input logic clk_i,
     input logic rst_ni,
 
-    // Register access by word address
-    input  logic [  ApbAddrW-3:0] word_i,
-    input  logic                  wr_en_i,
-    input  logic [  ApbDataW-1:0] wdata_i,
-    input  logic [ApbDataW/8-1:0] wstrb_i,
-    output logic                  hit_o,
-    output logic [  ApbDataW-1:0] rdata_o,
+    // Register access from hnd_csr, answered one cycle later
+    input  reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
 
     // Engine read port
     input  logic        [NumEngines-1:0] req_valid_i,
@@ -70,6 +67,8 @@ module hnd_csr_mstop
   endfunction
 
   // Address decode
+  logic [      WordW-1:0] word;
+  logic                   hit;
   logic                   bounds_hit;
   logic                   window_hit;
   logic                   table_hit;
@@ -79,16 +78,17 @@ module hnd_csr_mstop
   logic [TableFieldW-1:0] table_field;
   logic [      PairW-1:0] pair_sel;
 
-  assign table_offset = word_i - WordW'(TableFirst);
+  assign word = reg_req_i.word;
+  assign table_offset = word - WordW'(TableFirst);
   assign table_sel = MstopIndexW'(table_offset >> TableFieldW);
   assign table_field = table_offset[TableFieldW-1:0];
   assign pair_sel = table_field[PairW-1:0];
-  assign bounds_hit = (word_i == BoundsWord);
-  assign window_hit = (word_i >= WordW'(TableFirst)) && (word_i < WordW'(TableEnd));
+  assign bounds_hit = (word == BoundsWord);
+  assign window_hit = (word >= WordW'(TableFirst)) && (word < WordW'(TableEnd));
   assign table_hit = window_hit && (table_field < TableFieldW'(MstopRegs));
   assign gate_hit = window_hit && (table_field == TableFieldW'(GateField));
 
-  assign hit_o = bounds_hit || table_hit || gate_hit;
+  assign hit = bounds_hit || table_hit || gate_hit;
 
   // Register file
   mstop_file_t                                      file_q;
@@ -97,6 +97,7 @@ module hnd_csr_mstop
   word_t                                            bounds_word;
   word_t                                            pair_word;
   word_t                                            gate_word;
+  word_t                                            rdata;
   word_t                                            merged;
 
   always_comb begin
@@ -118,23 +119,52 @@ module hnd_csr_mstop
   end
 
   always_comb begin
-    rdata_o = '0;
+    rdata = '0;
     if (bounds_hit) begin
-      rdata_o = bounds_word;
+      rdata = bounds_word;
     end else if (table_hit) begin
-      rdata_o = pair_word;
+      rdata = pair_word;
     end else if (gate_hit) begin
-      rdata_o = gate_word;
+      rdata = gate_word;
     end
   end
 
-  assign merged = merge(rdata_o, wdata_i, wstrb_i);
+  assign merged = merge(rdata, reg_req_i.wdata, reg_req_i.wstrb);
+
+  // Answer of a transfer, sampled in its setup phase
+  logic  hit_q;
+  logic  refused_q;
+  word_t rdata_q;
+  logic  wr_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_q     <= 1'b0;
+      refused_q <= 1'b0;
+      rdata_q   <= '0;
+    end else if (reg_req_i.capture) begin
+      hit_q     <= hit;
+      refused_q <= hit && reg_req_i.write && !reg_req_i.cfg_idle;
+      rdata_q   <= reg_req_i.write ? '0 : rdata;
+    end else begin
+      hit_q     <= 1'b0;
+      refused_q <= 1'b0;
+      rdata_q   <= '0;
+    end
+  end
+
+  assign reg_rsp_o.hit = hit_q;
+  assign reg_rsp_o.err = refused_q;
+  assign reg_rsp_o.rdata = rdata_q;
+
+  // A write lands only when its setup phase found CFG_IDLE set for the access phase
+  assign wr_en = reg_req_i.wr_en && !refused_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       file_q   <= MstopFileReset;
       bounds_q <= MstopBoundsReset;
-    end else if (wr_en_i) begin
+    end else if (wr_en) begin
       if (bounds_hit) begin
         for (int b = 0; b < MstopBounds; b++) begin
           bounds_q[b] <= merged[BoundW*b+:BoundW];
@@ -156,7 +186,7 @@ module hnd_csr_mstop
         for (int t = 0; t < MstopTables; t++) begin
           gate_q[t] <= MstopEntryW'(GateResetEntries[t]);
         end
-      end else if (wr_en_i && gate_hit) begin
+      end else if (wr_en && gate_hit) begin
         gate_q[table_sel] <= merged[MstopEntryW-1:0];
       end
     end
@@ -231,8 +261,11 @@ module hnd_csr_mstop
     assign unused_port = ^{req_valid_i, req_i};
   end
 
+  // The write gate above relies on the APB rule that an access phase follows its setup
+  `HND_ASSERT(a_write_after_capture, reg_req_i.wr_en |-> $past(reg_req_i.capture))
+
   // The file holds still while a job may still copy from it
-  `HND_ASSERT(a_static_file, (wr_en_i && hit_o) |-> !engines_busy_i)
+  `HND_ASSERT(a_static_file, (wr_en && hit) |-> !engines_busy_i)
   `HND_ASSERT(a_static_hold, engines_busy_i |=> $stable(file_q) && $stable(bounds_q) && $stable
                              (gate))
   `HND_ASSERT(a_regions_apart, $onehot0({bounds_hit, table_hit, gate_hit}))

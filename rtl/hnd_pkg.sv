@@ -258,6 +258,26 @@ package hnd_pkg;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
 
+  // Register access from the APB decode of hnd_csr to a register file beside it. The
+  // request is plain. capture marks the setup phase of a transfer, where read data and
+  // errors are sampled, and cfg_idle is CFG_IDLE as the access phase after it will see it.
+  typedef struct packed {
+    logic                  capture;
+    logic                  write;
+    logic                  cfg_idle;
+    logic                  wr_en;
+    logic [ApbAddrW-3:0]   word;
+    logic [ApbDataW-1:0]   wdata;
+    logic [ApbDataW/8-1:0] wstrb;
+  } reg_req_t;
+
+  // Answer of a register file: the address is one of its registers, the access is refused
+  typedef struct packed {
+    logic                hit;
+    logic                err;
+    logic [ApbDataW-1:0] rdata;
+  } reg_rsp_t;
+
   // Block identification, ASCII "HN" above the release number
   localparam logic [15:0] BlockTag = 16'h484E;
   localparam logic [7:0] VersionMajor = 8'd1;

@@ -97,7 +97,9 @@ module hnd_top
   logic        [  RingIdxW-1:0] stat_wr_idx;
   logic                         sched_idle;
 
-  // Metric-stop read port
+  // Metric-stop file and its read port
+  reg_req_t                     mstop_reg_req;
+  reg_rsp_t                     mstop_reg_rsp;
   logic        [NumEngines-1:0] mstop_req_valid;
   mstop_req_t  [NumEngines-1:0] mstop_req;
   logic        [NumEngines-1:0] mstop_gnt;
@@ -155,13 +157,27 @@ module hnd_top
       .evt_bus_err_i     (evt_bus_err),
       .evt_slot_done_i   (evt_slot_done),
       .evt_desc_written_i(evt_desc_written),
-      .mstop_req_valid_i (mstop_req_valid),
-      .mstop_req_i       (mstop_req),
-      .mstop_gnt_o       (mstop_gnt),
-      .mstop_rsp_valid_o (mstop_rsp_valid),
-      .mstop_rsp_o       (mstop_rsp),
+      .mstop_reg_req_o   (mstop_reg_req),
+      .mstop_reg_rsp_i   (mstop_reg_rsp),
       .engines_busy_i    (|eng_busy),
       .irq_o             (irq_o)
+  );
+
+  hnd_csr_mstop #(
+      .NumEngines  (NumEngines),
+      .EarlyTerm   (EarlyTerm),
+      .AdaptiveList(Adaptive)
+  ) u_csr_mstop (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .reg_req_i     (mstop_reg_req),
+      .reg_rsp_o     (mstop_reg_rsp),
+      .req_valid_i   (mstop_req_valid),
+      .req_i         (mstop_req),
+      .gnt_o         (mstop_gnt),
+      .rsp_valid_o   (mstop_rsp_valid),
+      .rsp_o         (mstop_rsp),
+      .engines_busy_i(|eng_busy)
   );
 
   // Soft-bit store

@@ -1,4 +1,4 @@
-// Unit testbench of the register block, its metric-stop read port and the C register header
+// Unit testbench of hnd_csr and hnd_csr_mstop with the engine read port and the C register header
 module tb_csr
   import hnd_pkg::*;
 #(
@@ -117,6 +117,8 @@ module tb_csr
   logic [Engines-1:0]    gnt;
   logic [Engines-1:0]    rsp_valid;
   mstop_copy_t           rsp;
+  reg_req_t              mstop_reg_req;
+  reg_rsp_t              mstop_reg_rsp;
 
   hnd_csr #(
     .NumEngines  (Engines),
@@ -157,13 +159,27 @@ module tb_csr
     .evt_bus_err_i     (evt[EvBusErr]),
     .evt_slot_done_i   (evt[EvSlotDone]),
     .evt_desc_written_i(evt[EvDescWritten]),
-    .mstop_req_valid_i (req_valid),
-    .mstop_req_i       (req),
-    .mstop_gnt_o       (gnt),
-    .mstop_rsp_valid_o (rsp_valid),
-    .mstop_rsp_o       (rsp),
+    .mstop_reg_req_o   (mstop_reg_req),
+    .mstop_reg_rsp_i   (mstop_reg_rsp),
     .engines_busy_i    (engines_busy),
     .irq_o             (irq)
+  );
+
+  hnd_csr_mstop #(
+    .NumEngines  (Engines),
+    .EarlyTerm   (Early),
+    .AdaptiveList(AdaptiveList)
+  ) u_mstop (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .reg_req_i     (mstop_reg_req),
+    .reg_rsp_o     (mstop_reg_rsp),
+    .req_valid_i   (req_valid),
+    .req_i         (req),
+    .gnt_o         (gnt),
+    .rsp_valid_o   (rsp_valid),
+    .rsp_o         (rsp),
+    .engines_busy_i(engines_busy)
   );
 
   // Run settings
