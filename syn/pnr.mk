@@ -11,14 +11,16 @@
 # the capture and penalty sums of one path slot (hnd_scl_nodecap, 3,352 cells), the
 # decisions of every slot (hnd_scl_beta, 20,848) and their order and fork costs
 # (hnd_scl_fork, 26,155). The CRC unit is laid out as its five parts (crcpos,
-# crcfetch, crcapply, crcpayload and crcfinal). The engine build itself stays defined
-# but is not in the default list. No other build sets these defines.
+# crcfetch, crcapply, crcpayload and crcfinal), and the register block as two (csr with
+# the APB decode and the configuration banks, csrmstop with the stop tables, the gate
+# thresholds and the engines' read port). The engine build itself stays defined but is
+# not in the default list. No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
 PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcpayload crcfinal rank \
   nodecap beta fork chbuf mstop pathmem psum nodeseq sclresult
-PNR_BUILDS ?= csr result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
+PNR_BUILDS ?= csr csrmstop result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
 
 pnr_top_ingest := hnd_ingest
 pnr_top_sched := hnd_sched
@@ -27,6 +29,7 @@ pnr_top_code := hnd_code
 pnr_top_ratercv := hnd_ratercv
 pnr_top_result := hnd_result
 pnr_top_csr := hnd_csr
+pnr_top_csrmstop := hnd_csr_mstop
 pnr_top_rank := hnd_scl_rank
 pnr_top_engine := hnd_scl
 pnr_defines_engine := -DHND_NMAX=128
