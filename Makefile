@@ -137,7 +137,7 @@ soak:
 # kept, so that the paths between them can be read. "rank" is the reliability order
 # of one path alone, and "mstop" the metric-stop threshold of one engine alone.
 SYNTH_BUILDS ?= default
-SYNTH_KEEP := hnd_csr hnd_ingest hnd_sched hnd_code hnd_ratercv hnd_scl hnd_pmsort \
+SYNTH_KEEP := hnd_csr hnd_csr_mstop hnd_ingest hnd_sched hnd_code hnd_ratercv hnd_scl hnd_pmsort \
   hnd_pathmem hnd_crc hnd_result
 SYNTH_ENGINE_NMAX ?= 128
 SYNTH_ENGINE_KEEP := hnd_scl_chbuf hnd_scl_ctrl hnd_scl_walk hnd_scl_mstop hnd_pathmem \

@@ -6,7 +6,7 @@ import re
 import sys
 
 UNITS = ["hnd_ingest", "hnd_sched", "hnd_code", "hnd_ratercv", "hnd_scl", "hnd_pmsort",
-         "hnd_pathmem", "hnd_crc", "hnd_result", "hnd_csr"]
+         "hnd_pathmem", "hnd_crc", "hnd_result", "hnd_csr", "hnd_csr_mstop"]
 ENGINE_PARTS = ["hnd_pmsort", "hnd_pathmem", "hnd_crc"]
 # Kept only when the engine is synthesized alone
 ENGINE_UNITS = ["hnd_scl_chbuf", "hnd_scl_ctrl", "hnd_scl_walk", "hnd_scl_mstop", "hnd_scl_llrmem",
