@@ -90,6 +90,12 @@ file says ``off``, or ``points`` for ``top/no_et`` and ``top/one_engine``. Those
 are built with cover points alone, because the testbench's PBCH points of those
 builds are reached only there. Every run is judged either way.
 
+``unit/csr_no_al`` runs the register bench on a block built without the adaptive
+list (``AdaptiveList = 0``). There CTRL.AL_ENABLE and every GATE_THRESH read 0 and
+keep no write, BUILD bit 6 reads 0, and a GATE_THRESH write outside CFG_IDLE still
+ends with PSLVERR. The bench has no ``coverage`` file, so it is built with full
+coverage like the other unit benches.
+
 In the last run with every bench built with coverage, the build-option benches
 added no line, branch or cover point. The merge with and without them gave the same
 3,033 of 3,036 lines, 870 of 872 branches and 52 of 52 cover points. In the merge of
@@ -167,8 +173,8 @@ Soak
 
 ``make soak`` runs random top-level cases outside CI (``scripts/soak.py``). The model
 writes the cases of ``SOAK_SEEDS`` (default 1-100) for the default build and of
-``SOAK_OPTION_SEEDS`` (default 1-30) for the no-early-termination and one-engine
-builds into ``build/soak/cases/``, and the top-level testbench judges them, at most
+``SOAK_OPTION_SEEDS`` (default 1-30) for the no-early-termination, one-engine and
+no-adaptive-list builds into ``build/soak/cases/``, and the top-level testbench judges them, at most
 ``SOAK_JOBS`` (2) at a time. The target fails if any case fails.
 
 The soak cases (``gen_top_cases --soak``) go further than the three fixed random

@@ -13,7 +13,7 @@ import run_tests
 ROOT = run_tests.ROOT
 
 # Bench and the model build whose expected values its cases carry
-BENCHES = {"top": "default", "top/no_et": "no_et", "top/one_engine": "one_engine"}
+BENCHES = {"top": "default", "top/no_et": "no_et", "top/one_engine": "one_engine", "top/no_al": "no_al"}
 
 
 def generate(build, seed, folder):
@@ -39,7 +39,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "soak"))
     parser.add_argument("--seeds", default="1-100", help="seeds of the default bench, e.g. 1-100")
     parser.add_argument("--option-seeds", default="1-30",
-                        help="seeds of the no-early-termination and one-engine benches")
+                        help="seeds of the no-early-termination, one-engine and no-adaptive-list benches")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
@@ -50,7 +50,7 @@ def main():
     start = time.monotonic()
     build_root = pathlib.Path(args.build)
     plan = {"top": seed_list(args.seeds) if args.seeds else []}
-    for name in ("top/no_et", "top/one_engine"):
+    for name in ("top/no_et", "top/one_engine", "top/no_al"):
         plan[name] = seed_list(args.option_seeds) if args.option_seeds else []
 
     # One build at a time, each on all the jobs, so that no more than --jobs processes run
