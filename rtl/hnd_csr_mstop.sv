@@ -264,6 +264,9 @@ module hnd_csr_mstop
   // The write gate above relies on the APB rule that an access phase follows its setup
   `HND_ASSERT(a_write_after_capture, reg_req_i.wr_en |-> $past(reg_req_i.capture))
 
+  // hnd_csr ORs the answer into its APB outputs, so it must be quiet outside an access phase
+  `HND_ASSERT(a_answer_quiet, !$past(reg_req_i.capture) |-> (reg_rsp_o == '0))
+
   // The file holds still while a job may still copy from it
   `HND_ASSERT(a_static_file, (wr_en && hit) |-> !engines_busy_i)
   `HND_ASSERT(a_static_hold, engines_busy_i |=> $stable(file_q) && $stable(bounds_q) && $stable
