@@ -130,8 +130,11 @@ Mutants and proofs
 tree, ``make mutants`` killed 37 and proved 3 equivalent, and M08 had left the table
 with its line. Of the two drawn in its place, M48 was killed and M49 proved
 equivalent in a run of those two alone (``python3 scripts/mutants.py run --only
-M48,M49``). So 38 are killed, 4 are proved equivalent, and two are waived, each with
-its reason in the table.
+M48,M49``). M42 then left the table with its line when the metric-stop file moved
+out of ``hnd_csr``, and M50 was drawn from the lines of that move. A run of the
+``unit/csr`` mutants alone (``python3 scripts/mutants.py run --only
+M04,M11,M43,M48,M50``) killed all five. So 38 are killed, 4 are proved equivalent,
+and two are waived, each with its reason in the table.
 
 A mutant in state ``equivalent`` is not simulated. Its module is read from our tree
 and from a copy with the mutant line, as the elaboration check reads it, and Yosys
