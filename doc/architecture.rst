@@ -106,11 +106,21 @@ Units
      - APB4 registers, shadow and active banks with copy on commit, interrupt
        and counters.
      - Banks, counters
+   * - ``hnd_csr_mstop``
+     - Metric-stop class boundaries, stop tables and gate thresholds, written
+       through ``hnd_csr``, and the engines' shared read port for the table
+       copy at a job start.
+     - Stop tables, gate thresholds
 
 The scheduler is split into ``hnd_sched_walk`` (table walk and validation),
 ``hnd_sched_jobs`` (job table, buckets and dispatch) and ``hnd_sched_rob``
 (status reorder buffer) under ``hnd_sched``, and ``hnd_csr`` keeps both
-configuration banks in ``hnd_csr_bank``. ``hnd_result`` hands the W channel to
+configuration banks in ``hnd_csr_bank``. ``hnd_csr_mstop`` sits beside
+``hnd_csr`` in ``hnd_top``. ``hnd_csr`` decodes the APB side and hands each
+transfer to it over a plain request (``reg_req_t``, the shape that the bank
+takes as well). The file answers in the access phase from its own flops
+(``reg_rsp_t``), and ``hnd_csr`` ORs that answer into its registered read data
+and PSLVERR. ``hnd_result`` hands the W channel to
 ``hnd_result_beats``, which lays each queued record out as its descriptor or
 status beats. The modules of an engine are listed under Decoding engine.
 ``hnd_fifo`` is the flop FIFO of ``hnd_result`` and ``hnd_crc_fetch``. The constant
@@ -900,9 +910,9 @@ past the 40,000 cells that the layout flow takes as one block, so we split the
 work. ``make synth``
 synthesizes and times the full default build. ``make pnr`` lays out the units
 one by one, smallest first, each alone with its ports as the block boundary.
-``hnd_csr``, ``hnd_result``, ``hnd_ratercv``, ``hnd_code`` and ``hnd_ingest``
-(with its six macros) are laid out at full size. Three builds are laid out at a
-reduced size, set by a define that only their layout build passes and that
+``hnd_csr``, ``hnd_csr_mstop``, ``hnd_result``, ``hnd_ratercv``, ``hnd_code``
+and ``hnd_ingest`` (with its six macros) are laid out at full size. Three builds
+are laid out at a reduced size, set by a define that only their layout build passes and that
 overrides one package constant and nothing else:
 
 .. list-table::
@@ -973,9 +983,15 @@ those of the last run of each build.
      - Layout result
    * - ``csr``
      - ``hnd_csr``
-     - register block
-     - 29,202
+     - APB decode, registers, counters and the configuration banks
+     - 23,149 (after the split)
      - passes (release 1.0 RTL)
+   * - ``csrmstop``
+     - ``hnd_csr_mstop``
+     - stop tables, class boundaries and gate thresholds with the engines'
+       read port
+     - 29,755 (after the split)
+     - not laid out
    * - ``result``
      - ``hnd_result``
      - status records
@@ -1183,6 +1199,20 @@ Verilator's own run-time lines. After synthesis
 ``crcapply`` has 13,164 cells and ``crcpayload`` 28,793
 (``make pnr-synth-crcapply`` and ``make pnr-synth-crcpayload``). Neither has been
 laid out yet.
+
+The register block went the same way. With the 20 stop tables, their gate
+thresholds and the engines' read port inside it, ``hnd_csr`` grew past what one
+build may take (see Layout runs). So the metric-stop file now sits in
+``hnd_csr_mstop`` beside ``hnd_csr`` (see Units), and each has a build of its
+own (``csr`` and ``csrmstop``). The file's answer to a register access is
+registered on its side, so the read mux over its 4,080 flop bits is timed inside
+``csrmstop``, and ``csr`` sees only flop outputs at that port. Every register,
+reset value and access rule is unchanged, reads still return the register as it
+stands in the setup phase with no wait state, and every run of ``unit/csr`` and
+``unit/csr_no_al`` prints the same lines as before the split, apart from
+Verilator's own run-time lines. After synthesis ``csr`` has 23,149 cells and
+``csrmstop`` 29,755 (``make pnr-synth-csr`` and ``make pnr-synth-csrmstop``).
+Neither has been laid out yet.
 
 The ``sclresult`` build takes 25% core utilization instead of 40%. Its 2,170
 ports fill 2,170 of the 2,304 pin places at 40%, and the hold repair of its
@@ -1559,13 +1589,14 @@ The builds that do not pass went as follows.
   for lack of time.
 * ``beta`` was stopped after global routing and ``crcapply`` has not been laid out,
   both for the machine's memory.
-* ``csr`` on the release 1.2 RTL, with the 20 metric-stop tables and their read port
-  in ``hnd_csr_mstop``, comes to 52,842 cells after synthesis (23,621 in release 1.1
-  in ``make synth``), past the 40,000 that one build may take, so the register file
-  needs a build of its own. Its one run (``make pnr``, build ``csr``) set the input
-  hold delay from ``u_mstop.file_q[224]`` (clock at 210.8 ps at BC and 311.0 ps at
-  WC), inserted 16,949 hold buffers after clock tree synthesis, and was stopped
-  from outside early in detailed routing, so it has no final report.
+* ``csr`` on the release 1.2 RTL, with the metric-stop file still inside it, came to
+  52,842 cells after synthesis (23,621 in release 1.1 in ``make synth``), past the
+  40,000 that one build may take. Its one run (``make pnr``, build ``csr``) set the
+  input hold delay from ``u_mstop.file_q[224]`` (clock at 210.8 ps at BC and
+  311.0 ps at WC), inserted 16,949 hold buffers after clock tree synthesis, and was
+  stopped from outside early in detailed routing, so it has no final report. The
+  file has since moved to ``hnd_csr_mstop`` with a build of its own, and neither
+  ``csr`` nor ``csrmstop`` has been laid out in that form.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~

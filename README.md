@@ -183,7 +183,7 @@ Verification.
 | 64 escalated decodes of N = 512, model estimate | at most 41,600 | 41,126 | `python3 -m dv.model.adaptive_study budget` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps | `make synth` |
 | Cells and area, full default build | | 1,537,587 cells, 210,292 um2 | `make synth` |
-| Layout builds that pass every check | all | 17 of 25 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
+| Layout builds that pass every check | all | 17 of 26 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +49.3 ps (`rank`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
@@ -221,11 +221,11 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
   build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and about 9 GB.
 - The layout misses its pass. `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult` and
-  `beta` have no finished layout, `csr` with the stop-table register file of release 1.2
-  comes to 52,842 cells (past 40,000, so its file needs a build of its own) and its one
-  run, with 16,949 hold buffers, was stopped in detailed routing, and the two parts of the CRC apply stage
-  (`crcapply`, 13,164 cells, and `crcpayload`, 28,793) have not been laid out, for the
-  machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
+  `beta` have no finished layout. The register block, past 40,000 cells in release 1.2,
+  now has two layout builds, `csr` (23,149 cells) and `csrmstop` with the stop-table
+  file (29,755), and neither has been laid out yet. The two parts of the CRC
+  apply stage (`crcapply`, 13,164 cells, and `crcpayload`, 28,793) have not been laid
+  out either, for the machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
 - Unit inputs still need thousands of hold buffers at BC. The minimum input delay now
   follows the earliest flop's clock at each corner, but the SDC's 50 ps clock
   uncertainty also applies to hold, and a port path gets none of it back as clock
