@@ -912,8 +912,8 @@ synthesizes and times the full default build. ``make pnr`` lays out the units
 one by one, smallest first, each alone with its ports as the block boundary.
 ``hnd_csr``, ``hnd_csr_mstop``, ``hnd_result``, ``hnd_ratercv``, ``hnd_code``
 and ``hnd_ingest`` (with its six macros) are laid out at full size. Three builds
-are laid out at a reduced size, set by a define that only their layout build passes and that
-overrides one package constant and nothing else:
+are laid out at a reduced size, set by a define that only their layout build
+passes and that overrides one package constant and nothing else:
 
 .. list-table::
    :header-rows: 1
