@@ -10,9 +10,9 @@ RTL_F := rtl/hnd_top.f
 INC := -Irtl/include
 
 # Shipped builds: name and hnd_top parameters
-BUILDS := default one_engine no_fast no_et
+BUILDS := default one_engine no_fast no_et no_al
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
-  no_et) p="-GEarlyTerm=0";; *) p="";; esac
+  no_et) p="-GEarlyTerm=0";; no_al) p="-GAdaptiveList=0";; *) p="";; esac
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test et-study figures help synth soak
 
@@ -137,7 +137,7 @@ soak:
 # kept, so that the paths between them can be read. "rank" is the reliability order
 # of one path alone, and "mstop" the metric-stop threshold of one engine alone.
 SYNTH_BUILDS ?= default
-SYNTH_KEEP := hnd_csr hnd_ingest hnd_sched hnd_code hnd_ratercv hnd_scl hnd_pmsort \
+SYNTH_KEEP := hnd_csr hnd_csr_mstop hnd_ingest hnd_sched hnd_code hnd_ratercv hnd_scl hnd_pmsort \
   hnd_pathmem hnd_crc hnd_result
 SYNTH_ENGINE_NMAX ?= 128
 SYNTH_ENGINE_KEEP := hnd_scl_chbuf hnd_scl_ctrl hnd_scl_walk hnd_scl_mstop hnd_pathmem \

@@ -90,6 +90,12 @@ file says ``off``, or ``points`` for ``top/no_et`` and ``top/one_engine``. Those
 are built with cover points alone, because the testbench's PBCH points of those
 builds are reached only there. Every run is judged either way.
 
+``unit/csr_no_al`` runs the register bench on a block built without the adaptive
+list (``AdaptiveList = 0``). There CTRL.AL_ENABLE and every GATE_THRESH read 0 and
+keep no write, BUILD bit 6 reads 0, and a GATE_THRESH write outside CFG_IDLE still
+ends with PSLVERR. The bench has no ``coverage`` file, so it is built with full
+coverage like the other unit benches.
+
 In the last run with every bench built with coverage, the build-option benches
 added no line, branch or cover point. The merge with and without them gave the same
 3,033 of 3,036 lines, 870 of 872 branches and 52 of 52 cover points. In the merge of
@@ -124,8 +130,11 @@ Mutants and proofs
 tree, ``make mutants`` killed 37 and proved 3 equivalent, and M08 had left the table
 with its line. Of the two drawn in its place, M48 was killed and M49 proved
 equivalent in a run of those two alone (``python3 scripts/mutants.py run --only
-M48,M49``). So 38 are killed, 4 are proved equivalent, and two are waived, each with
-its reason in the table.
+M48,M49``). M42 then left the table with its line when the metric-stop file moved
+out of ``hnd_csr``, and M50 was drawn from the lines of that move. A run of the
+``unit/csr`` mutants alone (``python3 scripts/mutants.py run --only
+M04,M11,M43,M48,M50``) killed all five. So 38 are killed, 4 are proved equivalent,
+and two are waived, each with its reason in the table.
 
 A mutant in state ``equivalent`` is not simulated. Its module is read from our tree
 and from a copy with the mutant line, as the elaboration check reads it, and Yosys
@@ -167,8 +176,8 @@ Soak
 
 ``make soak`` runs random top-level cases outside CI (``scripts/soak.py``). The model
 writes the cases of ``SOAK_SEEDS`` (default 1-100) for the default build and of
-``SOAK_OPTION_SEEDS`` (default 1-30) for the no-early-termination and one-engine
-builds into ``build/soak/cases/``, and the top-level testbench judges them, at most
+``SOAK_OPTION_SEEDS`` (default 1-30) for the no-early-termination, one-engine and
+no-adaptive-list builds into ``build/soak/cases/``, and the top-level testbench judges them, at most
 ``SOAK_JOBS`` (2) at a time. The target fails if any case fails.
 
 The soak cases (``gen_top_cases --soak``) go further than the three fixed random

@@ -57,7 +57,10 @@ store.
   each entry's status record counts only matches of its own kind.
 - A 128-bit AXI4 write master for 64-byte descriptors and 16-byte status records, ring
   overflow accounting, a reliability-margin threshold and one interrupt.
-- Build options of `hnd_top`: `NumEngines` (1 or 2), `FastNodes` and `EarlyTerm`.
+- Build options of `hnd_top`: `NumEngines` (1 or 2), `FastNodes`, `EarlyTerm` and
+  `AdaptiveList` (off whenever `FastNodes` is 0). `make lint` and `make elab` cover the
+  default, one-engine, plain (`no_fast`), no-early-termination and no-adaptive-list
+  (`no_al`) builds.
 - Port protocol assertions on every interface of `hnd_top` (`rtl/hnd_port_checks.sv`),
   cover points of the test plan in the units, and the PBCH cover points in a port monitor
   of the top-level testbench (`dv/top/tb_top_cover.sv`).
@@ -74,7 +77,11 @@ Review). The proofs are described in Formal proofs. Software sees the block thro
 This is release 1.2 of the block as far as it is built. Release 1.1 added the PBCH
 decode to release 1.0, and release 1.2 replaces the per-level metric-stop tables by the
 tables by code class. The adaptive list, the second feature of release 1.2, has its
-reference model and budget study (Hunedoara-SCL Decoder, Adaptive list) but no RTL yet.
+reference model and budget study (Hunedoara-SCL Decoder, Adaptive list). Its registers
+(CTRL.AL_ENABLE, GATE_THRESH, CNT_ESCALATED and BUILD bit 6, which makes the default
+BUILD 0x00000972), its descriptor fields and its build option are in the register block,
+the result writer and the top level, and the csr, result and sched unit benches check
+them (`unit/csr_no_al` runs the csr bench without the adaptive list).
 The ID register reads 0x484E0102 (tag "HN", version 1.2), as `HND_VERSION_MAJOR` and
 `HND_VERSION_MINOR` in `sw/include/hnd_regs.h` say, and the csr testbench checks the one
 against the other. The release was built and measured with Verilator 5.052, slang
@@ -178,7 +185,7 @@ Verification.
 | False alarms with the adaptive list enabled and its reset gate, model, eight RNTIs, early termination on and off | at most 1 in 10,000 | 0 in 20,000 each, a 95% bound of 1.5 in 10,000 that does not show the target | `python3 -m dv.model.adaptive_study alarms --noise 20000` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps | `make synth` |
 | Cells and area, full default build | | 1,537,587 cells, 210,292 um2 | `make synth` |
-| Layout builds that pass every check | all | 17 of 25 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
+| Layout builds that pass every check | all | 17 of 26 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +49.3 ps (`rank`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
@@ -215,11 +222,11 @@ Every item is a failing test, a missed target or work not yet done.
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
   build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and about 9 GB.
 - The layout misses its pass. `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult` and
-  `beta` have no finished layout, `csr` with the stop-table register file of release 1.2
-  comes to 52,842 cells (past 40,000, so its file needs a build of its own) and its one
-  run, with 16,949 hold buffers, was stopped in detailed routing, and the two parts of the CRC apply stage
-  (`crcapply`, 13,164 cells, and `crcpayload`, 28,793) have not been laid out, for the
-  machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
+  `beta` have no finished layout. The register block, past 40,000 cells in release 1.2,
+  now has two layout builds, `csr` (23,149 cells) and `csrmstop` with the stop-table
+  file (29,755), and neither has been laid out yet. The two parts of the CRC
+  apply stage (`crcapply`, 13,164 cells, and `crcpayload`, 28,793) have not been laid
+  out either, for the machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
 - Unit inputs still need thousands of hold buffers at BC. The minimum input delay now
   follows the earliest flop's clock at each corner, but the SDC's 50 ps clock
   uncertainty also applies to hold, and a port path gets none of it back as clock
