@@ -3,8 +3,9 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import adaptive
 from .code import build_code, rate_recover
-from .decoder import MSTOP_BOUNDS_RESET, MSTOP_TABLE_OFF, DecodeJob, decode
+from .decoder import LIST_SIZE, MSTOP_BOUNDS_RESET, MSTOP_TABLE_OFF, DecodeJob, decode, mstop_table_index
 
 NUM_CARRIERS = 4
 NUM_SIZES = 4
@@ -193,26 +194,49 @@ def job_llrs(job: Job, store):
     return np.concatenate([np.asarray(store[job.store_cce + i][:CCE_LLRS]) for i in range(1 << job.al)])
 
 
-def decode_job(job: Job, table: SlotTable, store, *, et_enable=False, mstop_table=MSTOP_TABLE_OFF, fast=False,
-               record_events=False, mstop_tables=None, mstop_bounds=MSTOP_BOUNDS_RESET):
+def engine_job(job: Job, table: SlotTable, store, *, et_enable=False, mstop_table=MSTOP_TABLE_OFF, fast=False,
+               mstop_tables=None, mstop_bounds=MSTOP_BOUNDS_RESET):
     code = build_code(job.k, job.e)
     carrier = table.carriers[job.carrier]
     ch = rate_recover(code, job_llrs(job, store))
-    djob = DecodeJob(code.n_log, job.k, job.a, code.info_mask, ch, tuple(carrier.rnti), carrier.rnti_valid,
+    return DecodeJob(code.n_log, job.k, job.a, code.info_mask, ch, tuple(carrier.rnti), carrier.rnti_valid,
                      et_enable, tuple(mstop_table), fast, job.dci, job.pbch, 1 << job.al, mstop_tables=mstop_tables,
                      mstop_bounds=mstop_bounds)
-    return decode(djob, record_events)
+
+
+def decode_job(job: Job, table: SlotTable, store, *, record_events=False, **options):
+    return decode(engine_job(job, table, store, **options), record_events)
 
 
 @dataclass
 class JobResult:
     early: bool
-    matches: list           # decoder matches, ascending RNTI index
+    matches: list           # decoder matches of the last pass, ascending RNTI index
     passed: list            # matches at or above MARGIN_THRESH, each gives one descriptor
+    list_size: int = LIST_SIZE
+    al_enabled: bool = False
+    escalated: bool = False
+    first_stopped: bool = False     # a stop of either kind ended the first pass
+    metric_stopped: bool = False    # the metric stop ended some pass
 
 
 def job_result(decoded, margin_thresh):
-    return JobResult(decoded.early, decoded.matches, [m for m in decoded.matches if m.margin >= margin_thresh])
+    return JobResult(decoded.early, decoded.matches, [m for m in decoded.matches if m.margin >= margin_thresh],
+                     metric_stopped=decoded.early_cause == "metric", first_stopped=decoded.early)
+
+
+def adaptive_job_result(job: Job, table: SlotTable, store, *, et_enable, al_enable, margin_thresh, gate_entries,
+                        gate_rule, mstop_tables, mstop_bounds, fast=True):
+    """Both passes of a job under the settings it latched. gate_rule(entry) gives the gate of
+    the job's own table entry."""
+    djob = engine_job(job, table, store, et_enable=et_enable, fast=fast, mstop_tables=mstop_tables,
+                      mstop_bounds=mstop_bounds)
+    entry = gate_entries[mstop_table_index(djob.al, djob.k, mstop_bounds)]
+    settings = adaptive.Settings(et_enable=et_enable, adaptive=al_enable, margin_thresh=margin_thresh)
+    res = adaptive.decode_job(djob, settings, gate_rule(entry))
+    return JobResult(res.last.early, res.last.matches, res.reported, res.list_sizes[-1], al_enable, res.escalated,
+                     first_stopped=res.passes[0].early,
+                     metric_stopped=any(p.early_cause == "metric" for p in res.passes))
 
 
 def match_kind(match):
@@ -340,6 +364,9 @@ class Descriptor:
     et_enabled: bool
     cycles: int = 0
     kind: int = KIND_PDCCH
+    list_size: int = LIST_SIZE
+    al_enabled: bool = False
+    escalated: bool = False
 
     def beats(self):
         b0 = (self.slot & 0xFFFF) | (self.entry & 0x3F) << 16 | (self.carrier & 3) << 22
@@ -355,7 +382,8 @@ class Descriptor:
                 else:
                     b2 |= 1 << (255 - i)
         b3 = (min(self.cycles, 0xFFFF)) | (self.path & 7) << 16 | int(self.early_build) << 19
-        b3 |= int(self.et_enabled) << 20
+        b3 |= int(self.et_enabled) << 20 | (self.list_size & 0x1F) << 21 | int(self.al_enabled) << 26
+        b3 |= int(self.escalated) << 27
         return [b0, b1, b2, b3]
 
     def to_bytes(self):
@@ -365,7 +393,8 @@ class Descriptor:
 def descriptors(slot, job: Job, result: JobResult, *, early_build, et_enabled):
     return [Descriptor(slot, job.entry, job.carrier, job.first_cce, job.al, job.a, 0 if m.pbch else m.rnti_idx,
                        m.rnti, m.metric, m.margin, job.index, m.payload, m.path, early_build, et_enabled,
-                       kind=match_kind(m)) for m in result.passed]
+                       kind=match_kind(m), list_size=result.list_size, al_enabled=result.al_enabled,
+                       escalated=result.escalated) for m in result.passed]
 
 
 class Ring:

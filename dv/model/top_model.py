@@ -1,7 +1,7 @@
 """Slot, table-walk and result-ring transaction model of hnd_top, on the bit-exact decoder."""
 from dataclasses import dataclass, field
 
-from . import sched
+from . import adaptive, sched
 from .decoder import (MSTOP_BOUNDS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_COUNT, MSTOP_TABLES_RESET,
                       NUM_RNTIS)
 
@@ -18,7 +18,24 @@ MSTOP_REGS = MSTOP_STEPS // 2
 MSTOP_BOUND_COUNT = 3
 STATUS_CFG_IDLE = 1 << 4
 # Static configuration: written only while STATUS.CFG_IDLE is set, otherwise PSLVERR and no change
-STATIC_REGS = ("MSTOP_BOUNDS", "MSTOP_TABLE")
+STATIC_REGS = ("MSTOP_BOUNDS", "MSTOP_TABLE", "GATE_THRESH")
+
+CTRL_ENABLE = 1 << 0
+CTRL_ET_ENABLE = 1 << 1
+CTRL_AL_ENABLE = 1 << 2
+
+# Adaptive list after reset, and the escalation gate of one table entry
+AL_ENABLE_RESET = True
+GATE_ENTRIES_RESET = (MSTOP_ENTRY_MAX,) * MSTOP_TABLE_COUNT
+GATE_NO_LIMIT = MSTOP_ENTRY_MAX
+
+
+def gate_rule(entry):
+    """Escalate unless the metric stop ended the first pass, and only while the first pass's
+    unnormalized best metric is within the entry. Entry 4095 sets no limit on the metric."""
+    if entry == GATE_NO_LIMIT:
+        return adaptive.gate_no_metric_stop
+    return adaptive.gate_both(entry)
 
 IRQ_SLOT_DONE = 0
 IRQ_DESC_WRITTEN = 1
@@ -98,6 +115,7 @@ class Job:
     prio: int
     outcome: int
     descs: list
+    result: sched.JobResult = None
 
 
 @dataclass
@@ -129,6 +147,7 @@ class SlotResult:
     lost_descs: int = 0
     old_setting: int = None
     switch: str = None
+    et_switch: bool = False       # the CTRL write changed ET_ENABLE, so settings are named by its value
 
 
 @dataclass
@@ -173,9 +192,11 @@ class TopModel:
     """Follows the register writes, stream packets and strobes of a case and gives every
     slot's descriptors, status records and counters, with the outcomes a strobe may cut."""
 
-    def __init__(self, fast=True, early_build=True):
+    def __init__(self, fast=True, early_build=True, adaptive_build=True):
         self.fast = fast
         self.early_build = early_build
+        # The adaptive list needs the fast-node build, and a plain build leaves it out
+        self.adaptive_build = adaptive_build and fast
         self.reset()
 
     def reset(self):
@@ -184,9 +205,11 @@ class TopModel:
         self.pending = False
         self.enable = False
         self.et_enable = True
+        self.al_enable = self.adaptive_build and AL_ENABLE_RESET
         self.margin = 0
         self.mstop = [list(table) for table in MSTOP_TABLES_RESET]
         self.bounds = list(MSTOP_BOUNDS_RESET)
+        self.gate = list(GATE_ENTRIES_RESET) if self.adaptive_build else [0] * MSTOP_TABLE_COUNT
         self.irq_enable = 0
         self.slot_count = 0
         self.ingest = {}
@@ -202,10 +225,16 @@ class TopModel:
         slot checked. The case must wait for the bit before it relies on a static write."""
         return not self.enable and not self.unfinished
 
+    def ctrl_value(self):
+        return (CTRL_ENABLE * self.enable | CTRL_ET_ENABLE * self.et_enable
+                | CTRL_AL_ENABLE * self.al_enable)
+
     def static_value(self, name, i=0, j=0):
-        """Read value of MSTOP_BOUNDS or MSTOP_TABLE(i, j)."""
+        """Read value of MSTOP_BOUNDS, MSTOP_TABLE(i, j) or GATE_THRESH(i)."""
         if name == "MSTOP_BOUNDS":
             return sum(bound << (8 * n) for n, bound in enumerate(self.bounds))
+        if name == "GATE_THRESH":
+            return self.gate[i]
         table = self.mstop[i]
         return table[2 * j] | table[2 * j + 1] << 16
 
@@ -216,10 +245,15 @@ class TopModel:
         if name in STATIC_REGS:
             if name == "MSTOP_TABLE" and not (0 <= i < MSTOP_TABLE_COUNT and 0 <= j < MSTOP_REGS):
                 raise ValueError(f"no MSTOP_TABLE({i}, {j})")
+            if name == "GATE_THRESH" and not 0 <= i < MSTOP_TABLE_COUNT:
+                raise ValueError(f"no GATE_THRESH({i})")
             if not self.cfg_idle():
                 return False
             word = (self.static_value(name, i, j) & ~lanes) | (value & lanes)
-            if name == "MSTOP_BOUNDS":
+            if name == "GATE_THRESH":
+                if self.adaptive_build:
+                    self.gate[i] = word & MSTOP_ENTRY_MAX
+            elif name == "MSTOP_BOUNDS":
                 self.bounds = [(word >> (8 * n)) & 0xFF for n in range(MSTOP_BOUND_COUNT)]
             else:
                 self.mstop[i][2 * j] = word & MSTOP_ENTRY_MAX
@@ -228,9 +262,11 @@ class TopModel:
         assert strobe == 0xF, f"no model of a byte-lane write to {name}"
         bank = self.shadow
         if name == "CTRL":
-            self.enable = bool(value & 1)
-            self._switch("CTRL", et=bool(value & 2))
-            self.et_enable = bool(value & 2)
+            al = self.adaptive_build and bool(value & CTRL_AL_ENABLE)
+            self.enable = bool(value & CTRL_ENABLE)
+            self._switch("CTRL", et=bool(value & CTRL_ET_ENABLE), al=al)
+            self.et_enable = bool(value & CTRL_ET_ENABLE)
+            self.al_enable = al
         elif name == "COMMIT":
             if value & 1:
                 self.pending = True
@@ -278,10 +314,9 @@ class TopModel:
     def _switch(self, register, **changed):
         """A live setting written while slots are unfinished.
 
-        A decode runs with the ET_ENABLE seen at its start, and a match is compared with the
-        MARGIN_THRESH seen when the writer takes it. Which decodes of a pending
-        slot started, and which matches were taken, before the write is not known here, so each
-        job of a walked slot may have run with the old or the new settings.
+        A job runs with the ET_ENABLE, AL_ENABLE and MARGIN_THRESH that its engine latched when
+        it took the job. Which jobs of a pending slot were taken before the write is not known
+        here, so each job of a walked slot may have run with the old or the new settings.
         """
         for slot in self.unfinished:
             if slot.mode != WALKED or all(slot.ctrl[key] == value for key, value in changed.items()):
@@ -336,8 +371,8 @@ class TopModel:
             self.errors["framing"] += 1
             self.partial = None
         slot = Slot(self.slot_count, self.active.count, self.active.copy(), cces,
-                    dict(et=self.et_enable, mstop=tables_key(self.mstop), bounds=tuple(self.bounds),
-                         margin=self.margin))
+                    dict(et=self.et_enable, al=self.al_enable, mstop=tables_key(self.mstop),
+                         bounds=tuple(self.bounds), gate=tuple(self.gate), margin=self.margin))
         waiting = len([s for s in self.unfinished[1:] if s.mode != LOST])
         if state == "stalled" and waiting >= QUEUE_DEPTH:
             slot.mode = LOST
@@ -367,7 +402,7 @@ class TopModel:
                     self.errors["stat_ovf"] += 1
                 records.append(rec)
             return SlotResult(slot.number, slot.count, CLOSED, [], [], records,
-                              (slot.number, 0, 0, 0, 0, slot.count, 0, 0))
+                              (slot.number, 0, 0, 0, 0, slot.count, 0, 0, 0))
         return self._walk(slot)
 
     def _walk(self, slot):
@@ -385,12 +420,15 @@ class TopModel:
         walked = sched.walk(table, valid)
 
         # One decode per job, or one per setting where a live-register write met the slot. A
-        # setting is labelled by its ET_ENABLE value for a CTRL write and 0 (old) or 1 (new) otherwise.
+        # setting is labelled by its ET_ENABLE value for a CTRL write that changes ET_ENABLE and
+        # 0 (old) or 1 (new) otherwise.
+        et_switch = False
         if slot.switch is None:
             settings = {int(slot.ctrl["et"]): slot.ctrl}
         else:
             register, old, new = slot.switch
-            if register == "CTRL":
+            et_switch = register == "CTRL" and old["et"] != new["et"]
+            if et_switch:
                 settings = {int(old["et"]): old, int(new["et"]): new}
             else:
                 settings = {0: old, 1: new}
@@ -401,13 +439,7 @@ class TopModel:
         for label, ctrl in settings.items():
             results[label] = {}
             for job in walked.jobs:
-                decoded = sched.decode_job(job, table, store, et_enable=self.early_build and ctrl["et"],
-                                           mstop_tables=ctrl["mstop"], mstop_bounds=ctrl["bounds"], fast=self.fast)
-                results[label][job.index] = sched.job_result(decoded, ctrl["margin"])
-                # The matches of one job can be taken on either side of a MARGIN_THRESH write,
-                # and each may then use a different value, which the case format cannot express
-                assert not (switched and register == "MARGIN_THRESH" and len(decoded.matches) > 1), \
-                    "no model of a job with several matches meeting a MARGIN_THRESH write"
+                results[label][job.index] = self.job_result(job, table, store, ctrl)
         first = results[labels[0]]
 
         jobs, descs = [], []
@@ -420,7 +452,7 @@ class TopModel:
                     descs.append(Desc(job.index, b, setting=label if switched else None))
                 if label == labels[0]:
                     jobs.append(Job(job.index, job.carrier, job.first_cce, job.al, job.a, job.entry, job.prio,
-                                    sched.job_outcome(first[job.index]), beats))
+                                    sched.job_outcome(first[job.index]), beats, first[job.index]))
 
         # Descriptors reach the writer in the order the engines finish, which the specification
         # leaves open. Within a job they are taken in RNTI index order while the ring stays full
@@ -481,15 +513,23 @@ class TopModel:
             records.append(out)
 
         if cut:
-            counters = (slot.number, -1, -2, -1, -1, -1, -1, -1)
+            counters = (slot.number, -1, -2, -1, -1, -1, -1, -1, -2)
         elif switched:
-            counters = (slot.number, -1, walked.merged, -1, -1, -1, -1, -1)
+            counters = (slot.number, -1, walked.merged, -1, -1, -1, -1, -1, -2)
         else:
             c = sched.slot_counters(base, first, walked.merged)
             counters = (slot.number, c["jobs"], c["merged"], c["detected"], c["early"], c["dropped"],
-                        c["invalid"], c["missing"])
+                        c["invalid"], c["missing"], sum(r.escalated for r in first.values() if r is not None))
         return SlotResult(slot.number, slot.count, slot.mode, jobs, descs, records, counters, lost_descs,
-                          labels[0] if switched else None, register if switched else None)
+                          labels[0] if switched else None, register if switched else None, et_switch)
+
+    def job_result(self, job, table, store, ctrl):
+        """A job under the settings it latched: one pass with a list of 8, or with the adaptive
+        list the passes that its first pass and the gate ask for."""
+        return sched.adaptive_job_result(job, table, store, et_enable=self.early_build and ctrl["et"],
+                                         al_enable=ctrl["al"], margin_thresh=ctrl["margin"],
+                                         gate_entries=ctrl["gate"], gate_rule=gate_rule, mstop_tables=ctrl["mstop"],
+                                         mstop_bounds=ctrl["bounds"], fast=self.fast)
 
     def consume(self):
         """Software has read both rings up to their write indices."""
