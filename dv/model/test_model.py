@@ -382,7 +382,9 @@ def test_descriptor_layout():
     assert words[2] == 0xBEEF | 100 << 16 and words[3] == 4095 | 63 << 16
     assert words[7] == 0xFFFFFFFF and words[6] == 0xFF000000
     assert words[4] == words[5] == 0 and words[8:12] == [0] * 4
-    assert words[12] == 0xFFFF | 7 << 16 | 1 << 19
+    assert words[12] == 0xFFFF | 7 << 16 | 1 << 19 | 8 << 21
+    d.list_size, d.al_enabled, d.escalated = 2, True, True
+    assert int.from_bytes(d.to_bytes()[48:52], "little") == 0xFFFF | 7 << 16 | 1 << 19 | 2 << 21 | 1 << 26 | 1 << 27
     d.a, d.payload = 140, 1 << 139
     assert int.from_bytes(d.to_bytes()[32:48], "little") == 1 << 116
 
@@ -468,6 +470,66 @@ def test_top_live_writes():
     assert not case.w("MSTOP_TABLE", 7, value=0)
     (res,) = case.model.finish()
     assert res.switch is None and case.model.static_value("MSTOP_TABLE", 7, 0) == before != 0
+
+
+
+def test_top_adaptive_list():
+    from .gen_top_cases import entry_word
+    from .top_model import GATE_ENTRIES_RESET, TopModel
+    case, cfg, setup = _top_case(7)
+    setup()
+    assert case.model.ctrl_value() == 0b111
+    case.table([entry_word(0, 2, 0, 0b0001), entry_word(4, 2, 0, 0b0001)])
+
+    # a clean DCI ends after the first pass, and noise escalates
+    for i, llrs in enumerate(case.dci(40, cfg[0][0][3], 4)):
+        case.cce(i, llrs)
+    for addr in range(4, 8):
+        case.cce(addr, case.noise())
+    case.strobe()
+    (res,) = case.model.finish()
+    (desc,) = res.descs
+    beat3 = desc.beats[3]
+    assert (beat3 >> 21) & 0x1F == 2 and (beat3 >> 26) & 1 == 1 and (beat3 >> 27) & 1 == 0
+    assert [job.result.escalated for job in res.jobs] == [False, True] and res.counters[8] == 1
+    assert res.jobs[1].result.list_size == 8
+
+    # with AL_ENABLE cleared every job is one pass with a list of 8
+    case.w("CTRL", value=case.ctrl_word(al=False))
+    for i, llrs in enumerate(case.dci(40, cfg[0][0][3], 4)):
+        case.cce(i, llrs)
+    case.strobe()
+    (res,) = case.model.finish()
+    beat3 = res.descs[0].beats[3]
+    assert (beat3 >> 21) & 0x1F == 8 and (beat3 >> 26) & 3 == 0 and res.counters[8] == 0
+
+    # the gate entries are static configuration and, without the adaptive list, read 0
+    assert not case.model.write("GATE_THRESH", 3, value=0)
+    case.w("CTRL", value=case.ctrl_word(enable=False))
+    assert case.model.write("GATE_THRESH", 3, value=0xFFFF_F123, strobe=0b0010)
+    assert case.model.static_value("GATE_THRESH", 3) == (GATE_ENTRIES_RESET[3] & 0x0FF) | 0x100
+    plain = TopModel(adaptive_build=False)
+    assert plain.write("GATE_THRESH", 3, value=0x123) and plain.static_value("GATE_THRESH", 3) == 0
+    plain.write("CTRL", value=0b111)
+    assert plain.ctrl_value() == 0b011
+    assert TopModel(fast=False).ctrl_value() == 0b010
+
+
+def test_top_gate_entry():
+    from . import adaptive
+    from .top_model import GATE_NO_LIMIT, gate_rule
+    rng = np.random.default_rng(8)
+    code = build_code(64, 432)
+    ch = rate_recover(code, quantize(noise_only(432, 0.0, rng)))
+    job = DecodeJob(code.n_log, 64, 40, code.info_mask, ch, tuple(range(1, 9)), 0xFF, False, fast=True, al=4)
+    first = decode(job, record_events=False, list_size=2)
+    best = adaptive.unnormalized_best(first)
+
+    # 4095 sets no limit on the metric, however small the mean channel magnitude
+    assert gate_rule(GATE_NO_LIMIT)(job, dataclasses_replace(first, mean=0))
+    assert gate_rule(0)(job, first) == (best == 0)
+    entry = -(-(best << 4) // first.mean)
+    assert gate_rule(entry)(job, first) and (entry == 0 or not gate_rule(entry - 1)(job, first))
 
 
 # PBCH

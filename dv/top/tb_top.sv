@@ -5,7 +5,8 @@ module tb_top
 #(
     parameter int unsigned NumEngines = DefaultNumEngines,
     parameter bit FastNodes = DefaultFastNodes,
-    parameter bit EarlyTerm = DefaultEarlyTerm
+    parameter bit EarlyTerm = DefaultEarlyTerm,
+    parameter bit AdaptiveList = DefaultAdaptiveList
 );
 
   import "DPI-C" function int unsigned tb_top_reg_offset(
@@ -118,8 +119,9 @@ module tb_top
 
   hnd_top #(
       .NumEngines(NumEngines),
-      .FastNodes (FastNodes),
-      .EarlyTerm (EarlyTerm)
+      .FastNodes   (FastNodes),
+      .EarlyTerm   (EarlyTerm),
+      .AdaptiveList(AdaptiveList)
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -709,9 +711,11 @@ module tb_top
   // Scoreboard
   // ------------------------------------------------------------------
 
-  // Slot and decode budgets of the specification, judged on every measured slot
+  // Slot and decode budgets of the specification, judged on every measured slot. The cycles
+  // field of an escalated job covers both of its passes, so its limit is the sum of the two.
   localparam int unsigned SlotCycleLimit = 41_600;
   localparam int unsigned DecodeCycleLimit = 800;
+  localparam int unsigned ShortPassCycleLimit = 450;
 
   localparam logic [127:0] Beat0Mask = ~(128'h3F << 112);
   localparam logic [127:0] Beat3Mask = ~128'hFFFF;
@@ -767,6 +771,12 @@ module tb_top
     return mem_w_cycle[word];
   endfunction
 
+  // Beat 3 of a descriptor: list size of the reporting pass and whether the job escalated
+  function automatic int unsigned decode_limit(logic [127:0] beat3);
+    if (beat3[27]) return ShortPassCycleLimit + DecodeCycleLimit;
+    return int'(beat3[25:21]) == ShortListSize ? ShortPassCycleLimit : DecodeCycleLimit;
+  endfunction
+
   function automatic bit desc_matches(logic [127:0] beat[4], desc_exp_t exp);
     return (beat[0] & Beat0Mask) === (exp.beat[0] & Beat0Mask) && beat[1] === exp.beat[1] &&
         beat[2] === exp.beat[2] && (beat[3] & Beat3Mask) === (exp.beat[3] & Beat3Mask);
@@ -805,7 +815,6 @@ module tb_top
     job.next_desc++;
     job.et_seen |= 1 << beat[3][20];
     job.decode_bound = earliest(job.decode_bound, earliest(first - cycles - 4, last - cycles - 7));
-    job.match_bound  = earliest(job.match_bound, earliest(first - 2, last - 5));
     slot.bind_job(job, int'(beat[0][117:112]));
     if (int'(cycles) > max_decode_cycles) max_decode_cycles = int'(cycles);
     if (cycles == 0) begin
@@ -848,11 +857,12 @@ module tb_top
   bit live_declared_any = 1'b0;
 
   // Every job of a slot that met a write gets the class that the interface specification's
-  // table gives it, and what it wrote must fit the setting that the class demands
+  // table gives it, and what it wrote must fit the setting that the class demands. An engine
+  // latches MARGIN_THRESH with the enables when it takes a job, so both registers follow the
+  // decode row of the table.
   task automatic judge_live(slot_exp_t slot, check_t chk);
     longint turn;
     longint write;
-    bit     margin = slot.switch_reg == "MARGIN_THRESH";
     int     old_label = slot.et_old;
     int     new_label = slot.switch_reg == "CTRL" ? 1 - slot.et_old : 1;
     int     jobs                                                        [LiveClasses] = '{0, 0, 0};
@@ -864,14 +874,14 @@ module tb_top
     place_write(slot, chk, turn, write);
     foreach (slot.jobs[k]) begin
       job_exp_t job = slot.jobs[k];
-      longint   bound = margin ? job.match_bound : job.decode_bound;
-      bit       new_due = write <= turn + (margin ? 5 : 3);
+      longint   bound = job.decode_bound;
+      bit       new_due = write <= turn + 3;
       bit       old_due = write >= bound;
       if (new_due && old_due) begin
         $fatal(
             1,
             "slot %0d job %0d: %s write in cycle %0d is both before T + %0d (T = %0d) and after the bound %0d from its records",
-            slot.number, job.id, slot.switch_reg, write, margin ? 5 : 3, turn, bound);
+            slot.number, job.id, slot.switch_reg, write, 3, turn, bound);
       end
       job.live = new_due ? LiveNew : old_due ? LiveOld : LiveEither;
       job.allowed = job.live == LiveNew ? 1 << new_label : job.live == LiveOld ? 1 << old_label : 3;
@@ -887,7 +897,7 @@ module tb_top
             job.fits[new_label] && job.next_desc == job.written_by[new_label]);
       end
       // the et_enabled field names the ET_ENABLE value of the decode
-      if (slot.switch_reg == "CTRL" && job.live != LiveEither && job.et_seen != 0 &&
+      if (slot.et_switch && job.live != LiveEither && job.et_seen != 0 &&
           job.et_seen != 1 << (job.live == LiveNew ? new_label : old_label)) begin
         $fatal(1, "slot %0d job %0d (%s): et_enabled values %b seen", slot.number, job.id,
                live_name(job.live), job.et_seen);
@@ -924,7 +934,7 @@ module tb_top
         $display(
             "  job %0d: %s, %0d descriptors, old value due from T + %0d, telling %0b, fits %b",
             job.id, live_name(job.live), job.next_desc,
-            (margin ? job.match_bound : job.decode_bound) - turn, job.telling, job.allowed[1:0]);
+            job.decode_bound - turn, job.telling, job.allowed[1:0]);
       end
       jobs[job.live]++;
       descs[job.live] += job.next_desc;
@@ -991,6 +1001,7 @@ module tb_top
     if (chk.measure) begin
       longint last_write = 0;
       int     largest = 0;
+      int     escalated_seen = 0;
       for (logic [15:0] idx = stat_rd; idx != stat_wr; idx++) begin
         logic [AxiAddrW-1:0] addr;
         addr = (stat_base & ~AxiAddrW'(15)) + AxiAddrW'((int'(idx) % (1 << stat_size_log)) * StatBytes);
@@ -1006,6 +1017,11 @@ module tb_top
         addr = (desc_base & ~AxiAddrW'(63)) + AxiAddrW'((int'(idx) % (1 << desc_size_log)) * DescBytes);
         beat3 = mem_word(addr + AxiAddrW'(48));
         if (int'(beat3[15:0]) > largest) largest = int'(beat3[15:0]);
+        if (int'(beat3[15:0]) > int'(decode_limit(beat3))) begin
+          $fatal(1, "descriptor %0d: a job with list %0d, escalated %0b took %0d cycles, over the limit of %0d",
+                 idx, beat3[25:21], beat3[27], beat3[15:0], decode_limit(beat3));
+        end
+        if (beat3[27]) escalated_seen++;
       end
       // Only the two-engine builds are held to the slot budget. The one-engine build's
       // figure is reported as measured.
@@ -1018,15 +1034,14 @@ module tb_top
             "measure: slot %0d, strobe to last status record %0d cycles, no limit for %0d engine(s)",
             chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle, NumEngines);
       end
-      $display("measure: largest decode cycles %0d over %0d descriptors, limit %0d", largest,
-               int'(desc_wr - desc_rd), DecodeCycleLimit);
+      $display(
+          "measure: largest decode cycles %0d over %0d descriptors (%0d escalated), limit %0d a pass, %0d for a pass with a list of %0d",
+          largest, int'(desc_wr - desc_rd), escalated_seen, DecodeCycleLimit, ShortPassCycleLimit,
+          ShortListSize);
       if (last_write == 0) $fatal(1, "no status record written in the measured slot");
       if (NumEngines == 2 && last_write - last_strobe_cycle > longint'(SlotCycleLimit)) begin
         $fatal(1, "slot took %0d cycles from the strobe, over the limit of %0d",
                last_write - last_strobe_cycle, SlotCycleLimit);
-      end
-      if (largest > int'(DecodeCycleLimit)) begin
-        $fatal(1, "a decode took %0d cycles, over the limit of %0d", largest, DecodeCycleLimit);
       end
     end
 
@@ -1151,7 +1166,6 @@ module tb_top
               // the settings behind a record are judged once all of the slot is in
               if (rec.kinds[hit] == "E") begin
                 job.decode_bound = earliest(job.decode_bound, first_handshake(addr) - 10);
-                job.match_bound  = earliest(job.match_bound, first_handshake(addr) - 9);
               end
             end
             rec.seen = seen;
@@ -1195,7 +1209,7 @@ module tb_top
       slot_exp_t last = null;
       foreach (chk.slots[s]) if (chk.slots[s].mode != "L") last = chk.slots[s];
       if (last != null) begin
-        string names[8] = '{
+        string names[9] = '{
             "CNT_SLOT",
             "CNT_JOBS",
             "CNT_MERGED",
@@ -1203,9 +1217,10 @@ module tb_top
             "CNT_EARLY",
             "CNT_DROPPED",
             "CNT_INVALID",
-            "CNT_MISSING"
+            "CNT_MISSING",
+            "CNT_ESCALATED"
         };
-        int derived[8];
+        int derived[9];
         derived[0] = last.number;
         derived[1] = last.jobs_completed();
         derived[2] = -2;
@@ -1214,7 +1229,8 @@ module tb_top
         derived[5] = last.seen_outcome[OutDropped];
         derived[6] = last.seen_invalid;
         derived[7] = last.seen_missing;
-        for (int n = 0; n < 8; n++) begin
+        derived[8] = -2;
+        for (int n = 0; n < 9; n++) begin
           int want = last.cnt[n] == -1 ? derived[n] : last.cnt[n];
           if (want == -2) continue;
           reg_expect(names[n], 32'(want), 32'hFFFF);

@@ -59,12 +59,11 @@ package tb_top_pkg;
     int          hw                = -1;
     // Slots that met a live-register write: expected descriptors per setting, which settings
     // the descriptors seen so far fit, the et_enabled values seen, and the earliest write
-    // cycles from which the rule demands the old value of the decode and of its match
+    // cycle from which the rule demands the old value for the job
     int          written_by    [2] = '{0, 0};
     bit          fits          [2] = '{1'b1, 1'b1};
     int          et_seen           = 0;
     longint      decode_bound      = NoBound;
-    longint      match_bound       = NoBound;
     live_class_e live              = LiveEither;
     int          allowed           = 3;
     bit          telling           = 1'b0;
@@ -103,10 +102,11 @@ package tb_top_pkg;
     job_exp_t  jobs           [$];
     desc_exp_t descs          [$];
     rec_exp_t  recs           [$];
-    int        cnt            [8];
+    int        cnt            [9];
     int        lost_descs          = 0;
     int        et_old              = -1;
     string     switch_reg          = "";
+    bit        et_switch           = 1'b0;
     bit        not_walked_seen     = 1'b0;
     int        seen_outcome   [4]  = '{0, 0, 0, 0};
     int        seen_invalid        = 0;
@@ -339,6 +339,7 @@ package tb_top_pkg;
         "ETSWITCH": begin
           slot.et_old = toks[1].atoi();
           slot.switch_reg = "CTRL";
+          slot.et_switch = 1'b1;
         end
         "SWITCH": begin
           slot.et_old = 0;
@@ -357,7 +358,7 @@ package tb_top_pkg;
           rec.masks.push_back(16'(toks[2].atohex()));
           rec.words.push_back(hex128(toks[3]));
         end
-        "CNT": for (int n = 0; n < 8; n++) slot.cnt[n] = toks[1+n].atoi();
+        "CNT": for (int n = 0; n < 9; n++) slot.cnt[n] = toks[1+n].atoi();
         "ENDSLOT": ;
         "IRQ": begin
           chk.irq = toks[1].atohex();

@@ -43,6 +43,7 @@ static const struct reg_name plain_regs[] = {
   {"CNT_DROPPED", HND_REG_CNT_DROPPED},
   {"CNT_INVALID", HND_REG_CNT_INVALID},
   {"CNT_MISSING", HND_REG_CNT_MISSING},
+  {"CNT_ESCALATED", HND_REG_CNT_ESCALATED},
   {"ERR_FRAMING", HND_REG_ERR_FRAMING},
   {"ERR_STROBE", HND_REG_ERR_STROBE},
   {"ERR_DESC_OVF", HND_REG_ERR_DESC_OVF},
@@ -52,8 +53,8 @@ static const struct reg_name plain_regs[] = {
 };
 
 /* Byte offset of a named register, or 0xFFFFFFFF for an unknown name.
-   ENTRY takes the register index, MSTOP_TABLE the table and the register index, CAR_* the
-   carrier and the RNTI index, RAW the offset itself. */
+   ENTRY takes the register index, MSTOP_TABLE the table and the register index, GATE_THRESH
+   the table, CAR_* the carrier and the RNTI index, RAW the offset itself. */
 unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   unsigned int k;
 
@@ -65,6 +66,7 @@ unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   if (strcmp(name, "RAW") == 0) return (unsigned int)i;
   if (strcmp(name, "ENTRY") == 0) return HND_REG_ENTRY(i);
   if (strcmp(name, "MSTOP_TABLE") == 0) return HND_REG_MSTOP_TABLE(i, j);
+  if (strcmp(name, "GATE_THRESH") == 0) return HND_REG_GATE_THRESH(i);
   if (strcmp(name, "CAR_RNTI") == 0) return HND_REG_CAR_RNTI(i, j);
   if (strcmp(name, "CAR_RNTI_VALID") == 0) return HND_REG_CAR_RNTI_VALID(i);
   if (strcmp(name, "CAR_SIZES") == 0) return HND_REG_CAR_SIZES(i);

@@ -1,0 +1,1 @@
+-f dv/top/files.f
