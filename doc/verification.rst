@@ -144,7 +144,13 @@ Live-register writes are checked against the table of the interface specificatio
 (Hunedoara-SCL Interface, Live registers), in which a write takes the new value,
 the old value, or either. The runs are ``top:et_switch``, ``top:margin_switch`` and
 ``top/no_et:et_switch``, and for PBCH jobs ``top:pbch_et_switch`` and
-``top/no_et:pbch_et_switch``, which reuse the write cycles of ``et_switch``.
+``top/no_et:pbch_et_switch``, which reuse the write cycles of ``et_switch``. The
+adaptive-list runs ``top:al_switch`` and ``top:al_margin_switch`` are described below.
+
+From the adaptive list on, an engine latches MARGIN_THRESH together with ET_ENABLE
+and AL_ENABLE when it takes a job, and the result writer follows the engine's
+accept flag. The testbench therefore judges a MARGIN_THRESH write by the decode row
+of the table, the one for ET_ENABLE, in every build.
 
 The metric-stop tables and the class boundaries are static configuration from
 release 1.2 on. ``top:mstop_switch`` and ``top:mstop_level_switch`` keep the
@@ -161,6 +167,72 @@ The mid-slot write cycles were chosen from one run of the default build. So they
 land on the old-value limit of a decode or a match only while the design's timing
 stays as it is. The new-value side is tested only at its limit after the strobe,
 which the specification gives as safe rather than tight.
+
+Adaptive list
+-------------
+
+With the adaptive list a job is one or two passes, and the model gives both
+(``top_model`` over ``adaptive.decode_job``). A job runs with the ET_ENABLE,
+AL_ENABLE and MARGIN_THRESH that it latched, and its gate entry is the GATE_THRESH
+of its own table. Entry 4095 sets no limit on the metric, so at reset the gate
+escalates every first pass that the metric stop did not end. The testbench compares
+the new fields of descriptor beat 3 (list, al_enabled and escalated) like the rest
+of the beat, and CNT_ESCALATED with the other per-slot counters.
+
+The cycles field of a descriptor covers both passes of a job, and the testbench
+holds every descriptor to the limit of its own passes: 450 cycles for a job that
+ended after its list-of-2 pass, 800 for a single pass with a list of 8, and 1,250
+for an escalated job. A pass of an escalated job cannot be seen at the ports, so
+the per-pass limit of 800 is checked in the engine bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Run
+     - Checks
+   * - ``top:al_mix``
+     - Jobs found by the first pass, jobs found only after escalating and
+       escalated jobs left undetected share each slot, with early termination on,
+       then off, then with a MARGIN_THRESH that refuses the weaker matches. The
+       generator checks that every kind is present.
+   * - ``top:al_pbch``
+     - PBCH jobs and shared PBCH and DCI jobs that escalate, found as PBCH or as
+       DCI by the second pass, beside noise and first-pass finds.
+   * - ``top:al_switch``, ``top:al_margin_switch``
+     - AL_ENABLE, and MARGIN_THRESH with the adaptive list on, written early and in
+       mid-slot (design review, A6). Each job must match the results of the values
+       it latched, old or new as the live-register rule demands.
+   * - ``top:et_pair``
+     - The same slot with the adaptive list off and early termination on and off,
+       then with the list on (design review, A7). Off, every job that the metric
+       stop did not end must give the same descriptors both ways. On, the same holds
+       for every job in which no stop ended the first pass and the metric stop did
+       not end the second. The generator checks this on the model's results, and
+       the testbench holds the design to those results slot by slot.
+   * - ``top:gate_static``
+     - GATE_THRESH writes while enabled, while a slot decodes and while disabled
+       with work left, all refused with PSLVERR and no change. After STATUS.CFG_IDLE
+       the entries are written, partly through byte lanes, and the next slot
+       escalates each job by its own table's entry (0, 0x400 or 4095).
+   * - ``top:al_throughput``
+     - 64 noise-only decodes at N = 512 (K = 164 and 163, AL8) with early
+       termination off, so that every job escalates. The slot must end within
+       41,600 cycles (design review, A2).
+
+``top/one_engine`` runs ``al_mix``, ``al_pbch`` and ``al_throughput``, whose slot
+time is reported rather than held to the limit. ``top/no_et`` runs every case above,
+which covers the adaptive list without early termination (design review, A5).
+``top/no_al`` is the build without the adaptive list (``-GAdaptiveList=0``). Its
+CTRL.AL_ENABLE and GATE_THRESH read 0 and every job is one pass with a list of 8. It
+runs the adaptive-list cases and the release 1.1 cases that touch CTRL,
+MARGIN_THRESH, PBCH jobs and the reset values.
+
+The cases were written before the engine had the adaptive list, so none of them has
+passed on the design yet. The mid-slot write cycles of ``al_switch`` and
+``al_margin_switch`` (T + 1,400 and T + 2,400) were placed from the model's pass
+lengths and must be checked against a run, since the case fails when a class of the
+live-register rule stays empty.
 
 Soak
 ----

@@ -135,7 +135,7 @@ def generate(chunk, points, out, top=True, engine=True):
     for t in range(len(reset.mstop)):
         for i in range(MSTOP_STEPS // 2):
             case.r("MSTOP_TABLE", reset.static_value("MSTOP_TABLE", t, i), t, i)
-    case.r("CTRL", int(reset.et_enable) << 1)
+    case.r("CTRL", reset.ctrl_value())
     case.rings(desc_log=8, stat_log=9)
     truth = [head]
     vectors = [head]

@@ -32,6 +32,7 @@ All commands run from the repository root:
 python3 -m dv.model.gen_vectors     # rewrites dv/tests/cases/engine_*.txt and crc_*.txt
 python3 -m dv.model.gen_top_cases   # rewrites dv/tests/cases/top_*.txt
 python3 -m dv.model.gen_top_cases --build no_fast --out dv/tests/cases/plain
+python3 -m dv.model.gen_top_cases --build no_al --out dv/tests/cases/no_al
 python3 -m dv.model.gen_top_cases --soak 1-100 --out build/soak/cases/default   # soak cases, make soak
 python3 -m dv.model.gen_operating_points   # rewrites dv/tests/cases/operating_points.txt
 python3 -m dv.model.gen_operating_points --pbch   # rewrites dv/tests/cases/operating_points_pbch.txt
@@ -97,12 +98,17 @@ FAILED shows the marks of active slots only.
   The `zero` jobs of the PBCH vector files and `test_pbch_shared_job` hold this.
 - The fast-node classes apply to the root too, so at N = 32 a code with K = 32 is one
   Rate-1 node and one with K = 31 one SPC node.
-- A write of CTRL.ET_ENABLE or MARGIN_THRESH while a slot is pending gives every job of
-  that slot two results, one with the old and one with the new value. The testbench
-  demands the one that the live-register rule of the interface specification gives, from
-  the cycles of the strobe, the write and the job's descriptors and records at the ports,
-  and accepts either where the rule allows both. Only one such write per slot is
-  modelled, and a MARGIN_THRESH write needs at most one match per job.
+- A write of CTRL (ET_ENABLE or AL_ENABLE) or MARGIN_THRESH while a slot is pending gives
+  every job of that slot two results, one with the old and one with the new value. A job
+  latches all three when its engine takes it. The testbench demands the result that the
+  live-register rule of the interface specification gives, from the cycles of the strobe,
+  the write and the job's descriptors and records at the ports, and accepts either where
+  the rule allows both. Only one such write per slot is modelled.
+- With the adaptive list, `top_model` runs each job through `adaptive.decode_job` with the
+  gate of `top_model.gate_rule` and the GATE_THRESH entry of the job's own table. Entry
+  4095 sets no limit on the metric, whatever the mean channel magnitude, so at reset the
+  gate escalates every first pass that the metric stop did not end. The gate entries are
+  static configuration like the stop tables. A plain build leaves the adaptive list out.
 - The metric-stop tables and class boundaries are static. `top_model` accepts a write of
   them only while the block is disabled and no slot is left unchecked, and answers any
   other with PSLVERR and no change. Each slot takes the tables and boundaries as they are
