@@ -107,8 +107,9 @@ from . import adaptive
 from .candidate import (PBCH_A, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload,
                         transmit_bits)
 from .code import build_code, rate_recover
-from .decoder import (MSTOP_BOUNDS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_COUNT, MSTOP_TABLE_OFF,
-                      MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, DecodeJob, decode, mstop_table_index, ones_term)
+from .decoder import (LIST_SIZE, MSTOP_BOUNDS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_COUNT,
+                      MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, DecodeJob, decode, mstop_table_index,
+                      ones_term)
 from .top_model import (CLOSED, CTRL_AL_ENABLE, CTRL_ENABLE, CTRL_ET_ENABLE, CUT, GATE_ENTRIES_RESET, IRQ_OVERRUN,
                         IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST, MSTOP_REGS, NUM_CARRIERS,
                         STATIC_REGS, STATUS_CFG_IDLE, WALKED, TopModel, entry_word, gate_rule, pbch_word,
@@ -419,23 +420,31 @@ class Case:
 
     def two_match_dci(self, a, rntis, tx, other, al):
         """CCEs of a DCI sent with RNTI index tx, and an RNTI for index other that a second
-        list path of its decode matches. Returns the CCEs and rntis with index other replaced."""
+        list path of its decode matches. Returns the CCEs and rntis with index other replaced.
+        With the adaptive list the second path is one of the first pass, whose two matches
+        then end the job."""
         k, e = a + 24, 108 * al
         code = build_code(k, e)
-        for _ in range(TWO_MATCH_TRIES):
+        short = adaptive_built()
+        list_size = adaptive.FIRST_LIST if short else LIST_SIZE
+        for _ in range(TWO_MATCH_TRIES * (LIST_SIZE - 1) // (list_size - 1)):
             cces = self.dci(a, rntis[tx], al)
             ch = rate_recover(code, [v for cce in cces for v in cce])
             plain = decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(rntis), 1 << tx, False,
-                                     MSTOP_TABLE_RESET, BUILD["fast"]), record_events=False)
-            for slot in range(8):
+                                     MSTOP_TABLE_RESET, BUILD["fast"]), record_events=False, list_size=list_size)
+            for slot in range(list_size):
                 syndrome = plain.syndromes[slot] ^ ones_term(k)
                 if not (plain.active >> slot) & 1 or syndrome >= 0x10000 or syndrome in rntis:
                     continue
                 trial = list(rntis)
                 trial[other] = syndrome
-                runs = [decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(trial), 0xFF, et,
-                                         MSTOP_TABLE_RESET, BUILD["fast"]), record_events=False) for et in (False, True)]
-                if all(sorted(m.rnti_idx for m in run.matches) == sorted((tx, other)) for run in runs):
+                if short:
+                    runs = [job_passes(self, cces, a, al, trial, 0xFF, et=et).reported for et in (False, True)]
+                else:
+                    runs = [decode(DecodeJob(code.n_log, k, a, code.info_mask, ch, tuple(trial), 0xFF, et,
+                                             MSTOP_TABLE_RESET, BUILD["fast"]), record_events=False).matches
+                            for et in (False, True)]
+                if all(sorted(m.rnti_idx for m in run) == sorted((tx, other)) for run in runs):
                     return cces, trial
         raise RuntimeError(f"no DCI with A = {a}, AL{al} found with a second matching path")
 
