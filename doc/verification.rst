@@ -172,12 +172,16 @@ Adaptive list
 -------------
 
 With the adaptive list a job is one or two passes, and the model gives both
-(``top_model`` over ``adaptive.decode_job``). A job runs with the ET_ENABLE,
-AL_ENABLE and MARGIN_THRESH that it latched, and its gate entry is the GATE_THRESH
-of its own table. Entry 4095 sets no limit on the metric, so at reset the gate
-escalates every first pass that the metric stop did not end. The testbench compares
+(``top_model`` over ``adaptive.decode_job`` and ``adaptive.gate_rule``). A job runs
+with the ET_ENABLE, AL_ENABLE and MARGIN_THRESH that it latched, and its gate entry
+is the GATE_THRESH of its own table. Entry 4095 sets no limit, so at the reset
+entries every first pass without an accepted match escalates. The testbench compares
 the new fields of descriptor beat 3 (list, al_enabled and escalated) like the rest
 of the beat, and CNT_ESCALATED with the other per-slot counters.
+
+The adaptive list is off after reset. The cases of earlier releases keep it off,
+except ``random1`` and ``random3``, and every case below turns it on where its
+build has it.
 
 The cycles field of a descriptor covers both passes of a job, and the testbench
 holds every descriptor to the limit of its own passes: 450 cycles for a job that

@@ -421,11 +421,11 @@ class Case:
     def two_match_dci(self, a, rntis, tx, other, al):
         """CCEs of a DCI sent with RNTI index tx, and an RNTI for index other that a second
         list path of its decode matches. Returns the CCEs and rntis with index other replaced.
-        With the adaptive list the second path is one of the first pass, whose two matches
-        then end the job."""
+        Where the adaptive list is on, the second path is one of the first pass, whose two
+        matches then end the job."""
         k, e = a + 24, 108 * al
         code = build_code(k, e)
-        short = adaptive_built()
+        short = self.model.al_enable
         list_size = adaptive.FIRST_LIST if short else LIST_SIZE
         for _ in range(TWO_MATCH_TRIES * (LIST_SIZE - 1) // (list_size - 1)):
             cces = self.dci(a, rntis[tx], al)
@@ -1604,7 +1604,8 @@ def random_case(seed):
         if rng.random() < 0.5:
             sizes[3] = sizes[1]
         cfg[c] = (case.random_rntis(), int(rng.integers(1, 256)), sizes, 64 * c, int(rng.integers(16, 65)))
-    base_setup(case, cfg, margin=int(rng.integers(0, 3)))
+    # The adaptive list is off after reset, and the odd seeds turn it on
+    base_setup(case, cfg, margin=int(rng.integers(0, 3)), al=bool(seed % 2))
     slots = 4
     for slot in range(slots):
         count = int(rng.integers(4, 25))
@@ -1838,7 +1839,7 @@ def soak_case(seed):
     small_rings = rng.random() < 0.15
     rings = (int(rng.integers(1, 5)), int(rng.integers(2, 6))) if small_rings else (8, 9)
     static_writes = soak_static_writes(rng) if rng.random() < 0.3 else []
-    live = dict(et=rng.random() < 0.7, margin=int(rng.choice(SOAK_MARGINS)))
+    live = dict(et=rng.random() < 0.7, margin=int(rng.choice(SOAK_MARGINS)), al=rng.random() < 0.5)
     irq = int(rng.integers(0, 0x40))
 
     def setup():
@@ -1847,7 +1848,7 @@ def soak_case(seed):
             case.carrier(c, *setting)
         for write in static_writes:
             case.w(*write)
-        case.start(et=live["et"], irq=irq, margin=live["margin"])
+        case.start(et=live["et"], irq=irq, margin=live["margin"], al=live["al"])
 
     setup()
     slots = int(rng.integers(3, 8))
@@ -1934,14 +1935,14 @@ def soak_case(seed):
         # then new tables or boundaries once it is idle. That strobe is seen at the port, so the
         # next slot gets no live write.
         if not last and rng.random() < 0.08:
-            case.w("CTRL", value=case.ctrl_word(enable=False, et=live["et"]))
+            case.w("CTRL", value=case.ctrl_word(enable=False, et=live["et"], al=live["al"]))
             if rng.random() < 0.6:
                 case.wait_idle()
                 for write in soak_static_writes(rng):
                     case.w(*write)
             soak_deliver(case, case.model.active)
             case.strobe()
-            case.w("CTRL", value=case.ctrl_word(enable=True, et=live["et"]))
+            case.w("CTRL", value=case.ctrl_word(enable=True, et=live["et"], al=live["al"]))
             extra_strobes = True
     case.r("SLOT_COUNT", case.model.slot_count)
     return case
@@ -1978,8 +1979,9 @@ def soak_live_write(case, live):
     saved_model, saved_lines = copy.deepcopy(case.model), len(case.lines)
     changed = dict(live)
     if register == "CTRL":
-        changed["et"] = not live["et"]
-        case.timed_write("CTRL", 0, case.ctrl_word(et=changed["et"]), offset)
+        field = "al" if rng.random() < 0.5 else "et"
+        changed[field] = not live[field]
+        case.timed_write("CTRL", 0, case.ctrl_word(et=changed["et"], al=changed["al"]), offset)
     elif register == "MARGIN_THRESH":
         changed["margin"] = int(rng.choice([m for m in SOAK_MARGINS if m != live["margin"]]))
         case.timed_write("MARGIN_THRESH", 0, changed["margin"], offset)
@@ -2422,7 +2424,7 @@ def case_al_mix():
     case.bus(aw=20, w=20, b=6, gap=10, apb=3)
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
-    base_setup(case, cfg)
+    base_setup(case, cfg, al=True)
     table = slot_table(16)
     case.table(table)
     for et, margin in ((True, None), (False, None), (True, AL_MIX_MARGIN)):
@@ -2448,7 +2450,7 @@ def case_al_pbch():
     rntis = case.random_rntis()
     other = case.random_rntis()
     cfg = {1: (rntis, 0xFF, sizes, 64, 64), 2: (other, 0xFF, [40, 60, 24, 100], 128, 56)}
-    base_setup(case, cfg)
+    base_setup(case, cfg, al=True)
     entries = []
     for n in range(7):
         entries.append(pbch_word(8 * n, 1, prio=n % 4))
@@ -2503,7 +2505,7 @@ def case_al_margin_switch():
     case.bus(aw=10, w=10, b=4, gap=10, apb=2)
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
-    base_setup(case, cfg, margin=MARGIN_SWITCH_HIGH)
+    base_setup(case, cfg, margin=MARGIN_SWITCH_HIGH, al=True)
     table = slot_table(16)
 
     def slot_data():
@@ -2590,7 +2592,7 @@ def case_gate_static():
     case.bus(aw=10, w=10, b=4, gap=10, apb=2)
     sizes = [40, 60, 24, 100]
     cfg = four_carriers(case, sizes)
-    base_setup(case, cfg)
+    base_setup(case, cfg, al=True)
     table = slot_table(16) + [entry_word(16 * q, AL_CODE[8], c, 1 << ((c + q) % 4), prio=q % 4)
                               for c in range(NUM_CARRIERS) for q in range(2, 4)]
     case.table(table)
@@ -2662,7 +2664,7 @@ def case_al_throughput():
     case.bus()
     sizes = [140, 139, 140, 139]
     cfg = {c: (case.random_rntis(), 0xFF, list(sizes), 64 * c, 64) for c in range(NUM_CARRIERS)}
-    base_setup(case, cfg, et=False)
+    base_setup(case, cfg, et=False, al=True)
     entries = [entry_word(8 * n, AL_CODE[8], c, 0b0011, prio=(n + c) % 4) for c in range(NUM_CARRIERS)
                for n in range(8)]
     case.table(entries)

@@ -478,7 +478,8 @@ def test_top_adaptive_list():
     from .top_model import GATE_ENTRIES_RESET, TopModel
     case, cfg, setup = _top_case(7)
     setup()
-    assert case.model.ctrl_value() == 0b111
+    assert case.model.ctrl_value() == 0b011
+    case.w("CTRL", value=case.ctrl_word(al=True))
     case.table([entry_word(0, 2, 0, 0b0001), entry_word(4, 2, 0, 0b0001)])
 
     # a clean DCI ends after the first pass, and noise escalates
@@ -517,7 +518,7 @@ def test_top_adaptive_list():
 
 def test_top_gate_entry():
     from . import adaptive
-    from .top_model import GATE_NO_LIMIT, gate_rule
+    from .adaptive import GATE_NO_LIMIT, gate_rule
     rng = np.random.default_rng(8)
     code = build_code(64, 432)
     ch = rate_recover(code, quantize(noise_only(432, 0.0, rng)))

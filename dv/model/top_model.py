@@ -1,7 +1,8 @@
 """Slot, table-walk and result-ring transaction model of hnd_top, on the bit-exact decoder."""
 from dataclasses import dataclass, field
 
-from . import adaptive, sched
+from . import sched
+from .adaptive import AL_ENABLE_RESET, GATE_ENTRIES_RESET, gate_rule
 from .decoder import (MSTOP_BOUNDS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_COUNT, MSTOP_TABLES_RESET,
                       NUM_RNTIS)
 
@@ -24,18 +25,6 @@ CTRL_ENABLE = 1 << 0
 CTRL_ET_ENABLE = 1 << 1
 CTRL_AL_ENABLE = 1 << 2
 
-# Adaptive list after reset, and the escalation gate of one table entry
-AL_ENABLE_RESET = True
-GATE_ENTRIES_RESET = (MSTOP_ENTRY_MAX,) * MSTOP_TABLE_COUNT
-GATE_NO_LIMIT = MSTOP_ENTRY_MAX
-
-
-def gate_rule(entry):
-    """Escalate unless the metric stop ended the first pass, and only while the first pass's
-    unnormalized best metric is within the entry. Entry 4095 sets no limit on the metric."""
-    if entry == GATE_NO_LIMIT:
-        return adaptive.gate_no_metric_stop
-    return adaptive.gate_both(entry)
 
 IRQ_SLOT_DONE = 0
 IRQ_DESC_WRITTEN = 1

@@ -107,11 +107,10 @@ FAILED shows the marks of active slots only.
   live-register rule of the interface specification gives, from the cycles of the strobe,
   the write and the job's descriptors and records at the ports, and accepts either where
   the rule allows both. Only one such write per slot is modelled.
-- With the adaptive list, `top_model` runs each job through `adaptive.decode_job` with the
-  gate of `top_model.gate_rule` and the GATE_THRESH entry of the job's own table. Entry
-  4095 sets no limit on the metric, whatever the mean channel magnitude, so at reset the
-  gate escalates every first pass that the metric stop did not end. The gate entries are
-  static configuration like the stop tables. A plain build leaves the adaptive list out.
+- `top_model` runs each job through `adaptive.decode_job` with the gate of
+  `adaptive.gate_rule` and the GATE_THRESH entry of the job's own table, and takes the
+  reset values of AL_ENABLE and the entries from `adaptive`. The gate entries are static
+  configuration like the stop tables. A plain build leaves the adaptive list out.
 - The metric-stop tables and class boundaries are static. `top_model` accepts a write of
   them only while the block is disabled and no slot is left unchecked, and answers any
   other with PSLVERR and no change. Each slot takes the tables and boundaries as they are
