@@ -1002,6 +1002,9 @@ module tb_top
       longint last_write = 0;
       int     largest = 0;
       int     escalated_seen = 0;
+      bit     over_limit = 1'b0;
+      logic [127:0] over_beat3;
+      logic [15:0] over_idx;
       for (logic [15:0] idx = stat_rd; idx != stat_wr; idx++) begin
         logic [AxiAddrW-1:0] addr;
         addr = (stat_base & ~AxiAddrW'(15)) + AxiAddrW'((int'(idx) % (1 << stat_size_log)) * StatBytes);
@@ -1017,11 +1020,12 @@ module tb_top
         addr = (desc_base & ~AxiAddrW'(63)) + AxiAddrW'((int'(idx) % (1 << desc_size_log)) * DescBytes);
         beat3 = mem_word(addr + AxiAddrW'(48));
         if (int'(beat3[15:0]) > largest) largest = int'(beat3[15:0]);
-        if (int'(beat3[15:0]) > int'(decode_limit(beat3))) begin
-          $fatal(1, "descriptor %0d: a job with list %0d, escalated %0b took %0d cycles, over the limit of %0d",
-                 idx, beat3[25:21], beat3[27], beat3[15:0], decode_limit(beat3));
-        end
         if (beat3[27]) escalated_seen++;
+        if (int'(beat3[15:0]) > int'(decode_limit(beat3)) && !over_limit) begin
+          over_limit = 1'b1;
+          over_beat3 = beat3;
+          over_idx   = idx;
+        end
       end
       // Only the two-engine builds are held to the slot budget. The one-engine build's
       // figure is reported as measured.
@@ -1042,6 +1046,10 @@ module tb_top
       if (NumEngines == 2 && last_write - last_strobe_cycle > longint'(SlotCycleLimit)) begin
         $fatal(1, "slot took %0d cycles from the strobe, over the limit of %0d",
                last_write - last_strobe_cycle, SlotCycleLimit);
+      end
+      if (over_limit) begin
+        $fatal(1, "descriptor %0d: a job with list %0d, escalated %0b, took %0d cycles, over the limit of %0d",
+               over_idx, over_beat3[25:21], over_beat3[27], over_beat3[15:0], decode_limit(over_beat3));
       end
     end
 
