@@ -2325,8 +2325,8 @@ AL_MARGIN_SWITCH_MID = (1400, 2400)
 # A margin threshold that refuses the weaker second-pass matches of al_mix. A clean first-pass
 # match of these sizes has a margin of about 127.
 AL_MIX_MARGIN = 0x040
-# A gate entry between the noise-only statistics of the gate study, so that the compare
-# decides both ways
+# A gate entry inside the range of the gate study's statistics, where the compare can go
+# either way
 GATE_MIDDLE = 0x400
 
 
