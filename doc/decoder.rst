@@ -1397,7 +1397,7 @@ At 6 units no noise-only decode gave a match, in 28,000 DCI decodes and 4,000 PB
 decodes with eight RNTIs each. K = 80 with AL4 loses 5 more frames than at 10 units,
 which is within the spread of the counts (the check frames gave 35 at both levels), and
 K = 36 with AL1 stays above 1.25% at both levels, for the reason given above. The RTL
-figures (``make figures``) have not been run at 6 units.
+figures at 6 units are given under Measured figures.
 
 The stage and candidate tables above were measured at 10 units. The design chain of
 ``fixed_point_study`` now follows the model at 6 units, and its chain "noise at 10"
@@ -1484,9 +1484,10 @@ point runs 4,000 frames and 20,000 noise-only decodes of its own.
 Results on the RTL
 ~~~~~~~~~~~~~~~~~~
 
-The last full run was made on the release 1.1 RTL (commit 445b8ec) with every
-register at its reset value. It took 7,946 s with seven jobs on a shared
-eight-core machine, and all 210 runs in it matched the model.
+The last full run was made on the release 1.2 RTL (commit 269ee7a), with the stop tables
+by code class and every register at its reset value, and with the gain control at 6
+soft-bit units. It took 5,567 s with six jobs on a shared eight-core machine, and all
+210 runs in it matched the model.
 
 .. list-table::
    :header-rows: 1
@@ -1499,44 +1500,61 @@ eight-core machine, and all 210 runs in it matched the model.
      - Noise-only cycles, early termination on over off (target 40%)
    * - K = 36, AL2
      - -3.60 dB
-     - 1.11% (222 of 20,000)
+     - 1.15% (229 of 20,000)
      - 0
-     - 73.2%
+     - 72.7%
    * - K = 80, AL4
      - -3.27 dB
-     - 1.07% (215 of 20,000)
-     - 1
-     - 89.8%
+     - 1.08% (217 of 20,000)
+     - 0
+     - 70.4%
    * - K = 164, AL8
      - -2.88 dB
-     - 1.07% (214 of 20,000)
-     - 1
-     - 86.8%
+     - 1.12% (225 of 20,000)
+     - 0
+     - 53.8%
    * - All three
      -
      -
-     - 2 in 20,000
-     - 85.7%
+     - 0 in 20,000
+     - 62.4%
    * - PBCH, K = 56, AL8
      - -7.92 dB
-     - 0.88% (35 of 4,000)
+     - 0.95% (38 of 4,000)
      - 0 in 20,000
-     - 87.1%
+     - 81.0%
 
-The block errors include 3, 1 and 1 wrong DCIs reported for a frame, and no wrong
-PBCH. Every other error is a frame with no descriptor. The false alarms sit exactly
-at the limit, so one more in a run of this size would miss it. The PBCH point uses
-a code that no metric-stop table was fitted on. The early-termination target is
-missed on the RTL as it is on the model, whose figures come from other seeds and
-frame counts (``make model``).
+The block errors include 2, 1 and 1 wrong DCIs reported for a frame, and no wrong
+PBCH. Every other error is a frame with no descriptor. Every noise-only decode ended
+early. The cycle ratio of the mix is the sum of the cycles of the three points' noise-only
+decodes with early termination over the same sum without it, so K = 164 weighs most. The
+engine testbench's own count from ``load_done`` to the done beat gives 73.1%, 70.5%,
+54.0%, 62.6% and 81.1%. The PBCH point uses a code that no table was fitted on.
 
-RTL changes made after commit 445b8ec have not been through a full run. Every
-bench still checks its decisions against the model. The register resets, the
-parity register of the node datapath and the ones-table index of ``hnd_crc`` also
-left every run log of the unit and top-level benches identical, cycle counts
-included, and the new lent-write condition of the LLR memory left those of the
-engine benches identical. The read of the holes between the carrier registers
-changes only the register block.
+One payload that no table fit used, K = 100 with AL4 (E = 432), was run on the same RTL
+at its own floating-point 1% point (-2.08 dB, 0.80% over 2,000 frames, from
+``operating_points_classes.txt``), with 4,000 frames and 4,000 noise-only decodes:
+
+::
+
+   python3 scripts/rtl_figures.py --points POINT.txt --no-pbch --frames 4000 --noise 4000
+
+where POINT.txt holds that line of ``operating_points_classes.txt``. Its seeds are those of
+point 0 of the full run, on another code. The run took 941 s with four jobs and matched
+the model in all 16 runs. It gave 0.80% (32 of 4,000 frames, no wrong DCI), no false
+alarm in 4,000 noise-only decodes, and 94.4% noise-only cycles, since every decode ended
+early but late, after 540 of 572 cycles on average. K = 100 is near the top of class 2
+(80 to 163), whose AL4 table was fitted at K = 80, so its steps leave far more room than
+this code needs.
+
+The early-termination target is missed on the RTL by about as much as on the model
+(66.1% over the mix with ``make model``, on other seeds and frame counts). The decodes end
+early only late in the code, because a table that is safe for the smallest payload of its
+class must leave room for the correct path's growth there (Metric-stop tables, Fitting a class table).
+
+The figures of release 1.1 (commit 445b8ec, one table per level, gain control at 10
+units) were 1.11%, 1.07% and 1.07% at the three points, 0.88% at PBCH, 2 false alarms in
+20,000, and 85.7% noise-only cycles over the mix.
 
 Adaptive list
 -------------

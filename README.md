@@ -160,14 +160,15 @@ Verification.
 | Strobe to first job offer, 64 entries x 4 sizes | 320 | 303 to 305 | `make test`, `unit/sched` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
 | Code descriptor miss | about 140 | 45 to 138 | `make test`, `unit/code` |
-| Block errors, K = 36, AL2, -3.60 dB, release 1.1 RTL | at most 1.25% | 1.11% | `make figures` |
-| Block errors, K = 80, AL4, -3.27 dB, release 1.1 RTL | at most 1.25% | 1.07% | `make figures` |
-| Block errors, K = 164, AL8, -2.88 dB, release 1.1 RTL | at most 1.25% | 1.07% | `make figures` |
-| Block errors, PBCH, K = 56, AL8, -7.92 dB, release 1.1 RTL | at most 1.25% | 0.88% | `make figures` |
-| False alarms, eight RNTIs, noise only, release 1.1 RTL | at most 2 in 20,000 | 2 in 20,000 | `make figures` |
-| False PBCH results, noise only, release 1.1 RTL | at most 2 in 20,000 | 0 in 20,000 | `make figures` |
-| Noise-only decode cycles, early termination on over off, release 1.1 RTL | at most 40% | 85.7% (misses) | `make figures` |
-| The same at the PBCH point, release 1.1 RTL | | 87.1% | `make figures` |
+| Block errors, K = 36, AL2, -3.60 dB, 20,000 frames | at most 1.25% | 1.15% | `make figures` |
+| Block errors, K = 80, AL4, -3.27 dB, 20,000 frames | at most 1.25% | 1.08% | `make figures` |
+| Block errors, K = 164, AL8, -2.88 dB, 20,000 frames | at most 1.25% | 1.12% | `make figures` |
+| Block errors, PBCH, K = 56, AL8, -7.92 dB, 4,000 frames | at most 1.25% | 0.95% | `make figures` |
+| Block errors, K = 100, AL4, -2.08 dB, which no table fit used, 4,000 frames | at most 1.25% | 0.80% | `scripts/rtl_figures.py --no-pbch` |
+| False alarms, eight RNTIs, noise only | at most 2 in 20,000 | 0 in 20,000 | `make figures` |
+| False PBCH results, noise only | at most 2 in 20,000 | 0 in 20,000 | `make figures` |
+| Noise-only decode cycles, early termination on over off, over the three points | at most 40% | 62.4% (misses): 72.7%, 70.4%, 53.8% | `make figures` |
+| The same at the PBCH point and at K = 100 with AL4 | | 81.0% and 94.4% | `make figures`, `scripts/rtl_figures.py --no-pbch` |
 | Block errors at the three points and PBCH, class tables, model, 4,000 frames each | at most 1.25% | 1.00%, 0.97%, 1.00%, 1.10% | `make model` |
 | False alarms, class tables, model, eight RNTIs | at most 1 in 10,000 | 0 in 201,000 | `python3 -m dv.model.figures --alarms` |
 | Noise-only decode cycles, class tables, model, over the three points | at most 40% | 66.1% (misses): 73.7%, 70.6%, 54.2% | `make model` |
@@ -196,11 +197,12 @@ Verification.
 
 Every item is a failing test, a missed target or work not yet done.
 
-- Early termination misses its target. With the tables by code class, noise-only decodes
-  take 66.1% of a full decode over the three points on the model (`make model`), against
-  40% (85.7% on the release 1.1 RTL). `make figures` has not been run on the release 1.2
-  RTL, so its accuracy, false-alarm and cycle figures are still those of release 1.1
-  (Hunedoara-SCL Decoder, Threshold reset values).
+- Early termination misses its target after two attempts. With the stop tables by code
+  class, noise-only decodes take 62.4% of a full decode over the three points on the RTL
+  (`make figures`; 85.7% in release 1.1 with one table per level), against 40%. A table
+  that is safe for the smallest payload of its class fires only late in the code, and the
+  adaptive list does not help at the accuracy points (Hunedoara-SCL Decoder, Fitting a
+  class table, Results on the RTL, Adaptive list).
 - The adaptive list has no RTL yet. Its L = 2 pass meets the plan's 450 cycles by the
   model's estimate (449 at K = 164) only with the two live paths sharing the PEs on every
   f and g pass. At the four operating points of the gate study, no escalation gate that
@@ -210,8 +212,7 @@ Every item is a failing test, a missed target or work not yet done.
 - At K = 36 with AL1, which is not one of the three accuracy points, the model loses
   1.43% with or without the metric stop (`make model`). The demodulator model's gain
   control now holds the noise at 6 soft-bit units, which brought K = 36 with AL16 from
-  2.10% to 1.15%. `make figures` has not been run at 6 units (Hunedoara-SCL Decoder,
-  Fixed-point loss at low Es/N0).
+  2.10% to 1.15% (Hunedoara-SCL Decoder, Fixed-point loss at low Es/N0).
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
   build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and about 9 GB.
 - The layout misses its pass. `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult` and
@@ -236,10 +237,10 @@ Every item is a failing test, a missed target or work not yet done.
   core to itself, so `make formal` runs one proof per two cores, and the simulation
   counterpart of the completion bound covers only tables of one entry with one size
   (Formal proofs).
-- The DCI false alarms of the release 1.1 RTL sit at the limit (2 in 20,000), where the
-  model counts none in 201,000 with the class tables. MARGIN_THRESH stays 0, because many
-  correct decodes have a margin of 0 and a threshold of 1 loses 4 to 7 times as many
-  blocks (Hunedoara-SCL Decoder, Threshold reset values).
+- MARGIN_THRESH stays 0, because many correct decodes have a margin of 0 and a threshold
+  of 1 loses 4 to 7 times as many blocks. The release 1.1 RTL counted 2 DCI false alarms in
+  20,000, at the limit, and the release 1.2 RTL counts none in 20,000 and the model none in
+  201,000 (Hunedoara-SCL Decoder, Threshold reset values).
 - An all-zero block is a valid PBCH codeword, reported with payload 0 and margin 0, which
   passes MARGIN_THRESH at reset (Hunedoara-SCL Interface, PBCH soft bits).
 - The mid-slot write cycles of the live-register runs (CTRL.ET_ENABLE and MARGIN_THRESH)
