@@ -54,6 +54,13 @@ def mother_log(k, e):
     return max(min(n1, n2, N_MAX_LOG), N_MIN_LOG)
 
 
+def set_n_max_log(n_log):
+    """Mother-code limit of the build being modelled (9 unless the build sets HND_NMAX)."""
+    global N_MAX_LOG
+    N_MAX_LOG = n_log
+    build_code.cache_clear()
+
+
 def rm_mode(k, e, n):
     if e >= n:
         return MODE_REPEAT

@@ -32,6 +32,7 @@ All commands run from the repository root:
 python3 -m dv.model.gen_vectors     # rewrites dv/tests/cases/engine_*.txt and crc_*.txt
 python3 -m dv.model.gen_top_cases   # rewrites dv/tests/cases/top_*.txt
 python3 -m dv.model.gen_top_cases --build no_fast --out dv/tests/cases/plain
+python3 -m dv.model.gen_top_cases --build reduced --out dv/tests/cases/reduced   # N_MAX = 128, make gate-top
 python3 -m dv.model.gen_top_cases --soak 1-100 --out build/soak/cases/default   # soak cases, make soak
 python3 -m dv.model.gen_operating_points   # rewrites dv/tests/cases/operating_points.txt
 python3 -m dv.model.gen_operating_points --pbch   # rewrites dv/tests/cases/operating_points_pbch.txt
