@@ -5,7 +5,7 @@
 # case reaches the Verilator testbench through the trace replay of gate-top. Another
 # netlist can be given by path, for example the full default build of make synth:
 #   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
-#     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
+#     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASES=dv/tests/cases/top_carriers.txt
 
 GATE_WORK ?= $(BUILD)/gate
 GATE_CORES ?= 2
@@ -25,7 +25,7 @@ GATE_NETLIST ?= $(GATE_REDUCED_NETLIST)
 GATE_TOP_NETLIST ?= $(GATE_REDUCED_NETLIST)
 GATE_TOP_DEFINES ?= $(GATE_REDUCED_DEFINES)
 GATE_TOP_PARAMS ?= -GNumEngines=1
-GATE_CASE ?= dv/tests/cases/reduced/top_gate.txt
+GATE_CASES ?= $(addprefix dv/tests/cases/reduced/top_,$(addsuffix .txt,gate gate_levels gate_pending gate_ring))
 
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(wildcard $(GATE_CELL_DIR)/empty.v)
@@ -49,14 +49,17 @@ gate_check = test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit
 # A port of the bench wider or narrower than the netlist's is only a warning in Icarus
 gate_widths = ! grep -A1 "expects .* bit" $(1) || { echo "gate: port widths differ from the netlist"; exit 1; }
 
-# One run of the top-level testbench: $(1) build folder, $(2) extra plusargs
-define gate_top_run
-	status=0; timeout $(GATE_TIMEOUT) $(GATE_WORK)/$(1)/sim +verilator+rand+reset+2 +verilator+seed+7 \
-	  +case=$(GATE_CASE) $(2) > $(GATE_WORK)/$(1).log 2>&1 || status=$$?; \
-	tail -n 3 $(GATE_WORK)/$(1).log; \
-	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/$(1).log && ! grep -q "%Error" $(GATE_WORK)/$(1).log; \
-	then echo "gate top: $(1) passed"; else echo "gate top: $(1) FAILED (exit $$status)"; exit 1; fi
-endef
+# One run of a Verilator build of the top-level testbench on $$case: $(1) build folder,
+# $(2) log, $(3) extra plusargs
+gate_top_run = status=0; timeout $(GATE_TIMEOUT) $(GATE_WORK)/$(1)/sim +verilator+rand+reset+2 \
+  +verilator+seed+7 +case=$$case $(3) > $(2) 2>&1 || status=$$?; tail -n 3 $(2); \
+  [ $$status -eq 0 ] && grep -q "TEST PASSED" $(2) && ! grep -q "%Error" $(2)
+
+# Netlist replay of the inputs recorded in $$run, compared with the RTL run's outputs
+gate_top_replay = status=0; timeout $(GATE_TIMEOUT) vvp -n $(GATE_WORK)/top.vvp +trace_in=$$run/in.trace \
+  +trace_ref=$$run/rtl.trace +trace_out=$$run/gate.trace > $$run/gate.log 2>&1 || status=$$?; \
+  tail -n 2 $$run/gate.log; \
+  [ $$status -eq 0 ] && grep -q "TEST PASSED" $$run/gate.log && ! grep -q "FAIL" $$run/gate.log
 
 .PHONY: gate gate-reset gate-regs gate-top
 
@@ -95,31 +98,35 @@ gate-reset: $(GATE_NETLIST)
 gate-regs: $(GATE_NETLIST)
 	$(call gate_icarus,apb,$<)
 
-# One top-level case on the netlist. The RTL run records the inputs and outputs of the
-# case, the netlist replays the inputs in Icarus and must give the same outputs, and the
-# top-level testbench then runs the case once more against a player of the netlist's
-# outputs, so its own checks judge the netlist.
+# The top-level cases on the netlist. For each case the RTL run records the inputs and
+# outputs, the netlist replays the inputs in Icarus and must give the same outputs, and
+# the top-level testbench then runs the case once more against a player of the netlist's
+# outputs, so its own checks judge the netlist. A failed case does not stop the others.
 gate-top: $(GATE_TOP_NETLIST)
 	@$(call gate_check,$<)
-	@test -f $(GATE_CASE) || { echo "gate: case $(GATE_CASE) missing"; exit 1; }
+	@for case in $(GATE_CASES); do test -f $$case || { echo "gate: case $$case missing"; exit 1; }; done
 	@mkdir -p $(GATE_WORK)
 	$(GATE_VERILATOR) $(GATE_TOP_DEFINES) $(GATE_TOP_PARAMS) -Mdir $(GATE_WORK)/top_rtl \
 	  $(GATE_TB_TOP) $(GATE_RTL) dv/gate/tb_gate_record.sv > $(GATE_WORK)/top_rtl_build.log 2>&1 \
 	  || { grep "%Error" $(GATE_WORK)/top_rtl_build.log | head -n 20; echo "gate top: RTL build FAILED"; exit 1; }
-	@$(call gate_top_run,top_rtl,+trace_in=$(GATE_WORK)/top_in.trace +trace_out=$(GATE_WORK)/top_rtl_out.trace)
 	iverilog -g2012 -s tb_gate_top -o $(GATE_WORK)/top.vvp $(INC) -Idv/gate $(GATE_TOP_DEFINES) \
 	  $(GATE_PKG) $(GATE_CELLS) $(GATE_RAM) $< dv/gate/tb_gate_top.sv > $(GATE_WORK)/top_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE_WORK)/top_build.log | tail -n 20; echo "gate top: build FAILED"; exit 1; }
 	@$(call gate_widths,$(GATE_WORK)/top_build.log)
-	@status=0; timeout $(GATE_TIMEOUT) vvp -n $(GATE_WORK)/top.vvp +trace_in=$(GATE_WORK)/top_in.trace \
-	  +trace_ref=$(GATE_WORK)/top_rtl_out.trace +trace_out=$(GATE_WORK)/top_out.trace \
-	  > $(GATE_WORK)/top.log 2>&1 || status=$$?; \
-	tail -n 2 $(GATE_WORK)/top.log; \
-	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE_WORK)/top.log && ! grep -q "FAIL" $(GATE_WORK)/top.log; \
-	then echo "gate top: netlist replay passed"; else echo "gate top: netlist replay FAILED (exit $$status)"; exit 1; fi
 	$(GATE_VERILATOR) $(GATE_TOP_DEFINES) $(GATE_TOP_PARAMS) -Mdir $(GATE_WORK)/top_player \
 	  $(GATE_TB_TOP) dv/gate/tb_gate_player.sv > $(GATE_WORK)/top_player_build.log 2>&1 \
 	  || { grep "%Error" $(GATE_WORK)/top_player_build.log | head -n 20; echo "gate top: player build FAILED"; exit 1; }
-	@$(call gate_top_run,top_player,+trace_in=$(GATE_WORK)/top_in.trace +trace_out=$(GATE_WORK)/top_out.trace)
-	@grep -q "player: all" $(GATE_WORK)/top_player.log || { echo "gate top: FAILED, the player did not replay every cycle"; exit 1; }
-	@echo "gate top: passed ($(GATE_CASE))"
+	@failed=""; for case in $(GATE_CASES); do \
+	  name=$$(basename $$case .txt); run=$(GATE_WORK)/cases/$$name; start=$$(date +%s); \
+	  rm -rf $$run; mkdir -p $$run; \
+	  if ! { $(call gate_top_run,top_rtl,$$run/rtl.log,+trace_in=$$run/in.trace +trace_out=$$run/rtl.trace); }; then \
+	    echo "gate top: $$name FAILED in the RTL run"; failed="$$failed $$name"; continue; fi; \
+	  if ! { $(gate_top_replay); }; then \
+	    echo "gate top: $$name FAILED in the netlist replay"; failed="$$failed $$name"; continue; fi; \
+	  if ! { $(call gate_top_run,top_player,$$run/player.log,+trace_in=$$run/in.trace +trace_out=$$run/gate.trace) \
+	    && grep -q "player: all" $$run/player.log; }; then \
+	    echo "gate top: $$name FAILED against the player"; failed="$$failed $$name"; continue; fi; \
+	  echo "gate top: $$name passed in $$(( $$(date +%s) - start )) s"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate top: FAILED:$$failed"; exit 1; fi; \
+	echo "gate top: passed ($(notdir $(GATE_CASES)))"

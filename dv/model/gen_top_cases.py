@@ -105,7 +105,7 @@ import numpy as np
 
 from .candidate import (PBCH_A, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload,
                         transmit_bits)
-from .code import build_code, rate_recover
+from .code import build_code, rate_recover, set_n_max_log
 from .decoder import (MSTOP_BOUNDS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_COUNT, MSTOP_TABLE_OFF,
                       MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, DecodeJob, decode, mstop_table_index, ones_term)
 from .top_model import (CLOSED, CUT, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
@@ -684,14 +684,14 @@ def slot_table(count):
     return entries
 
 
-def dcis_for(entries, cfg, sizes, every=3):
+def dcis_for(entries, cfg, sizes, every=3, al=4):
     dcis = []
     for n, word in enumerate(entries):
         if n % every:
             continue
         first, c, mask = word & 0xFF, (word >> 12) & 3, (word >> 16) & 0xF
         p = mask.bit_length() - 1
-        dcis.append((cfg[c][3] + first, sizes[p], cfg[c][0][n % 8], 4))
+        dcis.append((cfg[c][3] + first, sizes[p], cfg[c][0][n % 8], al))
     return dcis
 
 
@@ -1992,6 +1992,71 @@ def case_gate():
     return case
 
 
+def case_gate_levels():
+    """Every aggregation level on the reduced build. Its mother code stops at N = 128, so
+    AL2 and above repeat the codeword, up to 13.5 times at AL16."""
+    case = Case("gate_levels", 122)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    sizes = [24, 40, 60, 100]
+    rntis = case.random_rntis()
+    base_setup(case, {1: (rntis, 0xFF, sizes, 64, 48)})
+    entries, dcis = [], []
+    layout = [(1, 0, 24), (2, 2, 40), (4, 4, 60), (8, 8, 40), (16, 16, 100)]
+    for n, (al, first, a) in enumerate(layout):
+        entries.append(entry_word(first, AL_CODE[al], 1, 1 << sizes.index(a), prio=n % 4))
+        dcis.append((64 + first, a, rntis[(3 * n + 1) % 8], al))
+    entries.append(entry_word(32, AL_CODE[16], 1, 0b1110, prio=2))
+    case.table(entries)
+    case.fill(range(64, 112), dcis)
+    case.strobe()
+    case.check()
+    return case
+
+
+def case_gate_pending():
+    """A strobe while the first slot's results wait on a held write address channel, so
+    the jobs still pending are dropped with overrun."""
+    case = Case("gate_pending", 123)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = {c: (case.random_rntis(), 0xFF, sizes, 32 * c, 32) for c in range(2)}
+    base_setup(case, cfg)
+    entries = [entry_word(2 * (n // 2), AL_CODE[2], n % 2, 1 << (n % 3), prio=n % 3) for n in range(8)]
+    case.table(entries)
+    case.fill(used_addrs(entries, cfg), dcis_for(entries, cfg, sizes, every=2, al=2))
+    case.awhold(True)
+    case.strobe()
+    case.idle(1200)
+    case.fill(used_addrs(entries, cfg), dcis_for(entries, cfg, sizes, every=3, al=2))
+    case.strobe("cut")
+    case.idle(200)
+    case.awhold(False)
+    case.check()
+    case.r("SLOT_COUNT", 2)
+    return case
+
+
+def case_gate_ring():
+    """Status and descriptor rings too small for the slot, so records and descriptors are
+    dropped at the full rings, then a slot that fits once software has read them."""
+    case = Case("gate_ring", 124)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = {c: (case.random_rntis(), 0xFF, sizes, 32 * c, 32) for c in range(2)}
+    base_setup(case, cfg, desc_log=1, stat_log=2)
+    entries = [entry_word(2 * (n // 2), AL_CODE[2], n % 2, 1 << (n % 3), prio=n % 3) for n in range(7)]
+    case.table(entries)
+    case.fill(used_addrs(entries, cfg), dcis_for(entries, cfg, sizes, every=2, al=2))
+    case.strobe()
+    case.check()
+    case.r("ERR_STAT_OVF", 3)
+    case.table(entries[:3])
+    case.fill(used_addrs(entries[:3], cfg), dcis_for(entries[:3], cfg, sizes, every=2, al=2))
+    case.strobe()
+    case.check()
+    return case
+
+
 # ----------------------------------------------------------------------------
 # PBCH entries
 # ----------------------------------------------------------------------------
@@ -2275,7 +2340,7 @@ def case_pbch_lost_desc():
 CASES_PBCH = [case_pbch_mix, case_pbch_four_sizes, case_pbch_shared, case_pbch_region_end, case_pbch_invalid,
               case_pbch_strobe_pending, case_pbch_reset, case_pbch_et_switch, case_pbch_lost_desc]
 
-CASES_REDUCED = [case_gate]
+CASES_REDUCED = [case_gate, case_gate_levels, case_gate_pending, case_gate_ring]
 
 CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set_prio, case_equal_sizes,
                   case_overlap, case_all_rntis, case_invalid, case_strobe_pending, case_close_strobes,
@@ -2297,7 +2362,7 @@ BUILD_CASES = {
                    "mstop_static"],
     "no_et": ["throughput", "strobe_pending", "et_switch", "random1", "pbch_mix", "pbch_shared", "pbch_et_switch",
               "mstop_classes", "mstop_static"],
-    "reduced": ["gate"],
+    "reduced": ["gate", "gate_levels", "gate_pending", "gate_ring"],
 }
 
 
@@ -2333,6 +2398,7 @@ def main():
     args = parser.parse_args()
     BUILD["name"] = args.build
     BUILD["engines"], BUILD["fast"], BUILD["early"], BUILD["nmax_log"] = BUILDS[args.build]
+    set_n_max_log(BUILD["nmax_log"])
     folder = pathlib.Path(args.out)
     folder.mkdir(parents=True, exist_ok=True)
     if args.soak:
