@@ -1575,7 +1575,10 @@ model of the fakeram macro (one port, no write mask, read data one cycle after
 the address). Every run uses the netlist of the one-engine top with
 N_MAX = 128, which the flow synthesizes into ``build/gate/reduced``. The reset
 logic does not depend on N_MAX, and AL1 codes (N = 128) decode exactly as in the
-default build.
+default build. At AL2 and above this build stops the mother code at N = 128 and
+repeats it to fill E, where the default build would take N = 256 or 512, so the
+cases of this build are written with ``gen_top_cases --build reduced``, whose model
+and transmitter stop at N = 128 as well.
 
 .. list-table::
    :header-rows: 1
@@ -1601,9 +1604,8 @@ default build.
        hold their idle values.
    * - ``make gate-top``
      - Verilator and Icarus
-     - The top-level testbench runs ``dv/tests/cases/reduced/top_gate.txt`` (reset
-       values, register read-back and one slot of two AL1 decodes, one DCI and one
-       noise candidate) on the RTL and records the inputs and outputs of ``hnd_top``
+     - The top-level testbench runs each case of ``GATE_CASES`` (the four cases
+       below) on the RTL and records the inputs and outputs of ``hnd_top``
        at every falling edge. The netlist replays those inputs in Icarus from
        unknown state, and its outputs are sampled just before each rising edge. A
        control output must never be X, and address, write data or read data must not
@@ -1614,6 +1616,37 @@ default build.
        that puts out the netlist's outputs and fails on any input that differs from
        the recording, so the testbench's own checks against the reference model
        judge the netlist.
+
+The cases of ``make gate-top`` are in ``dv/tests/cases/reduced``. All of them run
+with early termination on and the reset metric-stop tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Stimulus
+   * - ``top_gate.txt``
+     - Reset values and register read-back, then one slot of two AL1 decodes (one
+       DCI with A = 40 and one noise candidate).
+   * - ``top_gate_levels.txt``
+     - One slot with a DCI at each level from AL1 to AL16 (A = 24, 40, 60, 40 and
+       100), so E runs from 108 to 1,728 on the N = 128 mother code, and an AL16
+       entry of three sizes over noise.
+   * - ``top_gate_pending.txt``
+     - Two carriers with eight AL2 entries. AWREADY is held low from the first
+       strobe on, and the next strobe comes 1,200 cycles later, so it finds the
+       first slot's jobs pending and they are dropped (outcome 3, OVERRUN). The
+       second slot is then decoded in full.
+   * - ``top_gate_ring.txt``
+     - A status ring of four records and a descriptor ring of two. A slot of seven
+       AL2 entries with four DCIs loses three records and two descriptors at the
+       full rings (ERR_STAT_OVF and ERR_DESC_OVF), and the next slot of three
+       entries fits once the testbench has read the rings.
+
+A failed case does not stop the others, and every case keeps its traces and logs in
+``build/gate/cases/<case>``. One case can be run alone, for example
+``make gate-top GATE_CASES=dv/tests/cases/reduced/top_gate_ring.txt``.
 
 The two Icarus benches share the netlist instance, clock and reset through
 ``dv/gate/tb_gate_dut.svh``. Clock and reset start unknown, reset is asserted
@@ -1629,14 +1662,18 @@ reduced build must be cleared and a case of the default build named, for
 example::
 
   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
-    GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASE=dv/tests/cases/top_carriers.txt
+    GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASES=dv/tests/cases/top_carriers.txt
 
-In ``make gate`` the reduced netlist of release 1.1 (commit 5b847b9) has 561,319 cells (50,305
-flops, 12,268 of them with an asynchronous reset, and six macros) and 88,425 um2 of
-cell area. Its synthesis took 28 minutes with a peak of 2.1 GB on a loaded machine
-(release 1.0 gave 546,728 cells in 41 minutes and 4.6 GB). ``make gate-reset``
-took 2.2 minutes, ``make gate-regs`` 1.9 and ``make gate-top`` 7.1, each at 6.0 GB,
-and about one minute of each compiles the netlist and another loads it. Verilator 5.052
+On the release 1.2 RTL (commit 32ffa39) the reduced netlist has 586,507 cells (53,234
+flops, 15,197 of them with an asynchronous reset, and six macros) and 91,801 um2 of
+cell area. Its synthesis took 71 minutes with a peak of 2.1 GB on a loaded machine
+(release 1.1 gave 561,319 cells in 28 minutes, release 1.0 546,728 cells in 41
+minutes and 4.6 GB). ``make gate-reset`` took 5.4 minutes. In ``make gate-top`` the
+three builds take about 12 minutes together (6.5 for the RTL testbench, 3 for the
+netlist in Icarus and 2.5 for the player), and each case then adds its netlist
+replay, which loads the netlist in about two minutes and runs about 130 cycles a
+minute at 2.3 GB. The RTL and player runs of a case take a second or two. The replay of
+``top_gate.txt`` (924 cycles) took 8.4 minutes. Verilator 5.052
 had not finished building the flat netlist of release 1.0 with the top-level
 testbench after 66 minutes (33 minutes of processor time on two shared cores) at
 5.5 GB. On a 24,146-cell netlist of the reduced scheduler it took 46 s and 630 MB
@@ -1651,12 +1688,23 @@ Icarus 13 cannot read ``hnd_pkg``, because it holds an unpacked array parameter
 the port widths of ``hnd_top`` from ``dv/gate/tb_gate_pkg.sv``, and their build
 fails when Icarus reports a port whose width differs from the netlist's.
 
-All three targets pass on the reduced netlist of commit 5b847b9. In ``make gate-top``
-the netlist replays 924 cycles with no output differing from the RTL run, and the
-top-level testbench passes 64 checks on its outputs.
-Outside the compared fields only the write data while WVALID is low differs,
+All three targets passed on the reduced netlist of commit 5b847b9. In ``make gate-top``
+the netlist replayed 924 cycles with no output differing from the RTL run, and the
+top-level testbench passed 64 checks on its outputs.
+Outside the compared fields only the write data while WVALID is low differed,
 which the RTL run starts from random values and the replay puts out as 0 where the
-netlist has X. The register bench now expects the ID of release 1.1 (0x484E0101).
+netlist has X. The register bench now expects the ID of release 1.2 (0x484E0102).
+
+On the netlist of commit 32ffa39 ``make gate-reset`` and ``make gate-top`` fail,
+because WVALID goes X in the second cycle after reset and stays X. The cause is X
+pessimism in the simulation, not a fault of the logic. The count of the result
+writer's W record FIFO (``u_wrec_fifo`` in ``hnd_result``) is updated through a term
+of the form ``wlast | !wlast`` in the synthesized gates, and WLAST comes from the
+``is_desc`` bit of the FIFO head, which has no reset. The gates give 1 for either
+value of that bit, but Icarus gives X, so the count and WVALID become X. The release
+1.1 netlist passed the same runs. Every case of ``make gate-top`` starts with this
+reset, and the RTL runs of all four cases pass. The replay of ``top_gate.txt`` puts out X on WVALID in 917 of its 924
+cycles, and the read data of STAT_WR_IDX and IRQ_PENDING is X from cycle 604 on.
 
 We checked that the runs can fail by planting faults. On the netlist and traces of
 commit 445b8ec, which were not repeated on commit 5b847b9:
@@ -1683,11 +1731,16 @@ read-data bit 0 or bit 7 stuck at 0, and the write enable of IRQ_ENABLE stuck
 inactive. The first, third and fourth of these were run before the bench gained its
 read-data patterns. None of them was repeated on the netlist of release 1.1.
 
-The gate-level runs leave a good deal out. They run only the reduced build, with no
-delays and no layout, and ``make gate-top`` runs one short case, so larger codes, the
-other aggregation levels and PBCH have not run on a netlist, and the full default
-netlist has not been simulated. The replay is cycle based, so a case with a reset in
-its middle is not supported. The top-level testbench samples ``irq_o`` only when it
+The gate-level runs leave a good deal out. They simulate only the reduced build, so
+the full-size engine (mother codes of N = 256 and 512 and the memories sized for
+them) and the arbitration of jobs and results between two engines have not run on a
+netlist, and the full default netlist has not been simulated. The netlist is the one
+from synthesis, run with zero-delay cell models and no SDF, so the runs check no
+timing, and the clock tree and hold buffers of a layout are not in it. The SRAM is
+our own model of the macro. The four cases all run with early termination on and the
+reset tables, so PBCH, live-register switches, framing and bus errors, lost slots and
+the builds without early termination or fast nodes have not run at gate level. The
+replay is cycle based, so a case with a reset in its middle is not supported. The top-level testbench samples ``irq_o`` only when it
 reads IRQ_PENDING, so only the comparison with the RTL run catches an interrupt that
 differs between those reads. ``make gate-regs`` keeps every APB byte strobe set, so
 byte strobes are not tested at gate level, and ``make gate-reset`` checks only the six

@@ -234,9 +234,10 @@ def main():
             failed += 1
             status = "FAIL"
         print(f"{status:14s} {test}  ({os.path.relpath(log, ROOT)})")
-    # The coverage checks are listed beside the tests and reported by scripts/coverage.py
+    # The coverage checks and gate-level runs are listed beside the tests and reported by
+    # scripts/coverage.py and make gate
     for test in sorted(known) if not args.benches else []:
-        if not test.startswith("coverage:") and test not in {r[0] for r in results}:
+        if not test.startswith(("coverage:", "gate:")) and test not in {r[0] for r in results}:
             print(f"{'FAIL':14s} {test}  (listed as a known failure but not run)")
             failed += 1
     print(f"known failures (listed in dv/known_failures.txt): {known_failed}")

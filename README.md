@@ -98,7 +98,7 @@ Targets outside CI:
 |---|---|
 | `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner. `SYNTH_BUILDS=engine`, `rank` or `mstop` synthesizes `hnd_scl` at `HND_NMAX` = 128, `hnd_scl_rank` or `hnd_scl_mstop` alone |
 | `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128 (the LLR memory at 64). `make pnr-synth` runs only the synthesis step of each build |
-| `make gate` | `gate-reset`, `gate-regs` and `gate-top` on the reduced netlist (one engine, `HND_NMAX` = 128) in Icarus with the ASAP7 cell models (`dv/gate/gate.mk`) |
+| `make gate` | `gate-reset`, `gate-regs` and `gate-top` on the reduced netlist (one engine, `HND_NMAX` = 128) in Icarus with the ASAP7 cell models (`dv/gate/gate.mk`). `gate-top` runs the four cases of `dv/tests/cases/reduced` |
 | `make figures` | accuracy, false-alarm and early-termination figures on the RTL (`scripts/rtl_figures.py`) |
 | `make model` | the same figures on the reference model |
 | `make et-study` | curves of the early-termination rule families on the model |
@@ -179,9 +179,9 @@ Verification.
 | Layout builds that pass every check | all | 17 of 25 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +49.3 ps (`rank`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
-| Control outputs known after reset from X, reduced netlist | all six | all six | `make gate-reset` |
-| Register reset values and read-back, reduced netlist | nine registers | nine, and ten read back | `make gate-regs` |
-| Top-level case on the reduced netlist | passes | passes, 64 checks | `make gate-top` |
+| Control outputs known after reset from X, reduced netlist of release 1.2 | all six | five, WVALID X (misses) | `make gate-reset` |
+| Register reset values and read-back, reduced netlist of release 1.1 | nine registers | nine, and ten read back | `make gate-regs` |
+| Top-level cases on the reduced netlist of release 1.2, same outputs as the RTL run | four | none (misses) | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 24 cycles over 96 slots | `make formal-sva`, `unit/sched:fair` |
 | Line coverage | 90% | 99.5% | `make coverage` |
 | Branch coverage | 90% | 100% | `make coverage` |
@@ -220,8 +220,15 @@ Every item is a failing test, a missed target or work not yet done.
   follows the earliest flop's clock at each corner, but the SDC's 50 ps clock
   uncertainty also applies to hold, and a port path gets none of it back as clock
   reconvergence pessimism (Hunedoara-SCL Architecture, Layout plan).
-- The gate-level runs cover one short case of the reduced build, with no delays, no
-  layout and no byte strobes (Hunedoara-SCL Architecture, Gate-level runs).
+- On the release 1.2 netlist `make gate-reset` and `make gate-top` fail. WVALID goes X
+  in the second cycle after reset, because the synthesized count logic of the result
+  writer's W record FIFO meets the unreset `is_desc` bit of its head in a `wlast | !wlast`
+  term, which zero-delay simulation cannot resolve (Hunedoara-SCL Architecture,
+  Gate-level runs).
+- The gate-level runs simulate only the reduced build (one engine, `HND_NMAX` = 128) on
+  the synthesis netlist with zero-delay cell models. The full-size engine, the two-engine
+  arbitration, timing, the layout netlist, PBCH and byte strobes have not run at gate
+  level (Hunedoara-SCL Architecture, Gate-level runs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles`
   and `top/plain:throughput` are listed as known failures.
 - Line coverage stays below its release 1.0 figure, because an elaboration-time function
