@@ -1656,7 +1656,7 @@ then drives APB, while the reset testbench only watches the control outputs.
 A target fails on a missing netlist, cell model or case file, a simulator error,
 a run past ``GATE_TIMEOUT`` seconds, or a failed check. Another netlist can be
 given through ``GATE_NETLIST`` (reset and register benches) or
-``GATE_TOP_NETLIST`` (top-level case). For
+``GATE_TOP_NETLIST`` (top-level cases). For
 the full default build from ``make synth``, the defines and parameters of the
 reduced build must be cleared and a case of the default build named, for
 example::
@@ -1664,24 +1664,24 @@ example::
   make gate-top GATE_TOP_NETLIST=build/synth/results/asap7/hnd/default/1_2_yosys.v \
     GATE_TOP_DEFINES= GATE_TOP_PARAMS= GATE_CASES=dv/tests/cases/top_carriers.txt
 
-On the release 1.2 RTL (commit 32ffa39) the reduced netlist has 586,507 cells (53,234
-flops, 15,197 of them with an asynchronous reset, and six macros) and 91,801 um2 of
-cell area. Its synthesis took 71 minutes with a peak of 2.1 GB on a loaded machine
-(release 1.1 gave 561,319 cells in 28 minutes, release 1.0 546,728 cells in 41
-minutes and 4.6 GB). ``make gate-reset`` took 5.4 minutes. In ``make gate-top`` the
-three builds take about 12 minutes together (6.5 for the RTL testbench, 3 for the
-netlist in Icarus and 2.5 for the player), and each case then adds its netlist
+On the release 1.2 RTL (commit 32ffa39) the reduced netlist has 586,507 cells
+(53,234 flops, 15,197 of them with an asynchronous reset, and six macros) and 91,801
+um2 of cell area. Its synthesis took 71 minutes with a peak of 2.1 GB on a loaded
+machine (release 1.1 gave 561,319 cells in 28 minutes, release 1.0 546,728 cells in
+41 minutes and 4.6 GB). ``make gate-reset`` took 5.4 minutes. In ``make gate-top``
+the three builds take about 12 minutes together (6.5 for the RTL testbench, 3 for
+the netlist in Icarus and 2.5 for the player), and each case then adds its netlist
 replay, which loads the netlist in about two minutes and runs about 130 cycles a
-minute at 2.3 GB. The RTL and player runs of a case take a second or two. The replay of
-``top_gate.txt`` (924 cycles) took 8.4 minutes. Verilator 5.052
-had not finished building the flat netlist of release 1.0 with the top-level
-testbench after 66 minutes (33 minutes of processor time on two shared cores) at
-5.5 GB. On a 24,146-cell netlist of the reduced scheduler it took 46 s and 630 MB
-to verilate, which puts the reduced top at roughly 14 GB if it grows in
-proportion, so ``make gate-top`` runs the netlist in Icarus and lets Verilator run
-only the testbench. The flow keeps the units and the engine's units as modules of
-their own in this netlist (``GATE_KEEP`` in ``dv/gate/gate.mk``), so its synthesis
-log counts the cells of each.
+minute at 2.3 GB. The RTL run of a case takes a second or two. The replay of
+``top_gate.txt`` (924 cycles) took 8.4 minutes. Verilator 5.052 had not finished
+building the flat netlist of release 1.0 with the top-level testbench after 66
+minutes (33 minutes of processor time on two shared cores) at 5.5 GB. On a
+24,146-cell netlist of the reduced scheduler it took 46 s and 630 MB to verilate,
+which puts the reduced top at roughly 14 GB if it grows in proportion, so ``make
+gate-top`` runs the netlist in Icarus and lets Verilator run only the testbench. The
+flow keeps the units and the engine's units as modules of their own in this netlist
+(``GATE_KEEP`` in ``dv/gate/gate.mk``), so its synthesis log counts the cells of
+each.
 
 Icarus 13 cannot read ``hnd_pkg``, because it holds an unpacked array parameter
 (the reset entries of the metric-stop tables). The Icarus benches therefore take
@@ -1703,8 +1703,14 @@ of the form ``wlast | !wlast`` in the synthesized gates, and WLAST comes from th
 ``is_desc`` bit of the FIFO head, which has no reset. The gates give 1 for either
 value of that bit, but Icarus gives X, so the count and WVALID become X. The release
 1.1 netlist passed the same runs. Every case of ``make gate-top`` starts with this
-reset, and the RTL runs of all four cases pass. The replay of ``top_gate.txt`` puts out X on WVALID in 917 of its 924
-cycles, and the read data of STAT_WR_IDX and IRQ_PENDING is X from cycle 604 on.
+reset, and the RTL runs of all four cases pass. The replay of ``top_gate.txt`` puts
+out X on WVALID in 917 of its 924 cycles, and the read data of STAT_WR_IDX and
+IRQ_PENDING is X from cycle 604 on. The replay of ``top_gate_levels.txt`` (2,968
+cycles, 18.2 minutes) has a control output at X in 2,961 cycles, and AWVALID is high
+in 2 cycles where the RTL run has it high in 17. The replays of
+``top_gate_pending.txt`` (3,861 cycles) and ``top_gate_ring.txt`` (3,385 cycles)
+have not been run on this netlist. A case whose replay fails does not reach the
+player.
 
 We checked that the runs can fail by planting faults. On the netlist and traces of
 commit 445b8ec, which were not repeated on commit 5b847b9:
@@ -1738,13 +1744,13 @@ netlist, and the full default netlist has not been simulated. The netlist is the
 from synthesis, run with zero-delay cell models and no SDF, so the runs check no
 timing, and the clock tree and hold buffers of a layout are not in it. The SRAM is
 our own model of the macro. The four cases all run with early termination on and the
-reset tables, so PBCH, live-register switches, framing and bus errors, lost slots and
-the builds without early termination or fast nodes have not run at gate level. The
-replay is cycle based, so a case with a reset in its middle is not supported. The top-level testbench samples ``irq_o`` only when it
-reads IRQ_PENDING, so only the comparison with the RTL run catches an interrupt that
-differs between those reads. ``make gate-regs`` keeps every APB byte strobe set, so
-byte strobes are not tested at gate level, and ``make gate-reset`` checks only the six
-control outputs.
+reset tables, so PBCH, live-register switches, framing and bus errors, lost slots
+and the builds without early termination or fast nodes have not run at gate level.
+The replay is cycle based, so a case with a reset in its middle is not supported.
+The top-level testbench samples ``irq_o`` only when it reads IRQ_PENDING, so only
+the comparison with the RTL run catches an interrupt that differs between those
+reads. ``make gate-regs`` keeps every APB byte strobe set, so byte strobes are not
+tested at gate level, and ``make gate-reset`` checks only the six control outputs.
 
 Synthesis
 ---------

@@ -181,7 +181,7 @@ Verification.
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist of release 1.2 | all six | five, WVALID X (misses) | `make gate-reset` |
 | Register reset values and read-back, reduced netlist of release 1.1 | nine registers | nine, and ten read back | `make gate-regs` |
-| Top-level cases on the reduced netlist of release 1.2, same outputs as the RTL run | four | none (misses) | `make gate-top` |
+| Top-level cases on the reduced netlist of release 1.2, same outputs as the RTL run | four | none of the two replayed (misses) | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 24 cycles over 96 slots | `make formal-sva`, `unit/sched:fair` |
 | Line coverage | 90% | 99.5% | `make coverage` |
 | Branch coverage | 90% | 100% | `make coverage` |
@@ -223,7 +223,7 @@ Every item is a failing test, a missed target or work not yet done.
 - On the release 1.2 netlist `make gate-reset` and `make gate-top` fail. WVALID goes X
   in the second cycle after reset, because the synthesized count logic of the result
   writer's W record FIFO meets the unreset `is_desc` bit of its head in a `wlast | !wlast`
-  term, which zero-delay simulation cannot resolve (Hunedoara-SCL Architecture,
+  term, which four-state simulation cannot resolve (Hunedoara-SCL Architecture,
   Gate-level runs).
 - The gate-level runs simulate only the reduced build (one engine, `HND_NMAX` = 128) on
   the synthesis netlist with zero-delay cell models. The full-size engine, the two-engine
