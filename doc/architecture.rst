@@ -488,22 +488,12 @@ When the first pass ends, at its final check or at a stop, the controller waits 
 ``StGate``. ``hnd_scl_gate`` registers the accept (some match with a margin at or above
 the latched MARGIN_THRESH), the lowest live metric and the gate entry times the mean
 channel magnitude. A cycle later it compares the unnormalized best metric U (the
-normalization sum plus the lowest live metric) with (entry x mean) / 16, the same fixed
-point as the metric stop, where an entry of 4095 is no limit. The two conditions stay
-separate signals up to the single line that combines them:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Signal
-     - Set when
-   * - ``stop_ok``
-     - The metric stop did not end the first pass.
-   * - ``metric_ok``
-     - The entry is 4095, or U <= (entry x mean) / 16.
-   * - ``escalate_o``
-     - ``stop_ok`` and ``metric_ok``.
+normalization sum plus the lowest live metric, 17 bits so that it cannot wrap) with
+(entry x mean) / 16, the same fixed point as the metric stop. The job escalates when no
+match is accepted and either the entry is 4095 or U <= (entry x mean) / 16. An entry of
+4095 sets no limit even when the mean is 0. A first pass ended by the metric stop goes
+to the gate like any other miss. The lowest live metric is always 0 there, because
+every list pass normalizes, and an assertion checks this.
 
 The decision is out three cycles after the pass ends. If the pass accepts a match, or the
 gate does not let the job through, the first pass's result is loaded as usual. Otherwise
@@ -537,8 +527,8 @@ release 1.1:
 
 A short pass with early termination on must end exactly where the model ends it, since
 the gate reads the list at that point. In a full pass the controller sees the marks of
-``hnd_crc`` a few cycles late, and the list may have taken more normalizations by then.
-That would change U and could even turn a CRC stop into a metric stop. So in a short
+``hnd_crc`` a few cycles late, and the list may have taken more normalizations by then,
+which would change U. So in a short
 pass with early termination each list pass is launched only once the event queue and
 ``hnd_crc`` are empty, and an all-failed list is seen before the next normalization.
 The wait costs little, because the walk to the next node mostly covers it. A deferred

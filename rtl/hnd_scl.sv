@@ -224,7 +224,6 @@ module hnd_scl
   logic                                                           res_escalated;
   list_e                                                          pass_list;
   logic                                                           gate_start;
-  logic                                                           gate_metric_stop;
   logic        [        PmW-1:0]                                  margin_thresh;
   logic                                                           gate_valid;
   logic                                                           gate_accept;
@@ -313,7 +312,6 @@ module hnd_scl
       .final_ready_o          (crc_final_ready),
       .crc_idle_i             (crc_idle),
       .gate_start_o           (gate_start),
-      .gate_metric_stop_o     (gate_metric_stop),
       .margin_thresh_o        (margin_thresh),
       .gate_valid_i           (gate_valid),
       .gate_accept_i          (gate_accept),
@@ -600,7 +598,6 @@ module hnd_scl
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .start_i        (gate_start),
-        .metric_stop_i  (gate_metric_stop),
         .final_valid_i  (crc_final_valid),
         .match_i        (crc_final.match),
         .margin_i       (crc_final.margin),
@@ -620,7 +617,7 @@ module hnd_scl
     assign gate_escalate = 1'b0;
 
     logic unused_gate;
-    assign unused_gate = ^{gate_start, gate_metric_stop, gate_entry, ch_mean};
+    assign unused_gate = ^{gate_start, gate_entry, ch_mean};
   end
 
   // Result beats

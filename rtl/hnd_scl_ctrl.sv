@@ -116,7 +116,6 @@ module hnd_scl_ctrl
 
     // Escalation gate
     output logic           gate_start_o,
-    output logic           gate_metric_stop_o,
     output logic [PmW-1:0] margin_thresh_o,
     input  logic           gate_valid_i,
     input  logic           gate_accept_i,
@@ -170,8 +169,6 @@ module hnd_scl_ctrl
   logic                     escalated_d;
   logic                     early_q;
   logic                     early_d;
-  logic                     metric_stop_q;
-  logic                     metric_stop_d;
   logic                     gate_start_q;
   logic                     gate_seen_q;
   logic                     short_exact;
@@ -274,7 +271,6 @@ module hnd_scl_ctrl
     thresh_d = thresh_q;
     escalated_d = escalated_q;
     early_d = early_q;
-    metric_stop_d = metric_stop_q;
     flush_d = 1'b0;
     walk_load = 1'b0;
     node_stage_d = node_stage_q;
@@ -324,7 +320,6 @@ module hnd_scl_ctrl
           thresh_d = margin_thresh_i;
           escalated_d = 1'b0;
           early_d = 1'b0;
-          metric_stop_d = 1'b0;
           evt_push = 1'b1;
           evt_new = job_event(job_i.job, EvtStart);
           evt_new.active = ListSize'(1);
@@ -564,12 +559,6 @@ module hnd_scl_ctrl
       r0_pend_d     = 1'b0;
     end
 
-    // A pass that both stops and fails ends by its metric stop, since the model normalizes
-    // before it checks the CRC marks of the same fork
-    if (state_q != StEarly && state_d == StEarly) begin
-      metric_stop_d = stopped;
-    end
-
     // Walk on to the next node once this one is decided
     if (walk_on) begin
       if (last_node) begin
@@ -639,43 +628,41 @@ module hnd_scl_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= StIdle;
-      et_q          <= 1'b0;
-      list_q        <= ListFull;
-      al_q          <= 1'b0;
-      thresh_q      <= '0;
-      escalated_q   <= 1'b0;
-      early_q       <= 1'b0;
-      metric_stop_q <= 1'b0;
-      gate_start_q  <= 1'b0;
-      gate_seen_q   <= 1'b0;
-      cycles_q      <= '0;
-      flush_q       <= 1'b0;
-      node_stage_q  <= '0;
-      node_class_q  <= ClsFrozen;
-      launched_q    <= '0;
-      placed_q      <= '0;
-      r0_pend_q     <= 1'b0;
-      r0_wait_q     <= '0;
+      state_q      <= StIdle;
+      et_q         <= 1'b0;
+      list_q       <= ListFull;
+      al_q         <= 1'b0;
+      thresh_q     <= '0;
+      escalated_q  <= 1'b0;
+      early_q      <= 1'b0;
+      gate_start_q <= 1'b0;
+      gate_seen_q  <= 1'b0;
+      cycles_q     <= '0;
+      flush_q      <= 1'b0;
+      node_stage_q <= '0;
+      node_class_q <= ClsFrozen;
+      launched_q   <= '0;
+      placed_q     <= '0;
+      r0_pend_q    <= 1'b0;
+      r0_wait_q    <= '0;
     end else begin
-      state_q       <= state_d;
-      et_q          <= et_d;
-      list_q        <= AdaptiveList ? list_d : ListFull;
-      al_q          <= al_d;
-      thresh_q      <= thresh_d;
-      escalated_q   <= AdaptiveList && escalated_d;
-      early_q       <= early_d;
-      metric_stop_q <= metric_stop_d;
-      gate_start_q  <= AdaptiveList && (state_d == StGate) && (state_q != StGate) && !abort_i;
-      gate_seen_q   <= (state_q == StGate) && (state_d == StGate) && (gate_seen_q || gate_valid_i);
-      cycles_q      <= cycles_d;
-      flush_q       <= flush_d;
-      node_stage_q  <= FastNodes ? node_stage_d : '0;
-      node_class_q  <= FastNodes ? node_class_d : ClsFrozen;
-      launched_q    <= launched_d;
-      placed_q      <= placed_d;
-      r0_pend_q     <= FastNodes && r0_pend_d;
-      r0_wait_q     <= r0_wait_d;
+      state_q      <= state_d;
+      et_q         <= et_d;
+      list_q       <= AdaptiveList ? list_d : ListFull;
+      al_q         <= al_d;
+      thresh_q     <= thresh_d;
+      escalated_q  <= AdaptiveList && escalated_d;
+      early_q      <= early_d;
+      gate_start_q <= AdaptiveList && (state_d == StGate) && (state_q != StGate) && !abort_i;
+      gate_seen_q  <= (state_q == StGate) && (state_d == StGate) && (gate_seen_q || gate_valid_i);
+      cycles_q     <= cycles_d;
+      flush_q      <= flush_d;
+      node_stage_q <= FastNodes ? node_stage_d : '0;
+      node_class_q <= FastNodes ? node_class_d : ClsFrozen;
+      launched_q   <= launched_d;
+      placed_q     <= placed_d;
+      r0_pend_q    <= FastNodes && r0_pend_d;
+      r0_wait_q    <= r0_wait_d;
     end
   end
 
@@ -741,7 +728,6 @@ module hnd_scl_ctrl
   assign res_escalated_o = escalated_q;
   assign list_o = list_q;
   assign gate_start_o = gate_start_q;
-  assign gate_metric_stop_o = metric_stop_q;
   assign margin_thresh_o = thresh_q;
 
   `HND_ASSERT_HANDSHAKE(evt, evt_valid_o && !flush_o, evt_ready_i, evt_o)

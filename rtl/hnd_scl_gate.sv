@@ -4,8 +4,7 @@
 // The first cycle registers the accept (some match at or above the job's MARGIN_THRESH),
 // the lowest live metric and the gate entry scaled by the mean channel magnitude, and the
 // second compares the unnormalized best metric against that limit, so the result is out
-// two cycles after the start. The stop condition and the metric condition are kept apart
-// and only combined at the output.
+// two cycles after the start. An entry of 4095 sets no limit, even with a mean of 0.
 module hnd_scl_gate
   import hnd_pkg::*;
 #(
@@ -17,7 +16,6 @@ module hnd_scl_gate
     input logic start_i,
 
     // First pass where it ended
-    input logic                         metric_stop_i,
     input logic                         final_valid_i,
     input logic [ NumHyps-1:0]          match_i,
     input logic [ NumHyps-1:0][PmW-1:0] margin_i,
@@ -44,7 +42,6 @@ module hnd_scl_gate
   // Stage 1: accept, lowest live metric, scaled entry
   logic                busy_q;
   logic                accept_q;
-  logic                stop_ok_q;
   logic                no_limit_q;
   logic [     PmW-1:0] low_q;
   logic [NormSumW-1:0] normsum_q;
@@ -85,7 +82,6 @@ module hnd_scl_gate
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       accept_q   <= accept_d;
-      stop_ok_q  <= !metric_stop_i;
       no_limit_q <= (entry_i == '1);
       low_q      <= low_d;
       normsum_q  <= normsum_i;
@@ -96,7 +92,6 @@ module hnd_scl_gate
   // Stage 2: 16 x U <= entry x mean, taken as U <= (entry x mean) / 16 like the metric stop
   logic              valid_q;
   logic              accept2_q;
-  logic              stop_ok2_q;
   logic              metric_ok_q;
   logic [ BestW-1:0] best;
   logic [LimitW-1:0] limit;
@@ -115,19 +110,22 @@ module hnd_scl_gate
   always_ff @(posedge clk_i) begin
     if (busy_q) begin
       accept2_q   <= accept_q;
-      stop_ok2_q  <= stop_ok_q;
       metric_ok_q <= no_limit_q || (best <= BestW'(limit));
     end
   end
 
-  // Escalation rule
-  assign escalate_o = stop_ok2_q && metric_ok_q;
+  assign escalate_o = metric_ok_q;
 
   assign valid_o    = valid_q;
   assign accept_o   = accept2_q;
 
   `HND_ASSERT(a_one_at_a_time, start_i |-> !busy_q)
   `HND_ASSERT(a_live_list, start_i |-> (active_i != '0))
+  `HND_ASSERT(a_best_normalized, busy_q |-> (low_q == '0))
+  `HND_COVER(c_held_back, valid_q && !accept2_q && !metric_ok_q)
+  `HND_COVER(c_no_limit_mean_zero, busy_q && no_limit_q && (product_q == '0) && (best != '0))
+  `HND_COVER(c_limit_equal,
+             busy_q && !no_limit_q && (BestW'(limit) == best) && (product_q[MstopFrac-1:0] == '0))
   `HND_ASSERT_KNOWN(a_start_known, start_i)
 
 endmodule

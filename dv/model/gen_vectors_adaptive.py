@@ -1,5 +1,6 @@
 """Writes dv/tests/cases/engine_adaptive.txt, the engine vectors of jobs with the adaptive list, and
-engine_adaptive_no_et.txt, the same jobs as the build without early termination decodes them."""
+the same jobs as the builds without early termination (engine_adaptive_no_et.txt) and without the
+adaptive list (engine_adaptive_no_al.txt) decode them."""
 import argparse
 import dataclasses
 import pathlib
@@ -19,11 +20,6 @@ CASES = ROOT / "dv" / "tests" / "cases"
 GENERATOR = "dv/model/gen_vectors_adaptive.py"
 
 
-def gate_rule(entry):
-    """Escalation rule of the engine's gate."""
-    return adaptive.gate_both(entry)
-
-
 @dataclasses.dataclass
 class Case:
     job: object
@@ -31,10 +27,15 @@ class Case:
     gate: int
 
 
-def run(case, early_term=True):
-    """Both passes of a case. A build without early termination latches the enable but never acts on it."""
-    settings = case.settings if early_term else dataclasses.replace(case.settings, et_enable=False)
-    return adaptive.decode_job(case.job, settings, gate_rule(case.gate), record_events=False)
+def run(case, early_term=True, adaptive_list=True):
+    """Both passes of a case. A build without early termination or without the adaptive list latches
+    the enable but never acts on it."""
+    settings = case.settings
+    if not early_term:
+        settings = dataclasses.replace(settings, et_enable=False)
+    if not adaptive_list:
+        settings = dataclasses.replace(settings, adaptive=False)
+    return adaptive.decode_job(case.job, settings, adaptive.gate_rule(case.gate), record_events=False)
 
 
 def block(case, res):
@@ -73,10 +74,15 @@ def scattered_code(rng, k, n_log):
     return Code(k, n, n_log, MODE_REPEAT, tuple(q in info for q in range(n)))
 
 
+def first_pass(job, settings):
+    """First pass of a job that no match ends."""
+    return adaptive.decode_job(job, dataclasses.replace(settings, margin_thresh=PM_MAX + 1),
+                               adaptive.gate_never, record_events=False).last
+
+
 def gate_entry_at(job, settings):
-    """Largest gate entry below the first pass's unnormalized best metric, and the one at it."""
-    first = adaptive.decode_job(job, dataclasses.replace(settings, margin_thresh=PM_MAX + 1),
-                                adaptive.gate_never, record_events=False).last
+    """Smallest gate entry whose limit reaches the first pass's unnormalized best metric."""
+    first = first_pass(job, settings)
     best = adaptive.unnormalized_best(first)
     if first.mean == 0:
         return None
@@ -116,7 +122,7 @@ def cases(seed):
     add(make_job(rng, 36, AL_E[4], kind="zero"), off_et, 0)
     add(make_job(rng, 28, 30, kind="zero"), on, 0)
 
-    # Metric stop in the first pass: no escalation under the stop condition
+    # Metric stop in the first pass, then the gate as for any other miss
     flat = (0x100,) * MSTOP_STEPS
     for al, k in ((1, 36), (4, 94), (8, 164)):
         job = make_job(rng, k, AL_E[al], kind="noise", esn0=0.0, mstop=flat)
@@ -151,6 +157,37 @@ def cases(seed):
             if entry is not None:
                 add(job, settings, entry)
                 add(job, settings, entry - 1)
+
+    # Mean channel magnitude 0 with a best metric of at least 1: entry 4095 escalates, 4094 does not
+    found = 0
+    while found < 2:
+        job = make_job(rng, 48, AL_E[4], kind="noise", esn0=0.0)
+        ch = np.zeros_like(job.ch)
+        spots = rng.choice(len(ch), int(rng.integers(20, 60)), replace=False)
+        ch[spots] = rng.choice((-3, -2, -1, 1, 2, 3), len(spots))
+        job = dataclasses.replace(job, ch=ch, fast=True)
+        settings = (off_et, on)[found]
+        first = first_pass(job, settings)
+        if first.mean == 0 and adaptive.unnormalized_best(first) >= 1 and not first.matches:
+            for entry in (MSTOP_ENTRY_MAX, MSTOP_ENTRY_MAX - 1):
+                add(job, settings, entry)
+            found += 1
+
+    # 16 U equal to entry x mean: the entry at the limit escalates and the one below does not
+    found = 0
+    while found < 3:
+        al, k = ((1, 36), (4, 94), (8, 164))[found]
+        job = dataclasses.replace(make_job(rng, k, AL_E[al], kind="noise", esn0=0.0), fast=True)
+        first = first_pass(job, off_et)
+        best = adaptive.unnormalized_best(first)
+        if first.matches or first.mean == 0 or (best << MSTOP_FRAC) % first.mean:
+            continue
+        entry = (best << MSTOP_FRAC) // first.mean
+        if 1 <= entry < MSTOP_ENTRY_MAX:
+            assert entry * first.mean == best << MSTOP_FRAC
+            add(job, off_et, entry)
+            add(job, off_et, entry - 1)
+            found += 1
 
     # The adaptive list off, mixed in
     off = adaptive.Settings(et_enable=True, adaptive=False, margin_thresh=0)
@@ -189,6 +226,11 @@ def main():
     for case in jobs:
         lines += block(case, run(case, early_term=False))
     (pathlib.Path(args.out) / "engine_adaptive_no_et.txt").write_text("\n".join(lines) + "\n")
+
+    lines = [f"# generated by {GENERATOR} (fast-node build without the adaptive list)"]
+    for case in jobs:
+        lines += block(case, run(case, adaptive_list=False))
+    (pathlib.Path(args.out) / "engine_adaptive_no_al.txt").write_text("\n".join(lines) + "\n")
     summary = {
         "jobs": len(items),
         "adaptive": sum(1 for c, _ in items if c.settings.adaptive),
@@ -198,6 +240,7 @@ def main():
         "detected": sum(1 for _, r in items if r.reported),
         "early": sum(1 for _, r in items if r.last.early),
         "metric_stop_first": sum(1 for _, r in items if r.passes[0].early_cause == "metric"),
+        "held_back_below_4095": sum(1 for c, r in items if r.gated and c.gate < MSTOP_ENTRY_MAX),
     }
     print(f"{path}: {summary}")
 
