@@ -652,6 +652,8 @@ module hnd_scl
   `HND_ASSERT_KNOWN(a_free_known, free_bufs_o)
   `HND_COVER(c_both_full, full_q == '1)
   `HND_COVER(c_abort_offer, abort_i && res_valid_o)
-  `HND_COVER(c_second_pass_loading, Adaptive && res_escalated && decoding_q && chbuf_wr_valid_i)
+  if (Adaptive) begin : gen_al_cover
+    `HND_COVER(c_second_pass_loading, res_escalated && decoding_q && chbuf_wr_valid_i)
+  end
 
 endmodule
