@@ -232,11 +232,11 @@ CTRL.AL_ENABLE and GATE_THRESH read 0 and every job is one pass with a list of 8
 runs the adaptive-list cases and the release 1.1 cases that touch CTRL,
 MARGIN_THRESH, PBCH jobs and the reset values.
 
-The cases were written before the engine had the adaptive list, so none of them has
-passed on the design yet. The mid-slot write cycles of ``al_switch`` and
-``al_margin_switch`` (T + 1,400 and T + 2,400) were placed from the model's pass
-lengths and must be checked against a run, since the case fails when a class of the
-live-register rule stays empty.
+The mid-slot write cycles of ``al_switch`` and ``al_margin_switch`` (T + 1,400 and
+T + 2,400) were placed from the model's pass lengths, before the engine had the
+adaptive list. On its first version they filled every class of the live-register
+rule (7 and 9 jobs that had to keep the old value, 25 and 23 that could take
+either), and they keep doing so only while the design's timing stays near it.
 
 Soak
 ----
