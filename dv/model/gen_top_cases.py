@@ -131,12 +131,12 @@ ET_SWITCH_MSTOP = (0x040,) * MSTOP_STEPS
 ET_SENSITIVE_ESN0 = (2.0, 1.0, 0.0, -1.0)
 ET_SENSITIVE_TRIES = 12
 # Write cycles after the strobe of a live-register switch: the latest cycle at which every
-# decode must see ET_ENABLE or MSTOP_TABLE, and the same for the matches and MARGIN_THRESH.
-# The mid-slot cycles of each case were picked from a run of the default build so that one
-# write lands exactly on the old-value limit of a decode or match whose results tell the
-# values apart, and in margin_switch a second one two cycles before such a limit.
+# job must see ET_ENABLE, AL_ENABLE or MARGIN_THRESH, which an engine latches when it takes
+# the job. The mid-slot cycles of the release 1.1 cases were picked from a run of that
+# default build so that one write lands exactly on the old-value limit of a decode or match
+# whose results tell the values apart, and in margin_switch a second one two cycles before
+# such a limit.
 SWITCH_EARLY_DECODE = 3
-SWITCH_EARLY_MATCH = 5
 ET_SWITCH_MID = (600, 947)
 MSTOP_SWITCH_MID = (1399, 2000)
 MARGIN_SWITCH_MID = (1958, 2021)
@@ -1568,7 +1568,7 @@ def case_margin_switch():
             case.cce(addr, llrs)
         case.sync()
 
-    switch_slots(case, table, slot_data, "MARGIN_THRESH", 0, (MARGIN_SWITCH_HIGH, 0), SWITCH_EARLY_MATCH,
+    switch_slots(case, table, slot_data, "MARGIN_THRESH", 0, (MARGIN_SWITCH_HIGH, 0), SWITCH_EARLY_DECODE,
                  MARGIN_SWITCH_MID)
     return case
 
