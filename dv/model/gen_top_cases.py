@@ -1175,11 +1175,13 @@ def case_lost_part():
     return case
 
 
-def switch_slots(case, table, slot_data, reg, i, values, early, mid, j=0):
+def switch_slots(case, table, slot_data, reg, i, values, early, mid, j=0, classes=True):
     """Four slots that meet a write of values[1], values[0], values[1] and values[0]. The
     first and the last write come early enough that the whole slot must see them, the others
-    in mid-slot. A last slot runs with values[0] alone."""
-    case.live_classes("new", "old", "either")
+    in mid-slot. A last slot runs with values[0] alone. Without classes the writes change
+    nothing in the build, and every slot must show that."""
+    if classes:
+        case.live_classes("new", "old", "either")
     case.table(table)
     for value, offset in ((values[1], early), (values[0], mid[0]), (values[1], mid[1]), (values[0], early)):
         slot_data()
@@ -2493,7 +2495,8 @@ def case_al_switch():
     base_setup(case, cfg, al=False)
     table = slot_table(16)
     switch_slots(case, table, lambda: mixed_slot_data(case, table, cfg, sizes), "CTRL", 0,
-                 (case.ctrl_word(al=False), case.ctrl_word(al=True)), SWITCH_EARLY_DECODE, AL_SWITCH_MID)
+                 (case.ctrl_word(al=False), case.ctrl_word(al=True)), SWITCH_EARLY_DECODE, AL_SWITCH_MID,
+                 classes=adaptive_built())
     return case
 
 
