@@ -229,7 +229,8 @@ time is reported rather than held to the limit. ``top/no_et`` runs every case ab
 which covers the adaptive list without early termination (design review, A5).
 ``top/no_al`` is the build without the adaptive list (``-GAdaptiveList=0``). Its
 CTRL.AL_ENABLE and GATE_THRESH read 0 and every job is one pass with a list of 8. It
-runs the adaptive-list cases and the release 1.1 cases that touch CTRL,
+runs the adaptive-list cases other than ``al_pbch``, where ``al_switch`` checks that
+the AL_ENABLE writes change nothing, and the release 1.1 cases that touch CTRL,
 MARGIN_THRESH, PBCH jobs and the reset values.
 
 The mid-slot write cycles of ``al_switch`` and ``al_margin_switch`` (T + 1,400 and
