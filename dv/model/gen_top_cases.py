@@ -131,12 +131,12 @@ ET_SWITCH_MSTOP = (0x040,) * MSTOP_STEPS
 ET_SENSITIVE_ESN0 = (2.0, 1.0, 0.0, -1.0)
 ET_SENSITIVE_TRIES = 12
 # Write cycles after the strobe of a live-register switch: the latest cycle at which every
-# decode must see ET_ENABLE or MSTOP_TABLE, and the same for the matches and MARGIN_THRESH.
-# The mid-slot cycles of each case were picked from a run of the default build so that one
-# write lands exactly on the old-value limit of a decode or match whose results tell the
-# values apart, and in margin_switch a second one two cycles before such a limit.
+# job must see ET_ENABLE, AL_ENABLE or MARGIN_THRESH, which an engine latches when it takes
+# the job. The mid-slot cycles of the release 1.1 cases were picked from a run of that
+# default build so that one write lands exactly on the old-value limit of a decode or match
+# whose results tell the values apart, and in margin_switch a second one two cycles before
+# such a limit.
 SWITCH_EARLY_DECODE = 3
-SWITCH_EARLY_MATCH = 5
 ET_SWITCH_MID = (600, 947)
 MSTOP_SWITCH_MID = (1399, 2000)
 MARGIN_SWITCH_MID = (1958, 2021)
@@ -1175,11 +1175,13 @@ def case_lost_part():
     return case
 
 
-def switch_slots(case, table, slot_data, reg, i, values, early, mid, j=0):
+def switch_slots(case, table, slot_data, reg, i, values, early, mid, j=0, classes=True):
     """Four slots that meet a write of values[1], values[0], values[1] and values[0]. The
     first and the last write come early enough that the whole slot must see them, the others
-    in mid-slot. A last slot runs with values[0] alone."""
-    case.live_classes("new", "old", "either")
+    in mid-slot. A last slot runs with values[0] alone. Without classes the writes change
+    nothing in the build, and every slot must show that."""
+    if classes:
+        case.live_classes("new", "old", "either")
     case.table(table)
     for value, offset in ((values[1], early), (values[0], mid[0]), (values[1], mid[1]), (values[0], early)):
         slot_data()
@@ -1568,7 +1570,7 @@ def case_margin_switch():
             case.cce(addr, llrs)
         case.sync()
 
-    switch_slots(case, table, slot_data, "MARGIN_THRESH", 0, (MARGIN_SWITCH_HIGH, 0), SWITCH_EARLY_MATCH,
+    switch_slots(case, table, slot_data, "MARGIN_THRESH", 0, (MARGIN_SWITCH_HIGH, 0), SWITCH_EARLY_DECODE,
                  MARGIN_SWITCH_MID)
     return case
 
@@ -2558,7 +2560,8 @@ def case_al_switch():
     base_setup(case, cfg, al=False)
     table = slot_table(16)
     switch_slots(case, table, lambda: mixed_slot_data(case, table, cfg, sizes), "CTRL", 0,
-                 (case.ctrl_word(al=False), case.ctrl_word(al=True)), SWITCH_EARLY_DECODE, AL_SWITCH_MID)
+                 (case.ctrl_word(al=False), case.ctrl_word(al=True)), SWITCH_EARLY_DECODE, AL_SWITCH_MID,
+                 classes=adaptive_built())
     return case
 
 
