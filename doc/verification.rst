@@ -84,11 +84,16 @@ Coverage
 --------
 
 Every bench is built with coverage except the build-option benches
-(``top/no_et``, ``top/one_engine``, ``top/plain`` and ``unit/engine_no_et``) and the
+(``top/no_et``, ``top/one_engine``, ``top/plain``, ``unit/engine_no_et`` and
+``unit/engine_no_et_no_al``) and the
 figures benches (``top/figures`` and ``unit/engine_figures``). Their ``coverage``
 file says ``off``, or ``points`` for ``top/no_et`` and ``top/one_engine``. Those two
 are built with cover points alone, because the testbench's PBCH points of those
 builds are reached only there. Every run is judged either way.
+
+``unit/engine_no_et_no_al`` builds the engine with neither early termination nor the
+adaptive list, which no shipped build combines. It is there for the one line that only
+that combination elaborates, the tied-off table request (mutant M47).
 
 ``unit/csr_no_al`` runs the register bench on a block built without the adaptive
 list (``AdaptiveList = 0``). There CTRL.AL_ENABLE and every GATE_THRESH read 0 and

@@ -1,0 +1,10 @@
+// Engine testbench on the fast-node build with neither early termination nor the adaptive list
+module tb_engine_no_et_no_al;
+
+  tb_engine #(
+      .FastNodes   (1'b1),
+      .EarlyTerm   (1'b0),
+      .AdaptiveList(1'b0)
+  ) u_tb ();
+
+endmodule
