@@ -314,22 +314,23 @@ inside ``hnd_scl``.
    * - ``hnd_scl_walk``
      - Inside ``hnd_scl_ctrl``. Walk position, the choice between the next
        f and a drain cycle, operand read addresses and the registered PE
-       write address.
+       write address, and whether the PEs are lent or shared.
    * - ``hnd_scl_evtq``
      - Two-entry CRC event queue, and the background bits of the last Rate-1
        or SPC node.
    * - ``hnd_scl_llrmem``
      - LLR blocks per stage and path slot, read through the pointer tables and
-       registered in front of the PEs.
+       registered in front of the PEs, one, four or eight words a path.
    * - ``hnd_scl_pe``
-     - The 64 f/g PEs, 8 per path slot.
+     - The 64 f/g PEs, 8 per path slot, which a lone path borrows and the two
+       paths of a list of 2 share four slots each.
    * - ``hnd_scl_node``
      - Fast build only. Node set-up, capture banks and word count, the two
        ranking steps, and the costs offered to the list.
    * - ``hnd_scl_nodecap``
      - Inside ``hnd_scl_node``, one per path slot. The node's LLRs as the PEs
        write them, their hard decisions, and the penalty sums of Rate-0 and REP
-       nodes in two banks.
+       nodes in two banks. Slots 0 and 1 take 32 lanes a cycle from shared PEs.
    * - ``hnd_scl_rank``
      - Inside ``hnd_scl_node``, one per path slot. The eight least reliable
        positions of a Rate-1 or SPC node, in order.
@@ -347,7 +348,7 @@ inside ``hnd_scl``.
      - Metric-stop threshold of the node being decided, from the table of the
        job's aggregation level.
    * - ``hnd_scl_psum``
-     - Partial sums of every stage per path slot.
+     - Partial sums of every stage per path slot, read 8 or 32 lanes a path.
    * - ``hnd_crc_fetch``
      - Inside ``hnd_crc``. The eight-entry event queue, and the fetch stage that
        registers the head event with its bit positions as one batch
@@ -378,7 +379,39 @@ four or more words is read only where the writes are at least a cycle old.
 ``hnd_scl_walk`` makes this choice at the last word of every stage, and the
 controller only runs the drain cycle that it asks for. In
 the fast build, while only one path is live (before the first fork), that path
-borrows the PEs of the seven idle slots and computes 64 LLR pairs a cycle.
+borrows the PEs of the seven idle slots and computes 64 LLR pairs a cycle on
+stages of at least 64 LLRs a half.
+
+A pass with a list of 2 shares the PEs after its first fork. Its two paths then
+live in slots 0 and 1. The path in slot 0 uses the PEs of slots 0 to 3 and the
+path in slot 1 those of slots 4 to 7, so each path computes 32 LLR pairs a cycle
+on every f and g, whatever the stage. PE group k of a path computes word 4w + k
+of the path's stage, where w counts words of 32 LLRs. The walk shares only when
+the pass's list is ``ListShort`` and exactly slots 0 and 1 are active, so an L =
+8 pass never shares and keeps its cycles. For example, an f into a Rate-0 node of
+128 LLRs takes 16 cycles with one slot's PEs, 2 when lent and 4 when shared.
+
+Everything that feeds the PEs follows the width. The LLR memory reads four words
+of the block that the path's pointer names (blocks 0 and 1 only, since the two
+paths never point elsewhere), and the root reads four channel words. The partial
+sums are read at 32 lanes. A shared write puts four words into the writer's own
+block, and a stage of fewer than 32 LLRs takes only the lanes inside it. The
+capture of slots 0 and 1 takes all 32 lanes of a shared write and adds them into
+the penalty sums in the next cycle, as a plain capture does with 8, so Rate-0,
+REP, Rate-1 and SPC nodes are ready in the same cycle after their last word as in
+an L = 8 pass.
+
+The drain rules are counted in shared words. A stage of at most 32 LLRs a half
+is one word and feeds the next f straight from the PEs. The forward then passes
+the upper half of what the path's four groups wrote to the groups that need it
+(for a next f of 16 LLRs a half, groups 2 and 3 hand their outputs to groups 0
+and 1 as the b operands). A stage of four or more words chains through the
+memory. A stage of two words (64 LLRs a half) would need a drain cycle, so the
+next f takes its a half from the memory, where the first word landed a cycle
+earlier, and its b half straight from the PEs. That saves six cycles of a pass at
+K = 164 and N = 512. Only the single bits at the bottom of the tree still drain.
+The sharing puts one more select in front of the PE operand registers and of the
+partial sums' register.
 
 Every decision runs one pass of the list. The candidate metrics go into the
 three sorter stages, and in the fourth cycle the survivors are placed into slots
@@ -553,7 +586,8 @@ None of the flop arrays is a one-read, one-write RAM, so none of them maps onto
 a two-port register-file macro. The combine buffer is read at 16 addresses in one
 cycle by the deinterleaver, the channel buffers serve two root reads
 and the wide read of a path that borrows every PE in one cycle, the LLR memory
-is read and written by all eight paths at once, and the code descriptor cache is
+is read and written by all eight paths at once (or eight words of one block, or
+four words of each of two blocks), and the code descriptor cache is
 compared in parallel and sets scattered bits of one mask while another entry is
 read.
 

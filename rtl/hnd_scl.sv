@@ -14,7 +14,8 @@ module hnd_scl
   import hnd_pkg::*;
 #(
     parameter bit FastNodes = DefaultFastNodes,
-    parameter bit EarlyTerm = DefaultEarlyTerm
+    parameter bit EarlyTerm = DefaultEarlyTerm,
+    parameter bit AdaptiveList = DefaultAdaptiveList
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -56,6 +57,8 @@ module hnd_scl
   localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1);
   localparam int unsigned ForkW = $clog2(ListSize + 1);
   localparam int unsigned InfoCountW = $clog2(FastNodeMax + 1);
+  localparam bit ShareBuilt = AdaptiveList && FastNodes;
+  localparam int unsigned ShareSlots = ListSize / ShortListSize;
 
   // Buffer ownership: loads and decodes both go round the two buffers in order
   logic      [ChBufs-1:0] full_q;
@@ -112,13 +115,15 @@ module hnd_scl
   end
 
   // Channel buffers
-  logic [ChWordW8-1:0]                        ch_word_a;
-  logic [ChWordW8-1:0]                        ch_word_b;
-  logic [ PeLanes-1:0][   LlrW-1:0]           ch_a;
-  logic [ PeLanes-1:0][   LlrW-1:0]           ch_b;
-  logic [ PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_a;
-  logic [ PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_b;
-  logic [  ChBufs-1:0][   SumW-1:0]           ch_sum;
+  logic [  ChWordW8-1:0]                        ch_word_a;
+  logic [  ChWordW8-1:0]                        ch_word_b;
+  logic [   PeLanes-1:0][   LlrW-1:0]           ch_a;
+  logic [   PeLanes-1:0][   LlrW-1:0]           ch_b;
+  logic [   PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_a;
+  logic [   PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_b;
+  logic [    ChBufs-1:0][   SumW-1:0]           ch_sum;
+  logic [ShareSlots-1:0][PeLanes-1:0][LlrW-1:0] ch_quad_a;
+  logic [ShareSlots-1:0][PeLanes-1:0][LlrW-1:0] ch_quad_b;
 
   hnd_scl_chbuf u_chbuf (
       .clk_i      (clk_i),
@@ -133,6 +138,8 @@ module hnd_scl
       .rd_b_o     (ch_b),
       .rd_wide_a_o(ch_wide_a),
       .rd_wide_b_o(ch_wide_b),
+      .rd_quad_a_o(ch_quad_a),
+      .rd_quad_b_o(ch_quad_b),
       .sum_o      (ch_sum)
   );
 
@@ -157,6 +164,8 @@ module hnd_scl
   logic        [  ListSize-1:0]                                  list_place_now_active;
   logic                                                          rd_lend;
   logic                                                          wr_lend;
+  logic                                                          rd_share;
+  logic                                                          wr_share;
   logic        [  ListSize-1:0][      CostW-1:0]                 node_prev_cost0;
   logic                                                          list_place_now;
   logic        [  ListSize-1:0][      SlotW-1:0]                 list_place_now_src;
@@ -184,6 +193,7 @@ module hnd_scl
   logic                                                          rd;
   logic                                                          rd_root;
   logic                                                          rd_fwd;
+  logic                                                          rd_fwd_b;
   logic        [    StageW-1:0]                                  rd_stage;
   logic        [     WordW-1:0]                                  rd_word;
   logic                                                          pe_g;
@@ -215,7 +225,8 @@ module hnd_scl
 
   hnd_scl_ctrl #(
       .EarlyTerm(EarlyTerm),
-      .FastNodes(FastNodes)
+      .FastNodes(FastNodes),
+      .AdaptiveList(ShareBuilt)
   ) u_ctrl (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -247,6 +258,8 @@ module hnd_scl
       .list_place_now_active_i(list_place_now_active),
       .rd_lend_o              (rd_lend),
       .wr_lend_o              (wr_lend),
+      .rd_share_o             (rd_share),
+      .wr_share_o             (wr_share),
       .list_chain_o           (list_chain),
       .list_chained_i         (list_chained),
       .seq_valid_i            (seq_valid),
@@ -266,6 +279,7 @@ module hnd_scl
       .rd_o                   (rd),
       .rd_root_o              (rd_root),
       .rd_fwd_o               (rd_fwd),
+      .rd_fwd_b_o             (rd_fwd_b),
       .rd_stage_o             (rd_stage),
       .rd_word_o              (rd_word),
       .ch_word_a_o            (ch_word_a),
@@ -372,7 +386,9 @@ module hnd_scl
   logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] pe_llr;
   logic [ListSize-1:0][   LlrW-1:0]           leaf_llr;
 
-  hnd_scl_llrmem u_llrmem (
+  hnd_scl_llrmem #(
+      .AdaptiveList(ShareBuilt)
+  ) u_llrmem (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .rd_i       (rd),
@@ -387,6 +403,11 @@ module hnd_scl
       .ch_wide_a_i(ch_wide_a),
       .ch_wide_b_i(ch_wide_b),
       .wr_lend_i  (wr_lend),
+      .rd_share_i (rd_share),
+      .rd_fwd_b_i (rd_fwd_b),
+      .ch_quad_a_i(ch_quad_a),
+      .ch_quad_b_i(ch_quad_b),
+      .wr_share_i (wr_share),
       .a_o        (pe_a),
       .b_o        (pe_b),
       .wr_i       (wr),
@@ -397,10 +418,13 @@ module hnd_scl
       .leaf_o     (leaf_llr)
   );
 
-  hnd_scl_psum u_psum (
+  hnd_scl_psum #(
+      .AdaptiveList(ShareBuilt)
+  ) u_psum (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .rd_i       (rd),
+      .rd_share_i (rd_share),
       .rd_stage_i (rd_stage),
       .rd_word_i  (rd_word),
       .beta_o     (pe_beta),
@@ -457,7 +481,9 @@ module hnd_scl
         .class_o(seq_class)
     );
 
-    hnd_scl_node u_node (
+    hnd_scl_node #(
+        .AdaptiveList(ShareBuilt)
+    ) u_node (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .clear_i        (abort_i || list_init),
@@ -467,6 +493,7 @@ module hnd_scl
         .cap_i          (wr || node_cap_root),
         .cap_root_i     (node_cap_root),
         .cap_lend_i     (wr_lend),
+        .cap_share_i    (wr_share),
         .cap_node_i     (node_cap),
         .cap_word_i     (wr_word),
         .cap_llr_i      (pe_llr),
@@ -506,7 +533,7 @@ module hnd_scl
 
     logic unused_node;
     assign unused_node = ^{seq_pop, list_chain, list_prev_cost, node_forking, node_detach,
-                           node_detach_lend, node_cap, list_chained, node_begin, node_stage, node_class, node_cap_root,
+                           node_detach_lend, node_cap, list_chained, wr_share, node_begin, node_stage, node_class, node_cap_root,
                            list_place_now_src, list_place_now_bit};
   end
 

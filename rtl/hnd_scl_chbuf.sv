@@ -3,6 +3,7 @@ module hnd_scl_chbuf
   import hnd_pkg::*;
 #(
     localparam int unsigned PeLanes = ListSize,
+    localparam int unsigned ShareSlots = ListSize / ShortListSize,
     localparam int unsigned ReadWords = NMax / PeLanes,
     localparam int unsigned ReadWordW = $clog2(ReadWords),
     localparam int unsigned SumW = $clog2(NMax * LlrMax + 1),
@@ -28,6 +29,10 @@ module hnd_scl_chbuf
     // Eight words from each read address, for a single path that borrows every PE
     output logic [PeLanes-1:0][PeLanes-1:0][LlrW-1:0] rd_wide_a_o,
     output logic [PeLanes-1:0][PeLanes-1:0][LlrW-1:0] rd_wide_b_o,
+
+    // Four words from each read address, for a path of a list of 2
+    output logic [ShareSlots-1:0][PeLanes-1:0][LlrW-1:0] rd_quad_a_o,
+    output logic [ShareSlots-1:0][PeLanes-1:0][LlrW-1:0] rd_quad_b_o,
 
     output logic [ChBufs-1:0][SumW-1:0] sum_o
 );
@@ -55,6 +60,13 @@ module hnd_scl_chbuf
   for (genvar k = 0; k < PeLanes; k++) begin : gen_wide
     assign rd_wide_a_o[k] = mem_q[rd_buf_i][{rd_word_a_i[ReadWordW-1:3], 3'(k)}];
     assign rd_wide_b_o[k] = mem_q[rd_buf_i][{rd_word_b_i[ReadWordW-1:3], 3'(k)}];
+  end
+
+  // The quad words come out of the wide ones. At N = 32 the second half starts at word 2,
+  // so the offset inside the eight words is not always a multiple of four.
+  for (genvar k = 0; k < ShareSlots; k++) begin : gen_quad
+    assign rd_quad_a_o[k] = rd_wide_a_o[3'(rd_word_a_i[2:0]+3'(k))];
+    assign rd_quad_b_o[k] = rd_wide_b_o[3'(rd_word_b_i[2:0]+3'(k))];
   end
 
   // Magnitude sum, one registered write behind the store

@@ -12,6 +12,7 @@ module hnd_scl_ctrl
 #(
     parameter bit EarlyTerm = 1'b1,
     parameter bit FastNodes = 1'b0,
+    parameter bit AdaptiveList = 1'b0,
     localparam int unsigned PeLanes = ListSize,
     localparam int unsigned StageW = $clog2(NMaxLog + 2),
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
@@ -75,9 +76,12 @@ module hnd_scl_ctrl
     // Operand reads; before the first fork the path borrows every slot's PEs
     output logic                rd_lend_o,
     output logic                wr_lend_o,
+    output logic                rd_share_o,
+    output logic                wr_share_o,
     output logic                rd_o,
     output logic                rd_root_o,
     output logic                rd_fwd_o,
+    output logic                rd_fwd_b_o,
     output logic [  StageW-1:0] rd_stage_o,
     output logic [   WordW-1:0] rd_word_o,
     output logic [ChWordW8-1:0] ch_word_a_o,
@@ -561,9 +565,14 @@ module hnd_scl_ctrl
     end
   end
 
+  // List size of the pass. Every pass runs the full list until the two-pass flow is in.
+  list_e pass_list;
+  assign pass_list = ListFull;
+
   // Walk position, operand reads and PE writes
   hnd_scl_walk #(
-      .FastNodes(FastNodes)
+      .FastNodes(FastNodes),
+      .AdaptiveList(AdaptiveList)
   ) u_walk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -576,6 +585,7 @@ module hnd_scl_ctrl
       .drain_i(state_q == StDrain),
       .next_i(walk_on),
       .node_stage_i(node_stage_q),
+      .list_i(pass_list),
       .list_active_i(list_active_i),
       .n_log_o(n_log),
       .leaf_o(upd_pos_o),
@@ -588,14 +598,17 @@ module hnd_scl_ctrl
       .rd_i(rd_o),
       .rd_root_cap_i(root_cap),
       .rd_lend_o(rd_lend_o),
+      .rd_share_o(rd_share_o),
       .rd_root_o(rd_root_o),
       .rd_fwd_o(rd_fwd_o),
+      .rd_fwd_b_o(rd_fwd_b_o),
       .rd_stage_o(rd_stage_o),
       .rd_word_o(rd_word_o),
       .ch_word_a_o(ch_word_a_o),
       .ch_word_b_o(ch_word_b_o),
       .wr_o(wr_o),
       .wr_lend_o(wr_lend_o),
+      .wr_share_o(wr_share_o),
       .wr_stage_o(wr_stage_o),
       .wr_word_o(wr_word_o),
       .pe_g_o(pe_g_o),

@@ -2,11 +2,15 @@
 //
 // A read fetches, for every path, the two halves of one PE word of its stage block
 // through the pointer from hnd_pathmem, or the channel words at the root, and
-// registers them in front of the PEs. Writes always go to the writer's own block.
+// registers them in front of the PEs. Writes always go to the writer's own block. A lone
+// path reads and writes eight words of block 0 at once on borrowed PEs, and each path of a
+// list of 2 four words of its own block.
 module hnd_scl_llrmem
   import hnd_pkg::*;
 #(
+    parameter bit AdaptiveList = 1'b0,
     localparam int unsigned PeLanes = ListSize,
+    localparam int unsigned ShareSlots = ListSize / ShortListSize,
     localparam int unsigned NumStages = NMaxLog,
     localparam int unsigned StageW = $clog2(NumStages + 1),
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
@@ -31,6 +35,13 @@ module hnd_scl_llrmem
     input logic [PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_b_i,
     input logic                                      wr_lend_i,
 
+    // A path of a list of 2 takes the PEs of four slots: four words of its own block
+    input logic                                         rd_share_i,
+    input logic                                         rd_fwd_b_i,
+    input logic [ShareSlots-1:0][PeLanes-1:0][LlrW-1:0] ch_quad_a_i,
+    input logic [ShareSlots-1:0][PeLanes-1:0][LlrW-1:0] ch_quad_b_i,
+    input logic                                         wr_share_i,
+
     output logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] a_o,
     output logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] b_o,
 
@@ -50,6 +61,7 @@ module hnd_scl_llrmem
   typedef logic [PeLanes-1:0][LlrW-1:0] pe_word_t;
 
   localparam int unsigned FwdStages = $clog2(PeLanes) + 1;
+  localparam int unsigned ShareFwdStages = $clog2(PeLanes * ShareSlots) + 1;
 
   // Operand words of each stage, per physical block
   pe_word_t [NumStages-1:0][ListSize-1:0] stage_a;
@@ -59,6 +71,12 @@ module hnd_scl_llrmem
   localparam int unsigned WideLanes = PeLanes * PeLanes;
   pe_word_t [NumStages-1:0][PeLanes-1:0] wide_a;
   pe_word_t [NumStages-1:0][PeLanes-1:0] wide_b;
+
+  // Shared reads: four words of each of the blocks of a list of 2
+  localparam int unsigned QuadLanes = ShareSlots * PeLanes;
+  localparam int unsigned ShareBlockW = $clog2(ShortListSize);
+  pe_word_t [NumStages-1:0][ShortListSize-1:0][ShareSlots-1:0] quad_a;
+  pe_word_t [NumStages-1:0][ShortListSize-1:0][ShareSlots-1:0] quad_b;
 
   for (genvar t = 0; t < NumStages; t++) begin : gen_stage
     localparam int unsigned Size = 1 << t;
@@ -75,7 +93,8 @@ module hnd_scl_llrmem
     logic [WordW-1:0] wr_word;
     assign wr_word = wr_word_i & WordW'(WrWords - 1);
 
-    // A lent write to a stage of fewer than 64 LLRs writes nothing
+    // A lent write to a stage of fewer than 64 LLRs writes nothing. A shared write to a
+    // stage of fewer than 32 LLRs takes only the lanes that fall inside the block.
     always_ff @(posedge clk_i) begin
       if (LendWrite && wr_i && wr_lend_i && (wr_stage_i == StageW'(t))) begin
         for (int p = 0; p < PeLanes; p++) begin
@@ -83,7 +102,20 @@ module hnd_scl_llrmem
             blk_q[0][(WideLanes*32'(wr_word_i)+PeLanes*p+j)&(Size-1)] <= wr_llr_i[p][j];
           end
         end
-      end else if (wr_i && !wr_lend_i && (wr_stage_i == StageW'(t))) begin
+      end else if (AdaptiveList && wr_i && wr_share_i && (wr_stage_i == StageW'(t))) begin
+        for (int q = 0; q < ShortListSize; q++) begin
+          if (wr_mask_i[q]) begin
+            for (int k = 0; k < ShareSlots; k++) begin
+              for (int j = 0; j < PeLanes; j++) begin
+                if (PeLanes * k + j < Size) begin
+                  blk_q[q][(QuadLanes*32'(wr_word_i)+PeLanes*k+j)&(Size-1)] <=
+                      wr_llr_i[ShareSlots*q+k][j];
+                end
+              end
+            end
+          end
+        end
+      end else if (wr_i && !wr_lend_i && !wr_share_i && (wr_stage_i == StageW'(t))) begin
         for (int p = 0; p < ListSize; p++) begin
           if (wr_mask_i[p]) begin
             for (int j = 0; j < WrLanes; j++) begin
@@ -103,6 +135,8 @@ module hnd_scl_llrmem
       assign stage_b[t] = '0;
       assign wide_a[t]  = '0;
       assign wide_b[t]  = '0;
+      assign quad_a[t]  = '0;
+      assign quad_b[t]  = '0;
     end else begin : gen_node
       logic [WordW-1:0] rd_word;
       assign rd_word = rd_word_i & WordW'(RdWords - 1);
@@ -127,12 +161,41 @@ module hnd_scl_llrmem
           end
         end
       end
+
+      always_comb begin
+        quad_a[t] = '0;
+        quad_b[t] = '0;
+        if (AdaptiveList) begin
+          for (int q = 0; q < ShortListSize; q++) begin
+            for (int k = 0; k < ShareSlots; k++) begin
+              for (int j = 0; j < PeLanes; j++) begin
+                if (PeLanes * k + j < Half) begin
+                  quad_a[t][q][k][j] = blk_q[q][(QuadLanes*32'(rd_word_i)+PeLanes*k+j)&(Half-1)];
+                  quad_b[t][q][k][j] =
+                      blk_q[q][Half+((QuadLanes*32'(rd_word_i)+PeLanes*k+j)&(Half-1))];
+                end
+              end
+            end
+          end
+        end
+      end
     end
   end
+
+  // Lane of its path's word that PE j of slot p computes, and the slot of a path lane
+  function automatic int unsigned share_lane(int unsigned p, int unsigned j);
+    return PeLanes * (p % ShareSlots) + j;
+  endfunction
+
+  function automatic int unsigned share_slot(int unsigned p, int unsigned lane);
+    return ShareSlots * (p / ShareSlots) + lane / PeLanes;
+  endfunction
 
   // Stage select per block, then the block each path points at
   pe_word_t [ListSize-1:0] block_a;
   pe_word_t [ListSize-1:0] block_b;
+  pe_word_t [ShortListSize-1:0][ShareSlots-1:0] quad_block_a;
+  pe_word_t [ShortListSize-1:0][ShareSlots-1:0] quad_block_b;
   pe_word_t [ListSize-1:0] a_d;
   pe_word_t [ListSize-1:0] b_d;
 
@@ -145,6 +208,14 @@ module hnd_scl_llrmem
           block_a[q] = block_a[q] | stage_a[t][q];
           block_b[q] = block_b[q] | stage_b[t][q];
         end
+      end
+    end
+    quad_block_a = '0;
+    quad_block_b = '0;
+    for (int t = 1; t < NumStages; t++) begin
+      if (rd_stage_i == StageW'(t)) begin
+        quad_block_a = quad_block_a | quad_a[t];
+        quad_block_b = quad_block_b | quad_b[t];
       end
     end
     for (int p = 0; p < ListSize; p++) begin
@@ -163,15 +234,43 @@ module hnd_scl_llrmem
         end
       end
 
-      // Forwarded block of a one-word node, written in this same cycle
+      // Shared PEs: slot 4s + k computes word 4w + k of the path in slot s
+      if (AdaptiveList && rd_share_i) begin
+        a_d[p] = rd_root_i ? ch_quad_a_i[p%ShareSlots] :
+            quad_block_a[rd_block_i[p/ShareSlots][ShareBlockW-1:0]][p%ShareSlots];
+        b_d[p] = rd_root_i ? ch_quad_b_i[p%ShareSlots] :
+            quad_block_b[rd_block_i[p/ShareSlots][ShareBlockW-1:0]][p%ShareSlots];
+      end
+
+      // The b half of a shared f below a two-word stage, written in this same cycle
+      if (AdaptiveList && rd_fwd_b_i) begin
+        b_d[p] = wr_llr_i[p];
+      end
+
+      // Forwarded block of a one-word node, written in this same cycle. Shared PEs pass
+      // the upper half of the block on to the lower slots of the path.
       if (rd_fwd_i) begin
         a_d[p] = '0;
         b_d[p] = '0;
-        for (int t = 1; t < FwdStages; t++) begin
-          if (rd_stage_i == StageW'(t)) begin
-            for (int j = 0; j < (1 << (t - 1)); j++) begin
-              a_d[p][j] = wr_llr_i[p][j];
-              b_d[p][j] = wr_llr_i[p][(1<<(t-1))+j];
+        if (AdaptiveList && rd_share_i) begin
+          for (int t = 1; t < ShareFwdStages; t++) begin
+            if (rd_stage_i == StageW'(t)) begin
+              for (int j = 0; j < PeLanes; j++) begin
+                if (share_lane(p, j) < (1 << (t - 1))) begin
+                  a_d[p][j] = wr_llr_i[p][j];
+                  b_d[p][j] = wr_llr_i[share_slot(p, (1<<(t-1))+share_lane(p, j))]
+                      [((1<<(t-1))+share_lane(p, j))%PeLanes];
+                end
+              end
+            end
+          end
+        end else begin
+          for (int t = 1; t < FwdStages; t++) begin
+            if (rd_stage_i == StageW'(t)) begin
+              for (int j = 0; j < (1 << (t - 1)); j++) begin
+                a_d[p][j] = wr_llr_i[p][j];
+                b_d[p][j] = wr_llr_i[p][(1<<(t-1))+j];
+              end
             end
           end
         end
@@ -197,14 +296,19 @@ module hnd_scl_llrmem
     return (size > lanes) ? size / lanes : 1;
   endfunction
 
-  // The word inputs are masked to the stage, so an out-of-range word would alias silently
+  function automatic int unsigned access_lanes(logic lend, logic share);
+    return lend ? WideLanes : share ? QuadLanes : PeLanes;
+  endfunction
+
   `HND_ASSERT(a_rd_stage,
               (rd_i && !rd_root_i) |-> (rd_stage_i != '0 && rd_stage_i < StageW'(NumStages)))
   `HND_ASSERT(a_wr_stage, wr_i |-> (wr_stage_i < StageW'(NumStages)))
+
+  // The word inputs are masked to the stage, so an out-of-range word would alias silently
   `HND_ASSERT(a_rd_word, (rd_i && !rd_root_i && !rd_fwd_i) |-> (32'(rd_word_i) < block_words(
-                         rd_stage_i - 1'b1, rd_lend_i ? WideLanes : PeLanes)))
-  `HND_ASSERT(a_wr_word, wr_i |-> (32'(wr_word_i) < block_words(wr_stage_i,
-                                                                wr_lend_i ? WideLanes : PeLanes)))
+                         rd_stage_i - 1'b1, access_lanes(rd_lend_i, rd_share_i))))
+  `HND_ASSERT(a_wr_word, wr_i |-> (32'(wr_word_i) < block_words(wr_stage_i, access_lanes(
+                                                                wr_lend_i, wr_share_i))))
 
   // Lent accesses use block 0 alone and only where a half holds every lane of every PE. A
   // lent write below WideStage would write nothing.
@@ -214,8 +318,28 @@ module hnd_scl_llrmem
   `HND_ASSERT(a_lend_wr_single, (wr_i && wr_lend_i) |-> (wr_mask_i == ListSize'(1)))
   `HND_ASSERT(a_lend_rd_own, (rd_i && rd_lend_i && !rd_root_i) |-> (rd_block_i[0] == '0))
 
+  // Shared accesses are those of the two paths of a list of 2, which own blocks 0 and 1
+  `HND_ASSERT(a_share_pair, (rd_i && rd_share_i) |-> !rd_lend_i)
+  `HND_ASSERT(
+      a_share_wr_pair,
+      (wr_i && wr_share_i) |-> (!wr_lend_i && wr_mask_i == ListSize'((1 << ShortListSize) - 1)))
+  for (genvar q = 0; q < ShortListSize; q++) begin : gen_share_check
+    `HND_ASSERT(
+        a_share_rd_block,
+        (rd_i && rd_share_i && !rd_root_i && !rd_fwd_i) |-> (32'(rd_block_i[q]) < ShortListSize))
+  end
+
+  // The b half comes forward only into the one-word f below a two-word shared stage
+  logic fwd_b_place;
+  logic fwd_stage_ok;
+
+  assign fwd_b_place = rd_share_i && !rd_fwd_i && !rd_root_i && (rd_word_i == '0) &&
+      (rd_stage_i == StageW'(ShareFwdStages));
+  assign fwd_stage_ok = (rd_stage_i != '0) &&
+      (rd_stage_i < StageW'(rd_share_i ? ShareFwdStages : FwdStages));
+
+  `HND_ASSERT(a_fwd_b_shared, (rd_i && rd_fwd_b_i) |-> fwd_b_place)
   `HND_ASSERT(a_fwd_plain, (rd_i && rd_fwd_i) |-> (!rd_root_i && !rd_lend_i && rd_word_i == '0))
-  `HND_ASSERT(a_fwd_stage,
-              (rd_i && rd_fwd_i) |-> (rd_stage_i != '0 && rd_stage_i < StageW'(FwdStages)))
+  `HND_ASSERT(a_fwd_stage, (rd_i && rd_fwd_i) |-> fwd_stage_ok)
 
 endmodule

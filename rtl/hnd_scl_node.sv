@@ -10,7 +10,9 @@
 module hnd_scl_node
   import hnd_pkg::*;
 #(
+    parameter bit AdaptiveList = 1'b0,
     localparam int unsigned PeLanes = ListSize,
+    localparam int unsigned ShareSlots = ListSize / ShortListSize,
     localparam int unsigned StageW = $clog2(NMaxLog + 2),
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
     localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1),
@@ -31,6 +33,7 @@ module hnd_scl_node
     input logic                                       cap_i,
     input logic                                       cap_root_i,
     input logic                                       cap_lend_i,
+    input logic                                       cap_share_i,
     input logic                                       cap_node_i,
     input logic [   WordW-1:0]                        cap_word_i,
     input logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] cap_llr_i,
@@ -80,9 +83,12 @@ module hnd_scl_node
   assign sorted_node = (class_q == ClsRate1) || (class_q == ClsSpc);
 
   // Capture
-  logic               take;
-  logic               cap_q;
-  logic [PeLanes-1:0] cap_lanes_q;
+  localparam int unsigned QuadLanes = ShareSlots * PeLanes;
+
+  logic                  take;
+  logic                  cap_q;
+  logic [ QuadLanes-1:0] cap_lanes_q;
+  logic [WordCountW-1:0] share_words;
 
   assign take = cap_i && (cap_root_i || cap_node_i);
 
@@ -94,7 +100,7 @@ module hnd_scl_node
   logic detach_lend_q;
   logic rd_bank_q;
   logic own;
-  logic [PeLanes-1:0] rd_lanes_q;
+  logic [QuadLanes-1:0] rd_lanes_q;
 
   // A write belongs to the node whose bank was current when its operands were read; the
   // last word of a Rate-0 node can arrive after the walk has moved on
@@ -121,7 +127,7 @@ module hnd_scl_node
         words_q <= '0;
         bank_q  <= !bank_q;
       end else if (take && own) begin
-        words_q <= words_q + (cap_lend_i ? WordCountW'(PeLanes) :
+        words_q <= words_q + (cap_lend_i ? WordCountW'(PeLanes) : cap_share_i ? share_words :
             cap_root_i ? WordCountW'(2) : WordCountW'(1));
       end
       cap_q      <= take && !cap_root_i;
@@ -134,10 +140,14 @@ module hnd_scl_node
     end
   end
 
+  // A shared write holds four words, or the whole node when it is smaller
+  assign share_words = (words_need < WordCountW'(ShareSlots)) ? words_need :
+      WordCountW'(ShareSlots);
+
   always_ff @(posedge clk_i) begin
-    rd_lanes_q <= lane_valid[PeLanes-1:0];
+    rd_lanes_q <= lane_valid[QuadLanes-1:0];
     if (take) begin
-      cap_lanes_q <= rd_lanes_q;
+      cap_lanes_q <= cap_share_i ? rd_lanes_q : QuadLanes'(rd_lanes_q[PeLanes-1:0]);
     end
   end
 
@@ -150,19 +160,34 @@ module hnd_scl_node
   logic [         1:0][   ListSize-1:0][CostW-1:0] sum1;
 
   for (genvar s = 0; s < ListSize; s++) begin : gen_cap
-    hnd_scl_nodecap u_cap (
+    // The slots of a list of 2 also take the words of their shared PEs
+    localparam int unsigned CapLanes = (AdaptiveList && s < ShortListSize) ? QuadLanes : PeLanes;
+
+    logic [CapLanes-1:0][LlrW-1:0] cap_llr;
+
+    if (CapLanes > PeLanes) begin : gen_quad
+      assign cap_llr = cap_share_i ? cap_llr_i[ShareSlots*s+:ShareSlots] :
+          (CapLanes * LlrW)'(cap_llr_i[s]);
+    end else begin : gen_word
+      assign cap_llr = cap_llr_i[s];
+    end
+
+    hnd_scl_nodecap #(
+        .CapLanes(CapLanes)
+    ) u_cap (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .take_i      (take),
         .write_i     (take && own),
         .root_i      (cap_root_i),
+        .share_i     (cap_share_i),
         .word_i      (cap_word_i),
-        .llr_i       (cap_llr_i[s]),
+        .llr_i       (cap_llr),
         .a_i         (cap_a_i[s]),
         .b_i         (cap_b_i[s]),
         .add_i       (cap_q),
         .add_bank_i  (cap_bank_q),
-        .add_lanes_i (cap_lanes_q),
+        .add_lanes_i (cap_lanes_q[CapLanes-1:0]),
         .clear_i     (begin_i),
         .clear_bank_i(!bank_q),
         .valid_i     (lane_valid),
@@ -306,6 +331,7 @@ module hnd_scl_node
 
   `HND_ASSERT(a_bank_free, begin_i |-> !(cap_q && (cap_bank_q != bank_q)))
   `HND_ASSERT(a_lend_rate0, (take && own && cap_lend_i) |-> (class_q == ClsRate0))
+  `HND_ASSERT(a_share_not_lend, take |-> !(cap_lend_i && cap_share_i))
   `HND_ASSERT(a_root_small, (cap_i && cap_root_i) |-> (stage_q == StageW'($clog2(FastNodeMax))))
   `HND_ASSERT(a_capture_count, (take && own) |-> (words_q < words_need))
   `HND_ASSERT(a_late_word_rate0, (take && !own) |-> (detach_bank_q == rd_bank_q))

@@ -4,9 +4,12 @@
 // node's first four PE words land in alpha_q, or at the root the two channel operand
 // words. Every captured word is also added, a cycle later, to the two penalty sums of
 // the bank that the node datapath names, and the other bank is cleared for a new node.
+// The slots of a list of 2 are built with CapLanes = 32 and take the four PE words of a
+// shared write at once.
 module hnd_scl_nodecap
   import hnd_pkg::*;
 #(
+    parameter int unsigned CapLanes = ListSize,
     localparam int unsigned PeLanes = ListSize,
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
     localparam int unsigned CostW = $clog2(NMax / 2 * LlrMax + 1),
@@ -15,21 +18,22 @@ module hnd_scl_nodecap
     input logic clk_i,
     input logic rst_ni,
 
-    // PE word of this slot
-    input logic                         take_i,
-    input logic                         write_i,
-    input logic                         root_i,
-    input logic [  WordW-1:0]           word_i,
-    input logic [PeLanes-1:0][LlrW-1:0] llr_i,
-    input logic [PeLanes-1:0][LlrW-1:0] a_i,
-    input logic [PeLanes-1:0][LlrW-1:0] b_i,
+    // PE word of this slot, or the four words of a shared write in lanes 0 to 31
+    input logic                          take_i,
+    input logic                          write_i,
+    input logic                          root_i,
+    input logic                          share_i,
+    input logic [   WordW-1:0]           word_i,
+    input logic [CapLanes-1:0][LlrW-1:0] llr_i,
+    input logic [ PeLanes-1:0][LlrW-1:0] a_i,
+    input logic [ PeLanes-1:0][LlrW-1:0] b_i,
 
     // Penalty sums
-    input logic               add_i,
-    input logic               add_bank_i,
-    input logic [PeLanes-1:0] add_lanes_i,
-    input logic               clear_i,
-    input logic               clear_bank_i,
+    input logic                add_i,
+    input logic                add_bank_i,
+    input logic [CapLanes-1:0] add_lanes_i,
+    input logic                clear_i,
+    input logic                clear_bank_i,
 
     input  logic [FastNodeMax-1:0]            valid_i,
     output logic [FastNodeMax-1:0][ LlrW-1:0] alpha_o,
@@ -47,14 +51,23 @@ module hnd_scl_nodecap
   endfunction
 
   // Capture
-  logic [    PeLanes-1:0][LlrW-1:0] llr_q;
+  logic                             share;
+  logic [   CapLanes-1:0][LlrW-1:0] llr_q;
   logic [FastNodeMax-1:0][LlrW-1:0] alpha_q;
+
+  assign share = (CapLanes > PeLanes) && share_i;
 
   always_ff @(posedge clk_i) begin
     if (take_i) begin
       llr_q <= llr_i;
     end
-    if (write_i) begin
+    if (write_i && share) begin
+      if (word_i == '0) begin
+        for (int l = 0; l < CapLanes && l < FastNodeMax; l++) begin
+          alpha_q[l] <= llr_i[l];
+        end
+      end
+    end else if (write_i) begin
       for (int j = 0; j < PeLanes; j++) begin
         if (root_i) begin
           alpha_q[PeLanes*32'(word_i)+j] <= a_i[j];
@@ -76,7 +89,7 @@ module hnd_scl_nodecap
       logic [CostW-1:0] add1;
       add0 = '0;
       add1 = '0;
-      for (int j = 0; j < PeLanes; j++) begin
+      for (int j = 0; j < CapLanes; j++) begin
         if (add_lanes_i[j] && llr_q[j][LlrW-1]) begin
           add0 = add0 + CostW'(magnitude(llr_q[j]));
         end
@@ -105,5 +118,6 @@ module hnd_scl_nodecap
   assign sum1_o  = sum1_q;
 
   `HND_ASSERT_KNOWN(a_control_known, {take_i, write_i, add_i, clear_i})
+  `HND_ASSERT(a_share_not_root, (write_i && share) |-> !root_i)
 
 endmodule

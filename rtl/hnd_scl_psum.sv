@@ -9,7 +9,9 @@
 module hnd_scl_psum
   import hnd_pkg::*;
 #(
+    parameter bit AdaptiveList = 1'b0,
     localparam int unsigned PeLanes = ListSize,
+    localparam int unsigned ShareSlots = ListSize / ShortListSize,
     localparam int unsigned NumStages = NMaxLog,
     localparam int unsigned StageW = $clog2(NumStages + 1),
     localparam int unsigned WordW = $clog2(NMax / (2 * PeLanes)),
@@ -20,6 +22,7 @@ module hnd_scl_psum
 
     // Left-child sums for a g at stage rd_stage_i, word rd_word_i
     input  logic                             rd_i,
+    input  logic                             rd_share_i,
     input  logic [  StageW-1:0]              rd_stage_i,
     input  logic [   WordW-1:0]              rd_word_i,
     output logic [ListSize-1:0][PeLanes-1:0] beta_o,
@@ -36,7 +39,10 @@ module hnd_scl_psum
 
   `include "hnd_assert.svh"
 
+  localparam int unsigned QuadLanes = ShareSlots * PeLanes;
+
   logic [NumStages-1:0][ListSize-1:0][PeLanes-1:0] stage_beta;
+  logic [NumStages-1:0][ListSize-1:0][PeLanes-1:0] quad_beta;
 
   for (genvar t = 0; t < NumStages; t++) begin : gen_stage
     localparam int unsigned Size = 1 << t;
@@ -87,6 +93,21 @@ module hnd_scl_psum
         end
       end
     end
+
+    // Shared read: slot 4s + k takes word 4w + k of the path in slot s
+    always_comb begin
+      quad_beta[t] = '0;
+      if (AdaptiveList) begin
+        for (int p = 0; p < ListSize; p++) begin
+          for (int j = 0; j < PeLanes; j++) begin
+            if (PeLanes * (p % ShareSlots) + j < Size) begin
+              quad_beta[t][p][j] =
+                  ps_q[p/ShareSlots][(QuadLanes*32'(rd_word_i)+PeLanes*(p%ShareSlots)+j)&(Size-1)];
+            end
+          end
+        end
+      end
+    end
   end
 
   // g at stage s reads the sums of stage s - 1
@@ -96,7 +117,7 @@ module hnd_scl_psum
     beta_d = '0;
     for (int t = 0; t < NumStages; t++) begin
       if (rd_stage_i == StageW'(t + 1)) begin
-        beta_d = beta_d | stage_beta[t];
+        beta_d = beta_d | ((AdaptiveList && rd_share_i) ? quad_beta[t] : stage_beta[t]);
       end
     end
   end
@@ -115,11 +136,11 @@ module hnd_scl_psum
 
   assign node_low = (NMaxLog'(1) << upd_stage_i) - NMaxLog'(1);
 
-  // Words of a block of 2^stage sums, PeLanes at a time
-  function automatic int unsigned block_words(logic [StageW-1:0] stage);
+  // Words of a block of 2^stage sums, lanes at a time
+  function automatic int unsigned block_words(logic [StageW-1:0] stage, int unsigned lanes);
     int unsigned size;
     size = 1 << stage;
-    return (size > PeLanes) ? size / PeLanes : 1;
+    return (size > lanes) ? size / lanes : 1;
   endfunction
 
   // Every stage takes lane j mod FastNodeMax, so a node must repeat its codeword over all lanes
@@ -132,7 +153,8 @@ module hnd_scl_psum
   end
 
   `HND_ASSERT(a_rd_stage, rd_i |-> (rd_stage_i != '0 && rd_stage_i <= StageW'(NumStages)))
-  `HND_ASSERT(a_rd_word, rd_i |-> (32'(rd_word_i) < block_words(rd_stage_i - 1'b1)))
+  `HND_ASSERT(a_rd_word, rd_i |-> (32'(rd_word_i) < block_words(rd_stage_i - 1'b1,
+                                                                rd_share_i ? QuadLanes : PeLanes)))
   `HND_ASSERT(a_upd_stage, (upd_i && upd_xor_i) |-> (upd_stage_i < StageW'(NumStages)))
   `HND_ASSERT(a_upd_aligned, (upd_i && upd_xor_i) |-> ((upd_pos_i & node_low) == '0))
   `HND_ASSERT(a_upd_beta_repeats, (upd_i && upd_xor_i) |-> (beta_skew == '0))

@@ -33,22 +33,25 @@ pnr_defines_engine := -DHND_NMAX=128
 
 # Engine units
 pnr_top_ctrl := hnd_scl_ctrl
-pnr_params_ctrl := FastNodes=1 EarlyTerm=1
+pnr_params_ctrl := FastNodes=1 EarlyTerm=1 AdaptiveList=1
 pnr_top_list := hnd_scl_list
 pnr_top_pe := hnd_scl_pe
 pnr_top_llrmem := hnd_scl_llrmem
+pnr_params_llrmem := AdaptiveList=1
 pnr_top_crcpos := hnd_crc_pos
 pnr_top_crcfetch := hnd_crc_fetch
 pnr_top_crcapply := hnd_crc_apply
 pnr_top_crcpayload := hnd_crc_payload
 pnr_top_crcfinal := hnd_crc_final
 pnr_top_nodecap := hnd_scl_nodecap
+pnr_params_nodecap := CapLanes=32
 pnr_top_beta := hnd_scl_beta
 pnr_top_fork := hnd_scl_fork
 pnr_top_chbuf := hnd_scl_chbuf
 pnr_top_mstop := hnd_scl_mstop
 pnr_top_pathmem := hnd_pathmem
 pnr_top_psum := hnd_scl_psum
+pnr_params_psum := AdaptiveList=1
 pnr_top_nodeseq := hnd_scl_nodeseq
 pnr_top_sclresult := hnd_scl_result
 $(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))

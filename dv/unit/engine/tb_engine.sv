@@ -410,6 +410,11 @@ module tb_engine;
   int unsigned port_requests = 0;
   int unsigned port_waits = 0;
   int unsigned copies_behind = 0;
+  int unsigned share_reads = 0;
+  int unsigned share_root_reads = 0;
+  int unsigned share_fwd_reads = 0;
+  int unsigned share_fwd_b_reads = 0;
+  int unsigned share_node_words = 0;
   longint unsigned start_cycle = 0;
   bit first_launch = 0;
   int unsigned launch_gap_least = '1;
@@ -781,6 +786,14 @@ module tb_engine;
       end
       if (abort) first_launch = 0;
 
+      if (dut.rd && dut.rd_share) begin
+        share_reads++;
+        if (dut.rd_root) share_root_reads++;
+        if (dut.rd_fwd) share_fwd_reads++;
+        if (dut.rd_fwd_b) share_fwd_b_reads++;
+      end
+      if (dut.wr_share && dut.node_cap) share_node_words++;
+
       if (dut.u_ctrl.res_load_o) check_list();
       if (res_valid && res_ready) check_beat(res);
 
@@ -809,6 +822,10 @@ module tb_engine;
     void'($value$plusargs("port_wait=%d", port_wait_pct));
     serial = $test$plusargs("serial");
     print_cycles = $test$plusargs("print_cycles");
+
+    // Every pass runs the PEs as in a list of 2, which shares them only while exactly slots
+    // 0 and 1 are live. The results stay those of the full list.
+    if ($test$plusargs("share_pairs")) force dut.u_ctrl.pass_list = ListShort;
 
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors= given");
     read_vectors(vectors, FastNodes);
@@ -867,6 +884,13 @@ module tb_engine;
         checked_jobs, early_jobs, checked_matches, checked_lists, aborts, aborts_with_offer,
         aborts_at_root, stall_cycles, stalled_events, perf_jobs, resets_done, cycle);
     $display("engine: %0d PBCH matches", pbch_matches);
+    $display(
+        "engine: %0d shared reads (%0d at the root, %0d forwarded, %0d with the b half forwarded), %0d shared node words",
+        share_reads, share_root_reads, share_fwd_reads, share_fwd_b_reads, share_node_words);
+    if ($test$plusargs("share_pairs") && (share_reads == 0 || share_fwd_reads == 0 ||
+                                          share_node_words == 0)) begin
+      $fatal(1, "the shared PEs were not exercised");
+    end
 
     // Decode budget
     if (grid != "") begin
