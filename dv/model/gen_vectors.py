@@ -280,6 +280,30 @@ def directed_jobs(seed):
     return jobs
 
 
+def pair_code(n_log, k, rep):
+    """A REP node over positions 0 to rep - 1, frozen bits up to N/2 and the k - 1 most reliable
+    positions of the upper half. The REP node is the first fork, so two paths stay live through
+    every stage down the upper half, the root g too, until the next fork."""
+    n = 1 << n_log
+    upper = [int(q) for q in RELIABILITY if n // 2 <= q < n]
+    info = set(upper[-(k - 1):]) | {rep - 1}
+    return Code(k, n, n_log, MODE_REPEAT, tuple(q in info for q in range(n)))
+
+
+def pair_jobs(seed):
+    """Fast-build jobs on pair codes of N = 64 to 512, for the PEs that two live paths share."""
+    rng = np.random.default_rng(seed)
+    jobs = []
+    for n_log, ks in ((6, (25, 33)), (7, (36, 60)), (8, (36, 100)), (9, (36, 100, 164))):
+        for k in ks:
+            for rep in (8, 32):
+                code = pair_code(n_log, k, rep)
+                for kind, et in (("clean", False), ("noisy", True), ("noise", False)):
+                    jobs.append(make_job(rng, k, code.e, kind=kind, esn0=1.0 if kind == "noisy" else 0.0, et=et,
+                                         tx_index=int(rng.integers(0, 8)), fast=True, code=code))
+    return jobs
+
+
 def rising(slope):
     return tuple(min(MSTOP_ENTRY_MAX, slope * (j + 1)) for j in range(MSTOP_STEPS))
 
@@ -416,6 +440,10 @@ def main():
     blocks, results = engine_set(table_copy_jobs(seed=8))
     write(out / "engine_table_copy.txt", blocks, "both builds, pairs of jobs of other levels and classes")
     report("engine_table_copy", results)
+
+    blocks, results = engine_set(pair_jobs(seed=9))
+    write(out / "engine_share_pairs.txt", blocks, "fast-node build, a REP node first and then frozen bits up to N/2")
+    report("engine_share_pairs", results)
 
 
 def report(name, results):

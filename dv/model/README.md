@@ -58,6 +58,7 @@ python3 -m dv.model.adaptive_study budget   # L = 2 and L = 8 pass cycles for ev
 | `engine_pbch_fast.txt` | the same jobs for the fast-node build, from another seed |
 | `crc_pbch.txt` | the CRC event traces of every PBCH job that the metric stop does not end |
 | `engine_directed.txt` | both builds: metric stops in the last sixteenth of shortened codes (AL1 K = 60, AL2 K = 120), each with the largest step-15 entry that the final normalization sum passes (in the fast build a stop on the last normalization) and with the next entry up, which decodes to the end, and an N = 128 code with every information bit in the upper half (K = 36 and 60), noiseless, noisy and noise only |
+| `engine_share_pairs.txt` | fast-node build: pair codes of N = 64 to 512 (K from 25 to 164), a REP node over the first 8 or 32 positions, frozen bits up to N/2 and the most reliable positions of the upper half, noiseless, noisy and noise only |
 
 The jobs at N = 32 and 64 use payloads of 2 to 20 bits, below the table's range of 12
 to 140, because no DCI size fits a 32-bit mother code. The all-zero jobs make all
@@ -72,6 +73,13 @@ that a single borrowed read leaves, and the controller asks for the second node 
 before the node sequencer has it. No code of the specification freezes the whole lower
 half of N = 128 (checked for every K from 1 to 164 and E up to 1728), so the top level
 never meets that case, but the engine takes any mask.
+
+The pair codes keep two paths live after their first fork for most of the walk: the REP
+node forks once, the frozen bits up to N/2 add only Rate-0 nodes, and the next fork comes
+only in the upper half, after the g at the root. The run `share_pairs_codes` of the
+fast-node engine bench decodes them with the PEs shared as in a list of 2 while exactly
+slots 0 and 1 are live (`+share_pairs`), so every stage from the root down is read and
+written four words a path, and the results must still be those of the full list.
 
 A job's DCI and PBCH flags follow the last token of its JOB line as `<dci> <pbch>` (engine
 files after the fast-node bit, CRC files after the early-termination bit). They are written
