@@ -1140,6 +1140,37 @@ registers and their resets are unchanged, and the split was checked as described
 in the verification document (Hunedoara-SCL Verification, Checks outside the make
 targets).
 
+The PE sharing of a list of 2 adds logic to five of these units, and their builds
+set it on (``AdaptiveList=1``, and ``CapLanes=32`` for ``nodecap``, which is then
+the capture of slot 0 or 1). The synthesis step alone (``make pnr-synth-<build>``)
+on that RTL gives the counts below. None of these layouts has been run on it yet.
+The LLR memory is now past 40,000 cells at N_MAX = 64, against 36,359 for the same
+RTL built without the sharing. Most of the difference is the four-word reads of
+blocks 0 and 1 and the select in front of the operand registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Build
+     - Cells
+     - With the sharing
+   * - ``llrmem``
+     - 45,762
+     - four-word reads and writes of blocks 0 and 1, N_MAX = 64
+   * - ``psum``
+     - 21,357
+     - 32-lane reads of slots 0 and 1
+   * - ``nodecap``
+     - 8,773
+     - 32-lane capture and penalty sums
+   * - ``chbuf``
+     - 20,521
+     - four-word root reads
+   * - ``ctrl``
+     - 5,739
+     - sharing and the forwarded b half in ``hnd_scl_walk``
+
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
 every net is routed, the router reports no DRC violation, and neither corner has

@@ -8,9 +8,9 @@
 # are laid out one by one at that mother code, with every other parameter as the
 # engine sets it. The node datapath is about 172,000 cells with its eight ranks, so
 # its parts are laid out instead: the reliability order of one path (hnd_scl_rank),
-# the capture and penalty sums of one path slot (hnd_scl_nodecap, 3,352 cells), the
-# decisions of every slot (hnd_scl_beta, 20,848) and their order and fork costs
-# (hnd_scl_fork, 26,155). The CRC unit is laid out as its five parts (crcpos,
+# the capture and penalty sums of path slot 0 or 1, which take 32 lanes in a list of
+# 2 (hnd_scl_nodecap, 3,352 cells before that), the decisions of every slot
+# (hnd_scl_beta, 20,848) and their order and fork costs (hnd_scl_fork, 26,155). The CRC unit is laid out as its five parts (crcpos,
 # crcfetch, crcapply, crcpayload and crcfinal). The engine build itself stays defined
 # but is not in the default list. No other build sets these defines.
 
