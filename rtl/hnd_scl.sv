@@ -5,7 +5,8 @@
 // each path's own LLR blocks, and every decision runs one pass of the list (sort,
 // placement, normalization). With fast nodes built in, a sequencer classifies the
 // nodes from the info mask, a node datapath turns each node's LLRs into costs, and
-// until the first fork the one live path borrows the PEs of the idle slots.
+// until the first fork the one live path borrows the PEs of the idle slots. In a list
+// of 2 the two live paths then take the PEs of four slots each.
 // hnd_crc follows the decisions through an ordered event stream and delivers the
 // final check, which the result stage turns into beats. With early termination built
 // in, each decode starts by copying its job's metric-stop table through the shared
