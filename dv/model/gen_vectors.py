@@ -291,7 +291,8 @@ def pair_code(n_log, k, rep):
 
 
 def pair_jobs(seed):
-    """Fast-build jobs on pair codes of N = 64 to 512, for the PEs that two live paths share."""
+    """Fast-build jobs on pair codes of N = 64 to 512, for the PEs that the two paths of a list of 2
+    share (written by gen_vectors_adaptive.py)."""
     rng = np.random.default_rng(seed)
     jobs = []
     for n_log, ks in ((6, (25, 33)), (7, (36, 60)), (8, (36, 100)), (9, (36, 100, 164))):
@@ -440,10 +441,6 @@ def main():
     blocks, results = engine_set(table_copy_jobs(seed=8))
     write(out / "engine_table_copy.txt", blocks, "both builds, pairs of jobs of other levels and classes")
     report("engine_table_copy", results)
-
-    blocks, results = engine_set(pair_jobs(seed=9))
-    write(out / "engine_share_pairs.txt", blocks, "fast-node build, a REP node first and then frozen bits up to N/2")
-    report("engine_share_pairs", results)
 
 
 def report(name, results):
