@@ -227,12 +227,6 @@ Every item is a failing test, a missed target or work not yet done.
   layout and no byte strobes (Hunedoara-SCL Architecture, Gate-level runs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles`
   and `top/plain:throughput` are listed as known failures.
-- `unit/engine_fast:al_reset` fails on the handshake assertion of the CRC event queue
-  (`evt_hold` in `hnd_scl_ctrl`). It is the only fast-build run that holds the apply
-  stage of `hnd_crc` (`+crc_hold`), and with seed 44 an early stop of a full pass raises
-  `flush_o` while an event waits with `evt_ready` low, which the assertion counts as a
-  dropped valid. It fails the same way without its resets and is listed as a known
-  failure.
 - Line coverage stays below its release 1.0 figure, because an elaboration-time function
   (`banks_distinct` of `hnd_ratercv`) counts as unreached lines and has no waiver. From
   release 1.2 on Verilator places no coverage point in `hnd_pkg`, whose waiver now names
