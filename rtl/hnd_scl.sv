@@ -5,7 +5,8 @@
 // each path's own LLR blocks, and every decision runs one pass of the list (sort,
 // placement, normalization). With fast nodes built in, a sequencer classifies the
 // nodes from the info mask, a node datapath turns each node's LLRs into costs, and
-// until the first fork the one live path borrows the PEs of the idle slots.
+// until the first fork the one live path borrows the PEs of the idle slots. In a list
+// of 2 the two live paths then take the PEs of four slots each.
 // hnd_crc follows the decisions through an ordered event stream and delivers the
 // final check, which the result stage turns into beats. With early termination built
 // in, each decode starts by copying its job's metric-stop table through the shared
@@ -65,6 +66,7 @@ module hnd_scl
 
   // The adaptive list needs the fast build; the plain build is single-bit only
   localparam bit Adaptive = AdaptiveList && FastNodes;
+  localparam int unsigned ShareSlots = ListSize / ShortListSize;
 
   // Buffer ownership: loads and decodes both go round the two buffers in order
   logic      [ChBufs-1:0] full_q;
@@ -121,13 +123,15 @@ module hnd_scl
   end
 
   // Channel buffers
-  logic [ChWordW8-1:0]                        ch_word_a;
-  logic [ChWordW8-1:0]                        ch_word_b;
-  logic [ PeLanes-1:0][   LlrW-1:0]           ch_a;
-  logic [ PeLanes-1:0][   LlrW-1:0]           ch_b;
-  logic [ PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_a;
-  logic [ PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_b;
-  logic [  ChBufs-1:0][   SumW-1:0]           ch_sum;
+  logic [  ChWordW8-1:0]                        ch_word_a;
+  logic [  ChWordW8-1:0]                        ch_word_b;
+  logic [   PeLanes-1:0][   LlrW-1:0]           ch_a;
+  logic [   PeLanes-1:0][   LlrW-1:0]           ch_b;
+  logic [   PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_a;
+  logic [   PeLanes-1:0][PeLanes-1:0][LlrW-1:0] ch_wide_b;
+  logic [ShareSlots-1:0][PeLanes-1:0][LlrW-1:0] ch_quad_a;
+  logic [ShareSlots-1:0][PeLanes-1:0][LlrW-1:0] ch_quad_b;
+  logic [    ChBufs-1:0][   SumW-1:0]           ch_sum;
 
   hnd_scl_chbuf u_chbuf (
       .clk_i      (clk_i),
@@ -142,6 +146,8 @@ module hnd_scl
       .rd_b_o     (ch_b),
       .rd_wide_a_o(ch_wide_a),
       .rd_wide_b_o(ch_wide_b),
+      .rd_quad_a_o(ch_quad_a),
+      .rd_quad_b_o(ch_quad_b),
       .sum_o      (ch_sum)
   );
 
@@ -165,6 +171,8 @@ module hnd_scl
   logic        [   ListSize-1:0]                                  list_place_now_active;
   logic                                                           rd_lend;
   logic                                                           wr_lend;
+  logic                                                           rd_share;
+  logic                                                           wr_share;
   logic        [   ListSize-1:0][      CostW-1:0]                 node_prev_cost0;
   logic                                                           list_place_now;
   logic        [   ListSize-1:0][      SlotW-1:0]                 list_place_now_src;
@@ -192,6 +200,7 @@ module hnd_scl
   logic                                                           rd;
   logic                                                           rd_root;
   logic                                                           rd_fwd;
+  logic                                                           rd_fwd_b;
   logic        [     StageW-1:0]                                  rd_stage;
   logic        [      WordW-1:0]                                  rd_word;
   logic                                                           pe_g;
@@ -268,6 +277,8 @@ module hnd_scl
       .list_place_now_active_i(list_place_now_active),
       .rd_lend_o              (rd_lend),
       .wr_lend_o              (wr_lend),
+      .rd_share_o             (rd_share),
+      .wr_share_o             (wr_share),
       .list_chain_o           (list_chain),
       .list_chained_i         (list_chained),
       .seq_valid_i            (seq_valid),
@@ -287,6 +298,7 @@ module hnd_scl
       .rd_o                   (rd),
       .rd_root_o              (rd_root),
       .rd_fwd_o               (rd_fwd),
+      .rd_fwd_b_o             (rd_fwd_b),
       .rd_stage_o             (rd_stage),
       .rd_word_o              (rd_word),
       .ch_word_a_o            (ch_word_a),
@@ -405,7 +417,9 @@ module hnd_scl
   logic [ListSize-1:0][PeLanes-1:0][LlrW-1:0] pe_llr;
   logic [ListSize-1:0][   LlrW-1:0]           leaf_llr;
 
-  hnd_scl_llrmem u_llrmem (
+  hnd_scl_llrmem #(
+      .AdaptiveList(Adaptive)
+  ) u_llrmem (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .rd_i       (rd),
@@ -420,6 +434,11 @@ module hnd_scl
       .ch_wide_a_i(ch_wide_a),
       .ch_wide_b_i(ch_wide_b),
       .wr_lend_i  (wr_lend),
+      .rd_share_i (rd_share),
+      .rd_fwd_b_i (rd_fwd_b),
+      .ch_quad_a_i(ch_quad_a),
+      .ch_quad_b_i(ch_quad_b),
+      .wr_share_i (wr_share),
       .a_o        (pe_a),
       .b_o        (pe_b),
       .wr_i       (wr),
@@ -430,10 +449,13 @@ module hnd_scl
       .leaf_o     (leaf_llr)
   );
 
-  hnd_scl_psum u_psum (
+  hnd_scl_psum #(
+      .AdaptiveList(Adaptive)
+  ) u_psum (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .rd_i       (rd),
+      .rd_share_i (rd_share),
       .rd_stage_i (rd_stage),
       .rd_word_i  (rd_word),
       .beta_o     (pe_beta),
@@ -490,7 +512,9 @@ module hnd_scl
         .class_o(seq_class)
     );
 
-    hnd_scl_node u_node (
+    hnd_scl_node #(
+        .AdaptiveList(Adaptive)
+    ) u_node (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .clear_i        (abort_i || list_init),
@@ -501,6 +525,7 @@ module hnd_scl
         .cap_i          (wr || node_cap_root),
         .cap_root_i     (node_cap_root),
         .cap_lend_i     (wr_lend),
+        .cap_share_i    (wr_share),
         .cap_node_i     (node_cap),
         .cap_word_i     (wr_word),
         .cap_llr_i      (pe_llr),
@@ -539,7 +564,7 @@ module hnd_scl
 
     logic unused_node;
     assign unused_node = ^{seq_pop, list_chain, list_prev_cost, node_forking, node_detach,
-                           node_cap, list_chained, node_begin, node_stage, node_class, node_cap_root,
+                           node_cap, list_chained, node_begin, node_stage, node_class, node_cap_root, wr_share,
                            list_place_now_src, list_place_now_bit};
   end
 

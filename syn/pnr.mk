@@ -8,13 +8,13 @@
 # are laid out one by one at that mother code, with every other parameter as the
 # engine sets it. The node datapath is about 172,000 cells with its eight ranks, so
 # its parts are laid out instead: the reliability order of one path (hnd_scl_rank),
-# the capture and penalty sums of one path slot (hnd_scl_nodecap, 3,352 cells), the
-# decisions of every slot (hnd_scl_beta, 20,848) and their order and fork costs
-# (hnd_scl_fork, 26,155). The CRC unit is laid out as its five parts (crcpos,
-# crcfetch, crcapply, crcpayload and crcfinal), and the register block as two (csr with
-# the APB decode and the configuration banks, csrmstop with the stop tables, the gate
-# thresholds and the engines' read port). The engine build itself stays defined but is
-# not in the default list. No other build sets these defines.
+# the capture and penalty sums of path slot 0 or 1, which take 32 lanes in a list of
+# 2 (hnd_scl_nodecap, 8,773 cells), the decisions of every slot (hnd_scl_beta, 20,848)
+# and their order and fork costs (hnd_scl_fork, 26,155). The CRC unit is laid out as its
+# five parts (crcpos, crcfetch, crcapply, crcpayload and crcfinal), and the register block
+# as two (csr with the APB decode and the configuration banks, csrmstop with the stop
+# tables, the gate thresholds and the engines' read port). The engine build itself stays
+# defined but is not in the default list. No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
@@ -36,22 +36,25 @@ pnr_defines_engine := -DHND_NMAX=128
 
 # Engine units
 pnr_top_ctrl := hnd_scl_ctrl
-pnr_params_ctrl := FastNodes=1 EarlyTerm=1
+pnr_params_ctrl := FastNodes=1 EarlyTerm=1 AdaptiveList=1
 pnr_top_list := hnd_scl_list
 pnr_top_pe := hnd_scl_pe
 pnr_top_llrmem := hnd_scl_llrmem
+pnr_params_llrmem := AdaptiveList=1
 pnr_top_crcpos := hnd_crc_pos
 pnr_top_crcfetch := hnd_crc_fetch
 pnr_top_crcapply := hnd_crc_apply
 pnr_top_crcpayload := hnd_crc_payload
 pnr_top_crcfinal := hnd_crc_final
 pnr_top_nodecap := hnd_scl_nodecap
+pnr_params_nodecap := CapLanes=32
 pnr_top_beta := hnd_scl_beta
 pnr_top_fork := hnd_scl_fork
 pnr_top_chbuf := hnd_scl_chbuf
 pnr_top_mstop := hnd_scl_mstop
 pnr_top_pathmem := hnd_pathmem
 pnr_top_psum := hnd_scl_psum
+pnr_params_psum := AdaptiveList=1
 pnr_top_nodeseq := hnd_scl_nodeseq
 pnr_top_sclresult := hnd_scl_result
 $(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))

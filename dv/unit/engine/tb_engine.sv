@@ -463,6 +463,11 @@ module tb_engine;
   int unsigned port_requests = 0;
   int unsigned port_waits = 0;
   int unsigned copies_behind = 0;
+  int unsigned share_reads = 0;
+  int unsigned share_root_reads = 0;
+  int unsigned share_fwd_reads = 0;
+  int unsigned share_fwd_b_reads = 0;
+  int unsigned share_node_words = 0;
   int unsigned settings_changed = 0;
   int unsigned al_jobs = 0;
   int unsigned escalated_jobs = 0;
@@ -998,6 +1003,15 @@ module tb_engine;
       end
       if (abort) first_launch = 0;
 
+      // Reads and node words on the PEs that the two paths of a list of 2 share
+      if (dut.rd && dut.rd_share) begin
+        share_reads++;
+        if (dut.rd_root) share_root_reads++;
+        if (dut.rd_fwd) share_fwd_reads++;
+        if (dut.rd_fwd_b) share_fwd_b_reads++;
+      end
+      if (dut.wr_share && dut.node_cap) share_node_words++;
+
       if (dut.u_ctrl.res_load_o) check_list();
       if (res_valid && res_ready) check_beat(res);
 
@@ -1115,6 +1129,14 @@ module tb_engine;
         checked_jobs, early_jobs, checked_matches, checked_lists, aborts, aborts_with_offer,
         aborts_at_root, stall_cycles, stalled_events, perf_jobs, resets_done, cycle);
     $display("engine: %0d PBCH matches", pbch_matches);
+    $display(
+        "engine: %0d shared reads (%0d at the root, %0d forwarded, %0d with the b half forwarded), %0d shared node words",
+        share_reads, share_root_reads, share_fwd_reads, share_fwd_b_reads, share_node_words);
+    if ($test$plusargs("shared_pes") && (share_reads == 0 || share_root_reads == 0 ||
+                                         share_fwd_reads == 0 || share_fwd_b_reads == 0 ||
+                                         share_node_words == 0)) begin
+      $fatal(1, "the shared PEs were not exercised");
+    end
 
     // Decode budget
     if (grid != "") begin

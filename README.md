@@ -181,6 +181,7 @@ Verification.
 | Noise-only decode cycles, class tables, model, over the three points | at most 40% | 66.1% (misses): 73.7%, 70.6%, 54.2% | `make model` |
 | The same at the PBCH point and at K = 100 with AL4, which no fit used, model | | 81.4% and 95.3% | `make model` |
 | L = 2 pass of the adaptive list, N = 512, every DCI K, model estimate | at most 450 | 199 to 449 | `python3 -m dv.model.adaptive_study budget` |
+| L = 2 pass of the adaptive list with gate and restart, N = 512, every DCI K, engine bench | at most 450 | 408 (K = 164) | `make test`, `unit/engine_fast:al_cycles` |
 | 64 escalated decodes of N = 512, model estimate | at most 41,600 | 40,574 | `python3 -m dv.model.adaptive_study budget` |
 | Noise-only decode cycles with the adaptive list enabled and its reset gate, model, over the three points | at most 40% | 104.5% (misses), against 66.3% with it off | `python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000` |
 | False alarms with the adaptive list enabled and its reset gate, model, eight RNTIs, early termination on and off | at most 1 in 10,000 | 0 in 20,000 each, a 95% bound of 1.5 in 10,000 that does not show the target | `python3 -m dv.model.adaptive_study alarms --noise 20000` |
@@ -243,10 +244,6 @@ Every item is a failing test, a missed target or work not yet done.
   level (Hunedoara-SCL Architecture, Gate-level runs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles`
   and `top/plain:throughput` are listed as known failures.
-- A first pass with L = 2 still runs each live path on the PEs of its own slot, so at
-  N = 512 it takes up to 561 cycles (K = 164) against its limit of 450, and
-  `unit/engine_fast:al_cycles` is listed as a known failure. The L = 8 passes of the same
-  run stay within 800 (worst 791).
 - Line coverage stays below its release 1.0 figure, because an elaboration-time function
   (`banks_distinct` of `hnd_ratercv`) counts as unreached lines and has no waiver. From
   release 1.2 on Verilator places no coverage point in `hnd_pkg`, whose waiver now names

@@ -65,6 +65,7 @@ python3 -m dv.model.adaptive_study alarms --noise 20000 --workers 3 --save build
 | `engine_pbch_fast.txt` | the same jobs for the fast-node build, from another seed |
 | `crc_pbch.txt` | the CRC event traces of every PBCH job that the metric stop does not end |
 | `engine_directed.txt` | both builds: metric stops in the last sixteenth of shortened codes (AL1 K = 60, AL2 K = 120), each with the largest step-15 entry that the final normalization sum passes (in the fast build a stop on the last normalization) and with the next entry up, which decodes to the end, and an N = 128 code with every information bit in the upper half (K = 36 and 60), noiseless, noisy and noise only |
+| `engine_share_pairs.txt` | fast-node build, adaptive list on (written by `gen_vectors_adaptive.py`): pair codes of N = 64 to 512 (K from 25 to 164), a REP node over the first 8 or 32 positions, frozen bits up to N/2 and the most reliable positions of the upper half, noiseless, noisy and noise only, with the first pass standing (gate entry 0) and the noise-only jobs once more with the gate open |
 
 The jobs at N = 32 and 64 use payloads of 2 to 20 bits, below the table's range of 12
 to 140, because no DCI size fits a 32-bit mother code. The all-zero jobs make all
@@ -79,6 +80,12 @@ that a single borrowed read leaves, and the controller asks for the second node 
 before the node sequencer has it. No code of the specification freezes the whole lower
 half of N = 128 (checked for every K from 1 to 164 and E up to 1728), so the top level
 never meets that case, but the engine takes any mask.
+
+The pair codes exercise the PEs that the two paths of a list of 2 share. The REP node
+forks first, the frozen bits up to N/2 add only Rate-0 nodes, and the upper half follows
+the g at the root, so every stage from the root down is read and written four words a
+path. The run `share_pairs` of the fast-node engine bench fails unless it saw shared
+reads at the root, forwarded reads of both kinds and shared node words.
 
 A job's DCI and PBCH flags follow the last token of its JOB line as `<dci> <pbch>` (engine
 files after the fast-node bit, CRC files after the early-termination bit). They are written
