@@ -84,10 +84,11 @@ module hnd_scl_node
 
   // Capture
   localparam int unsigned QuadLanes = ShareSlots * PeLanes;
+  localparam int unsigned TakeLanes = AdaptiveList ? QuadLanes : PeLanes;
 
   logic                  take;
   logic                  cap_q;
-  logic [ QuadLanes-1:0] cap_lanes_q;
+  logic [ TakeLanes-1:0] cap_lanes_q;
   logic [WordCountW-1:0] share_words;
 
   assign take = cap_i && (cap_root_i || cap_node_i);
@@ -100,7 +101,7 @@ module hnd_scl_node
   logic [1:0] lend_q;
   logic rd_bank_q;
   logic own;
-  logic [QuadLanes-1:0] rd_lanes_q;
+  logic [TakeLanes-1:0] rd_lanes_q;
 
   // A write belongs to the node whose bank was current when its operands were read; the
   // last word of a Rate-0 node can arrive after the walk has moved on
@@ -152,9 +153,9 @@ module hnd_scl_node
       WordCountW'(ShareSlots);
 
   always_ff @(posedge clk_i) begin
-    rd_lanes_q <= lane_valid[QuadLanes-1:0];
+    rd_lanes_q <= lane_valid[TakeLanes-1:0];
     if (take) begin
-      cap_lanes_q <= cap_share_i ? rd_lanes_q : QuadLanes'(rd_lanes_q[PeLanes-1:0]);
+      cap_lanes_q <= cap_share_i ? rd_lanes_q : TakeLanes'(rd_lanes_q[PeLanes-1:0]);
     end
   end
 
