@@ -372,7 +372,7 @@ Map
    * - 0x008
      - CTRL
      - RW
-     - 0x00000006
+     - 0x00000002
      - Block enable, early-termination and adaptive-list enables (default
        build shown).
    * - 0x00C
@@ -553,9 +553,9 @@ from 0x900 up.
 
 The reset values of MARGIN_THRESH, of the class boundaries and of the 20
 metric-stop tables are given in the decoder specification, together with the
-meaning of the margin and of the metric stop. AL_ENABLE resets to 1 and every
-gate threshold to 4095, which sets no limit, because the gate study has not yet
-chosen them (Hunedoara-SCL Decoder, Escalation gate). MARGIN_THRESH and CTRL
+meaning of the margin and of the metric stop. AL_ENABLE resets to 0 and every
+gate threshold to 4095, which sets no limit, as the gate study chose them
+(Hunedoara-SCL Decoder, Escalation gate). MARGIN_THRESH and CTRL
 are live registers, the metric-stop tables, their boundaries and the gate
 thresholds are static configuration, and none of them is banked.
 
@@ -605,7 +605,7 @@ Fields
        In a build without it the bit reads back as written and has no effect.
    * -
      - [2]
-     - AL_ENABLE, reset 1. Enables the adaptive list. In a build without it
+     - AL_ENABLE, reset 0. Enables the adaptive list. In a build without it
        the bit reads 0 and ignores writes.
    * - STATUS
      - [0]

@@ -21,9 +21,9 @@ module tb_csr
       (32'(AdaptiveList) << 6) | (32'd9 << 8);
   localparam logic [31:0] CtrlMask = AdaptiveList ? 32'h7 : 32'h3;
 
-  // Reset values of the adaptive list as the interface gives them until the gate study
-  // sets them: AL_ENABLE 1 and every gate entry 4095
-  localparam logic [31:0] CtrlReset = AdaptiveList ? 32'h6 : 32'h2;
+  // Reset values of the adaptive list as the interface gives them: AL_ENABLE 0 and every
+  // gate entry 4095
+  localparam logic [31:0] CtrlReset = 32'h2;
   localparam logic [31:0] GateReset = AdaptiveList ? 32'hFFF : 32'h0;
   localparam logic [31:0] GateMask = AdaptiveList ? 32'hFFF : 32'h0;
   localparam logic [11:0] GateOffset = 12'h020;
