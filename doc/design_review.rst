@@ -456,8 +456,7 @@ in the same way, with the requirements and the whole architecture in hand. The
 review confirmed the size of the register file, that a table copy fits inside the
 shortest job, and that a second pass adds about 1e-6 false alarms a decode, so
 neither the second pass nor the margin of two paths threatens the false-alarm
-target. It found the seven cases below. The adaptive list is not built yet, so
-its rows name no test so far.
+target. It found the seven cases below.
 
 .. list-table::
    :header-rows: 1
@@ -497,8 +496,10 @@ its rows name no test so far.
        N = 512 with the gate and the restart, which requires the PE sharing
        of four slots per path, and the model counts the L = 2 forks on the
        real frozen sets before the RTL changes.
-     - Not covered. The adaptive list is not built yet. The model's count of
-       the L = 2 forks and cycles is in Hunedoara-SCL Decoder, Adaptive list.
+     - ``top:al_throughput`` and ``top/no_et:al_throughput`` (64 noise-only
+       decodes of N = 512, every job escalating, early termination off, within
+       41,600 cycles), ``unit/engine_fast:al_cycles`` (each L = 2 pass at N = 512
+       within 450 cycles with the gate and the restart). Covered.
    * - A3
      - An escalated job takes up to 450 + 800 cycles, which reads against the
        800 cycles that one engine decode may take.
@@ -506,7 +507,9 @@ its rows name no test so far.
      - No change to the target. An escalated job is two engine decodes, so the
        800-cycle limit applies to each pass, and the slot bound holds with
        every job escalating.
-     - Not covered. The adaptive list is not built yet.
+     - ``unit/engine_fast:al_cycles`` (each pass of every DCI K at N = 512 against
+       its own limit) and the top-level cycle limits of the top testbench per descriptor
+       (450 for a list-of-2 result, 1,250 for an escalated job). Covered.
    * - A4
      - A table takes several APB writes, and a copy can fall between them, so
        a job gets a table that nobody fitted. A boundary raised between a
@@ -531,10 +534,9 @@ its rows name no test so far.
      - minor
      - The class boundaries and the normalization sum are kept whenever either
        feature is built.
-     - ``top/no_et:mstop_classes`` runs a build without early termination, which
-       keeps the tables as registers. The adaptive list is not built yet, so the
-       build with it and without early termination does not exist, and the case
-       is not covered.
+     - ``top/no_et:al_mix``, ``top/no_et:gate_static`` and
+       ``unit/engine_no_et:al_quiet`` run the adaptive list in a build without
+       early termination, and ``top/no_et:mstop_classes`` the tables there. Covered.
    * - A6
      - MARGIN_THRESH raised between the engine's escalation decision and the
        result writer's filter: the engine takes a match and does not escalate,
@@ -544,7 +546,10 @@ its rows name no test so far.
      - Each job latches its enables and MARGIN_THRESH at its decode start. The
        engine flags first-pass matches against its latched threshold, and the
        result writer follows the flag.
-     - Not covered. The adaptive list is not built yet.
+     - ``top:al_switch`` and ``top:al_margin_switch`` (AL_ENABLE and
+       MARGIN_THRESH written in mid-slot, each job checked against the values it
+       latched), ``unit/result`` (the write follows the engine's flag, not the
+       live register). Covered.
    * - A7
      - The test that early termination on and off give the same descriptors
        fails with the adaptive list on, because a stop that ends the first
@@ -552,4 +557,6 @@ its rows name no test so far.
      - minor
      - The test runs with the adaptive list off as before, and with it on
        checks every job in which neither stop ended the first pass.
-     - Not covered. The adaptive list is not built yet.
+     - ``top:et_pair`` and ``top/no_al:et_pair`` (with the list on, the jobs in
+       which no stop ended the first pass and no metric stop a later one), and
+       ``top:et_switch`` with the list off. Covered.

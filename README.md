@@ -76,12 +76,13 @@ Review). The proofs are described in Formal proofs. Software sees the block thro
 
 This is release 1.2 of the block as far as it is built. Release 1.1 added the PBCH
 decode to release 1.0, and release 1.2 replaces the per-level metric-stop tables by the
-tables by code class. The adaptive list, the second feature of release 1.2, has its
-reference model and budget study (Hunedoara-SCL Decoder, Adaptive list). Its registers
-(CTRL.AL_ENABLE, GATE_THRESH, CNT_ESCALATED and BUILD bit 6, which makes the default
-BUILD 0x00000972), its descriptor fields and its build option are in the register block,
-the result writer and the top level, and the csr, result and sched unit benches check
-them (`unit/csr_no_al` runs the csr bench without the adaptive list).
+tables by code class and adds the adaptive list: a first pass with a list of 2, in
+which the two live paths share the PEs, an escalation gate, and a second pass with the
+full list on the same engine (Hunedoara-SCL Decoder, Adaptive list). Its registers are
+CTRL.AL_ENABLE, GATE_THRESH, CNT_ESCALATED and BUILD bit 6 (default BUILD 0x00000972),
+the descriptor gains list, al_enabled and escalated, and `AdaptiveList` leaves it out.
+It is disabled at reset, because no gate studied on the model saved noise-only cycles at
+the accuracy points without losing frames.
 The ID register reads 0x484E0102 (tag "HN", version 1.2), as `HND_VERSION_MAJOR` and
 `HND_VERSION_MINOR` in `sw/include/hnd_regs.h` say, and the csr testbench checks the one
 against the other. The release was built and measured with Verilator 5.052, slang
@@ -183,6 +184,7 @@ Verification.
 | L = 2 pass of the adaptive list, N = 512, every DCI K, model estimate | at most 450 | 199 to 449 | `python3 -m dv.model.adaptive_study budget` |
 | L = 2 pass of the adaptive list with gate and restart, N = 512, every DCI K, engine bench | at most 450 | 408 (K = 164) | `make test`, `unit/engine_fast:al_cycles` |
 | 64 escalated decodes of N = 512, model estimate | at most 41,600 | 40,574 | `python3 -m dv.model.adaptive_study budget` |
+| 64 escalated decodes of N = 512, noise only, early termination off, strobe to last status record | at most 41,600 | 40,531 | `make test`, `top:al_throughput` |
 | Noise-only decode cycles with the adaptive list enabled and its reset gate, model, over the three points | at most 40% | 104.5% (misses), against 66.3% with it off | `python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000` |
 | False alarms with the adaptive list enabled and its reset gate, model, eight RNTIs, early termination on and off | at most 1 in 10,000 | 0 in 20,000 each, a 95% bound of 1.5 in 10,000 that does not show the target | `python3 -m dv.model.adaptive_study alarms --noise 20000` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps | `make synth` |
@@ -211,12 +213,13 @@ Every item is a failing test, a missed target or work not yet done.
   that is safe for the smallest payload of its class fires only late in the code, and the
   adaptive list does not help at the accuracy points (Hunedoara-SCL Decoder, Fitting a
   class table, Results on the RTL, Adaptive list).
-- The adaptive list has no RTL yet. Its L = 2 pass meets the plan's 450 cycles by the
-  model's estimate (449 at K = 164) only with the two live paths sharing the PEs on every
-  f and g pass. At the four operating points of the gate study, no escalation gate that
-  kept the block errors within 1.25% on the model took fewer noise-only cycles than the
-  single L = 8 pass, so the list is disabled at reset and every gate entry is 4095
-  (Hunedoara-SCL Decoder, Adaptive list).
+- The adaptive list is built but disabled at reset. At the four operating points of the
+  gate study, no gate that kept the block errors within 1.25% on the model took fewer
+  noise-only cycles than the single L = 8 pass (104.5% against 66.3% with the reset gate).
+  `make figures` has not been run with it enabled, the engine with it has not been
+  synthesized (`make synth SYNTH_BUILDS=engine`), and its engine units have not been laid
+  out. With the PE sharing the LLR memory's layout build comes to 45,762 cells after
+  synthesis, past 40,000 (Hunedoara-SCL Decoder, Adaptive list).
 - At K = 36 with AL1, which is not one of the three accuracy points, the model loses
   1.43% with or without the metric stop (`make model`). The demodulator model's gain
   control now holds the noise at 6 soft-bit units, which brought K = 36 with AL16 from
