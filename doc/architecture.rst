@@ -1362,8 +1362,8 @@ register and reset is unchanged, and every run of ``unit/crc``,
 ``top/one_engine`` prints the same lines as before the split, apart from
 Verilator's own run-time lines. After synthesis
 ``crcapply`` has 13,164 cells and ``crcpayload`` 28,793
-(``make pnr-synth-crcapply`` and ``make pnr-synth-crcpayload``). Neither has been
-laid out yet.
+(``make pnr-synth-crcapply`` and ``make pnr-synth-crcpayload``). ``crcapply`` passes
+``make pnr`` (table above), and ``crcpayload`` has not been laid out yet.
 
 The register block went the same way. With the 20 stop tables, their gate
 thresholds and the engines' read port inside it, ``hnd_csr`` grew past what one
@@ -1501,6 +1501,15 @@ machine's free memory had fallen below 3 GB, so it has no final report.
      - 0
      - all nets
      - 15 min
+   * - ``crcapply`` (``hnd_crc_apply``), release 1.2
+     - 14,495
+     - 1,610
+     - 42.3%
+     - +943.9 / +1,705.4
+     - +83.6 / +17.9
+     - 0
+     - all nets
+     - 77 min
    * - ``nodecap`` (``hnd_scl_nodecap``)
      - 4,828
      - 547
@@ -1629,6 +1638,12 @@ after each detailed-routing pass.
      - 20.3%
      - 6,555, 1,114, 857, 10, 1, 1, 0
      - 61 min, 6.3 GB
+   * - ``crcapply``
+     - 121 (82.9 + 37.7)
+     - 617, then 1 after global routing
+     -
+     - 4,908, 1,238, 1,055, 11, 0
+     - 60 min, 4.8 GB
    * - ``sched``
      - 178 (142.0 + 36.9)
      - 9,541 (3,444), then 5 after global routing
@@ -1722,7 +1737,16 @@ The builds that do not pass went as follows.
   deinterleaver moved into its own statement, which keeps the logic. In the
   synthesis step the unit went from 45,217 cells and 5,854 um^2 with the earlier
   deinterleaver to 34,316 cells and 4,890 um^2 (5,681 flops) on the RTL of that
-  time.
+  time. A later run on the release 1.2 RTL (commit 269ee7a, ``make pnr
+  PNR_BUILDS=ratercv PNR_CORES=3``) set the input hold delay from ``y_q[2164]``
+  (clock at 188.6 ps at BC and 282.5 ps at WC, clock-to-Q 37.2 ps), inserted 12,048
+  hold buffers after clock tree synthesis (5,902 um^2 at 49% utilization), and global
+  routing again finished with no overflow (20.2% of the resources, 40.3% on M2) and no
+  setup violation. Detailed routing left 15,836 violations after its first pass, which
+  took 44 minutes at a peak of 12.0 GB, and the run was stopped from outside in the
+  second pass, three hours in, to free the memory for a CI run. So the unit has still
+  had no full attempt, and the violations after the first pass are the figure to
+  compare the next run against.
 * ``code``. On the release 1.0 RTL the unit stopped in global routing with
   congestion at 40% and at 25%. Its scan then set the info mask through eight
   512-way decoders of the scanned positions, and read the entry being built back
@@ -1752,8 +1776,7 @@ The builds that do not pass went as follows.
   utilization after the repair). The run was stopped from outside in its fourth
   detailed-routing pass, with 3,838, 425 and 268 violations after the first three,
   for lack of time.
-* ``beta`` was stopped after global routing and ``crcapply`` has not been laid out,
-  both for the machine's memory.
+* ``beta`` was stopped after global routing, for the machine's memory.
 * ``csr`` on the release 1.2 RTL, with the metric-stop file still inside it, came to
   52,842 cells after synthesis (23,621 in release 1.1 in ``make synth``), past the
   40,000 that one build may take. Its one run (``make pnr``, build ``csr``) set the

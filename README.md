@@ -150,7 +150,7 @@ and the model fills the gaps (Reference model):
 ## Measured results
 
 Cycle figures are clock cycles at 333 MHz. The synthesis figures are from the RTL of
-release 1.0, and the layout figures from release 1.0 or 1.1 by build. The method and
+release 1.0, and the layout figures from release 1.0, 1.1 or 1.2 by build. The method and
 revision of each figure are given in Hunedoara-SCL Architecture (Measured figures,
 Layout plan, Synthesis), Hunedoara-SCL Decoder (Measured figures) and Hunedoara-SCL
 Verification.
@@ -189,7 +189,7 @@ Verification.
 | False alarms with the adaptive list enabled and its reset gate, model, eight RNTIs, early termination on and off | at most 1 in 10,000 | 0 in 20,000 each, a 95% bound of 1.5 in 10,000 that does not show the target | `python3 -m dv.model.adaptive_study alarms --noise 20000` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps | `make synth` |
 | Cells and area, full default build | | 1,537,587 cells, 210,292 um2 | `make synth` |
-| Layout builds that pass every check | all | 17 of 26 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
+| Layout builds that pass every check | all | 18 of 26 (misses); `csr` passed on the release 1.1 RTL | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +49.3 ps (`rank`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist of release 1.2 | all six | five, WVALID X (misses) | `make gate-reset` |
@@ -229,9 +229,9 @@ Every item is a failing test, a missed target or work not yet done.
 - The layout misses its pass. `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult` and
   `beta` have no finished layout. The register block, past 40,000 cells in release 1.2,
   now has two layout builds, `csr` (23,149 cells) and `csrmstop` with the stop-table
-  file (29,755), and neither has been laid out yet. The two parts of the CRC
-  apply stage (`crcapply`, 13,164 cells, and `crcpayload`, 28,793) have not been laid
-  out either, for the machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
+  file (29,755), and neither has been laid out yet. Of the two parts of the CRC
+  apply stage, `crcapply` passes and `crcpayload` (28,793 cells) has not been laid
+  out, for the machine's memory or time (Hunedoara-SCL Architecture, Layout runs).
 - Unit inputs still need thousands of hold buffers at BC. The minimum input delay now
   follows the earliest flop's clock at each corner, but the SDC's 50 ps clock
   uncertainty also applies to hold, and a port path gets none of it back as clock
