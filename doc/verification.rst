@@ -79,6 +79,12 @@ machine shared with layouts. The aim is about 60 minutes on two cores.
      - 1,663 s
      - elab 333 s, test and coverage 870 s, mutants 236 s, formal-sva 136 s,
        formal 88 s
+   * - d9dbb72
+     - eight, five jobs, beside a layout
+     - 2,388 s
+     - tables-check 1 s, model-test 52 s, lint 54 s, elab 719 s, test and
+       coverage 1,052 s (189 passed, 2 known failures), mutants 384 s (42 rows),
+       formal-sva 153 s, formal 80 s, about 129 minutes of processor time in all
 
 Coverage
 --------

@@ -196,9 +196,9 @@ Verification.
 | Register reset values and read-back, reduced netlist of release 1.1 | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level cases on the reduced netlist of release 1.2, same outputs as the RTL run | four | none of the two replayed (misses) | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 24 cycles over 96 slots | `make formal-sva`, `unit/sched:fair` |
-| Line coverage | 90% | 99.5% | `make coverage` |
-| Branch coverage | 90% | 100% | `make coverage` |
-| Cover points hit | all | 77 of 77 | `make coverage` |
+| Line coverage | 90% | 99.6% | `make coverage` |
+| Branch coverage | 90% | 99.9% | `make coverage` |
+| Cover points hit | all | 86 of 86 | `make coverage` |
 | Mutants killed | 30, at most two waived | 38 of 44, 4 proved equivalent, 2 waived | `make mutants` |
 | Soak cases passed | all | 500 of 500, and 460 of 460 | `make soak` |
 | `.ci/run` on a clean clone, two cores | about 60 minutes | 2,919 s | `.ci/run` (`make ci`) |
