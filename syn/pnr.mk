@@ -75,6 +75,12 @@ pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 # port path cannot get back as reconvergence pessimism. So this build takes a larger die.
 pnr_flow_sclresult := CORE_UTILIZATION=25
 
+# Rate recovery takes about 12,000 hold buffers after clock tree synthesis, which raise
+# its core from 40% to 49%, and its first detailed-routing pass at 40% left 15,836
+# violations, twice as many as any unit that routes, with most vias on M1 and M2 (pin
+# access). So this build takes a larger die, with room for the hold buffers.
+pnr_flow_ratercv := CORE_UTILIZATION=30
+
 # The write data into the CCE store macros ended at -17.5 ps of hold slack at BC after
 # detailed routing, although the repair after global routing had left every end point
 # at 20 ps or more, so this build repairs hold to 60 ps.
