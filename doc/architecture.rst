@@ -892,6 +892,11 @@ build misses both, so its two runs are listed as known failures.
      - 94,402 cycles
      - 41,600
      - ``dv/top/plain`` case ``throughput``
+   * - 64 noise-only decodes of N = 512 with the adaptive list enabled, every
+       job escalating, early termination off, default build
+     - 40,531 cycles
+     - 41,600
+     - ``dv/top`` case ``al_throughput``
 
 The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so
 the 30 cycles of set-up in the budget leave about 20 to spare. A code cache hit
@@ -1025,13 +1030,19 @@ Build options
      - 1
      - Distributed-CRC checks and the metric stop. Without them only the final
        check runs. A parameter of ``hnd_top``.
+   * - ``AdaptiveList``
+     - 1
+     - The first pass with a list of 2, the escalation gate and the second
+       pass (Passes of a job). Off whenever ``FastNodes`` is 0. A parameter of
+       ``hnd_top``.
    * - ``NMax``
      - 512
      - Sizes every engine memory. A package constant, changed only for layout.
 
 Each option leaves its logic out entirely, and the BUILD register reports all
-four. The shipped builds are the default and the three builds that each leave
-out one option (one engine, no fast nodes, no early termination). Every shipped
+five. The shipped builds are the default and the four builds that each leave
+out one option (one engine, no fast nodes, no early termination, no adaptive
+list). Every shipped
 build is linted, elaborated and tested. Because forks and metrics are the same
 with early termination on and off, the same vectors give the same descriptors in
 both, except for decodes that the metric stop ends.
@@ -1985,6 +1996,10 @@ engine memories are flops. The units named in the report (``hnd_ingest``,
 keep their hierarchy, so their cells and area can be counted, and everything
 below them is flattened as usual.
 
+The no-early-termination and plain builds have not been synthesized. The
+one-engine build has been synthesized only at N_MAX = 128, as the reduced
+netlist of the gate-level runs (Gate-level runs).
+
 The netlist is then timed with OpenSTA at the slow corner (WC) against the SDC.
 Before placement the synchronized reset is one unbuffered net to every flop, so
 the recovery and removal checks are turned off and only data pins are timed.
@@ -2179,4 +2194,5 @@ through that compare and two gates, where it used to select the hard decision
 at q_0 and meet the parity, which came through the stage decode with its buffer
 chain and a 32-input tree. Every run of ``unit/engine``, ``unit/engine_fast``, ``unit/engine_no_et``
 and the four top-level benches gives the same output as before line for line,
-down to each decode's cycle count.
+down to each decode's cycle count. The engine build has not been run on the RTL
+with the adaptive list either.

@@ -28,7 +28,7 @@ as known failures, and every other failure fails the run.
      - The generated constant tables match their generator, and every test, run,
        proof and make target named in the design review exists.
    * - ``make lint``
-     - Verilator ``-Wall`` and slang on the four shipped builds, waivers in
+     - Verilator ``-Wall`` and slang on the five shipped builds, waivers in
        ``rtl/lint/``.
    * - ``make elab``
      - Yosys elaborates each build and finds no latch, combinational loop,
@@ -120,7 +120,9 @@ The ``.ci/run`` of commit 0e8b27a reached 3,203 of 3,224 lines (99.3%), 932 of 9
 branches and 74 of 74 cover points (52 in the units and 22 PBCH points in the
 top-level testbench). On the release 1.2 tree, the coverage data of a ``.ci/run``
 merged with the waivers of this release gives 3,259 of 3,274 lines (99.5%), 960 of
-960 branches and 77 of 77 cover points (``make coverage``). Line coverage is below
+960 branches and 77 of 77 cover points (``make coverage``). The ``.ci/run`` of
+commit d9dbb72 (Run times), with the adaptive list in the RTL, reached 99.6% of the
+lines, 99.9% of the branches and 86 of 86 cover points. Line coverage is below
 its release 1.0 figure. The lines that no run reaches are the bank check
 ``banks_distinct`` of ``hnd_ratercv``, an elaboration-time function that Verilator
 counts as code but that runs only when the design elaborates. No waiver was added
@@ -186,7 +188,10 @@ neighbouring class and level.
 The mid-slot write cycles were chosen from one run of the default build. So they
 land on the old-value limit of a decode or a match only while the design's timing
 stays as it is. The new-value side is tested only at its limit after the strobe,
-which the specification gives as safe rather than tight.
+which the specification gives as safe rather than tight. In the same way,
+``top:mstop_classes`` has both engines ask for their tables in the same cycle only
+at the present timing, and only the cover point ``c_both_ask`` of ``hnd_csr_mstop``
+shows that it does.
 
 Adaptive list
 -------------
