@@ -151,7 +151,7 @@ Verification and Formal proofs.
 | Control outputs known after reset from X, reduced netlist of release 1.2 | all six | five, WVALID X (misses) | `make gate-reset` |
 | Register reset values and read-back, reduced netlist of release 1.1 | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level cases on the reduced netlist of release 1.2, same outputs as the RTL run | four | none of the two replayed (misses) | `make gate-top` |
-| Scheduler completion bound in simulation | 26 cycles | 1 to 24 cycles over 96 slots | `make formal-sva`, `unit/sched:fair` |
+| Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots | `make formal-sva`, `unit/sched:fair` |
 | Line and branch coverage | at least 90% | 99.6% and 99.9% | `make coverage` |
 | Cover points hit | all | 86 of 86 | `make coverage` |
 | Mutants killed | 30, at most two waived | 38 of 44, 4 proved equivalent, 2 waived | `make mutants` |
