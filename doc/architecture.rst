@@ -902,7 +902,8 @@ The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so
 the 30 cycles of set-up in the budget leave about 20 to spare. A code cache hit
 is checked to take at most 4 cycles, and its exact figure is not logged.
 The rate-recovery and code-descriptor figures were measured on the release 1.0
-RTL, and the PBCH decode of release 1.1 left those units unchanged.
+RTL, and the PBCH decode of release 1.1 left those units unchanged. Both benches
+give the same figures on the release 1.2 RTL of commit 33e74ab.
 
 The accuracy, false-alarm and early-termination figures of ``make figures`` are
 given with their method in the decoder specification (Hunedoara-SCL Decoder,
