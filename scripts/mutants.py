@@ -272,8 +272,21 @@ def load_runner(work):
     return module
 
 
+def split_test(test):
+    """Bench and run of a test: a bench name alone stands for its first two runs, and
+    bench:label for that one run."""
+    bench, _, label = test.partition(":")
+    return bench, label
+
+
 def find_bench(runner, test):
-    return [b for b in runner.discover([test]) if runner.bench_name(b) == test][0]
+    name = split_test(test)[0]
+    return [b for b in runner.discover([name]) if runner.bench_name(b) == name][0]
+
+
+def test_runs(runner, bench, test):
+    label = split_test(test)[1]
+    return runner.bench_runs(bench, 0, (label,)) if label else runner.bench_runs(bench, 2)
 
 
 def outcome(result):
@@ -330,11 +343,17 @@ class Campaign:
             for row in rows:
                 self.start_alone(row)
             return
-        runs = runner.bench_runs(bench, 2)
-        group = {"pending": len(runs) * (len(rows) + 1), "outcomes": collections.defaultdict(list)}
-        for key, number in [("control", 0)] + [(row["id"], int(row["id"][1:])) for row in rows]:
+        # The unmutated design runs every run that some mutant of the build runs
+        own = {row["id"]: test_runs(runner, bench, row["test"]) for row in rows}
+        control = list({label: (label, plusargs) for runs in own.values() for label, plusargs in runs}.values())
+        jobs = [("control", 0, control)] + [(row["id"], int(row["id"][1:]), own[row["id"]]) for row in rows]
+        group = {"pending": sum(len(runs) for _, _, runs in jobs), "outcomes": collections.defaultdict(list)}
+        for row in rows:
+            if not own[row["id"]]:
+                self.verdicts[row["id"]] = "no-run"
+        for key, number, runs in jobs:
             for label, plusargs in runs:
-                self.submit(runner.run_one, bench, out, label, plusargs + [f"+hnd_mutant={number}"], 600,
+                self.submit(runner.run_one, bench, out, label, list(plusargs) + [f"+hnd_mutant={number}"], 600,
                             f"{key}_{label}",
                             then=lambda result, key=key: self.shared_ran(result, key, rows, group))
 
@@ -350,6 +369,8 @@ class Campaign:
             return
         for row in rows:
             outcomes = group["outcomes"][row["id"]]
+            if not outcomes:
+                continue
             if "timeout" in outcomes:
                 self.verdicts[row["id"]] = "timeout"
             elif "fail" in outcomes:
@@ -373,7 +394,10 @@ class Campaign:
         if not ok:
             self.verdicts[row["id"]] = "build-error"
             return
-        runs = runner.bench_runs(bench, 2)
+        runs = test_runs(runner, bench, row["test"])
+        if not runs:
+            self.verdicts[row["id"]] = "no-run"
+            return
         outcomes = []
         for label, plusargs in runs:
             self.submit(runner.run_one, bench, out, label, plusargs, 600,
@@ -422,7 +446,7 @@ def run(args):
         if row["state"] == "equivalent":
             campaign.start_proof(row)
         else:
-            by_test[row["test"]].append(row)
+            by_test[split_test(row["test"])[0]].append(row)
     # Benches with the most mutants first, since their builds are shared by the most runs
     for test in sorted(by_test, key=lambda t: -len(by_test[t])):
         if args.alone:
