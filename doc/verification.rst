@@ -137,15 +137,103 @@ bench now reaches.
 Mutants and proofs
 ------------------
 
-``dv/mutants/table.tsv`` holds 44 mutants. In the ``.ci/run`` of the release 1.2
+``dv/mutants/table.tsv`` holds 58 mutants. In the ``.ci/run`` of the release 1.2
 tree, ``make mutants`` killed 37 and proved 3 equivalent, and M08 had left the table
 with its line. Of the two drawn in its place, M48 was killed and M49 proved
 equivalent in a run of those two alone (``python3 scripts/mutants.py run --only
 M48,M49``). M42 then left the table with its line when the metric-stop file moved
 out of ``hnd_csr``, and M50 was drawn from the lines of that move. A run of the
 ``unit/csr`` mutants alone (``python3 scripts/mutants.py run --only
-M04,M11,M43,M48,M50``) killed all five. So 38 are killed, 4 are proved equivalent,
-and two are waived, each with its reason in the table.
+M04,M11,M43,M48,M50``) killed all five. So the 44 rows drawn before the adaptive
+list stand at 38 killed, 4 proved equivalent and two waived, each with its reason in
+the table.
+
+Rows M51 to M64 were written by hand on the RTL lines that the adaptive list added or
+rewrote (``git diff 269ee7a -- rtl/``). They keep away from the engine's controller,
+gate, result stage and LLR memory and from ``hnd_result``, whose adaptive-list lines
+were still changing. Each is a slip that a designer could make on its line, and each
+was run alone (``python3 scripts/mutants.py run --only M51`` and so on). All fourteen
+were killed, so the table stands at 52 killed, 4 proved equivalent and two waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 34 28
+
+   * - Row
+     - Line
+     - Slip
+     - Killed by
+   * - M51
+     - ``hnd_csr``, AL_ENABLE reset
+     - resets to 1
+     - ``unit/csr``, control outputs after reset
+   * - M52
+     - ``hnd_csr``, CTRL write
+     - AL_ENABLE takes the ET_ENABLE bit
+     - ``unit/csr``, control outputs
+   * - M53
+     - ``hnd_csr``, BUILD
+     - bit 6 set from EarlyTerm
+     - ``unit/csr_no_al``, BUILD read
+   * - M54
+     - ``hnd_csr``, CNT_ESCALATED read
+     - reads the CNT_MISSING_CCE count
+     - ``unit/csr``, read data
+   * - M55
+     - ``hnd_csr_mstop``, GATE_THRESH decode
+     - every word from the gate on hits
+     - ``unit/csr``, PSLVERR of a hole
+   * - M56
+     - ``hnd_csr_mstop``, GATE_THRESH write
+     - takes the odd-entry field of the word
+     - ``unit/csr``, read data
+   * - M57
+     - ``hnd_sched``, escalation count
+     - counts without a retirement
+     - ``unit/sched``, slot statistics
+   * - M58
+     - ``hnd_result_beats``, beat 3
+     - escalated taken from al_enabled
+     - ``unit/result``, descriptor compare
+   * - M59
+     - ``hnd_pmsort``, survivor limit
+     - short flag taken a stage early
+     - ``unit/pmsort``, assertion ``a_survivors``
+   * - M60
+     - ``hnd_pmsort``, survivors
+     - one survivor too many
+     - ``unit/pmsort``, assertion ``a_survivors``
+   * - M61
+     - ``hnd_scl_fork``, short-pass forks
+     - Rate-1 and SPC counts swapped
+     - ``unit/engine_fast:al_quiet``, assertion ``a_fork_range``
+   * - M62
+     - ``hnd_scl_walk``, shared channel word
+     - address scaled by 8 rather than 4
+     - ``unit/engine_fast:al_quiet``, list compare
+   * - M63
+     - ``hnd_scl_chbuf``, quad read of b
+     - offset assumed a multiple of four
+     - ``unit/engine_fast:al_quiet``, list compare
+   * - M64
+     - ``hnd_scl_node``, lent-PE flag
+     - flag of the other bank
+     - ``unit/engine_fast``, list compare
+
+The table names a bench or a single run of one. A bench alone stands for its first two
+runs, and ``bench:label`` for that run. The first two runs of ``unit/engine_fast``
+keep the adaptive list off, so the engine rows of the adaptive list name
+``unit/engine_fast:al_quiet``. The mutants of a bench share one build where their
+lines allow it, and the unmutated design runs each run that they name once, as the
+control. M53
+needs ``unit/csr_no_al`` because EarlyTerm and AdaptiveList are both 1 in
+``unit/csr``, so there the mutant line gives the same value. M63 is seen only at
+N = 32, where the second half of the channel starts at word 2, so ``share_pairs``
+(N = 64) misses it and ``al_quiet`` kills it.
+
+Three kills come from assertions in the RTL rather than from the testbench's compare
+(M59, M60 and M61). They still count, because a design assertion fails the run like
+any other error.
 
 A mutant in state ``equivalent`` is not simulated. Its module is read from our tree
 and from a copy with the mutant line, as the elaboration check reads it, and Yosys
