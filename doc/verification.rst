@@ -235,6 +235,15 @@ Three kills come from assertions in the RTL rather than from the testbench's com
 (M59, M60 and M61). They still count, because a design assertion fails the run like
 any other error.
 
+The fourteen rows add about two minutes of processor time to ``make mutants``,
+measured on the shared machine with two jobs. Nearly all of it is the build of
+``unit/csr_no_al`` for M53 (about 100 s), which no other row needs. The control run
+of ``al_quiet`` on the existing ``unit/engine_fast`` build takes 10 s, and a killed
+run stops at its first error, so each of the other rows adds at most 5 s (M64, two
+runs) and most add under a second. A run of all the ``unit/engine_fast`` rows
+together (``python3 scripts/mutants.py run --only M31,M33,M61,M62,M63,M64``) and
+of all the ``unit/csr`` rows together killed every one.
+
 A mutant in state ``equivalent`` is not simulated. Its module is read from our tree
 and from a copy with the mutant line, as the elaboration check reads it, and Yosys
 proves the two equal by induction (``dv/mutants/equiv.tcl``). The mutant passes only
