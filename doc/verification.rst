@@ -139,7 +139,7 @@ bench now reaches.
 Mutants and proofs
 ------------------
 
-``dv/mutants/table.tsv`` holds 58 mutants. In the ``.ci/run`` of the release 1.2
+``dv/mutants/table.tsv`` holds 59 mutants. In the ``.ci/run`` of the release 1.2
 tree, ``make mutants`` killed 37 and proved 3 equivalent, and M08 had left the table
 with its line. Of the two drawn in its place, M48 was killed and M49 proved
 equivalent in a run of those two alone (``python3 scripts/mutants.py run --only
@@ -150,12 +150,12 @@ M04,M11,M43,M48,M50``) killed all five. So the 44 rows drawn before the adaptive
 list stand at 38 killed, 4 proved equivalent and two waived, each with its reason in
 the table.
 
-Rows M51 to M64 were written by hand on the RTL lines that the adaptive list added or
+Rows M51 to M65 were written by hand on the RTL lines that the adaptive list added or
 rewrote (``git diff 269ee7a -- rtl/``). They keep away from the engine's controller,
 gate, result stage and LLR memory and from ``hnd_result``, whose adaptive-list lines
 were still changing. Each is a slip that a designer could make on its line, and each
-was run alone (``python3 scripts/mutants.py run --only M51`` and so on). All fourteen
-were killed, so the table stands at 52 killed, 4 proved equivalent and two waived.
+was run alone (``python3 scripts/mutants.py run --only M51`` and so on). All fifteen
+were killed, so the table stands at 53 killed, 4 proved equivalent and two waived.
 
 .. list-table::
    :header-rows: 1
@@ -221,6 +221,10 @@ were killed, so the table stands at 52 killed, 4 proved equivalent and two waive
      - ``hnd_scl_node``, lent-PE flag
      - flag of the other bank
      - ``unit/engine_fast``, list compare
+   * - M65
+     - ``hnd_scl_fork``, short-pass forks
+     - Rate-1 forks on two bits, as SPC
+     - ``unit/engine_fast:al_quiet``, list compare
 
 The table names a bench or a single run of one. A bench alone stands for its first two
 runs, and ``bench:label`` for that run. The first two runs of ``unit/engine_fast``
@@ -237,7 +241,7 @@ Three kills come from assertions in the RTL rather than from the testbench's com
 (M59, M60 and M61). They still count, because a design assertion fails the run like
 any other error.
 
-The fourteen rows add about two minutes of processor time to ``make mutants``,
+The fifteen rows add about two minutes of processor time to ``make mutants``,
 measured on the shared machine with two jobs. Nearly all of it is the build of
 ``unit/csr_no_al`` for M53 (about 100 s), which no other row needs. The control run
 of ``al_quiet`` on the existing ``unit/engine_fast`` build takes 10 s, and a killed
