@@ -177,6 +177,8 @@ module hnd_scl_ctrl
   logic                     short_exact;
   logic                     settled;
   logic                     r0_ok;
+  logic                     job_start;
+  logic                     root_start;
 
   // Current node
   logic        [StageW-1:0] node_stage_q;
@@ -266,6 +268,16 @@ module hnd_scl_ctrl
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Root start of a job, and of its second pass. Each waits until the flush of the job or
+  // pass before it is through, so the flush never meets the start event. The list init is
+  // decoded here and not in the state logic, because the placement that the state logic
+  // reads depends on it in the same cycle.
+  assign job_start   = (state_q == StIdle) && job_valid_i && !flush_q;
+  assign root_start  = job_start || ((state_q == StRestart) && !flush_q);
+  assign start_o     = job_start && !abort_i;
+  assign list_init_o = root_start && !abort_i;
+  assign walk_load   = root_start;
+
   always_comb begin
     state_d = state_q;
     et_d = et_q;
@@ -275,7 +287,6 @@ module hnd_scl_ctrl
     escalated_d = escalated_q;
     early_d = early_q;
     flush_d = 1'b0;
-    walk_load = 1'b0;
     node_stage_d = node_stage_q;
     node_class_d = node_class_q;
     launched_d = launched_q;
@@ -287,9 +298,7 @@ module hnd_scl_ctrl
     bits_load = 1'b0;
     evt_push = 1'b0;
     evt_new = job_event(job_i.job, EvtFork);
-    start_o = 1'b0;
     end_o = 1'b0;
-    list_init_o = 1'b0;
     list_launch_o = 1'b0;
     rd_o = 1'b0;
     root_cap = 1'b0;
@@ -311,18 +320,17 @@ module hnd_scl_ctrl
     cycles_d = (state_q == StIdle) ? '0 : cycles_q + CycleW'(cycles_q != '1);
 
     unique case (state_q)
-      StIdle: begin
-        // The flush after a job must not meet the next start event
-        if (job_valid_i && !flush_q) begin
-          start_o = 1'b1;
-          list_init_o = 1'b1;
-          walk_load = 1'b1;
+      // A new job and the second pass both start at the root
+      StIdle, StRestart: begin
+        if (job_start) begin
           et_d = et_enable_i;
           al_d = al_enable_i;
           list_d = (AdaptiveList && al_enable_i) ? ListShort : ListFull;
           thresh_d = margin_thresh_i;
           escalated_d = 1'b0;
           early_d = 1'b0;
+        end
+        if (root_start) begin
           evt_push = 1'b1;
           evt_new = job_event(job_i.job, EvtStart);
           evt_new.active = ListSize'(1);
@@ -534,21 +542,6 @@ module hnd_scl_ctrl
         end
       end
 
-      // Second pass from the root, once the flush of the first is through
-      StRestart: begin
-        if (!flush_q) begin
-          list_init_o = 1'b1;
-          walk_load = 1'b1;
-          evt_push = 1'b1;
-          evt_new = job_event(job_i.job, EvtStart);
-          evt_new.active = ListSize'(1);
-          node_stage_d = '0;
-          node_class_d = ClsFrozen;
-          r0_pend_d = 1'b0;
-          state_d = FastNodes ? StSeek : StOp;
-        end
-      end
-
       default: begin
         state_d = StIdle;
       end
@@ -584,12 +577,10 @@ module hnd_scl_ctrl
     // Abort drops the job in any state; an offered result lives in the result stage
     if (abort_i) begin
       state_d       = StIdle;
-      start_o       = 1'b0;
       end_o         = 1'b0;
       res_load_o    = 1'b0;
       final_ready_o = 1'b0;
       list_launch_o = 1'b0;
-      list_init_o   = 1'b0;
       fork_o        = 1'b0;
       upd_o         = 1'b0;
       rd_o          = 1'b0;
