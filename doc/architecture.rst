@@ -538,12 +538,20 @@ match is accepted and either the entry is 4095 or U <= (entry x mean) / 16. An e
 to the gate like any other miss. The lowest live metric is always 0 there, because
 every list pass normalizes, and an assertion checks this.
 
+The margin of each of the nine hypotheses is compared with the latched MARGIN_THRESH
+once, in ``hnd_scl``, on the final check that ``hnd_crc`` holds on offer. The gate ORs
+the flags of the matches, and the result stage registers them as the ``accept`` field of
+the beats. The gate cannot take them from the result stage's registers instead, because
+that stage is loaded only after the gate has decided, and never for a first pass that
+escalates.
+
 The decision is out three cycles after the pass ends. If the pass accepts a match, or the
 gate does not let the job through, the first pass's result is loaded as usual. Otherwise
 the controller flushes ``hnd_crc`` and the event queue, and in ``StRestart`` one cycle
 later starts the second pass from the root with a clean list, normalization sum and CRC
-state. This is a job start without the table request, so the copy made at the job start
-serves both passes. The load of the next job into the other channel buffer goes on
+state. The controller decodes this root start and that of a new job from one condition,
+and only a new job requests the table and latches the job's settings, so the copy made
+at the job start serves both passes. The load of the next job into the other channel buffer goes on
 meanwhile. An abort or a reset in either pass drops the job as before.
 
 Only the last pass produces beats. They carry these fields in addition to those of

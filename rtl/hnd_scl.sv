@@ -224,6 +224,7 @@ module hnd_scl
   logic                                                           crc_final_valid;
   logic                                                           crc_final_ready;
   crc_final_t                                                     crc_final;
+  logic        [    NumHyps-1:0]                                  final_accept;
   logic                                                           crc_idle;
   logic                                                           res_free;
   logic                                                           res_load;
@@ -617,24 +618,30 @@ module hnd_scl
       .idle_o       (crc_idle)
   );
 
+  // Margin check of every hypothesis, for the gate and the result stage alike
+  always_comb begin
+    for (int h = 0; h < NumHyps; h++) begin
+      final_accept[h] = crc_final.margin[h] >= margin_thresh;
+    end
+  end
+
   // Escalation gate
   if (Adaptive) begin : gen_gate
     hnd_scl_gate u_gate (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .start_i        (gate_start),
-        .final_valid_i  (crc_final_valid),
-        .match_i        (crc_final.match),
-        .margin_i       (crc_final.margin),
-        .active_i       (list_active),
-        .metric_i       (list_metric),
-        .normsum_i      (list_normsum),
-        .margin_thresh_i(margin_thresh),
-        .entry_i        (gate_entry),
-        .mean_i         (ch_mean),
-        .valid_o        (gate_valid),
-        .accept_o       (gate_accept),
-        .escalate_o     (gate_escalate)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .start_i      (gate_start),
+        .final_valid_i(crc_final_valid),
+        .match_i      (crc_final.match),
+        .accept_i     (final_accept),
+        .active_i     (list_active),
+        .metric_i     (list_metric),
+        .normsum_i    (list_normsum),
+        .entry_i      (gate_entry),
+        .mean_i       (ch_mean),
+        .valid_o      (gate_valid),
+        .accept_o     (gate_accept),
+        .escalate_o   (gate_escalate)
     );
   end else begin : gen_no_gate
     assign gate_valid    = 1'b0;
@@ -657,7 +664,7 @@ module hnd_scl
       .al_i       (res_al),
       .escalated_i(res_escalated),
       .list_i     (pass_list),
-      .thresh_i   (margin_thresh),
+      .accept_i   (final_accept),
       .job_i      (dec_job.job),
       .final_i    (crc_final),
       .res_valid_o(res_valid_o),

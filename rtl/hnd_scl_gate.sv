@@ -1,10 +1,11 @@
 // Escalation gate of a short first pass
 //
 // When the first pass of a job has ended we decide whether a full second pass follows.
-// The first cycle registers the accept (some match at or above the job's MARGIN_THRESH),
-// the lowest live metric and the gate entry scaled by the mean channel magnitude, and the
-// second compares the unnormalized best metric against that limit, so the result is out
-// two cycles after the start. An entry of 4095 sets no limit, even with a mean of 0.
+// The first cycle registers the accept (some match flagged at or above the job's
+// MARGIN_THRESH, with the flags the result stage takes), the lowest live metric and the
+// gate entry scaled by the mean channel magnitude, and the second compares the
+// unnormalized best metric against that limit, so the result is out two cycles after the
+// start. An entry of 4095 sets no limit, even with a mean of 0.
 module hnd_scl_gate
   import hnd_pkg::*;
 #(
@@ -18,13 +19,12 @@ module hnd_scl_gate
     // First pass where it ended
     input logic                         final_valid_i,
     input logic [ NumHyps-1:0]          match_i,
-    input logic [ NumHyps-1:0][PmW-1:0] margin_i,
+    input logic [ NumHyps-1:0]          accept_i,
     input logic [ListSize-1:0]          active_i,
     input logic [ListSize-1:0][PmW-1:0] metric_i,
     input logic [NormSumW-1:0]          normsum_i,
 
     // Job settings
-    input logic [        PmW-1:0] margin_thresh_i,
     input logic [MstopEntryW-1:0] entry_i,
     input logic [      MeanW-1:0] mean_i,
 
@@ -49,13 +49,7 @@ module hnd_scl_gate
   logic                accept_d;
   logic [     PmW-1:0] low_d;
 
-  always_comb begin
-    accept_d = 1'b0;
-    for (int h = 0; h < NumHyps; h++) begin
-      accept_d = accept_d || (match_i[h] && (margin_i[h] >= margin_thresh_i));
-    end
-    accept_d = accept_d && final_valid_i;
-  end
+  assign accept_d = final_valid_i && ((match_i & accept_i) != '0);
 
   // Lowest live metric as a tree of pairwise minimums, three compares deep
   always_comb begin

@@ -3,25 +3,25 @@
 //
 // The stage takes the final check of a job and offers its beats back to back. Once
 // loaded it no longer listens to the abort, so a result that has been offered is
-// always delivered in full. Every match goes out, flagged with whether its margin reaches
-// the job's latched MARGIN_THRESH.
+// always delivered in full. Every match goes out with its accept flag (margin at or above
+// the job's latched MARGIN_THRESH), which comes in beside the final check.
 module hnd_scl_result
   import hnd_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    output logic                    free_o,
-    input  logic                    load_i,
-    input  logic                    early_i,
-    input  logic       [CycleW-1:0] cycles_i,
-    input  logic                    et_enable_i,
-    input  logic                    al_i,
-    input  logic                    escalated_i,
-    input  list_e                   list_i,
-    input  logic       [   PmW-1:0] thresh_i,
-    input  job_t                    job_i,
-    input  crc_final_t              final_i,
+    output logic                     free_o,
+    input  logic                     load_i,
+    input  logic                     early_i,
+    input  logic       [ CycleW-1:0] cycles_i,
+    input  logic                     et_enable_i,
+    input  logic                     al_i,
+    input  logic                     escalated_i,
+    input  list_e                    list_i,
+    input  logic       [NumHyps-1:0] accept_i,
+    input  job_t                     job_i,
+    input  crc_final_t               final_i,
 
     output logic     res_valid_o,
     input  logic     res_ready_i,
@@ -77,11 +77,9 @@ module hnd_scl_result
         al_q        <= al_i;
         escalated_q <= escalated_i;
         list_q      <= list_i;
-        for (int h = 0; h < NumHyps; h++) begin
-          accept_q[h] <= final_i.margin[h] >= thresh_i;
-        end
-        job_q   <= job_i;
-        final_q <= final_i;
+        accept_q    <= accept_i;
+        job_q       <= job_i;
+        final_q     <= final_i;
       end else if (valid_q && res_ready_i && (res_o.kind == ResDone)) begin
         valid_q <= 1'b0;
       end
