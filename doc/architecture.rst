@@ -2195,5 +2195,14 @@ through that compare and two gates, where it used to select the hard decision
 at q_0 and meet the parity, which came through the stage decode with its buffer
 chain and a 32-input tree. Every run of ``unit/engine``, ``unit/engine_fast``, ``unit/engine_no_et``
 and the four top-level benches gives the same output as before line for line,
-down to each decode's cycle count. The engine build has not been run on the RTL
-with the adaptive list either.
+down to each decode's cycle count.
+
+The first engine build with the adaptive list (commit 33e74ab) missed 3.0 ns by
+217.2 ps, with 43 failing end points, every one a penalty sum of path slot 1
+(``gen_cap[1].u_cap``, 435,600 cells and 29,377 flops in all). In a list of 2 the
+capture of slots 0 and 1 takes 32 lanes, and the penalty sums added them as a chain
+of 32 adders, as written in the loop. They are now a pairwise tree, five adders
+deep. ``make synth SYNTH_BUILDS=nodecap`` times that capture alone at N_MAX = 512
+(``CapLanes`` = 32). It went from -706.2 ps and 9,983 cells with the chain to
++1,122.3 ps and 5,457 cells with the tree. Every run of ``unit/engine_fast`` and
+``unit/engine_no_et_no_al`` passes with the tree.

@@ -50,6 +50,19 @@ module hnd_scl_nodecap
     return llr[LlrW-1] ? MagW'(-llr) : llr[MagW-1:0];
   endfunction
 
+  // Pairwise adder tree, so that 32 lanes add in five levels rather than a chain of 32
+  function automatic logic [CostW-1:0] tree_sum(logic [CapLanes-1:0][CostW-1:0] term);
+    for (int width = CapLanes; width > 1; width = (width + 1) / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        term[i] = term[2*i] + term[2*i+1];
+      end
+      if (width % 2 == 1) begin
+        term[width/2] = term[width-1];
+      end
+    end
+    return term[0];
+  endfunction
+
   // Capture
   logic                             share;
   logic [   CapLanes-1:0][LlrW-1:0] llr_q;
@@ -80,25 +93,22 @@ module hnd_scl_nodecap
   end
 
   // Penalty sums
-  logic [1:0][CostW-1:0] sum0_q;
-  logic [1:0][CostW-1:0] sum1_q;
+  logic [CapLanes-1:0][CostW-1:0] term0;
+  logic [CapLanes-1:0][CostW-1:0] term1;
+  logic [         1:0][CostW-1:0] sum0_q;
+  logic [         1:0][CostW-1:0] sum1_q;
+
+  always_comb begin
+    for (int j = 0; j < CapLanes; j++) begin
+      term0[j] = (add_lanes_i[j] && llr_q[j][LlrW-1]) ? CostW'(magnitude(llr_q[j])) : '0;
+      term1[j] = (add_lanes_i[j] && !llr_q[j][LlrW-1]) ? CostW'(magnitude(llr_q[j])) : '0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (add_i) begin
-      logic [CostW-1:0] add0;
-      logic [CostW-1:0] add1;
-      add0 = '0;
-      add1 = '0;
-      for (int j = 0; j < CapLanes; j++) begin
-        if (add_lanes_i[j] && llr_q[j][LlrW-1]) begin
-          add0 = add0 + CostW'(magnitude(llr_q[j]));
-        end
-        if (add_lanes_i[j] && !llr_q[j][LlrW-1]) begin
-          add1 = add1 + CostW'(magnitude(llr_q[j]));
-        end
-      end
-      sum0_q[add_bank_i] <= sum0_q[add_bank_i] + add0;
-      sum1_q[add_bank_i] <= sum1_q[add_bank_i] + add1;
+      sum0_q[add_bank_i] <= sum0_q[add_bank_i] + tree_sum(term0);
+      sum1_q[add_bank_i] <= sum1_q[add_bank_i] + tree_sum(term1);
     end
     if (clear_i) begin
       sum0_q[clear_bank_i] <= '0;
