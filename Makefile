@@ -141,8 +141,9 @@ SYNTH_KEEP := hnd_csr hnd_csr_mstop hnd_ingest hnd_sched hnd_code hnd_ratercv hn
   hnd_pathmem hnd_crc hnd_result
 SYNTH_ENGINE_NMAX ?= 128
 SYNTH_ENGINE_KEEP := hnd_scl_chbuf hnd_scl_ctrl hnd_scl_walk hnd_scl_mstop hnd_pathmem \
-  hnd_scl_llrmem hnd_scl_psum hnd_scl_pe hnd_scl_nodeseq hnd_scl_node hnd_scl_nodecap \
-  hnd_scl_beta hnd_scl_fork hnd_scl_rank hnd_scl_list hnd_crc hnd_crc_payload hnd_scl_result
+  hnd_scl_llrmem hnd_scl_llrslice hnd_scl_psum hnd_scl_pe hnd_scl_nodeseq hnd_scl_node \
+  hnd_scl_nodecap hnd_scl_beta hnd_scl_fork hnd_scl_rank hnd_scl_list hnd_crc hnd_crc_payload \
+  hnd_scl_result
 SET_SYNTH_TOP = case $$b in \
   engine) top=hnd_scl; defines="-D HND_NMAX=$(SYNTH_ENGINE_NMAX)"; keep="$(SYNTH_ENGINE_KEEP)";; \
   rank) top=hnd_scl_rank; defines=""; keep="";; \

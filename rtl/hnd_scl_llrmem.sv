@@ -1,10 +1,8 @@
-// LLR memory: one flop block per stage and path slot, with the registered PE read
+// LLR memory of the list engine, in bit slices
 //
-// A read fetches, for every path, the two halves of one PE word of its stage block
-// through the pointer from hnd_pathmem, or the channel words at the root, and
-// registers them in front of the PEs. Writes always go to the writer's own block. A lone
-// path reads and writes eight words of block 0 at once on borrowed PEs, and each path of a
-// list of 2 four words of its own block.
+// The memory only moves LLRs and never looks at their values, so we split every LLR
+// across hnd_scl_llrslice instances that run side by side on the same controls. Each
+// slice holds SliceW bits of every block, PE word and leaf, and is laid out alone.
 module hnd_scl_llrmem
   import hnd_pkg::*;
 #(
@@ -56,290 +54,86 @@ module hnd_scl_llrmem
     output logic [ListSize-1:0][LlrW-1:0] leaf_o
 );
 
-  `include "hnd_assert.svh"
+  localparam int unsigned SliceW = LlrW / 2;
+  localparam int unsigned NumSlices = LlrW / SliceW;
 
-  typedef logic [PeLanes-1:0][LlrW-1:0] pe_word_t;
+  if (NumSlices * SliceW != LlrW) begin : gen_width_error
+    $error("LlrW must be a whole number of slices");
+  end
 
-  localparam int unsigned FwdStages = $clog2(PeLanes) + 1;
-  localparam int unsigned ShareFwdStages = $clog2(PeLanes * ShareSlots) + 1;
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
+    localparam int unsigned Low = SliceW * s;
 
-  // Operand words of each stage, per physical block
-  pe_word_t [NumStages-1:0][ListSize-1:0] stage_a;
-  pe_word_t [NumStages-1:0][ListSize-1:0] stage_b;
+    logic [   PeLanes-1:0][ SliceW-1:0]             ch_a;
+    logic [   PeLanes-1:0][ SliceW-1:0]             ch_b;
+    logic [   PeLanes-1:0][PeLanes-1:0][SliceW-1:0] ch_wide_a;
+    logic [   PeLanes-1:0][PeLanes-1:0][SliceW-1:0] ch_wide_b;
+    logic [ShareSlots-1:0][PeLanes-1:0][SliceW-1:0] ch_quad_a;
+    logic [ShareSlots-1:0][PeLanes-1:0][SliceW-1:0] ch_quad_b;
+    logic [  ListSize-1:0][PeLanes-1:0][SliceW-1:0] wr_llr;
+    logic [  ListSize-1:0][PeLanes-1:0][SliceW-1:0] a;
+    logic [  ListSize-1:0][PeLanes-1:0][SliceW-1:0] b;
+    logic [  ListSize-1:0][ SliceW-1:0]             leaf;
 
-  // Borrowed reads: the words of block 0 that all PEs take at once
-  localparam int unsigned WideLanes = PeLanes * PeLanes;
-  pe_word_t [NumStages-1:0][PeLanes-1:0] wide_a;
-  pe_word_t [NumStages-1:0][PeLanes-1:0] wide_b;
-
-  // Shared reads: four words of each of the blocks of a list of 2
-  localparam int unsigned QuadLanes = ShareSlots * PeLanes;
-  localparam int unsigned ShareBlockW = $clog2(ShortListSize);
-  pe_word_t [NumStages-1:0][ShortListSize-1:0][ShareSlots-1:0] quad_a;
-  pe_word_t [NumStages-1:0][ShortListSize-1:0][ShareSlots-1:0] quad_b;
-
-  for (genvar t = 0; t < NumStages; t++) begin : gen_stage
-    localparam int unsigned Size = 1 << t;
-    localparam int unsigned Half = Size / 2;
-    localparam int unsigned WrLanes = (Size < PeLanes) ? Size : PeLanes;
-    localparam int unsigned RdLanes = (Half < PeLanes) ? Half : PeLanes;
-    localparam int unsigned RdWords = (Half > PeLanes) ? Half / PeLanes : 1;
-    localparam int unsigned WrWords = Size / WrLanes;
-    localparam bit LendWrite = (Size >= WideLanes);
-
-    logic [ListSize-1:0][Size-1:0][LlrW-1:0] blk_q;
-
-    // Own-block writes
-    logic [WordW-1:0] wr_word;
-    assign wr_word = wr_word_i & WordW'(WrWords - 1);
-
-    // A lent write to a stage of fewer than 64 LLRs writes nothing. A shared write to a
-    // stage of fewer than 32 LLRs takes only the lanes that fall inside the block.
-    always_ff @(posedge clk_i) begin
-      if (LendWrite && wr_i && wr_lend_i && (wr_stage_i == StageW'(t))) begin
+    // Bits of this slice
+    always_comb begin
+      for (int j = 0; j < PeLanes; j++) begin
+        ch_a[j] = ch_a_i[j][Low+:SliceW];
+        ch_b[j] = ch_b_i[j][Low+:SliceW];
         for (int p = 0; p < PeLanes; p++) begin
-          for (int j = 0; j < PeLanes; j++) begin
-            blk_q[0][(WideLanes*32'(wr_word_i)+PeLanes*p+j)&(Size-1)] <= wr_llr_i[p][j];
-          end
+          ch_wide_a[p][j] = ch_wide_a_i[p][j][Low+:SliceW];
+          ch_wide_b[p][j] = ch_wide_b_i[p][j][Low+:SliceW];
         end
-      end else if (AdaptiveList && wr_i && wr_share_i && (wr_stage_i == StageW'(t))) begin
-        for (int q = 0; q < ShortListSize; q++) begin
-          if (wr_mask_i[q]) begin
-            for (int k = 0; k < ShareSlots; k++) begin
-              for (int j = 0; j < PeLanes; j++) begin
-                if (PeLanes * k + j < Size) begin
-                  blk_q[q][(QuadLanes*32'(wr_word_i)+PeLanes*k+j)&(Size-1)] <=
-                      wr_llr_i[ShareSlots*q+k][j];
-                end
-              end
-            end
-          end
+        for (int k = 0; k < ShareSlots; k++) begin
+          ch_quad_a[k][j] = ch_quad_a_i[k][j][Low+:SliceW];
+          ch_quad_b[k][j] = ch_quad_b_i[k][j][Low+:SliceW];
         end
-      end else if (wr_i && !wr_lend_i && !wr_share_i && (wr_stage_i == StageW'(t))) begin
         for (int p = 0; p < ListSize; p++) begin
-          if (wr_mask_i[p]) begin
-            for (int j = 0; j < WrLanes; j++) begin
-              blk_q[p][WrLanes*wr_word+j] <= wr_llr_i[p][j];
-            end
-          end
+          wr_llr[p][j] = wr_llr_i[p][j][Low+:SliceW];
         end
       end
     end
 
-    // Operand reads; the leaf stage has no PE reads
-    if (t == 0) begin : gen_leaf
-      for (genvar p = 0; p < ListSize; p++) begin : gen_slot
-        assign leaf_o[p] = blk_q[p][0];
-      end
-      assign stage_a[t] = '0;
-      assign stage_b[t] = '0;
-      assign wide_a[t]  = '0;
-      assign wide_b[t]  = '0;
-      assign quad_a[t]  = '0;
-      assign quad_b[t]  = '0;
-    end else begin : gen_node
-      logic [WordW-1:0] rd_word;
-      assign rd_word = rd_word_i & WordW'(RdWords - 1);
+    hnd_scl_llrslice #(
+        .AdaptiveList(AdaptiveList),
+        .SliceW      (SliceW)
+    ) u_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .rd_i       (rd_i),
+        .rd_root_i  (rd_root_i),
+        .rd_fwd_i   (rd_fwd_i),
+        .rd_stage_i (rd_stage_i),
+        .rd_word_i  (rd_word_i),
+        .rd_block_i (rd_block_i),
+        .ch_a_i     (ch_a),
+        .ch_b_i     (ch_b),
+        .rd_lend_i  (rd_lend_i),
+        .ch_wide_a_i(ch_wide_a),
+        .ch_wide_b_i(ch_wide_b),
+        .wr_lend_i  (wr_lend_i),
+        .rd_share_i (rd_share_i),
+        .rd_fwd_b_i (rd_fwd_b_i),
+        .ch_quad_a_i(ch_quad_a),
+        .ch_quad_b_i(ch_quad_b),
+        .wr_share_i (wr_share_i),
+        .a_o        (a),
+        .b_o        (b),
+        .wr_i       (wr_i),
+        .wr_stage_i (wr_stage_i),
+        .wr_word_i  (wr_word_i),
+        .wr_mask_i  (wr_mask_i),
+        .wr_llr_i   (wr_llr),
+        .leaf_o     (leaf)
+    );
 
-      always_comb begin
-        for (int q = 0; q < ListSize; q++) begin
-          stage_a[t][q] = '0;
-          stage_b[t][q] = '0;
-          for (int j = 0; j < RdLanes; j++) begin
-            stage_a[t][q][j] = blk_q[q][RdLanes*rd_word+j];
-            stage_b[t][q][j] = blk_q[q][Half+RdLanes*rd_word+j];
-          end
-        end
-        wide_a[t] = '0;
-        wide_b[t] = '0;
-        if (Half >= WideLanes) begin
-          for (int p = 0; p < PeLanes; p++) begin
-            for (int j = 0; j < PeLanes; j++) begin
-              wide_a[t][p][j] = blk_q[0][(WideLanes*32'(rd_word_i)+PeLanes*p+j)&(Half-1)];
-              wide_b[t][p][j] = blk_q[0][Half+((WideLanes*32'(rd_word_i)+PeLanes*p+j)&(Half-1))];
-            end
-          end
-        end
-      end
-
-      always_comb begin
-        quad_a[t] = '0;
-        quad_b[t] = '0;
-        if (AdaptiveList) begin
-          for (int q = 0; q < ShortListSize; q++) begin
-            for (int k = 0; k < ShareSlots; k++) begin
-              for (int j = 0; j < PeLanes; j++) begin
-                if (PeLanes * k + j < Half) begin
-                  quad_a[t][q][k][j] = blk_q[q][(QuadLanes*32'(rd_word_i)+PeLanes*k+j)&(Half-1)];
-                  quad_b[t][q][k][j] =
-                      blk_q[q][Half+((QuadLanes*32'(rd_word_i)+PeLanes*k+j)&(Half-1))];
-                end
-              end
-            end
-          end
-        end
+    for (genvar p = 0; p < ListSize; p++) begin : gen_slot
+      assign leaf_o[p][Low+:SliceW] = leaf[p];
+      for (genvar j = 0; j < PeLanes; j++) begin : gen_lane
+        assign a_o[p][j][Low+:SliceW] = a[p][j];
+        assign b_o[p][j][Low+:SliceW] = b[p][j];
       end
     end
   end
-
-  // Lane of its path's word that PE j of slot p computes, and the slot of a path lane
-  function automatic int unsigned share_lane(int unsigned p, int unsigned j);
-    return PeLanes * (p % ShareSlots) + j;
-  endfunction
-
-  function automatic int unsigned share_slot(int unsigned p, int unsigned lane);
-    return ShareSlots * (p / ShareSlots) + lane / PeLanes;
-  endfunction
-
-  // Stage select per block, then the block each path points at
-  pe_word_t [ListSize-1:0] block_a;
-  pe_word_t [ListSize-1:0] block_b;
-  pe_word_t [ShortListSize-1:0][ShareSlots-1:0] quad_block_a;
-  pe_word_t [ShortListSize-1:0][ShareSlots-1:0] quad_block_b;
-  pe_word_t [ListSize-1:0] a_d;
-  pe_word_t [ListSize-1:0] b_d;
-
-  always_comb begin
-    for (int q = 0; q < ListSize; q++) begin
-      block_a[q] = '0;
-      block_b[q] = '0;
-      for (int t = 1; t < NumStages; t++) begin
-        if (rd_stage_i == StageW'(t)) begin
-          block_a[q] = block_a[q] | stage_a[t][q];
-          block_b[q] = block_b[q] | stage_b[t][q];
-        end
-      end
-    end
-    quad_block_a = '0;
-    quad_block_b = '0;
-    for (int t = 1; t < NumStages; t++) begin
-      if (rd_stage_i == StageW'(t)) begin
-        quad_block_a = quad_block_a | quad_a[t];
-        quad_block_b = quad_block_b | quad_b[t];
-      end
-    end
-    for (int p = 0; p < ListSize; p++) begin
-      a_d[p] = rd_root_i ? ch_a_i : block_a[rd_block_i[p]];
-      b_d[p] = rd_root_i ? ch_b_i : block_b[rd_block_i[p]];
-
-      // Borrowed PEs: slot p computes words 8c + p of the single path
-      if (rd_lend_i) begin
-        a_d[p] = rd_root_i ? ch_wide_a_i[p] : '0;
-        b_d[p] = rd_root_i ? ch_wide_b_i[p] : '0;
-        for (int t = 1; t < NumStages; t++) begin
-          if (!rd_root_i && rd_stage_i == StageW'(t)) begin
-            a_d[p] = wide_a[t][p];
-            b_d[p] = wide_b[t][p];
-          end
-        end
-      end
-
-      // Shared PEs: slot 4s + k computes word 4w + k of the path in slot s
-      if (AdaptiveList && rd_share_i) begin
-        a_d[p] = rd_root_i ? ch_quad_a_i[p%ShareSlots] :
-            quad_block_a[rd_block_i[p/ShareSlots][ShareBlockW-1:0]][p%ShareSlots];
-        b_d[p] = rd_root_i ? ch_quad_b_i[p%ShareSlots] :
-            quad_block_b[rd_block_i[p/ShareSlots][ShareBlockW-1:0]][p%ShareSlots];
-      end
-
-      // The b half of a shared f below a two-word stage, written in this same cycle
-      if (AdaptiveList && rd_fwd_b_i) begin
-        b_d[p] = wr_llr_i[p];
-      end
-
-      // Forwarded block of a one-word node, written in this same cycle. Shared PEs pass
-      // the upper half of the block on to the lower slots of the path.
-      if (rd_fwd_i) begin
-        a_d[p] = '0;
-        b_d[p] = '0;
-        if (AdaptiveList && rd_share_i) begin
-          for (int t = 1; t < ShareFwdStages; t++) begin
-            if (rd_stage_i == StageW'(t)) begin
-              for (int j = 0; j < PeLanes; j++) begin
-                if (share_lane(p, j) < (1 << (t - 1))) begin
-                  a_d[p][j] = wr_llr_i[p][j];
-                  b_d[p][j] = wr_llr_i[share_slot(p, (1<<(t-1))+share_lane(p, j))]
-                      [((1<<(t-1))+share_lane(p, j))%PeLanes];
-                end
-              end
-            end
-          end
-        end else begin
-          for (int t = 1; t < FwdStages; t++) begin
-            if (rd_stage_i == StageW'(t)) begin
-              for (int j = 0; j < (1 << (t - 1)); j++) begin
-                a_d[p][j] = wr_llr_i[p][j];
-                b_d[p][j] = wr_llr_i[p][(1<<(t-1))+j];
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Operand registers
-  always_ff @(posedge clk_i) begin
-    if (rd_i) begin
-      a_o <= a_d;
-      b_o <= b_d;
-    end
-  end
-
-  // Assertions
-  localparam int unsigned WideStage = $clog2(WideLanes);
-
-  // Words of a block of 2^stage LLRs, moved lanes at a time
-  function automatic int unsigned block_words(logic [StageW-1:0] stage, int unsigned lanes);
-    int unsigned size;
-    size = 1 << stage;
-    return (size > lanes) ? size / lanes : 1;
-  endfunction
-
-  function automatic int unsigned access_lanes(logic lend, logic share);
-    return lend ? WideLanes : share ? QuadLanes : PeLanes;
-  endfunction
-
-  `HND_ASSERT(a_rd_stage,
-              (rd_i && !rd_root_i) |-> (rd_stage_i != '0 && rd_stage_i < StageW'(NumStages)))
-  `HND_ASSERT(a_wr_stage, wr_i |-> (wr_stage_i < StageW'(NumStages)))
-
-  // The word inputs are masked to the stage, so an out-of-range word would alias silently
-  `HND_ASSERT(a_rd_word, (rd_i && !rd_root_i && !rd_fwd_i) |-> (32'(rd_word_i) < block_words(
-                         rd_stage_i - 1'b1, access_lanes(rd_lend_i, rd_share_i))))
-  `HND_ASSERT(a_wr_word, wr_i |-> (32'(wr_word_i) < block_words(wr_stage_i, access_lanes(
-                                                                wr_lend_i, wr_share_i))))
-
-  // Lent accesses use block 0 alone and only where a half holds every lane of every PE. A
-  // lent write below WideStage would write nothing.
-  `HND_ASSERT(a_lend_rd_wide,
-              (rd_i && rd_lend_i && !rd_root_i) |-> (rd_stage_i > StageW'(WideStage)))
-  `HND_ASSERT(a_lend_wr_wide, (wr_i && wr_lend_i) |-> (wr_stage_i >= StageW'(WideStage)))
-  `HND_ASSERT(a_lend_wr_single, (wr_i && wr_lend_i) |-> (wr_mask_i == ListSize'(1)))
-  `HND_ASSERT(a_lend_rd_own, (rd_i && rd_lend_i && !rd_root_i) |-> (rd_block_i[0] == '0))
-
-  // Shared accesses are those of the two paths of a list of 2, which own blocks 0 and 1
-  `HND_ASSERT(a_share_pair, (rd_i && rd_share_i) |-> !rd_lend_i)
-  `HND_ASSERT(
-      a_share_wr_pair,
-      (wr_i && wr_share_i) |-> (!wr_lend_i && wr_mask_i == ListSize'((1 << ShortListSize) - 1)))
-  for (genvar q = 0; q < ShortListSize; q++) begin : gen_share_check
-    `HND_ASSERT(
-        a_share_rd_block,
-        (rd_i && rd_share_i && !rd_root_i && !rd_fwd_i) |-> (32'(rd_block_i[q]) < ShortListSize))
-  end
-
-  // The b half comes forward only into the one-word f below a two-word shared stage
-  logic fwd_b_place;
-  logic fwd_stage_ok;
-
-  assign fwd_b_place = rd_share_i && !rd_fwd_i && !rd_root_i && (rd_word_i == '0) &&
-      (rd_stage_i == StageW'(ShareFwdStages));
-  assign fwd_stage_ok = (rd_stage_i != '0) &&
-      (rd_stage_i < StageW'(rd_share_i ? ShareFwdStages : FwdStages));
-
-  `HND_ASSERT(a_fwd_b_shared, (rd_i && rd_fwd_b_i) |-> fwd_b_place)
-  `HND_ASSERT(a_fwd_plain, (rd_i && rd_fwd_i) |-> (!rd_root_i && !rd_lend_i && rd_word_i == '0))
-  `HND_ASSERT(a_fwd_stage, (rd_i && rd_fwd_i) |-> fwd_stage_ok)
 
 endmodule

@@ -38,6 +38,7 @@ rtl/hnd_scl_beta.sv
 rtl/hnd_scl_fork.sv
 rtl/hnd_scl_node.sv
 rtl/hnd_scl_nodeseq.sv
+rtl/hnd_scl_llrslice.sv
 rtl/hnd_scl_llrmem.sv
 rtl/hnd_scl_pe.sv
 rtl/hnd_scl_psum.sv

@@ -10,9 +10,9 @@ UNITS = ["hnd_ingest", "hnd_sched", "hnd_code", "hnd_ratercv", "hnd_scl", "hnd_p
 ENGINE_PARTS = ["hnd_pmsort", "hnd_pathmem", "hnd_crc"]
 # Kept only when the engine is synthesized alone
 ENGINE_UNITS = ["hnd_scl_chbuf", "hnd_scl_ctrl", "hnd_scl_walk", "hnd_scl_mstop", "hnd_scl_llrmem",
-                "hnd_scl_psum", "hnd_scl_pe", "hnd_scl_nodeseq", "hnd_scl_node", "hnd_scl_nodecap",
-                "hnd_scl_beta", "hnd_scl_fork", "hnd_scl_rank", "hnd_scl_list", "hnd_crc_payload",
-                "hnd_scl_result"]
+                "hnd_scl_llrslice", "hnd_scl_psum", "hnd_scl_pe", "hnd_scl_nodeseq", "hnd_scl_node",
+                "hnd_scl_nodecap", "hnd_scl_beta", "hnd_scl_fork", "hnd_scl_rank", "hnd_scl_list",
+                "hnd_crc_payload", "hnd_scl_result"]
 FLOP = re.compile(r"^(DFF|ASYNC_DFF|SDF)")
 MACRO = re.compile(r"^fakeram")
 

@@ -10,6 +10,7 @@ rtl/hnd_crc_apply.sv
 rtl/hnd_crc_payload.sv
 rtl/hnd_crc.sv
 rtl/hnd_scl_chbuf.sv
+rtl/hnd_scl_llrslice.sv
 rtl/hnd_scl_llrmem.sv
 rtl/hnd_scl_psum.sv
 rtl/hnd_scl_pe.sv
