@@ -13,12 +13,14 @@
 # and their order and fork costs (hnd_scl_fork, 26,155). The CRC unit is laid out as its
 # five parts (crcpos, crcfetch, crcapply, crcpayload and crcfinal), and the register block
 # as two (csr with the APB decode and the configuration banks, csrmstop with the stop
-# tables, the gate thresholds and the engines' read port). The engine build itself stays
-# defined but is not in the default list. No other build sets these defines.
+# tables, the gate thresholds and the engines' read port). The LLR memory is laid out as
+# one of its two identical bit slices (llrslice, four bits of every LLR, 22,621 cells).
+# The engine and whole LLR memory builds stay defined but are not in the default list.
+# No other build sets these defines.
 
 PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
-PNR_ENGINE_BUILDS := ctrl list pe llrmem crcpos crcfetch crcapply crcpayload crcfinal rank \
+PNR_ENGINE_BUILDS := ctrl list pe llrslice crcpos crcfetch crcapply crcpayload crcfinal rank \
   nodecap beta fork chbuf mstop pathmem psum nodeseq sclresult
 PNR_BUILDS ?= csr csrmstop result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
 
@@ -39,6 +41,8 @@ pnr_top_ctrl := hnd_scl_ctrl
 pnr_params_ctrl := FastNodes=1 EarlyTerm=1 AdaptiveList=1
 pnr_top_list := hnd_scl_list
 pnr_top_pe := hnd_scl_pe
+pnr_top_llrslice := hnd_scl_llrslice
+pnr_params_llrslice := AdaptiveList=1
 pnr_top_llrmem := hnd_scl_llrmem
 pnr_params_llrmem := AdaptiveList=1
 pnr_top_crcpos := hnd_crc_pos
@@ -59,8 +63,10 @@ pnr_top_nodeseq := hnd_scl_nodeseq
 pnr_top_sclresult := hnd_scl_result
 $(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))
 
-# The LLR memory grows with the mother code (58,106 cells at 128), so its build takes
-# N_MAX = 64, which the memory alone supports.
+# The LLR memory grows with the mother code (58,106 cells at 128 on the release 1.1 RTL),
+# so its builds take N_MAX = 64, which the memory alone supports. With the sharing the
+# whole memory is 45,762 cells even there, so the layout takes one bit slice.
+pnr_defines_llrslice := -DHND_NMAX=64
 pnr_defines_llrmem := -DHND_NMAX=64
 
 # The final CRC check reads all eight paths' payloads, syndromes and metrics, which are
