@@ -331,6 +331,9 @@ inside ``hnd_scl``.
    * - ``hnd_scl_llrmem``
      - LLR blocks per stage and path slot, read through the pointer tables and
        registered in front of the PEs, one, four or eight words a path.
+   * - ``hnd_scl_llrslice``
+     - Inside ``hnd_scl_llrmem``, twice. Four bits of every LLR of the memory,
+       with the whole read and write logic on the shared controls.
    * - ``hnd_scl_pe``
      - The 64 f/g PEs, 8 per path slot, which a lone path borrows and the two
        paths of a list of 2 share four slots each.
@@ -1064,7 +1067,7 @@ passes and that overrides one package constant and nothing else:
      - ``HND_NMAX``
      - N_MAX = 512
      - N_MAX = 128
-   * - ``hnd_scl_llrmem``
+   * - ``hnd_scl_llrslice``
      - ``HND_NMAX``
      - N_MAX = 512
      - N_MAX = 64
@@ -1083,24 +1086,26 @@ bits, while the fast-node units, sized by the 32-leaf limit, stay as shipped
 (N_MAX = 64 leaves the channel buffer's word index without a bit, so 128 is the
 smallest size that builds). The reduced builds are layout vehicles and not
 shipped builds, because the reduced engine decodes only codes up to N_MAX and
-the reduced scheduler takes only 16 entries a slot. The LLR memory alone is still
-58,106 cells at 128, so its build takes N_MAX = 64 (36,674 cells), where its
-word index keeps two bits.
+the reduced scheduler takes only 16 entries a slot. The LLR memory alone was
+still 58,106 cells at 128, so its build takes N_MAX = 64 (36,674 cells on the
+release 1.1 RTL), where its word index keeps two bits. With the PE sharing it
+is laid out as one of its two bit slices (see below).
 
 Note that the engine build does not fit the flow here even at N_MAX = 128. Its
 netlist has 399,407 cells (``make synth SYNTH_BUILDS=engine``), and the node
 datapath alone takes 170,305 of them. The node is sized by the 32-leaf limit and
 not by N_MAX, so no smaller N_MAX brings the engine near the 30,000 cells that
 route in about an hour on this flow. ``make pnr`` therefore lays out the
-engine's units one by one at N_MAX = 128, the LLR memory at 64, and the engine
-build stays out of the default list. Every module of the engine has a build
-except the wrappers: ``ctrl`` (with ``hnd_scl_walk`` and ``hnd_scl_evtq``),
-``list`` (with ``hnd_pmsort``), ``pe``, ``llrmem``, ``chbuf``, ``mstop``,
-``pathmem``, ``psum``, ``nodeseq``, ``sclresult``, the five parts of ``hnd_crc``
+engine's units one by one at N_MAX = 128, the LLR memory's bit slice at 64,
+and the engine build stays out of the default list. Every module of the engine
+has a build except the wrappers: ``ctrl`` (with ``hnd_scl_walk`` and
+``hnd_scl_evtq``), ``list`` (with ``hnd_pmsort``), ``pe``, ``llrslice``,
+``chbuf``, ``mstop``, ``pathmem``, ``psum``, ``nodeseq``, ``sclresult``, the five parts of ``hnd_crc``
 (``crcpos``, ``crcfetch``, ``crcapply``, ``crcpayload`` and ``crcfinal``) and the parts of the
 node datapath (``rank`` and ``nodecap``, one instance each of eight, ``beta``
 and ``fork``). Left out are the wrapper gates of ``hnd_crc``, the set-up and
-capture banks of ``hnd_scl_node`` (2,004 cells) and the wiring of ``hnd_scl``.
+capture banks of ``hnd_scl_node`` (2,004 cells) and the wiring of ``hnd_scl``
+and of ``hnd_scl_llrmem``, which has no gates of its own.
 
 The builds of ``make pnr`` are listed below. Cell counts are from the synthesis
 step (``make pnr-synth``) on the release 1.1 RTL, and the layout results are
@@ -1170,11 +1175,13 @@ those of the last run of each build.
        their ports against a virtual clock
      - 15,384
      - passes
-   * - ``llrmem``
-     - ``hnd_scl_llrmem``
-     - LLR memory at N_MAX = 64, 8 x 63 x 8 bits
-     - 36,674
-     - stopped in the first detailed-routing pass
+   * - ``llrslice``
+     - ``hnd_scl_llrslice``
+     - one of the two bit slices of the LLR memory at N_MAX = 64, 8 x 63 x 4
+       bits, with the PE sharing
+     - 22,621 (after the split)
+     - not laid out (the whole memory stopped in the first detailed-routing
+       pass, earlier RTL)
    * - ``crcpos``
      - ``hnd_crc_pos``
      - interleaver walk of the CRC unit
@@ -1260,9 +1267,11 @@ The PE sharing of a list of 2 adds logic to five of these units, and their build
 set it on (``AdaptiveList=1``, and ``CapLanes=32`` for ``nodecap``, which is then
 the capture of slot 0 or 1). The synthesis step alone (``make pnr-synth-<build>``)
 on that RTL gives the counts below. None of these layouts has been run on it yet.
-The LLR memory is now past 40,000 cells at N_MAX = 64, against 36,359 for the same
-RTL built without the sharing. Most of the difference is the four-word reads of
-blocks 0 and 1 and the select in front of the operand registers.
+The whole LLR memory came to 45,762 cells at N_MAX = 64 with the sharing, past the
+40,000 that one build may take, against 36,359 for the same RTL built without it.
+Most of the difference is the four-word reads of blocks 0 and 1 and the select in
+front of the operand registers. The memory is therefore laid out as one of its two
+bit slices (see below).
 
 .. list-table::
    :header-rows: 1
@@ -1271,9 +1280,13 @@ blocks 0 and 1 and the select in front of the operand registers.
    * - Build
      - Cells
      - With the sharing
+   * - ``llrslice``
+     - 22,621
+     - four-word reads and writes of blocks 0 and 1 in one bit slice,
+       N_MAX = 64
    * - ``llrmem``
      - 45,762
-     - four-word reads and writes of blocks 0 and 1, N_MAX = 64
+     - the whole memory before the split, N_MAX = 64
    * - ``psum``
      - 21,357
      - 32-lane reads of slots 0 and 1
@@ -1286,6 +1299,29 @@ blocks 0 and 1 and the select in front of the operand registers.
    * - ``ctrl``
      - 5,739
      - sharing and the forwarded b half in ``hnd_scl_walk``
+
+We split the LLR memory by bits. The memory only moves LLRs between its flops,
+the channel inputs and the PEs and never computes with them, so each bit position
+of the LLRs can sit in its own copy of the memory as long as every copy sees the
+same controls. ``hnd_scl_llrmem`` now holds two ``hnd_scl_llrslice``
+instances, one for the low four bits of every LLR and one for the high four, and
+nothing but the wiring between them and its ports. Each slice has the whole read
+and write logic, so both decode the stage, word and pointer selects. After
+synthesis at N_MAX = 64 with the sharing, ``llrslice`` has 22,621 cells
+(``make pnr-synth-llrslice``). The ``llrmem`` build of the whole memory is kept
+but left out of the default list.
+
+We cut by bits rather than by function because that halves the ports along with
+the cells. A slice has 1,685 ports at N_MAX = 64, against 3,317 for the whole
+memory. Between a storage block and a read block would run all 4,032 stored
+bits. With the word select kept beside the storage, the operand side would still
+take the words of every block and every kind of read, the channel words and the
+forwarded PE results, which is over 5,000 ports for a few thousand cells.
+
+Every register is kept and split by bit, and none of them has a reset, as
+before. The engine benches give the same results and cycle counts as before the
+split, and a lockstep simulation of the old and new memory found no difference
+(Hunedoara-SCL Verification, Checks outside the make targets).
 
 All layouts use the one flow configuration and the one SDC at 333 MHz, with the
 slow corner (WC) and the fast corner (BC) timed together. A build passes when
@@ -1760,10 +1796,10 @@ The builds that do not pass went as follows.
   at WC was +934.6 ps and the worst hold slack +20.1 ps. Detailed routing was
   stopped before it finished, and the unit had no further run. In the synthesis step the new mask write gave 31,112 cells and 4,127 um^2
   on the RTL of that time, against 31,845 cells and 4,606 um^2 before.
-* ``llrmem``. The hook set 232 ps (185.1 + 47.3 ps), and 10,109 hold buffers
-  cleared 4,909 end points behind its 1,712 input ports, which took the unit to 48%
-  utilization. Global routing used 28.2% of the routing resources with no
-  overflow, with +1,286.9 ps of setup slack at WC after it. Detailed routing was
+* ``llrmem``, the whole memory before the bit split. The hook set 232 ps
+  (185.1 + 47.3 ps), and 10,109 hold buffers cleared 4,909 end points behind its
+  1,712 input ports, which took the unit to 48% utilization. Global routing used
+  28.2% of the routing resources with no overflow, with +1,286.9 ps of setup slack at WC after it. Detailed routing was
   stopped from outside after 35 minutes, at 60% of its first pass with 6,923
   violations and 10.6 GB, because the rest of the memory was needed for the other
   layouts and the test run.

@@ -63,9 +63,9 @@ pnr_top_nodeseq := hnd_scl_nodeseq
 pnr_top_sclresult := hnd_scl_result
 $(foreach b,$(PNR_ENGINE_BUILDS),$(eval pnr_defines_$(b) := -DHND_NMAX=128))
 
-# The LLR memory grows with the mother code (58,106 cells at 128 on the release 1.1 RTL),
-# so its builds take N_MAX = 64, which the memory alone supports. With the sharing the
-# whole memory is 45,762 cells even there, so the layout takes one bit slice.
+# The LLR memory grows with the mother code (58,106 cells at 128 on the release 1.1
+# RTL), so its builds take N_MAX = 64, which the memory alone supports. With the PE
+# sharing the whole memory is 45,762 cells even there, so the layout takes one bit slice.
 pnr_defines_llrslice := -DHND_NMAX=64
 pnr_defines_llrmem := -DHND_NMAX=64
 

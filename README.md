@@ -105,7 +105,7 @@ Targets outside CI:
 | Target | What it does |
 |---|---|
 | `make synth` | synthesis of `hnd_top` at full size on ASAP7 with the OpenROAD flow (`syn/config.mk`, `syn/hnd_top.sdc`), timed at the slow corner. `SYNTH_BUILDS=engine`, `rank` or `mstop` synthesizes `hnd_scl` at `HND_NMAX` = 128, `hnd_scl_rank` or `hnd_scl_mstop` alone |
-| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128 (the LLR memory at 64). `make pnr-synth` runs only the synthesis step of each build |
+| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the scheduler at 16 entries and 16 jobs and the engine's units at `HND_NMAX` = 128 (the LLR memory's bit slice at 64). `make pnr-synth` runs only the synthesis step of each build |
 | `make gate` | `gate-reset`, `gate-regs` and `gate-top` on the reduced netlist (one engine, `HND_NMAX` = 128) in Icarus with the ASAP7 cell models (`dv/gate/gate.mk`). `gate-top` runs the four cases of `dv/tests/cases/reduced` |
 | `make figures` | accuracy, false-alarm and early-termination figures on the RTL (`scripts/rtl_figures.py`) |
 | `make model` | the same figures on the reference model |
@@ -218,15 +218,16 @@ Every item is a failing test, a missed target or work not yet done.
   noise-only cycles than the single L = 8 pass (104.5% against 66.3% with the reset gate).
   `make figures` has not been run with it enabled, the engine with it has not been
   synthesized (`make synth SYNTH_BUILDS=engine`), and its engine units have not been laid
-  out. With the PE sharing the LLR memory's layout build comes to 45,762 cells after
-  synthesis, past 40,000 (Hunedoara-SCL Decoder, Adaptive list).
+  out. With the PE sharing the LLR memory came to 45,762 cells after synthesis, past
+  40,000, so it is now laid out as one of its two bit slices (`llrslice`, 22,621
+  cells), which has not been laid out yet (Hunedoara-SCL Architecture, Layout plan).
 - At K = 36 with AL1, which is not one of the three accuracy points, the model loses
   1.43% with or without the metric stop (`make model`). The demodulator model's gain
   control now holds the noise at 6 soft-bit units, which brought K = 36 with AL16 from
   2.10% to 1.15% (Hunedoara-SCL Decoder, Fixed-point loss at low Es/N0).
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
   build only at `HND_NMAX` = 128. A full-size synthesis takes over two hours and about 9 GB.
-- The layout misses its pass. `ratercv`, `code`, `llrmem`, `chbuf`, `sclresult` and
+- The layout misses its pass. `ratercv`, `code`, `llrslice`, `chbuf`, `sclresult` and
   `beta` have no finished layout. The register block, past 40,000 cells in release 1.2,
   now has two layout builds, `csr` (23,149 cells) and `csrmstop` with the stop-table
   file (29,755), and neither has been laid out yet. Of the two parts of the CRC
