@@ -1286,7 +1286,7 @@ bit slices (see below).
        N_MAX = 64
    * - ``llrmem``
      - 45,762
-     - the whole memory before the split, N_MAX = 64
+     - the whole memory before the split, N_MAX = 64 (43,707 after it)
    * - ``psum``
      - 21,357
      - 32-lane reads of slots 0 and 1
@@ -1308,8 +1308,10 @@ instances, one for the low four bits of every LLR and one for the high four, and
 nothing but the wiring between them and its ports. Each slice has the whole read
 and write logic, so both decode the stage, word and pointer selects. After
 synthesis at N_MAX = 64 with the sharing, ``llrslice`` has 22,621 cells
-(``make pnr-synth-llrslice``). The ``llrmem`` build of the whole memory is kept
-but left out of the default list.
+(``make pnr-synth-llrslice``), 2,528 of them flops. The ``llrmem`` build of the
+whole memory is kept but left out of the default list. Synthesized as one block,
+the two slices come to 43,707 cells with 5,056 flops
+(``make pnr-synth-llrmem PNR_BUILDS=llrmem``).
 
 We cut by bits rather than by function because that halves the ports along with
 the cells. A slice has 1,685 ports at N_MAX = 64, against 3,317 for the whole

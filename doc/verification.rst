@@ -318,6 +318,31 @@ also held with undefined values modelled. Every run of ``unit/engine``,
 ``unit/engine_fast`` and ``top`` gives the same output as before the split, line for
 line.
 
+The bit split of ``hnd_scl_llrmem`` into two ``hnd_scl_llrslice`` instances was
+checked by simulating the old and new memory side by side in Verilator, at
+``HND_NMAX`` = 64, 128, 256 and 512, each with ``AdaptiveList`` 0 and 1. Every input
+took a random value in every cycle, including combinations that the memory's
+assertions rule out, both memories started from all zeros, and the operand
+registers and leaf outputs were compared after each of 200,000 clocks per build.
+No output differed. This is a simulation and not a proof, and its testbench is not
+part of the repository. As a control, with the slice taking the shared block pointer
+of the wrong path, the same testbench found 13,715 differing cycles, the first after
+29 clocks.
+
+The 40 runs of ``unit/engine``, ``unit/engine_fast``, ``unit/engine_no_et``,
+``unit/engine_no_al`` and ``unit/engine_no_et_no_al`` print the same lines after the
+split as before, apart from Verilator's own run-time lines and one count, and
+``unit/engine:cycles`` fails with the same message. The engine testbench counts the
+clipped g sums over all 64 PE lanes, including lanes that no path uses, whose
+operands come from flops that were never written. Verilator gives the flops their
+random start values in another order now that the blocks sit in two slices, so that
+count differs in every run, by up to 1,155. With every flop starting at zero
+(``+verilator+rand+reset+0``), the ``plain_quiet``, ``table_copy`` and
+``table_copy_abort`` runs of ``unit/engine`` print the same lines before and after
+the split, the count included. Note that both ``table_copy`` runs then stop at the
+testbench's check that g clipped both ways, before and after the split, so every
+clipped sum that these runs count comes from such unused lanes.
+
 When the node's ranking moved into ``hnd_scl_rank``, every decision and cycle count
 stayed the same. ``unit/rank`` checks every node size against a selection in the
 testbench and against the all-pairs rank counting, with random magnitudes, small
