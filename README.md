@@ -93,7 +93,7 @@ of parallel jobs of `make lint`, `make test` and `make mutants`.
 | Target | What it does |
 |---|---|
 | `make synth` | synthesis of the full default build on ASAP7, timed at the slow corner. `SYNTH_BUILDS=engine`, `rank` or `mstop` synthesizes `hnd_scl` at `HND_NMAX` = 128, `hnd_scl_rank` or `hnd_scl_mstop` alone |
-| `make pnr` | layout of the units one by one (`syn/pnr.mk`). `make pnr-synth` runs only the synthesis step of each build |
+| `make pnr` | layout of the units one by one (`syn/pnr.mk`), the LLR memory as its bit slice. `make pnr-synth` runs only the synthesis step of each build |
 | `make gate` | `gate-reset`, `gate-regs` and `gate-top` on the reduced netlist (one engine, `HND_NMAX` = 128) in Icarus with the ASAP7 cell models |
 | `make figures` | accuracy, false-alarm and early-termination figures on the RTL |
 | `make model` | the same figures on the reference model |
@@ -169,8 +169,7 @@ Every item is a failing test, a missed target or work not yet done.
 - `make model` and `make figures` have not been run with the adaptive list enabled
   (Hunedoara-SCL Decoder, Adaptive list).
 - The engine with the adaptive list has not been synthesized as a whole, and none of its units
-  has been laid out. The LLR memory's layout build is now past 40,000 cells
-  (Hunedoara-SCL Architecture, Engine timing and Layout plan).
+  has been laid out (Hunedoara-SCL Architecture, Engine timing and Layout plan).
 - K = 36 with AL1, which is not one of the accuracy points, stays above 1.25% on the model
   with or without the metric stop (Hunedoara-SCL Decoder, Metric-stop tables, Results).
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
