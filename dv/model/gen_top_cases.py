@@ -282,6 +282,10 @@ class Case:
         assert err or reg not in STATIC_REGS
         self.lines.append(f"WAT {reg} {i} {j} {value:x} {offset}" + (" 1" if err else ""))
 
+    def cnt_wait(self, number, limit=20000):
+        """Wait for the per-slot counters of slot number and keep them for the next check."""
+        self.lines.append(f"CNTWAIT {number} {limit}")
+
     def live_classes(self, *names):
         self.lines.append("LIVECLASSES " + " ".join(names))
 
@@ -2746,8 +2750,115 @@ def case_al_throughput():
     return case
 
 
+# Cycles from the turn to the idle that ends before the strobe cut or the reset of al_strobe. The
+# slot data follows the idle, so both land about 2,600 cycles into a slot of about 7,000, while
+# both engines are inside an escalated job.
+AL_STROBE_IDLE = 2000
+# Above the first-pass margin of every clean DCI of al_strobe (at most 254, at A = 24)
+AL_STROBE_MARGIN = 0x180
+
+
+def refused_dci(case, a, rntis, valid, tx, al, margin, et=True):
+    """CCEs of a DCI that the first pass finds with a margin below margin, so that it escalates."""
+    for _ in range(WEAK_TRIES):
+        cces = case.dci(a, rntis[tx], al)
+        res = job_passes(case, cces, a, al, rntis, valid, et=et, margin=margin)
+        if res.escalated and res.passes[0].matches:
+            return cces
+    raise RuntimeError(f"no DCI with A = {a}, AL{al} whose first-pass match a threshold of {margin} refuses")
+
+
+def case_al_strobe():
+    """Slots in which every job escalates, cut by a strobe while the engines decode, then a reset
+    in mid-slot with the adaptive list on. A job cut in either pass is dropped with nothing
+    reported, CNT_ESCALATED of the cut slot equals its completed jobs, and an empty slot after
+    the next one latches 0. A job whose first-pass match MARGIN_THRESH refuses escalates like
+    any other. After the reset AL_ENABLE and every GATE_THRESH read their reset values, and the
+    next slot runs one pass with a list of 8."""
+    case = Case("al_strobe", 147)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = four_carriers(case, sizes)
+    table = slot_table(16)
+
+    # an entry off its reset value in a table that no job uses, for the reset to restore
+    used = {mstop_table_index(4, a + 24, MSTOP_BOUNDS_RESET) for a in sizes}
+    gate = list(GATE_ENTRIES_RESET)
+    gate[min(set(range(MSTOP_TABLE_COUNT)) - used)] = GATE_MIDDLE
+    case.rings()
+    for c, setting in cfg.items():
+        case.carrier(c, *setting)
+    case.start(et=True, al=True, gate=gate)
+    case.table(table)
+
+    def slot_data(et, margin=0):
+        data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+        for n, word in enumerate(table):
+            if n % 2:
+                continue
+            first, c, mask = word & 0xFF, (word >> 12) & 3, (word >> 16) & 0xF
+            a = sizes[mask.bit_length() - 1]
+            rntis, valid, tx = cfg[c][0], cfg[c][1], n % 8
+            if margin:
+                cces = refused_dci(case, a, rntis, valid, tx, 4, margin, et=et)
+            else:
+                cces = escalated_dci(case, a, rntis, valid, tx, 4, et=et)
+            for i, llrs in enumerate(cces):
+                data[cfg[c][3] + first + i] = llrs
+        case.deliver(data)
+
+    def escalating(want):
+        if not adaptive_built():
+            return
+        for res in last_results(case):
+            jobs = [job for job in res.jobs if job.result is not None]
+            assert jobs and all(job.result.escalated == want for job in jobs), \
+                f"case {case.name}: slot {res.number} has a job with escalated != {want}"
+
+    # weak DCIs that only the second pass finds, then clean ones whose matches the threshold refuses
+    for et, margin in ((True, 0), (False, AL_STROBE_MARGIN)):
+        if not et:
+            case.w("CTRL", value=case.ctrl_word(et=False))
+            case.w("MARGIN_THRESH", value=margin)
+        slot_data(et, margin)
+        case.strobe()
+        cut = case.model.slot_count
+        case.idle(AL_STROBE_IDLE)
+        slot_data(et, margin)
+        case.strobe("cut")
+        escalating(True)
+        case.cnt_wait(cut)
+        case.check()
+
+        # an empty slot latches zeros over the escalated count of the slot before
+        case.table([])
+        case.strobe()
+        case.check()
+        case.table(table)
+
+    # reset in mid-slot
+    case.w("CTRL", value=case.ctrl_word(et=True))
+    case.w("MARGIN_THRESH", value=0)
+    slot_data(True)
+    case.strobe()
+    case.idle(AL_STROBE_IDLE)
+    case.reset(cfg[0][3], case.noise())
+    for reg, value in (("CTRL", case.model.ctrl_value()), ("MARGIN_THRESH", 0), ("SLOT_COUNT", 0), ("CNT_SLOT", 0),
+                       ("CNT_ESCALATED", 0)):
+        case.r(reg, value)
+    for t in range(MSTOP_TABLE_COUNT):
+        case.r("GATE_THRESH", case.model.static_value("GATE_THRESH", t), t)
+    base_setup(case, cfg)
+    case.table(table)
+    slot_data(True)
+    case.strobe()
+    escalating(False)
+    case.check()
+    return case
+
+
 CASES_ADAPTIVE = [case_al_mix, case_al_pbch, case_al_switch, case_al_margin_switch, case_et_pair, case_gate_static,
-                  case_al_throughput]
+                  case_al_throughput, case_al_strobe]
 
 
 CASES_PBCH = [case_pbch_mix, case_pbch_four_sizes, case_pbch_shared, case_pbch_region_end, case_pbch_invalid,
@@ -2772,13 +2883,13 @@ BUILD_CASES = {
                 "invalid", "strobe_pending", "close_strobes", "stall_queue", "straddle", "commit_strobe",
                 "empty_table", "full_ring", "bus_error", "reset", "throughput", "random1", "random2", "random3"],
     "one_engine": ["throughput", "strobe_pending", "reset", "random1", "pbch_mix", "pbch_reset", "mstop_classes",
-                   "mstop_static", "al_mix", "al_pbch", "al_throughput"],
+                   "mstop_static", "al_mix", "al_pbch", "al_throughput", "al_strobe"],
     "no_et": ["throughput", "strobe_pending", "et_switch", "random1", "pbch_mix", "pbch_shared", "pbch_et_switch",
               "mstop_classes", "mstop_static", "al_mix", "al_pbch", "al_switch", "al_margin_switch", "et_pair",
-              "gate_static", "al_throughput"],
+              "gate_static", "al_throughput", "al_strobe"],
     "no_al": ["throughput", "strobe_pending", "reset", "et_switch", "margin_switch", "random1", "pbch_mix",
               "pbch_shared", "mstop_static", "al_mix", "al_switch", "al_margin_switch", "et_pair", "gate_static",
-              "al_throughput"],
+              "al_throughput", "al_strobe"],
     "reduced": ["gate", "gate_levels", "gate_pending", "gate_ring"],
 }
 

@@ -502,7 +502,10 @@ class TopModel:
             records.append(out)
 
         if cut:
-            counters = (slot.number, -1, -2, -1, -1, -1, -1, -1, -2)
+            # Which jobs of a cut slot finish is up to the design. Where every job escalates,
+            # CNT_ESCALATED must equal the jobs seen completed (-3), otherwise it is not judged.
+            every = bool(first) and all(r is not None and r.escalated for r in first.values())
+            counters = (slot.number, -1, -2, -1, -1, -1, -1, -1, -3 if every else -2)
         elif switched:
             counters = (slot.number, -1, walked.merged, -1, -1, -1, -1, -1, -2)
         else:

@@ -743,6 +743,46 @@ module tb_top
 
   int max_decode_cycles;
 
+  // Per-slot counters as read from the registers, or as CNTWAIT latched them for an earlier slot
+  localparam int CntRegs = 9;
+  string cnt_names[CntRegs] = '{
+      "CNT_SLOT",
+      "CNT_JOBS",
+      "CNT_MERGED",
+      "CNT_DETECTED",
+      "CNT_EARLY",
+      "CNT_DROPPED",
+      "CNT_INVALID",
+      "CNT_MISSING",
+      "CNT_ESCALATED"
+  };
+  // Latched counters by slot number times CntRegs plus the register, and the slots latched
+  int latched_cnt[int];
+  bit latched_slot[int];
+
+  // Expected value of counter n: the case file's, or what the records show (-1), or for
+  // CNT_ESCALATED of a slot in which every job escalates the completed jobs (-3). -2 is not
+  // judged.
+  function automatic int counter_want(slot_exp_t slot, int n);
+    int derived[CntRegs];
+    derived[0] = slot.number;
+    derived[1] = slot.jobs_completed();
+    derived[2] = -2;
+    derived[3] = slot.seen_outcome[OutDetected];
+    derived[4] = slot.seen_outcome[OutEarlyTerm];
+    derived[5] = slot.seen_outcome[OutDropped];
+    derived[6] = slot.seen_invalid;
+    derived[7] = slot.seen_missing;
+    derived[8] = -2;
+    if (slot.cnt[n] == -1) return derived[n];
+    if (slot.cnt[n] == -3) begin
+      if (n != 8) $fatal(1, "slot %0d: -3 given for %s", slot.number, cnt_names[n]);
+      return derived[1];
+    end
+    return slot.cnt[n];
+  endfunction
+
+
   function automatic logic [127:0] mem_word(logic [AxiAddrW-1:0] addr);
     longint word = longint'(addr >> 4);
     if (!mem.exists(word)) begin
@@ -1212,38 +1252,33 @@ module tb_top
       end
     end
 
-    // per-slot counters of the last slot
+    // per-slot counters of the last slot, and of every slot latched earlier by CNTWAIT
     begin
       slot_exp_t last = null;
       foreach (chk.slots[s]) if (chk.slots[s].mode != "L") last = chk.slots[s];
       if (last != null) begin
-        string names[9] = '{
-            "CNT_SLOT",
-            "CNT_JOBS",
-            "CNT_MERGED",
-            "CNT_DETECTED",
-            "CNT_EARLY",
-            "CNT_DROPPED",
-            "CNT_INVALID",
-            "CNT_MISSING",
-            "CNT_ESCALATED"
-        };
-        int derived[9];
-        derived[0] = last.number;
-        derived[1] = last.jobs_completed();
-        derived[2] = -2;
-        derived[3] = last.seen_outcome[OutDetected];
-        derived[4] = last.seen_outcome[OutEarlyTerm];
-        derived[5] = last.seen_outcome[OutDropped];
-        derived[6] = last.seen_invalid;
-        derived[7] = last.seen_missing;
-        derived[8] = -2;
-        for (int n = 0; n < 9; n++) begin
-          int want = last.cnt[n] == -1 ? derived[n] : last.cnt[n];
+        for (int n = 0; n < CntRegs; n++) begin
+          int want = counter_want(last, n);
           if (want == -2) continue;
-          reg_expect(names[n], 32'(want), 32'hFFFF);
+          reg_expect(cnt_names[n], 32'(want), 32'hFFFF);
         end
       end
+      foreach (chk.slots[s]) begin
+        slot = chk.slots[s];
+        if (slot.mode == "L" || !latched_slot.exists(slot.number)) continue;
+        for (int n = 0; n < CntRegs; n++) begin
+          int want = counter_want(slot, n);
+          if (want == -2) continue;
+          if (latched_cnt[slot.number*CntRegs+n] != (want & 32'hFFFF)) begin
+            $fatal(1, "slot %0d: %s latched %0d, expected %0d", slot.number, cnt_names[n],
+                   latched_cnt[slot.number*CntRegs+n], want);
+          end
+          checks++;
+        end
+        latched_slot.delete(slot.number);
+      end
+      if (latched_slot.num() != 0) $fatal(1, "counters latched for a slot that no check names");
+      latched_cnt.delete();
     end
 
     // interrupt causes
@@ -1564,9 +1599,42 @@ module tb_top
             $fatal(1, "line %0d: write of %s not in cycle T + %s", line_no, toks[1], toks[5]);
           end
         end
+        "CNTWAIT": begin
+          // Counters of a slot that a later slot's end overwrites, read as software would: CNT_SLOT
+          // before and after the others
+          int          number;
+          longint      start;
+          logic [31:0] value;
+          int          seen  [CntRegs];
+          number = toks[1].atoi();
+          start  = cycle;
+          do begin
+            if (cycle - start > longint'(toks[2].atoi())) begin
+              $fatal(1, "line %0d: CNT_SLOT not %0d after %s cycles", line_no, number, toks[2]);
+            end
+            reg_read("CNT_SLOT", 0, 0, value);
+            if (trace) $display("[%0d] CNT_SLOT %0d", cycle, value[15:0]);
+          end while (value[15:0] != 16'(number));
+          for (int n = 0; n < CntRegs; n++) begin
+            reg_read(cnt_names[n], 0, 0, value);
+            seen[n] = int'(value[15:0]);
+          end
+          reg_read("CNT_SLOT", 0, 0, value);
+          if (value[15:0] != 16'(number)) begin
+            $fatal(1, "line %0d: CNT_SLOT changed from %0d to %0d while the counters were read",
+                   line_no, number, value[15:0]);
+          end
+          if (trace) $display("[%0d] counters of slot %0d: %p", cycle, number, seen);
+          foreach (seen[n]) latched_cnt[number*CntRegs+n] = seen[n];
+          latched_slot[number] = 1'b1;
+          checks++;
+        end
         "WAITIDLE": begin
           logic   [31:0] value;
-          longint        start = cycle;
+          longint        start;
+          // Set here rather than in the declaration, whose initializer runs once at time 0 in
+          // this static block
+          start = cycle;
           do begin
             if (cycle - start > IdleWaitLimit) begin
               $fatal(1, "line %0d: STATUS.CFG_IDLE still clear after %0d cycles", line_no,
