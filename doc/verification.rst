@@ -243,9 +243,67 @@ the per-pass limit of 800 is checked in the engine bench.
      - 64 noise-only decodes at N = 512 (K = 164 and 163, AL8) with early
        termination off, so that every job escalates. The slot must end within
        41,600 cycles (design review, A2).
+   * - ``top:al_strobe``
+     - Two slots in which every job escalates are cut by a strobe about 2,600
+       cycles in, one with weak DCIs that only the second pass finds and one with
+       clean DCIs whose first-pass matches a MARGIN_THRESH of 0x180 refuses. A cut
+       job leaves no descriptor from either pass. An empty slot follows each pair
+       and must latch 0. Then a reset comes in mid-slot with the list on, after
+       which CTRL reads 0x2, every GATE_THRESH 4095 (one was 0x400) and
+       CNT_ESCALATED 0, and the next slot runs with the list off.
 
-``top/one_engine`` runs ``al_mix``, ``al_pbch`` and ``al_throughput``, whose slot
-time is reported rather than held to the limit. ``top/no_et`` runs every case above,
+The counters of a cut slot are overwritten when the next slot ends, so
+``al_strobe`` reads them as software would, with CNT_SLOT before and after the
+others (script command ``CNTWAIT``), and the testbench judges them at the next
+check against the status records. In a slot where the model escalates every job,
+CNT_ESCALATED must equal the jobs that the records show completed, which is also
+CNT_JOBS. A job dropped in either pass therefore counts in neither.
+
+The port monitor of the top-level testbench (``dv/top/tb_top_cover.sv``) has ten
+adaptive-list cover points beside its PBCH points. They are seen from the
+descriptors and the APB:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Hit by
+     - Run
+   * - ``AlDescFirstPass_C``
+     - a descriptor of a first pass with a list of 2
+     - ``al_mix``
+   * - ``AlDescEscalated_C``
+     - a descriptor of an escalated job, list of 8
+     - ``al_mix``
+   * - ``AlDescListOff_C``
+     - a descriptor with al_enabled 0 in a build with the list
+     - ``al_switch``
+   * - ``AlEscalatedEtOn_C``, ``AlEscalatedEtOff_C``
+     - an escalated descriptor with early termination on, and off
+     - ``al_mix``
+   * - ``AlPbchEscalated_C``
+     - an escalated PBCH descriptor
+     - ``al_pbch``
+   * - ``AlSharedEscalated_C``
+     - an escalated descriptor of a job that a PBCH and a PDCCH entry share
+     - ``al_pbch``
+   * - ``AlEnableMidSlot_C``
+     - a CTRL write that changes AL_ENABLE while a slot has records to come
+     - ``al_switch``
+   * - ``AlMarginMidSlot_C``
+     - a MARGIN_THRESH write with the list on while a slot has records to come
+     - ``al_margin_switch``
+   * - ``AlCntEscalated_C``
+     - a read of CNT_ESCALATED that is not 0
+     - ``al_mix``
+
+The monitor prints its hits of these points at the end of every run, so they can
+be seen without a coverage build. The coverage figures above were measured before
+the points were added, and ``make coverage`` has not been run with them yet.
+
+``top/one_engine`` runs ``al_mix``, ``al_pbch``, ``al_strobe`` and ``al_throughput``,
+whose slot time is reported rather than held to the limit. ``top/no_et`` runs every case above,
 which covers the adaptive list without early termination (design review, A5).
 ``top/no_al`` is the build without the adaptive list (``-GAdaptiveList=0``). Its
 CTRL.AL_ENABLE and GATE_THRESH read 0 and every job is one pass with a list of 8. It

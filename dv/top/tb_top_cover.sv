@@ -1,4 +1,5 @@
-// PBCH and static-register cover points of the top-level testbench, seen at the ports of hnd_top
+// PBCH, static-register and adaptive-list cover points of the top-level testbench, seen at the
+// ports of hnd_top
 `include "hnd_assert.svh"
 
 module tb_top_cover
@@ -44,6 +45,12 @@ module tb_top_cover
   // Descriptor fields (beat 3)
   localparam int DescEarlyBuildBit = 19;
   localparam int DescEtEnabledBit = 20;
+  localparam int DescListLsb = 21;
+  localparam int DescListW = 5;
+  localparam int DescAlEnabledBit = 26;
+  localparam int DescEscalatedBit = 27;
+  localparam int BuildAdaptiveBit = 6;
+  localparam int CtrlAlEnableBit = 2;
 
   // Status record fields
   localparam int RecInvalidBit = 26;
@@ -78,6 +85,16 @@ module tb_top_cover
     CovResetInDescriptor,
     CovStaticRejected,
     CovStaticAccepted,
+    CovAlDescFirstPass,
+    CovAlDescEscalated,
+    CovAlDescListOff,
+    CovAlEscalatedEtOn,
+    CovAlEscalatedEtOff,
+    CovAlPbchEscalated,
+    CovAlSharedEscalated,
+    CovAlEnableMidSlot,
+    CovAlMarginMidSlot,
+    CovAlCntEscalated,
     CovCount
   } cover_e;
 
@@ -93,6 +110,8 @@ module tb_top_cover
   // ------------------------------------------------------------------
 
   logic [ApbAddrW-1:0] ctrl_offset;
+  logic [ApbAddrW-1:0] margin_offset;
+  logic [ApbAddrW-1:0] escalated_offset;
   logic [ApbAddrW-1:0] build_offset;
   logic [ApbAddrW-1:0] commit_offset;
   logic [ApbAddrW-1:0] count_offset;
@@ -106,6 +125,8 @@ module tb_top_cover
 
   initial begin
     ctrl_offset   = ApbAddrW'(tb_top_reg_offset("CTRL", 0, 0));
+    margin_offset = ApbAddrW'(tb_top_reg_offset("MARGIN_THRESH", 0, 0));
+    escalated_offset = ApbAddrW'(tb_top_reg_offset("CNT_ESCALATED", 0, 0));
     build_offset  = ApbAddrW'(tb_top_reg_offset("BUILD", 0, 0));
     commit_offset = ApbAddrW'(tb_top_reg_offset("COMMIT", 0, 0));
     count_offset  = ApbAddrW'(tb_top_reg_offset("TABLE_COUNT", 0, 0));
@@ -148,6 +169,8 @@ module tb_top_cover
   bank_t active;
   bit    commit_pending;
   bit    enable;
+  bit    al_enable;
+  bit    al_built;
   int    engines;
 
   function automatic bank_t empty_bank();
@@ -229,6 +252,8 @@ module tb_top_cover
   bit     slot_kind_seen [int];
   int     slot_cce_count [int];
   int     slot_cce_base  [int];
+  // Records still to come of each slot since its turn
+  int     records_left   [int];
 
   function automatic int entry_key(int slot, int entry);
     return slot * EntryCount + entry;
@@ -254,6 +279,7 @@ module tb_top_cover
     slot_kind_seen.delete();
     slot_cce_count.delete();
     slot_cce_base.delete();
+    records_left.delete();
   endfunction
 
   // A turn takes the committed bank and opens slot k
@@ -263,6 +289,7 @@ module tb_top_cover
       commit_pending = 1'b0;
     end
     slot_number++;
+    if (active.count != 0) records_left[slot_number] = active.count;
     for (int c = 0; c < NumCarriers; c++) begin
       slot_cce_count[slot_number*NumCarriers+c] = active.cce_count[c];
       slot_cce_base[slot_number*NumCarriers+c]  = active.cce_base[c];
@@ -310,6 +337,17 @@ module tb_top_cover
     desc_kind_seen[kind_key(key, kind)]  = 1'b1;
     slot_kind_seen[kind_key(slot, kind)] = 1'b1;
     if (slot_kind_seen.exists(kind_key(slot, !kind))) hit[CovSlotWithDci] = 1'b1;
+    hit[CovAlDescFirstPass] = beat3[DescAlEnabledBit] && !beat3[DescEscalatedBit] &&
+        int'(beat3[DescListLsb+:DescListW]) == int'(ShortListSize);
+    hit[CovAlDescEscalated] = beat3[DescEscalatedBit] &&
+        int'(beat3[DescListLsb+:DescListW]) == int'(ListSize);
+    hit[CovAlDescListOff] = al_built && !beat3[DescAlEnabledBit];
+    if (beat3[DescEscalatedBit]) begin
+      hit[CovAlEscalatedEtOn]   = beat3[DescEtEnabledBit];
+      hit[CovAlEscalatedEtOff]  = !beat3[DescEtEnabledBit];
+      hit[CovAlPbchEscalated]   = kind;
+      hit[CovAlSharedEscalated] = shared_partner.exists(key);
+    end
     if (kind) begin
       hit[CovDescEtOn]      = beat3[DescEarlyBuildBit] && beat3[DescEtEnabledBit];
       hit[CovDescEtOff]     = !beat3[DescEtEnabledBit];
@@ -331,6 +369,17 @@ module tb_top_cover
     int                  carrier = int'(word[61:60]);
     int                  first = int'(word[55:48]);
     int                  done                                                           [$];
+
+    // A lost slot never gets its records, so the first record of a later slot ends it too
+    if (records_left.exists(slot)) begin
+      records_left[slot]--;
+      if (records_left[slot] <= 0) records_left.delete(slot);
+    end
+    foreach (records_left[k]) begin
+      if (k < slot) done.push_back(k);
+    end
+    foreach (done[d]) records_left.delete(done[d]);
+    done.delete();
 
     // records leave in slot order, so every older slot is done or was lost
     pbch_waiting.delete(key);
@@ -396,6 +445,7 @@ module tb_top_cover
       active = empty_bank();
       commit_pending = 1'b0;
       enable = 1'b0;
+      al_enable = 1'b0;
       slot_number = 0;
       last_turn = -1;
     end else begin
@@ -412,13 +462,27 @@ module tb_top_cover
 
       if (apb_psel_i && apb_penable_i && apb_pready_i) begin
         word = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
-        if (!apb_pwrite_i && word == build_offset) engines = int'(apb_prdata_i[1:0]);
+        if (!apb_pwrite_i && word == build_offset) begin
+          engines  = int'(apb_prdata_i[1:0]);
+          al_built = apb_prdata_i[BuildAdaptiveBit];
+        end
+        hit[CovAlCntEscalated] = !apb_pwrite_i && word == escalated_offset &&
+            apb_prdata_i[15:0] != '0;
+        // Live writes that a decoding slot meets, seen as a change while it has records to come
+        if (apb_pwrite_i && !apb_pslverr_i && records_left.num() != 0) begin
+          hit[CovAlEnableMidSlot] = word == ctrl_offset && al_built &&
+              apb_pwdata_i[CtrlAlEnableBit] != al_enable;
+          hit[CovAlMarginMidSlot] = word == margin_offset && al_enable;
+        end
         if (apb_pwrite_i && is_static(word)) begin
           hit[CovStaticRejected] = apb_pslverr_i;
           hit[CovStaticAccepted] = !apb_pslverr_i;
         end
         if (apb_pwrite_i && !apb_pslverr_i) begin
-          if (word == ctrl_offset) enable = apb_pwdata_i[0];
+          if (word == ctrl_offset) begin
+            enable    = apb_pwdata_i[0];
+            al_enable = apb_pwdata_i[CtrlAlEnableBit] && al_built;
+          end
           if (word == commit_offset && apb_pwdata_i[0]) commit_pending = 1'b1;
           bank_write(word, apb_pwdata_i);
         end
@@ -442,6 +506,8 @@ module tb_top_cover
     active = empty_bank();
     commit_pending = 1'b0;
     enable = 1'b0;
+    al_enable = 1'b0;
+    al_built = 1'b0;
     engines = 0;
     slot_number = 0;
   end
@@ -485,5 +551,39 @@ module tb_top_cover
   // Metric-stop tables and boundaries written while the block is busy and while it is idle
   `HND_COVER(StaticWriteRejected_C, hit_q[CovStaticRejected], clk_i, armed_q)
   `HND_COVER(StaticWriteAccepted_C, hit_q[CovStaticAccepted], clk_i, armed_q)
+
+  // Hits of the adaptive-list points, printed at the end so that a run without coverage shows them
+  int al_hits[CovCount] = '{default: 0};
+
+  always @(posedge clk_i) begin
+    if (armed_q) begin
+      for (int c = int'(CovAlDescFirstPass); c < int'(CovCount); c++) al_hits[c] += int'(hit_q[c]);
+    end
+  end
+
+  final begin
+    string  line;
+    cover_e point;
+    line = "cover: adaptive-list points";
+    for (int c = int'(CovAlDescFirstPass); c < int'(CovCount); c++) begin
+      point = cover_e'(c);
+      line  = {line, $sformatf(" %s=%0d", point.name(), al_hits[c])};
+    end
+    $display("%s", line);
+  end
+
+  // Adaptive-list descriptors by pass, early termination and kind
+  `HND_COVER(AlDescFirstPass_C, hit_q[CovAlDescFirstPass], clk_i, armed_q)
+  `HND_COVER(AlDescEscalated_C, hit_q[CovAlDescEscalated], clk_i, armed_q)
+  `HND_COVER(AlDescListOff_C, hit_q[CovAlDescListOff], clk_i, armed_q)
+  `HND_COVER(AlEscalatedEtOn_C, hit_q[CovAlEscalatedEtOn], clk_i, armed_q)
+  `HND_COVER(AlEscalatedEtOff_C, hit_q[CovAlEscalatedEtOff], clk_i, armed_q)
+  `HND_COVER(AlPbchEscalated_C, hit_q[CovAlPbchEscalated], clk_i, armed_q)
+  `HND_COVER(AlSharedEscalated_C, hit_q[CovAlSharedEscalated], clk_i, armed_q)
+
+  // Live settings of the adaptive list written while a slot decodes, and escalated jobs counted
+  `HND_COVER(AlEnableMidSlot_C, hit_q[CovAlEnableMidSlot], clk_i, armed_q)
+  `HND_COVER(AlMarginMidSlot_C, hit_q[CovAlMarginMidSlot], clk_i, armed_q)
+  `HND_COVER(AlCntEscalated_C, hit_q[CovAlCntEscalated], clk_i, armed_q)
 
 endmodule
