@@ -244,7 +244,7 @@ the per-pass limit of 800 is checked in the engine bench.
        termination off, so that every job escalates. The slot must end within
        41,600 cycles (design review, A2).
    * - ``top:al_strobe``
-     - Two slots in which every job escalates are cut by a strobe about 2,600
+     - Two slots in which every job escalates are cut by a strobe about 2,500
        cycles in, one with weak DCIs that only the second pass finds and one with
        clean DCIs whose first-pass matches a MARGIN_THRESH of 0x180 refuses. A cut
        job leaves no descriptor from either pass. An empty slot follows each pair

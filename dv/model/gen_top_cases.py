@@ -2750,9 +2750,10 @@ def case_al_throughput():
     return case
 
 
-# Cycles from the turn to the idle that ends before the strobe cut or the reset of al_strobe. The
-# slot data follows the idle, so both land about 2,600 cycles into a slot of about 7,000, while
-# both engines are inside an escalated job.
+# Idle cycles after the turn before al_strobe sends the next slot's data and then cuts the slot or
+# resets the block. Both land about 2,500 cycles into a slot of about 6,000, placed from one run of
+# the default build, where both engines should be inside an escalated job. The ports cannot show
+# which pass each engine is in.
 AL_STROBE_IDLE = 2000
 # Above the first-pass margin of every clean DCI of al_strobe (at most 254, at A = 24)
 AL_STROBE_MARGIN = 0x180
