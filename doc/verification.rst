@@ -257,7 +257,11 @@ The counters of a cut slot are overwritten when the next slot ends, so
 others (script command ``CNTWAIT``), and the testbench judges them at the next
 check against the status records. In a slot where the model escalates every job,
 CNT_ESCALATED must equal the jobs that the records show completed, which is also
-CNT_JOBS. A job dropped in either pass therefore counts in neither.
+CNT_JOBS. A job dropped in either pass therefore counts in neither. In a slot that
+met a live-register write with the list on in either setting, as in ``al_switch``
+and ``al_margin_switch``, each job ran with one of the two settings, so
+CNT_ESCALATED must lie between the sums of its lower and its higher escalated flag
+(script line ``CNTRANGE``). Before, the counter was not judged in those slots.
 
 The port monitor of the top-level testbench (``dv/top/tb_top_cover.sv``) has ten
 adaptive-list cover points beside its PBCH points. They are seen from the

@@ -517,6 +517,8 @@ class Case:
                 for kind, mask, word in rec.alts:
                     self.lines.append(f"ALT {kind} {mask:x} {hex128(word)}")
             self.lines.append("CNT " + " ".join(str(v) for v in res.counters))
+            if res.escalated_range is not None:
+                self.lines.append("CNTRANGE 8 {} {}".format(*res.escalated_range))
             self.lines.append("ENDSLOT")
         errs = self.model.errors
         if errs["framing"] + errs["strobe"] > self.stream_errs_seen():

@@ -137,6 +137,7 @@ class SlotResult:
     old_setting: int = None
     switch: str = None
     et_switch: bool = False       # the CTRL write changed ET_ENABLE, so settings are named by its value
+    escalated_range: tuple = None  # CNT_ESCALATED bounds of a slot that met a live-register write
 
 
 @dataclass
@@ -501,19 +502,28 @@ class TopModel:
                 self.errors["stat_ovf"] += 1
             records.append(out)
 
+        escalated_range = None
         if cut:
             # Which jobs of a cut slot finish is up to the design. Where every job escalates,
             # CNT_ESCALATED must equal the jobs seen completed (-3), otherwise it is not judged.
             every = bool(first) and all(r is not None and r.escalated for r in first.values())
             counters = (slot.number, -1, -2, -1, -1, -1, -1, -1, -3 if every else -2)
         elif switched:
+            # Each job ran with one of the settings, so with the adaptive list on in either of
+            # them CNT_ESCALATED lies between the sums of the lower and the higher flag (-4)
             counters = (slot.number, -1, walked.merged, -1, -1, -1, -1, -1, -2)
+            if any(ctrl["al"] for ctrl in settings.values()):
+                flags = [[bool(results[label][job.index] is not None and results[label][job.index].escalated)
+                          for label in labels] for job in walked.jobs]
+                escalated_range = (sum(min(f) for f in flags), sum(max(f) for f in flags))
+                counters = counters[:8] + (-4,)
         else:
             c = sched.slot_counters(base, first, walked.merged)
             counters = (slot.number, c["jobs"], c["merged"], c["detected"], c["early"], c["dropped"],
                         c["invalid"], c["missing"], sum(r.escalated for r in first.values() if r is not None))
         return SlotResult(slot.number, slot.count, slot.mode, jobs, descs, records, counters, lost_descs,
-                          labels[0] if switched else None, register if switched else None, et_switch)
+                          labels[0] if switched else None, register if switched else None, et_switch,
+                          escalated_range)
 
     def job_result(self, job, table, store, ctrl):
         """A job under the settings it latched: one pass with a list of 8, or with the adaptive

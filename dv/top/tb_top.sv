@@ -762,7 +762,16 @@ module tb_top
 
   // Expected value of counter n: the case file's, or what the records show (-1), or for
   // CNT_ESCALATED of a slot in which every job escalates the completed jobs (-3). -2 is not
-  // judged.
+  // judged, and -4 is a range (CNTRANGE).
+  // A slot that met a live-register write, whose jobs each ran with the old or the new setting
+  function automatic void judge_range(slot_exp_t slot, int n, int value);
+    if (value < slot.cnt_lo[n] || value > slot.cnt_hi[n]) begin
+      $fatal(1, "slot %0d: %s is %0d, expected %0d to %0d", slot.number, cnt_names[n], value,
+             slot.cnt_lo[n], slot.cnt_hi[n]);
+    end
+    checks++;
+  endfunction
+
   function automatic int counter_want(slot_exp_t slot, int n);
     int derived[CntRegs];
     derived[0] = slot.number;
@@ -1260,6 +1269,11 @@ module tb_top
         for (int n = 0; n < CntRegs; n++) begin
           int want = counter_want(last, n);
           if (want == -2) continue;
+          if (want == -4) begin
+            reg_read(cnt_names[n], 0, 0, value);
+            judge_range(last, n, int'(value[15:0]));
+            continue;
+          end
           reg_expect(cnt_names[n], 32'(want), 32'hFFFF);
         end
       end
@@ -1269,6 +1283,10 @@ module tb_top
         for (int n = 0; n < CntRegs; n++) begin
           int want = counter_want(slot, n);
           if (want == -2) continue;
+          if (want == -4) begin
+            judge_range(slot, n, latched_cnt[slot.number*CntRegs+n]);
+            continue;
+          end
           if (latched_cnt[slot.number*CntRegs+n] != (want & 32'hFFFF)) begin
             $fatal(1, "slot %0d: %s latched %0d, expected %0d", slot.number, cnt_names[n],
                    latched_cnt[slot.number*CntRegs+n], want);

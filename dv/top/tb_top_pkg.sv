@@ -103,6 +103,8 @@ package tb_top_pkg;
     desc_exp_t descs          [$];
     rec_exp_t  recs           [$];
     int        cnt            [9];
+    int        cnt_lo         [9];
+    int        cnt_hi         [9];
     int        lost_descs          = 0;
     int        et_old              = -1;
     string     switch_reg          = "";
@@ -359,6 +361,10 @@ package tb_top_pkg;
           rec.words.push_back(hex128(toks[3]));
         end
         "CNT": for (int n = 0; n < 9; n++) slot.cnt[n] = toks[1+n].atoi();
+        "CNTRANGE": begin
+          slot.cnt_lo[toks[1].atoi()] = toks[2].atoi();
+          slot.cnt_hi[toks[1].atoi()] = toks[3].atoi();
+        end
         "ENDSLOT": ;
         "IRQ": begin
           chk.irq = toks[1].atohex();
