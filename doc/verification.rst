@@ -259,9 +259,9 @@ check against the status records. In a slot where the model escalates every job,
 CNT_ESCALATED must equal the jobs that the records show completed, which is also
 CNT_JOBS. A job dropped in either pass therefore counts in neither. In a slot that
 met a live-register write with the list on in either setting, as in ``al_switch``
-and ``al_margin_switch``, each job ran with one of the two settings, so
-CNT_ESCALATED must lie between the sums of its lower and its higher escalated flag
-(script line ``CNTRANGE``). Before, the counter was not judged in those slots.
+and ``al_margin_switch``, each job ran with one of the two settings. There
+CNT_ESCALATED must lie between the number of jobs that the model escalates under
+both settings and the number it escalates under either (script line ``CNTRANGE``).
 
 The port monitor of the top-level testbench (``dv/top/tb_top_cover.sv``) has ten
 adaptive-list cover points beside its PBCH points. They are seen from the
@@ -307,8 +307,9 @@ be seen without a coverage build. The coverage figures above were measured befor
 the points were added, and ``make coverage`` has not been run with them yet.
 
 ``top/one_engine`` runs ``al_mix``, ``al_pbch``, ``al_strobe`` and ``al_throughput``,
-whose slot time is reported rather than held to the limit. ``top/no_et`` runs every case above,
-which covers the adaptive list without early termination (design review, A5).
+whose slot time is reported rather than held to the limit. ``top/no_et`` runs every
+case above, which covers the adaptive list without early termination (design
+review, A5).
 ``top/no_al`` is the build without the adaptive list (``-GAdaptiveList=0``). Its
 CTRL.AL_ENABLE and GATE_THRESH read 0 and every job is one pass with a list of 8. It
 runs the adaptive-list cases other than ``al_pbch``, where ``al_switch`` checks that
