@@ -1177,7 +1177,7 @@ those of the last run of each build.
      - ``hnd_sched``
      - scheduler at 16 entries and 16 jobs (64 and 64 shipped)
      - 25,105
-     - stopped in detailed routing, 7,372 violations after the first pass
+     - passes (third run, release 1.1 RTL)
    * - ``ctrl``
      - ``hnd_scl_ctrl``
      - decode controller with its walk (``hnd_scl_walk``) and CRC event queue,
@@ -1215,7 +1215,12 @@ those of the last run of each build.
    * - ``crcapply``
      - ``hnd_crc_apply``
      - apply stage of the CRC unit, the path state of eight slots
-     - 40,127
+     - 13,164 (after the split)
+     - passes (release 1.2 RTL)
+   * - ``crcpayload``
+     - ``hnd_crc_payload``
+     - payload register of the apply stage
+     - 28,793 (after the split)
      - not laid out
    * - ``crcfinal``
      - ``hnd_crc_final``

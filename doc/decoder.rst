@@ -1804,8 +1804,10 @@ Assumptions of the estimate
 
 The cycles come from the node account and the weights of ``dv/model/cycles.py``, which
 were fitted to the fast-build engine bench with L = 8 (within 2.4% on the 78 full
-decodes of the DCI grid). No engine with a list of 2 exists yet, so every L = 2 figure
-above rests on model assumptions, not on RTL measurements:
+decodes of the DCI grid). No engine with a list of 2 existed when the estimate was made,
+so every L = 2 figure above rests on model assumptions. The RTL engine built since then
+takes at most 408 cycles for the L = 2 pass at N = 512 and 791 for the L = 8 pass
+(``unit/engine_fast:al_cycles``). The assumptions were:
 
 * Each Rate-1 and SPC node (6.87 cycles), REP node (6.27), Rate-0 node (1.31) and node
   fork (2.67), and the start of a pass (9.9), costs the same at L = 2 as the L = 8 fit
@@ -2437,7 +2439,6 @@ The model holds the reset values as ``AL_ENABLE_RESET`` and ``GATE_ENTRIES_RESET
 as ``gate_reset(t)``, with t = 4 x level + class of the job's table. The model tests
 check the bypass with a mean of 0 and the compare at 16 x U = entry x mean.
 
-Neither the adaptive list nor this configuration with it has been through ``make model``,
-``make figures`` or an RTL run, and the false alarms above were counted on the model
-only. The 40% target is missed at these points with the adaptive list off as well (66.3%
+This configuration has not been through ``make model``, and the false alarms above were
+counted on the model only. The 40% target is missed at these points with the adaptive list off as well (66.3%
 on these frames).
