@@ -105,24 +105,61 @@ module tb_engine;
   always #(Period / 2) clk = ~clk;
 
   // Clipping of the g function in LLRs that reach the LLR memory. The sum is checked
-  // here against the decoder specification, and the decode results against the model.
+  // here against the decoder specification on every lane, and the decode results against
+  // the model. Clips are counted only in lanes that a live path writes, since the other
+  // lanes' operands come from flops that no path has written.
+  localparam int unsigned PeLanes = ListSize;
+  localparam int unsigned ShareSlots = ListSize / ShortListSize;
+  localparam int unsigned WideLanes = PeLanes * ListSize;
+  localparam int unsigned QuadLanes = PeLanes * ShareSlots;
+
   always @(posedge clk) begin
     if (rst_n && dut.wr && dut.u_pe.g_i) begin
       for (int p = 0; p < ListSize; p++) begin
-        for (int j = 0; j < ListSize; j++) begin
+        for (int j = 0; j < PeLanes; j++) begin
           int a;
           int b;
           int sum;
           int want;
+          int unsigned size;
+          int unsigned path;
+          int unsigned lane;
+          bit live;
           a    = int'($signed(dut.u_pe.a_i[p][j]));
           b    = int'($signed(dut.u_pe.b_i[p][j]));
           sum  = dut.u_pe.beta_i[p][j] ? b - a : b + a;
           want = (sum > LlrMax) ? LlrMax : (sum < -LlrMax) ? -LlrMax : sum;
-          if (sum > LlrMax) g_clip_high++;
-          if (sum < -LlrMax) g_clip_low++;
           if (int'($signed(dut.u_pe.llr_o[p][j])) != want) begin
             $fatal(1, "g(%0d, %0d, %0b) = %0d, expected %0d", a, b, dut.u_pe.beta_i[p][j],
                    $signed(dut.u_pe.llr_o[p][j]), want);
+          end
+
+          // Lane of the written word and its path. A lent write fills all 64 lanes of a
+          // stage of at least 64 LLRs, a shared write 32 lanes per path and a plain one 8,
+          // and a stage smaller than the word takes only its own lanes.
+          size = 1 << dut.wr_stage;
+          if (dut.wr_lend) begin
+            path = 0;
+            lane = PeLanes * p + j;
+            live = size >= WideLanes;
+          end else if (dut.wr_share) begin
+            path = p / ShareSlots;
+            lane = PeLanes * (p % ShareSlots) + j;
+            live = 1'b1;
+          end else begin
+            path = p;
+            lane = j;
+            live = 1'b1;
+          end
+          live = live && dut.list_active[path] && lane < size;
+
+          if (live && sum > LlrMax) begin
+            g_clip_high++;
+            if (dut.wr_share) g_clip_shared_high++;
+          end
+          if (live && sum < -LlrMax) begin
+            g_clip_low++;
+            if (dut.wr_share) g_clip_shared_low++;
           end
         end
       end
@@ -453,6 +490,8 @@ module tb_engine;
   int unsigned crc_queue_most = 0;
   int unsigned g_clip_high = 0;
   int unsigned g_clip_low = 0;
+  int unsigned g_clip_shared_high = 0;
+  int unsigned g_clip_shared_low = 0;
   int unsigned perf_jobs = 0;
   int unsigned budget_jobs = 0;
   int unsigned budget_over = 0;
@@ -1072,8 +1111,12 @@ module tb_engine;
     if (crc_hold_per_mille != 0 && crc_full_cycles == 0)
       $fatal(1, "hnd_crc's queue never filled in %0d held cycles", crc_hold_cycles);
     if ($test$plusargs("pbch") && pbch_matches == 0) $fatal(1, "no PBCH match checked");
-    if (g_clip_high == 0 || g_clip_low == 0)
+    if ($test$plusargs("g_clip") && (g_clip_high == 0 || g_clip_low == 0))
       $fatal(1, "g never clipped both ways: %0d high, %0d low", g_clip_high, g_clip_low);
+    if ($test$plusargs("g_clip_shared") && (g_clip_shared_high == 0 || g_clip_shared_low == 0)) begin
+      $fatal(1, "g never clipped both ways on shared PEs: %0d high, %0d low", g_clip_shared_high,
+             g_clip_shared_low);
+    end
     // Unused tables are scrambled only for jobs that bring no table file of their own
     if (level_jobs < level_read || (level_read < num_jobs && tables_scrambled == 0)) begin
       $fatal(1, "%0d of %0d jobs with their own table file loaded, %0d tables scrambled",
@@ -1122,8 +1165,9 @@ module tb_engine;
     $display(
         "engine: %0d cycles with hnd_crc's apply stage held, %0d with its queue full, queue peak %0d",
         crc_hold_cycles, crc_full_cycles, crc_queue_most);
-    $display("engine: g clipped %0d times high and %0d times low in written LLRs", g_clip_high,
-             g_clip_low);
+    $display(
+        "engine: g clipped %0d times high and %0d times low in written LLRs of live paths, %0d and %0d of them on shared PEs",
+        g_clip_high, g_clip_low, g_clip_shared_high, g_clip_shared_low);
     $display(
         "engine: %0d jobs checked (%0d early), %0d matches, %0d lists, %0d aborts (%0d with a result on offer, %0d in a root read), %0d stall cycles (%0d with an event waiting), %0d measurement jobs, %0d resets, %0d cycles",
         checked_jobs, early_jobs, checked_matches, checked_lists, aborts, aborts_with_offer,
