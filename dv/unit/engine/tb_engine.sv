@@ -1113,7 +1113,9 @@ module tb_engine;
     if ($test$plusargs("pbch") && pbch_matches == 0) $fatal(1, "no PBCH match checked");
     if ($test$plusargs("g_clip") && (g_clip_high == 0 || g_clip_low == 0))
       $fatal(1, "g never clipped both ways: %0d high, %0d low", g_clip_high, g_clip_low);
-    if ($test$plusargs("g_clip_shared") && (g_clip_shared_high == 0 || g_clip_shared_low == 0)) begin
+    if ($test$plusargs(
+            "g_clip_shared"
+        ) && (g_clip_shared_high == 0 || g_clip_shared_low == 0)) begin
       $fatal(1, "g never clipped both ways on shared PEs: %0d high, %0d low", g_clip_shared_high,
              g_clip_shared_low);
     end
