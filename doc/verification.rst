@@ -365,6 +365,93 @@ adaptive list. On its first version they filled every class of the live-register
 rule (7 and 9 jobs that had to keep the old value, 25 and 23 that could take
 either), and they keep doing so only while the design's timing stays near it.
 
+Saturation of g
+---------------
+
+The engine testbench checks every g result of the PEs against the saturation rule
+of the decoder specification, on all 64 lanes of every write. It counts a clipped
+sum only in a lane that a live path writes, because the other lanes take their
+operands from flops that no path has written, and Verilator fills those with random
+start values. The lanes that a path writes depend on how the PEs are used, and a
+stage smaller than the word takes only its own lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Write
+     - Lanes of a live path
+   * - Plain
+     - Lanes 0 to 7 of each active slot.
+   * - Lent
+     - All 64 lanes, for the one path in slot 0, on stages of at least 64 LLRs.
+   * - Shared
+     - The 32 lanes of slots 0 to 3 for the path in slot 0, and those of slots
+       4 to 7 for the path in slot 1.
+
+A run with ``+g_clip`` fails unless g clipped both ways, and ``+g_clip_shared`` asks
+the same of the shared writes of list-of-2 passes. The quiet runs of the general
+vector sets and ``unit/engine_fast:share_pairs`` carry them. Their clipping comes
+from the model's noiseless jobs, whose repetition at the high aggregation levels
+brings the channel LLRs close to the limit. Every other run prints the counts and
+requires nothing. For example, the ``table_copy`` vectors hold noise-only jobs that
+mostly end in a metric stop, and neither the engine nor the model clips in a live
+lane on them.
+
+The runs below require clipping. Their counts are the same with Verilator's random
+start values and with every flop starting at zero (``+verilator+rand+reset+0``). The
+model column counts the clipped g sums of the live paths in the model's decodes of
+the same vectors, from a wrapper around the model's g function that is not part of
+the repository. It matches the engine exactly where early termination is off.
+With it on the engine counts up to 3% more, because in a full pass the controller
+sees the CRC marks a few cycles late and goes on decoding until then
+(Hunedoara-SCL Architecture, Passes of a job).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - High, low
+     - On shared PEs
+     - Model
+   * - ``unit/engine:plain_quiet``
+     - 55,316, 29,078
+     - 0, 0
+     - 55,316, 29,078
+   * - ``unit/engine_fast:fast_quiet``
+     - 13,136, 8,296
+     - 0, 0
+     - 12,972, 8,296
+   * - ``unit/engine_fast:al_quiet``
+     - 5,994, 4,084
+     - 2,619, 2,076
+     - 5,828, 4,072
+   * - ``unit/engine_fast:share_pairs``
+     - 824, 941
+     - 601, 684
+     - not compared, since the run aborts and resets
+   * - ``unit/engine_no_et:no_et_quiet``
+     - 5,155, 3,582
+     - 0, 0
+     - 5,155, 3,582
+   * - ``unit/engine_no_et:al_quiet``
+     - 6,546, 4,247
+     - 2,762, 2,195
+     - 6,546, 4,247
+   * - ``unit/engine_no_al:no_al_quiet``
+     - 11,873, 8,675
+     - 0, 0
+     - 11,710, 8,669
+   * - ``unit/engine_no_al:fast_quiet``
+     - 13,136, 8,296
+     - 0, 0
+     - 12,972, 8,296
+   * - ``unit/engine_no_et_no_al:no_et_quiet``
+     - 5,155, 3,582
+     - 0, 0
+     - 5,155, 3,582
+
 Soak
 ----
 
@@ -438,16 +525,17 @@ of the wrong path, the same testbench found 13,715 differing cycles, the first a
 The 40 runs of ``unit/engine``, ``unit/engine_fast``, ``unit/engine_no_et``,
 ``unit/engine_no_al`` and ``unit/engine_no_et_no_al`` print the same lines after the
 split as before, apart from Verilator's own run-time lines and one count, and
-``unit/engine:cycles`` fails with the same message. The engine testbench counts the
-clipped g sums over all 64 PE lanes, including lanes that no path uses, whose
-operands come from flops that were never written. Verilator gives the flops their
-random start values in another order now that the blocks sit in two slices, so that
-count differs in every run, by up to 1,155. With every flop starting at zero
+``unit/engine:cycles`` fails with the same message. The engine testbench then
+counted the clipped g sums over all 64 PE lanes, including lanes that no path uses,
+whose operands come from flops that were never written. Verilator gives the flops
+their random start values in another order now that the blocks sit in two slices, so
+that count differed in every run, by up to 1,155. With every flop starting at zero
 (``+verilator+rand+reset+0``), the ``plain_quiet``, ``table_copy`` and
 ``table_copy_abort`` runs of ``unit/engine`` print the same lines before and after
-the split, the count included. Note that both ``table_copy`` runs then stop at the
-testbench's check that g clipped both ways, before and after the split, so every
-clipped sum that these runs count comes from such unused lanes.
+the split, the count included. Both ``table_copy`` runs then stopped at the check
+that g clipped both ways, before and after the split, so every clipped sum that
+these runs counted came from unused lanes. The check now counts live lanes only
+(Saturation of g).
 
 When the node's ranking moved into ``hnd_scl_rank``, every decision and cycle count
 stayed the same. ``unit/rank`` checks every node size against a selection in the
