@@ -2257,3 +2257,10 @@ deep. ``make synth SYNTH_BUILDS=nodecap`` times that capture alone at N_MAX = 51
 (``CapLanes`` = 32). It went from -706.2 ps and 9,983 cells with the chain to
 +1,122.3 ps and 5,457 cells with the tree. Every run of ``unit/engine_fast`` and
 ``unit/engine_no_et_no_al`` passes with the tree.
+
+The engine build run again with the tree, the shared margin compare and the LLR
+memory in two bit slices (commit 30a655c) meets 3.0 ns at WC with no failing end
+point. Its worst slack is +386.6 ps, and all ten worst end points are fork costs
+(``u_fork``, ``cost0_o`` and ``cost1_o``, up to +456.4 ps). The netlist has 429,353
+cells and 29,377 flops, the two LLR slices 34,419 and 35,308 cells at N_MAX = 128.
+The run took 45 minutes, with a peak of 1.7 GB, beside two layouts.

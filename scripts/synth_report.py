@@ -65,6 +65,11 @@ def parse_stat(lines):
                 section = None
             continue
         raise ReportError(f"unparsed stat line: {line!r}")
+
+    # Yosys leaves out the cells line of a pure wrapper, which holds only submodules
+    for mod in modules.values():
+        if mod["cells"] is None and mod["subs"] and mod["area"] == 0.0:
+            mod["cells"] = 0
     return modules
 
 
