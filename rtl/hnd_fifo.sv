@@ -2,8 +2,10 @@
 module hnd_fifo #(
     parameter  int unsigned Width  = 8,
     parameter  int unsigned Depth  = 2,
+    parameter  int unsigned ResetW = 0,
     localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned KeepW  = Width - ResetW
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -22,7 +24,11 @@ module hnd_fifo #(
     $error("hnd_fifo: depth must be a power of two of at least 2");
   end
 
-  logic [Width-1:0] mem_q[Depth];
+  if (ResetW >= Width) begin : gen_bad_reset_width
+    $error("hnd_fifo: at least one entry bit must be left without reset");
+  end
+
+  logic [KeepW-1:0] mem_q[Depth];
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
@@ -30,8 +36,26 @@ module hnd_fifo #(
   // Storage
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      mem_q[wr_ptr_q] <= data_i;
+      mem_q[wr_ptr_q] <= data_i[KeepW-1:0];
     end
+  end
+
+  assign head_o[KeepW-1:0] = mem_q[rd_ptr_q];
+
+  // The top ResetW bits of every entry are reset, so the head of an empty FIFO has
+  // them at zero. A user that decodes them while empty then gives no X at gate level.
+  if (ResetW > 0) begin : gen_reset_bits
+    logic [Depth-1:0][ResetW-1:0] top_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        top_q <= '0;
+      end else if (push_i) begin
+        top_q[wr_ptr_q] <= data_i[Width-1-:ResetW];
+      end
+    end
+
+    assign head_o[Width-1-:ResetW] = top_q[rd_ptr_q];
   end
 
   // Pointers
@@ -59,7 +83,6 @@ module hnd_fifo #(
     end
   end
 
-  assign head_o  = mem_q[rd_ptr_q];
   assign empty_o = (count_q == '0);
   assign full_o  = (count_q == CountW'(Depth));
 

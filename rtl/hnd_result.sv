@@ -435,9 +435,12 @@ module hnd_result
   assign wrec_in.is_desc = head_is_desc;
   assign wrec_in.data    = cmd_head.data;
 
+  // is_desc is the top bit of an entry and has a reset, because the W beats decode it
+  // also while the FIFO is empty.
   hnd_fifo #(
-      .Width($bits(wrec_t)),
-      .Depth(WrecDepth)
+      .Width ($bits(wrec_t)),
+      .Depth (WrecDepth),
+      .ResetW(1)
   ) u_wrec_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
