@@ -3,8 +3,8 @@ module tb_gate_apb;
   `include "tb_gate_dut.svh"
 
   localparam logic [31:0] IdValue = 32'h484E_0102;
-  // One engine, fast nodes, early termination, log2(N_MAX) = 7
-  localparam logic [31:0] BuildValue = 32'h0000_0731;
+  // One engine, fast nodes, early termination, adaptive list, log2(N_MAX) = 7
+  localparam logic [31:0] BuildValue = 32'h0000_0771;
   localparam logic [31:0] CtrlReset = 32'h0000_0002;
   localparam int AccessLimit = 4;
 
