@@ -6,6 +6,8 @@ module tb_gate_apb;
   // One engine, fast nodes, early termination, adaptive list, log2(N_MAX) = 7
   localparam logic [31:0] BuildValue = 32'h0000_0771;
   localparam logic [31:0] CtrlReset = 32'h0000_0002;
+  // CFG_IDLE
+  localparam logic [31:0] StatusReset = 32'h0000_0010;
   localparam int AccessLimit = 4;
 
   localparam logic [ApbAddrW-1:0] RegId = 'h000;
@@ -96,7 +98,7 @@ module tb_gate_apb;
     read_check(RegBuild, BuildValue);
     read_check(RegCtrl, CtrlReset);
     read_check(RegTableCount, '0);
-    read_check(RegStatus, '0);
+    read_check(RegStatus, StatusReset);
     read_check(RegIrqEnable, '0);
     read_check(RegSlotCount, '0);
     read_check(RegDescBaseLo, '0);
