@@ -1815,7 +1815,7 @@ and transmitter stop at N = 128 as well.
        specification (TREADY and PREADY 1, the rest 0) for 64 cycles.
    * - ``make gate-regs``
      - Icarus
-     - Reset values of ID, BUILD (0x731 in this build), CTRL, TABLE_COUNT, STATUS,
+     - Reset values of ID, BUILD (0x771 in this build), CTRL, TABLE_COUNT, STATUS,
        IRQ_ENABLE, SLOT_COUNT, DESC_BASE_LO and STAT_BASE_LO, then ten registers
        written and read back. STAT_BASE_LO takes all ones and two alternating
        patterns, so every read data bit is seen at 1 and at 0. Every access must
@@ -1931,6 +1931,11 @@ in 2 cycles where the RTL run has it high in 17. The replays of
 have not been run on this netlist. A case whose replay fails does not reach the
 player.
 
+From commit cf18f52 on, ``hnd_fifo`` can reset the top bits of its entries
+(``ResetW``), and ``u_wrec_fifo`` resets ``is_desc`` that way. The runs on that
+netlist are given in the verification document (Hunedoara-SCL Verification,
+Gate-level runs).
+
 We checked that the runs can fail by planting faults. On the netlist and traces of
 commit 445b8ec, which were not repeated on commit 5b847b9:
 
@@ -1956,20 +1961,8 @@ read-data bit 0 or bit 7 stuck at 0, and the write enable of IRQ_ENABLE stuck
 inactive. The first, third and fourth of these were run before the bench gained its
 read-data patterns. None of them was repeated on the netlist of release 1.1.
 
-The gate-level runs leave a good deal out. They simulate only the reduced build, so
-the full-size engine (mother codes of N = 256 and 512 and the memories sized for
-them) and the arbitration of jobs and results between two engines have not run on a
-netlist, and the full default netlist has not been simulated. The netlist is the one
-from synthesis, run with zero-delay cell models and no SDF, so the runs check no
-timing, and the clock tree and hold buffers of a layout are not in it. The SRAM is
-our own model of the macro. The four cases all run with early termination on and the
-reset tables, so PBCH, live-register switches, framing and bus errors, lost slots
-and the builds without early termination or fast nodes have not run at gate level.
-The replay is cycle based, so a case with a reset in its middle is not supported.
-The top-level testbench samples ``irq_o`` only when it reads IRQ_PENDING, so only
-the comparison with the RTL run catches an interrupt that differs between those
-reads. ``make gate-regs`` keeps every APB byte strobe set, so byte strobes are not
-tested at gate level, and ``make gate-reset`` checks only the six control outputs.
+What the gate-level runs cover and leave out is listed in the verification document
+(Hunedoara-SCL Verification, Gate-level runs).
 
 Synthesis
 ---------

@@ -288,6 +288,90 @@ cases (300, 100 and 100) in 1,387 s on two jobs of a shared machine, with the
 benches already built. A second run of seeds 301 to 600 and 101 to 180 passed all
 460 in 1,268 s. Building the three benches without coverage takes about 8 minutes.
 
+Gate-level runs
+---------------
+
+``make gate`` runs the synthesis netlist of the reduced build (one engine,
+``HND_NMAX`` = 128) in Icarus with the ASAP7 cell models and our own model of the SRAM
+macro. It is not part of ``make ci``, because the netlist alone takes over an hour to
+synthesize. The benches and the four cases are described in the architecture document
+(Hunedoara-SCL Architecture, Gate-level runs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Covers
+   * - ``make gate-reset``
+     - The six control outputs from unknown state through reset and 64 idle cycles.
+   * - ``make gate-regs``
+     - Nine reset values and ten registers written and read back over APB.
+   * - ``make gate-top``
+     - ``top_gate``, ``top_gate_levels``, ``top_gate_pending`` and ``top_gate_ring``
+       from ``dv/tests/cases/reduced``: DCIs at AL1 to AL16 and noise candidates,
+       jobs dropped at a strobe behind a stalled AW channel, and full rings that lose
+       records. Every output of the netlist is compared with the RTL run cycle by
+       cycle, and the top-level testbench judges the netlist's outputs against the
+       reference model.
+
+The gate-level runs leave a good deal out. They simulate only the reduced build, so
+the full-size engine (mother codes of N = 256 and 512 and the memories sized for
+them) and the arbitration of jobs and results between two engines have not run on a
+netlist, and the full default netlist has not been simulated. The netlist is the one
+from synthesis, run with zero-delay cell models and no SDF, so the runs check no
+timing, and the clock tree and hold buffers of a layout are not in it. The SRAM is
+our own model of the macro. The four cases all run with early termination on, the
+adaptive list off and the reset tables. PBCH, the adaptive list, live-register
+switches, framing and bus errors, lost slots and the builds without early termination,
+fast nodes or the adaptive list have therefore not run at gate level. The replay is
+cycle based, so a case with a reset in its middle is not supported. The top-level
+testbench samples ``irq_o`` only when it reads IRQ_PENDING, so only the comparison with
+the RTL run catches an interrupt that differs between those reads. ``make gate-regs``
+keeps every APB byte strobe set, so byte strobes are not tested at gate level, and
+``make gate-reset`` checks only the six control outputs.
+
+The last runs were on the reduced netlist of commit cf18f52, which has 615,252 cells
+(54,089 flops, 15,551 of them with an asynchronous reset, and six macros) and 95,046
+um2 of cell area. Its synthesis took 52 minutes with a peak of 2.4 GB. Compiling the
+netlist in Icarus peaks at 6.7 GB, so a gate-level target needs that much free memory
+for its first minute or two.
+
+* ``make gate-reset`` passed (165 s). The W record FIFO of the result writer now
+  resets the ``is_desc`` bit of each entry, which the release 1.2 netlist left unknown
+  (Hunedoara-SCL Architecture, Gate-level runs). A synthesis of ``hnd_result`` on its
+  own, from the release 1.2 RTL and from the RTL just before this change, did not show
+  the X with idle or X data inputs, even when put into the new netlist in place of
+  the changed module. So we cannot say for sure that this bit was the only cause.
+* ``make gate-regs`` passed (155 s) after its bench was brought to the interface
+  specification. BUILD now has the adaptive-list bit (0x771), and STATUS resets to
+  0x10, because CFG_IDLE is set after reset.
+* ``make gate-top`` built its three testbenches in about 3 minutes and
+  failed. Every RTL run passed.
+
+  * ``top_gate`` (927 cycles, replayed in 4 minutes) gets through reset, the register
+    accesses and the strobe with known outputs, so the X after reset is gone. In cycle
+    361, while the two decodes run and nothing is written in the RTL run (its first
+    write is in cycle 580), AWVALID, WVALID and BREADY turn X together and stay X, and
+    irq_o and the read data follow. A second replay with the nets
+    between the units dumped shows where it starts. In cycle 358 the engine's
+    outputs turn X all at once (``res_valid``, most of ``res``, ``eng_busy``,
+    ``eng_free_bufs`` and the metric-stop request), and the result writer only
+    passes the X on. The fault inside ``hnd_scl`` has not been found yet.
+  * ``top_gate_levels`` (2,970 cycles, 18 minutes) keeps every output known and
+    differs from the RTL run in three write-data beats only. Descriptor beat 0 of the
+    matches on RNTIs 4, 5 and 7 of carrier 1 (cycles 893, 1,503 and 2,499) carries
+    RNTI 0 instead of 0x8CFB, 0x60A9 and 0x3596, while the matches on RNTIs 1 and 2
+    come out right. In the synthesized ``hnd_scl_result`` the RNTI of a result
+    beat depends only on RNTIs 0 to 3 of the job and on ``left_q[3:0]``, which a
+    synthesis of that module alone shows as well. This is a fault of the netlist
+    against the RTL, not an X artefact.
+  * ``top_gate_pending`` (3,865 cycles, 23 minutes) fails the same way. The two
+    descriptors of the match on RNTI 6 of carrier 0 (cycles 1,699 and 2,738) carry
+    RNTI 0 instead of 0x414E, and every other output equals the RTL run.
+  * ``top_gate_ring`` was stopped in its replay for lack of time, so it has no result
+    on this netlist.
+
 Checks outside the make targets
 -------------------------------
 
