@@ -117,10 +117,12 @@ model:
 et-study:
 	$(PYTHON) -m dv.model.et_study
 
-# Accuracy, false-alarm and early-termination figures of the RTL, outside CI
+# Accuracy, false-alarm and early-termination figures of the RTL, outside CI. FIGURES_ARGS
+# passes options to the script, e.g. FIGURES_ARGS="--adaptive" for the adaptive list.
 FIGURES_JOBS ?= 3
+FIGURES_ARGS ?=
 figures:
-	$(PYTHON) scripts/rtl_figures.py --build $(BUILD)/figures --jobs $(FIGURES_JOBS)
+	$(PYTHON) scripts/rtl_figures.py --build $(BUILD)/figures --jobs $(FIGURES_JOBS) $(FIGURES_ARGS)
 
 # Random soak of the top level on fresh seeds, outside CI. The benches are built without
 # coverage, one at a time, and at most SOAK_JOBS cases run at once.

@@ -26,6 +26,10 @@ SIGNAL_RE = re.compile(r"^figures: signal point (\d+) frames (\d+) errors (\d+) 
 NOISE_RE = re.compile(r"^figures: noise point (\d+) decodes (\d+) false_alarms (\d+) detected (\d+) early (\d+)$")
 CYCLES_RE = re.compile(r"^figures: cycles k (\d+) n (\d+) off jobs (\d+) early (\d+) rtl (\d+) own (\d+) "
                        r"on jobs (\d+) early (\d+) rtl (\d+) own (\d+)$")
+PASSES_RE = re.compile(r"^passes job=\d+ N=\d+ E=\d+ K=(\d+) escalated=([01]) first=(\d+) \(L=(\d)\) second=(\d+) "
+                       r"total=(\d+)$", re.M)
+ADAPTIVE_RE = re.compile(r"^figures: adaptive point (\d+) (signal|noise) jobs (\d+) early (\d+) escalated (\d+) "
+                         r"cycles (\d+) short (\d+) (\d+) (\d+) full (\d+) (\d+) (\d+)$")
 HEX = r"([0-9a-f]{32})"
 DESC_RE = re.compile(rf"descriptor \d+ not expected: {HEX} {HEX} {HEX} {HEX}")
 EXPECTED_RE = re.compile(rf"^\s+job (\d+) used (\d): {HEX} {HEX} {HEX} {HEX}", re.M)
@@ -84,7 +88,41 @@ def short_case(chunk, files, bench, text):
     return "\n".join(lines)
 
 
-def run_chunk(chunk, args, sims):
+def adaptive_line(chunk, text):
+    """The list-on engine run of a chunk as one figures line: jobs, early ends, escalations, the
+    cycles of all jobs, then count, sum and maximum of the L = 2 passes and of the L = 8 passes.
+    The passes must add up to the cycles field that the testbench summed."""
+    sums = [m for m in (CYCLES_RE.match(t) for t in text.splitlines()) if m]
+    jobs = early = summed = 0
+    for m in sums:
+        counts = [int(v) for v in m.groups()]
+        if counts[2]:
+            raise ValueError(f"chunk {chunk.name}: list-on run with jobs of early termination off")
+        jobs, early, summed = jobs + counts[6], early + counts[7], summed + counts[8]
+    passes = {2: [0, 0, 0], 8: [0, 0, 0]}
+    escalated = total = 0
+    for k, up, first, size, second, cycles in PASSES_RE.findall(text):
+        first, second, cycles = int(first), int(second), int(cycles)
+        if up == "1":
+            escalated += 1
+            lengths = ((2, first), (8, second))
+        else:
+            lengths = ((int(size), first),)
+        for size, length in lengths:
+            row = passes[size]
+            passes[size] = [row[0] + 1, row[1] + length, max(row[2], length)]
+        total += cycles
+    count = len(PASSES_RE.findall(text))
+    if count != jobs or total != summed:
+        raise ValueError(f"chunk {chunk.name}: {count} pass lines of {total} cycles against {jobs} jobs of {summed}")
+    kind = "noise" if chunk.noise else "signal"
+    return (f"figures: adaptive point {chunk.segments[0][0]} {kind} jobs {jobs} early {early} escalated {escalated} "
+            f"cycles {total} short {' '.join(map(str, passes[2]))} full {' '.join(map(str, passes[8]))}")
+
+
+def run_chunk(chunk, args, sims, deadline):
+    if time.time() > deadline:
+        return chunk, None, [], ""
     out = pathlib.Path(args.build) / "runs"
     cmd = [sys.executable, "-m", "dv.model.gen_figures", "--points", args.points, "--pbch-points", args.pbch_points,
            "--out", str(out), "--chunk", chunk.name, "--noise", str(args.noise), "--pbch-noise", str(args.pbch_noise)]
@@ -92,6 +130,8 @@ def run_chunk(chunk, args, sims):
         cmd.append("--no-pbch")
     if args.frames:
         cmd += ["--frames", str(args.frames)]
+    if args.adaptive:
+        cmd.append("--adaptive")
     gen = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if gen.returncode:
         return chunk, False, [], f"  chunk {chunk.name}: generator failed\n{gen.stdout}{gen.stderr}"
@@ -108,6 +148,14 @@ def run_chunk(chunk, args, sims):
         found += [t for t in text.splitlines() if t.startswith("figures:")]
         if not ok:
             return chunk, False, found, short_case(chunk, files, "engine", text)
+    if args.adaptive:
+        files["engine"] = out / f"{chunk.name}_engine_al.txt"
+        ok, text = simulate(sims["engine"], out / f"{chunk.name}_engine_al.log",
+                            [f"+vectors={files['engine']}", "+serial", "+print_cycles", f"+seed={chunk.seed}"],
+                            args.timeout)
+        if not ok:
+            return chunk, False, found, short_case(chunk, files, "engine", text)
+        found.append(adaptive_line(chunk, text))
     return chunk, True, found, ""
 
 
@@ -115,10 +163,11 @@ def verdict(met):
     return "met" if met else "MISSED"
 
 
-def report(points, chunks, results, log):
+def report(points, chunks, results, log, adaptive_list=False):
     signal = {p: [0, 0, 0] for p in range(len(points))}
     noise = {p: [0, 0, 0, 0] for p in range(len(points))}
     cycles = {}
+    listed = {}
     for _, _, lines, _ in results:
         for line in lines:
             if m := SIGNAL_RE.match(line):
@@ -131,11 +180,20 @@ def report(points, chunks, results, log):
                 k, n, *counts = (int(v) for v in m.groups())
                 old = cycles.get(k, [0] * 8)
                 cycles[k] = [a + b for a, b in zip(old, counts)]
+            elif m := ADAPTIVE_RE.match(line):
+                p, kind, *counts = m.groups()
+                counts = [int(v) for v in counts]
+                old = listed.get((int(p), kind), [0] * 10)
+                new = [a + b for a, b in zip(old, counts)]
+                # maxima of the two kinds of pass
+                new[7], new[9] = max(old[7], counts[7]), max(old[9], counts[9])
+                listed[(int(p), kind)] = new
             else:
                 raise ValueError(f"unparsed figures line: {line}")
 
     met = True
-    log("Accuracy (top level, default build, registers at reset values; a frame is right when its DCI or "
+    settings = "CTRL.AL_ENABLE set, other registers" if adaptive_list else "registers"
+    log(f"Accuracy (top level, default build, {settings} at reset values; a frame is right when its DCI or "
         "PBCH is reported once with its kind, RNTI and payload and nothing else is reported for it)")
     for p, point in enumerate(points):
         frames, errors, wrong = signal[p]
@@ -159,7 +217,8 @@ def report(points, chunks, results, log):
         alarms = sum(noise[p][1] for p in kind)
         limit = int(decodes * ALARM_RATE)
         what = "PBCH entries" if pbch else "eight RNTIs per carrier"
-        log(f"False alarms (top level, {what}, MARGIN_THRESH at reset): {alarms} in {decodes} "
+        log(f"False alarms (top level, {what}, MARGIN_THRESH at reset{settings_note(adaptive_list)}): "
+            f"{alarms} in {decodes} "
             f"noise-only decodes (target at most {limit}: {verdict(decodes > 0 and alarms <= limit)})")
         met &= decodes > 0 and alarms <= limit
     for p, point in enumerate(points):
@@ -168,9 +227,11 @@ def report(points, chunks, results, log):
         log(f"  {point.label()}: {found} in {count}, status records {detected} detected and {early} "
             f"terminated early, seeds {seeds[0] if seeds else '-'} to {seeds[-1] if seeds else '-'}")
 
-    log("Early termination (engine testbench on the same noise-only candidates, default build, MSTOP_TABLE "
-        "at reset; decode cycles with early termination on over off, from the engine's cycles field, with "
-        "the testbench's own load-to-done count in brackets)")
+    log(f"Early termination{' with the adaptive list off' if adaptive_list else ''} (engine testbench on the "
+        "same noise-only candidates, default build, MSTOP_TABLE at reset; decode cycles with early termination "
+        "on over off, from the engine's cycles field, with the testbench's own load-to-done count in brackets)")
+    # With the list on, the list-off ratio is shown for comparison and the target is judged on the list
+    judged = met
     total = [0, 0, 0, 0]
     for p, point in enumerate(points):
         row = cycles.get(point.k)
@@ -192,6 +253,64 @@ def report(points, chunks, results, log):
         met &= ratio <= ET_TARGET
         log(f"  mix of the DCI points: {100 * ratio:.1f}% ({100 * total[2] / total[3]:.1f}%), "
             f"target 40%: {verdict(ratio <= ET_TARGET)}")
+    if adaptive_list:
+        met = judged and report_adaptive(points, cycles, listed, log)
+    return met
+
+
+def settings_note(adaptive_list):
+    return ", adaptive list on, gate entries at reset" if adaptive_list else ""
+
+
+def pass_text(count, total, longest):
+    return f"mean {total / count:.1f} max {longest}" if count else "none"
+
+
+def report_adaptive(points, cycles, listed, log):
+    """Noise-only cycles with the list on against a full L = 8 decode with early termination off,
+    and the cycles of each kind of pass."""
+    met = True
+    log("Adaptive list (engine testbench on the same candidates, list on, early termination, MSTOP_TABLE and "
+        "GATE_THRESH at reset; noise-only cycles of both passes over a decode with L = 8 and early termination "
+        "off, from the engine's cycles field)")
+    total = [0, 0]
+    for p, point in enumerate(points):
+        row = listed.get((p, "noise"))
+        off = cycles.get(point.k)
+        if not row or not off or not off[0]:
+            log(f"  {point.label()}: no list-on noise-only decodes")
+            met = False
+            continue
+        jobs, early, escalated, used = row[:4]
+        if jobs != off[0]:
+            raise ValueError(f"point {p}: {jobs} list-on noise-only decodes against {off[0]} with the list off")
+        ratio = used / off[2]
+        target = "no target" if point.pbch else f"target 40%: {verdict(ratio <= ET_TARGET)}"
+        log(f"  {point.label()}: {jobs} decodes, {escalated} escalated, {early} ended early, mean "
+            f"{used / jobs:.1f} cycles against {off[2] / off[0]:.1f} = {100 * ratio:.1f}% "
+            f"(list off {100 * off[6] / off[2]:.1f}%), {target}")
+        if not point.pbch:
+            total = [total[0] + used, total[1] + off[2]]
+    if total[1]:
+        ratio = total[0] / total[1]
+        met &= ratio <= ET_TARGET
+        off_on = sum(cycles[pt.k][6] for pt in points if not pt.pbch and pt.k in cycles)
+        log(f"  mix of the DCI points: {100 * ratio:.1f}% (list off {100 * off_on / total[1]:.1f}%), "
+            f"target 40%: {verdict(ratio <= ET_TARGET)}")
+    else:
+        met = False
+
+    log("Cycles a job with the list on (engine testbench, cycles field; the L = 2 pass includes the gate and "
+        "the restart when the job escalates)")
+    for p, point in enumerate(points):
+        for kind, what in (("signal", "frames"), ("noise", "noise-only decodes")):
+            row = listed.get((p, kind))
+            if not row:
+                log(f"  {point.label()}, {what}: none")
+                continue
+            jobs, early, escalated, used, short, short_sum, short_max, full, full_sum, full_max = row
+            log(f"  {point.label()}, {what}: {jobs} jobs, {escalated} escalated, mean {used / jobs:.1f} cycles, "
+                f"L = 2 pass {pass_text(short, short_sum, short_max)}, L = 8 pass {pass_text(full, full_sum, full_max)}")
     return met
 
 
@@ -206,8 +325,11 @@ def main():
     parser.add_argument("--pbch-noise", type=int, default=gen_figures.PBCH_NOISE_DECODES)
     parser.add_argument("--no-pbch", action="store_true", help="DCI points only")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds a simulation may take")
+    parser.add_argument("--adaptive", action="store_true", help="adaptive list enabled (CTRL.AL_ENABLE = 1)")
+    parser.add_argument("--stop-after", type=int, help="seconds after which no further chunk is started")
     args = parser.parse_args()
     start = time.time()
+    deadline = start + args.stop_after if args.stop_after else float("inf")
 
     def log(text):
         print(text, flush=True)
@@ -218,21 +340,28 @@ def main():
     log(f"operating points from {args.points}:")
     for p, point in enumerate(points):
         log(f"  point {p}: {point.label()}, floating-point CA-SCL {100 * point.float_bler:.2f}%")
-    log(f"{len(chunks)} chunks of at most {gen_figures.CHUNK_FRAMES} candidates, {args.jobs} at a time")
+    log(f"{len(chunks)} chunks of at most {gen_figures.CHUNK_FRAMES} candidates, {args.jobs} at a time"
+        + (", adaptive list on" if args.adaptive else ""))
 
     sims = {}
     for name, bench in (("top", TOP_BENCH), ("engine", ENGINE_BENCH)):
-        ok, out, build_log = run_tests.build(bench, build / "sim", args.jobs, prepare=False)
+        ok, out, build_log = run_tests.build(bench, build / "sim", min(args.jobs, 2), prepare=False)
         if not ok:
             log(f"build of {run_tests.bench_name(bench)} failed, see {build_log}")
             return 1
         sims[name] = out / "sim"
 
-    results = []
+    # Chunk c of every point and kind runs before chunk c + 1 of any, so a stopped run leaves
+    # every figure with a share of its candidates
+    order = sorted(chunks, key=lambda c: int(c.name.rsplit("_c", 1)[1]))
+    results, skipped = [], []
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_chunk, chunk, args, sims) for chunk in chunks]
+        futures = [pool.submit(run_chunk, chunk, args, sims, deadline) for chunk in order]
         for future in cf.as_completed(futures):
             chunk, ok, lines, failure = future.result()
+            if ok is None:
+                skipped.append(chunk)
+                continue
             results.append((chunk, ok, lines, failure))
             log(f"{'PASS' if ok else 'FAIL'} {chunk.name} (seed {chunk.seed}, {time.time() - start:.0f} s)")
             if failure:
@@ -240,10 +369,17 @@ def main():
 
     failed = [r for r in results if not r[1]]
     log(f"runs: {len(results) - len(failed)} passed, {len(failed)} failed, every decode compared with the model")
-    met = report(points, chunks, [r for r in results if r[1]], log)
+    if skipped:
+        log(f"stopped after {args.stop_after} s: {len(skipped)} chunks not run "
+            f"({', '.join(sorted(c.name for c in skipped))}), so the figures below cover part of the plan")
+    ran = [c for c in chunks if c not in skipped]
+    met = report(points, ran, [r for r in results if r[1]], log, args.adaptive)
     log(f"run time {time.time() - start:.0f} s with {args.jobs} jobs")
     if failed:
         log("figures FAILED: a run did not match the model")
+        return 1
+    if skipped:
+        log("figures INCOMPLETE: the run was stopped")
         return 1
     if not met:
         log("figures FAILED: a target is missed")

@@ -2,15 +2,18 @@
 figures (make figures, and a sample in make test). The files are described in the model's README
 under RTL figures."""
 import argparse
+import contextlib
+import dataclasses
 import pathlib
 from dataclasses import dataclass
 
 import numpy as np
 
+from . import adaptive
 from .candidate import (figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel, quantize, random_payload,
                         transmit_bits)
 from .code import build_code, rate_recover
-from .decoder import MSTOP_STEPS, NUM_RNTIS, DecodeJob, decode
+from .decoder import LIST_SIZE, MSTOP_STEPS, MSTOP_TABLE_COUNT, NUM_RNTIS, DecodeJob, decode, mstop_table_index
 from .figures import PBCH_POINTS_FILE, POINTS_FILE, read_point_file
 from .gen_top_cases import AL_CODE, Case
 from .top_model import NUM_CARRIERS, TopModel, entry_word, pbch_word, tables_key
@@ -116,9 +119,65 @@ def engine_job(code, point, ch, rntis, et_enable, reset):
                      pbch=point.pbch)
 
 
-def generate(chunk, points, out, top=True, engine=True):
+def job_key(job):
+    """Everything a decode reads from its job. The single table is left out where the job carries all twenty."""
+    fields = []
+    for field in dataclasses.fields(job):
+        value = getattr(job, field.name)
+        if field.name in ("ch", "info_mask"):
+            value = tuple(int(v) for v in value)
+        elif field.name == "mstop_table" and job.mstop_tables is not None:
+            value = None
+        fields.append(value)
+    return tuple(fields)
+
+
+@contextlib.contextmanager
+def shared_decodes():
+    """With the adaptive list every noise-only candidate is decoded for the top-level case, for
+    the list-off vectors and for the list-on vectors, and the second pass of the list is the
+    list-off decode with early termination. We keep the decodes of a chunk so that each is run
+    once, which halves the generator's time."""
+    cache = {}
+    plain = adaptive.decode
+
+    def decode_once(job, record_events=False, record_norm=False, list_size=LIST_SIZE):
+        if record_events or record_norm:
+            return plain(job, record_events, record_norm, list_size)
+        key = (job_key(job), list_size)
+        if key not in cache:
+            cache[key] = plain(job, record_events, record_norm, list_size)
+        return cache[key]
+
+    adaptive.decode = decode_once
+    try:
+        yield decode_once
+    finally:
+        adaptive.decode = plain
+
+
+def adaptive_block(job, reset):
+    """Engine vectors of a job with the adaptive list on and everything else as after reset."""
+    gate = reset.gate[mstop_table_index(job.al, job.k, job.mstop_bounds)]
+    settings = adaptive.Settings(et_enable=job.et_enable, adaptive=True, margin_thresh=reset.margin)
+    res = adaptive.decode_job(job, settings, adaptive.gate_rule(gate))
+    lines = engine_block(job, res.last)
+    lines.insert(1, f"AL 1 {reset.margin} {gate:03x} {int(res.escalated)} {res.list_sizes[-1]}")
+    return lines
+
+
+def generate(chunk, points, out, top=True, engine=True, adaptive_list=False):
     """Writes the chunk's files. The random draws do not depend on which files are written, so
-    a noise-only chunk gives the same candidates to the top-level case and the engine vectors."""
+    a noise-only chunk gives the same candidates to the top-level case and the engine vectors.
+    With adaptive_list the block runs with CTRL.AL_ENABLE set, and every candidate also goes
+    into a second vector file with the list on."""
+    if not adaptive_list:
+        return write_chunk(chunk, points, out, top, engine, False, decode)
+    with shared_decodes() as decode_once:
+        return write_chunk(chunk, points, out, top, engine, True, decode_once)
+
+
+def write_chunk(chunk, points, out, top, engine, adaptive_list, run_decode):
     out = pathlib.Path(out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(chunk.seed)
@@ -136,9 +195,13 @@ def generate(chunk, points, out, top=True, engine=True):
         for i in range(MSTOP_STEPS // 2):
             case.r("MSTOP_TABLE", reset.static_value("MSTOP_TABLE", t, i), t, i)
     case.r("CTRL", reset.ctrl_value())
+    if adaptive_list:
+        for t in range(MSTOP_TABLE_COUNT):
+            case.r("GATE_THRESH", reset.static_value("GATE_THRESH", t), t)
     case.rings(desc_log=8, stat_log=9)
     truth = [head]
     vectors = [head]
+    al_vectors = [head]
     slot = 0
 
     for p, count in chunk.segments:
@@ -150,7 +213,7 @@ def generate(chunk, points, out, top=True, engine=True):
             case.w("CAR_CCE_BASE", c, value=CARRIER_CCES * c)
             case.w("CAR_CCE_COUNT", c, value=CARRIER_CCES)
         if slot == 0:
-            case.start(et=reset.et_enable)
+            case.start(et=reset.et_enable, al=adaptive_list or None)
 
         for first_frame in range(0, count, slot_capacity(point)):
             frames = min(slot_capacity(point), count - first_frame)
@@ -174,7 +237,7 @@ def generate(chunk, points, out, top=True, engine=True):
                         ch = rate_recover(code, soft)
                         for et in (reset.early_build and reset.et_enable, False):
                             job = engine_job(code, point, ch, rntis[carrier], et, reset)
-                            vectors += engine_block(job, decode(job, record_events=False))
+                            vectors += engine_block(job, run_decode(job))
                 elif point.pbch:
                     payload = random_payload(point.a, rng)
                     soft = quantize(qpsk_channel(pbch_transmit_bits(payload), point.esn0, rng),
@@ -186,6 +249,10 @@ def generate(chunk, points, out, top=True, engine=True):
                     soft = quantize(qpsk_channel(transmit_bits(payload, rnti, point.k, point.e), point.esn0, rng),
                                    figures_amplitude(point.esn0))
                     rows.append((n, "S", rnti, sum(int(b) << i for i, b in enumerate(payload))))
+                if engine and adaptive_list:
+                    et = reset.early_build and reset.et_enable
+                    job = engine_job(code, point, rate_recover(code, soft), rntis[carrier], et, reset)
+                    al_vectors += adaptive_block(job, reset)
                 base = CARRIER_CCES * carrier + first
                 for i in range(point.al):
                     store[base + i] = [int(v) for v in soft[CCE_LLRS * i:CCE_LLRS * (i + 1)]]
@@ -215,6 +282,10 @@ def generate(chunk, points, out, top=True, engine=True):
         path = out / f"{chunk.name}_engine.txt"
         path.write_text("\n".join(vectors) + "\n")
         written.append(path)
+    if engine and adaptive_list:
+        path = out / f"{chunk.name}_engine_al.txt"
+        path.write_text("\n".join(al_vectors) + "\n")
+        written.append(path)
     return written
 
 
@@ -231,6 +302,7 @@ def main():
     parser.add_argument("--pbch-noise", type=int, default=PBCH_NOISE_DECODES, help="noise-only PBCH decodes")
     parser.add_argument("--top", action="store_true", help="top-level cases only")
     parser.add_argument("--engine", action="store_true", help="engine vectors only")
+    parser.add_argument("--adaptive", action="store_true", help="adaptive list enabled")
     args = parser.parse_args()
     points = read_points(args.points, None if args.no_pbch else args.pbch_points)
     chunks = sample_plan(points) if args.sample else plan(points, args.frames, args.noise,
@@ -242,7 +314,7 @@ def main():
     top = args.top or not args.engine
     engine = args.engine or not args.top
     for chunk in chunks:
-        for path in generate(chunk, points, args.out, top, engine):
+        for path in generate(chunk, points, args.out, top, engine, args.adaptive):
             print(f"{path}: chunk {chunk.name}, seed {chunk.seed}")
 
 

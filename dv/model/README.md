@@ -305,6 +305,13 @@ point, the PBCH point included, and 500 noise-only decodes shared by the four.
 | `<chunk>.txt` | top-level case, one slot per 64 candidates (32 at AL8) on separate CCE sets of four carriers, eight random RNTIs per carrier and slot, expected results from `top_model` |
 | `<chunk>_truth.txt` | one `FRAME` line per candidate: slot, entry, point, `S` with the transmitted RNTI and payload, `P` with RNTI 0 and the PBCH payload, or `N` for noise only |
 | `<chunk>_engine.txt` | noise-only chunks: the same candidates as engine vectors, each with early termination as after reset and again with it off |
+| `<chunk>_engine_al.txt` | with `--adaptive` only, every chunk: the same candidates as engine vectors with the adaptive list on and the other settings as after reset |
+
+With `--adaptive` the case sets CTRL.AL_ENABLE and reads back the reset gate entries, so
+every job runs the two passes of `adaptive.decode_job`. The generator then keeps the
+decodes of a chunk and runs each distinct one once, since the top-level model, the
+list-off vectors and the list-on vectors share most of them (the second pass is the
+list-off decode with early termination).
 
 Signal frames are built by `candidate.transmit_bits` and sent through QPSK over AWGN at
 the point's Es/N0, and noise-only candidates are noise at the same Es/N0. Register reset
@@ -314,4 +321,5 @@ change to the stop rule or a threshold reaches the figures without an edit here.
 ```
 python3 -m dv.model.gen_figures --sample --out build/figures/sample     # the make test sample
 python3 -m dv.model.gen_figures --chunk noise_p1_c03 --out build/x      # one chunk of make figures
+python3 -m dv.model.gen_figures --chunk noise_p1_c03 --adaptive --out build/x   # the same with the list on
 ```
