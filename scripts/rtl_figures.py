@@ -36,6 +36,9 @@ EXPECTED_RE = re.compile(rf"^\s+job (\d+) used (\d): {HEX} {HEX} {HEX} {HEX}", r
 
 
 def simulate(sim, log, plusargs, timeout):
+    if sim is None:
+        text = log.read_text(errors="replace") if log.exists() else ""
+        return run_tests.PASS_MARK in text and "%Error" not in text, text
     cmd = [str(sim), "+verilator+rand+reset+2", "+verilator+seed+1"] + plusargs
     try:
         with open(log, "w") as fh:
@@ -124,6 +127,10 @@ def run_chunk(chunk, args, sims, deadline):
     if time.time() > deadline:
         return chunk, None, [], ""
     out = pathlib.Path(args.build) / "runs"
+    if args.from_logs:
+        gen = subprocess.CompletedProcess([], 0)
+    else:
+        gen = None
     cmd = [sys.executable, "-m", "dv.model.gen_figures", "--points", args.points, "--pbch-points", args.pbch_points,
            "--out", str(out), "--chunk", chunk.name, "--noise", str(args.noise), "--pbch-noise", str(args.pbch_noise)]
     if args.no_pbch:
@@ -132,7 +139,7 @@ def run_chunk(chunk, args, sims, deadline):
         cmd += ["--frames", str(args.frames)]
     if args.adaptive:
         cmd.append("--adaptive")
-    gen = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    gen = gen or subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if gen.returncode:
         return chunk, False, [], f"  chunk {chunk.name}: generator failed\n{gen.stdout}{gen.stderr}"
     files = dict(top=out / f"{chunk.name}.txt", truth=out / f"{chunk.name}_truth.txt",
@@ -254,7 +261,7 @@ def report(points, chunks, results, log, adaptive_list=False):
         log(f"  mix of the DCI points: {100 * ratio:.1f}% ({100 * total[2] / total[3]:.1f}%), "
             f"target 40%: {verdict(ratio <= ET_TARGET)}")
     if adaptive_list:
-        met = judged and report_adaptive(points, cycles, listed, log)
+        met = report_adaptive(points, cycles, listed, log) and judged
     return met
 
 
@@ -327,6 +334,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600, help="seconds a simulation may take")
     parser.add_argument("--adaptive", action="store_true", help="adaptive list enabled (CTRL.AL_ENABLE = 1)")
     parser.add_argument("--stop-after", type=int, help="seconds after which no further chunk is started")
+    parser.add_argument("--from-logs", action="store_true",
+                        help="report from the logs of an earlier run in the build folder, simulating nothing")
     args = parser.parse_args()
     start = time.time()
     deadline = start + args.stop_after if args.stop_after else float("inf")
@@ -344,7 +353,7 @@ def main():
         + (", adaptive list on" if args.adaptive else ""))
 
     sims = {}
-    for name, bench in (("top", TOP_BENCH), ("engine", ENGINE_BENCH)):
+    for name, bench in () if args.from_logs else (("top", TOP_BENCH), ("engine", ENGINE_BENCH)):
         ok, out, build_log = run_tests.build(bench, build / "sim", min(args.jobs, 2), prepare=False)
         if not ok:
             log(f"build of {run_tests.bench_name(bench)} failed, see {build_log}")
@@ -356,7 +365,8 @@ def main():
     order = sorted(chunks, key=lambda c: int(c.name.rsplit("_c", 1)[1]))
     results, skipped = [], []
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_chunk, chunk, args, sims, deadline) for chunk in order]
+        futures = [pool.submit(run_chunk, chunk, args, sims if sims else dict(top=None, engine=None), deadline)
+                   for chunk in order]
         for future in cf.as_completed(futures):
             chunk, ok, lines, failure = future.result()
             if ok is None:
