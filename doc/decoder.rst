@@ -1556,6 +1556,137 @@ The figures of release 1.1 (commit 445b8ec, one table per level, gain control at
 units) were 1.11%, 1.07% and 1.07% at the three points, 0.88% at PBCH, 2 false alarms in
 20,000, and 85.7% noise-only cycles over the mix.
 
+Results on the RTL with the adaptive list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``--adaptive`` the figures run sets CTRL.AL_ENABLE and leaves every other register at
+its reset value, the gate entries included, so every first pass without a match
+escalates. The top-level testbench counts block errors and false alarms as above. The
+engine testbench decodes every candidate, frames and noise alike, once more with the list
+on, and it still decodes the noise-only candidates with the list off, with early
+termination as after reset and with it off. The noise-only cycle share with the list on
+is the cycles of both passes over those of an L = 8 decode with early termination off,
+as in the gate study (Escalation gate). An L = 2 pass includes the gate decision, and the
+restart when the job escalates.
+
+We ran only a short set on the RTL of commit 33e74ab, 200 frames at each point, 600
+noise-only DCI decodes shared by the three DCI points and 200 PBCH decodes:
+
+::
+
+   make figures FIGURES_ARGS="--adaptive --frames 200 --noise 600 --pbch-noise 200"
+
+On a heavily loaded shared machine it took 5,138 s with three jobs, of which the two
+testbench builds took 3,339 s. All 8 chunks matched the model. The list-off block errors
+are those of the full list-off run above (commit 269ee7a), which also gave no false alarm
+in 20,000 DCI and 20,000 PBCH noise-only decodes. The list-off cycle shares are from this
+run, on the same candidates as with the list on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Figure
+     - K = 36, AL2 (N = 256)
+     - K = 80, AL4 (N = 512)
+     - K = 164, AL8 (N = 512)
+     - PBCH, K = 56, AL8 (N = 512)
+     - Target
+   * - Block errors, list on
+     - 2.00% (4 of 200)
+     - 0.50% (1 of 200)
+     - 1.00% (2 of 200)
+     - 1.00% (2 of 200)
+     - at most 1.25%
+   * - Block errors, list off (commit 269ee7a)
+     - 1.15% (229 of 20,000)
+     - 1.08% (217 of 20,000)
+     - 1.12% (225 of 20,000)
+     - 0.95% (38 of 4,000)
+     - at most 1.25%
+   * - False alarms, list on
+     - 0 of 200
+     - 0 of 200
+     - 0 of 200
+     - 0 of 200
+     - at most 2 in 20,000
+   * - Noise-only cycles, list on, over L = 8 without early termination
+     - 117.3%
+     - 109.4%
+     - 78.9%
+     - 124.9%
+     - 40% over the DCI points
+   * - The same, list off
+     - 73.4%
+     - 71.5%
+     - 53.0%
+     - 81.0%
+     - 40% over the DCI points
+   * - Frames that escalated
+     - 12 of 200
+     - 14 of 200
+     - 12 of 200
+     - 13 of 200
+     -
+   * - Mean cycles of a frame, list on
+     - 169.0
+     - 328.3
+     - 451.4
+     - 253.9
+     -
+   * - L = 2 pass of a frame, mean and maximum
+     - 155.4, 160
+     - 291.4, 295
+     - 403.9, 410
+     - 228.6, 231
+     - 450 at N = 512
+   * - L = 8 pass of a frame, mean and maximum
+     - 226.7, 245
+     - 527.4, 536
+     - 791.0, 791
+     - 388.9, 415
+     - 800 at N = 512
+   * - L = 2 pass of a noise-only decode, mean and maximum
+     - 106.2, 148
+     - 202.0, 285
+     - 203.7, 391
+     - 180.8, 233
+     - 450 at N = 512
+   * - L = 8 pass of a noise-only decode, mean and maximum
+     - 180.1, 245
+     - 383.4, 536
+     - 419.4, 791
+     - 336.2, 415
+     - 800 at N = 512
+
+Over the three DCI points the noise-only decodes take 95.3% of a full decode's cycles
+with the list on, against 62.5% with it off, so the 40% target is missed by more with the
+list than without it. Every noise-only decode escalated, every second pass ended early,
+and that L = 8 pass costs about as much as the whole decode with the list off, so the
+L = 2 pass is added on top. A frame takes 169, 328, 451 and 254 cycles on average. This
+run did not decode the frames with the list off. For comparison, an L = 8 decode without
+early termination takes 244, 535, 790 and 414 cycles on these codes. Every pass stays within its budget at N = 512, with 410 of 450 cycles for the
+L = 2 pass at K = 164 and 791 of 800 for the L = 8 pass.
+
+The block errors and false alarms of this run are far too few to judge the targets. The 4
+errors in 200 frames at K = 36 are 2.00%, but 200 frames cannot tell a loss of the list
+from chance. No wrong DCI or PBCH was reported. The full set (4,000
+frames a point, 20,000 noise-only DCI decodes and 20,000 PBCH decodes) has not been run
+with the list on. On this machine at the load of this run, the short set cost about 2.2
+job-seconds a frame and 3.8 a noise-only candidate, which puts the full set at about 17
+hours with three jobs, or 12 hours with 4,000 PBCH decodes. The list-off run above needed
+0.3 job-seconds a candidate. At that load the full set should take two to three hours
+with three jobs:
+
+::
+
+   make figures FIGURES_ARGS="--adaptive --frames 4000"
+
+``--stop-after SECONDS`` starts no further chunk after that time, and chunk c of every
+point and kind runs before chunk c + 1 of any, so a stopped run still covers every figure.
+It then ends with "figures INCOMPLETE". ``--from-logs`` prints the report again from the
+logs of an earlier run in the same build folder, with the same options.
+
 Adaptive list
 -------------
 
@@ -2437,7 +2568,8 @@ The model holds the reset values as ``AL_ENABLE_RESET`` and ``GATE_ENTRIES_RESET
 as ``gate_reset(t)``, with t = 4 x level + class of the job's table. The model tests
 check the bypass with a mean of 0 and the compare at 16 x U = entry x mean.
 
-Neither the adaptive list nor this configuration with it has been through ``make model``,
-``make figures`` or an RTL run, and the false alarms above were counted on the model
-only. The 40% target is missed at these points with the adaptive list off as well (66.3%
-on these frames).
+The adaptive list has not been through ``make model``, and the false alarms above were
+counted on the model only. On the RTL it has been through a short ``make figures`` run
+with 200 frames a point (Results on the RTL with the adaptive list), which gave 95.3%
+noise-only cycles over the DCI points against 62.5% with the list off. The 40% target is
+missed at these points with the adaptive list off as well (66.3% on these frames).
