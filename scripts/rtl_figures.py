@@ -104,7 +104,8 @@ def adaptive_line(chunk, text):
         jobs, early, summed = jobs + counts[6], early + counts[7], summed + counts[8]
     passes = {2: [0, 0, 0], 8: [0, 0, 0]}
     escalated = total = 0
-    for k, up, first, size, second, cycles in PASSES_RE.findall(text):
+    lines = PASSES_RE.findall(text)
+    for _, up, first, size, second, cycles in lines:
         first, second, cycles = int(first), int(second), int(cycles)
         if up == "1":
             escalated += 1
@@ -115,7 +116,7 @@ def adaptive_line(chunk, text):
             row = passes[size]
             passes[size] = [row[0] + 1, row[1] + length, max(row[2], length)]
         total += cycles
-    count = len(PASSES_RE.findall(text))
+    count = len(lines)
     if count != jobs or total != summed:
         raise ValueError(f"chunk {chunk.name}: {count} pass lines of {total} cycles against {jobs} jobs of {summed}")
     kind = "noise" if chunk.noise else "signal"
@@ -127,10 +128,6 @@ def run_chunk(chunk, args, sims, deadline):
     if time.time() > deadline:
         return chunk, None, [], ""
     out = pathlib.Path(args.build) / "runs"
-    if args.from_logs:
-        gen = subprocess.CompletedProcess([], 0)
-    else:
-        gen = None
     cmd = [sys.executable, "-m", "dv.model.gen_figures", "--points", args.points, "--pbch-points", args.pbch_points,
            "--out", str(out), "--chunk", chunk.name, "--noise", str(args.noise), "--pbch-noise", str(args.pbch_noise)]
     if args.no_pbch:
@@ -139,7 +136,10 @@ def run_chunk(chunk, args, sims, deadline):
         cmd += ["--frames", str(args.frames)]
     if args.adaptive:
         cmd.append("--adaptive")
-    gen = gen or subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    if args.from_logs:
+        gen = subprocess.CompletedProcess(cmd, 0)
+    else:
+        gen = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if gen.returncode:
         return chunk, False, [], f"  chunk {chunk.name}: generator failed\n{gen.stdout}{gen.stderr}"
     files = dict(top=out / f"{chunk.name}.txt", truth=out / f"{chunk.name}_truth.txt",
