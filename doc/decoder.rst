@@ -1683,9 +1683,59 @@ with three jobs:
    make figures FIGURES_ARGS="--adaptive --frames 4000"
 
 ``--stop-after SECONDS`` starts no further chunk after that time, and chunk c of every
-point and kind runs before chunk c + 1 of any, so a stopped run still covers every figure.
-It then ends with "figures INCOMPLETE". ``--from-logs`` prints the report again from the
-logs of an earlier run in the same build folder, with the same options.
+point and kind runs before chunk c + 1 of any, so a stopped run covers the figures evenly
+once it has run a chunk of each. It then ends with "figures INCOMPLETE". ``--from-logs``
+prints the report again from the logs of an earlier run in the same build folder, with the
+same options.
+
+We then started the full set on the same commit and stopped it after 600 s:
+
+::
+
+   make figures FIGURES_ARGS="--adaptive --frames 4000 --stop-after 600"
+
+It ran 4 of its 114 chunks in 1,353 s, all matching the model, so only K = 36 and K = 80
+have figures, from 512 frames and 512 noise-only decodes each. The first 200 candidates
+of each chunk are those of the short run, because a chunk draws from its own seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - K = 36, AL2
+     - K = 80, AL4
+     - Target
+   * - Block errors, list on
+     - 1.95% (10 of 512)
+     - 0.59% (3 of 512)
+     - at most 1.25%
+   * - False alarms, list on
+     - 0 of 512
+     - 0 of 512
+     - at most 2 in 20,000
+   * - Noise-only cycles, list on (list off)
+     - 116.4% (72.4%)
+     - 109.1% (71.5%)
+     - 40% over the DCI points
+   * - Frames that escalated
+     - 37 of 512
+     - 39 of 512
+     -
+   * - Mean cycles of a frame, list on
+     - 171.3
+     - 331.8
+     -
+   * - L = 2 pass of a frame, mean and maximum
+     - 155.0, 160
+     - 291.3, 297
+     - 450 at N = 512
+   * - L = 8 pass of a frame, mean and maximum
+     - 225.7, 245
+     - 531.3, 536
+     - 800 at N = 512
+
+The K = 36 errors stay high at 1.95%, but 512 frames are still too few to call it a miss of
+1.25%, and the full list-off run lost 1.15% of 20,000 frames there.
 
 Adaptive list
 -------------
