@@ -1696,46 +1696,14 @@ We then started the full set on the same commit and stopped it after 600 s:
 
 It ran 4 of its 114 chunks in 1,353 s, all matching the model, so only K = 36 and K = 80
 have figures, from 512 frames and 512 noise-only decodes each. The first 200 candidates
-of each chunk are those of the short run, because a chunk draws from its own seed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - K = 36, AL2
-     - K = 80, AL4
-     - Target
-   * - Block errors, list on
-     - 1.95% (10 of 512)
-     - 0.59% (3 of 512)
-     - at most 1.25%
-   * - False alarms, list on
-     - 0 of 512
-     - 0 of 512
-     - at most 2 in 20,000
-   * - Noise-only cycles, list on (list off)
-     - 116.4% (72.4%)
-     - 109.1% (71.5%)
-     - 40% over the DCI points
-   * - Frames that escalated
-     - 37 of 512
-     - 39 of 512
-     -
-   * - Mean cycles of a frame, list on
-     - 171.3
-     - 331.8
-     -
-   * - L = 2 pass of a frame, mean and maximum
-     - 155.0, 160
-     - 291.3, 297
-     - 450 at N = 512
-   * - L = 8 pass of a frame, mean and maximum
-     - 225.7, 245
-     - 531.3, 536
-     - 800 at N = 512
-
-The K = 36 errors stay high at 1.95%, but 512 frames are still too few to call it a miss of
-1.25%, and the full list-off run lost 1.15% of 20,000 frames there.
+of each chunk are those of the short run, because a chunk draws from its own seed. The
+block errors were 1.95% (10 of 512) at K = 36 and 0.59% (3 of 512) at K = 80, with no
+false alarm in the 1,024 noise-only decodes. The noise-only cycles came to 116.4% and
+109.1% with the list on, against 72.4% and 71.5% with it off. Frames escalated 37 and 39
+times, and took 171.3 and 331.8 cycles on average. The L = 2 pass of a frame took at most
+160 and 297 cycles and the L = 8 pass at most 245 and 536. The K = 36 errors stay high,
+but 512 frames are still too few to call a miss of 1.25%, and the full list-off run lost
+1.15% of 20,000 frames there.
 
 Adaptive list
 -------------
