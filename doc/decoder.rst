@@ -1688,7 +1688,7 @@ once it has run a chunk of each. It then ends with "figures INCOMPLETE". ``--fro
 prints the report again from the logs of an earlier run in the same build folder, with the
 same options.
 
-We then started the full set on the same commit and stopped it after 600 s:
+We then started the full set on the same commit, with no chunk started after 600 s:
 
 ::
 
