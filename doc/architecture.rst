@@ -1266,7 +1266,7 @@ those of the last run of each build.
      - ``hnd_scl_result``
      - result beats of a finished job
      - 7,583
-     - stopped in the fourth detailed-routing pass
+     - passes (release 1.2 RTL, before its margin flags moved out)
    * - ``psum``
      - ``hnd_scl_psum``
      - partial sums of every stage per path slot
@@ -1835,10 +1835,21 @@ The builds that do not pass went as follows.
   ``sched`` layout, was stopped at 70% of its first detailed-routing pass (2,962
   violations, 5.7 GB) to make room in the memory for a full test run, so it is not
   a full attempt either.
-* ``sclresult`` needed 7,697 hold buffers for its 1,746 input ports (68%
-  utilization after the repair). The run was stopped from outside in its fourth
-  detailed-routing pass, with 3,838, 425 and 268 violations after the first three,
-  for lack of time.
+* ``sclresult`` (passes on its third run). The first run needed 7,697 hold buffers
+  for its 1,746 input ports (68% utilization after the repair) and was stopped from
+  outside in its fourth detailed-routing pass, with 3,838, 425 and 268 violations
+  after the first three, for lack of time. The third run, at 25% on the release 1.2
+  RTL of commit 33e74ab (``make pnr-sclresult PNR_CORES=2``), took its input delay
+  from ``final_q[543]`` (37 ps, clock at 116.1 ps at BC and 188.3 ps at WC). The
+  hold repair found 1,757 end points below the margin and put in 7,986 buffers.
+  Detailed routing left 3,766, 465, 314, 6, 1, 1 and then no violations, in 83
+  minutes at a peak of 5.6 GB, and the run passes every check of ``make pnr``:
+  21,339 nets routed with no router DRC violation, setup slack +1,310.5 ps at WC
+  and +1,805.5 ps at BC, hold slack +49.8 ps at WC and +12.7 ps at BC, 20,565 cells
+  and 2,133 um^2 at 42.5% utilization, in 118.4 minutes. Since that commit the
+  unit takes the nine margin flags of the final check instead of MARGIN_THRESH
+  (the compare moved into ``hnd_scl``), which removes its compares and three input
+  ports, and the new RTL has not been laid out.
 * ``beta`` was stopped after global routing, for the machine's memory.
 * ``csr`` on the release 1.2 RTL, with the metric-stop file still inside it, came to
   52,842 cells after synthesis (23,621 in release 1.1 in ``make synth``), past the

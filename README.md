@@ -143,18 +143,21 @@ Verification and Formal proofs.
 | False alarms, noise only, eight RNTIs, DCI and PBCH | at most 2 in 20,000 | 0 and 0 in 20,000 | `make figures` |
 | Noise-only decode cycles, early termination on over off, three DCI points | at most 40% | 62.4% (misses) | `make figures` |
 | The same with the adaptive list enabled, reset gate, model | at most 40% | 104.5% (misses), against 66.3% with it off | `python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000` |
+| The same on the RTL, 200 frames and 600 noise-only decodes a point | at most 40% | 95.3% (misses), against 62.5% with it off on the same decodes | `make figures FIGURES_ARGS="--adaptive --frames 200 --noise 600 --pbch-noise 200"` |
+| Block errors with the adaptive list enabled, the same run | at most 1.25% | 2.00%, 0.50%, 1.00%, PBCH 1.00%, too few frames to judge | the same |
 | False alarms with the adaptive list enabled, reset gate, model, early termination on and off | at most 1 in 10,000 | 0 in 20,000 each, whose 95% bound of 1.5 in 10,000 does not show the target | `python3 -m dv.model.adaptive_study alarms --noise 20000` |
-| Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps | `make synth` |
-| Layout builds that pass every check | all | 18 of 26 (misses) | `make pnr` |
+| Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps (before the adaptive list) | `make synth` |
+| The same, engine with the adaptive list (`HND_NMAX` = 128) | at least 0 | +386.6 ps | `make synth SYNTH_BUILDS=engine` |
+| Layout builds that pass every check | all | 19 of 26 (misses) | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +49.3 ps (`rank`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
-| Control outputs known after reset from X, reduced netlist of release 1.2 | all six | five, WVALID X (misses) | `make gate-reset` |
-| Register reset values and read-back, reduced netlist of release 1.1 | nine registers | nine, and ten read back | `make gate-regs` |
-| Top-level cases on the reduced netlist of release 1.2, same outputs as the RTL run | four | none of the two replayed (misses) | `make gate-top` |
+| Control outputs known after reset from X, reduced netlist of commit cf18f52 | all six | all six | `make gate-reset` |
+| Register reset values and read-back, reduced netlist of commit cf18f52 | nine registers | nine, and ten read back | `make gate-regs` |
+| Top-level cases on the reduced netlist of commit cf18f52, same outputs as the RTL run | four | none of three replayed (misses) | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots | `make formal-sva`, `unit/sched:fair` |
 | Line and branch coverage | at least 90% | 99.6% and 99.9% | `make coverage` |
 | Cover points hit | all | 86 of 86 | `make coverage` |
-| Mutants killed | 30, at most two waived | 38 of 44, 4 proved equivalent, 2 waived | `make mutants` |
+| Mutants killed | 30, at most two waived | 53 of 59, 4 proved equivalent, 2 waived | `make mutants` |
 | Soak cases passed | all | 500 of 500, and 460 of 460 | `make soak` |
 | `.ci/run` on a clean clone, two cores | about 60 minutes | 2,919 s | `.ci/run` (`make ci`) |
 
@@ -166,25 +169,31 @@ Every item is a failing test, a missed target or work not yet done.
   payload of its class fires only late in the code (Hunedoara-SCL Decoder, Results on the RTL).
 - The adaptive list is disabled at reset, because no gate kept the block errors within 1.25%
   and saved noise-only cycles at the accuracy points (Hunedoara-SCL Decoder, Escalation gate).
-- `make model` and `make figures` have not been run with the adaptive list enabled
-  (Hunedoara-SCL Decoder, Adaptive list).
-- The engine with the adaptive list has not been synthesized as a whole, and none of its units
-  has been laid out (Hunedoara-SCL Architecture, Engine timing and Layout plan).
+- With the adaptive list enabled, `make figures` has had only a run of 200 frames a point,
+  too few to judge the block errors and false alarms, and `make model` none
+  (Hunedoara-SCL Decoder, Results on the RTL with the adaptive list).
+- Of the engine units that the adaptive list changed, only `sclresult` has been laid out, on
+  the RTL before its margin flags moved into `hnd_scl`; `nodecap`, `ctrl`, `psum`, `chbuf` and
+  the new `llrslice` have not (Hunedoara-SCL Architecture, Layout plan).
+- The full default build has not been synthesized with the adaptive list, whose 32-lane
+  capture needed a faster penalty sum (Hunedoara-SCL Architecture, Engine timing).
 - K = 36 with AL1, which is not one of the accuracy points, stays above 1.25% on the model
   with or without the metric stop (Hunedoara-SCL Decoder, Metric-stop tables, Results).
 - The no-early-termination and plain builds have not been synthesized, and the one-engine
   build only at `HND_NMAX` = 128 (Hunedoara-SCL Architecture, Synthesis).
-- Eight of the 26 layout builds do not pass. `ratercv`, `code`, `llrmem`, `chbuf`,
-  `sclresult` and `beta` have no finished layout, and `csrmstop` and `crcpayload` have not been
-  laid out (Hunedoara-SCL Architecture, Layout runs).
+- Seven of the 26 layout builds do not pass. `ratercv`, `code`, `chbuf` and `beta` have no
+  finished layout, and `llrslice`, `csrmstop` and `crcpayload` have not been laid out
+  (Hunedoara-SCL Architecture, Layout runs).
 - `csr` passed only before the stop-table file moved out of it, and has not been laid out in
   its present form (Hunedoara-SCL Architecture, Layout runs).
 - Unit inputs still need thousands of hold buffers at BC, because the SDC's clock uncertainty
   also applies to hold at the ports (Hunedoara-SCL Architecture, Layout plan).
-- On the release 1.2 netlist `make gate-reset` and `make gate-top` fail, because WVALID goes X
-  through X pessimism in the result writer (Hunedoara-SCL Architecture, Gate-level runs).
+- On the reduced netlist `make gate-top` fails. In `top_gate` the engine's outputs turn X in
+  cycle 358. In `top_gate_levels` and `top_gate_pending` the synthesis frontend had dropped
+  RNTIs 4 to 7 from the result beat; the RTL now avoids that select, but the netlist has not
+  been built again (Hunedoara-SCL Verification, Gate-level runs).
 - The gate-level runs cover only the reduced build, without timing, PBCH or byte strobes
-  (Hunedoara-SCL Architecture, Gate-level runs).
+  (Hunedoara-SCL Verification, Gate-level runs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles` and
   `top/plain:throughput` fail (Hunedoara-SCL Architecture, Measured figures).
 - No run reaches the elaboration-time function `banks_distinct` of `hnd_ratercv`, and it has
