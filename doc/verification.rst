@@ -628,6 +628,15 @@ for its first minute or two.
   * ``top_gate_ring`` was stopped in its replay for lack of time, so it has no result
     on this netlist.
 
+The RNTI fault comes from the synthesis frontend. The beat's RNTI was selected with the
+loop index cast to the width of an RNTI index, and the frontend kept only the first four
+RNTIs of that select. Selected by the loop index itself, the same module synthesized
+alone (the synthesis step of the flow with ``HND_TOP=hnd_scl_result``) gives RNTI bits
+whose input cone holds all eight RNTIs of the job and all eight bits of ``left_q``,
+where the earlier netlist has four of each. The RTL behaves the same either way. The
+reduced netlist has not been built again with this change, so the three ``gate-top``
+cases stay on the list of known failures until it is.
+
 Checks outside the make targets
 -------------------------------
 

@@ -107,7 +107,9 @@ module hnd_scl_result
         end else begin
           beat.match_kind = KindPdcch;
           beat.rnti_idx   = RntiIdxW'(r);
-          beat.rnti       = job_q.rnti[RntiIdxW'(r)];
+          // Indexed by r itself: with the index cast to RntiIdxW bits, the synthesis
+          // frontend kept only RNTIs 0 to 3 and gave 0 for the others.
+          beat.rnti       = job_q.rnti[r];
         end
         beat.metric  = final_q.metric[r];
         beat.margin  = final_q.margin[r];
