@@ -1809,7 +1809,19 @@ The builds that do not pass went as follows.
   took 44 minutes at a peak of 12.0 GB, and the run was stopped from outside in the
   second pass, three hours in, to free the memory for a CI run. So the unit has still
   had no full attempt, and the violations after the first pass are the figure to
-  compare the next run against.
+  compare the next run against. The next run (commit 33e74ab, ``make pnr
+  PNR_BUILDS=ratercv PNR_CORES=4``) took a 30% core, to see whether the density was
+  the cause. It set the input hold delay from ``y_q[158]`` (clock at 175.7 ps at BC
+  and 264.3 ps at WC), put 11,246 hold buffers on 5,218 end points (36% utilization
+  after them), and global routing used 16.0% of the resources (27.9% on M2) with no
+  overflow and no setup violation. Detailed routing still left 15,815 violations
+  after its first pass (40 minutes, 12.5 GB), as many as at 40%. Most are on M2
+  (8,085 end-of-line keep-out, 1,743 recheck, 1,324 end-of-line and 1,106 shorts),
+  so they come from pin access and not from the routing density. The second pass
+  had come down to 6,127 at 80% when the kernel's out-of-memory killer ended the
+  router (13.1 GB) during a test run, so this run is not a full attempt either.
+  The next step is a per-pass violation report of the router, to find which cells
+  or pins the M2 violations sit on.
 * ``code``. On the release 1.0 RTL the unit stopped in global routing with
   congestion at 40% and at 25%. Its scan then set the info mask through eight
   512-way decoders of the scanned positions, and read the entry being built back
