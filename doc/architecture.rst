@@ -1291,7 +1291,8 @@ targets).
 The PE sharing of a list of 2 adds logic to five of these units, and their builds
 set it on (``AdaptiveList=1``, and ``CapLanes=32`` for ``nodecap``, which is then
 the capture of slot 0 or 1). The synthesis step alone (``make pnr-synth-<build>``)
-on that RTL gives the counts below. None of these layouts has been run on it yet.
+on that RTL gives the counts below, and the layouts that have run on it are given
+after the table.
 The whole LLR memory came to 45,762 cells at N_MAX = 64 with the sharing, past the
 40,000 that one build may take, against 36,359 for the same RTL built without it.
 Most of the difference is the four-word reads of blocks 0 and 1 and the select in
@@ -1316,7 +1317,7 @@ bit slices (see below).
      - 21,357
      - 32-lane reads of slots 0 and 1
    * - ``nodecap``
-     - 8,773
+     - 8,773 (5,457 at N_MAX = 512 with the adder tree)
      - 32-lane capture and penalty sums
    * - ``chbuf``
      - 20,521
@@ -1337,6 +1338,16 @@ synthesis at N_MAX = 64 with the sharing, ``llrslice`` has 22,621 cells
 whole memory is kept but left out of the default list. Synthesized as one block,
 the two slices come to 43,707 cells with 5,056 flops
 (``make pnr-synth-llrmem PNR_BUILDS=llrmem``).
+
+``nodecap`` passes ``make pnr`` with the 32 lanes and the penalty sums as an adder
+tree (commit b94f6e8, ``make pnr-nodecap PNR_CORES=2``). The hook set 47 ps from
+``alpha_o[245]`` (clock at 74.6 ps at BC and 122.6 ps at WC), the hold repair put
+954 buffers on 525 end points, and detailed routing left 1,494, 187, 79 and then no
+violations in 18 minutes at a peak of 2.8 GB. All 7,413 nets are routed with no
+router DRC violation, setup slack is +1,076.3 ps at WC and +1,639.8 ps at BC, hold
+slack +53.5 ps at WC and +18.6 ps at BC, at 7,415 cells and 880 um^2 with 47.7%
+utilization, in 31.8 minutes. The other four builds of the table have not been
+laid out on the adaptive-list RTL.
 
 We cut by bits rather than by function because that halves the ports along with
 the cells. A slice has 1,685 ports at N_MAX = 64, against 3,317 for the whole
