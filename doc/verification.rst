@@ -224,7 +224,7 @@ were killed, so the table stands at 53 killed, 4 proved equivalent and two waive
    * - M65
      - ``hnd_scl_fork``, short-pass forks
      - Rate-1 forks on two bits, as SPC
-     - ``unit/engine_fast:al_quiet``, list compare
+     - ``unit/engine_no_et:al_quiet``, list compare
 
 The table names a bench or a single run of one. A bench alone stands for its first two
 runs, and ``bench:label`` for that run. The first two runs of ``unit/engine_fast``
@@ -235,7 +235,9 @@ control. M53
 needs ``unit/csr_no_al`` because EarlyTerm and AdaptiveList are both 1 in
 ``unit/csr``, so there the mutant line gives the same value. M63 is seen only at
 N = 32, where the second half of the channel starts at word 2, so ``share_pairs``
-(N = 64) misses it and ``al_quiet`` kills it.
+(N = 64) misses it and ``al_quiet`` kills it. M65 sits on the line of M61, and the mutants of one bench share a
+build, so it names the ``al_quiet`` run of ``unit/engine_no_et``, which adds that
+bench's build to ``make mutants``.
 
 Three kills come from assertions in the RTL rather than from the testbench's compare
 (M59, M60 and M61). They still count, because a design assertion fails the run like

@@ -50,14 +50,15 @@ module hnd_scl_nodecap
     return llr[LlrW-1] ? MagW'(-llr) : llr[MagW-1:0];
   endfunction
 
+  if ((CapLanes & (CapLanes - 1)) != 0) begin : gen_bad_lanes
+    $error("hnd_scl_nodecap: the capture lanes must be a power of two");
+  end
+
   // Pairwise adder tree, so that 32 lanes add in five levels rather than a chain of 32
   function automatic logic [CostW-1:0] tree_sum(logic [CapLanes-1:0][CostW-1:0] term);
-    for (int width = CapLanes; width > 1; width = (width + 1) / 2) begin
+    for (int width = CapLanes; width > 1; width = width / 2) begin
       for (int i = 0; i < width / 2; i++) begin
         term[i] = term[2*i] + term[2*i+1];
-      end
-      if (width % 2 == 1) begin
-        term[width/2] = term[width-1];
       end
     end
     return term[0];
