@@ -905,7 +905,7 @@ build misses both, so its two runs are listed as known failures.
      - ``dv/top/plain`` case ``throughput``
    * - 64 noise-only decodes of N = 512 with the adaptive list enabled, every
        job escalating, early termination off, default build
-     - 40,531 cycles
+     - 38,612 cycles
      - 41,600
      - ``dv/top`` case ``al_throughput``
 

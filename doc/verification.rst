@@ -69,6 +69,13 @@ machine shared with layouts. The aim is about 60 minutes on two cores.
        coverage 1,478 s (132 passed, 2 known failures), mutants 594 s (35 killed,
        2 waived), formal-sva 246 s, formal 170 s, 72 minutes of processor time
        in all
+   * - 8e23fbe
+     - eight (``JOBS=3``), 4 to 12, beside layouts
+     - 2,643 s
+     - lint 78 s, model-test 80 s, elab 574 s, test and coverage 1,234 s (193
+       passed, 2 known failures), mutants 515 s (failed: M65 shared its line with
+       M61 in one build, so its line was gone), formal-sva 214 s, formal 105 s,
+       about 144 minutes of processor time in all
    * - 12f4880
      - eight, 5 to 9
      - 1,393 s
@@ -122,7 +129,13 @@ top-level testbench). On the release 1.2 tree, the coverage data of a ``.ci/run`
 merged with the waivers of this release gives 3,259 of 3,274 lines (99.5%), 960 of
 960 branches and 77 of 77 cover points (``make coverage``). The ``.ci/run`` of
 commit d9dbb72 (Run times), with the adaptive list in the RTL, reached 99.6% of the
-lines, 99.9% of the branches and 86 of 86 cover points. Line coverage is below
+lines, 99.9% of the branches and 86 of 86 cover points. The ``.ci/run`` of commit
+8e23fbe, with the new top-level cover points of the adaptive list, reached 3,486 of
+3,502 lines (99.5%), 1,022 of 1,024 branches (99.8%) and 96 of 96 cover points. Its
+two unreached branches are the saturation of the normalization sum in
+``hnd_scl_list`` and the odd level of the penalty-sum tree in ``hnd_scl_nodecap``,
+which no build has (the lane count is a power of two) and which has since been
+removed. Line coverage is below
 its release 1.0 figure. The lines that no run reaches are the bank check
 ``banks_distinct`` of ``hnd_ratercv``, an elaboration-time function that Verilator
 counts as code but that runs only when the design elaborates. No waiver was added

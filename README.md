@@ -135,7 +135,7 @@ Verification and Formal proofs.
 | 64 decodes of N = 512, early termination off, strobe to last status record | at most 41,600 | 18,074 | `make test`, `top:throughput` |
 | The same, no-early-termination build | at most 41,600 | 18,074 | `make test`, `top/no_et:throughput` |
 | The same, plain build | at most 41,600 | 94,402 (misses) | `make test`, `top/plain:throughput` |
-| 64 noise-only decodes of N = 512, adaptive list enabled, every job escalating, early termination off | at most 41,600 | 40,531 | `make test`, `top:al_throughput` |
+| 64 noise-only decodes of N = 512, adaptive list enabled, every job escalating, early termination off | at most 41,600 | 38,612 | `make test`, `top:al_throughput` |
 | Strobe to first job offer, 64 entries x 4 sizes | at most 320 | 303 to 305 | `make test`, `unit/sched` |
 | Code descriptor miss | at most 140 | 45 to 138 | `make test`, `unit/code` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
@@ -155,8 +155,8 @@ Verification and Formal proofs.
 | Register reset values and read-back, reduced netlist of commit cf18f52 | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level cases on the reduced netlist of commit cf18f52, same outputs as the RTL run | four | none of three replayed (misses) | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots | `make formal-sva`, `unit/sched:fair` |
-| Line and branch coverage | at least 90% | 99.6% and 99.9% | `make coverage` |
-| Cover points hit | all | 86 of 86 | `make coverage` |
+| Line and branch coverage | at least 90% | 99.5% and 99.8% | `make coverage` |
+| Cover points hit | all | 96 of 96 | `make coverage` |
 | Mutants killed | 30, at most two waived | 53 of 59, 4 proved equivalent, 2 waived | `make mutants` |
 | Soak cases passed | all | 500 of 500, and 460 of 460 | `make soak` |
 | `.ci/run` on a clean clone, two cores | about 60 minutes | 2,919 s | `.ci/run` (`make ci`) |
