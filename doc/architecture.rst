@@ -1346,8 +1346,18 @@ tree (commit b94f6e8, ``make pnr-nodecap PNR_CORES=2``). The hook set 47 ps from
 violations in 18 minutes at a peak of 2.8 GB. All 7,413 nets are routed with no
 router DRC violation, setup slack is +1,076.3 ps at WC and +1,639.8 ps at BC, hold
 slack +53.5 ps at WC and +18.6 ps at BC, at 7,415 cells and 880 um^2 with 47.7%
-utilization, in 31.8 minutes. The other four builds of the table have not been
-laid out on the adaptive-list RTL.
+utilization, in 31.8 minutes.
+
+``ctrl`` passes as well, with the sharing and the single root start of a job and
+of its second pass (commit 8e23fbe, ``make pnr-ctrl PNR_CORES=2``). The hook set
+37 ps from ``u_evtq.evt_o[139]`` (clock at 82.7 ps at BC and 134.1 ps at WC), the
+hold repair put 2,442 buffers on 1,038 end points, and detailed routing left 1,797,
+140, 76, 2, 2 and then no violations in 26 minutes at a peak of 3.3 GB. All 11,558
+nets are routed with no router DRC violation, setup slack is +957.8 ps at WC and
++1,368.4 ps at BC, hold slack +66.0 ps at WC and +14.3 ps at BC, at 11,211 cells
+and 1,184 um^2 with 57.3% utilization, in 41.1 minutes. ``psum``, ``chbuf`` and
+``llrslice`` have not been laid out on the adaptive-list RTL (a ``psum`` run was
+stopped in its first detailed-routing pass to give a CI run the machine).
 
 We cut by bits rather than by function because that halves the ports along with
 the cells. A slice has 1,685 ports at N_MAX = 64, against 3,317 for the whole

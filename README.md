@@ -172,9 +172,9 @@ Every item is a failing test, a missed target or work not yet done.
 - With the adaptive list enabled, `make figures` has had only a run of 200 frames a point,
   too few to judge the block errors and false alarms, and `make model` none
   (Hunedoara-SCL Decoder, Results on the RTL with the adaptive list).
-- Of the engine units that the adaptive list changed, only `sclresult` has been laid out, on
-  the RTL before its margin flags moved into `hnd_scl`; `nodecap`, `ctrl`, `psum`, `chbuf` and
-  the new `llrslice` have not (Hunedoara-SCL Architecture, Layout plan).
+- Of the engine units that the adaptive list changed, `nodecap` and `ctrl` pass their layouts
+  and `sclresult` passes on the RTL before its margin flags moved into `hnd_scl`; `psum`,
+  `chbuf` and the new `llrslice` have not been laid out (Hunedoara-SCL Architecture, Layout plan).
 - The full default build has not been synthesized with the adaptive list, whose 32-lane
   capture needed a faster penalty sum (Hunedoara-SCL Architecture, Engine timing).
 - K = 36 with AL1, which is not one of the accuracy points, stays above 1.25% on the model
