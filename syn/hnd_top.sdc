@@ -28,7 +28,11 @@ if {[llength [get_ports -quiet $clk_port_name]] > 0} {
 } else {
   create_clock -name core_clock -period $clk_period
 }
-set_clock_uncertainty 50 [get_clocks core_clock]
+# Setup keeps 50 ps for jitter and skew. A hold check compares launch and capture on the
+# same edge, so period jitter drops out, and 20 ps still covers the skew that a unit laid
+# out alone cannot see from its neighbours.
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
 # OpenSTA has no remove_from_collection, so the reset port is filtered by name
 set data_inputs {}

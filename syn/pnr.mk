@@ -77,14 +77,16 @@ pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 
 # The result beats of an engine have 2,170 ports, which fill 2,170 of the 2,304 pin places
 # at 40% utilization, and their inputs take about 6,700 hold buffers, which raise the
-# core to 66%. The hold buffers come from the SDC's 50 ps clock uncertainty, which a
-# port path cannot get back as reconvergence pessimism. So this build takes a larger die.
+# core to 66%. Those buffers came from a hold uncertainty of 50 ps, which a port path
+# cannot get back as reconvergence pessimism; the hold uncertainty is now 20 ps, and the
+# larger die stays until a run at 40% shows the buffers gone.
 pnr_flow_sclresult := CORE_UTILIZATION=25
 
 # Rate recovery takes about 12,000 hold buffers after clock tree synthesis, which raise
 # its core from 40% to 49%, and its first detailed-routing pass at 40% left 15,836
 # violations, twice as many as any unit that routes, with most vias on M1 and M2 (pin
-# access). So this build takes a larger die, with room for the hold buffers.
+# access). So this build takes a larger die, with room for the hold buffers. Those runs
+# had a hold uncertainty of 50 ps, and the die stays at 30% under the 20 ps of today.
 pnr_flow_ratercv := CORE_UTILIZATION=30
 
 # The write data into the CCE store macros ended at -17.5 ps of hold slack at BC after
