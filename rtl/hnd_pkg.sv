@@ -204,6 +204,52 @@ package hnd_pkg;
       4095
   };
 
+  // CCE-energy pre-screen. A CCE's energy is the sum of its 108 soft-bit magnitudes (at
+  // most 108 x 31), and a half's energies are read as 16 rows of 16 CCEs.
+  localparam int unsigned EnergyW = 12;
+  localparam int unsigned EnergyRowCces = 16;
+  localparam int unsigned EnergyRows = CcesPerHalf / EnergyRowCces;
+  localparam int unsigned EnergyRowW = $clog2(EnergyRows);
+  localparam int unsigned EnergyReadPorts = 2;
+  localparam int unsigned JobEnergyW = EnergyW + 4;
+  typedef logic [EnergyRowCces-1:0][EnergyW-1:0] energy_row_t;
+  typedef logic [MstopTables-1:0][EnergyW-1:0] screen_file_t;
+
+  // Screen at reset: the enable and the threshold of each (level, class), energy per CCE,
+  // table 4 x level + class first (0 screens nothing)
+  localparam bit ScreenEnableReset = 1'b1;
+  localparam int unsigned ScreenResetEntries[MstopTables] = '{
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0
+  };
+
+  function automatic screen_file_t screen_reset_file();
+    screen_file_t file;
+    for (int t = 0; t < MstopTables; t++) begin
+      file[t] = EnergyW'(ScreenResetEntries[t]);
+    end
+    return file;
+  endfunction
+
+  localparam screen_file_t ScreenFileReset = screen_reset_file();
   localparam mstop_file_t MstopFileReset = mstop_reset_file();
   localparam mstop_bounds_t MstopBoundsReset = mstop_reset_bounds();
 
@@ -281,7 +327,7 @@ package hnd_pkg;
   // Block identification, ASCII "HN" above the release number
   localparam logic [15:0] BlockTag = 16'h484E;
   localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd2;
+  localparam logic [7:0] VersionMinor = 8'd3;
   localparam logic [31:0] BlockId = {BlockTag, VersionMajor, VersionMinor};
 
   // ------------------------------------------------------------------
@@ -381,6 +427,7 @@ package hnd_pkg;
     logic                    enable;
     logic                    et_enable;
     logic                    al_enable;
+    logic                    screen_enable;
     logic [PmW-1:0]          margin_thresh;
     logic [AxiAddrW-1:0]     desc_base;
     logic [RingSizeLogW-1:0] desc_size_log;
@@ -460,6 +507,7 @@ package hnd_pkg;
     outcome_e [NumKinds-1:0] outcome;
     logic [NumKinds-1:0]     lost_desc;
     logic                    escalated;
+    logic                    screened;
   } retire_t;
 
   // ------------------------------------------------------------------
@@ -530,7 +578,8 @@ package hnd_pkg;
   // 16-byte status record, bit 0 is the first bit in memory
   typedef struct packed {
     logic [31:0]         word3_reserved;
-    logic [25:0]         word2_reserved;
+    logic [21:0]         word2_reserved;
+    logic [NumSizes-1:0] size_screened;
     invalid_t            reason;
     logic [1:0]          prio;
     logic [1:0]          carrier;
@@ -625,6 +674,7 @@ package hnd_pkg;
     logic [15:0]         invalid;
     logic [15:0]         missing_cce;
     logic [15:0]         escalated;
+    logic [15:0]         screened;
   } slot_stats_t;
 
   // ------------------------------------------------------------------
@@ -682,12 +732,14 @@ package hnd_pkg;
   localparam logic [ApbAddrW-1:0] RegErrBus = 12'h0B0;
   localparam logic [ApbAddrW-1:0] RegErrSlotLost = 12'h0B4;
   localparam logic [ApbAddrW-1:0] RegCntEscalated = 12'h0B8;
+  localparam logic [ApbAddrW-1:0] RegCntScreened = 12'h0BC;
 
   localparam logic [ApbAddrW-1:0] RegMstopBounds = 12'h0C0;
   localparam int unsigned MstopRegs = MstopSteps / 2;
   localparam logic [ApbAddrW-1:0] RegMstopTableBase = 12'h400;
   localparam int unsigned MstopTableStride = 'h40;
   localparam int unsigned GateThreshOffset = 'h20;
+  localparam int unsigned ScreenThreshOffset = 'h24;
 
   localparam logic [ApbAddrW-1:0] RegEntryBase = 12'h100;
   localparam logic [ApbAddrW-1:0] RegCarrierBase = 12'h200;

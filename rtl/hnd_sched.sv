@@ -277,7 +277,7 @@ module hnd_sched
     if (retire_valid_i) begin
       ret_q <= retire_i;
     end else if (drop_valid) begin
-      ret_q <= '{job: drop_job, outcome: {NumKinds{OutDropped}}, lost_desc: '0, escalated: 1'b0};
+      ret_q <= '{job: drop_job, outcome: {NumKinds{OutDropped}}, lost_desc: '0, escalated: 1'b0, screened: 1'b0};
     end
   end
 
