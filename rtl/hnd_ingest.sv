@@ -1,10 +1,11 @@
 // CCE soft-bit store with two ping-pong halves
 //
 // The stream is written into the ingest half at {TUSER, beat}, one registered write a
-// cycle, and a valid bit per CCE is kept for each half. A turn start seals the ingest
-// half (TREADY falls in the next cycle) and the swap hands it to the decode side, which
-// reads it through the one read port, while the released half comes back with its valid
-// map cleared. Framing errors and a CCE cut by the seal leave the CCE invalid.
+// cycle, and each CCE gets a valid bit and an energy (the sum of its soft-bit magnitudes)
+// in flops of the same half. A turn start seals the ingest half, and the swap, which waits
+// for the last energy write, hands it to the decode side. The decode side reads soft bits
+// through the RAM port and two energy rows a cycle straight from the flops. Framing errors
+// and a CCE cut by the seal leave the CCE invalid, with no energy written.
 module hnd_ingest
   import hnd_pkg::*;
 (
@@ -28,6 +29,11 @@ module hnd_ingest
     output logic [    StreamW-1:0] store_rd_data_o,
     output logic [CcesPerHalf-1:0] dec_valid_o,
 
+    // Decode-half energy rows
+    input  logic        [EnergyReadPorts-1:0][EnergyRowW-1:0] energy_row_i,
+    output energy_row_t [EnergyReadPorts-1:0]                 energy_o,
+    output logic                                              energy_pending_o,
+
     output logic ingest_half_o,
     output logic framing_err_o
 );
@@ -36,6 +42,9 @@ module hnd_ingest
 
   localparam logic [BeatW-1:0] LastBeat = BeatW'(CceBeats - 1);
   localparam int unsigned NumHalves = 2;
+  localparam int unsigned MagW = LlrInW - 1;
+  localparam int unsigned BeatSumW = MagW + $clog2(Lanes);
+  localparam int unsigned LastBeatLanes = CceLlrs - (CceBeats - 1) * Lanes;
 
   // Registered write into the ingest half
   typedef struct packed {
@@ -227,6 +236,114 @@ module hnd_ingest
 
   assign store_rd_data_o = ram_rdata[rd_half_q];
 
+  // Soft-bit magnitude, clipped so that -32 counts as 31
+  function automatic logic [MagW-1:0] llr_mag(logic [LlrInW-1:0] llr);
+    logic [LlrInW-1:0] mag;
+    mag = llr[LlrInW-1] ? -llr : llr;
+    return mag[MagW] ? '1 : mag[MagW-1:0];
+  endfunction
+
+  // Pairwise adder tree, four levels for 16 lanes
+  function automatic logic [BeatSumW-1:0] tree_sum(logic [Lanes-1:0][BeatSumW-1:0] term);
+    for (int width = Lanes; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        term[i] = term[2*i] + term[2*i+1];
+      end
+    end
+    return term[0];
+  endfunction
+
+  // Beat sum of the written beat
+  typedef struct packed {
+    logic                en;
+    logic                half;
+    logic [CceW-1:0]     cce;
+    logic                first;
+    logic                last;
+    logic [BeatSumW-1:0] sum;
+  } beat_sum_t;
+
+  logic      [    Lanes-1:0][BeatSumW-1:0] lane_mag;
+  beat_sum_t                               sum_d;
+  beat_sum_t                               sum_q;
+  logic      [  EnergyW-1:0]               acc_q;
+  logic      [  EnergyW-1:0]               energy_sum;
+  logic      [NumHalves-1:0]               energy_we;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      lane_mag[l] = BeatSumW'(llr_mag(wr_q.data[l*LlrInW+:LlrInW]));
+      if (wr_q.addr[BeatW-1:0] == LastBeat && l >= LastBeatLanes) begin
+        lane_mag[l] = '0;
+      end
+    end
+
+    sum_d.en = wr_q.en;
+    sum_d.half = wr_q.half;
+    sum_d.cce = wr_q.addr[StoreAddrW-1:BeatW];
+    sum_d.first = wr_q.clear_valid;
+    sum_d.last = wr_q.set_valid;
+    sum_d.sum = tree_sum(lane_mag);
+  end
+
+  // Accumulate and write
+  assign energy_sum = (sum_q.first ? '0 : acc_q) + EnergyW'(sum_q.sum);
+
+  for (genvar h = 0; h < NumHalves; h++) begin : gen_energy_we
+    assign energy_we[h] = sum_q.en && sum_q.last && (sum_q.half == 1'(h));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q <= '0;
+      acc_q <= '0;
+    end else begin
+      sum_q <= sum_d;
+      if (sum_q.en) begin
+        acc_q <= energy_sum;
+      end
+    end
+  end
+
+  // The last beat sits in wr_q, then in sum_q, and its energy lands at the end of that cycle
+  assign energy_pending_o = (wr_q.en && wr_q.set_valid) || (sum_q.en && sum_q.last);
+
+  // Energy flops, 16 rows of 16 CCEs per half
+  energy_row_t [NumHalves-1:0][EnergyRows-1:0] energy_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < NumHalves; h++) begin
+      for (int r = 0; r < EnergyRows; r++) begin
+        for (int c = 0; c < EnergyRowCces; c++) begin
+          if (energy_we[h] && sum_q.cce == CceW'(r * EnergyRowCces + c)) begin
+            energy_q[h][r][c] <= energy_sum;
+          end
+        end
+      end
+    end
+  end
+
+  // Decode-half row reads
+  logic                                     dec_half;
+  logic [EnergyRows-1:0][EnergyRowCces-1:0] dec_valid_rows;
+
+  assign dec_half = !half_q;
+  assign dec_valid_rows = dec_valid_q;
+
+  for (genvar p = 0; p < EnergyReadPorts; p++) begin : gen_energy_port
+    energy_row_t                     row;
+    logic        [EnergyRowCces-1:0] row_valid;
+
+    assign row = energy_q[dec_half][energy_row_i[p]];
+    assign row_valid = dec_valid_rows[energy_row_i[p]];
+
+    // The energy flops have no reset and a failed CCE is never written, so we gate every
+    // entry with its valid bit to keep an X of a gate-level run off the port.
+    for (genvar c = 0; c < EnergyRowCces; c++) begin : gen_cce
+      assign energy_o[p][c] = row[c] & {EnergyW{row_valid[c]}};
+    end
+  end
+
   // Assertions
   `HND_ASSERT(a_ready_low_sealed, sealed_q |-> !s_axis_tready_o)
   `HND_ASSERT(a_ready_falls_at_seal, $fell(s_axis_tready_o) |-> $past(turn_start_i))
@@ -241,9 +358,25 @@ module hnd_ingest
   `HND_ASSERT(a_beat_range, beat_q <= LastBeat)
   `HND_ASSERT(a_no_write_sealed, $past(sealed_q) |-> !wr_q.en)
 
+  `HND_ASSERT(a_energy_one_half, $onehot0(energy_we))
+  `HND_ASSERT(a_energy_pending_known, !$isunknown(energy_pending_o))
+  `HND_ASSERT(a_energy_write_pending, (energy_we != '0) |-> energy_pending_o)
+  `HND_ASSERT(a_energy_write_valid, (energy_we != '0) |-> ing_valid_q[sum_q.cce])
+  `HND_ASSERT(a_swap_not_pending, swap_i |-> !energy_pending_o)
+
+  for (genvar h = 0; h < NumHalves; h++) begin : gen_energy_checks
+    `HND_ASSERT(a_energy_write_owned, energy_we[h] |-> (half_q == 1'(h)))
+  end
+
+  // Checked with the reset low as well, from the second edge on, since the first edge
+  // samples the state from before any reset
+  `HND_ASSERT(a_no_energy_write_in_reset, 1'b1 ##1 !rst_ni |-> (energy_we == '0), clk_i, 1'b1)
+
   `HND_COVER(c_seal_cuts_packet, turn_start_i && !beat_xfer && err_d)
   `HND_COVER(c_seal_on_last, turn_start_i && beat_xfer && s_axis_tlast_i)
   `HND_COVER(c_swap_with_write, swap_i && wr_q.en)
+  `HND_COVER(c_energy_write_sealed, sealed_q && (energy_we != '0))
+  `HND_COVER(c_swap_after_pending, swap_i && $past(energy_pending_o))
   `HND_COVER(BothHalvesHeld_C, sealed_q && s_axis_tvalid_i && !s_axis_tready_o)
 
 endmodule

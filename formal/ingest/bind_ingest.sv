@@ -9,5 +9,6 @@ bind tb_ingest fv_ingest u_fv_ingest (
     .turn_start_i   (u_dut.turn_start_i),
     .swap_i         (u_dut.swap_i),
     .store_rd_en_i  (u_dut.store_rd_en_i),
-    .store_rd_addr_i(u_dut.store_rd_addr_i)
+    .store_rd_addr_i(u_dut.store_rd_addr_i),
+    .energy_row_i   (u_dut.energy_row_i)
 );

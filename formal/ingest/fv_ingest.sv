@@ -14,43 +14,52 @@ module fv_ingest
     input logic swap_i,
 
     input logic                  store_rd_en_i,
-    input logic [StoreAddrW-1:0] store_rd_addr_i
+    input logic [StoreAddrW-1:0] store_rd_addr_i,
+
+    input logic [EnergyReadPorts-1:0][EnergyRowW-1:0] energy_row_i
 );
 
   localparam int unsigned NumHalves = 2;
 
-  logic                   s_axis_tready_o;
-  logic [    StreamW-1:0] store_rd_data_o;
-  logic [CcesPerHalf-1:0] dec_valid_o;
-  logic                   ingest_half_o;
-  logic                   framing_err_o;
+  logic                              s_axis_tready_o;
+  logic        [        StreamW-1:0] store_rd_data_o;
+  logic        [    CcesPerHalf-1:0] dec_valid_o;
+  logic                              ingest_half_o;
+  logic                              framing_err_o;
+  energy_row_t [EnergyReadPorts-1:0] energy_o;
+  logic                              energy_pending_o;
 
   hnd_ingest u_dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .s_axis_tvalid_i(s_axis_tvalid_i),
-      .s_axis_tready_o(s_axis_tready_o),
-      .s_axis_tdata_i (s_axis_tdata_i),
-      .s_axis_tuser_i (s_axis_tuser_i),
-      .s_axis_tlast_i (s_axis_tlast_i),
-      .turn_start_i   (turn_start_i),
-      .swap_i         (swap_i),
-      .store_rd_en_i  (store_rd_en_i),
-      .store_rd_addr_i(store_rd_addr_i),
-      .store_rd_data_o(store_rd_data_o),
-      .dec_valid_o    (dec_valid_o),
-      .ingest_half_o  (ingest_half_o),
-      .framing_err_o  (framing_err_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axis_tvalid_i (s_axis_tvalid_i),
+      .s_axis_tready_o (s_axis_tready_o),
+      .s_axis_tdata_i  (s_axis_tdata_i),
+      .s_axis_tuser_i  (s_axis_tuser_i),
+      .s_axis_tlast_i  (s_axis_tlast_i),
+      .turn_start_i    (turn_start_i),
+      .swap_i          (swap_i),
+      .store_rd_en_i   (store_rd_en_i),
+      .store_rd_addr_i (store_rd_addr_i),
+      .store_rd_data_o (store_rd_data_o),
+      .dec_valid_o     (dec_valid_o),
+      .energy_row_i    (energy_row_i),
+      .energy_o        (energy_o),
+      .energy_pending_o(energy_pending_o),
+      .ingest_half_o   (ingest_half_o),
+      .framing_err_o   (framing_err_o)
   );
 
   // Store requests, taken at the RAM wrappers
   logic [NumHalves-1:0]                 ram_req;
   logic [NumHalves-1:0]                 ram_we;
   logic [NumHalves-1:0][StoreAddrW-1:0] ram_addr;
+  logic [NumHalves-1:0]                 energy_we;
 
-  assign ram_req  = u_dut.ram_req;
-  assign ram_we   = u_dut.ram_we;
-  assign ram_addr = u_dut.ram_addr;
+  assign ram_req   = u_dut.ram_req;
+  assign ram_we    = u_dut.ram_we;
+  assign ram_addr  = u_dut.ram_addr;
+  assign energy_we = u_dut.energy_we;
 
   // Ownership as the turn handshake defines it
   logic half_q;
@@ -90,6 +99,11 @@ module fv_ingest
     return !ram_we[h] || (open_before_q && half_before_q == 1'(h) && half_q == 1'(h));
   endfunction
 
+  // An energy write lands in the half that the ingest owns, with the swap still to come
+  function automatic logic energy_ok(int unsigned h);
+    return !energy_we[h] || (half_q == 1'(h) && energy_pending_o);
+  endfunction
+
   // Only a read of the decode half, at the requested word
   function automatic logic read_ok(int unsigned h);
     return !(ram_req[h] && !ram_we[h]) || (half_q != 1'(h) && store_rd_en_i
@@ -114,7 +128,7 @@ module fv_ingest
   always_comb begin
     if (rst_ni) begin
       assume (!turn_start_i || !sealed_q);
-      assume (!swap_i || (sealed_q && !turn_start_i));
+      assume (!swap_i || (sealed_q && !turn_start_i && !energy_pending_o));
     end
   end
 
@@ -123,6 +137,7 @@ module fv_ingest
       for (int unsigned h = 0; h < NumHalves; h++) begin
         assert (write_ok(h));
         assert (read_ok(h));
+        assert (energy_ok(h));
       end
       assert (!store_rd_en_i || (ram_req[!half_q] && !ram_we[!half_q]));
       assert (!read_q || u_dut.rd_half_q == read_half_q);
@@ -134,6 +149,7 @@ module fv_ingest
   always_ff @(posedge clk_i) begin
     cover (rst_ni && swapped_q && dec_valid_o != '0);
     cover (rst_ni && sealed_q && ram_we != '0);
+    cover (rst_ni && sealed_q && energy_we != '0);
   end
 `else
   // Simulation: the same properties as concurrent assertions
@@ -141,6 +157,10 @@ module fv_ingest
     p_write_ingest_half :
     assert property (@(posedge clk_i) disable iff (!rst_ni) write_ok(h))
     else $error("store half %0d written outside its ingest time", h);
+
+    p_energy_ingest_half :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) energy_ok(h))
+    else $error("energy of half %0d written outside its ingest time", h);
 
     p_read_decode_half :
     assert property (@(posedge clk_i) disable iff (!rst_ni) read_ok(h))
