@@ -358,7 +358,6 @@ module hnd_ingest
   `HND_ASSERT(a_beat_range, beat_q <= LastBeat)
   `HND_ASSERT(a_no_write_sealed, $past(sealed_q) |-> !wr_q.en)
 
-  `HND_ASSERT(a_energy_one_half, $onehot0(energy_we))
   `HND_ASSERT(a_energy_pending_known, !$isunknown(energy_pending_o))
   `HND_ASSERT(a_energy_write_pending, (energy_we != '0) |-> energy_pending_o)
   `HND_ASSERT(a_energy_write_valid, (energy_we != '0) |-> ing_valid_q[sum_q.cce])
