@@ -12,8 +12,7 @@ rings in system memory. Everything runs on one 333 MHz clock with one reset, so
 there is no clock-domain crossing.
 
 What the block does at its ports is specified in Hunedoara-SCL Interface, and the
-decoding algorithm in Hunedoara-SCL Decoder. This document explains how the work is
-split between the units and why the budgets hold.
+decoding algorithm in Hunedoara-SCL Decoder.
 
 Block diagram
 -------------
@@ -68,8 +67,8 @@ Units
      - Runs the slot turn, walks and validates the table, merges duplicate
        requests, screens new jobs by CCE energy, orders and dispatches up to 16
        jobs, aborts at a turn and issues status records in table order.
-     - Job table with verdict bits, bucket lists, entry state, waiting-slot
-       queue
+     - Job table with verdict bits, screen pipeline, bucket lists, entry
+       state, waiting-slot queue
    * - ``hnd_code``
      - Derives N and the rate-matching mode for (K, E), scans the reliability
        ROM into an info mask and caches code descriptors.
@@ -282,7 +281,8 @@ bits are noise at the scale that the demodulator's gain control sets. The pre-sc
 finds them from the soft-bit energy before any decode, so an empty candidate never
 takes an engine, a rate recovery or a code descriptor. It does not replace early
 termination, which still handles candidates that carry energy but no codeword for
-us, such as another handset's PDCCH.
+us, such as another handset's PDCCH, and the early-termination figure is measured
+with the screen off.
 
 Energy of a CCE
 ~~~~~~~~~~~~~~~
@@ -449,21 +449,16 @@ first fork), that path borrows the PEs of the seven idle slots and computes 64 L
 pairs a cycle on stages of at least 64 LLRs a half.
 
 A pass with a list of 2 shares the PEs after its first fork. Its two paths live in
-slots 0 and 1, the path in slot 0 on the PEs of slots 0 to 3 and the path in slot 1
-on those of slots 4 to 7, so each computes 32 LLR pairs a cycle on every f and g.
-PE group k of a path computes word 4w + k of the path's stage, where w counts words
-of 32 LLRs. The walk shares only when the pass's list is ``ListShort`` and exactly
-slots 0 and 1 are active, so an L = 8 pass never shares. For example, an f into a
-Rate-0 node of 128 LLRs takes 16 cycles with one slot's PEs, 2 when lent and 4 when
-shared.
-
-Everything that feeds the PEs follows that width. The LLR memory reads four words of
-block 0 or 1, the root reads four channel words, and the partial sums are read at 32
-lanes. The capture of slots 0 and 1 adds all 32 lanes of a shared write into the
-penalty sums in the next cycle, so nodes are ready as early as in an L = 8 pass. A
-stage of two shared words would need a drain cycle, so the next f takes its a half
-from the memory and its b half straight from the PEs. Only the single bits at the
-bottom of the tree still drain.
+slots 0 and 1, the path in slot 0 on the PEs of slots 0 to 3 and the path in slot 1 on
+those of slots 4 to 7, so each computes 32 LLR pairs a cycle on every f and g. PE group
+k of a path computes word 4w + k of the path's stage, where w counts words of 32 LLRs.
+The walk shares only when the pass's list is ``ListShort`` and exactly slots 0 and 1
+are active. For example, an f into a Rate-0 node of 128 LLRs takes 16 cycles with one
+slot's PEs, 2 when lent and 4 when shared. Everything that feeds the PEs follows that
+width: the LLR memory reads four words of block 0 or 1, the root four channel words,
+the partial sums 32 lanes, and the capture of slots 0 and 1 adds 32 lanes a cycle into
+the penalty sums. A stage of two shared words would need a drain cycle, so the next f
+takes its a half from the memory and its b half straight from the PEs.
 
 Every decision runs one pass of the list. The candidate metrics go into the three
 sorter stages, and in the fourth cycle the survivors are placed into slots and
@@ -851,43 +846,22 @@ own for corner cases of their internals, named ``c_`` and the event (for example
 ``c_evt_stall`` in ``hnd_scl_evtq``). ``make coverage`` requires every ``HND_COVER`` of
 the units and of the testbench to be hit.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 36 46
-
-   * - Unit
-     - Points
-     - Event
-   * - ``hnd_result``
-     - ``Al1NotDetected_C`` to ``Al16Dropped_C``, one per aggregation level
-       and outcome
-     - A status record of a walked entry that is valid and has all its CCEs is
-       taken for writing.
-   * - ``hnd_result``
-     - ``DescRingWrap_C``, ``StatRingWrap_C``
-     - A record is issued to ring position 0 after at least one full lap.
-   * - ``hnd_code``
-     - ``ModeRepeat_C``, ``ModePuncture_C``, ``ModeShorten_C``
-     - A job leaves with that rate-matching mode.
-   * - ``hnd_code``
-     - ``CacheHit_C``, ``CacheMiss_C``
-     - A lookup hits or misses the descriptor cache.
-   * - ``hnd_scl_nodeseq``
-     - ``NodeRate0_C``, ``NodeRate1_C``, ``NodeRep_C``, ``NodeSpc_C``,
-       ``NodeSplit_C``
-     - The controller takes a node of that class (fast build only).
-       ``NodeSplit_C`` counts nodes below the root whose parent was split.
-   * - ``hnd_scl_ctrl``
-     - ``MetricStop_C``, ``AllFailedStop_C``
-     - A decode ends early on the metric stop, or with every path marked failed.
-   * - ``hnd_ingest``
-     - ``BothHalvesHeld_C``
-     - The stream waits while the ingest half is sealed and the decode side
-       still holds the other half.
-   * - ``hnd_csr``
-     - ``IrqSlotDone_C``, ``IrqDescWritten_C``, ``IrqRingOverflow_C``,
-       ``IrqBusError_C``, ``IrqStreamError_C``, ``IrqOverrun_C``
-     - The interrupt cause is set.
+* ``hnd_result``: ``Al1NotDetected_C`` to ``Al16Dropped_C``, one per aggregation level
+  and outcome, when the status record of a walked entry that is valid and has all its
+  CCEs is taken for writing. ``DescRingWrap_C`` and ``StatRingWrap_C`` when a record
+  is issued to ring position 0 after at least one full lap.
+* ``hnd_code``: ``ModeRepeat_C``, ``ModePuncture_C`` and ``ModeShorten_C`` when a job
+  leaves with that mode, ``CacheHit_C`` and ``CacheMiss_C`` on a descriptor lookup.
+* ``hnd_scl_nodeseq``: ``NodeRate0_C``, ``NodeRate1_C``, ``NodeRep_C``, ``NodeSpc_C``
+  and ``NodeSplit_C`` when the controller takes a node of that class (fast build only).
+  ``NodeSplit_C`` counts nodes below the root whose parent was split.
+* ``hnd_scl_ctrl``: ``MetricStop_C`` and ``AllFailedStop_C`` when a decode ends on the
+  metric stop or with every path marked failed.
+* ``hnd_ingest``: ``BothHalvesHeld_C`` when the stream waits while the ingest half is
+  sealed and the decode side still holds the other half.
+* ``hnd_csr``: ``IrqSlotDone_C``, ``IrqDescWritten_C``, ``IrqRingOverflow_C``,
+  ``IrqBusError_C``, ``IrqStreamError_C`` and ``IrqOverrun_C`` when that interrupt
+  cause is set.
 
 The PBCH events are seen only across the ports, for example a status record together
 with the table that software committed. So these points sit in a monitor of the
@@ -1029,21 +1003,21 @@ in ``syn/pnr.mk``, each with its reason there: ``crcfinal`` places its 3,168 pin
 track apart, ``sclresult`` takes 25% core utilization for its 2,170 ports and their
 hold buffers, and ``ratercv`` takes 30%.
 
-Hold at the unit ports needs the most care. The SDC gives every input a 20 ps
-minimum delay, which is right against an ideal clock, but once the tree is built our
-capture flops sit a whole insertion delay behind the clock port. So after clock tree
+Hold at the unit ports needs the most care. The SDC gives every input a 20 ps minimum
+delay, which is right against an ideal clock, but once the tree is built our capture
+flops sit a whole insertion delay behind the clock port. So after clock tree
 synthesis, just before its hold repair, the layout raises the minimum input delay to
 the smallest flop clock-to-Q at the fast corner, counted from the clock pin of the
 unit's earliest flop (``set_input_delay -reference_pin``, in ``syn/pnr_cts.tcl``). A
 neighbour on the same tree launches no earlier than that, and each corner adds the
 clock arrival that it computes at that pin. The hook writes its values to
 ``4_input_hold.rpt``. The maximum input delays also count from that pin after clock
-tree synthesis, which is stricter. Note that this holds at the top only
-while no neighbour's flop sees a shorter insertion delay than the unit's own smallest.
-Most layouts in the table under Layout runs were made with an earlier form of the hook,
-which added one fixed value (earliest insertion delay plus clock-to-Q, both at the fast
-corner) to every input. On the clock tree of ``sclresult`` that form left 1,742 end
-points below zero hold slack at WC, and the reference pin leaves 106.
+tree synthesis, which is stricter. Note that this holds at the top only while no
+neighbour's flop sees a shorter insertion delay than the unit's own smallest. Most
+layouts in the table under Layout runs were made with an earlier form of the hook,
+which added one fixed value (earliest insertion delay plus clock-to-Q, both at the
+fast corner) to every input. On the clock tree of ``sclresult`` that form left 1,742
+end points below zero hold slack at WC, and the reference pin leaves 106.
 
 What remains comes from the clock uncertainty that the SDC applied to hold, and from
 the spread of the tree. A register-to-register path gets part of it back as clock
@@ -1234,11 +1208,9 @@ The seven builds that do not pass are these.
 
 * ``ratercv`` has no finished layout. Its best run (commit 33e74ab, ``make pnr
   PNR_BUILDS=ratercv PNR_CORES=4``, 30% core) finished global routing with no overflow
-  and no setup violation, and detailed routing left 15,815 violations after its first
-  pass, as many as at 40%. Most are on M2 (end-of-line keep-out, recheck, end-of-line
-  and shorts), so they come from pin access and not from the routing density, and the
-  run was ended by the out-of-memory killer at 13.1 GB in its second pass (6,127
-  violations at 80%).
+  and no setup violation, left 15,815 violations after the first detailed-routing pass
+  (as many as at 40%, mostly on M2, so from pin access rather than density), and was
+  ended by the out-of-memory killer at 13.1 GB with 6,127 at 80% of the second pass.
 * ``code`` has no finished layout. At 40% it gets through global routing with no
   overflow at 38,873 cells and 46.5% utilization, with +934.6 ps of setup slack at WC
   and +20.1 ps of hold slack after it, and its detailed routing was stopped before it
