@@ -649,12 +649,12 @@ full decode's cycles over the noise-only decodes, from the model's node account.
 
 Over the noise-only decodes of the three accuracy points the share is 66.1% with the
 reset tables against 84.7% without a metric stop (71.0% with the K = 36 points
-included), so the 40% target is missed. No noise-only decode gave a match, in 28,000
-DCI and 4,000 PBCH decodes. The limit lies in the rule rather than in the classes,
-because even tables fitted at the points themselves with no margin leave 54.7% (Class
+included), so the 40% target is missed. No noise-only decode gave a match, in 28,000 DCI
+and 4,000 PBCH decodes. The limit lies in the rule rather than in the classes, because
+even tables fitted at the points themselves with no margin leave 54.7% (Class
 boundaries). K = 36 with AL1 stays above 1.25% with or without a stop, because the
-floating-point decoder itself loses about 1.3% of the check frames at its Es/N0 (Fixed-point
-loss at low Es/N0).
+floating-point decoder itself loses about 1.3% of the check frames at its Es/N0
+(Fixed-point loss at low Es/N0).
 
 CCE-energy pre-screen
 ~~~~~~~~~~~~~~~~~~~~~
@@ -712,16 +712,17 @@ repetition sum halved with rounding before it enters the engine.
      - 37, 44, 31, 47, 35, 41
 
 The demodulator model's gain control holds the noise at 6 soft-bit units
-(``FIGURES_NOISE`` in ``candidate.py``). The stop tables, the gate study and every
-figure under Measured figures were measured with it. It takes K = 36 with AL16 from 74 to 42 block errors and leaves no other point
-worse than the design chain. Noise at 5 units does as well at AL16 but costs frames at
-K = 164 with AL8, which 4,000 more check frames confirmed (frames 0 to 7,999 gave 84 and
-86 errors at 6 units, 81 and 96 at 5 units, and 72 and 87 for the floating-point
-decoder). The two design changes recover AL16 too, but the halved sum changes the
-bit-exact rate recovery and the 9-bit LLR widens all 64 PEs and the LLR memories by an
-eighth. In a handset the demodulator's own gain control sets this scale. The table was
-measured with the design at 10 units, and ``fixed_point_study`` now takes 6 units as its
-design chain, with the chain "noise at 10" giving the former one.
+(``FIGURES_NOISE`` in ``candidate.py``). This takes K = 36 with AL16 from 74 to 42 block
+errors and leaves no other point worse than the design chain. Noise at 5 units does as
+well at AL16 but costs frames at K = 164 with AL8, which 4,000 more check frames
+confirmed (frames 0 to 7,999 gave 84 and 86 errors at 6 units, 81 and 96 at 5 units, and
+72 and 87 for the floating-point decoder). The two design changes recover AL16 too, but
+the halved sum changes the bit-exact rate recovery and the 9-bit LLR widens all 64 PEs
+and the LLR memories by an eighth. In a handset the demodulator's own gain control sets
+this scale. The stop tables, the gate study and every figure under Measured figures were
+measured at 6 units. The table above was measured with the design at 10 units, and
+``fixed_point_study`` now takes 6 units as its design chain, with the chain "noise at
+10" giving the former one.
 
 At AL1 the fixed-point chain stays close to the floating-point decoder, with 154 block
 errors against 153 over 12,000 check frames. What puts K = 36 with AL1 above 1.25% is
@@ -1057,12 +1058,13 @@ early termination on and 123.9% with it off, still more than with the list off.
 
 We therefore chose the metric rule with every entry at 4095, where it escalates exactly
 as "always" does and keeps the block errors of the list of 8, and left the list disabled
-at reset. Fitted entries save at most 7.4 points of noise-only cycles, cost a frame at
-some points and move with Es/N0 (1,168, 2,144, 1,136 and 2,592 at the points, 864,
-2,032, 736 and 2,480 at 1 dB above them). At 1 dB above the points (``--offset 1.0``,
-1,000 frames and 500 noise-only decodes a point) a frame takes 56% to 68% of its cycles
-with the list on, so software can enable it where more than 41% to 60% of the
-candidates carry a codeword, and fit its own entries with ``--curve``.
+at reset. Fitted entries save at most 7.4 points of noise-only cycles with early
+termination on, cost a frame at some points and move with Es/N0 (1,168, 2,144, 1,136
+and 2,592 at the points, 864, 2,032, 736 and 2,480 at 1 dB above them). At 1 dB above
+the points (``--offset 1.0``, 1,000 frames and 500 noise-only decodes a point) a frame
+takes 56% to 68% of its cycles with the list on, so software can enable it where more
+than 41% to 60% of the candidates carry a codeword, and fit its own entries with
+``--curve``.
 
 False alarms at the reset gate were counted on 20,000 DCI decodes with eight random
 RNTIs each and 6,666 PBCH decodes of their own (noise seeds 900 to 903), with early
@@ -1084,8 +1086,8 @@ An L = 2 pass may take at most 450 cycles at N = 512, including the gate decisio
 the restart, and an L = 8 pass at most 800. With these limits 64 decodes fit the slot
 even when every job escalates and early termination is off, counting a lead-in of about
 808 cycles before engine 1's first decode, 32 escalated jobs on each engine and about 50
-cycles for the last write. We counted both passes on the frozen sets of every DCI K from 36 to 164 at the
-three levels of N = 512 (387 codes) with
+cycles for the last write. We counted both passes on the frozen sets of every DCI K from
+36 to 164 at the three levels of N = 512 (387 codes) with
 
 ::
 
