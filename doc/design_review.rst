@@ -364,7 +364,7 @@ the same received frames.
        tables for the other levels remain possible. Tables fitted at K = 36 of
        AL1, AL4, AL8 and AL16 were tried and not adopted, because they lose
        more than 1.25% at K = 36 and save nothing at the accuracy points
-       (Hunedoara-SCL Decoder, Tables fitted at the smallest payload).
+       (Hunedoara-SCL Decoder, Fitting a class table).
      - ``make model`` and ``make figures`` run the reset tables at the three
        points and the PBCH point (K = 56 with AL8), and ``make model`` also
        at K = 36 with every level at its own 1% point, where the reset
