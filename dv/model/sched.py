@@ -5,7 +5,8 @@ import numpy as np
 
 from . import adaptive
 from .code import build_code, rate_recover
-from .decoder import LIST_SIZE, MSTOP_BOUNDS_RESET, MSTOP_TABLE_OFF, DecodeJob, decode, mstop_table_index
+from .decoder import (LIST_SIZE, MSTOP_BOUNDS_RESET, MSTOP_CODE_CLASSES, MSTOP_TABLE_COUNT, MSTOP_TABLE_OFF, DecodeJob,
+                      decode, mstop_code_class, mstop_table_index)
 
 NUM_CARRIERS = 4
 NUM_SIZES = 4
@@ -22,6 +23,8 @@ OUT_NOT_DETECTED = 0
 OUT_DETECTED = 1
 OUT_EARLY = 2
 OUT_DROPPED = 3
+# Job outcome of a screened job. It never appears in a record, whose outcome is one of the four above.
+OUT_SCREENED = 4
 
 # invalid_t bit positions, bad_al is bit 0
 BAD_AL, EMPTY_MASK, SIZE_RANGE, K_ABOVE_E, CCE_RANGE, PBCH_FORM = (1 << i for i in range(6))
@@ -30,6 +33,15 @@ KIND_PDCCH = 0
 KIND_PBCH = 1
 PBCH_A = 32
 PBCH_AL = 3
+
+# CCE-energy pre-screen
+SOFT_MAGNITUDE_MAX = 31
+ENERGY_MAX = CCE_LLRS * SOFT_MAGNITUDE_MAX
+SCREEN_THRESH_MAX = 0xFFF
+SCREEN_ENABLE_RESET = True
+# Reset thresholds in energy per CCE, table 4 x level + class. The only place in the model
+# where they are written down, and hnd_pkg holds the same values (ScreenResetEntries).
+SCREEN_THRESH_RESET = (0,) * MSTOP_TABLE_COUNT
 
 
 @dataclass
@@ -189,6 +201,50 @@ def cce_beats(llrs):
     return beats
 
 
+def soft_magnitude(value):
+    """|LLR| of a soft bit given as a signed value or a 6-bit code, with -32 counted as 31."""
+    value = int(value) & 0x3F
+    if value >= 32:
+        value -= 64
+    return min(abs(value), SOFT_MAGNITUDE_MAX)
+
+
+def cce_energy(llrs):
+    """Energy of one CCE: the sum of its 108 soft-bit magnitudes."""
+    assert len(llrs) == CCE_LLRS
+    return sum(soft_magnitude(v) for v in llrs)
+
+
+def cce_energy_beats(beats):
+    """Energy of one CCE packet of seven TDATA words, lanes 12 to 15 of beat 6 ignored."""
+    assert len(beats) == CCE_BEATS
+    llrs = [(beats[b] >> (6 * lane)) & 0x3F for b in range(CCE_BEATS) for lane in range(LANES)]
+    return cce_energy(llrs[:CCE_LLRS])
+
+
+def job_energy(job: Job, store):
+    """Energy of a job: its AL CCEs at store addresses store_cce to store_cce + AL - 1."""
+    return sum(cce_energy(store[job.store_cce + i][:CCE_LLRS]) for i in range(1 << job.al))
+
+
+def screen_index(job: Job, bounds=MSTOP_BOUNDS_RESET):
+    """Threshold entry of a job, the same 4 x level + class as its stop table."""
+    return MSTOP_CODE_CLASSES * job.al + mstop_code_class(job.k, bounds)
+
+
+def screen_rule(energy, threshold, cces):
+    """A job is screened when its energy is below threshold x AL, so a threshold of 0 screens nothing."""
+    return energy < threshold * cces
+
+
+def screen_jobs(result: Walk, store, thresholds, bounds=MSTOP_BOUNDS_RESET, enable=True):
+    """Indices of the jobs of a walk that the screen retires, with the enable the slot took at its turn."""
+    if not enable:
+        return frozenset()
+    return frozenset(job.index for job in result.jobs
+                     if screen_rule(job_energy(job, store), thresholds[screen_index(job, bounds)], 1 << job.al))
+
+
 def job_llrs(job: Job, store):
     """e[108 i + j] = LLR j of the job's CCE i, from store[cce][0..107] (6-bit codes)."""
     return np.concatenate([np.asarray(store[job.store_cce + i][:CCE_LLRS]) for i in range(1 << job.al)])
@@ -218,6 +274,11 @@ class JobResult:
     escalated: bool = False
     first_stopped: bool = False     # a stop of either kind ended the first pass
     metric_stopped: bool = False    # the metric stop ended some pass
+    screened: bool = False          # retired by the screen, never decoded
+
+
+def screened_result():
+    return JobResult(False, [], [], screened=True)
 
 
 def job_result(decoded, margin_thresh):
@@ -247,6 +308,8 @@ def job_outcome(result: JobResult, kind=KIND_PDCCH):
     """Outcome of a job for the entries of one kind: only matches of that kind count."""
     if result is None:
         return OUT_DROPPED
+    if result.screened:
+        return OUT_SCREENED
     if any(match_kind(m) == kind for m in result.passed):
         return OUT_DETECTED
     return OUT_EARLY if result.early else OUT_NOT_DETECTED
@@ -265,6 +328,7 @@ class StatusRecord:
     size_detected: int = 0
     size_early: int = 0
     size_dropped: int = 0
+    size_screened: int = 0
     first_cce: int = 0
     al: int = 0
     carrier: int = 0
@@ -290,6 +354,7 @@ class StatusRecord:
         v |= (self.carrier & 3) << 60
         v |= (self.prio & 3) << 62
         v |= (self.reason & 0x3F) << 64
+        v |= (self.size_screened & 0xF) << 70
         return v
 
     def to_bytes(self):
@@ -334,11 +399,13 @@ def entry_records(table: SlotTable, result: Walk, job_results, lost_jobs=frozens
             rec.size_detected |= int(out == OUT_DETECTED) << pos
             rec.size_early |= int(out == OUT_EARLY) << pos
             rec.size_dropped |= int(out == OUT_DROPPED) << pos
+            rec.size_screened |= int(out == OUT_SCREENED) << pos
+        decoded = [o for o in outcomes if o != OUT_SCREENED]
         if OUT_DETECTED in outcomes:
             rec.outcome = OUT_DETECTED
         elif OUT_DROPPED in outcomes:
             rec.outcome = OUT_DROPPED
-        elif all(o == OUT_EARLY for o in outcomes):
+        elif decoded and all(o == OUT_EARLY for o in decoded):
             rec.outcome = OUT_EARLY
         else:
             rec.outcome = OUT_NOT_DETECTED
@@ -455,36 +522,45 @@ class SlotQueue:
 
 
 def slot_counters(records, job_results, merged, closed=False):
-    """CNT_JOBS, CNT_MERGED, CNT_DETECTED, CNT_EARLY, CNT_DROPPED, CNT_INVALID, CNT_MISSING."""
+    """CNT_JOBS, CNT_MERGED, CNT_DETECTED, CNT_EARLY, CNT_DROPPED, CNT_INVALID, CNT_MISSING and
+    CNT_SCREENED. A job counts in CNT_JOBS only when an engine decoded it."""
     if closed:
-        return dict(jobs=0, merged=0, detected=0, early=0, dropped=len(records), invalid=0, missing=0)
+        return dict(jobs=0, merged=0, detected=0, early=0, dropped=len(records), invalid=0, missing=0, screened=0)
     return dict(
-        jobs=sum(1 for r in job_results.values() if r is not None),
+        jobs=sum(1 for r in job_results.values() if r is not None and not r.screened),
         merged=merged,
         detected=sum(r.outcome == OUT_DETECTED for r in records),
         early=sum(r.outcome == OUT_EARLY for r in records),
         dropped=sum(r.outcome == OUT_DROPPED for r in records),
         invalid=sum(r.invalid for r in records),
         missing=sum(r.missing_cce for r in records),
+        screened=sum(1 for r in job_results.values() if r is not None and r.screened),
     )
 
 
 def run_slot(table: SlotTable, store, valid_map, *, margin_thresh=0, et_enable=True, early_build=True,
-             mstop_table=MSTOP_TABLE_OFF, fast=True, dropped=frozenset(), cut=None):
-    """Whole slot with no ring overflow: jobs, dispatch order, results, descriptors and records."""
+             mstop_table=MSTOP_TABLE_OFF, fast=True, dropped=frozenset(), cut=None, screen_enable=False,
+             screen_thresholds=SCREEN_THRESH_RESET, bounds=MSTOP_BOUNDS_RESET):
+    """Whole slot with no ring overflow: jobs, dispatch order, results, descriptors and records.
+    Screened jobs are left out of the dispatch order."""
     result = walk(table, valid_map)
     et = et_enable and early_build
+    screened = screen_jobs(result, store, screen_thresholds, bounds, screen_enable)
     job_results = {}
     for job in result.jobs:
         if cut is not None or job.index in dropped:
             job_results[job.index] = None
+            continue
+        if job.index in screened:
+            job_results[job.index] = screened_result()
             continue
         decoded = decode_job(job, table, store, et_enable=et, mstop_table=mstop_table, fast=fast)
         job_results[job.index] = job_result(decoded, margin_thresh)
     descs = {j.index: descriptors(table.slot, j, job_results[j.index], early_build=early_build, et_enabled=et_enable)
              for j in result.jobs if job_results[j.index] is not None}
     records = entry_records(table, result, job_results, cut=cut)
-    return dict(walk=result, dispatch=result.dispatch_order(), results=job_results, descriptors=descs,
+    dispatch = [j for j in result.dispatch_order() if j not in screened]
+    return dict(walk=result, dispatch=dispatch, results=job_results, descriptors=descs,
                 records=records, counters=slot_counters(records, job_results, result.merged))
 
 

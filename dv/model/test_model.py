@@ -21,8 +21,9 @@ from .candidate import (PBCH_A, PBCH_E, PBCH_K, crc_attach, exact_llr, noise_onl
                         transmit_bits)
 from .code import MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN, build_code, rate_recover
 from .decoder import (MSTOP_BOUND_MAX, MSTOP_BOUNDS_RESET, MSTOP_CODE_CLASSES, MSTOP_LEVELS, MSTOP_STEPS,
-                      MSTOP_TABLE_COUNT, MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, PBCH_HYP, DecodeJob, decode, job_table,
-                      mstop_code_class, mstop_limits, mstop_step, mstop_table_index, ones_term, polar_transform)
+                      MSTOP_TABLE_COUNT, MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, PBCH_HYP, DecodeJob, Match, decode,
+                      job_table, mstop_code_class, mstop_limits, mstop_step, mstop_table_index, ones_term,
+                      polar_transform)
 from .gen_vectors import AL_E, et_jobs, make_job, plain_jobs
 from .tables import (CRC_LEN, CRC_POLY_LOW, RELIABILITY, SUBBLOCK_PATTERN, crc_columns, crc_order_violations,
                      interleaver, subblock_map)
@@ -513,7 +514,7 @@ def test_top_adaptive_list():
     assert plain.write("GATE_THRESH", 3, value=0x123) and plain.static_value("GATE_THRESH", 3) == 0
     plain.write("CTRL", value=0b111)
     assert plain.ctrl_value() == 0b011
-    assert TopModel(fast=False).ctrl_value() == 0b010
+    assert TopModel(fast=False).ctrl_value() == 0b1010
 
 
 def test_top_gate_entry():
@@ -531,6 +532,229 @@ def test_top_gate_entry():
     assert gate_rule(0)(job, first) == (best == 0)
     entry = -(-(best << 4) // first.mean)
     assert gate_rule(entry)(job, first) and (entry == 0 or not gate_rule(entry - 1)(job, first))
+
+
+# CCE-energy pre-screen
+
+def test_cce_energy():
+    assert sched.cce_energy([31] * 108) == sched.ENERGY_MAX == 3348 < 1 << 12
+    assert sched.cce_energy([-32] * 108) == sched.cce_energy([32] * 108) == 3348
+    assert sched.cce_energy([-31] * 108) == sched.cce_energy([33] * 108) == 3348
+    assert sched.cce_energy([0] * 108) == 0
+    magnitudes = [sched.soft_magnitude(v) for v in (-32, -31, -1, 0, 1, 30, 31, 0x20, 0x3F)]
+    assert magnitudes == [31, 31, 1, 0, 1, 30, 31, 31, 1]
+    rng = np.random.default_rng(61)
+    llrs = [int(v) for v in rng.integers(-32, 32, 108)]
+    assert sched.cce_energy(llrs) == sum(min(abs(v), 31) for v in llrs)
+    assert sched.cce_energy([v & 0x3F for v in llrs]) == sched.cce_energy(llrs)
+
+    # lanes 12 to 15 of beat 6 carry no soft bits
+    beats = sched.cce_beats(llrs)
+    assert sched.cce_energy_beats(beats) == sched.cce_energy(llrs)
+    for junk in (0x20, 0x1F, 0x3F):
+        dirty = list(beats)
+        for lane in range(12, 16):
+            dirty[6] |= junk << (6 * lane)
+        assert dirty[6] != beats[6] and sched.cce_energy_beats(dirty) == sched.cce_energy(llrs)
+    assert sched.cce_energy_beats(sched.cce_beats([-32] * 108)) == 3348
+
+
+def _screen_carriers(sizes=(40, 60, 24, 100)):
+    return [sched.Carrier(tuple(range(1, 9)), 0xFF, sizes, 64 * c, 64) for c in range(4)]
+
+
+def test_job_energy():
+    store = [[(c % 32) * (1 if c % 2 else -1)] * 108 for c in range(256)]
+    energies = [sched.cce_energy(cce) for cce in store]
+    assert energies[:3] == [0, 108, 216] and energies[32] == 0
+    table = sched.SlotTable(0, [sched.Entry(12, 3, 0, 0b0001, 0), sched.Entry(4, 0, 1, 0b0001, 0),
+                                sched.Entry(48, 4, 2, 0b0001, 0)], _screen_carriers())
+    walk = sched.walk(table, [True] * 256)
+    assert [(j.store_cce, j.al) for j in walk.jobs] == [(12, 3), (68, 0), (176, 4)]
+
+    # AL CCEs from store_cce, across a row of 16 where the set spans two
+    assert sched.job_energy(walk.jobs[0], store) == sum(energies[12:20])
+    assert sched.job_energy(walk.jobs[1], store) == energies[68]
+    assert sched.job_energy(walk.jobs[2], store) == sum(energies[176:192])
+
+
+def test_screen_rule():
+    # equality is not screened, one below is
+    for cces in (1, 2, 4, 8, 16):
+        for threshold in (1, 517, 4095):
+            energy = threshold * cces
+            assert not sched.screen_rule(energy, threshold, cces)
+            assert sched.screen_rule(energy - 1, threshold, cces)
+    # a threshold of 0 screens nothing, not even an all-zero candidate
+    assert not any(sched.screen_rule(0, 0, cces) for cces in (1, 2, 4, 8, 16))
+
+    # threshold entry 4 x level + class of K = A + 24, the PBCH at K = 56
+    carriers = _screen_carriers(sizes=(31, 32, 55, 140))
+    entries = [sched.Entry(0, 2, 0, 0b1111, 0), sched.Entry(16, 3, 0, 0, 0, sched.KIND_PBCH),
+               sched.Entry(32, 4, 1, 0b0001, 0)]
+    walk = sched.walk(sched.SlotTable(0, entries, carriers), [True] * 256)
+    assert [j.k for j in walk.jobs] == [55, 56, 79, 164, 56, 55]
+    assert [sched.screen_index(j) for j in walk.jobs] == [8, 9, 9, 11, 13, 16]
+    assert [sched.screen_index(j, (33, 80, 79)) for j in walk.jobs] == [9, 9, 10, 11, 13, 17]
+
+    # every CCE at energy 216, so a job is screened when its entry is above 216
+    store = [[2] * 108 for _ in range(256)]
+    thresholds = [0] * 20
+    thresholds[8] = 217
+    thresholds[9] = 216
+    thresholds[16] = 217
+    assert sched.screen_jobs(walk, store, thresholds) == {0, 5}
+    assert sched.screen_jobs(walk, store, thresholds, enable=False) == set()
+
+    # the PBCH job with one empty CCE of eight: 1,512 against 8 x 190 and 8 x 189
+    store[16] = [0] * 108
+    thresholds[13] = 189
+    assert sched.screen_jobs(walk, store, thresholds) == {0, 5}
+    thresholds[13] = 190
+    assert sched.screen_jobs(walk, store, thresholds) == {0, 4, 5}
+
+
+def test_screen_records():
+    carriers = _screen_carriers()
+    entries = [sched.Entry(0, 2, 0, 0b0011, 0), sched.Entry(0, 2, 0, 0b0001, 0), sched.Entry(4, 2, 0, 0b0011, 0),
+               sched.Entry(8, 2, 0, 0b0011, 0), sched.Entry(12, 2, 0, 0b0011, 0), sched.Entry(16, 2, 0, 0b0111, 0),
+               sched.Entry(20, 2, 0, 0b0001, 0)]
+    table = sched.SlotTable(9, entries, carriers)
+    walk = sched.walk(table, [True] * 256)
+    assert [j.index for j in walk.jobs] == list(range(12)) and walk.entries[1].jobs == {0: 0}
+    early, late = sched.JobResult(True, [], []), sched.JobResult(False, [], [])
+    match = Match(1, 0x0102, 300, 40, 0, 0x55)
+    hit = sched.JobResult(False, [match], [match])
+    screened = sched.screened_result()
+    assert sched.job_outcome(screened) == sched.OUT_SCREENED and not screened.passed
+    assert sched.descriptors(9, walk.jobs[0], screened, early_build=True, et_enabled=True) == []
+    results = {0: screened, 1: early,           # entry 0 early, entry 1 (job 0 alone) not detected
+               2: screened, 3: screened,        # entry 2: every size screened
+               4: screened, 5: hit,             # entry 3: detected
+               6: screened, 7: None,            # entry 4: dropped
+               8: early, 9: screened, 10: late,  # entry 5: one size decoded to the end
+               11: late}
+    records = sched.entry_records(table, walk, results)
+    assert [r.outcome for r in records] == [sched.OUT_EARLY, sched.OUT_NOT_DETECTED, sched.OUT_NOT_DETECTED,
+                                            sched.OUT_DETECTED, sched.OUT_DROPPED, sched.OUT_NOT_DETECTED,
+                                            sched.OUT_NOT_DETECTED]
+    assert [r.size_screened for r in records] == [1, 1, 3, 1, 1, 2, 0]
+    assert [r.size_early for r in records] == [2, 0, 0, 0, 0, 1, 0]
+    assert records[3].size_detected == 2 and records[4].size_dropped == 2
+    value = records[5].value()
+    assert (value >> 70) & 0xF == 2 and value >> 74 == 0
+    raw = records[2].to_bytes()
+    assert (int.from_bytes(raw[8:12], "little") >> 6) & 0xF == 3
+
+    # with the last job early too, entry 5 ends early
+    results[10] = early
+    assert sched.entry_records(table, walk, results)[5].outcome == sched.OUT_EARLY
+
+    # counters: screened jobs are not decoded jobs
+    counts = sched.slot_counters(records, results, walk.merged)
+    assert counts["jobs"] == 5 and counts["screened"] == 6 and counts["dropped"] == 1
+    assert sched.slot_counters(records, results, walk.merged, closed=True)["screened"] == 0
+
+
+def test_run_slot_screen():
+    rng = np.random.default_rng(62)
+    carriers = [sched.Carrier(tuple(range(0x101, 0x109)), 0xFF, (40, 60, 24, 100), 16 * c, 16) for c in range(4)]
+    table = sched.SlotTable(2, [sched.Entry(0, 2, 0, 0b0001, 0), sched.Entry(4, 2, 0, 0b0001, 0),
+                                sched.Entry(4, 2, 0, 0b0010, 1)], carriers)
+    store = [np.zeros(108, dtype=np.int64) for _ in range(256)]
+    soft = quantize(qpsk_channel(transmit_bits(random_payload(40, rng), 0x103, 64, 432), None, rng))
+    for i in range(4):
+        store[i] = soft[108 * i:108 * (i + 1)]
+    thresholds = [0] * 20
+    thresholds[9] = 8 * 108 - 1          # AL4, K = 64
+    plain = sched.run_slot(table, store, [True] * 256)
+    out = sched.run_slot(table, store, [True] * 256, screen_enable=True, screen_thresholds=thresholds)
+
+    # the all-zero candidate at K = 64 is screened, the K = 84 job has threshold 0
+    assert sched.job_energy(out["walk"].jobs[0], store) == 8 * 108 * 4
+    assert out["dispatch"] == [0, 2] and plain["dispatch"] == [0, 1, 2]
+    assert out["results"][1].screened and out["descriptors"][1] == []
+    assert [d.to_bytes() for d in out["descriptors"][0]] == [d.to_bytes() for d in plain["descriptors"][0]]
+    assert len(out["descriptors"][0]) == 1
+    assert out["records"][1].size_screened == 1 and out["records"][1].outcome == sched.OUT_NOT_DETECTED
+    assert out["records"][2].value() == plain["records"][2].value()
+    assert out["counters"]["jobs"] == 2 and out["counters"]["screened"] == 1
+    assert plain["counters"]["jobs"] == 3 and plain["counters"]["screened"] == 0
+    assert [r.value() for r in sched.run_slot(table, store, [True] * 256, screen_thresholds=thresholds)["records"]] \
+        == [r.value() for r in plain["records"]]
+
+
+def test_top_screen():
+    from .gen_top_cases import entry_word
+    from .top_model import CTRL_SCREEN_ENABLE, TopModel
+    assert TopModel().ctrl_value() == 0x0A and TopModel().static_value("SCREEN_THRESH", 5) == \
+        sched.SCREEN_THRESH_RESET[5]
+    case, cfg, setup = _top_case(63)
+    setup()
+    model = case.model
+    assert model.ctrl_value() == 0b011
+
+    # static configuration, written only while the block is disabled and idle
+    assert not model.write("SCREEN_THRESH", 9, value=100)
+    case.w("CTRL", value=case.ctrl_word(enable=False))
+    assert model.write("SCREEN_THRESH", 9, value=0xFFFF_F000 | 8 * 108 - 1)
+    assert model.static_value("SCREEN_THRESH", 9) == 8 * 108 - 1
+    assert model.write("SCREEN_THRESH", 10, value=0x123, strobe=0b0010)
+    assert model.static_value("SCREEN_THRESH", 10) == (sched.SCREEN_THRESH_RESET[10] & 0xFF) | 0x100
+    assert model.write("SCREEN_THRESH", 10, value=0)
+    case.w("CTRL", value=case.ctrl_word(enable=True) | CTRL_SCREEN_ENABLE)
+    assert model.ctrl_value() == 0b1011
+
+    # a DCI, an empty candidate at K = 64 (screened) and at K = 84 (threshold 0)
+    case.table([entry_word(0, 2, 0, 0b0001), entry_word(4, 2, 0, 0b0001), entry_word(4, 2, 0, 0b0011)])
+
+    def slot():
+        for i, llrs in enumerate(case.dci(40, cfg[0][0][3], 4)):
+            case.cce(i, llrs)
+        for addr in range(4, 8):
+            case.cce(addr, [0] * 108)
+        case.strobe()
+
+    # the enable is taken at the turn, so clearing it afterwards leaves the slot screened
+    slot()
+    case.w("CTRL", value=case.ctrl_word())
+    assert model.ctrl_value() == 0b011
+    (res,) = model.finish()
+    assert [job.outcome for job in res.jobs][1] == sched.OUT_SCREENED and not res.jobs[1].descs
+    assert [d.job for d in res.descs] == [0]
+    assert res.counters[1] == 2 and res.counters[9] == 1 and len(res.counters) == 10
+    words = [rec.alts[0][2] for rec in res.records]
+    assert [(w >> 70) & 0xF for w in words] == [0, 1, 1]
+    assert (words[1] >> 24) & 3 == sched.OUT_NOT_DETECTED and (words[0] >> 24) & 3 == sched.OUT_DETECTED
+    assert (words[2] >> 24) & 3 == (sched.OUT_EARLY if res.jobs[2].result.early else sched.OUT_NOT_DETECTED)
+
+    # screen off: every job decoded
+    slot()
+    (res,) = model.finish()
+    assert res.counters[1] == 3 and res.counters[9] == 0
+    assert all((rec.alts[0][2] >> 70) & 0xF == 0 for rec in res.records)
+
+    # a cut slot may retire the screened job or drop it
+    case.w("CTRL", value=case.ctrl_word() | CTRL_SCREEN_ENABLE)
+    slot()
+    case.strobe("cut")
+    res = model.finish()[0]
+    assert res.mode == "cut" and res.counters[9] == -1
+    alts = {(kind, mask): word for kind, mask, word in res.records[1].alts}
+    assert (alts["C", 0] >> 70) & 0xF == 1 and (alts["C", 0] >> 24) & 3 == sched.OUT_NOT_DETECTED
+    assert (alts["C", 1] >> 70) & 0xF == 0 and (alts["C", 1] >> 24) & 3 == sched.OUT_DROPPED
+
+
+def test_screen_reset_copies():
+    """The reset thresholds of hnd_pkg are the model's, table 4 x level + class first."""
+    pkg = (pathlib.Path(__file__).resolve().parents[2] / "rtl" / "hnd_pkg.sv").read_text()
+    block = re.search(r"ScreenResetEntries\[MstopTables\] = '\{([^}]*)\};", pkg)
+    assert block, "ScreenResetEntries not found in hnd_pkg"
+    rtl = tuple(int(v) for v in block.group(1).split(","))
+    assert rtl == sched.SCREEN_THRESH_RESET, f"hnd_pkg screen thresholds {rtl}, model {sched.SCREEN_THRESH_RESET}"
+    enable = re.search(r"ScreenEnableReset = 1'b([01]);", pkg)
+    assert enable and bool(int(enable.group(1))) == sched.SCREEN_ENABLE_RESET
+    assert all(0 <= t <= sched.SCREEN_THRESH_MAX for t in sched.SCREEN_THRESH_RESET)
 
 
 # PBCH

@@ -19,11 +19,12 @@ MSTOP_REGS = MSTOP_STEPS // 2
 MSTOP_BOUND_COUNT = 3
 STATUS_CFG_IDLE = 1 << 4
 # Static configuration: written only while STATUS.CFG_IDLE is set, otherwise PSLVERR and no change
-STATIC_REGS = ("MSTOP_BOUNDS", "MSTOP_TABLE", "GATE_THRESH")
+STATIC_REGS = ("MSTOP_BOUNDS", "MSTOP_TABLE", "GATE_THRESH", "SCREEN_THRESH")
 
 CTRL_ENABLE = 1 << 0
 CTRL_ET_ENABLE = 1 << 1
 CTRL_AL_ENABLE = 1 << 2
+CTRL_SCREEN_ENABLE = 1 << 3
 
 
 IRQ_SLOT_DONE = 0
@@ -200,6 +201,8 @@ class TopModel:
         self.mstop = [list(table) for table in MSTOP_TABLES_RESET]
         self.bounds = list(MSTOP_BOUNDS_RESET)
         self.gate = list(GATE_ENTRIES_RESET) if self.adaptive_build else [0] * MSTOP_TABLE_COUNT
+        self.screen_enable = sched.SCREEN_ENABLE_RESET
+        self.screen = list(sched.SCREEN_THRESH_RESET)
         self.irq_enable = 0
         self.slot_count = 0
         self.ingest = {}
@@ -217,14 +220,16 @@ class TopModel:
 
     def ctrl_value(self):
         return (CTRL_ENABLE * self.enable | CTRL_ET_ENABLE * self.et_enable
-                | CTRL_AL_ENABLE * self.al_enable)
+                | CTRL_AL_ENABLE * self.al_enable | CTRL_SCREEN_ENABLE * self.screen_enable)
 
     def static_value(self, name, i=0, j=0):
-        """Read value of MSTOP_BOUNDS, MSTOP_TABLE(i, j) or GATE_THRESH(i)."""
+        """Read value of MSTOP_BOUNDS, MSTOP_TABLE(i, j), GATE_THRESH(i) or SCREEN_THRESH(i)."""
         if name == "MSTOP_BOUNDS":
             return sum(bound << (8 * n) for n, bound in enumerate(self.bounds))
         if name == "GATE_THRESH":
             return self.gate[i]
+        if name == "SCREEN_THRESH":
+            return self.screen[i]
         table = self.mstop[i]
         return table[2 * j] | table[2 * j + 1] << 16
 
@@ -235,14 +240,16 @@ class TopModel:
         if name in STATIC_REGS:
             if name == "MSTOP_TABLE" and not (0 <= i < MSTOP_TABLE_COUNT and 0 <= j < MSTOP_REGS):
                 raise ValueError(f"no MSTOP_TABLE({i}, {j})")
-            if name == "GATE_THRESH" and not 0 <= i < MSTOP_TABLE_COUNT:
-                raise ValueError(f"no GATE_THRESH({i})")
+            if name in ("GATE_THRESH", "SCREEN_THRESH") and not 0 <= i < MSTOP_TABLE_COUNT:
+                raise ValueError(f"no {name}({i})")
             if not self.cfg_idle():
                 return False
             word = (self.static_value(name, i, j) & ~lanes) | (value & lanes)
             if name == "GATE_THRESH":
                 if self.adaptive_build:
                     self.gate[i] = word & MSTOP_ENTRY_MAX
+            elif name == "SCREEN_THRESH":
+                self.screen[i] = word & sched.SCREEN_THRESH_MAX
             elif name == "MSTOP_BOUNDS":
                 self.bounds = [(word >> (8 * n)) & 0xFF for n in range(MSTOP_BOUND_COUNT)]
             else:
@@ -257,6 +264,8 @@ class TopModel:
             self._switch("CTRL", et=bool(value & CTRL_ET_ENABLE), al=al)
             self.et_enable = bool(value & CTRL_ET_ENABLE)
             self.al_enable = al
+            # Sampled at the turn, so a write never reaches a slot already struck
+            self.screen_enable = bool(value & CTRL_SCREEN_ENABLE)
         elif name == "COMMIT":
             if value & 1:
                 self.pending = True
@@ -362,7 +371,8 @@ class TopModel:
             self.partial = None
         slot = Slot(self.slot_count, self.active.count, self.active.copy(), cces,
                     dict(et=self.et_enable, al=self.al_enable, mstop=tables_key(self.mstop),
-                         bounds=tuple(self.bounds), gate=tuple(self.gate), margin=self.margin))
+                         bounds=tuple(self.bounds), gate=tuple(self.gate), margin=self.margin,
+                         screen=self.screen_enable, screen_thresh=tuple(self.screen)))
         waiting = len([s for s in self.unfinished[1:] if s.mode != LOST])
         if state == "stalled" and waiting >= QUEUE_DEPTH:
             slot.mode = LOST
@@ -392,7 +402,7 @@ class TopModel:
                     self.errors["stat_ovf"] += 1
                 records.append(rec)
             return SlotResult(slot.number, slot.count, CLOSED, [], [], records,
-                              (slot.number, 0, 0, 0, 0, slot.count, 0, 0, 0))
+                              (slot.number, 0, 0, 0, 0, slot.count, 0, 0, 0, 0))
         return self._walk(slot)
 
     def _walk(self, slot):
@@ -408,6 +418,8 @@ class TopModel:
         valid = [addr in slot.cces for addr in range(STORE_CCES)]
         store = [slot.cces.get(addr, [0] * CCE_LLRS) for addr in range(STORE_CCES)]
         walked = sched.walk(table, valid)
+        screened = sched.screen_jobs(walked, store, slot.ctrl["screen_thresh"], slot.ctrl["bounds"],
+                                     slot.ctrl["screen"])
 
         # One decode per job, or one per setting where a live-register write met the slot. A
         # setting is labelled by its ET_ENABLE value for a CTRL write that changes ET_ENABLE and
@@ -429,7 +441,10 @@ class TopModel:
         for label, ctrl in settings.items():
             results[label] = {}
             for job in walked.jobs:
-                results[label][job.index] = self.job_result(job, table, store, ctrl)
+                if job.index in screened:
+                    results[label][job.index] = sched.screened_result()
+                else:
+                    results[label][job.index] = self.job_result(job, table, store, ctrl)
         first = results[labels[0]]
 
         jobs, descs = [], []
@@ -507,20 +522,21 @@ class TopModel:
             # Which jobs of a cut slot finish is up to the design. Where every job escalates,
             # CNT_ESCALATED must equal the jobs seen completed (-3), otherwise it is not judged.
             every = bool(first) and all(r is not None and r.escalated for r in first.values())
-            counters = (slot.number, -1, -2, -1, -1, -1, -1, -1, -3 if every else -2)
+            counters = (slot.number, -1, -2, -1, -1, -1, -1, -1, -3 if every else -2, -1)
         elif switched:
             # Each job ran with one of the settings, so with the adaptive list on in either of
             # them CNT_ESCALATED lies between the sums of the lower and the higher flag (-4)
-            counters = (slot.number, -1, walked.merged, -1, -1, -1, -1, -1, -2)
+            counters = (slot.number, -1, walked.merged, -1, -1, -1, -1, -1, -2, len(screened))
             if any(ctrl["al"] for ctrl in settings.values()):
                 flags = [[bool(results[label][job.index] is not None and results[label][job.index].escalated)
                           for label in labels] for job in walked.jobs]
                 escalated_range = (sum(min(f) for f in flags), sum(max(f) for f in flags))
-                counters = counters[:8] + (-4,)
+                counters = counters[:8] + (-4,) + counters[9:]
         else:
             c = sched.slot_counters(base, first, walked.merged)
             counters = (slot.number, c["jobs"], c["merged"], c["detected"], c["early"], c["dropped"],
-                        c["invalid"], c["missing"], sum(r.escalated for r in first.values() if r is not None))
+                        c["invalid"], c["missing"], sum(r.escalated for r in first.values() if r is not None),
+                        c["screened"])
         return SlotResult(slot.number, slot.count, slot.mode, jobs, descs, records, counters, lost_descs,
                           labels[0] if switched else None, register if switched else None, et_switch,
                           escalated_range)
