@@ -14,7 +14,7 @@ BUILDS := default one_engine no_fast no_et no_al
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
   no_et) p="-GEarlyTerm=0";; no_al) p="-GAdaptiveList=0";; *) p="";; esac
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test et-study figures help synth soak
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test et-study figures help synth soak screen-study
 
 all: lint test elab
 
@@ -41,7 +41,7 @@ ci:
 	exit $$fail
 
 help:
-	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model et-study figures soak synth"
+	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model et-study screen-study figures soak synth"
 
 # The builds are linted in parallel, each into its own log. Lint stops before Verilator's
 # data-flow optimizer, which finds no lint fault and takes half the conversion time.
@@ -116,6 +116,10 @@ model:
 # Stop-rule curves and per-class table fit on the tuning frames, outside CI
 et-study:
 	$(PYTHON) -m dv.model.et_study
+
+# Reset thresholds of the CCE-energy pre-screen and their check on counted candidates, outside CI
+screen-study:
+	$(PYTHON) -m dv.model.screen_study
 
 # Accuracy, false-alarm and early-termination figures of the RTL, outside CI. FIGURES_ARGS
 # passes options to the script, e.g. FIGURES_ARGS="--adaptive" for the adaptive list.

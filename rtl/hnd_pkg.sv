@@ -219,26 +219,26 @@ package hnd_pkg;
   // table 4 x level + class first (0 screens nothing)
   localparam bit ScreenEnableReset = 1'b1;
   localparam int unsigned ScreenResetEntries[MstopTables] = '{
+      564,
+      700,
+      930,
       0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0,
-      0
+      513,
+      565,
+      647,
+      1012,
+      494,
+      521,
+      552,
+      683,
+      492,
+      505,
+      522,
+      585,
+      494,
+      501,
+      508,
+      543
   };
 
   function automatic screen_file_t screen_reset_file();

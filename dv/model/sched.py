@@ -41,7 +41,13 @@ SCREEN_THRESH_MAX = 0xFFF
 SCREEN_ENABLE_RESET = True
 # Reset thresholds in energy per CCE, table 4 x level + class. The only place in the model
 # where they are written down, and hnd_pkg holds the same values (ScreenResetEntries).
-SCREEN_THRESH_RESET = (0,) * MSTOP_TABLE_COUNT
+SCREEN_THRESH_RESET = (
+    564, 700, 930, 0,        # AL1
+    513, 565, 647, 1012,     # AL2
+    494, 521, 552, 683,      # AL4
+    492, 505, 522, 585,      # AL8
+    494, 501, 508, 543,      # AL16
+)
 
 
 @dataclass

@@ -697,15 +697,15 @@ def test_top_screen():
     # static configuration, written only while the block is disabled and idle
     assert not model.write("SCREEN_THRESH", 9, value=100)
     case.w("CTRL", value=case.ctrl_word(enable=False))
-    assert model.write("SCREEN_THRESH", 9, value=0xFFFF_F000 | 8 * 108 - 1)
-    assert model.static_value("SCREEN_THRESH", 9) == 8 * 108 - 1
+    assert model.write("SCREEN_THRESH", 9, value=0xFFFF_F000 | 600)
+    assert model.static_value("SCREEN_THRESH", 9) == 600
     assert model.write("SCREEN_THRESH", 10, value=0x123, strobe=0b0010)
     assert model.static_value("SCREEN_THRESH", 10) == (sched.SCREEN_THRESH_RESET[10] & 0xFF) | 0x100
     assert model.write("SCREEN_THRESH", 10, value=0)
     case.w("CTRL", value=case.ctrl_word(enable=True) | CTRL_SCREEN_ENABLE)
     assert model.ctrl_value() == 0b1011
 
-    # a DCI, an empty candidate at K = 64 (screened) and at K = 84 (threshold 0)
+    # a DCI (about 860 a CCE), an empty candidate at K = 64 (screened) and at K = 84 (threshold 0)
     case.table([entry_word(0, 2, 0, 0b0001), entry_word(4, 2, 0, 0b0001), entry_word(4, 2, 0, 0b0011)])
 
     def slot():
@@ -745,6 +745,29 @@ def test_top_screen():
     assert (alts["C", 1] >> 70) & 0xF == 0 and (alts["C", 1] >> 24) & 3 == sched.OUT_DROPPED
 
 
+def test_top_screen_empty_pbch():
+    """At the reset thresholds an empty PBCH region is screened instead of matching as the
+    all-zero codeword."""
+    from .gen_top_cases import pbch_word
+    from .top_model import CTRL_SCREEN_ENABLE
+    case, cfg, setup = _top_case(66)
+    setup()
+    case.table([pbch_word(8, 0)])
+    for screen in (True, False):
+        case.w("CTRL", value=case.ctrl_word() | CTRL_SCREEN_ENABLE * screen)
+        for addr in range(8, 16):
+            case.cce(addr, [0] * 108)
+        case.strobe()
+        (res,) = case.model.finish()
+        word = res.records[0].alts[0][2]
+        if screen:
+            assert not res.descs and res.counters[9] == 1 and res.counters[1] == 0
+            assert (word >> 70) & 0xF == 1 and (word >> 24) & 3 == sched.OUT_NOT_DETECTED
+        else:
+            assert len(res.descs) == 1 and res.counters[9] == 0 and res.counters[1] == 1
+            assert (word >> 70) & 0xF == 0 and (word >> 24) & 3 == sched.OUT_DETECTED
+
+
 def test_screen_reset_copies():
     """The reset thresholds of hnd_pkg are the model's, table 4 x level + class first."""
     pkg = (pathlib.Path(__file__).resolve().parents[2] / "rtl" / "hnd_pkg.sv").read_text()
@@ -755,6 +778,67 @@ def test_screen_reset_copies():
     enable = re.search(r"ScreenEnableReset = 1'b([01]);", pkg)
     assert enable and bool(int(enable.group(1))) == sched.SCREEN_ENABLE_RESET
     assert all(0 <= t <= sched.SCREEN_THRESH_MAX for t in sched.SCREEN_THRESH_RESET)
+
+
+def test_screen_magnitude_pmf():
+    from .candidate import figures_amplitude
+    from .screen_study import magnitude_pmf
+    rng = np.random.default_rng(64)
+    samples = 400_000
+    for esn0 in (None, -12.86, -3.6, 4.95):
+        pmf = magnitude_pmf(0.0 if esn0 is None else figures_amplitude(esn0))
+        assert len(pmf) == 32 and abs(pmf.sum() - 1) < 1e-12
+        if esn0 is None:
+            received = noise_only(samples, 0.0, rng)
+            amplitude = figures_amplitude(0.0)
+        else:
+            received = qpsk_channel(rng.integers(0, 2, samples), esn0, rng)
+            amplitude = figures_amplitude(esn0)
+        counts = np.bincount(np.minimum(np.abs(quantize(received, amplitude)), 31), minlength=32)
+        sigma = np.sqrt(pmf * (1 - pmf) / samples)
+        assert np.all(np.abs(counts / samples - pmf) <= 5 * sigma + 1e-6), esn0
+    assert magnitude_pmf(60.0)[31] > 0.99 and magnitude_pmf(-60.0)[31] > 0.99
+
+
+def test_screen_energy_distribution():
+    from .screen_study import energy_cdf, largest_threshold, screen_rate
+    pmf = np.array([0.1, 0.2, 0.3, 0.4])
+    full = np.array([1.0])
+    for _ in range(7):
+        full = np.convolve(full, pmf)
+    for limit in (1, 5, 12, len(full)):
+        assert np.allclose(energy_cdf(pmf, 7, limit), np.cumsum(full)[:limit], rtol=1e-12, atol=0)
+    cdf = np.cumsum(full)
+    # P(S < T x AL) and the largest T that keeps it at or below a target
+    assert screen_rate(cdf, 0, 2) == 0.0 and screen_rate(cdf, 3, 2) == cdf[5]
+    for target in (cdf[3], cdf[4] * 0.999, 0.5):
+        t = largest_threshold(cdf, 2, target)
+        assert screen_rate(cdf, t, 2) <= target < screen_rate(cdf, t + 1, 2)
+
+
+def test_screen_rate_counted():
+    """The exact screen rate against counted candidates of the demodulator model, at a rate
+    that a few thousand candidates can show."""
+    from .candidate import figures_amplitude
+    from .screen_study import (CCE_LLRS, count_screened, energy_cdf, largest_threshold, magnitude_pmf,
+                               screen_rate, wilson)
+    count = 3000
+    z = 3.2905
+    for k, al, esn0, signal, rate in ((36, 2, -3.60, True, 0.05), (36, 1, -0.32, False, 0.3)):
+        pmf = magnitude_pmf(figures_amplitude(esn0) if signal else 0.0)
+        cdf = energy_cdf(pmf, CCE_LLRS * al, 32 * CCE_LLRS * al)
+        threshold = largest_threshold(cdf, al, rate)
+        exact = screen_rate(cdf, threshold, al)
+        assert 0.5 * rate < exact <= rate
+        hits = count_screened((k, al, esn0, threshold, count, 65, signal))
+        low, high = wilson(hits, count, z)
+        assert low <= exact <= high, (k, al, signal, hits, exact)
+
+
+def test_screen_reset_values():
+    """The reset thresholds are those of the study at the reset class boundaries."""
+    from .screen_study import reset_thresholds
+    assert reset_thresholds() == sched.SCREEN_THRESH_RESET
 
 
 # PBCH

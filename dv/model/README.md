@@ -11,7 +11,7 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `tables` | reliability sequence, input interleaver, sub-block pattern and CRC24C columns, all read from py3gpp at run time |
 | `code` | mother code length, rate-matching mode, frozen set and rate recovery |
 | `decoder` | the list decoder of both builds, CRC state, early termination, final check and the engine's CRC events |
-| `sched` | table walk, validation, job merging, dispatch order, entry outcomes, status records, descriptors, rings and the slot queue |
+| `sched` | table walk, validation, job merging, CCE and job energies and the pre-screen, dispatch order, entry outcomes, status records, descriptors, rings and the slot queue |
 | `candidate` | transmitted DCI and PBCH candidates, QPSK over AWGN and the 6-bit demodulator output |
 | `float_scl` | floating-point CA-SCL (L = 8), the accuracy reference |
 | `vectors`, `gen_vectors` | the engine and CRC vector files in `dv/tests/cases/` |
@@ -25,6 +25,7 @@ compare against. It needs Python 3.11 with numpy and py3gpp 0.6.0.
 | `gen_figures` | frames, top-level cases and engine vectors of the same figures measured on the RTL (`make figures`) |
 | `adaptive` | the two-pass decode of the adaptive list (a first pass with L = 2, the escalation gate and a second pass with L = 8), with the gates as plain functions |
 | `adaptive_study` | the cycle budget of an L = 2 pass on the real frozen sets, the CRC queue fill at L = 2, the gate curves and the false alarms at the reset gate (Hunedoara-SCL Decoder, Adaptive list) |
+| `screen_study` | reset thresholds of the CCE-energy pre-screen from the exact distribution of a candidate's energy, their screen rates and the check on counted candidates (`make screen-study`, Hunedoara-SCL Decoder, CCE-energy pre-screen) |
 
 All commands run from the repository root:
 
@@ -51,6 +52,7 @@ python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000 --workers 3 -
 python3 -m dv.model.adaptive_study gate --rows build/gate_rows.pkl --summary   # every gate against the reset values
 python3 -m dv.model.adaptive_study alarms --noise 20000 --workers 3 --save build/alarm_rows.pkl
                                     # false alarms at the reset gate, list on and off, noise seeds 900 to 903
+python3 -m dv.model.screen_study    # pre-screen thresholds and the counted check, see below
 ```
 
 ## Vector files
@@ -130,6 +132,15 @@ FAILED shows the marks of active slots only.
 - Descriptors that meet a full ring are known exactly when at most one job of the slot
   has descriptors, since a job's descriptors are taken in RNTI index order and the ring
   stays full to the end of the slot. Otherwise only their number is known.
+- The pre-screen follows SCREEN_ENABLE (CTRL bit 3) as it is at each strobe, so a CTRL
+  write never reaches a slot already struck. Its thresholds (`SCREEN_THRESH`) are static
+  configuration under the same write rule as the stop tables. A screened job gets a
+  `JobResult` with `screened` set, has no descriptor and counts in CNT_SCREENED, the tenth
+  value of a slot's counters, and not in CNT_JOBS. In a cut slot each screened job may
+  have retired as screened or been dropped, like any other job, and CNT_SCREENED is given
+  as -1 (from the records seen). The reset thresholds are written down once, as
+  `SCREEN_THRESH_RESET` in `sched`, and `test_screen_reset_copies` checks hnd_pkg against
+  them.
 
 ## Demodulator model
 
