@@ -39,8 +39,8 @@ SOFT_MAGNITUDE_MAX = 31
 ENERGY_MAX = CCE_LLRS * SOFT_MAGNITUDE_MAX
 SCREEN_THRESH_MAX = 0xFFF
 SCREEN_ENABLE_RESET = True
-# Reset thresholds in energy per CCE, table 4 x level + class. The only place in the model
-# where they are written down, and hnd_pkg holds the same values (ScreenResetEntries).
+# Reset thresholds in energy per CCE, table 4 x level + class, from screen_study. The only
+# place in the model where they are written down, and hnd_pkg holds the same values.
 SCREEN_THRESH_RESET = (
     564, 700, 930, 0,        # AL1
     513, 565, 647, 1012,     # AL2
