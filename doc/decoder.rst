@@ -659,11 +659,155 @@ floating-point decoder itself loses about 1.3% of the check frames at its Es/N0
 CCE-energy pre-screen
 ~~~~~~~~~~~~~~~~~~~~~
 
-The CCE-energy pre-screen compares the soft-bit energy of a job's CCEs with a threshold
-picked by the job's aggregation level and payload-size class, the same (level, class)
-that picks its stop table. The thresholds are chosen on the model, at the smallest K of
-each class and at the Es/N0 where the floating-point decoder gives 1% block errors for
-that code, as for the stop tables.
+Most candidates of a slot are empty, and their soft bits are noise at the scale that the
+demodulator's gain control sets. The pre-screen compares the soft-bit energy of each job
+with a threshold before any decode, and a job whose energy is too low retires without
+taking an engine. Early termination still handles candidates that carry energy but no
+codeword for us.
+
+Rule
+^^^^
+
+The energy of a CCE is the sum of min(\|LLR\|, 31) over its 108 soft bits, so the code -32
+counts as 31 and the largest energy is 3,348. Lanes 12 to 15 of beat 6 carry no soft bits
+and add nothing. The energy S of a job is the sum of the energies of its AL CCEs, at store
+addresses store_cce to store_cce + AL - 1.
+
+A job is screened when SCREEN_ENABLE was set at the turn of its slot and S < T x AL. T is
+the SCREEN_THRESH entry t = 4 x log2(AL) + class, where the class is the number of class
+boundaries (MSTOP_BOUNDS) at or below K = A + 24, the same index that picks the job's stop
+table. A PBCH job has A = 32, so K = 56. A threshold of 0 screens nothing. For example, an
+AL4 job with A = 40 (K = 64, class 1, t = 9, T = 521 at reset) is screened when its four
+CCEs add up to less than 2,084. An all-zero candidate has S = 0, so at the reset
+thresholds it is screened in every class that can hold a candidate. An empty PBCH region
+therefore no longer matches as the all-zero codeword.
+
+A screened job is never dispatched and writes no descriptor. It sets the screened bit of
+its size in the status record of every entry that names it, and counts in CNT_SCREENED
+but not in CNT_JOBS. Screened sizes count as neither detected nor terminated early, so an
+entry's outcome is:
+
+- detected if any of its jobs matched;
+- otherwise dropped if any job was dropped;
+- otherwise terminated early if every job that was not screened terminated early and at
+  least one job was not screened;
+- otherwise not detected.
+
+An entry whose sizes were all screened is not detected. When a strobe cuts a slot, each
+screened job has either retired as screened or been dropped.
+
+Choosing the thresholds
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Each (level, class) is fitted at the smallest K of its class at E = 108 x AL, at the Es/N0
+where the floating-point decoder gives 1% block errors for that (K, E). These are the
+points at which the stop tables were fitted (Fitting a class table). The DCI of K = 56 at
+AL8 has the PBCH code, so it takes the PBCH point. AL1 class 3 holds no candidate, since
+K = 164 does not fit E = 108, and its threshold stays 0. A larger payload of a class runs
+at a higher Es/N0, which only raises its soft-bit magnitudes, so a threshold that is safe
+at the smallest K is safe for the whole class.
+
+In the demodulator model a soft bit is round(clip(a + 6z, -31, 31)) for a bit 0 and the
+same with -a for a bit 1, where z is a standard normal sample, a = 6 x 10^(Es/N0 / 20) is
+the signal amplitude and 6 is the noise that the gain control holds. The magnitude distribution does not depend on the bit sent,
+and every soft bit gets its own noise (also the repeated bits of a repetition code), so the
+108 x AL magnitudes of a valid candidate are independent and identically distributed. We take the
+probability of each magnitude 0 to 31 from the normal distribution and get the
+distribution of S exactly by repeated convolution on its integer support. Only the lower
+tail matters, so the convolutions are cut a little above the mean, which changes nothing
+below the cut. All terms are positive, so small probabilities keep their precision. T is
+then the largest integer with P(S < T x AL) at most 1e-4. Noise-only candidates are the
+same model with a = 0, which gives a mean energy of 516.4 per CCE.
+
+.. table:: Reset thresholds and screen rates (make screen-study)
+
+   ==  ===========  ===  =====  ==========  ====  ============  ==========  ============
+   t   Level/class  K    E      Es/N0 (dB)  T     Valid         Noise-only  Noise-only
+                                                  screened      screened    counted
+   ==  ===========  ===  =====  ==========  ====  ============  ==========  ============
+   0   AL1, 0       36   108    -0.32       564   9.73e-05      89.20%      3,601
+   1   AL1, 1       56   108    +2.20       700   9.69e-05      > 99.99%    4,000
+   2   AL1, 2       80   108    +4.77       930   9.83e-05      > 99.99%    4,000
+   3   AL1, 3       164  108    no fit      0
+   4   AL2, 0       36   216    -3.60       513   9.88e-05      44.95%      1,722
+   5   AL2, 1       56   216    -1.62       565   9.76e-05      96.28%      3,866
+   6   AL2, 2       80   216    +0.41       647   9.07e-05      > 99.99%    4,000
+   7   AL2, 3       164  216    +4.95       1012  9.33e-05      > 99.99%    4,000
+   8   AL4, 0       36   432    -6.85       494   9.15e-05      11.56%      454
+   9   AL4, 1       56   432    -4.83       521   9.10e-05      59.59%      2,429
+   10  AL4, 2       80   432    -3.27       552   8.99e-05      96.84%      3,871
+   11  AL4, 3       164  432    +0.38       683   9.37e-05      > 99.99%    4,000
+   12  AL8, 0       36   864    -9.81       492   9.46e-05      3.24%       154
+   13  AL8, 1       56   864    -7.92       505   8.91e-05      19.52%      787
+   14  AL8, 2       80   864    -6.31       522   9.72e-05      66.16%      2,664
+   15  AL8, 3       164  864    -2.88       585   8.19e-05      > 99.99%    4,000
+   16  AL16, 0      36   1728   -12.86      494   8.86e-05      0.83%       48
+   17  AL16, 1      56   1728   -10.94      501   9.23e-05      5.01%       212
+   18  AL16, 2      80   1728   -9.49       508   7.11e-05      18.54%      747
+   19  AL16, 3      164  1728   -5.87       543   8.34e-05      99.73%      3,991
+   ==  ===========  ===  =====  ==========  ====  ============  ==========  ============
+
+The rate at T + 1 is above 1e-4 in every row (1.02e-4 to 1.40e-4). The screen removes
+nearly every empty candidate of the high-rate codes, but the low-rate codes of the large
+levels work so close to the noise floor that their valid and empty candidates differ by
+only a few percent in energy. At AL16 class 0 the mean valid energy is 529.8 per CCE
+against 516.4 for noise, and the screen removes under 1% of empty candidates.
+
+Check against counted candidates
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A rate of 1e-4 cannot be shown by counting a few thousand frames, so we check the
+computation at a higher rate instead. For each of the 19 (level, class) the study takes
+the largest T that screens at most 5% of valid candidates and counts 4,000 of them, made
+by the model's own chain (CRC, polar code, rate matching, QPSK over AWGN, quantization
+with the gain control, CCE energies). The counts ranged from 162 to 217 against 162 to
+200 expected (3,607 in all against 3,626), and every one lies inside its 99% Wilson
+interval. It also counts 4,000 noise-only candidates at each reset threshold (last column
+above). 18 of the 19 counts are inside their intervals. AL16 class 0 gave 48 (1.20%),
+whose interval of 0.830% to 1.73% just misses the exact 0.827%. With 38 intervals at 99%, at
+least one miss is expected in about one run of three. The model tests repeat the check on
+3,000 valid candidates of K = 36 at AL2 (T = 574, 4.80%) and 3,000 noise-only candidates at
+AL1 (T = 496, 29.4%), and they recompute the 20 reset values from the operating-point files.
+
+Curve
+^^^^^
+
+The table gives T and the share of noise-only candidates screened when the valid screen
+rate may reach 1e-5, 1e-4 (the reset value), 1e-3 and 1e-2. Rows that screen more than
+99.7% of noise-only candidates at 1e-4 are left out.
+
+============  ============  ============  ============  ============
+Level/class   1e-5          1e-4          1e-3          1e-2
+============  ============  ============  ============  ============
+AL1, 0        540, 73.2%    564, 89.2%    592, 97.4%    627, 99.8%
+AL2, 0        497, 23.2%    513, 45.0%    531, 70.7%    554, 91.7%
+AL2, 1        548, 87.9%    565, 96.3%    584, 99.3%    609, 99.96%
+AL4, 0        483, 3.6%     494, 11.6%    506, 29.0%    521, 59.6%
+AL4, 1        510, 36.7%    521, 59.6%    534, 82.2%    550, 96.0%
+AL4, 2        541, 90.1%    552, 96.8%    565, 99.4%    582, 99.96%
+AL8, 0        484, 0.7%     492, 3.2%     500, 10.8%    511, 34.2%
+AL8, 1        497, 7.1%     505, 19.5%    514, 42.8%    524, 71.4%
+AL8, 2        514, 42.8%    522, 66.2%    531, 86.1%    541, 96.6%
+AL16, 0       489, 0.2%     494, 0.8%     500, 4.0%     507, 15.8%
+AL16, 1       496, 1.5%     501, 5.0%     507, 15.8%    514, 39.9%
+AL16, 2       503, 7.7%     508, 18.5%    514, 39.9%    522, 72.2%
+============  ============  ============  ============  ============
+
+Running the study
+^^^^^^^^^^^^^^^^^
+
+``make screen-study`` (``python3 -m dv.model.screen_study``) prints the thresholds, the
+rates, the curve for every (level, class) and the counted check, and fails when the
+thresholds differ from the model's reset values. The exact part takes 2 s and the whole
+run 161 s on 2 workers. ``--candidates 0`` leaves out the counted check.
+
+Gain control
+^^^^^^^^^^^^
+
+These thresholds fit the model's gain control, which holds the noise at 6 soft-bit units
+at every Es/N0. A handset scales its soft bits with its own gain control, so it derives its
+own thresholds from its noise estimate in the same way and writes them while the block is
+disabled.
 
 Fixed-point loss at low Es/N0
 -----------------------------
