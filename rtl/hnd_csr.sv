@@ -6,8 +6,8 @@
 // its access phase. The slot configuration lives in hnd_csr_bank, which copies the
 // shadow into the active bank at a turn start with a commit pending. The decode goes by
 // address group: a short case for the fixed registers, one layout for both rings, and
-// indexed views of the per-slot and error counters. The metric-stop boundaries, tables and
-// gate thresholds sit beside this block in hnd_csr_mstop, which sees every transfer on
+// indexed views of the per-slot and error counters. The metric-stop boundaries, tables, gate
+// and screen thresholds sit beside this block in hnd_csr_mstop, which sees every transfer on
 // mstop_reg_req_o and answers in the access phase from its own flops. Its read data and
 // error are ORed into ours at the APB outputs.
 module hnd_csr
@@ -83,6 +83,7 @@ module hnd_csr
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlEtEnableBit = 1;
   localparam int unsigned CtrlAlEnableBit = 2;
+  localparam int unsigned CtrlScreenEnableBit = 3;
   localparam int unsigned CommitBit = 0;
   localparam int unsigned BusErrBit = 0;
   localparam int unsigned StatusTurnBit = 0;
@@ -149,7 +150,7 @@ module hnd_csr
   localparam logic [RingFieldW-1:0] RingWrIdx = RingFieldW'(widx(RegDescWrIdx) - RingFirst);
   localparam logic [RingFieldW-1:0] RingRdIdx = RingFieldW'(widx(RegDescRdIdx) - RingFirst);
 
-  // Per-slot counters from CNT_SLOT up, and CNT_ESCALATED on its own past the error counters
+  // Per-slot counters from CNT_SLOT up
   localparam int unsigned NumSlotCounters = widx(RegCntMissing) - widx(RegCntSlot) + 1;
   localparam int unsigned SlotCntIdxW = $clog2(NumSlotCounters);
   localparam int unsigned SlotCntFirst = widx(RegCntSlot);
@@ -157,6 +158,16 @@ module hnd_csr
 
   function automatic int unsigned slot_cnt_idx(logic [ApbAddrW-1:0] addr);
     return widx(addr) - SlotCntFirst;
+  endfunction
+
+  // Later per-slot counters, from CNT_ESCALATED up past the error counters
+  localparam int unsigned LateCntFirst = widx(RegCntEscalated);
+  localparam int unsigned NumLateCounters = widx(RegCntScreened) - LateCntFirst + 1;
+  localparam int unsigned LateCntIdxW = $clog2(NumLateCounters);
+  localparam int unsigned LateCntEnd = LateCntFirst + NumLateCounters;
+
+  function automatic int unsigned late_cnt_idx(logic [ApbAddrW-1:0] addr);
+    return widx(addr) - LateCntFirst;
   endfunction
 
   // Error counters from ERR_FRAMING
@@ -184,8 +195,8 @@ module hnd_csr
     fits &= (RingEnd <= SlotCntFirst) && (SlotCntEnd <= ErrFirst);
     fits &= (ErrEnd <= widx(RegMstopBounds)) && (widx(RegMstopBounds) < widx(RegEntryBase));
     fits &= (CarrierEnd <= widx(RegMstopTableBase));
-    fits &= ($bits(slot_stats_t) == (NumSlotCounters + 1) * SlotCountW);
-    fits &= (ErrEnd == widx(RegCntEscalated)) && (widx(RegCntEscalated) < widx(RegMstopBounds));
+    fits &= ($bits(slot_stats_t) == (NumSlotCounters + NumLateCounters) * SlotCountW);
+    fits &= (ErrEnd == LateCntFirst) && (LateCntEnd <= widx(RegMstopBounds));
     return fits;
   endfunction
 
@@ -221,6 +232,8 @@ module hnd_csr
   logic                   ring_sel;
   logic                   slot_cnt_hit;
   logic [SlotCntIdxW-1:0] slot_cnt_sel;
+  logic                   late_cnt_hit;
+  logic [LateCntIdxW-1:0] late_cnt_sel;
   logic                   err_hit;
   logic [    ErrIdxW-1:0] err_sel;
   logic [   RingFieldW:0] ring_offset;
@@ -232,6 +245,8 @@ module hnd_csr
   assign ring_sel = ring_offset[RingFieldW];
   assign slot_cnt_hit = (word_addr >= WordW'(SlotCntFirst)) && (word_addr < WordW'(SlotCntEnd));
   assign slot_cnt_sel = SlotCntIdxW'(word_addr - WordW'(SlotCntFirst));
+  assign late_cnt_hit = (word_addr >= WordW'(LateCntFirst)) && (word_addr < WordW'(LateCntEnd));
+  assign late_cnt_sel = LateCntIdxW'(word_addr - WordW'(LateCntFirst));
   assign err_hit = (word_addr >= WordW'(ErrFirst)) && (word_addr < WordW'(ErrEnd));
   assign err_sel = ErrIdxW'(word_addr - WordW'(ErrFirst));
 
@@ -249,6 +264,7 @@ module hnd_csr
   logic                                            enable_q;
   logic                                            et_enable_q;
   logic                                            al_enable_q;
+  logic                                            screen_enable_q;
   logic        [           PmW-1:0]                margin_q;
   logic                                            commit_q;
   logic        [          IrqW-1:0]                irq_en_q;
@@ -306,6 +322,7 @@ module hnd_csr
     ctrl_word[CtrlEnableBit] = enable_q;
     ctrl_word[CtrlEtEnableBit] = et_enable_q;
     ctrl_word[CtrlAlEnableBit] = al_enable_q;
+    ctrl_word[CtrlScreenEnableBit] = screen_enable_q;
     ctrl_merged = merge(ctrl_word, apb_pwdata_i, apb_pstrb_i);
   end
 
@@ -353,6 +370,7 @@ module hnd_csr
       enable_q <= 1'b0;
       et_enable_q <= 1'b1;
       al_enable_q <= AdaptiveList && AlEnableReset;
+      screen_enable_q <= ScreenEnableReset;
       margin_q <= MarginThreshReset;
       commit_q <= 1'b0;
       irq_en_q <= '0;
@@ -370,6 +388,7 @@ module hnd_csr
         enable_q <= enable_d;
         et_enable_q <= ctrl_merged[CtrlEtEnableBit];
         al_enable_q <= AdaptiveList && ctrl_merged[CtrlAlEnableBit];
+        screen_enable_q <= ctrl_merged[CtrlScreenEnableBit];
       end
       if (reg_write(wr_en, word_addr, RegMarginThresh)) begin
         margin_q <= PmW'(merge(word_t'(margin_q), apb_pwdata_i, apb_pstrb_i));
@@ -438,6 +457,7 @@ module hnd_csr
   word_t                                       status_word;
   logic  [       NumRings-1:0][  RingIdxW-1:0] ring_wr_idx;
   logic  [NumSlotCounters-1:0][SlotCountW-1:0] slot_cnt;
+  logic  [NumLateCounters-1:0][SlotCountW-1:0] late_cnt;
 
   always_comb begin
     build_word = '0;
@@ -472,6 +492,12 @@ module hnd_csr
     slot_cnt[slot_cnt_idx(RegCntMissing)] = stats_q.missing_cce;
   end
 
+  always_comb begin
+    late_cnt = '0;
+    late_cnt[late_cnt_idx(RegCntEscalated)] = stats_q.escalated;
+    late_cnt[late_cnt_idx(RegCntScreened)] = stats_q.screened;
+  end
+
   word_t reg_rdata;
   logic  reg_hit;
   logic  reg_ro;
@@ -496,8 +522,8 @@ module hnd_csr
     end else if (err_hit) begin
       reg_rdata = err_cnt_q[err_sel];
       reg_ro = 1'b1;
-    end else if (word_addr == word_of(RegCntEscalated)) begin
-      reg_rdata[SlotCountW-1:0] = stats_q.escalated;
+    end else if (late_cnt_hit) begin
+      reg_rdata[SlotCountW-1:0] = late_cnt[late_cnt_sel];
       reg_ro = 1'b1;
     end else begin
       reg_ro = (word_addr < WordW'(FixedWords)) && FixedReadOnly[FixedIdxW'(word_addr)];
@@ -548,6 +574,7 @@ module hnd_csr
     ctrl_o.enable = enable_q;
     ctrl_o.et_enable = et_enable_q;
     ctrl_o.al_enable = al_enable_q;
+    ctrl_o.screen_enable = screen_enable_q;
     ctrl_o.margin_thresh = margin_q;
     ctrl_o.desc_base = {ring_q[RingDesc].base_hi, ring_q[RingDesc].base_lo};
     ctrl_o.desc_size_log = ring_q[RingDesc].size_log;

@@ -1,13 +1,14 @@
-// Metric-stop register file, gate thresholds and the engine read port
+// Metric-stop register file, gate and screen thresholds and the engine read port
 //
-// We hold the class boundaries, the 20 stop tables and, with the adaptive list, one gate
-// threshold per table in flops. hnd_csr decodes the APB side and forwards every transfer
-// here, and we answer from our own flops in the access phase with the hit, the refusal of
-// a write outside CFG_IDLE and the read data sampled in the setup phase. Both engines
-// share one read port: a request is granted in its own cycle unless the other engine asks
-// in the same cycle (engine 0 goes first), the granted level and K are registered, and in
-// the next cycle the class is found from the boundaries and the job's table with its gate
-// entry is offered to that engine alone.
+// We hold the class boundaries, the 20 stop tables, one screen threshold per table and, with
+// the adaptive list, one gate threshold per table in flops. hnd_csr decodes the APB side and
+// forwards every transfer here, and we answer from our own flops in the access phase with the
+// hit, the refusal of a write outside CFG_IDLE and the read data sampled in the setup phase.
+// Both engines share one read port: a request is granted in its own cycle unless the other
+// engine asks in the same cycle (engine 0 goes first), the granted level and K are
+// registered, and in the next cycle the class is found from the boundaries and the job's
+// table with its gate entry is offered to that engine alone. The screen thresholds and the
+// boundaries go to the scheduler as plain wires, since they only change while it is idle.
 module hnd_csr_mstop
   import hnd_pkg::*;
 #(
@@ -30,7 +31,11 @@ module hnd_csr_mstop
     output mstop_copy_t                  rsp_o,
 
     // Some engine holds a job
-    input logic engines_busy_i
+    input logic engines_busy_i,
+
+    // Static screen configuration for the scheduler
+    output screen_file_t  screen_thresh_o,
+    output mstop_bounds_t bounds_o
 );
 
   `include "hnd_assert.svh"
@@ -41,16 +46,19 @@ module hnd_csr_mstop
   localparam int unsigned BoundW = KW;
 
   // Word layout: one word of boundaries, then a window per table with its gate at GateField
+  // and its screen threshold at ScreenField
   localparam logic [WordW-1:0] BoundsWord = RegMstopBounds[ApbAddrW-1:2];
   localparam int unsigned TableFirst = int'(RegMstopTableBase[ApbAddrW-1:2]);
   localparam int unsigned TableWords = MstopTableStride / 4;
   localparam int unsigned TableFieldW = $clog2(TableWords);
   localparam int unsigned PairW = $clog2(MstopRegs);
   localparam int unsigned GateField = GateThreshOffset / 4;
+  localparam int unsigned ScreenField = ScreenThreshOffset / 4;
   localparam int unsigned TableEnd = TableFirst + MstopTables * TableWords;
 
   localparam bit MapFits = (TableEnd <= (1 << WordW)) && (GateField >= MstopRegs) &&
-      (GateField < TableWords);
+      (GateField < TableWords) && (ScreenField >= MstopRegs) && (ScreenField < TableWords) &&
+      (ScreenField != GateField);
 
   if (!MapFits) begin : gen_bad_map
     $error("hnd_csr_mstop: the table windows do not fit the register map");
@@ -73,6 +81,7 @@ module hnd_csr_mstop
   logic                   window_hit;
   logic                   table_hit;
   logic                   gate_hit;
+  logic                   screen_hit;
   logic [      WordW-1:0] table_offset;
   logic [MstopIndexW-1:0] table_sel;
   logic [TableFieldW-1:0] table_field;
@@ -87,16 +96,19 @@ module hnd_csr_mstop
   assign window_hit = (word >= WordW'(TableFirst)) && (word < WordW'(TableEnd));
   assign table_hit = window_hit && (table_field < TableFieldW'(MstopRegs));
   assign gate_hit = window_hit && (table_field == TableFieldW'(GateField));
+  assign screen_hit = window_hit && (table_field == TableFieldW'(ScreenField));
 
-  assign hit = bounds_hit || table_hit || gate_hit;
+  assign hit = bounds_hit || table_hit || gate_hit || screen_hit;
 
   // Register file
   mstop_file_t                                      file_q;
   mstop_bounds_t                                    bounds_q;
   logic          [MstopTables-1:0][MstopEntryW-1:0] gate;
+  screen_file_t                                     screen_q;
   word_t                                            bounds_word;
   word_t                                            pair_word;
   word_t                                            gate_word;
+  word_t                                            screen_word;
   word_t                                            rdata;
   word_t                                            merged;
 
@@ -119,6 +131,11 @@ module hnd_csr_mstop
   end
 
   always_comb begin
+    screen_word = '0;
+    screen_word[EnergyW-1:0] = screen_q[table_sel];
+  end
+
+  always_comb begin
     rdata = '0;
     if (bounds_hit) begin
       rdata = bounds_word;
@@ -126,6 +143,8 @@ module hnd_csr_mstop
       rdata = pair_word;
     end else if (gate_hit) begin
       rdata = gate_word;
+    end else if (screen_hit) begin
+      rdata = screen_word;
     end
   end
 
@@ -164,6 +183,7 @@ module hnd_csr_mstop
     if (!rst_ni) begin
       file_q   <= MstopFileReset;
       bounds_q <= MstopBoundsReset;
+      screen_q <= ScreenFileReset;
     end else if (wr_en) begin
       if (bounds_hit) begin
         for (int b = 0; b < MstopBounds; b++) begin
@@ -174,8 +194,14 @@ module hnd_csr_mstop
         file_q[table_sel][{pair_sel, 1'b0}] <= merged[MstopEntryW-1:0];
         file_q[table_sel][{pair_sel, 1'b1}] <= merged[OddLsb+:MstopEntryW];
       end
+      if (screen_hit) begin
+        screen_q[table_sel] <= merged[EnergyW-1:0];
+      end
     end
   end
+
+  assign screen_thresh_o = screen_q;
+  assign bounds_o = bounds_q;
 
   // Gate thresholds. Without the adaptive list the offsets stay mapped and read 0.
   if (AdaptiveList) begin : gen_gate
@@ -270,7 +296,12 @@ module hnd_csr_mstop
   // The file holds still while a job may still copy from it
   `HND_ASSERT(a_static_file, (wr_en && hit) |-> !engines_busy_i)
   `HND_ASSERT(a_static_hold, engines_busy_i |=> $stable(file_q) && $stable(bounds_q) && $stable
-                             (gate))
-  `HND_ASSERT(a_regions_apart, $onehot0({bounds_hit, table_hit, gate_hit}))
+                             (gate) && $stable(screen_q))
+  `HND_ASSERT(a_regions_apart, $onehot0({bounds_hit, table_hit, gate_hit, screen_hit}))
+
+  // The scheduler reads the screen file and the boundaries at any time, so neither may change
+  // unless CFG_IDLE was set for the access cycle of the write
+  `HND_ASSERT(a_screen_static, !$past(reg_req_i.cfg_idle, 2) |-> $stable(screen_q) && $stable
+                               (bounds_q))
 
 endmodule

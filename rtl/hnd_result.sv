@@ -227,6 +227,7 @@ module hnd_result
     sel_retire.job       = sel_res.job.job;
     sel_retire.lost_desc = '0;
     sel_retire.escalated = sel_res.escalated;
+    sel_retire.screened  = 1'b0;
     for (int k = 0; k < NumKinds; k++) begin
       if (detected_q[sel_engine][k]) begin
         sel_retire.outcome[k] = OutDetected;
@@ -575,7 +576,7 @@ module hnd_result
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, m_axi_bresp_i[0]};
+  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, ctrl_i.screen_enable, m_axi_bresp_i[0]};
 
   logic unused_live;
   assign unused_live = ^{ctrl_i.al_enable, ctrl_i.margin_thresh};
