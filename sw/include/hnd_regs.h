@@ -48,6 +48,9 @@
 /* Per-slot counter of jobs whose second pass ran, latched with the others */
 #define HND_REG_CNT_ESCALATED      0x0B8u
 
+/* Per-slot counter of jobs that the CCE-energy screen retired, latched with the others */
+#define HND_REG_CNT_SCREENED       0x0BCu
+
 /* Metric-stop configuration, written only while STATUS.CFG_IDLE is set. The class of a
    job is the number of boundaries B1 to B3 at or below its K, and table 4 x level + class
    serves it. Register i of a table holds entries 2i and 2i + 1. */
@@ -72,6 +75,16 @@
 #define HND_GATE_THRESH_MASK       0x00000FFFu
 #define HND_GATE_THRESH_NO_LIMIT   0xFFFu
 
+/* Screen threshold of table t in energy units per CCE, static like the tables. A job of
+   AL CCEs is screened when its energy is below threshold x AL, so 0 screens nothing. */
+#define HND_REG_SCREEN_THRESH_OFFSET 0x024u
+#define HND_REG_SCREEN_THRESH(t) \
+  (HND_REG_MSTOP_TABLE_BASE + HND_REG_MSTOP_TABLE_STRIDE * (unsigned)(t) + \
+   HND_REG_SCREEN_THRESH_OFFSET)
+#define HND_SCREEN_THRESH_SHIFT    0u
+#define HND_SCREEN_THRESH_MASK     0x00000FFFu
+#define HND_SCREEN_THRESH_NONE     0u
+
 /* Shadow configuration bank */
 #define HND_NUM_ENTRIES            64u
 #define HND_NUM_CARRIERS           4u
@@ -92,7 +105,7 @@
 #define HND_REG_CAR_CCE_BASE(c)    (HND_REG_CARRIER(c) + HND_CAR_CCE_BASE)
 #define HND_REG_CAR_CCE_COUNT(c)   (HND_REG_CARRIER(c) + HND_CAR_CCE_COUNT)
 
-/* ID: block tag and release 1.2 */
+/* ID: block tag and release 1.3 */
 #define HND_ID_TAG_SHIFT           16u
 #define HND_ID_TAG_MASK            0xFFFF0000u
 #define HND_ID_MAJOR_SHIFT         8u
@@ -101,7 +114,7 @@
 #define HND_ID_MINOR_MASK          0x000000FFu
 #define HND_ID_TAG                 0x484Eu
 #define HND_VERSION_MAJOR          1u
-#define HND_VERSION_MINOR          2u
+#define HND_VERSION_MINOR          3u
 #define HND_ID_VALUE               ((HND_ID_TAG << HND_ID_TAG_SHIFT) | \
                                     (HND_VERSION_MAJOR << HND_ID_MAJOR_SHIFT) | \
                                     (HND_VERSION_MINOR << HND_ID_MINOR_SHIFT))
@@ -127,6 +140,9 @@
 #define HND_CTRL_AL_ENABLE_SHIFT   2u
 #define HND_CTRL_AL_ENABLE_MASK    0x00000004u
 #define HND_CTRL_AL_ENABLE         HND_CTRL_AL_ENABLE_MASK
+#define HND_CTRL_SCREEN_ENABLE_SHIFT 3u
+#define HND_CTRL_SCREEN_ENABLE_MASK  0x00000008u
+#define HND_CTRL_SCREEN_ENABLE       HND_CTRL_SCREEN_ENABLE_MASK
 
 /* COMMIT */
 #define HND_COMMIT_PENDING_SHIFT   0u
@@ -242,12 +258,14 @@
 #define HND_STAT_W1_KIND_SHIFT     27u
 #define HND_STAT_W1_KIND_MASK      0x08000000u
 
-/* Status record word 2: invalid-entry reasons */
+/* Status record word 2: invalid-entry reasons, and a screened bit per size position */
 #define HND_STAT_W2_BAD_AL         0x00000001u
 #define HND_STAT_W2_EMPTY_MASK     0x00000002u
 #define HND_STAT_W2_SIZE_RANGE     0x00000004u
 #define HND_STAT_W2_K_ABOVE_E      0x00000008u
 #define HND_STAT_W2_CCE_RANGE      0x00000010u
 #define HND_STAT_W2_PBCH_FORM      0x00000020u
+#define HND_STAT_W2_SCREENED_SHIFT 6u
+#define HND_STAT_W2_SCREENED_MASK  0x000003C0u
 
 #endif

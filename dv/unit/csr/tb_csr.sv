@@ -15,19 +15,24 @@ module tb_csr
   // Register map as specified, written out for the model
   localparam logic [15:0] IdTag = 16'h484E;
   localparam logic [7:0] IdMajor = 8'd1;
-  localparam logic [7:0] IdMinor = 8'd2;
+  localparam logic [7:0] IdMinor = 8'd3;
   localparam logic [31:0] IdValue = {IdTag, IdMajor, IdMinor};
   localparam logic [31:0] BuildValue = 32'(Engines) | (32'(Fast) << 4) | (32'(Early) << 5) |
       (32'(AdaptiveList) << 6) | (32'd9 << 8);
-  localparam logic [31:0] CtrlMask = AdaptiveList ? 32'h7 : 32'h3;
+  localparam logic [31:0] CtrlMask = AdaptiveList ? 32'hF : 32'hB;
 
-  // Reset values of the adaptive list as the interface gives them: AL_ENABLE 0 and every
-  // gate entry 4095
-  localparam logic [31:0] CtrlReset = 32'h2;
+  // Reset values as the interface gives them: CTRL with ET_ENABLE and SCREEN_ENABLE set,
+  // and every gate entry 4095
+  localparam logic [31:0] CtrlReset = 32'hA;
   localparam logic [31:0] GateReset = AdaptiveList ? 32'hFFF : 32'h0;
   localparam logic [31:0] GateMask = AdaptiveList ? 32'hFFF : 32'h0;
   localparam logic [11:0] GateOffset = 12'h020;
   localparam logic [11:0] CntEscalatedAddr = 12'h0B8;
+  localparam logic [11:0] CntScreenedAddr = 12'h0BC;
+  localparam logic [11:0] ScreenOffset = 12'h024;
+  localparam logic [31:0] ScreenMask = 32'hFFF;
+  localparam int unsigned CtrlScreenBit = 3;
+  localparam int unsigned StatScreenedLsb = 70;
   localparam logic [31:0] MarginMask = 32'hFFF;
   localparam logic [31:0] MarginReset = 32'h0;
   localparam logic [31:0] MstopMask = 32'h0FFF_0FFF;
@@ -40,6 +45,7 @@ module tb_csr
   localparam int unsigned Tables = 20;
   localparam int unsigned TableRegs = 8;
   localparam int unsigned GateReg = TableRegs;
+  localparam int unsigned ScreenReg = TableRegs + 1;
   localparam int unsigned StatusCfgIdle = 4;
   localparam string ResetFile = "dv/tests/cases/mstop_reset.txt";
   localparam logic [31:0] IrqMask = 32'h3F;
@@ -119,6 +125,8 @@ module tb_csr
   mstop_copy_t           rsp;
   reg_req_t              mstop_reg_req;
   reg_rsp_t              mstop_reg_rsp;
+  screen_file_t          screen_thresh;
+  mstop_bounds_t         bounds_out;
 
   hnd_csr #(
     .NumEngines  (Engines),
@@ -179,7 +187,9 @@ module tb_csr
     .gnt_o         (gnt),
     .rsp_valid_o   (rsp_valid),
     .rsp_o         (rsp),
-    .engines_busy_i(engines_busy)
+    .engines_busy_i (engines_busy),
+    .screen_thresh_o(screen_thresh),
+    .bounds_o       (bounds_out)
   );
 
   // Run settings
@@ -225,6 +235,11 @@ module tb_csr
   int unsigned n_gate_partial = 0;
   int unsigned n_gate_reads = 0;
   int unsigned n_escalated_reads = 0;
+  int unsigned n_screen_writes = 0;
+  int unsigned n_screen_refused = 0;
+  int unsigned n_screen_partial = 0;
+  int unsigned n_screen_reads = 0;
+  int unsigned n_screened_reads = 0;
 
   // ------------------------------------------------------------------
   // Register model
@@ -234,6 +249,8 @@ module tb_csr
   logic [31:0] m_margin;
   logic [31:0] m_mstop[Tables][TableRegs];
   logic [31:0] m_gate[Tables];
+  logic [31:0] m_screen[Tables];
+  logic [31:0] r_screen[Tables];
   logic [31:0] m_bounds;
   logic        m_cfg_idle;
   logic [31:0] r_mstop[Tables][TableRegs];
@@ -243,7 +260,7 @@ module tb_csr
   logic [31:0] m_irq_pend;
   logic        m_bus_err;
   logic [31:0] m_ring[2][4];
-  logic [31:0] m_stats[9];
+  logic [31:0] m_stats[10];
   logic [31:0] m_err[6];
   logic [31:0] m_sh_count;
   logic [31:0] m_act_count;
@@ -304,6 +321,11 @@ module tb_csr
 
   initial read_reset_file();
 
+  // The screen thresholds at reset are the package's list, table 4 x level + class
+  initial begin
+    foreach (r_screen[t]) r_screen[t] = 32'(ScreenResetEntries[t]) & ScreenMask;
+  end
+
   // Class and table of a request, written out from the register specification
   function automatic int unsigned class_of(logic [7:0] k, logic [31:0] bounds);
     int unsigned cls = 0;
@@ -321,7 +343,8 @@ module tb_csr
     return entries;
   endfunction
 
-  // Metric-stop addresses: the boundaries give table -1, and a gate threshold register GateReg
+  // Metric-stop addresses: the boundaries give table -1, a gate threshold register GateReg
+  // and a screen threshold register ScreenReg
   function automatic int mstop_of(logic [11:0] w, output int t);
     if (w == BoundsAddr) begin
       t = -1;
@@ -329,7 +352,8 @@ module tb_csr
     end
     if (w >= TableFirst && w < TableFirst + 12'(Tables) * TableStride &&
         ((w - TableFirst) % TableStride < 12'(4 * TableRegs) ||
-         (w - TableFirst) % TableStride == GateOffset)) begin
+         (w - TableFirst) % TableStride == GateOffset ||
+         (w - TableFirst) % TableStride == ScreenOffset)) begin
       t = int'(w - TableFirst) / int'(TableStride);
       return (int'(w - TableFirst) % int'(TableStride)) / 4;
     end
@@ -342,6 +366,7 @@ module tb_csr
     m_margin = MarginReset;
     m_mstop = r_mstop;
     foreach (m_gate[t]) m_gate[t] = GateReset;
+    m_screen = r_screen;
     m_bounds = r_bounds;
     m_cfg_idle = 1'b1;
     m_commit = 1'b0;
@@ -392,7 +417,7 @@ module tb_csr
     if (w inside {RegId, RegBuild, RegStatus, RegSlotCount, RegDescWrIdx, RegStatWrIdx})
       return KRo;
     if (w >= RegCntSlot && w <= RegCntMissing) return KRo;
-    if (w == CntEscalatedAddr) return KRo;
+    if (w inside {CntEscalatedAddr, CntScreenedAddr}) return KRo;
     if (w >= RegErrFraming && w <= RegErrSlotLost) return KRo;
     if (w inside {RegIrqPending, RegBusErrStatus}) return KW1c;
     if (w == RegCommit) return KCommit;
@@ -414,9 +439,15 @@ module tb_csr
     r = ring_of(w, slot);
     if (r >= 0) return m_ring[r][slot];
     i = mstop_of(w, level);
-    if (i >= 0) return (level < 0) ? m_bounds : (i == GateReg) ? m_gate[level] : m_mstop[level][i];
+    if (i >= 0) begin
+      if (level < 0) return m_bounds;
+      if (i == GateReg) return m_gate[level];
+      if (i == ScreenReg) return m_screen[level];
+      return m_mstop[level][i];
+    end
     if (w >= RegCntSlot && w <= RegCntMissing) return m_stats[(w-RegCntSlot)/4];
     if (w == CntEscalatedAddr) return m_stats[8];
+    if (w == CntScreenedAddr) return m_stats[9];
     if (w >= RegErrFraming && w <= RegErrSlotLost) return m_err[(w-RegErrFraming)/4];
     if (w >= 12'h100 && w < 12'h200) return m_sh_entry[(w-12'h100)/4];
     if (w >= 12'h200 && w < 12'h300 && w[5:2] < NumCarFields) return m_sh_car[w[7:6]][w[5:2]];
@@ -463,6 +494,10 @@ module tb_csr
         m_gate[level] = merged(m_gate[level], data, strb) & GateMask;
         n_gate_writes++;
         if (strb != 4'hF && strb != 4'h0) n_gate_partial++;
+      end else if (i == ScreenReg) begin
+        m_screen[level] = merged(m_screen[level], data, strb) & ScreenMask;
+        n_screen_writes++;
+        if (strb != 4'hF && strb != 4'h0) n_screen_partial++;
       end else begin
         m_mstop[level][i] = merged(m_mstop[level][i], data, strb) & MstopMask;
         n_table_writes++;
@@ -528,6 +563,7 @@ module tb_csr
                                  m_irq_pend, m_irq_en);
     if (irq) n_irq_high++;
     if (ctrl.enable !== m_ctrl[0] || ctrl.et_enable !== m_ctrl[1] || ctrl.al_enable !== m_ctrl[2] ||
+        ctrl.screen_enable !== m_ctrl[CtrlScreenBit] ||
         32'(ctrl.margin_thresh) !== m_margin ||
         ctrl.desc_base !== {m_ring[0][RingBaseHi][7:0], m_ring[0][RingBaseLo]} ||
         32'(ctrl.desc_size_log) !== m_ring[0][RingSizeLog] ||
@@ -536,6 +572,15 @@ module tb_csr
         32'(ctrl.stat_size_log) !== m_ring[1][RingSizeLog] ||
         32'(ctrl.stat_rd_idx) !== m_ring[1][RingRdIdx]) begin
       $fatal(1, "cycle %0d: control outputs differ from the model", cycle);
+    end
+    for (int t = 0; t < Tables; t++) begin
+      if (32'(screen_thresh[t]) !== m_screen[t]) begin
+        $fatal(1, "cycle %0d: screen threshold %0d output %h, expected %h", cycle, t,
+               screen_thresh[t], m_screen[t]);
+      end
+    end
+    if (32'(bounds_out) !== m_bounds) begin
+      $fatal(1, "cycle %0d: boundary output %h, expected %h", cycle, bounds_out, m_bounds);
     end
     if (32'(bank.count) !== m_act_count) begin
       $fatal(1, "cycle %0d: active count %0d, expected %0d", cycle, bank.count, m_act_count);
@@ -612,6 +657,8 @@ module tb_csr
       if (done) begin
         if (!pwrite && is_gate(paddr)) n_gate_reads++;
         if (!pwrite && (paddr & 12'hFFC) == CntEscalatedAddr) n_escalated_reads++;
+        if (!pwrite && is_screen(paddr)) n_screen_reads++;
+        if (!pwrite && (paddr & 12'hFFC) == CntScreenedAddr) n_screened_reads++;
         if (pslverr !== next_err) begin
           $fatal(1, "cycle %0d: PSLVERR %b for %s of %h, expected %b", cycle, pslverr,
                  pwrite ? "write" : "read", paddr, next_err);
@@ -660,6 +707,7 @@ module tb_csr
       if (done && pwrite && kind_of(paddr) == KStatic && !m_cfg_idle) begin
         n_static_refused++;
         if (is_gate(paddr)) n_gate_refused++;
+        if (is_screen(paddr)) n_screen_refused++;
       end else if (done && pwrite && !next_err_of(paddr)) begin
         if ((paddr & 12'hFFC) == RegIrqPending) irq_clear = pwdata & strb_mask(pstrb);
         if (kind_of(paddr) == KStatic && pstrb != 4'hF && pstrb != 4'h0) n_static_partial++;
@@ -684,6 +732,7 @@ module tb_csr
         m_stats[6] = 32'(stats.invalid);
         m_stats[7] = 32'(stats.missing_cce);
         m_stats[8] = 32'(stats.escalated);
+        m_stats[9] = 32'(stats.screened);
         n_stats++;
       end
       count_error(0, evt[EvFraming]);
@@ -700,6 +749,11 @@ module tb_csr
   function automatic bit is_gate(logic [11:0] addr);
     int t;
     return mstop_of(addr & 12'hFFC, t) == GateReg;
+  endfunction
+
+  function automatic bit is_screen(logic [11:0] addr);
+    int t;
+    return mstop_of(addr & 12'hFFC, t) == ScreenReg;
   endfunction
 
   function automatic logic next_err_of(logic [11:0] addr);
@@ -887,9 +941,11 @@ module tb_csr
         RegCarrierBase + 12'(2 * CarrierStride) + CarSizes,
         RegCarrierBase + 12'(3 * CarrierStride) + CarCceBase,
         RegCarrierBase + 12'(3 * CarrierStride) + CarCceCount,
-        CntEscalatedAddr, GateOffset, gate_addr(0), gate_addr(19), gate_addr(4 * 2 + 3)
+        CntEscalatedAddr, GateOffset, gate_addr(0), gate_addr(19), gate_addr(4 * 2 + 3),
+        CntScreenedAddr, ScreenOffset, screen_addr(0), screen_addr(19), screen_addr(4 * 3 + 2)
     };
     desc_beat3_t beat3;
+    stat_rec_t stat_screened;
 
     desc_kind = '0;
     desc_kind.kind = KindPbch;
@@ -934,7 +990,10 @@ module tb_csr
         0, 32'hFFF, 32'hFFF,
         0, 32'h0000_FFFF, 16, 32'h0007_0000, 19, 32'h0008_0000, 20, 32'h0010_0000,
         21, 32'h03E0_0000, 26, 32'h0400_0000, 27, 32'h0800_0000,
-        2, 8
+        2, 8,
+        CtrlScreenBit, 32'h8, 32'h8,
+        0, ScreenMask, 0,
+        StatScreenedLsb - 64, 32'hF << (StatScreenedLsb - 64)
     };
 
     // The package and the descriptor layout agree with the interface on the new offsets
@@ -951,6 +1010,26 @@ module tb_csr
     beat3.escalated = 1'b1;
     if (one_bit(beat3) != 27) $fatal(1, "descriptor escalated at bit %0d", one_bit(beat3));
     n_header_items += 3;
+
+    // Release 1.3: the screen offsets, the enable at reset and the per-size screened bits of
+    // the status record at bits 73:70
+    if (RegCntScreened != CntScreenedAddr || ScreenThreshOffset != int'(ScreenOffset)) begin
+      $fatal(1, "package offsets of CNT_SCREENED or SCREEN_THRESH differ from the interface");
+    end
+    if (ScreenEnableReset != CtrlReset[CtrlScreenBit]) begin
+      $fatal(1, "package SCREEN_ENABLE reset %b differs from the interface", ScreenEnableReset);
+    end
+    stat_screened = '0;
+    stat_screened.size_screened = 4'b0001;
+    if (one_bit(stat_screened) != StatScreenedLsb) begin
+      $fatal(1, "status record size_screened at bit %0d", one_bit(stat_screened));
+    end
+    stat_screened = '0;
+    stat_screened.size_screened = '1;
+    if (stat_screened != 128'hF << StatScreenedLsb) begin
+      $fatal(1, "status record size_screened covers %h", stat_screened);
+    end
+    n_header_items += 4;
 
     if (hnd_c_reg_count() != pkg_offsets.size()) begin
       $fatal(1, "C header lists %0d offsets, the package %0d", hnd_c_reg_count(),
@@ -998,6 +1077,18 @@ module tb_csr
     end
     rd(CntEscalatedAddr, value);
     expect_value("CNT_ESCALATED after reset", value, 0);
+    rd(CntScreenedAddr, value);
+    expect_value("CNT_SCREENED after reset", value, 0);
+    if (ctrl.screen_enable !== 1'b1) begin
+      $fatal(1, "screen_enable output %b after reset", ctrl.screen_enable);
+    end
+    for (int t = 0; t < Tables; t++) begin
+      rd(screen_addr(t), value);
+      expect_value($sformatf("SCREEN_THRESH[%0d] after reset", t), value, r_screen[t]);
+      expect_value($sformatf("screen threshold %0d output after reset", t), 32'(screen_thresh[t]),
+                   r_screen[t]);
+    end
+    expect_value("boundary output after reset", 32'(bounds_out), r_bounds);
     rd(RegStatus, value);
     expect_value("STATUS.CFG_IDLE after reset", value & (32'h1 << StatusCfgIdle),
                  32'h1 << StatusCfgIdle);
@@ -1183,6 +1274,10 @@ module tb_csr
     return TableFirst + 12'(t) * TableStride + GateOffset;
   endfunction
 
+  function automatic logic [11:0] screen_addr(int unsigned t);
+    return TableFirst + 12'(t) * TableStride + ScreenOffset;
+  endfunction
+
   // CTRL.AL_ENABLE on its own and beside the other bits, under byte lanes. Without the adaptive
   // list the bit reads 0 whatever is written.
   task automatic ctrl_sequences();
@@ -1200,10 +1295,36 @@ module tb_csr
     expect_value("CTRL after a write without byte 0", value, 0);
     wr(RegCtrl, 32'hFFFF_FFFE);
     rd(RegCtrl, value);
-    expect_value("CTRL with every bit but ENABLE written", value, 32'h6 & CtrlMask);
+    expect_value("CTRL with every bit but ENABLE written", value, 32'hE & CtrlMask);
+    if (ctrl.screen_enable !== 1'b1) $fatal(1, "screen_enable output %b", ctrl.screen_enable);
     wr(RegCtrl, 32'h2);
     rd(RegCtrl, value);
-    expect_value("CTRL with AL_ENABLE cleared", value, 32'h2);
+    expect_value("CTRL with AL_ENABLE and SCREEN_ENABLE cleared", value, 32'h2);
+    if (ctrl.screen_enable !== 1'b0) begin
+      $fatal(1, "screen_enable output %b after a clear", ctrl.screen_enable);
+    end
+
+    // SCREEN_ENABLE alone, beside ENABLE, and under byte lanes
+    wr(RegCtrl, 32'h8);
+    rd(RegCtrl, value);
+    expect_value("CTRL with SCREEN_ENABLE alone", value, 32'h8);
+    if (ctrl.screen_enable !== 1'b1 || ctrl.enable !== 1'b0) begin
+      $fatal(1, "enable outputs %b %b with SCREEN_ENABLE alone", ctrl.enable, ctrl.screen_enable);
+    end
+    wr(RegCtrl, 32'h0000_0009);
+    rd(RegCtrl, value);
+    expect_value("CTRL with ENABLE and SCREEN_ENABLE", value, 32'h9);
+    wr(RegCtrl, 32'h0000_0001);
+    rd(RegCtrl, value);
+    expect_value("CTRL with SCREEN_ENABLE cleared while enabled", value, 32'h1);
+    wr(RegCtrl, 32'hFFFF_FF08, 4'b1110);
+    rd(RegCtrl, value);
+    expect_value("CTRL after SCREEN_ENABLE written without byte 0", value, 32'h1);
+    wr(RegCtrl, 32'h0000_000A, 4'b0001);
+    rd(RegCtrl, value);
+    expect_value("CTRL back at its reset value", value, CtrlReset);
+    if (ctrl.screen_enable !== 1'b1) $fatal(1, "screen_enable output %b", ctrl.screen_enable);
+    wr(RegCtrl, 32'h2);
   endtask
 
   // Static configuration rule, byte lanes and the removed release 1.1 offsets, with
@@ -1212,6 +1333,7 @@ module tb_csr
     logic [31:0] value;
     logic [31:0] sw_mstop[Tables][TableRegs];
     logic [31:0] sw_gate[Tables];
+    logic [31:0] sw_screen[Tables];
     logic [31:0] sw_bounds;
     logic [31:0] odd_bounds[2] = '{32'h0064_A03C, 32'h0050_5028};
     logic err;
@@ -1230,6 +1352,11 @@ module tb_csr
       apb(1'b1, gate_addr(t), 32'(t * 97 + 5) | 32'hFFFF_F000, 4'hF, value, err);
       if (err !== 1'b0) $fatal(1, "PSLVERR on an idle write to GATE_THRESH[%0d]", t);
     end
+    for (int t = 0; t < Tables; t++) begin
+      sw_screen[t] = 32'(t * 151 + 11) & ScreenMask;
+      apb(1'b1, screen_addr(t), sw_screen[t] | 32'hABCD_E000, 4'hF, value, err);
+      if (err !== 1'b0) $fatal(1, "PSLVERR on an idle write to SCREEN_THRESH[%0d]", t);
+    end
     sw_bounds = 32'h008C_643C;
     wr(BoundsAddr, sw_bounds | 32'hFF00_0000);
     for (int t = 0; t < Tables; t++) begin
@@ -1244,6 +1371,7 @@ module tb_csr
       rd(gate_addr(t), value);
       expect_value($sformatf("GATE_THRESH[%0d]", t), value, sw_gate[t]);
     end
+    expect_screen("idle writes", sw_screen, sw_bounds);
 
     // Byte lanes of a gate threshold: byte 1 holds bits 11:8 of the entry
     wr(gate_addr(13), 32'hFFFF_FFA5, 4'b0001);
@@ -1257,6 +1385,18 @@ module tb_csr
     wr(gate_addr(13), 32'hFFFF_FFFF, 4'b1100);
     rd(gate_addr(13), value);
     expect_value("GATE_THRESH after a write to bytes 2 and 3", value, sw_gate[13]);
+
+    // Byte lanes of a screen threshold, as for the gate
+    wr(screen_addr(4), 32'hFFFF_FF5A, 4'b0001);
+    sw_screen[4] = (sw_screen[4] & 32'hF00) | 32'h05A;
+    expect_screen("SCREEN_THRESH after a byte-0 write", sw_screen, sw_bounds);
+    wr(screen_addr(4), 32'hFFFF_FCFF, 4'b0010);
+    sw_screen[4] = (sw_screen[4] & 32'h0FF) | 32'hC00;
+    expect_screen("SCREEN_THRESH after a byte-1 write", sw_screen, sw_bounds);
+    wr(screen_addr(4), 32'hFFFF_FFFF, 4'b1100);
+    expect_screen("SCREEN_THRESH after a write to bytes 2 and 3", sw_screen, sw_bounds);
+    wr(screen_addr(4), 32'hFFFF_FFFF, 4'b0000);
+    expect_screen("SCREEN_THRESH after a write with no strobe", sw_screen, sw_bounds);
 
     // Byte lanes of a table register and of the boundaries
     wr(table_addr(7, 5), 32'hFFFF_FFFF, 4'b0100);
@@ -1291,6 +1431,13 @@ module tb_csr
     if (err !== 1'b1) $fatal(1, "no PSLVERR on a gate write while enabled");
     rd(gate_addr(6), value);
     expect_value("GATE_THRESH after a refused write", value, sw_gate[6]);
+    for (int t = 0; t < Tables; t++) begin
+      apb(1'b1, screen_addr(t), ~sw_screen[t], 4'hF, value, err);
+      if (err !== 1'b1) $fatal(1, "no PSLVERR on a SCREEN_THRESH[%0d] write while enabled", t);
+    end
+    apb(1'b1, screen_addr(0), 32'h0000_00FF, 4'b0001, value, err);
+    if (err !== 1'b1) $fatal(1, "no PSLVERR on a byte write of SCREEN_THRESH while enabled");
+    expect_screen("SCREEN_THRESH after refused writes", sw_screen, sw_bounds);
 
     // Disabled with work left: still refused until the block holds no work
     @(negedge clk);
@@ -1308,6 +1455,11 @@ module tb_csr
     if (err !== 1'b1) $fatal(1, "no PSLVERR on a gate write while busy");
     rd(gate_addr(19), value);
     expect_value("GATE_THRESH after a write while busy", value, sw_gate[19]);
+    for (int t = 0; t < Tables; t++) begin
+      apb(1'b1, screen_addr(t), 32'h0000_0DEF, 4'hF, value, err);
+      if (err !== 1'b1) $fatal(1, "no PSLVERR on a SCREEN_THRESH[%0d] write while busy", t);
+    end
+    expect_screen("SCREEN_THRESH after writes while busy", sw_screen, sw_bounds);
 
     // The read port serves the tables while writes are refused
     port_sequences(sw_bounds);
@@ -1330,11 +1482,18 @@ module tb_csr
     sw_gate[19] = 32'hABC & GateMask;
     rd(gate_addr(19), value);
     expect_value("GATE_THRESH after an idle write", value, sw_gate[19]);
+    for (int t = 0; t < Tables; t++) begin
+      sw_screen[t] = 32'(4095 - t * 67);
+      apb(1'b1, screen_addr(t), sw_screen[t], 4'hF, value, err);
+      if (err !== 1'b0) $fatal(1, "PSLVERR on a SCREEN_THRESH[%0d] write while idle", t);
+    end
+    expect_screen("SCREEN_THRESH after idle writes", sw_screen, sw_bounds);
 
     // The same port checks with boundaries out of order and with two of them equal
     foreach (odd_bounds[b]) begin
       wr(BoundsAddr, odd_bounds[b]);
       rd(BoundsAddr, sw_bounds);
+      expect_value("boundary output", 32'(bounds_out), odd_bounds[b] & BoundsMask);
       wr(RegCtrl, 32'h3);
       @(negedge clk);
       sched_idle = 1'b0;
@@ -1359,21 +1518,32 @@ module tb_csr
     end
   endtask
 
-  // Offsets that must be unmapped: MSTOP_TABLE and MSTOP_TABLE_L of release 1.1, the word
-  // after CNT_ESCALATED, the reserved words of each table window after its gate threshold,
-  // and the first words above the last table
+  // Offsets that must be unmapped: MSTOP_TABLE and MSTOP_TABLE_L of release 1.1, the reserved
+  // words of each table window after its screen threshold, and the first words above the last
+  // table
   logic [11:0] removed_addrs[$];
 
   initial begin
-    removed_addrs.push_back(12'h0BC);
     for (int a = 'h0C4; a < 'h100; a += 4) removed_addrs.push_back(12'(a));
     for (int a = 'h300; a < 'h400; a += 4) removed_addrs.push_back(12'(a));
     for (int t = 0; t < Tables; t++) begin
-      for (int a = 'h24; a < 'h40; a += 4) removed_addrs.push_back(table_addr(t, 0) + 12'(a));
+      for (int a = 'h28; a < 'h40; a += 4) removed_addrs.push_back(table_addr(t, 0) + 12'(a));
     end
     for (int a = 'h900; a < 'h940; a += 4) removed_addrs.push_back(12'(a));
     removed_addrs.push_back(12'hFFC);
   end
+
+  // Screen thresholds by register and on the scheduler's outputs, with the boundaries
+  task automatic expect_screen(string what, logic [31:0] sw_screen[Tables], logic [31:0] bounds);
+    logic [31:0] value;
+    for (int t = 0; t < Tables; t++) begin
+      rd(screen_addr(t), value);
+      expect_value($sformatf("%s: SCREEN_THRESH[%0d]", what, t), value, sw_screen[t]);
+      expect_value($sformatf("%s: screen threshold %0d output", what, t), 32'(screen_thresh[t]),
+                   sw_screen[t]);
+    end
+    expect_value({what, ": boundary output"}, 32'(bounds_out), bounds);
+  endtask
 
   // Both engines in one cycle and each alone, at every level and at K around each boundary
   task automatic port_sequences(logic [31:0] bounds);
@@ -1479,8 +1649,36 @@ module tb_csr
       if (err !== 1'b1) $fatal(1, "no PSLVERR on a write to CNT_ESCALATED");
       rd(CntEscalatedAddr, value);
       expect_value("CNT_ESCALATED after a write", value, 32'(expected.escalated));
-      rd(CntEscalatedAddr + 12'h4, value);
+      rd(CntScreenedAddr, value);
+      expect_value("CNT_SCREENED", value, 32'(expected.screened));
+      apb(1'b1, CntScreenedAddr, 32'hFFFF, 4'hF, value, err);
+      if (err !== 1'b1) $fatal(1, "no PSLVERR on a write to CNT_SCREENED");
+      rd(CntScreenedAddr, value);
+      expect_value("CNT_SCREENED after a write", value, 32'(expected.screened));
+      rd(RegCntJobs, value);
+      expect_value("CNT_JOBS latched with CNT_SCREENED", value, 32'(expected.jobs_decoded));
     end
+
+    // CNT_SCREENED holds between latches and takes the next slot's value in the latch cycle
+    @(negedge clk);
+    stats = random_stats();
+    stats.screened = 16'hFFFF;
+    expected = stats;
+    stats_valid = 1'b1;
+    @(negedge clk);
+    stats_valid = 1'b0;
+    stats.screened = 16'h0000;
+    idle(3);
+    rd(CntScreenedAddr, value);
+    expect_value("CNT_SCREENED at 0xFFFF", value, 32'hFFFF);
+    @(negedge clk);
+    stats = expected;
+    stats.screened = 16'd17;
+    stats_valid = 1'b1;
+    @(negedge clk);
+    stats_valid = 1'b0;
+    rd(CntScreenedAddr, value);
+    expect_value("CNT_SCREENED of the next slot", value, 17);
 
     // Saturation: the counters are loaded near the top, in the model as well
     @(negedge clk);
@@ -1571,7 +1769,13 @@ module tb_csr
     bg_on = 1'b1;
     random_traffic(num_random);
     bg_on = 1'b0;
-    idle(4);
+
+    // A request that the background left waiting is held until its grant
+    @(negedge clk);
+    req_valid &= ~gnt;
+    @(negedge clk);
+    req_valid = '0;
+    idle(2);
     evt = '0;
     turn_start = 1'b0;
     stats_valid = 1'b0;
@@ -1593,6 +1797,9 @@ module tb_csr
              n_grants, n_both_ask, n_waits, n_class, n_on_bound);
     $display("GATE_THRESH writes %0d, refused %0d, partial PSTRB %0d, reads %0d, CNT_ESCALATED reads %0d",
              n_gate_writes, n_gate_refused, n_gate_partial, n_gate_reads, n_escalated_reads);
+    $display("SCREEN_THRESH writes %0d, refused %0d, partial PSTRB %0d, reads %0d",
+             n_screen_writes, n_screen_refused, n_screen_partial, n_screen_reads);
+    $display("CNT_SCREENED reads %0d", n_screened_reads);
     if (n_reads < 500 || n_writes < 500 || n_err_unmapped == 0 || n_err_ro == 0 ||
         n_partial_strb == 0 || n_copies < 5 || n_write_in_turn == 0 || n_commit_in_turn < 2 ||
         n_set_clear_meet < 2 || n_irq_high == 0 || n_saturated == 0 || n_stats < 3 ||
@@ -1601,7 +1808,9 @@ module tb_csr
         n_grants < 200 || (Engines > 1 && n_both_ask < 50) || (Engines > 1 && n_waits < 50) ||
         n_class[0] == 0 || n_class[1] == 0 || n_class[2] == 0 || n_class[3] == 0 ||
         n_on_bound < 30 || n_gate_writes < 40 || n_gate_refused < 3 || n_gate_partial < 3 ||
-        n_gate_reads < 60 || n_escalated_reads < 6) begin
+        n_gate_reads < 60 || n_escalated_reads < 6 || n_screen_writes < 80 ||
+        n_screen_refused < 40 || n_screen_partial < 3 || n_screen_reads < 60 ||
+        n_screened_reads < 8) begin
       $fatal(1, "a case was never reached");
     end
     $display("TEST PASSED");
