@@ -6,10 +6,11 @@ carriers, and it decodes their PBCH with the same engines. During a slot the
 demodulator streams that slot's soft bits into the block, and software writes
 the slot's candidate table into a shadow configuration bank. The slot strobe at
 the end of the slot hands both to the decode side. The block decodes every
-distinct (CCE set, payload size) of the table once, tests each decode against
-the carrier's RNTIs or the PBCH CRC, and writes a result descriptor for every
-match and one status record for every table entry into two rings in system
-memory. It raises one interrupt.
+distinct (CCE set, payload size) of the table once, unless the CCE-energy
+pre-screen finds its CCEs empty, tests each decode against the carrier's RNTIs
+or the PBCH CRC, and writes a result descriptor for every match and one status
+record for every table entry into two rings in system memory. It raises one
+interrupt.
 
 This document gives everything that is seen at the ports and registers of
 ``hnd_top``. The decoding algorithm, the path metric, the reliability margin and
@@ -310,12 +311,15 @@ neither rule, but an entry that runs past CCE_COUNT is invalid (see
 Validation).
 
 Note that an all-zero block passes the PBCH check, because the PBCH CRC has no
-leading ones. A PBCH entry over addresses that were delivered with every LLR 0
-(for example an erased region) is therefore reported as a PBCH match with
-payload 0 and margin 0, which passes MARGIN_THRESH at its reset value. The DCI
-check is not open to this, because of its ones term. Software that cannot rule
-such blocks out sets MARGIN_THRESH to 1 or more, or ignores PBCH descriptors
-with margin 0.
+leading ones. The DCI check is not open to this, because of its ones term. With
+SCREEN_ENABLE set and the reset screen thresholds, a PBCH entry over addresses
+that were delivered with every LLR 0 (for example a region that the demodulator
+left empty) has energy 0 and is screened (see CCE-energy pre-screen), so the
+all-zero codeword cannot pass. With the screen off, or with a threshold of 0 for
+its table, such an entry is reported as a PBCH match with payload 0 and margin
+0, which passes MARGIN_THRESH at its reset value. Software that cannot rule
+such blocks out in that case sets MARGIN_THRESH to 1 or more, or ignores PBCH
+descriptors with margin 0.
 
 Registers
 ---------
@@ -331,11 +335,11 @@ they stand in its setup cycle, so a change in the access cycle itself shows only
 in the next read. Reserved bits read as 0 and
 ignore writes.
 
-``apb_pslverr_o`` is set for an access to an unmapped address (a read returns 0),
-for a write to a read-only register (the write is ignored) and for a write to
-the static configuration (the metric-stop boundaries and tables and the gate
-thresholds) while STATUS.CFG_IDLE is clear (see Metric-stop tables). The access
-types are:
+``apb_pslverr_o`` is set for an access to an unmapped address (a read returns
+0), for a write to a read-only register (the write is ignored) and for a write
+to the static configuration (the metric-stop boundaries and tables, the gate
+thresholds and the screen thresholds) while STATUS.CFG_IDLE is clear (see
+Metric-stop tables). The access types are:
 
 - RO: read only.
 - RW: read and write.
@@ -362,8 +366,8 @@ Map
    * - 0x000
      - ID
      - RO
-     - 0x484E0102
-     - Block tag and release number (release 1.2).
+     - 0x484E0103
+     - Block tag and release number (release 1.3).
    * - 0x004
      - BUILD
      - RO
@@ -372,9 +376,9 @@ Map
    * - 0x008
      - CTRL
      - RW
-     - 0x00000002
-     - Block enable, early-termination and adaptive-list enables (default
-       build shown).
+     - 0x0000000A
+     - Block enable, and the early-termination, adaptive-list and screen
+       enables.
    * - 0x00C
      - COMMIT
      - W1S
@@ -454,7 +458,7 @@ Map
      - CNT_JOBS
      - RO
      - 0
-     - [15:0] jobs retired with an outcome other than dropped.
+     - [15:0] jobs decoded by an engine and not dropped.
    * - 0x088
      - CNT_MERGED
      - RO
@@ -520,6 +524,11 @@ Map
      - RO
      - 0
      - [15:0] jobs whose second pass ran.
+   * - 0x0BC
+     - CNT_SCREENED
+     - RO
+     - 0
+     - [15:0] jobs retired by the pre-screen.
    * - 0x0C0
      - MSTOP_BOUNDS
      - RW, static
@@ -545,19 +554,27 @@ Map
      - RW, static
      - 0x00000FFF
      - [11:0] escalation-gate threshold of table t.
+   * - 0x424 + 0x40 x t
+     - SCREEN_THRESH[t], t = 0 to 19
+     - RW, static
+     - see text
+     - [11:0] pre-screen threshold of table t.
 
 All other offsets are unmapped, including 0x018, 0x044 to 0x04C, 0x064 to 0x07C,
-0x0BC, 0x0C4 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record,
-0x300 to 0x3FC, offsets 0x24 to 0x3C inside each table's window and everything
-from 0x900 up.
+0x0C4 to 0x0FC, offsets 0x30 to 0x3C inside each carrier record, 0x300 to
+0x3FC, offsets 0x28 to 0x3C inside each table's window and everything from
+0x900 up.
 
 The reset values of MARGIN_THRESH, of the class boundaries and of the 20
 metric-stop tables are given in the decoder specification, together with the
 meaning of the margin and of the metric stop. AL_ENABLE resets to 0 and every
 gate threshold to 4095, which sets no limit, as the gate study chose them
-(Hunedoara-SCL Decoder, Escalation gate). MARGIN_THRESH and CTRL
-are live registers, the metric-stop tables, their boundaries and the gate
-thresholds are static configuration, and none of them is banked.
+(Hunedoara-SCL Decoder, Escalation gate). SCREEN_ENABLE resets to 1, and the
+reset values of the 20 screen thresholds come from the pre-screen study in the
+decoder specification (Hunedoara-SCL Decoder, CCE-energy pre-screen).
+MARGIN_THRESH and CTRL are live registers, the metric-stop tables, their
+boundaries, the gate thresholds and the screen thresholds are static
+configuration, and none of them is banked.
 
 The error counters count from reset, saturate at 2^32 - 1 and are cleared only
 by reset.
@@ -580,7 +597,7 @@ Fields
      - MAJOR, release major number (1).
    * -
      - [7:0]
-     - MINOR, release minor number (2).
+     - MINOR, release minor number (3).
    * - BUILD
      - [1:0]
      - ``NumEngines`` (1 or 2).
@@ -607,6 +624,10 @@ Fields
      - [2]
      - AL_ENABLE, reset 0. Enables the adaptive list. In a build without it
        the bit reads 0 and ignores writes.
+   * -
+     - [3]
+     - SCREEN_ENABLE, reset 1. Enables the CCE-energy pre-screen, which every
+       build has. Sampled once per slot at its turn (see Live registers).
    * - STATUS
      - [0]
      - TURN, a slot turn is in progress.
@@ -646,6 +667,10 @@ Fields
      - [11:0]
      - Gate threshold of table t, 4095 for no limit. Reads 0 in a build
        without the adaptive list.
+   * - SCREEN_THRESH[t]
+     - [11:0]
+     - Screen threshold of table t, in energy units per CCE. 0 screens
+       nothing.
    * - ENTRY[i]
      - [7:0]
      - FIRST_CCE, first CCE inside the carrier's store region.
@@ -744,21 +769,26 @@ list). So the AL4 job with K = 100 above is gated by GATE_THRESH[10] at 0x6A0.
 In a build without the adaptive list the 20 thresholds stay mapped, read 0 and
 keep nothing that is written.
 
-The boundaries, the tables and the gate thresholds are static configuration. A
-write to MSTOP_BOUNDS, to any MSTOP_TABLE register or to any GATE_THRESH
-register whose access cycle has STATUS.CFG_IDLE = 0 completes with PSLVERR and
-changes nothing, in every build. With CFG_IDLE = 1 it writes as usual,
-under PSTRB. Reads are always allowed. Software therefore loads the tables and
-the boundaries after reset or after clearing ENABLE and waiting for CFG_IDLE, and
-then sets ENABLE. CFG_IDLE stays 1 until ENABLE is set, since no work can start
-while ENABLE is clear.
+Each table t also has a screen threshold, SCREEN_THRESH[t], at offset 0x24 of
+its window, which the pre-screen uses for the jobs of that table (see
+CCE-energy pre-screen). The same AL4 job with K = 100 is screened against
+SCREEN_THRESH[10] at 0x6A4.
+
+The boundaries, the tables, the gate thresholds and the screen thresholds are
+static configuration. A write to MSTOP_BOUNDS or to any MSTOP_TABLE, GATE_THRESH
+or SCREEN_THRESH register whose access cycle has STATUS.CFG_IDLE = 0 completes
+with PSLVERR and changes nothing, in every build. With CFG_IDLE = 1 it writes as
+usual, under PSTRB. Reads are always allowed. Software therefore loads the
+tables and the boundaries after reset or after clearing ENABLE and waiting for
+CFG_IDLE, and then sets ENABLE. CFG_IDLE stays 1 until ENABLE is set, since no
+work can start while ENABLE is clear.
 
 Each engine copies the job's table with its gate threshold when it starts the
 decode, and keeps the copy until the job retires, through both passes of an
-escalated job. A job therefore always uses the boundaries, tables and
-thresholds as they stood when its decode started. Because they can change only
-while CFG_IDLE is set, that is what was written before the block was last
-enabled, and the cycle of the copy is not visible at the ports.
+escalated job, and the pre-screen reads the boundaries and the screen
+thresholds while the slot is walked. Because all of them can change only while
+CFG_IDLE is set, every job uses what was written before the block was last
+enabled, and the cycle in which a job reads them is not visible at the ports.
 
 The rule replaces the live table writes of release 1.1 for two reasons. A table
 takes eight writes, and a copy could fall between two of them, which would give
@@ -807,6 +837,15 @@ mix the rules in a similar way.
    * - CTRL.ET_ENABLE, CTRL.AL_ENABLE, MARGIN_THRESH
      - F - 1, once per job
      - t <= F - 2
+   * - CTRL.SCREEN_ENABLE
+     - T, once per slot
+     - t <= T - 1
+
+CTRL.SCREEN_ENABLE works by slot rather than by job. The scheduler samples it
+in the strobe cycle T that starts a slot's turn, and that value holds for every
+job of the slot, so a write takes effect at the next turn. For example, a write
+whose access cycle is the strobe cycle itself leaves the slot of that turn as
+it was and applies from the following turn.
 
 F is not seen at the ports, but the following bounds place it. In the table, T
 is the strobe cycle that started the turn of the job's slot, C is the cycles
@@ -856,6 +895,9 @@ fields of a descriptor tell which enables its job ran with.
      - t <= T + 3
      - t >= t_first - C - 4 or t >= t_beat3 - C - 7 for a descriptor of the
        job, or t >= t_rec - 10
+   * - SCREEN_ENABLE
+     - t <= T - 1
+     - t >= T
 
 For example, take a descriptor with cycles 1500 whose AW handshake is in cycle
 10,000. Its engine took the job in cycle 8496 or earlier (F <= 8497). A write of
@@ -1037,6 +1079,50 @@ dispatched in this order: PRIO 0 first, then the larger AL first (AL16 down to
 AL1), then the order in which the walk created them. At most 16 jobs are in
 flight. Dispatch of a slot starts after its walk.
 
+CCE-energy pre-screen
+~~~~~~~~~~~~~~~~~~~~~
+
+Most candidates of a slot are empty, and their soft bits are noise at the
+scale that the demodulator's gain control sets. The pre-screen finds them from
+the energy of their CCEs before any decode, so an empty candidate never takes
+an engine. It is in every build, and CTRL.SCREEN_ENABLE turns it on or off for a
+whole slot.
+
+The energy of a CCE is the sum of the magnitudes of its 108 LLRs, with -32
+counting as 31, and lanes 12 to 15 of beat 6 do not count. It lies between 0 and
+108 x 31 = 3,348 and belongs to the packet that the CCE's LLRs come from, the
+last one for its address in the slot. The energy S of a job is the sum of the
+energies of its AL CCEs, store addresses CCE_BASE + FIRST_CCE onward.
+
+With the screen enabled for the job's slot, a job is screened when::
+
+    S < T x AL
+
+where T = SCREEN_THRESH[t] is the screen threshold of the job's table
+t = 4c + class (see Metric-stop tables), in energy units per CCE. T = 0 screens
+nothing. For example, an AL4 job of table 10 with SCREEN_THRESH[10] = 300 is
+screened when its four CCEs together hold less than 1,200, however that energy
+is shared among them. At 1,200 or more it is not screened.
+
+A screened job is never dispatched and takes no engine, so it writes no
+descriptor. It retires after the walk, once every entry has been linked to its
+jobs and before the first dispatch of the slot. A later entry that names the
+same job, of either kind, therefore finds it still pending, and the one retire
+clears the pending bits of every entry that names it. The records show the job
+in size_screened (see Status record and Entry outcome), and CNT_SCREENED counts
+it. No engine result of the slot can retire while screened jobs retire, so the
+only retires that can meet them are the drops of a strobe. A strobe during the
+walk or before the screened jobs have retired discards the screen's verdicts
+still in flight and drops every job of the slot that has not retired, screened
+or not, so each job still retires exactly once.
+
+The reset thresholds fit the gain control of the demodulator model, which puts
+the noise at 6 soft-bit units (Hunedoara-SCL Decoder, CCE-energy pre-screen).
+A handset derives its own thresholds from its noise estimate and loads them
+while CFG_IDLE is set. Tests that feed all-zero soft bits to reach an engine
+must clear SCREEN_ENABLE, because an all-zero candidate is screened by any
+threshold above 0.
+
 Entry outcome
 ~~~~~~~~~~~~~
 
@@ -1046,9 +1132,10 @@ lost at a full ring), and for PBCH entries if its PBCH descriptor did. With the
 adaptive list, these are the descriptors of the job's last pass.
 Otherwise the outcome is terminated early if the engine ended the job early,
 and not detected if it did not. An aborted job, and a request that found the
-job table full, count as dropped for both kinds. Every entry uses the outcome
-of its own kind, so a PBCH match never makes a PDCCH entry detected, nor the
-other way round.
+job table full, count as dropped for both kinds. A screened job counts as
+neither detected nor terminated early, for both kinds. Every entry uses the
+outcome of its own kind, so a PBCH match never makes a PDCCH entry detected, nor
+the other way round.
 
 .. list-table::
    :header-rows: 1
@@ -1064,17 +1151,20 @@ other way round.
      - outcome detected.
    * - else any job dropped
      - outcome dropped.
-   * - else the job of every selected position terminated early
+   * - else every job not screened terminated early, and at least one job
+       was not screened
      - outcome terminated early.
    * - otherwise
      - outcome not detected.
 
-The bits size_detected, size_early and size_dropped give the outcome of each
-selected position's job, for the entry's kind. A PBCH entry reports on bit 0 of
-each. lost_desc is set if a descriptor of the entry's own kind was lost at a
-full ring for any of its jobs. An entry that the walk reached in a slot whose
-walk was cut by a strobe has every job dropped, so its outcome is dropped
-unless it is invalid or missing a CCE.
+So an entry whose jobs were all screened is not detected. The bits
+size_detected, size_early, size_dropped and size_screened give the outcome of
+each selected position's job, for the entry's kind, and a screened position sets
+size_screened alone. A PBCH entry reports on bit 0 of each. lost_desc is set if
+a descriptor of the entry's own kind was lost at a full ring for any of its
+jobs. An entry that the walk reached in a slot whose walk was cut by a strobe
+has every job dropped, so its outcome is dropped unless it is invalid or missing
+a CCE.
 
 Not-walked records
 ~~~~~~~~~~~~~~~~~~
@@ -1408,8 +1498,12 @@ reserved bits are written as 0.
      - 2, [5]
      - pbch_form
      - Invalid reason.
-   * - [127:70]
-     - 2 [31:6] and 3
+   * - [73:70]
+     - 2, [9:6]
+     - size_screened
+     - Per size position, its job was screened.
+   * - [127:74]
+     - 2 [31:10] and 3
      - reserved
      -
 
@@ -1454,17 +1548,19 @@ software finds the details in the rings and the counters.
 Counters
 --------
 
-The per-slot counters CNT_SLOT to CNT_MISSING and CNT_ESCALATED are latched
-together, in one cycle, when a slot end is handed to the result writer. They
-count the records and jobs of the slot named in CNT_SLOT. CNT_ESCALATED counts
-the jobs whose second pass ran and whose result reached the writer, so a job
-dropped in either pass is not counted, and it stays 0 with the adaptive list
-disabled or left out. An empty slot latches its number and zeros, and a
-closed slot latches its count in CNT_DROPPED and zeros elsewhere. PBCH entries,
-their records and their jobs are counted like all others, and a job named by
-both kinds counts once in CNT_JOBS. Because the
-next slot can latch between two reads, software reads CNT_SLOT before and after
-the others and reads again if it changed.
+The per-slot counters CNT_SLOT to CNT_MISSING, CNT_ESCALATED and CNT_SCREENED
+are latched together, in one cycle, when a slot end is handed to the result
+writer. They count the records and jobs of the slot named in CNT_SLOT.
+CNT_ESCALATED counts the jobs whose second pass ran and whose result reached the
+writer, so a job dropped in either pass is not counted, and it stays 0 with the
+adaptive list disabled or left out. CNT_SCREENED counts the jobs that the pre-
+screen retired and stays 0 for a slot whose turn found SCREEN_ENABLE clear.
+CNT_JOBS counts only the jobs that an engine decoded, so a screened job is never
+in it. An empty slot latches its number and zeros, and a closed slot latches its
+count in CNT_DROPPED and zeros elsewhere. PBCH entries, their records and their
+jobs are counted like all others, and a job named by both kinds counts once in
+CNT_JOBS. Because the next slot can latch between two reads, software reads
+CNT_SLOT before and after the others and reads again if it changed.
 
 Requests that meet
 ------------------
@@ -1489,6 +1585,13 @@ Requests that meet
        CCEs
      - One decode with both flags. Each entry's record counts only the
        matches of its own kind.
+   * - Two entries, of either kind, naming one screened job
+     - The job retires once, after the walk has linked both, and both records
+       show it in size_screened.
+   * - Strobe while the pre-screen has verdicts in flight or screened jobs
+       not yet retired
+     - The verdicts in flight are discarded, and every job of the slot that
+       has not retired is dropped exactly once.
    * - Retire and abort in the same cycle
      - The retire is applied normally and the job is not dropped.
    * - Engine handoff and abort in the same cycle
@@ -1526,12 +1629,16 @@ Requests that meet
    * - Ring base or size written while records are in flight
      - A record in flight can use the old or the new values. Software changes
        them only while ENABLE is clear and no slot is pending.
+   * - SCREEN_ENABLE written in the strobe cycle
+     - The turn samples the old value, and the new one applies from the next
+       turn.
    * - ET_ENABLE, AL_ENABLE or MARGIN_THRESH written during a job
      - A job uses the values of cycle F - 1, the cycle in which its engine
        takes the job, in both passes and for every match, so a write with
        access cycle t reaches the jobs with F >= t + 2 and no other (see Live
        registers).
-   * - MSTOP_BOUNDS, MSTOP_TABLE or GATE_THRESH written while CFG_IDLE is clear
+   * - MSTOP_BOUNDS, MSTOP_TABLE, GATE_THRESH or SCREEN_THRESH written while
+       CFG_IDLE is clear
      - PSLVERR, and nothing changes (see Metric-stop tables).
    * - ENABLE cleared while a slot decodes
      - The slot completes normally, and later strobes are ignored.
