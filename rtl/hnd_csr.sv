@@ -160,15 +160,8 @@ module hnd_csr
     return widx(addr) - SlotCntFirst;
   endfunction
 
-  // Later per-slot counters, from CNT_ESCALATED up past the error counters
-  localparam int unsigned LateCntFirst = widx(RegCntEscalated);
-  localparam int unsigned NumLateCounters = widx(RegCntScreened) - LateCntFirst + 1;
-  localparam int unsigned LateCntIdxW = $clog2(NumLateCounters);
-  localparam int unsigned LateCntEnd = LateCntFirst + NumLateCounters;
-
-  function automatic int unsigned late_cnt_idx(logic [ApbAddrW-1:0] addr);
-    return widx(addr) - LateCntFirst;
-  endfunction
+  // CNT_ESCALATED and CNT_SCREENED, each on its own past the error counters
+  localparam int unsigned NumLateCounters = 2;
 
   // Error counters from ERR_FRAMING
   localparam int unsigned ErrFirst = widx(RegErrFraming);
@@ -196,7 +189,8 @@ module hnd_csr
     fits &= (ErrEnd <= widx(RegMstopBounds)) && (widx(RegMstopBounds) < widx(RegEntryBase));
     fits &= (CarrierEnd <= widx(RegMstopTableBase));
     fits &= ($bits(slot_stats_t) == (NumSlotCounters + NumLateCounters) * SlotCountW);
-    fits &= (ErrEnd == LateCntFirst) && (LateCntEnd <= widx(RegMstopBounds));
+    fits &= (ErrEnd == widx(RegCntEscalated)) && (widx(RegCntScreened) > ErrEnd);
+    fits &= (widx(RegCntScreened) < widx(RegMstopBounds));
     return fits;
   endfunction
 
@@ -232,8 +226,6 @@ module hnd_csr
   logic                   ring_sel;
   logic                   slot_cnt_hit;
   logic [SlotCntIdxW-1:0] slot_cnt_sel;
-  logic                   late_cnt_hit;
-  logic [LateCntIdxW-1:0] late_cnt_sel;
   logic                   err_hit;
   logic [    ErrIdxW-1:0] err_sel;
   logic [   RingFieldW:0] ring_offset;
@@ -245,8 +237,6 @@ module hnd_csr
   assign ring_sel = ring_offset[RingFieldW];
   assign slot_cnt_hit = (word_addr >= WordW'(SlotCntFirst)) && (word_addr < WordW'(SlotCntEnd));
   assign slot_cnt_sel = SlotCntIdxW'(word_addr - WordW'(SlotCntFirst));
-  assign late_cnt_hit = (word_addr >= WordW'(LateCntFirst)) && (word_addr < WordW'(LateCntEnd));
-  assign late_cnt_sel = LateCntIdxW'(word_addr - WordW'(LateCntFirst));
   assign err_hit = (word_addr >= WordW'(ErrFirst)) && (word_addr < WordW'(ErrEnd));
   assign err_sel = ErrIdxW'(word_addr - WordW'(ErrFirst));
 
@@ -457,7 +447,6 @@ module hnd_csr
   word_t                                       status_word;
   logic  [       NumRings-1:0][  RingIdxW-1:0] ring_wr_idx;
   logic  [NumSlotCounters-1:0][SlotCountW-1:0] slot_cnt;
-  logic  [NumLateCounters-1:0][SlotCountW-1:0] late_cnt;
 
   always_comb begin
     build_word = '0;
@@ -492,12 +481,6 @@ module hnd_csr
     slot_cnt[slot_cnt_idx(RegCntMissing)] = stats_q.missing_cce;
   end
 
-  always_comb begin
-    late_cnt = '0;
-    late_cnt[late_cnt_idx(RegCntEscalated)] = stats_q.escalated;
-    late_cnt[late_cnt_idx(RegCntScreened)] = stats_q.screened;
-  end
-
   word_t reg_rdata;
   logic  reg_hit;
   logic  reg_ro;
@@ -522,8 +505,11 @@ module hnd_csr
     end else if (err_hit) begin
       reg_rdata = err_cnt_q[err_sel];
       reg_ro = 1'b1;
-    end else if (late_cnt_hit) begin
-      reg_rdata[SlotCountW-1:0] = late_cnt[late_cnt_sel];
+    end else if (word_addr == word_of(RegCntEscalated)) begin
+      reg_rdata[SlotCountW-1:0] = stats_q.escalated;
+      reg_ro = 1'b1;
+    end else if (word_addr == word_of(RegCntScreened)) begin
+      reg_rdata[SlotCountW-1:0] = stats_q.screened;
       reg_ro = 1'b1;
     end else begin
       reg_ro = (word_addr < WordW'(FixedWords)) && FixedReadOnly[FixedIdxW'(word_addr)];

@@ -576,10 +576,10 @@ module hnd_result
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, ctrl_i.screen_enable, m_axi_bresp_i[0]};
+  assign unused_inputs = ^{ctrl_i.enable, ctrl_i.et_enable, m_axi_bresp_i[0]};
 
   logic unused_live;
-  assign unused_live = ^{ctrl_i.al_enable, ctrl_i.margin_thresh};
+  assign unused_live = ^{ctrl_i.al_enable, ctrl_i.margin_thresh, ctrl_i.screen_enable};
 
   // Checks
 
