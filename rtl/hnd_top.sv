@@ -81,42 +81,46 @@ module hnd_top
   assign m_axi_wstrb_o   = '1;
 
   // Registers and configuration banks
-  ctrl_t                        ctrl;
-  bank_t                        bank;
-  logic                         turn_start;
-  logic                         swap;
-  logic                         abort;
-  logic                         turn_active;
-  logic                         walking;
-  logic                         in_flight;
-  logic                         ingest_half;
-  logic        [  SlotNumW-1:0] slot_count;
-  logic                         slot_stats_valid;
-  slot_stats_t                  slot_stats;
-  logic        [  RingIdxW-1:0] desc_wr_idx;
-  logic        [  RingIdxW-1:0] stat_wr_idx;
-  logic                         sched_idle;
+  ctrl_t                          ctrl;
+  bank_t                          bank;
+  logic                           turn_start;
+  logic                           swap;
+  logic                           abort;
+  logic                           turn_active;
+  logic                           walking;
+  logic                           in_flight;
+  logic                           ingest_half;
+  logic          [  SlotNumW-1:0] slot_count;
+  logic                           slot_stats_valid;
+  slot_stats_t                    slot_stats;
+  logic          [  RingIdxW-1:0] desc_wr_idx;
+  logic          [  RingIdxW-1:0] stat_wr_idx;
+  logic                           sched_idle;
 
   // Metric-stop file and its read port
-  reg_req_t                     mstop_reg_req;
-  reg_rsp_t                     mstop_reg_rsp;
-  logic        [NumEngines-1:0] mstop_req_valid;
-  mstop_req_t  [NumEngines-1:0] mstop_req;
-  logic        [NumEngines-1:0] mstop_gnt;
-  logic        [NumEngines-1:0] mstop_rsp_valid;
-  mstop_copy_t                  mstop_rsp;
-  logic        [NumEngines-1:0] eng_busy;
+  reg_req_t                       mstop_reg_req;
+  reg_rsp_t                       mstop_reg_rsp;
+  logic          [NumEngines-1:0] mstop_req_valid;
+  mstop_req_t    [NumEngines-1:0] mstop_req;
+  logic          [NumEngines-1:0] mstop_gnt;
+  logic          [NumEngines-1:0] mstop_rsp_valid;
+  mstop_copy_t                    mstop_rsp;
+  logic          [NumEngines-1:0] eng_busy;
+
+  // Static screen configuration
+  screen_file_t                   screen_thresh;
+  mstop_bounds_t                  mstop_bounds;
 
   // Events
-  logic                         evt_framing_err;
-  logic                         evt_strobe_err;
-  logic                         evt_slot_lost;
-  logic                         evt_overrun;
-  logic                         evt_desc_ovf;
-  logic                         evt_stat_ovf;
-  logic                         evt_bus_err;
-  logic                         evt_slot_done;
-  logic                         evt_desc_written;
+  logic                           evt_framing_err;
+  logic                           evt_strobe_err;
+  logic                           evt_slot_lost;
+  logic                           evt_overrun;
+  logic                           evt_desc_ovf;
+  logic                           evt_stat_ovf;
+  logic                           evt_bus_err;
+  logic                           evt_slot_done;
+  logic                           evt_desc_written;
 
   hnd_csr #(
       .NumEngines  (NumEngines),
@@ -168,40 +172,50 @@ module hnd_top
       .EarlyTerm   (EarlyTerm),
       .AdaptiveList(Adaptive)
   ) u_csr_mstop (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .reg_req_i     (mstop_reg_req),
-      .reg_rsp_o     (mstop_reg_rsp),
-      .req_valid_i   (mstop_req_valid),
-      .req_i         (mstop_req),
-      .gnt_o         (mstop_gnt),
-      .rsp_valid_o   (mstop_rsp_valid),
-      .rsp_o         (mstop_rsp),
-      .engines_busy_i(|eng_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .reg_req_i      (mstop_reg_req),
+      .reg_rsp_o      (mstop_reg_rsp),
+      .req_valid_i    (mstop_req_valid),
+      .req_i          (mstop_req),
+      .gnt_o          (mstop_gnt),
+      .rsp_valid_o    (mstop_rsp_valid),
+      .rsp_o          (mstop_rsp),
+      .screen_thresh_o(screen_thresh),
+      .bounds_o       (mstop_bounds),
+      .engines_busy_i (|eng_busy)
   );
 
   // Soft-bit store
-  logic                   store_rd_en;
-  logic [ StoreAddrW-1:0] store_rd_addr;
-  logic [    StreamW-1:0] store_rd_data;
-  logic [CcesPerHalf-1:0] dec_valid;
+  logic                                              store_rd_en;
+  logic        [     StoreAddrW-1:0]                 store_rd_addr;
+  logic        [        StreamW-1:0]                 store_rd_data;
+  logic        [    CcesPerHalf-1:0]                 dec_valid;
+
+  // CCE energies of the decode half
+  logic        [EnergyReadPorts-1:0][EnergyRowW-1:0] energy_row;
+  energy_row_t [EnergyReadPorts-1:0]                 energy;
+  logic                                              energy_pending;
 
   hnd_ingest u_ingest (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .s_axis_tvalid_i(s_axis_tvalid_i),
-      .s_axis_tready_o(s_axis_tready_o),
-      .s_axis_tdata_i (s_axis_tdata_i),
-      .s_axis_tuser_i (s_axis_tuser_i),
-      .s_axis_tlast_i (s_axis_tlast_i),
-      .turn_start_i   (turn_start),
-      .swap_i         (swap),
-      .store_rd_en_i  (store_rd_en),
-      .store_rd_addr_i(store_rd_addr),
-      .store_rd_data_o(store_rd_data),
-      .dec_valid_o    (dec_valid),
-      .ingest_half_o  (ingest_half),
-      .framing_err_o  (evt_framing_err)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .s_axis_tvalid_i (s_axis_tvalid_i),
+      .s_axis_tready_o (s_axis_tready_o),
+      .s_axis_tdata_i  (s_axis_tdata_i),
+      .s_axis_tuser_i  (s_axis_tuser_i),
+      .s_axis_tlast_i  (s_axis_tlast_i),
+      .turn_start_i    (turn_start),
+      .swap_i          (swap),
+      .store_rd_en_i   (store_rd_en),
+      .store_rd_addr_i (store_rd_addr),
+      .store_rd_data_o (store_rd_data),
+      .dec_valid_o     (dec_valid),
+      .energy_row_i    (energy_row),
+      .energy_o        (energy),
+      .energy_pending_o(energy_pending),
+      .ingest_half_o   (ingest_half),
+      .framing_err_o   (evt_framing_err)
   );
 
   // Scheduler
@@ -230,12 +244,18 @@ module hnd_top
       .rst_ni            (rst_n),
       .slot_strobe_i     (slot_strobe_i),
       .enable_i          (ctrl.enable),
+      .screen_enable_i   (ctrl.screen_enable),
+      .screen_thresh_i   (screen_thresh),
+      .mstop_bounds_i    (mstop_bounds),
       .bank_i            (bank),
       .turn_start_o      (turn_start),
       .swap_o            (swap),
       .abort_o           (abort),
       .dec_valid_i       (dec_valid),
       .rcv_idle_i        (rcv_idle),
+      .energy_row_o      (energy_row),
+      .energy_i          (energy),
+      .energy_pending_i  (energy_pending),
       .job_valid_o       (job_valid),
       .job_ready_i       (job_ready),
       .job_o             (job),
