@@ -2,10 +2,12 @@
 //
 // We run the slot turn, keep the decoding slot and a small FIFO of waiting slots, and
 // walk the newest committed table into distinct jobs that are dispatched by priority
-// and aggregation level. Retires from the result writer and our own drops after an
-// abort share one retire register, which feeds the job table and the status reorder
-// buffer. A strobe puts the decoding slot into drop mode and closes every waiting slot,
-// so each slot that is not lost still gets one record per entry and its end token.
+// and aggregation level. A screen behind the walk marks jobs whose CCEs carry too
+// little energy, and the bucket pass retires them instead of queueing them. Retires
+// from the result writer, screened retires and our own drops after an abort share one
+// retire register, which feeds the job table and the status reorder buffer. A strobe
+// puts the decoding slot into drop mode and closes every waiting slot, so each slot
+// that is not lost still gets one record per entry and its end token.
 
 `include "hnd_assert.svh"
 
@@ -25,6 +27,13 @@ module hnd_sched
     output logic                    abort_o,
     input  logic  [CcesPerHalf-1:0] dec_valid_i,
     input  logic                    rcv_idle_i,
+
+    input  logic                                               screen_enable_i,
+    input  screen_file_t                                       screen_thresh_i,
+    input  mstop_bounds_t                                      mstop_bounds_i,
+    output logic          [EnergyReadPorts-1:0][EnergyRowW-1:0] energy_row_o,
+    input  energy_row_t   [EnergyReadPorts-1:0]                 energy_i,
+    input  logic                                               energy_pending_i,
 
     output logic job_valid_o,
     input  logic job_ready_i,
@@ -61,6 +70,7 @@ module hnd_sched
     logic [SlotNumW-1:0]    num;
     logic [TableCountW-1:0] count;
     logic                   open;
+    logic                   screen;
   } slot_t;
 
   // Slot turn
@@ -73,13 +83,15 @@ module hnd_sched
   logic [InFlightW-1:0] in_flight;
   logic                 dec_active_q;
   logic                 drop_q;
+  logic                 turn_screen_q;
 
   assign turn_start_o = slot_strobe_i && enable_i && !turn_active_q;
   assign evt_strobe_err_o = slot_strobe_i && enable_i && turn_active_q;
   assign abort_o = turn_q && abort_arm_q && (in_flight != '0 || withdrawn_q);
 
-  // The swap comes no earlier than T+3, which is two cycles after the abort
-  assign swap_o = turn_active_q && rcv_idle_i && (turn_age_q >= AgeW'(3));
+  // The swap comes no earlier than T+3, which is two cycles after the abort. It also waits
+  // for the last energy write of the ending slot, which can land a few cycles after TLAST.
+  assign swap_o = turn_active_q && rcv_idle_i && !energy_pending_i && (turn_age_q >= AgeW'(3));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,9 +101,11 @@ module hnd_sched
       abort_arm_q   <= 1'b0;
       withdrawn_q   <= 1'b0;
       slot_count_q  <= '0;
+      turn_screen_q <= 1'b0;
     end else begin
       turn_q <= turn_start_o;
       if (turn_start_o) begin
+        turn_screen_q <= screen_enable_i;
         turn_active_q <= 1'b1;
         turn_age_q    <= AgeW'(1);
         abort_arm_q   <= dec_active_q && !drop_q;
@@ -130,6 +144,7 @@ module hnd_sched
   assign new_slot.count = (bank_i.count > TableCountW'(TableDepth)) ? TableCountW'(TableDepth)
                                                                      : bank_i.count;
   assign new_slot.open = 1'b1;
+  assign new_slot.screen = turn_screen_q;
 
   assign evt_slot_lost_o = turn_q && !push;
 
@@ -160,10 +175,12 @@ module hnd_sched
   // Decoding slot
   logic [   SlotNumW-1:0] dec_num_q;
   logic [TableCountW-1:0] dec_count_q;
+  logic                   dec_screen_q;
   logic                   walk_started_q;
   logic                   walk_start;
   logic                   walk_busy;
   logic                   jobs_busy;
+  logic                   screen_busy;
   logic                   pipe_idle;
   logic                   order;
   logic                   dispatch;
@@ -172,7 +189,7 @@ module hnd_sched
   logic [TableCountW-1:0] boundary;
 
   assign walk_start = dec_active_q && !drop_q && !walk_started_q && !turn_active_q;
-  assign pipe_idle  = !walk_busy && !jobs_busy;
+  assign pipe_idle  = !walk_busy && !jobs_busy && !screen_busy;
   assign order      = dec_active_q && walk_started_q && !drop_q && pipe_idle;
   assign dispatch   = order && !turn_start_o;
   assign scan       = dec_active_q && drop_q && pipe_idle;
@@ -183,12 +200,14 @@ module hnd_sched
       dec_active_q   <= 1'b0;
       dec_num_q      <= '0;
       dec_count_q    <= '0;
+      dec_screen_q   <= 1'b0;
       walk_started_q <= 1'b0;
       drop_q         <= 1'b0;
     end else if (pop) begin
       dec_active_q   <= 1'b1;
       dec_num_q      <= head_slot.num;
       dec_count_q    <= head_slot.count;
+      dec_screen_q   <= head_slot.screen;
       walk_started_q <= 1'b0;
       drop_q         <= !head_slot.open || turn_start_o;
     end else if (end_done) begin
@@ -253,32 +272,46 @@ module hnd_sched
       .req_store_cce_o(req_store_cce)
   );
 
-  // Retire register, shared by the result writer and our own drops
-  logic               ret_valid_q;
-  logic               ret_ext_q;
-  retire_t            ret_q;
-  logic               drop_valid;
-  logic    [JobW-1:0] drop_job;
-  logic               drop_taken;
+  // Retire register, shared by the result writer, the screen and our own drops. The
+  // screen retires only in the bucket pass, before any dispatch and never in drop mode,
+  // so it meets neither of the others. Its second lane carries the second screened job
+  // of a pass step.
+  logic                              ret_valid_q;
+  logic                              ret_ext_q;
+  retire_t                           ret_q;
+  logic                              ret_second_valid_q;
+  logic           [        JobW-1:0] ret_second_job_q;
+  logic                              drop_valid;
+  logic           [        JobW-1:0] drop_job;
+  logic                              drop_taken;
+  logic           [             1:0] screen_ret_valid;
+  logic           [             1:0][JobW-1:0] screen_ret_job;
 
-  assign drop_taken = drop_valid && !retire_valid_i;
+  assign drop_taken = drop_valid && !retire_valid_i && !screen_ret_valid[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_valid_q <= 1'b0;
-      ret_ext_q   <= 1'b0;
+      ret_valid_q        <= 1'b0;
+      ret_ext_q          <= 1'b0;
+      ret_second_valid_q <= 1'b0;
     end else begin
-      ret_valid_q <= retire_valid_i || drop_valid;
-      ret_ext_q   <= retire_valid_i;
+      ret_valid_q        <= retire_valid_i || screen_ret_valid[0] || drop_valid;
+      ret_ext_q          <= retire_valid_i;
+      ret_second_valid_q <= screen_ret_valid[1] && !retire_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (retire_valid_i) begin
       ret_q <= retire_i;
+    end else if (screen_ret_valid[0]) begin
+      ret_q <= '{job: screen_ret_job[0], outcome: {NumKinds{OutNotDetected}}, lost_desc: '0,
+                 escalated: 1'b0, screened: 1'b1};
     end else if (drop_valid) begin
-      ret_q <= '{job: drop_job, outcome: {NumKinds{OutDropped}}, lost_desc: '0, escalated: 1'b0, screened: 1'b0};
+      ret_q <= '{job: drop_job, outcome: {NumKinds{OutDropped}}, lost_desc: '0, escalated: 1'b0,
+                 screened: 1'b0};
     end
+    ret_second_job_q <= screen_ret_job[1];
   end
 
   // Job table and dispatch
@@ -292,6 +325,16 @@ module hnd_sched
   logic [  JobW-1:0] link_idx;
   logic              all_retired;
   logic              table_full;
+  logic              alloc;
+  logic [  JobW-1:0] alloc_job;
+  logic [  CceW-1:0] alloc_store_cce;
+  logic [       2:0] alloc_al;
+  logic [ SizeW-1:0] alloc_a;
+  logic              verdict_valid;
+  logic [  JobW-1:0] verdict_job;
+  logic              verdict;
+  logic [NumJobs-1:0] screened_jobs;
+  logic              pass_started;
 
   hnd_sched_jobs #(
       .NumEngines(NumEngines)
@@ -316,6 +359,14 @@ module hnd_sched
       .busy_o         (jobs_busy),
       .merged_o       (merged),
       .overrun_o      (table_full),
+      .alloc_o        (alloc),
+      .alloc_job_o    (alloc_job),
+      .alloc_store_cce_o(alloc_store_cce),
+      .alloc_al_o     (alloc_al),
+      .alloc_a_o      (alloc_a),
+      .verdict_valid_i(verdict_valid),
+      .verdict_job_i  (verdict_job),
+      .verdict_i      (verdict),
       .link_valid_o   (link_valid),
       .link_last_o    (link_last),
       .link_job_o     (link_job),
@@ -334,12 +385,42 @@ module hnd_sched
       .ret_valid_i    (ret_valid_q),
       .ret_ext_i      (ret_ext_q),
       .ret_job_i      (ret_q.job),
+      .ret_second_valid_i(ret_second_valid_q),
+      .ret_second_job_i(ret_second_job_q),
       .scan_i         (scan),
       .drop_valid_o   (drop_valid),
       .drop_job_o     (drop_job),
       .drop_taken_i   (drop_taken),
+      .screen_ret_valid_o(screen_ret_valid),
+      .screen_ret_job_o(screen_ret_job),
       .in_flight_o    (in_flight),
+      .screened_o     (screened_jobs),
+      .pass_started_o (pass_started),
       .all_retired_o  (all_retired)
+  );
+
+  // Energy screen
+  logic screen_take;
+
+  assign screen_take = alloc && dec_screen_q && !drop_q;
+
+  hnd_sched_screen u_screen (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (turn_start_o),
+      .take_i         (screen_take),
+      .job_i          (alloc_job),
+      .store_cce_i    (alloc_store_cce),
+      .al_i           (alloc_al),
+      .a_i            (alloc_a),
+      .screen_thresh_i(screen_thresh_i),
+      .mstop_bounds_i (mstop_bounds_i),
+      .energy_row_o   (energy_row_o),
+      .energy_i       (energy_i),
+      .busy_o         (screen_busy),
+      .verdict_valid_o(verdict_valid),
+      .verdict_job_o  (verdict_job),
+      .verdict_o      (verdict)
   );
 
   // Status reorder buffer
@@ -366,6 +447,8 @@ module hnd_sched
       .link_idx_i    (link_idx),
       .ret_valid_i   (ret_valid_q),
       .ret_i         (ret_q),
+      .ret_second_valid_i(ret_second_valid_q),
+      .ret_second_job_i(ret_second_job_q),
       .stat_valid_o  (stat_valid_o),
       .stat_ready_i  (stat_ready_i),
       .stat_o        (stat_o),
@@ -382,6 +465,7 @@ module hnd_sched
   logic [StatW-1:0] invalid_q;
   logic [StatW-1:0] missing_q;
   logic [StatW-1:0] escalated_q;
+  logic [StatW-1:0] screened_q;
 
   assign rec_done = stat_valid_o && stat_ready_i && (stat_o.kind == StatRecord);
 
@@ -395,6 +479,7 @@ module hnd_sched
       invalid_q  <= '0;
       missing_q  <= '0;
       escalated_q <= '0;
+      screened_q <= '0;
     end else if (pop) begin
       jobs_q     <= '0;
       merged_q   <= '0;
@@ -404,9 +489,13 @@ module hnd_sched
       invalid_q  <= '0;
       missing_q  <= '0;
       escalated_q <= '0;
+      screened_q <= '0;
     end else begin
-      if (ret_valid_q && ret_q.outcome[KindPdcch] != OutDropped) begin
+      if (ret_valid_q && !ret_q.screened && ret_q.outcome[KindPdcch] != OutDropped) begin
         jobs_q <= jobs_q + 1'b1;
+      end
+      if (ret_valid_q && ret_q.screened) begin
+        screened_q <= screened_q + StatW'(1) + StatW'(ret_second_valid_q);
       end
       if (ret_valid_q && ret_q.escalated) begin
         escalated_q <= escalated_q + 1'b1;
@@ -434,6 +523,7 @@ module hnd_sched
   assign slot_stats_o.invalid        = invalid_q;
   assign slot_stats_o.missing_cce    = missing_q;
   assign slot_stats_o.escalated      = escalated_q;
+  assign slot_stats_o.screened       = screened_q;
 
   // A full job table, a drop at a strobe and a not-walked record all count as overrun
   logic evt_overrun_q;
@@ -449,7 +539,7 @@ module hnd_sched
   assign evt_overrun_o = evt_overrun_q;
 
   // Status
-  assign walking_o     = walk_busy || jobs_busy;
+  assign walking_o     = !pipe_idle;
   assign in_flight_o   = in_flight != '0;
 
   // No turn, no waiting or decoding slot, and so no job anywhere in the pipeline
@@ -487,9 +577,19 @@ module hnd_sched
   `HND_ASSERT(sched_fifo_bound, fifo_count_q <= FifoCountW'(ClosedSlotDepth))
   `HND_ASSERT(sched_dispatch_normal, job_valid_o |-> !drop_q)
   `HND_ASSERT(sched_idle_empty, idle_o |-> (in_flight == '0) && !job_valid_o && !walking_o)
+  `HND_ASSERT(sched_retire_not_screened, retire_valid_i |-> !retire_i.screened)
+  `HND_ASSERT(sched_screen_retire_alone, screen_ret_valid[0] |-> !retire_valid_i && !drop_valid)
+  `HND_ASSERT(sched_screen_retire_walked, screen_ret_valid[0] |-> dec_active_q && walk_started_q
+                                          && !drop_q && pipe_idle && in_flight == '0)
+  `HND_ASSERT(sched_screened_not_offered, job_valid_o |-> !screened_jobs[job_o.job])
+  `HND_ASSERT(sched_screen_in_walk, screen_busy |-> dec_active_q && walk_started_q && !drop_q
+                                    && !pass_started)
+  `HND_ASSERT(sched_energy_read, screen_take |-> dec_active_q && walk_started_q && !turn_active_q)
+  `HND_ASSERT(sched_screen_enabled, screen_take |-> dec_screen_q)
   `HND_ASSERT_KNOWN(sched_known_ctrl, {turn_start_o, swap_o, abort_o, job_valid_o, stat_valid_o,
                                        slot_stats_valid_o, evt_strobe_err_o, evt_slot_lost_o,
                                        evt_overrun_o, walking_o, in_flight_o})
+  `HND_ASSERT_KNOWN(sched_known_energy_row, screen_take ? energy_row_o : '0)
 
 `ifdef HND_FORMAL
   // Invariants over registered state, one expression each, for the proof
@@ -500,6 +600,10 @@ module hnd_sched
       assert (!dec_active_q || rec_count_q <= dec_count_q);
       assert (!(turn_q && !turn_active_q));
       assert (dec_active_q || in_flight == '0);
+      assert (!screen_busy || (dec_active_q && walk_started_q && !drop_q && !pass_started));
+      assert (!ret_second_valid_q || (ret_valid_q && ret_q.screened));
+      assert (!ret_valid_q || !ret_q.screened || (dec_active_q && in_flight == '0));
+      assert (!job_valid_o || !screened_jobs[job_o.job]);
     end
   end
 `endif

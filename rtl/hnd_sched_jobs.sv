@@ -2,10 +2,11 @@
 //
 // Each walk request is compared with every job key at once. A hit lowers the job's
 // priority to the best of its entries and a miss allocates the next job, so jobs are
-// numbered in creation order. After the walk one pass appends every job, two a
-// cycle, to one of 20 bucket lists, and dispatch pops the first non-empty bucket
-// through a select stage into the output register. In drop mode a scan retires every
-// job that is neither retired nor committed to the result writer.
+// numbered in creation order. After the walk and the last screen verdict, one pass
+// takes two jobs a cycle and appends each to one of 20 bucket lists, or hands it to
+// the retire register if the screen found it empty. Dispatch pops the first non-empty
+// bucket through a select stage into the output register. In drop mode a scan retires
+// every job that is neither retired nor committed to the result writer.
 
 `include "hnd_assert.svh"
 
@@ -13,7 +14,8 @@ module hnd_sched_jobs
   import hnd_pkg::*;
 #(
     parameter  int unsigned NumEngines = DefaultNumEngines,
-    localparam int unsigned InFlightW  = $clog2(MaxInFlight + 1)
+    localparam int unsigned InFlightW  = $clog2(MaxInFlight + 1),
+    localparam int unsigned PassLanes  = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,6 +40,15 @@ module hnd_sched_jobs
     output logic                 merged_o,
     output logic                 overrun_o,
 
+    output logic                 alloc_o,
+    output logic [     JobW-1:0] alloc_job_o,
+    output logic [     CceW-1:0] alloc_store_cce_o,
+    output logic [          2:0] alloc_al_o,
+    output logic [    SizeW-1:0] alloc_a_o,
+    input  logic                 verdict_valid_i,
+    input  logic [     JobW-1:0] verdict_job_i,
+    input  logic                 verdict_i,
+
     output logic              link_valid_o,
     output logic              link_last_o,
     output logic              link_job_o,
@@ -58,20 +69,26 @@ module hnd_sched_jobs
     input logic                            ret_valid_i,
     input logic                            ret_ext_i,
     input logic [      JobW-1:0]           ret_job_i,
+    input logic                            ret_second_valid_i,
+    input logic [      JobW-1:0]           ret_second_job_i,
 
     input  logic            scan_i,
     output logic            drop_valid_o,
     output logic [JobW-1:0] drop_job_o,
     input  logic            drop_taken_i,
 
+    output logic [PassLanes-1:0]           screen_ret_valid_o,
+    output logic [PassLanes-1:0][JobW-1:0] screen_ret_job_o,
+
     output logic [InFlightW-1:0] in_flight_o,
+    output logic [  NumJobs-1:0] screened_o,
+    output logic                 pass_started_o,
     output logic                 all_retired_o
 );
 
   localparam int unsigned NumBuckets = NumPrios * NumAls;
   localparam int unsigned BucketW = $clog2(NumBuckets);
   localparam int unsigned JobCountW = JobW + 1;
-  localparam int unsigned PassLanes = 2;
   localparam logic [JobW-1:0] BucketPtrReset = '0;
 
   typedef struct packed {
@@ -172,6 +189,28 @@ module hnd_sched_jobs
   assign overrun_o = want && !any_hit && full;
   assign busy_o    = j_valid_q || link_valid_o;
 
+  // New job for the screen
+  assign alloc_o           = allocate;
+  assign alloc_job_o       = alloc_q[JobW-1:0];
+  assign alloc_store_cce_o = j_store_q;
+  assign alloc_al_o        = j_key_q.al;
+  assign alloc_a_o         = j_key_q.a;
+
+  // Screen verdicts
+  logic [NumJobs-1:0] screened_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      screened_q <= '0;
+    end else if (clear_i) begin
+      screened_q <= '0;
+    end else if (verdict_valid_i) begin
+      screened_q[verdict_job_i] <= verdict_i;
+    end
+  end
+
+  assign screened_o = screened_q;
+
   // Link register
   logic               l_valid_q;
   logic               l_last_q;
@@ -231,10 +270,13 @@ module hnd_sched_jobs
   logic [PassLanes-1:0][   JobW-1:0] pass_job;
   logic [PassLanes-1:0][BucketW-1:0] pass_bucket;
   logic [PassLanes-1:0]              b_valid_q;
+  logic [PassLanes-1:0]              b_screened_q;
+  logic [PassLanes-1:0]              b_append;
   logic [PassLanes-1:0][   JobW-1:0] b_job_q;
   logic [PassLanes-1:0][BucketW-1:0] b_bucket_q;
 
-  assign pass_step = order_i && !pass_done_q && (pass_idx_q != alloc_q);
+  // No step in the strobe cycle, so a screened retire never meets the first drop
+  assign pass_step = order_i && !flush_i && !pass_done_q && (pass_idx_q != alloc_q);
 
   // Priority 0 first, then AL16 down to AL1
   always_comb begin
@@ -272,6 +314,25 @@ module hnd_sched_jobs
     if (pass_step) begin
       b_job_q    <= pass_job;
       b_bucket_q <= pass_bucket;
+      for (int l = 0; l < PassLanes; l++) begin
+        b_screened_q[l] <= screened_q[pass_job[l]];
+      end
+    end
+  end
+
+  assign b_append       = b_valid_q & ~b_screened_q;
+  assign pass_started_o = (pass_idx_q != '0) || pass_done_q;
+
+  // Screened jobs go to the retire register, the first one in lane 0
+  always_comb begin
+    screen_ret_valid_o = '0;
+    screen_ret_job_o   = b_job_q;
+    if (b_valid_q[0] && b_screened_q[0]) begin
+      screen_ret_valid_o[0] = 1'b1;
+      screen_ret_valid_o[1] = b_valid_q[1] && b_screened_q[1];
+    end else if (b_valid_q[1] && b_screened_q[1]) begin
+      screen_ret_valid_o[0] = 1'b1;
+      screen_ret_job_o[0]   = b_job_q[1];
     end
   end
 
@@ -287,12 +348,12 @@ module hnd_sched_jobs
   logic [   BucketW-1:0]           pop_bucket;
   logic [      JobW-1:0]           pop_job;
 
-  assign append = b_valid_q != '0;
+  assign append = b_append != '0;
 
   always_comb begin
     for (int b = 0; b < NumBuckets; b++) begin
-      append_first[b]  = b_valid_q[0] && (b_bucket_q[0] == BucketW'(b));
-      append_second[b] = b_valid_q[1] && (b_bucket_q[1] == BucketW'(b));
+      append_first[b]  = b_append[0] && (b_bucket_q[0] == BucketW'(b));
+      append_second[b] = b_append[1] && (b_bucket_q[1] == BucketW'(b));
     end
   end
 
@@ -348,7 +409,7 @@ module hnd_sched_jobs
           next_q[tail_q[b]] <= append_first[b] ? b_job_q[0] : b_job_q[1];
         end
       end
-      if (b_valid_q[1] && b_bucket_q[0] == b_bucket_q[1]) begin
+      if (b_append == '1 && b_bucket_q[0] == b_bucket_q[1]) begin
         next_q[b_job_q[0]] <= b_job_q[1];
       end
     end
@@ -443,6 +504,9 @@ module hnd_sched_jobs
       if (ret_valid_i) begin
         retired_q[ret_job_i] <= 1'b1;
       end
+      if (ret_second_valid_i) begin
+        retired_q[ret_second_job_i] <= 1'b1;
+      end
       for (int e = 0; e < NumEngines; e++) begin
         if (res_valid_i[e]) begin
           committed_q[res_job_i[e]] <= 1'b1;
@@ -472,7 +536,8 @@ module hnd_sched_jobs
 
   assign scan_job     = scan_idx_q[JobW-1:0];
   assign scan_left    = scan_i && (scan_idx_q != alloc_q);
-  assign scan_retired = retired_q[scan_job] || (ret_valid_i && ret_job_i == scan_job);
+  assign scan_retired = retired_q[scan_job] || (ret_valid_i && ret_job_i == scan_job)
+      || (ret_second_valid_i && ret_second_job_i == scan_job);
 
   always_comb begin
     scan_committed = committed_q[scan_job];
@@ -511,6 +576,14 @@ module hnd_sched_jobs
   `HND_ASSERT(jobs_no_append_pop, !(append && pop))
   `HND_ASSERT(jobs_pass_in_order, b_valid_q[1] |-> b_valid_q[0])
   `HND_ASSERT(jobs_scan_no_dispatch, scan_i |-> !dispatch_i && !order_i)
+  `HND_ASSERT(jobs_retire_second, ret_second_valid_i |-> ret_valid_i && ret_second_job_i != ret_job_i
+                                   && used_q[ret_second_job_i] && !retired_q[ret_second_job_i]
+                                   && !dispatched_q[ret_second_job_i])
+  `HND_ASSERT(jobs_screened_never_offered, out_valid_q |-> !screened_q[job_q.job])
+  `HND_ASSERT(jobs_screened_never_selected, sel_valid_q |-> !screened_q[sel_job_q])
+  `HND_ASSERT(jobs_verdict_before_pass, verdict_valid_i |-> !pass_started_o && used_q[verdict_job_i])
+  `HND_ASSERT(jobs_screen_retire_no_dispatch, (b_valid_q & b_screened_q) != '0 |-> in_flight_q == '0
+                                               && !out_valid_q && !sel_valid_q)
 
 `ifdef HND_FORMAL
   // Job conservation over registered state, one expression each, for the proof
@@ -519,6 +592,11 @@ module hnd_sched_jobs
       assert (32'(in_flight_q) == $countones(dispatched_q & ~retired_q));
       assert (((dispatched_q | retired_q) & ~used_q) == '0);
       assert (in_flight_q <= InFlightW'(MaxInFlight));
+      assert (!out_valid_q || !screened_q[job_q.job]);
+      assert (!sel_valid_q || !screened_q[sel_job_q]);
+      assert ((dispatched_q & screened_q) == '0);
+      assert (!ret_valid_i || !retired_q[ret_job_i]);
+      assert (!ret_second_valid_i || (!retired_q[ret_second_job_i] && ret_second_job_i != ret_job_i));
     end
   end
 `endif

@@ -2,7 +2,8 @@
 //
 // Every entry and size position keeps the index of its job and a pending bit. A
 // retire compares its job index with all 256 positions at once, clears the pending
-// bits that match and records the job outcome. The head pointer issues the record of
+// bits that match and records the job outcome. The second retire lane only carries
+// screened jobs from the bucket pass. The head pointer issues the record of
 // the head entry once the entry is walked and has no pending bit, or at once for
 // entries that the walk never reached, and the slot-end token follows the last record.
 
@@ -35,8 +36,10 @@ module hnd_sched_rob
     input logic [       1:0] link_pos_i,
     input logic [  JobW-1:0] link_idx_i,
 
-    input logic    ret_valid_i,
-    input retire_t ret_i,
+    input logic            ret_valid_i,
+    input retire_t         ret_i,
+    input logic            ret_second_valid_i,
+    input logic [JobW-1:0] ret_second_job_i,
 
     output logic      stat_valid_o,
     input  logic      stat_ready_i,
@@ -63,6 +66,7 @@ module hnd_sched_rob
   logic [ TableDepth-1:0][NumSizes-1:0]           detected_q;
   logic [ TableDepth-1:0][NumSizes-1:0]           early_q;
   logic [ TableDepth-1:0][NumSizes-1:0]           dropped_q;
+  logic [ TableDepth-1:0][NumSizes-1:0]           screened_q;
   logic [ TableDepth-1:0]                         lost_q;
   logic [TableCountW-1:0]                         walked_q;
 
@@ -78,6 +82,7 @@ module hnd_sched_rob
       detected_q <= '0;
       early_q    <= '0;
       dropped_q  <= '0;
+      screened_q <= '0;
       lost_q     <= '0;
       walked_q   <= '0;
     end else if (clear_i) begin
@@ -85,6 +90,7 @@ module hnd_sched_rob
       detected_q <= '0;
       early_q    <= '0;
       dropped_q  <= '0;
+      screened_q <= '0;
       lost_q     <= '0;
       walked_q   <= '0;
     end else begin
@@ -106,6 +112,21 @@ module hnd_sched_rob
               if (ret_i.lost_desc[entry_q[e].kind]) begin
                 lost_q[e] <= 1'b1;
               end
+              if (ret_i.screened) begin
+                screened_q[e][p] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      // Second screened job of a bucket pass step
+      if (ret_second_valid_i) begin
+        for (int e = 0; e < TableDepth; e++) begin
+          for (int p = 0; p < NumSizes; p++) begin
+            if (pending_q[e][p] && job_q[e][p] == ret_second_job_i) begin
+              pending_q[e][p]  <= 1'b0;
+              screened_q[e][p] <= 1'b1;
             end
           end
         end
@@ -144,7 +165,9 @@ module hnd_sched_rob
   logic      [   NumSizes-1:0] head_detected;
   logic      [   NumSizes-1:0] head_early;
   logic      [   NumSizes-1:0] head_dropped;
+  logic      [   NumSizes-1:0] head_screened;
   logic      [   NumSizes-1:0] head_selected;
+  logic      [   NumSizes-1:0] head_decoded;
 
   assign head          = head_q[EntryW-1:0];
   assign head_walked   = (head_q < walked_q) && (pending_q[head] == '0);
@@ -159,7 +182,9 @@ module hnd_sched_rob
   assign head_detected = detected_q[head];
   assign head_early    = early_q[head];
   assign head_dropped  = dropped_q[head];
+  assign head_screened = screened_q[head];
   assign head_selected = (head_entry.kind == KindPbch) ? NumSizes'(1) : head_entry.size_mask;
+  assign head_decoded  = head_selected & ~head_screened;
 
   // Record of the head entry
   always_comb begin
@@ -181,6 +206,7 @@ module hnd_sched_rob
         head_rec.rec.size_detected = head_detected;
         head_rec.rec.size_early    = head_early;
         head_rec.rec.size_dropped  = head_dropped;
+        head_rec.rec.size_screened = head_screened;
         head_rec.rec.first_cce     = head_entry.first_cce;
         head_rec.rec.al            = head_entry.al;
         head_rec.rec.kind          = head_entry.kind;
@@ -193,7 +219,7 @@ module hnd_sched_rob
           head_rec.rec.outcome = OutDetected;
         end else if (head_dropped != '0) begin
           head_rec.rec.outcome = OutDropped;
-        end else if (head_early == head_selected) begin
+        end else if (head_decoded != '0 && head_early == head_decoded) begin
           head_rec.rec.outcome = OutEarlyTerm;
         end else begin
           head_rec.rec.outcome = OutNotDetected;
@@ -249,5 +275,10 @@ module hnd_sched_rob
   `HND_ASSERT(rob_clear_quiet, clear_i |-> !load && !(stat_valid_q && !stat_ready_i))
   `HND_ASSERT(rob_link_not_pending,
               (link_valid_i && link_job_i) |-> !pending_q[link_entry_i][link_pos_i])
+  `HND_ASSERT(rob_second_screened, ret_second_valid_i |-> ret_valid_i && ret_i.screened
+                                   && ret_second_job_i != ret_i.job)
+  `HND_ASSERT(rob_screened_alone, ret_valid_i && ret_i.screened |-> ret_i.outcome
+                                  == {NumKinds{OutNotDetected}} && ret_i.lost_desc == '0)
+  `HND_ASSERT(rob_no_link_after_screen, (ret_valid_i && ret_i.screened) |-> !link_valid_i)
 
 endmodule

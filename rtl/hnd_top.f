@@ -20,6 +20,7 @@ rtl/hnd_ratercv.sv
 rtl/hnd_result.sv
 rtl/hnd_result_beats.sv
 rtl/hnd_fifo.sv
+rtl/hnd_sched_screen.sv
 rtl/hnd_sched.sv
 rtl/hnd_sched_jobs.sv
 rtl/hnd_sched_rob.sv
