@@ -109,33 +109,27 @@ module hnd_sched_screen
     end
   end
 
-  // Stage 2: carry-save reduction
-  terms_t [Levels:0] level_terms;
+  // Stage 2: carry-save reduction. Every term stays below the job energy, which fits
+  // JobEnergyW, so no carry is lost.
+  terms_t terms;
+  terms_t next_terms;
 
   always_comb begin
-    level_terms[0] = '0;
+    terms = '0;
     for (int i = 0; i < RowLanes; i++) begin
-      level_terms[0][i] = JobEnergyW'(s1_energy_q[i]);
+      terms[i] = JobEnergyW'(s1_energy_q[i]);
     end
-  end
-
-  // Every term stays below the job energy, which fits JobEnergyW, so no carry is lost
-  for (genvar l = 0; l < Levels; l++) begin : g_level
-    localparam int unsigned Terms = terms_after(l);
-    localparam int unsigned Groups = Terms / 3;
-
-    always_comb begin
-      level_terms[l+1] = '0;
-      for (int g = 0; g < int'(Groups); g++) begin
-        level_terms[l+1][2*g] = level_terms[l][3*g] ^ level_terms[l][3*g+1]
-            ^ level_terms[l][3*g+2];
-        level_terms[l+1][2*g+1] = ((level_terms[l][3*g] & level_terms[l][3*g+1])
-            | (level_terms[l][3*g] & level_terms[l][3*g+2])
-            | (level_terms[l][3*g+1] & level_terms[l][3*g+2])) << 1;
+    for (int l = 0; l < int'(Levels); l++) begin
+      next_terms = '0;
+      for (int g = 0; g < int'(terms_after(l)) / 3; g++) begin
+        next_terms[2*g] = terms[3*g] ^ terms[3*g+1] ^ terms[3*g+2];
+        next_terms[2*g+1] = ((terms[3*g] & terms[3*g+1]) | (terms[3*g] & terms[3*g+2])
+            | (terms[3*g+1] & terms[3*g+2])) << 1;
       end
-      for (int r = 0; r < int'(Terms % 3); r++) begin
-        level_terms[l+1][2*Groups+r] = level_terms[l][3*Groups+r];
+      for (int r = 0; r < int'(terms_after(l)) % 3; r++) begin
+        next_terms[2*(int'(terms_after(l))/3)+r] = terms[3*(int'(terms_after(l))/3)+r];
       end
+      terms = next_terms;
     end
   end
 
@@ -156,8 +150,8 @@ module hnd_sched_screen
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_job_q   <= s1_job_q;
-      s2_sum_q   <= level_terms[Levels][0];
-      s2_carry_q <= level_terms[Levels][1];
+      s2_sum_q   <= terms[0];
+      s2_carry_q <= terms[1];
       s2_limit_q <= JobEnergyW'(s1_thresh_q) << s1_al_q;
     end
   end

@@ -16,6 +16,8 @@ module tb_sched;
   localparam int unsigned JobWait = 1;
   localparam int unsigned IdleWait = 1;
   localparam int unsigned SlotBound = 26;
+  // Cycles the screen adds to the bound, for a slot that has it on
+  localparam int unsigned ScreenStage = 1;
   // Slot ends inside a fair window that a run with fair slots must reach
   localparam int FairEndsMin = 50;
 
@@ -39,6 +41,16 @@ module tb_sched;
     bit             quiet;
     bit             modeled;
     bit             fair;
+
+    // Screen: enable sampled at the turn, thresholds and class bounds, decode-half energies
+    bit             screen;
+    screen_file_t   thresh;
+    mstop_bounds_t  bounds;
+    int             energy           [256];
+    bit             job_screened[int];
+    int             key_screen[int];
+    int             n_screened;
+    bit             enable_changed;
 
     // Walk model
     int             reason           [64];
@@ -100,6 +112,33 @@ module tb_sched;
       cnt_dropped = 0;
       cnt_invalid = 0;
       cnt_missing = 0;
+      screen = 0;
+      thresh = '0;
+      bounds = '0;
+      foreach (energy[i]) energy[i] = 0;
+      n_screened = 0;
+      enable_changed = 0;
+    endfunction
+
+    // Payload-size class: the number of class bounds at or below K
+    function int size_class(int k);
+      int n;
+      n = 0;
+      for (int b = 0; b < 3; b++) if (k >= int'(bounds[b])) n++;
+      return n;
+    endfunction
+
+    function int job_energy(int key);
+      int sum;
+      sum = 0;
+      for (int i = 0; i < (1 << key_al(key)); i++) sum += energy[job_store[key]+i];
+      return sum;
+    endfunction
+
+    function int job_limit(int key);
+      int t;
+      t = int'(thresh[4*key_al(key)+size_class((key & 255) + 24)]);
+      return t * (1 << key_al(key));
     endfunction
 
     static function int key_of(int carrier, int first, int al, int a);
@@ -203,10 +242,16 @@ module tb_sched;
         merged_upto[e+1]  = merged;
         overrun_upto[e+1] = overrun;
       end
-      // Dispatch order: priority, then AL16 down to AL1, then creation
+      // Screen verdicts
+      foreach (job_keys[i]) begin
+        job_screened[job_keys[i]] = screen
+            && job_energy(job_keys[i]) < job_limit(job_keys[i]);
+      end
+      // Dispatch order of the jobs not screened: priority, then AL16 down to AL1, then creation
       for (int pr = 0; pr < 4; pr++) begin
         for (int al = 4; al >= 0; al--) begin
           foreach (job_keys[i]) begin
+            if (job_screened[job_keys[i]]) continue;
             if (job_prio[job_keys[i]] == pr && key_al(job_keys[i]) == al) begin
               order.push_back(job_keys[i]);
             end
@@ -266,6 +311,22 @@ module tb_sched;
   logic                                    evt_strobe_err;
   logic                                    evt_slot_lost;
   logic                                    evt_overrun;
+  logic                                    screen_enable;
+  screen_file_t                            screen_thresh;
+  mstop_bounds_t                           mstop_bounds;
+  logic        [EnergyReadPorts-1:0][EnergyRowW-1:0] energy_row;
+  energy_row_t [EnergyReadPorts-1:0]       energy;
+  logic                                    energy_pending;
+  logic        [    CcesPerHalf-1:0][EnergyW-1:0] energy_store;
+
+  // Energies of the decode half, read in the same cycle
+  always_comb begin
+    for (int p = 0; p < EnergyReadPorts; p++) begin
+      for (int i = 0; i < EnergyRowCces; i++) begin
+        energy[p][i] = energy_store[int'(energy_row[p])*EnergyRowCces+i];
+      end
+    end
+  end
 
   hnd_sched #(
       .NumEngines(NumEngines)
@@ -280,6 +341,12 @@ module tb_sched;
       .abort_o           (abort),
       .dec_valid_i       (dec_valid),
       .rcv_idle_i        (rcv_idle),
+      .screen_enable_i   (screen_enable),
+      .screen_thresh_i   (screen_thresh),
+      .mstop_bounds_i    (mstop_bounds),
+      .energy_row_o      (energy_row),
+      .energy_i          (energy),
+      .energy_pending_i  (energy_pending),
       .job_valid_o       (job_valid),
       .job_ready_i       (job_ready),
       .job_o             (job),
@@ -333,6 +400,9 @@ module tb_sched;
   logic                      turn_q;
   int                        queue_fill_q;
   int unsigned               queue_count_q      [ClosedSlotDepth+1];
+  bit                        queue_screen_q     [ClosedSlotDepth+1];
+  logic                      turn_screen_q;
+  logic                      swap_ready;
   int                        queue_rd_q;
   int                        queue_wr_q;
   int unsigned               head_age_q;
@@ -340,6 +410,7 @@ module tb_sched;
   logic                      fair_window;
 
   assign end_token = stat_valid && stat_ready && stat.kind == StatSlotEnd;
+  assign swap_ready = rcv_idle && !energy_pending;
   assign fair_window = fair_window_q && queue_fill_q > 0 && queue_count_q[queue_rd_q] <= FairCount;
   assign engine_owned = owned_dispatched_q & ~owned_retired_q & ~owned_dead_q;
 
@@ -352,7 +423,7 @@ module tb_sched;
 
   always_comb begin
     fair_now = (stat_wait_q < StatWait || stat_ready) && (job_wait_q < JobWait || job_ready)
-        && (idle_wait_q < IdleWait || rcv_idle) && int'(bank.count) <= FairCount;
+        && (idle_wait_q < IdleWait || swap_ready) && int'(bank.count) <= FairCount;
     for (int j = 0; j < NumJobs; j++) begin
       if (job_age_q[j] > RetireWait) fair_now = 1'b0;
     end
@@ -376,6 +447,7 @@ module tb_sched;
       job_wait_q    <= 0;
       idle_wait_q   <= 0;
       turn_q        <= 1'b0;
+      turn_screen_q <= 1'b0;
       queue_fill_q  <= 0;
       queue_rd_q    <= 0;
       queue_wr_q    <= 0;
@@ -400,13 +472,15 @@ module tb_sched;
       // Waits
       stat_wait_q <= (stat_valid && !stat_ready) ? stat_wait_q + 1 : 0;
       job_wait_q <= (job_valid && !job_ready) ? job_wait_q + 1 : 0;
-      idle_wait_q <= (turn_active && !rcv_idle) ? idle_wait_q + 1 : 0;
+      idle_wait_q <= (turn_active && !swap_ready) ? idle_wait_q + 1 : 0;
 
       // Head of the slot queue, pushed one cycle after a turn unless the slot is lost
       turn_q <= turn_start;
+      if (turn_start) turn_screen_q <= screen_enable;
       queue_fill_q <= queue_fill_q + int'(turn_q && !evt_slot_lost) - int'(end_token);
       if (turn_q && !evt_slot_lost) begin
         queue_count_q[queue_wr_q] <= (int'(bank.count) > TableDepth) ? TableDepth : int'(bank.count);
+        queue_screen_q[queue_wr_q] <= turn_screen_q;
         queue_wr_q <= (queue_wr_q + 1) % (ClosedSlotDepth + 1);
       end
       if (end_token) queue_rd_q <= (queue_rd_q + 1) % (ClosedSlotDepth + 1);
@@ -517,6 +591,30 @@ module tb_sched;
   longint            fair_age_min;
   longint            fair_age_max;
 
+  // Screen stimulus and coverage
+  int                screen_pct;
+  string             first_screen;
+  int                pending_left;
+  bit                turn_screen;
+  longint            first_lat;
+  bit                first_on;
+  int                n_screened_jobs;
+  int                n_unscreened_on;
+  int                n_two_rows;
+  int                n_last_cce;
+  int                n_level_on        [5];
+  int                n_equal;
+  int                n_zero_thresh;
+  int                n_screen_merged;
+  int                n_screen_both_kinds;
+  int                n_screen_cut;
+  int                n_screen_inflight;
+  int                n_enable_changed;
+  int                n_pending_delays;
+  int                n_screen_slots;
+  int                n_all_screened_entries;
+  int                n_early_with_screened;
+
   function automatic int urand(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
@@ -595,6 +693,25 @@ module tb_sched;
       b.entry[e].size_mask = chance(4) ? 4'h0 : 4'(urand(1, 15));
       b.entry[e].prio = 2'($urandom);
     end
+    // An entry whose CCE set ends at the last CCE of the store
+    if (chance(25)) begin
+      int e;
+      int c;
+      int cces;
+      int base;
+      e = urand(0, 63);
+      c = int'(b.entry[e].carrier);
+      b.entry[e].al = 3'(urand(0, 4));
+      cces = 1 << b.entry[e].al;
+      base = urand(0, 256 - cces);
+      b.carrier[c].cce_base = 8'(base);
+      b.carrier[c].cce_count = 9'(256 - base);
+      b.entry[e].first_cce = 8'(256 - base - cces);
+      b.entry[e].size_mask = 4'(urand(1, 15));
+      for (int p = 0; p < 4; p++) begin
+        b.carrier[c].size_a[p] = 8'(urand(12, (108 * cces - 24 < 140) ? 108 * cces - 24 : 140));
+      end
+    end
     // PBCH entries, most of them well formed and some over the CCEs of an AL8 DCI entry
     for (int e = 0; e < 64; e++) begin
       if (!chance(15)) continue;
@@ -655,6 +772,58 @@ module tb_sched;
     return b;
   endfunction
 
+  // Thresholds by (level, class), some of them 0, and class bounds in any order
+  task automatic random_screen_config();
+    bit none;
+    none = chance(10);
+    for (int t = 0; t < MstopTables; t++) begin
+      screen_thresh[t] = (none || chance(15)) ? '0 : EnergyW'(urand(1, 700));
+    end
+    for (int b = 0; b < MstopBounds; b++) mstop_bounds[b] = KW'(urand(36, 164));
+    if (chance(70)) begin
+      mstop_bounds[0] = 8'd56;
+      mstop_bounds[1] = 8'd80;
+      mstop_bounds[2] = 8'd164;
+    end
+  endtask
+
+  // Energies of a new decode half: empty CCEs near zero, occupied ones up to 108 x 31. Some
+  // slots get one job whose energy equals T x AL exactly.
+  function automatic void random_energy(slot_exp s);
+    for (int i = 0; i < 256; i++) begin
+      s.energy[i] = chance(45) ? urand(0, 150) : urand(150, 3348);
+      if (chance(3)) s.energy[i] = 0;
+    end
+    if (s.count > 0 && chance(40)) begin
+      entry_t   en;
+      carrier_t c;
+      int       e;
+      int       cces;
+      int       base;
+      int       a;
+      int       t;
+      e = urand(0, s.count - 1);
+      en = s.tbl.entry[e];
+      c = s.tbl.carrier[en.carrier];
+      if (en.al > 4) return;
+      cces = 1 << en.al;
+      base = int'(c.cce_base) + int'(en.first_cce);
+      if (base + cces > 256) return;
+      a = (en.kind == KindPbch) ? 32 : int'(c.size_a[urand(0, 3)]);
+      t = int'(s.thresh[4*int'(en.al)+s.size_class(a + 24)]);
+      for (int i = 0; i < cces; i++) s.energy[base+i] = t;
+    end
+    // Empty PBCH regions, which may share their job with an AL8 DCI entry
+    for (int e = 0; e < s.count; e++) begin
+      entry_t   en;
+      int       base;
+      en = s.tbl.entry[e];
+      base = int'(s.tbl.carrier[en.carrier].cce_base) + int'(en.first_cce);
+      if (en.kind != KindPbch || en.al != PbchAl || base + 8 > 256 || !chance(50)) continue;
+      for (int i = 0; i < 8; i++) s.energy[base+i] = urand(0, 20);
+    end
+  endfunction
+
   function automatic logic [255:0] random_map();
     logic [255:0] m;
     m = '1;
@@ -675,6 +844,7 @@ module tb_sched;
     carrier_t  c;
     bit        det;
     bit        drop;
+    logic [3:0] decoded;
     r = '0;
     r.kind = StatRecord;
     r.rec.slot = 16'(s.num);
@@ -698,6 +868,19 @@ module tb_sched;
       if (!slot_exp::selected(en)[p]) continue;
       if (s.size_full[e][p]) begin
         r.rec.size_dropped[p] = 1'b1;
+      end else if (s.job_screened[s.size_key[e][p]]) begin
+        int key;
+        key = s.size_key[e][p];
+        // A strobe before the bucket pass reached the job drops it instead. Without a
+        // dispatch before the strobe the ports do not tell which, so the first record that
+        // names the job decides, and every later one must agree.
+        if (!s.key_screen.exists(key)) begin
+          if (!s.turn_hit || s.first_dispatch >= 0) s.key_screen[key] = StRetired;
+          else s.key_screen[key] = stat.rec.size_screened[p] ? StRetired : StDropped;
+          if (s.key_screen[key] == StRetired) s.n_screened++;
+        end
+        if (s.key_screen[key] == StRetired) r.rec.size_screened[p] = 1'b1;
+        else r.rec.size_dropped[p] = 1'b1;
       end else begin
         int key;
         key = s.size_key[e][p];
@@ -729,10 +912,16 @@ module tb_sched;
     end
     det  = r.rec.size_detected != '0;
     drop = r.rec.size_dropped != '0;
+    // Screened positions count as neither detected nor terminated early
+    decoded = slot_exp::selected(en) & ~r.rec.size_screened;
     if (det) r.rec.outcome = OutDetected;
     else if (drop) r.rec.outcome = OutDropped;
-    else if (r.rec.size_early == slot_exp::selected(en)) r.rec.outcome = OutEarlyTerm;
+    else if (decoded != 0 && r.rec.size_early == decoded) r.rec.outcome = OutEarlyTerm;
     else r.rec.outcome = OutNotDetected;
+    if (r.rec.size_screened != 0) begin
+      if (decoded == 0) n_all_screened_entries++;
+      else if (r.rec.outcome == OutEarlyTerm) n_early_with_screened++;
+    end
     return r;
   endfunction
 
@@ -747,6 +936,11 @@ module tb_sched;
              s.order.size());
     end
     key = s.order[s.next_dispatch];
+    if (s.job_screened.exists(slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a))
+        && s.job_screened[slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a)]) begin
+      $fatal(1, "slot %0d: screened job %h dispatched", s.num,
+             slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a));
+    end
     if (slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a) != key) begin
       $fatal(1, "slot %0d: dispatch %0d is key %h, expected %h", s.num, s.next_dispatch,
              slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a), key);
@@ -824,7 +1018,7 @@ module tb_sched;
   endfunction
 
   task automatic plan_next_strobe();
-    strobe_mode = urand(0, 9);
+    strobe_mode = urand(0, 10);
     wait_idle = 0;
     wait_walk = 0;
     wait_dispatch = 0;
@@ -835,7 +1029,7 @@ module tb_sched;
       2, 8: wait_dispatch = 1;
       9: wait_offer = 1;
       3: strobe_at = now + urand(1, 4);
-      4: wait_walk = 1;
+      4, 10: wait_walk = 1;
       5: strobe_at = now + urand(5, 120);
       6: begin
         // Long status stall with several strobes behind it
@@ -864,6 +1058,8 @@ module tb_sched;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
     if (!$value$plusargs("full=%d", full_table_pct)) full_table_pct = 15;
     if (!$value$plusargs("fair=%d", fair_pct)) fair_pct = 0;
+    if (!$value$plusargs("screen=%d", screen_pct)) screen_pct = 50;
+    if (!$value$plusargs("first_screen=%s", first_screen)) first_screen = "";
     void'($urandom(seed));
     stat_ready_pct = urand(40, 100);
     job_ready_pct = urand(30, 100);
@@ -871,6 +1067,8 @@ module tb_sched;
     $display("seed %0d: turns %0d, stat ready %0d%%, job ready %0d%%, retire %0d%%", seed,
              turns_wanted, stat_ready_pct, job_ready_pct, retire_pct);
     if (fair_pct > 0) $display("fair slots %0d%%", fair_pct);
+    $display("screen on at %0d%% of turns", screen_pct);
+    if (first_screen != "") $display("first slot screened: %s", first_screen);
 
     now = 0;
     n_records = 0;
@@ -916,6 +1114,25 @@ module tb_sched;
     n_fair_decoded = 0;
     fair_age_min = 0;
     fair_age_max = 0;
+    pending_left = 0;
+    turn_screen = 0;
+    first_lat = -1;
+    n_screened_jobs = 0;
+    n_unscreened_on = 0;
+    n_two_rows = 0;
+    n_last_cce = 0;
+    foreach (n_level_on[i]) n_level_on[i] = 0;
+    n_equal = 0;
+    n_zero_thresh = 0;
+    n_screen_merged = 0;
+    n_screen_both_kinds = 0;
+    n_screen_cut = 0;
+    n_screen_inflight = 0;
+    n_enable_changed = 0;
+    n_pending_delays = 0;
+    n_screen_slots = 0;
+    n_all_screened_entries = 0;
+    n_early_with_screened = 0;
     bank_due = 0;
     map_due = 0;
     reset_left = 0;
@@ -928,6 +1145,10 @@ module tb_sched;
     bank = '0;
     dec_valid = '0;
     rcv_idle = 1'b1;
+    screen_enable = chance(screen_pct);
+    energy_pending = 1'b0;
+    energy_store = '0;
+    random_screen_config();
     job_ready = 1'b0;
     res_valid = '0;
     res_job = '0;
@@ -1063,12 +1284,25 @@ module tb_sched;
     job_ready  = chance(job_ready_pct) || draining;
     stat_ready = (now < stall_until) ? 1'b0 : (chance(stat_ready_pct) || draining);
     rcv_idle   = chance(75) || turns_done <= 1;
+    // The undisturbed first slot of a fully screened table hands its records at once
+    if (first_screen == "all" && dec_slot != null && dec_slot.num == 1 && n_resets == 0)
+      stat_ready = 1'b1;
+
+    // An energy write still landing after the turn, and a few stray ones
+    if (pending_left > 0) pending_left--;
+    energy_pending = (pending_left > 0 || chance(3)) && turns_done > 1;
+
+    // The enable changes in any cycle and counts at the next turn
+    if (chance(2)) screen_enable = chance(screen_pct);
     // A fair slot at the head gets every wait cut at its limit, also in a status stall
     if (dec_slot != null && dec_slot.fair) begin
       if (job_wait_q >= JobWait) job_ready = 1'b1;
       if (stat_wait_q >= StatWait) stat_ready = 1'b1;
       else if (now < stall_until) stat_ready = chance(stat_ready_pct);
-      if (idle_wait_q >= IdleWait) rcv_idle = 1'b1;
+      if (idle_wait_q >= IdleWait) begin
+        rcv_idle = 1'b1;
+        energy_pending = 1'b0;
+      end
     end
 
     // Strobes
@@ -1111,6 +1345,15 @@ module tb_sched;
         slot_strobe = 1'b1;
         if (cut_offer) job_ready = 1'b0;
         if (chance(4)) enable = 1'b0;
+        // Static thresholds change only while nothing is outstanding
+        if (system_idle() && chance(50)) random_screen_config();
+        if (chance(40)) pending_left = urand(1, 8);
+        // The first slot: a full table screened as the run asks
+        if (turns_done == 0 && first_screen != "") begin
+          enable = 1'b1;
+          screen_enable = 1'b1;
+          for (int t = 0; t < MstopTables; t++) screen_thresh[t] = EnergyW'(100 + t);
+        end
       end
     end
   endtask
@@ -1141,6 +1384,7 @@ module tb_sched;
     if (job_valid && dec_slot != null && dec_slot.first_offer < 0) begin
       dec_slot.first_offer = now;
       dec_slot.model();
+      if (dec_slot.num == 1 && n_resets == 0 && first_lat < 0) first_lat = now - dec_slot.turn_cycle;
       if (dec_slot.quiet && dec_slot.count == 64) begin
         longint lat;
         lat = now - dec_slot.turn_cycle;
@@ -1202,9 +1446,9 @@ module tb_sched;
     prev_job = job;
 
     // Completion bound inside a fair window
-    if (fair_window && head_age_q > SlotBound) begin
-      $fatal(1, "slot at the head for %0d cycles in a fair window, bound %0d", head_age_q,
-             SlotBound);
+    if (fair_window && head_age_q > SlotBound + (queue_screen_q[queue_rd_q] ? ScreenStage : 0)) begin
+      $fatal(1, "slot at the head for %0d cycles in a fair window, bound %0d, screen %0b",
+             head_age_q, SlotBound, queue_screen_q[queue_rd_q]);
     end
     if (fair_window && end_token) begin
       if (n_fair_ends == 0 || head_age_q < fair_age_min) fair_age_min = head_age_q;
@@ -1240,6 +1484,11 @@ module tb_sched;
         if (evt_slot_lost) $fatal(1, "slot %0d lost with room in the queue", tb_slot_count);
         s = new(tb_slot_count, (bank.count > 64) ? 64 : int'(bank.count), bank);
         s.turn_cycle = turn_cycle;
+        s.screen = turn_screen;
+        if (s.num == 1 && n_resets == 0) first_on = turn_screen;
+        s.thresh = screen_thresh;
+        s.bounds = mstop_bounds;
+        if (s.screen) n_screen_slots++;
         s.quiet = dec_slot == null && waiting.size() == 0;
         s.fair = turn_fair;
         if (s.fair) n_fair_pushed++;
@@ -1286,7 +1535,8 @@ module tb_sched;
     // Swap
     if (tb_turn_active) begin
       bit exp_swap;
-      exp_swap = rcv_idle && (now - turn_cycle >= 3);
+      exp_swap = rcv_idle && !energy_pending && (now - turn_cycle >= 3);
+      if (rcv_idle && energy_pending && now - turn_cycle >= 3) n_pending_delays++;
       if (swap != exp_swap)
         $fatal(
             1, "swap %0b, expected %0b, %0d cycles after the turn", swap, exp_swap, now - turn_cycle
@@ -1295,7 +1545,20 @@ module tb_sched;
         tb_turn_active = 0;
         map_next = (turns_done <= 1) ? '1 : random_map();
         map_due = 1;
-        if (last_pushed != null) last_pushed.map = map_next;
+        if (last_pushed != null) begin
+          last_pushed.map = map_next;
+          random_energy(last_pushed);
+          if (last_pushed.num == 1 && first_screen != "") begin
+            for (int i = 0; i < 256; i++) begin
+              case (first_screen)
+                "none": last_pushed.energy[i] = 3348;
+                "all": last_pushed.energy[i] = 0;
+                default: last_pushed.energy[i] = (i < 24) ? 0 : 3348;
+              endcase
+            end
+          end
+          for (int i = 0; i < 256; i++) energy_store[i] = EnergyW'(last_pushed.energy[i]);
+        end
       end
     end else if (swap) begin
       $fatal(1, "swap outside a turn");
@@ -1303,6 +1566,12 @@ module tb_sched;
 
     if (exp_turn) begin
       bit armed;
+      turn_screen = screen_enable;
+      if (dec_slot != null && dec_slot.screen && !dec_slot.turn_hit && dec_slot.first_dispatch < 0
+          && walking)
+        n_screen_cut++;
+      // Verdicts in flight at the strobe, read inside the scheduler for coverage only
+      if (dut.screen_busy) n_screen_inflight++;
       turn_cycle = now;
       tb_turn_active = 1;
       tb_slot_count++;
@@ -1348,6 +1617,7 @@ module tb_sched;
     end
 
     if (walking && dec_slot == null) $fatal(1, "walking without a decoding slot");
+    if (dec_slot != null && screen_enable != dec_slot.screen) dec_slot.enable_changed = 1;
     overrun_owner = dec_slot;
 
     // In flight: a job the downstream still holds keeps the status bit set
@@ -1381,13 +1651,16 @@ module tb_sched;
           || int'(slot_stats.dropped) != s.cnt_dropped
           || int'(slot_stats.invalid) != s.cnt_invalid
           || int'(slot_stats.missing_cce) != s.cnt_missing
-          || int'(slot_stats.escalated) != s.ext_escalated) begin
+          || int'(slot_stats.escalated) != s.ext_escalated
+          || int'(slot_stats.screened) != s.n_screened) begin
         $fatal(
             1,
-            "slot %0d statistics %p, expected jobs %0d merged %0d det %0d early %0d drop %0d inv %0d miss %0d esc %0d",
+            "slot %0d statistics %p, expected jobs %0d merged %0d det %0d early %0d drop %0d inv %0d miss %0d esc %0d scr %0d",
             s.num, slot_stats, s.ext_retires, s.merged_upto[s.boundary], s.cnt_detected,
-            s.cnt_early, s.cnt_dropped, s.cnt_invalid, s.cnt_missing, s.ext_escalated);
+            s.cnt_early, s.cnt_dropped, s.cnt_invalid, s.cnt_missing, s.ext_escalated,
+            s.n_screened);
       end
+      screen_coverage(s);
       if (s.ext_escalated > 0) n_slots_escalated++;
       // Overrun: full job table, every job dropped at a strobe, every not-walked record
       begin
@@ -1396,7 +1669,7 @@ module tb_sched;
         made = 0;
         foreach (s.job_keys[i]) if (s.job_owner[s.job_keys[i]] < s.boundary) made++;
         exp_overruns = s.overrun_upto[s.boundary] + (s.count - s.boundary);
-        if (s.turn_hit) exp_overruns += made - s.ext_retires;
+        if (s.turn_hit) exp_overruns += made - s.ext_retires - s.n_screened;
         if (s.overruns != exp_overruns) begin
           $fatal(1, "slot %0d: %0d overrun events, expected %0d", s.num, s.overruns, exp_overruns);
         end
@@ -1438,6 +1711,13 @@ module tb_sched;
         $fatal(1, "slot %0d entry %0d record mismatch", s.num, s.next_rec);
       end
     end
+    // Last record of a job-owning entry in the fully screened first slot
+    if (first_screen == "all" && s.num == 1 && n_resets == 0 && first_lat < 0) begin
+      bit later;
+      later = 0;
+      foreach (s.job_keys[i]) if (s.job_owner[s.job_keys[i]] > s.next_rec) later = 1;
+      if (!later) first_lat = now - s.turn_cycle;
+    end
     case (stat.rec.outcome)
       OutDetected: s.cnt_detected++;
       OutEarlyTerm: s.cnt_early++;
@@ -1452,6 +1732,33 @@ module tb_sched;
     end
     s.next_rec++;
     n_records++;
+  endtask
+
+  // Screen cases seen in a slot that ended, from the model
+  task automatic screen_coverage(slot_exp s);
+    if (s.enable_changed) n_enable_changed++;
+    if (!s.screen) return;
+    foreach (s.job_keys[i]) begin
+      int  key;
+      int  named;
+      key = s.job_keys[i];
+      if (s.job_owner[key] >= s.boundary) continue;
+      if (s.job_screened[key]) n_screened_jobs++;
+      else n_unscreened_on++;
+      n_level_on[slot_exp::key_al(key)]++;
+      if (s.job_store[key] / 16 != (s.job_store[key] + (1 << slot_exp::key_al(key)) - 1) / 16)
+        n_two_rows++;
+      if (s.job_store[key] + (1 << slot_exp::key_al(key)) == 256) n_last_cce++;
+      if (s.job_energy(key) == s.job_limit(key)) n_equal++;
+      if (s.job_limit(key) == 0) n_zero_thresh++;
+      if (!s.job_screened[key]) continue;
+      named = 0;
+      for (int e = 0; e < s.boundary; e++) begin
+        for (int p = 0; p < 4; p++) if (s.size_key[e][p] == key) named++;
+      end
+      if (named > 1) n_screen_merged++;
+      if (s.job_dci[key] && s.job_pbch[key]) n_screen_both_kinds++;
+    end
   endtask
 
   task automatic finish_test();
@@ -1474,10 +1781,22 @@ module tb_sched;
       $display("strobe to first job offer, 64 entries x 4 sizes: %0d to %0d cycles over %0d slots",
                lat_full_min, lat_full_max, lat_full_n);
     end
-    // Budget from the strobe to the first dispatch, met by the undisturbed first slot
-    if (lat_full_n == 0) $fatal(1, "no full-table offer latency measured");
-    if (lat_full_min > 320)
-      $fatal(1, "full-table offer latency %0d cycles, budget 320", lat_full_min);
+    // Budget from the strobe to the first dispatch, met by the undisturbed first slot. A first
+    // slot with every job screened offers nothing, so there we take its last walked record,
+    // which leaves after the bucket pass has retired every job.
+    if (first_screen != "all") begin
+      if (lat_full_n == 0) $fatal(1, "no full-table offer latency measured");
+      if (lat_full_min > 320)
+        $fatal(1, "full-table offer latency %0d cycles, budget 320", lat_full_min);
+    end
+    if (first_screen != "") begin
+      $display("first slot, 64 entries x 4 sizes, screen on, %s screened: %0d cycles to the %s",
+               first_screen, first_lat, first_screen == "all" ? "last job record" : "first offer");
+    end else begin
+      $display("first slot, 64 entries x 4 sizes, screen %s: %0d cycles to the first offer",
+               first_on ? "on" : "off", first_lat);
+    end
+    if (first_lat < 0 || first_lat > 320) $fatal(1, "first slot latency %0d, budget 320", first_lat);
     if (n_resets != resets_wanted) $fatal(1, "%0d of %0d resets applied", n_resets, resets_wanted);
     $display(
         "slot ends in a fair window %0d (%0d of the %0d fair slots queued, %0d with a job retired by an engine), %0d to %0d cycles at the head, bound %0d",
@@ -1497,6 +1816,25 @@ module tb_sched;
              n_pbch_jobs, n_both_kinds, n_pbch_records, n_pbch_invalid);
     if (n_pbch_jobs == 0 || n_both_kinds == 0 || n_pbch_records == 0 || n_pbch_invalid == 0) begin
       $fatal(1, "PBCH entries not exercised");
+    end
+    $display(
+        "screen: %0d slots on, jobs %0d screened and %0d not, per level %0d %0d %0d %0d %0d, two rows %0d, last CCE %0d, S = T x AL %0d, T = 0 %0d",
+        n_screen_slots, n_screened_jobs, n_unscreened_on, n_level_on[0], n_level_on[1],
+        n_level_on[2], n_level_on[3], n_level_on[4], n_two_rows, n_last_cce, n_equal,
+        n_zero_thresh);
+    $display(
+        "screen: merged screened jobs %0d, screened jobs of both kinds %0d, entries all screened %0d, early with a screened size %0d, walks cut %0d (%0d with verdicts in flight), enable changed in a slot %0d, swaps held by energy writes %0d",
+        n_screen_merged, n_screen_both_kinds, n_all_screened_entries, n_early_with_screened,
+        n_screen_cut, n_screen_inflight, n_enable_changed, n_pending_delays);
+    if (n_pending_delays == 0) $fatal(1, "energy_pending never held a swap");
+    if (screen_pct > 0 && screen_pct < 100 && n_enable_changed == 0)
+      $fatal(1, "enable never changed during a slot");
+    if (screen_pct > 0 && first_screen == "" && turns_wanted >= 150) begin
+      if (n_screened_jobs == 0 || n_unscreened_on == 0 || n_two_rows == 0 || n_last_cce == 0
+          || n_equal == 0 || n_zero_thresh == 0 || n_screen_merged == 0 || n_screen_both_kinds == 0
+          || n_all_screened_entries == 0 || n_screen_cut == 0 || n_screen_inflight == 0)
+        $fatal(1, "screen cases not exercised");
+      foreach (n_level_on[i]) if (n_level_on[i] == 0) $fatal(1, "screen never ran at level %0d", i);
     end
     $display("TEST PASSED");
     $finish;
