@@ -28,12 +28,12 @@ module hnd_sched
     input  logic  [CcesPerHalf-1:0] dec_valid_i,
     input  logic                    rcv_idle_i,
 
-    input  logic                                               screen_enable_i,
-    input  screen_file_t                                       screen_thresh_i,
-    input  mstop_bounds_t                                      mstop_bounds_i,
+    input  logic                                                screen_enable_i,
+    input  screen_file_t                                        screen_thresh_i,
+    input  mstop_bounds_t                                       mstop_bounds_i,
     output logic          [EnergyReadPorts-1:0][EnergyRowW-1:0] energy_row_o,
     input  energy_row_t   [EnergyReadPorts-1:0]                 energy_i,
-    input  logic                                               energy_pending_i,
+    input  logic                                                energy_pending_i,
 
     output logic job_valid_o,
     input  logic job_ready_i,
@@ -276,16 +276,16 @@ module hnd_sched
   // screen retires only in the bucket pass, before any dispatch and never in drop mode,
   // so it meets neither of the others. Its second lane carries the second screened job
   // of a pass step.
-  logic                              ret_valid_q;
-  logic                              ret_ext_q;
-  retire_t                           ret_q;
-  logic                              ret_second_valid_q;
-  logic           [        JobW-1:0] ret_second_job_q;
-  logic                              drop_valid;
-  logic           [        JobW-1:0] drop_job;
-  logic                              drop_taken;
-  logic           [             1:0] screen_ret_valid;
-  logic           [             1:0][JobW-1:0] screen_ret_job;
+  logic                         ret_valid_q;
+  logic                         ret_ext_q;
+  retire_t                      ret_q;
+  logic                         ret_second_valid_q;
+  logic    [JobW-1:0]           ret_second_job_q;
+  logic                         drop_valid;
+  logic    [JobW-1:0]           drop_job;
+  logic                         drop_taken;
+  logic    [     1:0]           screen_ret_valid;
+  logic    [     1:0][JobW-1:0] screen_ret_job;
 
   assign drop_taken = drop_valid && !retire_valid_i && !screen_ret_valid[0];
 
@@ -305,98 +305,108 @@ module hnd_sched
     if (retire_valid_i) begin
       ret_q <= retire_i;
     end else if (screen_ret_valid[0]) begin
-      ret_q <= '{job: screen_ret_job[0], outcome: {NumKinds{OutNotDetected}}, lost_desc: '0,
-                 escalated: 1'b0, screened: 1'b1};
+      ret_q <= '{
+          job: screen_ret_job[0],
+          outcome: {NumKinds{OutNotDetected}},
+          lost_desc: '0,
+          escalated: 1'b0,
+          screened: 1'b1
+      };
     end else if (drop_valid) begin
-      ret_q <= '{job: drop_job, outcome: {NumKinds{OutDropped}}, lost_desc: '0, escalated: 1'b0,
-                 screened: 1'b0};
+      ret_q <= '{
+          job: drop_job,
+          outcome: {NumKinds{OutDropped}},
+          lost_desc: '0,
+          escalated: 1'b0,
+          screened: 1'b0
+      };
     end
     ret_second_job_q <= screen_ret_job[1];
   end
 
   // Job table and dispatch
-  logic              merged;
-  logic              link_valid;
-  logic              link_last;
-  logic              link_job;
-  logic              link_full;
-  logic [EntryW-1:0] link_entry;
-  logic [       1:0] link_pos;
-  logic [  JobW-1:0] link_idx;
-  logic              all_retired;
-  logic              table_full;
-  logic              alloc;
-  logic [  JobW-1:0] alloc_job;
-  logic [  CceW-1:0] alloc_store_cce;
-  logic [       2:0] alloc_al;
-  logic [ SizeW-1:0] alloc_a;
-  logic              verdict_valid;
-  logic [  JobW-1:0] verdict_job;
-  logic              verdict;
+  logic               merged;
+  logic               link_valid;
+  logic               link_last;
+  logic               link_job;
+  logic               link_full;
+  logic [ EntryW-1:0] link_entry;
+  logic [        1:0] link_pos;
+  logic [   JobW-1:0] link_idx;
+  logic               all_retired;
+  logic               table_full;
+  logic               alloc;
+  logic [   JobW-1:0] alloc_job;
+  logic [   CceW-1:0] alloc_store_cce;
+  logic [        2:0] alloc_al;
+  logic [  SizeW-1:0] alloc_a;
+  logic               verdict_valid;
+  logic [   JobW-1:0] verdict_job;
+  logic               verdict;
   logic [NumJobs-1:0] screened_jobs;
-  logic              pass_started;
+  logic               pass_started;
 
   hnd_sched_jobs #(
       .NumEngines(NumEngines)
   ) u_jobs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (pop),
-      .slot_i         (dec_num_q),
-      .carrier_i      (carrier),
-      .req_valid_i    (req_valid),
-      .req_job_i      (req_job),
-      .req_last_i     (req_last),
-      .req_entry_i    (req_entry),
-      .req_pos_i      (req_pos),
-      .req_carrier_i  (req_carrier),
-      .req_first_cce_i(req_first_cce),
-      .req_al_i       (req_al),
-      .req_a_i        (req_a),
-      .req_kind_i     (req_kind),
-      .req_prio_i     (req_prio),
-      .req_store_cce_i(req_store_cce),
-      .busy_o         (jobs_busy),
-      .merged_o       (merged),
-      .overrun_o      (table_full),
-      .alloc_o        (alloc),
-      .alloc_job_o    (alloc_job),
-      .alloc_store_cce_o(alloc_store_cce),
-      .alloc_al_o     (alloc_al),
-      .alloc_a_o      (alloc_a),
-      .verdict_valid_i(verdict_valid),
-      .verdict_job_i  (verdict_job),
-      .verdict_i      (verdict),
-      .link_valid_o   (link_valid),
-      .link_last_o    (link_last),
-      .link_job_o     (link_job),
-      .link_full_o    (link_full),
-      .link_entry_o   (link_entry),
-      .link_pos_o     (link_pos),
-      .link_idx_o     (link_idx),
-      .order_i        (order),
-      .dispatch_i     (dispatch),
-      .flush_i        (turn_start_o),
-      .job_valid_o    (job_valid_o),
-      .job_ready_i    (job_ready_i),
-      .job_o          (job_o),
-      .res_valid_i    (res_valid_i),
-      .res_job_i      (res_job_i),
-      .ret_valid_i    (ret_valid_q),
-      .ret_ext_i      (ret_ext_q),
-      .ret_job_i      (ret_q.job),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (pop),
+      .slot_i            (dec_num_q),
+      .carrier_i         (carrier),
+      .req_valid_i       (req_valid),
+      .req_job_i         (req_job),
+      .req_last_i        (req_last),
+      .req_entry_i       (req_entry),
+      .req_pos_i         (req_pos),
+      .req_carrier_i     (req_carrier),
+      .req_first_cce_i   (req_first_cce),
+      .req_al_i          (req_al),
+      .req_a_i           (req_a),
+      .req_kind_i        (req_kind),
+      .req_prio_i        (req_prio),
+      .req_store_cce_i   (req_store_cce),
+      .busy_o            (jobs_busy),
+      .merged_o          (merged),
+      .overrun_o         (table_full),
+      .alloc_o           (alloc),
+      .alloc_job_o       (alloc_job),
+      .alloc_store_cce_o (alloc_store_cce),
+      .alloc_al_o        (alloc_al),
+      .alloc_a_o         (alloc_a),
+      .verdict_valid_i   (verdict_valid),
+      .verdict_job_i     (verdict_job),
+      .verdict_i         (verdict),
+      .link_valid_o      (link_valid),
+      .link_last_o       (link_last),
+      .link_job_o        (link_job),
+      .link_full_o       (link_full),
+      .link_entry_o      (link_entry),
+      .link_pos_o        (link_pos),
+      .link_idx_o        (link_idx),
+      .order_i           (order),
+      .dispatch_i        (dispatch),
+      .flush_i           (turn_start_o),
+      .job_valid_o       (job_valid_o),
+      .job_ready_i       (job_ready_i),
+      .job_o             (job_o),
+      .res_valid_i       (res_valid_i),
+      .res_job_i         (res_job_i),
+      .ret_valid_i       (ret_valid_q),
+      .ret_ext_i         (ret_ext_q),
+      .ret_job_i         (ret_q.job),
       .ret_second_valid_i(ret_second_valid_q),
-      .ret_second_job_i(ret_second_job_q),
-      .scan_i         (scan),
-      .drop_valid_o   (drop_valid),
-      .drop_job_o     (drop_job),
-      .drop_taken_i   (drop_taken),
+      .ret_second_job_i  (ret_second_job_q),
+      .scan_i            (scan),
+      .drop_valid_o      (drop_valid),
+      .drop_job_o        (drop_job),
+      .drop_taken_i      (drop_taken),
       .screen_ret_valid_o(screen_ret_valid),
-      .screen_ret_job_o(screen_ret_job),
-      .in_flight_o    (in_flight),
-      .screened_o     (screened_jobs),
-      .pass_started_o (pass_started),
-      .all_retired_o  (all_retired)
+      .screen_ret_job_o  (screen_ret_job),
+      .in_flight_o       (in_flight),
+      .screened_o        (screened_jobs),
+      .pass_started_o    (pass_started),
+      .all_retired_o     (all_retired)
   );
 
   // Energy screen
@@ -425,34 +435,34 @@ module hnd_sched
 
   // Status reorder buffer
   hnd_sched_rob u_rob (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (pop),
-      .active_i      (dec_active_q),
-      .slot_i        (dec_num_q),
-      .count_i       (dec_count_q),
-      .boundary_i    (boundary),
-      .drop_i        (drop_q),
-      .info_valid_i  (info_valid),
-      .info_entry_i  (info_entry),
-      .info_i        (info),
-      .info_reason_i (info_reason),
-      .info_missing_i(info_missing),
-      .link_valid_i  (link_valid),
-      .link_last_i   (link_last),
-      .link_job_i    (link_job),
-      .link_full_i   (link_full),
-      .link_entry_i  (link_entry),
-      .link_pos_i    (link_pos),
-      .link_idx_i    (link_idx),
-      .ret_valid_i   (ret_valid_q),
-      .ret_i         (ret_q),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (pop),
+      .active_i          (dec_active_q),
+      .slot_i            (dec_num_q),
+      .count_i           (dec_count_q),
+      .boundary_i        (boundary),
+      .drop_i            (drop_q),
+      .info_valid_i      (info_valid),
+      .info_entry_i      (info_entry),
+      .info_i            (info),
+      .info_reason_i     (info_reason),
+      .info_missing_i    (info_missing),
+      .link_valid_i      (link_valid),
+      .link_last_i       (link_last),
+      .link_job_i        (link_job),
+      .link_full_i       (link_full),
+      .link_entry_i      (link_entry),
+      .link_pos_i        (link_pos),
+      .link_idx_i        (link_idx),
+      .ret_valid_i       (ret_valid_q),
+      .ret_i             (ret_q),
       .ret_second_valid_i(ret_second_valid_q),
-      .ret_second_job_i(ret_second_job_q),
-      .stat_valid_o  (stat_valid_o),
-      .stat_ready_i  (stat_ready_i),
-      .stat_o        (stat_o),
-      .end_done_o    (end_done)
+      .ret_second_job_i  (ret_second_job_q),
+      .stat_valid_o      (stat_valid_o),
+      .stat_ready_i      (stat_ready_i),
+      .stat_o            (stat_o),
+      .end_done_o        (end_done)
   );
 
   // Per-slot statistics
@@ -471,25 +481,25 @@ module hnd_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      jobs_q     <= '0;
-      merged_q   <= '0;
-      detected_q <= '0;
-      early_q    <= '0;
-      dropped_q  <= '0;
-      invalid_q  <= '0;
-      missing_q  <= '0;
+      jobs_q      <= '0;
+      merged_q    <= '0;
+      detected_q  <= '0;
+      early_q     <= '0;
+      dropped_q   <= '0;
+      invalid_q   <= '0;
+      missing_q   <= '0;
       escalated_q <= '0;
-      screened_q <= '0;
+      screened_q  <= '0;
     end else if (pop) begin
-      jobs_q     <= '0;
-      merged_q   <= '0;
-      detected_q <= '0;
-      early_q    <= '0;
-      dropped_q  <= '0;
-      invalid_q  <= '0;
-      missing_q  <= '0;
+      jobs_q      <= '0;
+      merged_q    <= '0;
+      detected_q  <= '0;
+      early_q     <= '0;
+      dropped_q   <= '0;
+      invalid_q   <= '0;
+      missing_q   <= '0;
       escalated_q <= '0;
-      screened_q <= '0;
+      screened_q  <= '0;
     end else begin
       if (ret_valid_q && !ret_q.screened && ret_q.outcome[KindPdcch] != OutDropped) begin
         jobs_q <= jobs_q + 1'b1;
@@ -579,11 +589,12 @@ module hnd_sched
   `HND_ASSERT(sched_idle_empty, idle_o |-> (in_flight == '0) && !job_valid_o && !walking_o)
   `HND_ASSERT(sched_retire_not_screened, retire_valid_i |-> !retire_i.screened)
   `HND_ASSERT(sched_screen_retire_alone, screen_ret_valid[0] |-> !retire_valid_i && !drop_valid)
-  `HND_ASSERT(sched_screen_retire_walked, screen_ret_valid[0] |-> dec_active_q && walk_started_q
-                                          && !drop_q && pipe_idle && in_flight == '0)
+  `HND_ASSERT(
+      sched_screen_retire_walked,
+      screen_ret_valid[0] |-> dec_active_q && walk_started_q && !drop_q && pipe_idle && in_flight == '0)
   `HND_ASSERT(sched_screened_not_offered, job_valid_o |-> !screened_jobs[job_o.job])
-  `HND_ASSERT(sched_screen_in_walk, screen_busy |-> dec_active_q && walk_started_q && !drop_q
-                                    && !pass_started)
+  `HND_ASSERT(sched_screen_in_walk,
+              screen_busy |-> dec_active_q && walk_started_q && !drop_q && !pass_started)
   `HND_ASSERT(sched_energy_read, screen_take |-> dec_active_q && walk_started_q && !turn_active_q)
   `HND_ASSERT(sched_screen_enabled, screen_take |-> dec_screen_q)
   `HND_ASSERT_KNOWN(sched_known_ctrl, {turn_start_o, swap_o, abort_o, job_valid_o, stat_valid_o,

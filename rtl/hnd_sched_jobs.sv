@@ -40,14 +40,14 @@ module hnd_sched_jobs
     output logic                 merged_o,
     output logic                 overrun_o,
 
-    output logic                 alloc_o,
-    output logic [     JobW-1:0] alloc_job_o,
-    output logic [     CceW-1:0] alloc_store_cce_o,
-    output logic [          2:0] alloc_al_o,
-    output logic [    SizeW-1:0] alloc_a_o,
-    input  logic                 verdict_valid_i,
-    input  logic [     JobW-1:0] verdict_job_i,
-    input  logic                 verdict_i,
+    output logic             alloc_o,
+    output logic [ JobW-1:0] alloc_job_o,
+    output logic [ CceW-1:0] alloc_store_cce_o,
+    output logic [      2:0] alloc_al_o,
+    output logic [SizeW-1:0] alloc_a_o,
+    input  logic             verdict_valid_i,
+    input  logic [ JobW-1:0] verdict_job_i,
+    input  logic             verdict_i,
 
     output logic              link_valid_o,
     output logic              link_last_o,
@@ -185,9 +185,9 @@ module hnd_sched_jobs
     end
   end
 
-  assign merged_o  = want && any_hit;
-  assign overrun_o = want && !any_hit && full;
-  assign busy_o    = j_valid_q || link_valid_o;
+  assign merged_o          = want && any_hit;
+  assign overrun_o         = want && !any_hit && full;
+  assign busy_o            = j_valid_q || link_valid_o;
 
   // New job for the screen
   assign alloc_o           = allocate;
@@ -534,8 +534,8 @@ module hnd_sched_jobs
   logic                 scan_retired;
   logic                 scan_committed;
 
-  assign scan_job     = scan_idx_q[JobW-1:0];
-  assign scan_left    = scan_i && (scan_idx_q != alloc_q);
+  assign scan_job = scan_idx_q[JobW-1:0];
+  assign scan_left = scan_i && (scan_idx_q != alloc_q);
   assign scan_retired = retired_q[scan_job] || (ret_valid_i && ret_job_i == scan_job)
       || (ret_second_valid_i && ret_second_job_i == scan_job);
 
@@ -576,14 +576,16 @@ module hnd_sched_jobs
   `HND_ASSERT(jobs_no_append_pop, !(append && pop))
   `HND_ASSERT(jobs_pass_in_order, b_valid_q[1] |-> b_valid_q[0])
   `HND_ASSERT(jobs_scan_no_dispatch, scan_i |-> !dispatch_i && !order_i)
-  `HND_ASSERT(jobs_retire_second, ret_second_valid_i |-> ret_valid_i && ret_second_job_i != ret_job_i
-                                   && used_q[ret_second_job_i] && !retired_q[ret_second_job_i]
-                                   && !dispatched_q[ret_second_job_i])
+  `HND_ASSERT(
+      jobs_retire_second,
+      ret_second_valid_i |-> ret_valid_i && ret_second_job_i != ret_job_i && used_q[ret_second_job_i] && !retired_q[ret_second_job_i] && !dispatched_q[ret_second_job_i])
   `HND_ASSERT(jobs_screened_never_offered, out_valid_q |-> !screened_q[job_q.job])
   `HND_ASSERT(jobs_screened_never_selected, sel_valid_q |-> !screened_q[sel_job_q])
-  `HND_ASSERT(jobs_verdict_before_pass, verdict_valid_i |-> !pass_started_o && used_q[verdict_job_i])
-  `HND_ASSERT(jobs_screen_retire_no_dispatch, (b_valid_q & b_screened_q) != '0 |-> in_flight_q == '0
-                                               && !out_valid_q && !sel_valid_q)
+  `HND_ASSERT(jobs_verdict_before_pass,
+              verdict_valid_i |-> !pass_started_o && used_q[verdict_job_i])
+  `HND_ASSERT(
+      jobs_screen_retire_no_dispatch,
+      (b_valid_q & b_screened_q) != '0 |-> in_flight_q == '0 && !out_valid_q && !sel_valid_q)
 
 `ifdef HND_FORMAL
   // Job conservation over registered state, one expression each, for the proof

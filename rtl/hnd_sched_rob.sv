@@ -36,10 +36,10 @@ module hnd_sched_rob
     input logic [       1:0] link_pos_i,
     input logic [  JobW-1:0] link_idx_i,
 
-    input logic            ret_valid_i,
-    input retire_t         ret_i,
-    input logic            ret_second_valid_i,
-    input logic [JobW-1:0] ret_second_job_i,
+    input logic               ret_valid_i,
+    input retire_t            ret_i,
+    input logic               ret_second_valid_i,
+    input logic    [JobW-1:0] ret_second_job_i,
 
     output logic      stat_valid_o,
     input  logic      stat_ready_i,
@@ -275,10 +275,11 @@ module hnd_sched_rob
   `HND_ASSERT(rob_clear_quiet, clear_i |-> !load && !(stat_valid_q && !stat_ready_i))
   `HND_ASSERT(rob_link_not_pending,
               (link_valid_i && link_job_i) |-> !pending_q[link_entry_i][link_pos_i])
-  `HND_ASSERT(rob_second_screened, ret_second_valid_i |-> ret_valid_i && ret_i.screened
-                                   && ret_second_job_i != ret_i.job)
-  `HND_ASSERT(rob_screened_alone, ret_valid_i && ret_i.screened |-> ret_i.outcome
-                                  == {NumKinds{OutNotDetected}} && ret_i.lost_desc == '0)
+  `HND_ASSERT(rob_second_screened,
+              ret_second_valid_i |-> ret_valid_i && ret_i.screened && ret_second_job_i != ret_i.job)
+  `HND_ASSERT(
+      rob_screened_alone,
+      ret_valid_i && ret_i.screened |-> ret_i.outcome == {NumKinds{OutNotDetected}} && ret_i.lost_desc == '0)
   `HND_ASSERT(rob_no_link_after_screen, (ret_valid_i && ret_i.screened) |-> !link_valid_i)
 
 endmodule

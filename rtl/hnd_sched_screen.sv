@@ -49,12 +49,14 @@ module hnd_sched_screen
   endfunction
 
   function automatic int unsigned csa_levels();
-    int unsigned l;
-    l = 0;
-    while (terms_after(l) > 2) begin
-      l++;
+    int unsigned levels;
+    levels = 0;
+    for (int l = 0; l < int'(RowLanes); l++) begin
+      if (terms_after(l) > 2) begin
+        levels = l + 1;
+      end
     end
-    return l;
+    return levels;
   endfunction
 
   localparam int unsigned Levels = csa_levels();
@@ -62,13 +64,13 @@ module hnd_sched_screen
   typedef logic [RowLanes-1:0][JobEnergyW-1:0] terms_t;
 
   // Stage 1: row read, align and mask
-  logic        [ LaneW-1:0]             offset;
+  logic        [      LaneW-1:0]              offset;
   logic        [ 2*RowLanes-1:0][EnergyW-1:0] window;
-  energy_row_t                          aligned;
-  logic        [ RowLanes-1:0]             lane_used;
-  logic        [  KW-1:0]               k;
-  logic        [MstopClassW-1:0]        k_class;
-  logic        [EnergyW-1:0]            thresh;
+  energy_row_t                                aligned;
+  logic        [   RowLanes-1:0]              lane_used;
+  logic        [         KW-1:0]              k;
+  logic        [MstopClassW-1:0]              k_class;
+  logic        [    EnergyW-1:0]              thresh;
 
   assign energy_row_o[0] = store_cce_i[CceW-1:LaneW];
   assign energy_row_o[1] = store_cce_i[CceW-1:LaneW] + 1'b1;
@@ -86,11 +88,11 @@ module hnd_sched_screen
   assign k_class = mstop_class(k, mstop_bounds_i);
   assign thresh  = screen_thresh_i[mstop_index(al_i, k_class)];
 
-  logic                   s1_valid_q;
-  logic [       JobW-1:0] s1_job_q;
-  energy_row_t            s1_energy_q;
-  logic [EnergyW-1:0]     s1_thresh_q;
-  logic [            2:0] s1_al_q;
+  logic                      s1_valid_q;
+  logic        [   JobW-1:0] s1_job_q;
+  energy_row_t               s1_energy_q;
+  logic        [EnergyW-1:0] s1_thresh_q;
+  logic        [        2:0] s1_al_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,7 +161,7 @@ module hnd_sched_screen
   // Stage 3: final add, the job table registers the sign
   logic [DiffW-1:0] diff;
 
-  assign diff = DiffW'(s2_sum_q) + DiffW'(s2_carry_q) - DiffW'(s2_limit_q);
+  assign diff            = DiffW'(s2_sum_q) + DiffW'(s2_carry_q) - DiffW'(s2_limit_q);
 
   assign verdict_valid_o = s2_valid_q && !flush_i;
   assign verdict_job_o   = s2_job_q;
@@ -167,8 +169,8 @@ module hnd_sched_screen
   assign busy_o          = s1_valid_q || s2_valid_q;
 
   // Assertions
-  `HND_ASSERT(screen_set_in_rows, take_i |-> (al_i <= Al16)
-                                             && (32'(store_cce_i) + 32'(al_cces(al_i)) <= CcesPerHalf))
+  `HND_ASSERT(screen_set_in_rows, take_i |-> (al_i <= Al16) && (32'(store_cce_i) + 32'(al_cces(al_i
+                                  )) <= CcesPerHalf))
   `HND_ASSERT_KNOWN(screen_known_ctrl, {busy_o, verdict_valid_o})
   `HND_ASSERT_KNOWN(screen_known_rows, take_i ? energy_row_o : '0)
 

@@ -32,64 +32,64 @@ module tb_sched;
   // Expected state of one slot
   // ------------------------------------------------------------------
   class slot_exp;
-    int             num;
-    int             count;
-    bank_t          tbl;
-    logic   [255:0] map;
-    bit             turn_hit;
-    longint         turn_cycle;
-    bit             quiet;
-    bit             modeled;
-    bit             fair;
+    int                    num;
+    int                    count;
+    bank_t                 tbl;
+    logic          [255:0] map;
+    bit                    turn_hit;
+    longint                turn_cycle;
+    bit                    quiet;
+    bit                    modeled;
+    bit                    fair;
 
     // Screen: enable sampled at the turn, thresholds and class bounds, decode-half energies
-    bit             screen;
-    screen_file_t   thresh;
-    mstop_bounds_t  bounds;
-    int             energy           [256];
-    bit             job_screened[int];
-    int             key_screen[int];
-    int             n_screened;
-    bit             enable_changed;
+    bit                    screen;
+    screen_file_t          thresh;
+    mstop_bounds_t         bounds;
+    int                    energy                [256];
+    bit                    job_screened[int];
+    int                    key_screen[int];
+    int                    n_screened;
+    bit                    enable_changed;
 
     // Walk model
-    int             reason           [64];
-    bit             missing          [64];
-    int             size_key         [64] [4];
-    bit             size_full        [64] [4];
-    int             job_keys         [ $];
-    int             job_prio[int];
-    int             job_owner[int];
-    int             job_store[int];
-    bit             job_dci[int];
-    bit             job_pbch[int];
-    int             merged_upto      [65];
-    int             overrun_upto     [65];
-    int             requests;
-    int             order            [ $];
+    int                    reason                [ 64];
+    bit                    missing               [ 64];
+    int                    size_key              [ 64] [4];
+    bit                    size_full             [ 64] [4];
+    int                    job_keys              [  $];
+    int                    job_prio[int];
+    int                    job_owner[int];
+    int                    job_store[int];
+    bit                    job_dci[int];
+    bit                    job_pbch[int];
+    int                    merged_upto           [ 65];
+    int                    overrun_upto          [ 65];
+    int                    requests;
+    int                    order                 [  $];
 
     // Dispatch and job outcome by key
-    int             next_dispatch;
-    int             key_state[int];
-    int             key_outcome[int];
-    bit             key_lost[int];
-    int             key_outcome_pbch[int];
-    bit             key_lost_pbch[int];
-    int             idx_key[int];
-    longint         first_dispatch;
-    longint         first_offer;
+    int                    next_dispatch;
+    int                    key_state[int];
+    int                    key_outcome[int];
+    bit                    key_lost[int];
+    int                    key_outcome_pbch[int];
+    bit                    key_lost_pbch[int];
+    int                    idx_key[int];
+    longint                first_dispatch;
+    longint                first_offer;
 
     // Records
-    int             next_rec;
-    int             boundary;
-    int             ext_retires;
-    int             ext_escalated;
-    int             overruns;
-    int             cnt_detected;
-    int             cnt_early;
-    int             cnt_dropped;
-    int             cnt_invalid;
-    int             cnt_missing;
+    int                    next_rec;
+    int                    boundary;
+    int                    ext_retires;
+    int                    ext_escalated;
+    int                    overruns;
+    int                    cnt_detected;
+    int                    cnt_early;
+    int                    cnt_dropped;
+    int                    cnt_invalid;
+    int                    cnt_missing;
 
     function new(int n, int c, bank_t t);
       num = n;
@@ -137,7 +137,7 @@ module tb_sched;
 
     function int job_limit(int key);
       int t;
-      t = int'(thresh[4*key_al(key)+size_class((key & 255) + 24)]);
+      t = int'(thresh[4*key_al(key)+size_class((key&255)+24)]);
       return t * (1 << key_al(key));
     endfunction
 
@@ -210,11 +210,11 @@ module tb_sched;
         end
         if (r == 0 && !missing[e]) begin
           for (int p = 0; p < 4; p++) begin
-            if (selected(en)[p]) begin
+            if (selected(en) [p]) begin
               int key;
               int a;
               requests++;
-              a = (en.kind == KindPbch) ? 32 : int'(c.size_a[p]);
+              a   = (en.kind == KindPbch) ? 32 : int'(c.size_a[p]);
               key = key_of(en.carrier, en.first_cce, en.al, a);
               if (keymap.exists(key)) begin
                 size_key[e][p] = key;
@@ -244,8 +244,7 @@ module tb_sched;
       end
       // Screen verdicts
       foreach (job_keys[i]) begin
-        job_screened[job_keys[i]] = screen
-            && job_energy(job_keys[i]) < job_limit(job_keys[i]);
+        job_screened[job_keys[i]] = screen && job_energy(job_keys[i]) < job_limit(job_keys[i]);
       end
       // Dispatch order of the jobs not screened: priority, then AL16 down to AL1, then creation
       for (int pr = 0; pr < 4; pr++) begin
@@ -282,42 +281,42 @@ module tb_sched;
   // ------------------------------------------------------------------
   // DUT
   // ------------------------------------------------------------------
-  logic                                    clk;
-  logic                                    rst_n;
-  logic                                    slot_strobe;
-  logic                                    enable;
-  bank_t                                   bank;
-  logic                                    turn_start;
-  logic                                    swap;
-  logic                                    abort;
-  logic        [CcesPerHalf-1:0]           dec_valid;
-  logic                                    rcv_idle;
-  logic                                    job_valid;
-  logic                                    job_ready;
-  job_t                                    job;
-  logic        [ NumEngines-1:0]           res_valid;
-  logic        [ NumEngines-1:0][JobW-1:0] res_job;
-  logic                                    retire_valid;
-  retire_t                                 retire;
-  logic                                    stat_valid;
-  logic                                    stat_ready;
-  stat_req_t                               stat;
-  logic        [   SlotNumW-1:0]           slot_count;
-  logic                                    turn_active;
-  logic                                    walking;
-  logic                                    in_flight;
-  logic                                    slot_stats_valid;
-  slot_stats_t                             slot_stats;
-  logic                                    evt_strobe_err;
-  logic                                    evt_slot_lost;
-  logic                                    evt_overrun;
-  logic                                    screen_enable;
-  screen_file_t                            screen_thresh;
-  mstop_bounds_t                           mstop_bounds;
-  logic        [EnergyReadPorts-1:0][EnergyRowW-1:0] energy_row;
-  energy_row_t [EnergyReadPorts-1:0]       energy;
-  logic                                    energy_pending;
-  logic        [    CcesPerHalf-1:0][EnergyW-1:0] energy_store;
+  logic                                                clk;
+  logic                                                rst_n;
+  logic                                                slot_strobe;
+  logic                                                enable;
+  bank_t                                               bank;
+  logic                                                turn_start;
+  logic                                                swap;
+  logic                                                abort;
+  logic          [    CcesPerHalf-1:0]                 dec_valid;
+  logic                                                rcv_idle;
+  logic                                                job_valid;
+  logic                                                job_ready;
+  job_t                                                job;
+  logic          [     NumEngines-1:0]                 res_valid;
+  logic          [     NumEngines-1:0][      JobW-1:0] res_job;
+  logic                                                retire_valid;
+  retire_t                                             retire;
+  logic                                                stat_valid;
+  logic                                                stat_ready;
+  stat_req_t                                           stat;
+  logic          [       SlotNumW-1:0]                 slot_count;
+  logic                                                turn_active;
+  logic                                                walking;
+  logic                                                in_flight;
+  logic                                                slot_stats_valid;
+  slot_stats_t                                         slot_stats;
+  logic                                                evt_strobe_err;
+  logic                                                evt_slot_lost;
+  logic                                                evt_overrun;
+  logic                                                screen_enable;
+  screen_file_t                                        screen_thresh;
+  mstop_bounds_t                                       mstop_bounds;
+  logic          [EnergyReadPorts-1:0][EnergyRowW-1:0] energy_row;
+  energy_row_t   [EnergyReadPorts-1:0]                 energy;
+  logic                                                energy_pending;
+  logic          [    CcesPerHalf-1:0][   EnergyW-1:0] energy_store;
 
   // Energies of the decode half, read in the same cycle
   always_comb begin
@@ -504,11 +503,11 @@ module tb_sched;
   longint            now;
 
   slot_exp           dec_slot;
-  slot_exp           waiting           [         $];
+  slot_exp           waiting                [         $];
   slot_exp           last_pushed;
   slot_exp           overrun_owner;
-  djob               jobs              [         $];
-  djob               engine_job        [NumEngines];
+  djob               jobs                   [         $];
+  djob               engine_job             [NumEngines];
 
   // Turn tracking
   bit                tb_turn_active;
@@ -541,7 +540,7 @@ module tb_sched;
   int                fair_pct;
   bit                next_fair;
   bit                turn_fair;
-  longint            reset_at          [         $];
+  longint            reset_at               [         $];
   int                reset_left;
   bit                draining;
   int                drained_cycles;
@@ -602,7 +601,7 @@ module tb_sched;
   int                n_unscreened_on;
   int                n_two_rows;
   int                n_last_cce;
-  int                n_level_on        [5];
+  int                n_level_on             [         5];
   int                n_equal;
   int                n_zero_thresh;
   int                n_screen_merged;
@@ -729,7 +728,8 @@ module tb_sched;
           b.entry[other].carrier = b.entry[e].carrier;
           b.entry[other].first_cce = b.entry[e].first_cce;
           for (int p = 0; p < 4; p++) begin
-            if (b.entry[other].size_mask[p] && chance(50)) b.carrier[b.entry[e].carrier].size_a[p] = 8'(PbchA);
+            if (b.entry[other].size_mask[p] && chance(50))
+              b.carrier[b.entry[e].carrier].size_a[p] = 8'(PbchA);
           end
         end
       end
@@ -802,22 +802,22 @@ module tb_sched;
       int       base;
       int       a;
       int       t;
-      e = urand(0, s.count - 1);
+      e  = urand(0, s.count - 1);
       en = s.tbl.entry[e];
-      c = s.tbl.carrier[en.carrier];
+      c  = s.tbl.carrier[en.carrier];
       if (en.al > 4) return;
       cces = 1 << en.al;
       base = int'(c.cce_base) + int'(en.first_cce);
       if (base + cces > 256) return;
       a = (en.kind == KindPbch) ? 32 : int'(c.size_a[urand(0, 3)]);
-      t = int'(s.thresh[4*int'(en.al)+s.size_class(a + 24)]);
+      t = int'(s.thresh[4*int'(en.al)+s.size_class(a+24)]);
       for (int i = 0; i < cces; i++) s.energy[base+i] = t;
     end
     // Empty PBCH regions, which may share their job with an AL8 DCI entry
     for (int e = 0; e < s.count; e++) begin
-      entry_t   en;
-      int       base;
-      en = s.tbl.entry[e];
+      entry_t en;
+      int     base;
+      en   = s.tbl.entry[e];
       base = int'(s.tbl.carrier[en.carrier].cce_base) + int'(en.first_cce);
       if (en.kind != KindPbch || en.al != PbchAl || base + 8 > 256 || !chance(50)) continue;
       for (int i = 0; i < 8; i++) s.energy[base+i] = urand(0, 20);
@@ -839,12 +839,12 @@ module tb_sched;
   // Reference checks
   // ------------------------------------------------------------------
   function automatic stat_req_t expected_record(slot_exp s, int e);
-    stat_req_t r;
-    entry_t    en;
-    carrier_t  c;
-    bit        det;
-    bit        drop;
-    logic [3:0] decoded;
+    stat_req_t       r;
+    entry_t          en;
+    carrier_t        c;
+    bit              det;
+    bit              drop;
+    logic      [3:0] decoded;
     r = '0;
     r.kind = StatRecord;
     r.rec.slot = 16'(s.num);
@@ -865,7 +865,7 @@ module tb_sched;
       return r;
     end
     for (int p = 0; p < 4; p++) begin
-      if (!slot_exp::selected(en)[p]) continue;
+      if (!slot_exp::selected(en) [p]) continue;
       if (s.size_full[e][p]) begin
         r.rec.size_dropped[p] = 1'b1;
       end else if (s.job_screened[s.size_key[e][p]]) begin
@@ -892,8 +892,8 @@ module tb_sched;
         end else begin
           case (s.key_state[key])
             StRetired: begin
-              int  outcome;
-              bit  lost;
+              int outcome;
+              bit lost;
               outcome = (en.kind == KindPbch) ? s.key_outcome_pbch[key] : s.key_outcome[key];
               lost = (en.kind == KindPbch) ? s.key_lost_pbch[key] : s.key_lost[key];
               case (outcome)
@@ -910,7 +910,7 @@ module tb_sched;
         end
       end
     end
-    det  = r.rec.size_detected != '0;
+    det = r.rec.size_detected != '0;
     drop = r.rec.size_dropped != '0;
     // Screened positions count as neither detected nor terminated early
     decoded = slot_exp::selected(en) & ~r.rec.size_screened;
@@ -936,10 +936,13 @@ module tb_sched;
              s.order.size());
     end
     key = s.order[s.next_dispatch];
-    if (s.job_screened.exists(slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a))
-        && s.job_screened[slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a)]) begin
-      $fatal(1, "slot %0d: screened job %h dispatched", s.num,
-             slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a));
+    if (s.job_screened.exists(
+            slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a)
+        ) && s.job_screened[slot_exp::key_of(
+            j.carrier, j.first_cce, j.al, j.a
+        )]) begin
+      $fatal(1, "slot %0d: screened job %h dispatched", s.num, slot_exp::key_of(
+             j.carrier, j.first_cce, j.al, j.a));
     end
     if (slot_exp::key_of(j.carrier, j.first_cce, j.al, j.a) != key) begin
       $fatal(1, "slot %0d: dispatch %0d is key %h, expected %h", s.num, s.next_dispatch,
@@ -956,8 +959,15 @@ module tb_sched;
     if (j.rnti != c.rnti || j.rnti_valid != c.rnti_valid)
       $fatal(1, "job RNTIs differ from the carrier record");
     if (j.dci != s.job_dci[key] || j.pbch != s.job_pbch[key])
-      $fatal(1, "job %h flags dci %0b pbch %0b, expected %0b %0b", key, j.dci, j.pbch,
-             s.job_dci[key], s.job_pbch[key]);
+      $fatal(
+          1,
+          "job %h flags dci %0b pbch %0b, expected %0b %0b",
+          key,
+          j.dci,
+          j.pbch,
+          s.job_dci[key],
+          s.job_pbch[key]
+      );
     if (j.dci && j.pbch) n_both_kinds++;
     else if (j.pbch) n_pbch_jobs++;
     if (s.idx_key.exists(int'(j.job))) $fatal(1, "job index %0d dispatched twice", j.job);
@@ -1384,7 +1394,8 @@ module tb_sched;
     if (job_valid && dec_slot != null && dec_slot.first_offer < 0) begin
       dec_slot.first_offer = now;
       dec_slot.model();
-      if (dec_slot.num == 1 && n_resets == 0 && first_lat < 0) first_lat = now - dec_slot.turn_cycle;
+      if (dec_slot.num == 1 && n_resets == 0 && first_lat < 0)
+        first_lat = now - dec_slot.turn_cycle;
       if (dec_slot.quiet && dec_slot.count == 64) begin
         longint lat;
         lat = now - dec_slot.turn_cycle;
@@ -1490,7 +1501,7 @@ module tb_sched;
         s.bounds = mstop_bounds;
         if (s.screen) n_screen_slots++;
         s.quiet = dec_slot == null && waiting.size() == 0;
-        s.fair = turn_fair;
+        s.fair  = turn_fair;
         if (s.fair) n_fair_pushed++;
         if (s.count == 64 && s.tbl.entry[0].size_mask == 4'hF && s.tbl.carrier[0].size_a[0] == 12) begin
           n_full_slots++;
@@ -1551,8 +1562,8 @@ module tb_sched;
           if (last_pushed.num == 1 && first_screen != "") begin
             for (int i = 0; i < 256; i++) begin
               case (first_screen)
-                "none": last_pushed.energy[i] = 3348;
-                "all": last_pushed.energy[i] = 0;
+                "none":  last_pushed.energy[i] = 3348;
+                "all":   last_pushed.energy[i] = 0;
                 default: last_pushed.energy[i] = (i < 24) ? 0 : 3348;
               endcase
             end
@@ -1739,8 +1750,8 @@ module tb_sched;
     if (s.enable_changed) n_enable_changed++;
     if (!s.screen) return;
     foreach (s.job_keys[i]) begin
-      int  key;
-      int  named;
+      int key;
+      int named;
       key = s.job_keys[i];
       if (s.job_owner[key] >= s.boundary) continue;
       if (s.job_screened[key]) n_screened_jobs++;
@@ -1789,14 +1800,20 @@ module tb_sched;
       if (lat_full_min > 320)
         $fatal(1, "full-table offer latency %0d cycles, budget 320", lat_full_min);
     end
-    if (first_screen != "") begin
-      $display("first slot, 64 entries x 4 sizes, screen on, %s screened: %0d cycles to the %s",
-               first_screen, first_lat, first_screen == "all" ? "last job record" : "first offer");
+    if (first_screen == "all") begin
+      $display(
+          "first slot, 64 entries x 4 sizes, screen on, all screened: %0d cycles to the last job record",
+          first_lat);
+    end else if (first_screen != "") begin
+      $display(
+          "first slot, 64 entries x 4 sizes, screen on, %s screened: %0d cycles to the first offer",
+          first_screen, first_lat);
     end else begin
-      $display("first slot, 64 entries x 4 sizes, screen %s: %0d cycles to the first offer",
-               first_on ? "on" : "off", first_lat);
+      $display("first slot, 64 entries x 4 sizes, screen on %0b: %0d cycles to the first offer",
+               first_on, first_lat);
     end
-    if (first_lat < 0 || first_lat > 320) $fatal(1, "first slot latency %0d, budget 320", first_lat);
+    if (first_lat < 0 || first_lat > 320)
+      $fatal(1, "first slot latency %0d, budget 320", first_lat);
     if (n_resets != resets_wanted) $fatal(1, "%0d of %0d resets applied", n_resets, resets_wanted);
     $display(
         "slot ends in a fair window %0d (%0d of the %0d fair slots queued, %0d with a job retired by an engine), %0d to %0d cycles at the head, bound %0d",
