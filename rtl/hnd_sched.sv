@@ -615,6 +615,8 @@ module hnd_sched
       assert (!ret_second_valid_q || (ret_valid_q && ret_q.screened));
       assert (!ret_valid_q || !ret_q.screened || (dec_active_q && in_flight == '0));
       assert (!job_valid_o || !screened_jobs[job_o.job]);
+      assert (!(dec_active_q && walk_started_q && !drop_q && turn_active_q));
+      assert (!screen_take || (dec_active_q && walk_started_q && !turn_active_q));
     end
   end
 `endif

@@ -1,22 +1,25 @@
-// Scheduler proof harness: job conservation, record order and count, bounded completion
+// Scheduler proof harness: job conservation, record order and count, screened retires,
+// bounded completion
 module fv_sched
   import hnd_pkg::*;
 #(
-    parameter  int unsigned NumEngines = 2,
+    parameter  int unsigned NumEngines  = 2,
     // Largest table count and number of sizes per entry the environment writes
-    parameter  int unsigned MaxCount   = TableDepth,
-    parameter  int unsigned MaxSizes   = NumSizes,
+    parameter  int unsigned MaxCount    = TableDepth,
+    parameter  int unsigned MaxSizes    = NumSizes,
     // Fair environment: job retire, status ready, job ready and rate recovery drain
-    parameter  int unsigned RetireWait = 4,
-    parameter  int unsigned StatWait   = 2,
-    parameter  int unsigned JobWait    = 2,
-    parameter  int unsigned IdleWait   = 2,
-    // Cycles from a slot reaching the head of the queue to its end token
-    parameter  int unsigned SlotBound  = 64,
-    localparam int unsigned QueueDepth = 8,
-    localparam int unsigned QueueW     = $clog2(QueueDepth),
-    localparam int unsigned FifoW      = $clog2(ClosedSlotDepth),
-    localparam int unsigned WaitW      = 8
+    parameter  int unsigned RetireWait  = 4,
+    parameter  int unsigned StatWait    = 2,
+    parameter  int unsigned JobWait     = 2,
+    parameter  int unsigned IdleWait    = 2,
+    // Cycles from a slot reaching the head of the queue to its end token, and the cycles that
+    // the screen adds for a slot that has it on
+    parameter  int unsigned SlotBound   = 64,
+    parameter  int unsigned ScreenStage = 1,
+    localparam int unsigned QueueDepth  = 8,
+    localparam int unsigned QueueW      = $clog2(QueueDepth),
+    localparam int unsigned FifoW       = $clog2(ClosedSlotDepth),
+    localparam int unsigned WaitW       = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,6 +29,12 @@ module fv_sched
     input bank_t                   bank_i,
     input logic  [CcesPerHalf-1:0] dec_valid_i,
     input logic                    rcv_idle_i,
+
+    input logic                                screen_enable_i,
+    input screen_file_t                        screen_thresh_i,
+    input mstop_bounds_t                       mstop_bounds_i,
+    input energy_row_t   [EnergyReadPorts-1:0] energy_i,
+    input logic                                energy_pending_i,
 
     input logic job_ready_i,
 
@@ -37,25 +46,26 @@ module fv_sched
     input logic stat_ready_i
 );
 
-  logic                       turn_start_o;
-  logic                       swap_o;
-  logic                       abort_o;
-  logic                       job_valid_o;
-  job_t                       job_o;
-  logic                       stat_valid_o;
-  stat_req_t                  stat_o;
-  logic        [SlotNumW-1:0] slot_count_o;
-  logic                       turn_active_o;
-  logic                       walking_o;
-  logic                       in_flight_o;
-  logic                       slot_stats_valid_o;
-  slot_stats_t                slot_stats_o;
-  logic                       evt_strobe_err_o;
-  logic                       evt_slot_lost_o;
-  logic                       evt_overrun_o;
+  logic                                              turn_start_o;
+  logic                                              swap_o;
+  logic                                              abort_o;
+  logic                                              job_valid_o;
+  job_t                                              job_o;
+  logic                                              stat_valid_o;
+  stat_req_t                                         stat_o;
+  logic        [       SlotNumW-1:0]                 slot_count_o;
+  logic                                              turn_active_o;
+  logic                                              walking_o;
+  logic                                              in_flight_o;
+  logic                                              slot_stats_valid_o;
+  slot_stats_t                                       slot_stats_o;
+  logic                                              evt_strobe_err_o;
+  logic                                              evt_slot_lost_o;
+  logic                                              evt_overrun_o;
+  logic        [EnergyReadPorts-1:0][EnergyRowW-1:0] energy_row_o;
 
   // The RNTIs only travel with a job, so the proof holds them at zero
-  bank_t                      bank;
+  bank_t                                             bank;
 
   always_comb begin
     bank = bank_i;
@@ -80,6 +90,12 @@ module fv_sched
       .abort_o           (abort_o),
       .dec_valid_i       (dec_valid_i),
       .rcv_idle_i        (rcv_idle_i),
+      .screen_enable_i   (screen_enable_i),
+      .screen_thresh_i   (screen_thresh_i),
+      .mstop_bounds_i    (mstop_bounds_i),
+      .energy_row_o      (energy_row_o),
+      .energy_i          (energy_i),
+      .energy_pending_i  (energy_pending_i),
       .job_valid_o       (job_valid_o),
       .job_ready_i       (job_ready_i),
       .job_o             (job_o),
@@ -101,18 +117,28 @@ module fv_sched
       .evt_overrun_o     (evt_overrun_o)
   );
 
-  // Events at the ports, and the scheduler's own drop as it enters the retire register
-  logic            dispatch;
-  logic            drop;
-  logic [JobW-1:0] drop_job;
-  logic            record;
-  logic            end_token;
-  logic [  JobW:0] allocated;
+  // Events at the ports, and the scheduler's own drops and screened retires as they enter
+  // the retire register
+  logic                         dispatch;
+  logic                         drop;
+  logic [   JobW-1:0]           drop_job;
+  logic [        1:0]           screen_ret;
+  logic [        1:0][JobW-1:0] screen_job;
+  logic [NumJobs-1:0]           screen_onehot;
+  logic [NumJobs-1:0]           verdicts;
+  logic                         record;
+  logic                         end_token;
+  logic [     JobW:0]           allocated;
 
-  assign dispatch  = job_valid_o && job_ready_i;
-  assign drop      = u_dut.drop_taken;
-  assign drop_job  = u_dut.drop_job;
-  assign record    = stat_valid_o && stat_ready_i && stat_o.kind == StatRecord;
+  assign dispatch = job_valid_o && job_ready_i;
+  assign drop = u_dut.drop_taken;
+  assign drop_job = u_dut.drop_job;
+  assign screen_ret = u_dut.screen_ret_valid;
+  assign screen_job = u_dut.screen_ret_job;
+  assign verdicts = u_dut.u_jobs.screened_q;
+  assign screen_onehot = (screen_ret[0] ? NumJobs'(1) << screen_job[0] : '0)
+                         | (screen_ret[1] ? NumJobs'(1) << screen_job[1] : '0);
+  assign record = stat_valid_o && stat_ready_i && stat_o.kind == StatRecord;
   assign end_token = stat_valid_o && stat_ready_i && stat_o.kind == StatSlotEnd;
   assign allocated = u_dut.u_jobs.alloc_q;
 
@@ -150,11 +176,9 @@ module fv_sched
       if (dispatch) begin
         dispatched_q[job_o.job] <= 1'b1;
       end
-      if (retire_valid_i) begin
-        retired_q[retire_i.job] <= 1'b1;
-      end else if (drop) begin
-        retired_q[drop_job] <= 1'b1;
-      end
+      retired_q <= retired_q | screen_onehot
+          | (retire_valid_i ? NumJobs'(1) << retire_i.job : '0)
+          | (drop ? NumJobs'(1) << drop_job : '0);
       offered_q <= offered_q | offered_now;
       // The engines drop at the abort every job that has offered no result
       if (abort_o) begin
@@ -166,6 +190,9 @@ module fv_sched
   // Waiting slots as the ports report them: pushed one cycle after a turn unless lost
   logic [ QueueDepth-1:0][   SlotNumW-1:0] queue_num_q;
   logic [ QueueDepth-1:0][TableCountW-1:0] queue_count_q;
+  logic [ QueueDepth-1:0]                  queue_screen_q;
+  logic                                    turn_screen_q;
+  logic                                    head_screen;
   logic [     QueueW-1:0]                  queue_rd_q;
   logic [     QueueW-1:0]                  queue_wr_q;
   logic [       QueueW:0]                  queue_fill_q;
@@ -182,6 +209,7 @@ module fv_sched
                                                                 : bank_i.count;
   assign head_num = queue_num_q[queue_rd_q];
   assign head_count = queue_count_q[queue_rd_q];
+  assign head_screen = queue_screen_q[queue_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,8 +243,12 @@ module fv_sched
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      queue_num_q[queue_wr_q]   <= slot_count_o;
-      queue_count_q[queue_wr_q] <= bank_count;
+      queue_num_q[queue_wr_q]    <= slot_count_o;
+      queue_count_q[queue_wr_q]  <= bank_count;
+      queue_screen_q[queue_wr_q] <= turn_screen_q;
+    end
+    if (turn_start_o) begin
+      turn_screen_q <= screen_enable_i;
     end
   end
 
@@ -244,21 +276,42 @@ module fv_sched
     return ok;
   endfunction
 
-  // Environment: results and retires only of jobs the engines still hold
+  // Environment: results and retires only of jobs the engines still hold, and the result
+  // writer never retires a job as screened
   function automatic logic engine_contract();
     logic ok;
-    ok = !retire_valid_i || (engine_owned[retire_i.job] && offered_q[retire_i.job]);
+    ok = !retire_valid_i
+        || (engine_owned[retire_i.job] && offered_q[retire_i.job] && !retire_i.screened);
     for (int e = 0; e < NumEngines; e++) begin
       ok = ok && (!res_valid_i[e] || engine_owned[res_job_i[e]]);
     end
     return ok;
   endfunction
 
-  // Fair environment
+  // A screened retire takes a job the screen marked, that was never dispatched nor retired,
+  // and only once the walk has linked every entry of the slot
+  function automatic logic screen_retire_ok();
+    logic ok;
+    ok = screen_ret[0] || !screen_ret[1];
+    for (int l = 0; l < 2; l++) begin
+      ok = ok && (!screen_ret[l] || (!retired_q[screen_job[l]] && !dispatched_q[screen_job[l]]
+                                     && verdicts[screen_job[l]]
+                                     && (JobW + 1)'(screen_job[l]) < allocated
+                                     && u_dut.u_rob.walked_q == u_dut.dec_count_q
+                                     && !retire_valid_i && !drop));
+    end
+    return ok && (!(screen_ret[0] && screen_ret[1]) || screen_job[0] != screen_job[1]);
+  endfunction
+
+  // Fair environment. The swap waits for the rate recovery drain and the last energy write,
+  // and IdleWait bounds both together.
+  logic                          swap_ready;
   logic [NumJobs-1:0][WaitW-1:0] job_age_q;
   logic [  WaitW-1:0]            stat_wait_q;
   logic [  WaitW-1:0]            job_wait_q;
   logic [  WaitW-1:0]            idle_wait_q;
+
+  assign swap_ready = rcv_idle_i && !energy_pending_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,14 +329,14 @@ module fv_sched
       end
       stat_wait_q <= (stat_valid_o && !stat_ready_i) ? stat_wait_q + 1'b1 : '0;
       job_wait_q  <= (job_valid_o && !job_ready_i) ? job_wait_q + 1'b1 : '0;
-      idle_wait_q <= (turn_active_o && !rcv_idle_i) ? idle_wait_q + 1'b1 : '0;
+      idle_wait_q <= (turn_active_o && !swap_ready) ? idle_wait_q + 1'b1 : '0;
     end
   end
 
   function automatic logic fair();
     logic ok;
     ok = (stat_wait_q < StatWait || stat_ready_i) && (job_wait_q < JobWait || job_ready_i)
-        && (idle_wait_q < IdleWait || rcv_idle_i) && bank_i.count <= TableCountW'(MaxCount);
+        && (idle_wait_q < IdleWait || swap_ready) && bank_i.count <= TableCountW'(MaxCount);
     for (int j = 0; j < NumJobs; j++) begin
       ok = ok && job_age_q[j] <= RetireWait;
     end
@@ -346,9 +399,10 @@ module fv_sched
 
   assign dec_active = u_dut.dec_active_q;
   assign drop_mode = u_dut.drop_q;
-  assign walk_idle = !u_dut.walk_busy && !u_dut.jobs_busy;
+  assign walk_idle = u_dut.pipe_idle;
   assign walk_done = u_dut.walk_started_q && walk_idle;
-  assign ret_onehot = u_dut.ret_valid_q ? NumJobs'(1) << u_dut.ret_q.job : '0;
+  assign ret_onehot = (u_dut.ret_valid_q ? NumJobs'(1) << u_dut.ret_q.job : '0)
+                      | (u_dut.ret_second_valid_q ? NumJobs'(1) << u_dut.ret_second_job_q : '0);
   assign retired_now = u_dut.u_jobs.retired_q | ret_onehot;
   assign sel_onehot = u_dut.u_jobs.sel_valid_q ? NumJobs'(1) << u_dut.u_jobs.sel_job_q : '0;
   assign out_onehot = u_dut.u_jobs.out_valid_q ? NumJobs'(1) << u_dut.u_jobs.job_q.job : '0;
@@ -459,7 +513,7 @@ module fv_sched
   function automatic logic jobs_match();
     return !dec_active || (dispatched_q == u_dut.u_jobs.dispatched_q && retired_q == retired_now
         && offered_q == u_dut.u_jobs.committed_q && (dead_q & ~dispatched_q) == '0
-        && (drop_mode || (retired_q & ~dispatched_q) == '0));
+        && (drop_mode || (retired_q & ~dispatched_q & ~verdicts) == '0));
   endfunction
 
   function automatic logic abort_covers();
@@ -472,7 +526,12 @@ module fv_sched
     ok = u_dut.u_jobs.alloc_q <= (JobW + 1)'(NumJobs) && u_dut.u_jobs.used_q == used_jobs
         && (!u_dut.ret_valid_q || (used_jobs[u_dut.ret_q.job]
                                    && !u_dut.u_jobs.retired_q[u_dut.ret_q.job]))
-        && u_dut.u_jobs.scan_idx_q <= u_dut.u_jobs.alloc_q;
+        && u_dut.u_jobs.scan_idx_q <= u_dut.u_jobs.alloc_q
+        && (!u_dut.ret_second_valid_q
+            || (u_dut.ret_valid_q && u_dut.ret_q.screened && used_jobs[u_dut.ret_second_job_q]
+                && !u_dut.u_jobs.retired_q[u_dut.ret_second_job_q]
+                && u_dut.ret_second_job_q != u_dut.ret_q.job))
+        && (verdicts & ~used_jobs) == '0;
     for (int j = 0; j < NumJobs; j++) begin
       for (int k = j + 1; k < NumJobs; k++) begin
         ok = ok && (!used_jobs[k] || u_dut.u_jobs.key_q[j] != u_dut.u_jobs.key_q[k]);
@@ -485,6 +544,7 @@ module fv_sched
     logic [NumJobs-1:0] taken;
     taken = u_dut.u_jobs.dispatched_q;
     return lists_ok && (listed & (taken | sel_onehot | out_onehot)) == '0
+        && ((listed | taken | sel_onehot | out_onehot) & verdicts) == '0
         && (!u_dut.u_jobs.out_valid_q || 32'(u_dut.u_jobs.in_flight_q) < MaxInFlight)
         && (sel_onehot & (taken | out_onehot)) == '0 && (out_onehot & taken) == '0
         && ((listed | taken | sel_onehot | out_onehot) & ~used_jobs) == '0
@@ -503,6 +563,39 @@ module fv_sched
     for (int j = 0; j < NumJobs; j++) begin
       ok = ok && (!(listed[j] || u_dut.u_jobs.dispatched_q[j] || sel_onehot[j] || out_onehot[j])
                   || (JobW + 1)'(j) < passed);
+    end
+    return ok;
+  endfunction
+
+  // Jobs in the screen pipeline were allocated in this walk, the newest last
+  function automatic logic screen_consistent();
+    return (!u_dut.u_screen.s1_valid_q
+            || ((JobW + 1)'(u_dut.u_screen.s1_job_q) < u_dut.u_jobs.alloc_q && !drop_mode))
+        && (!u_dut.u_screen.s2_valid_q
+            || ((JobW + 1)'(u_dut.u_screen.s2_job_q) < u_dut.u_jobs.alloc_q && !drop_mode))
+        && (!u_dut.u_screen.s1_valid_q || !u_dut.u_screen.s2_valid_q
+            || u_dut.u_screen.s2_job_q != u_dut.u_screen.s1_job_q)
+        && pass_consistent();
+  endfunction
+
+  // The bucket pass runs after a complete walk and before any dispatch. Only jobs it has
+  // passed can be retired without a dispatch, and its lanes carry the verdicts of their jobs.
+  function automatic logic pass_consistent();
+    logic ok;
+    ok = !dec_active || drop_mode || !walk_done
+        || (walked == u_dut.dec_count_q && fetch_idx == u_dut.dec_count_q);
+    ok = ok && (!dec_active || drop_mode || !u_dut.walk_started_q || u_dut.u_walk.fetching_q
+                || fetch_idx == u_dut.dec_count_q);
+    ok = ok && (u_dut.u_jobs.pass_done_q
+                || (u_dut.u_jobs.dispatched_q == '0 && !u_dut.u_jobs.sel_valid_q
+                    && !u_dut.u_jobs.out_valid_q && u_dut.u_jobs.in_flight_q == '0));
+    ok = ok && (u_dut.u_jobs.b_valid_q == '0 || (!drop_mode && walk_done));
+    for (int l = 0; l < 2; l++) begin
+      ok = ok && (!u_dut.u_jobs.b_valid_q[l]
+                  || u_dut.u_jobs.b_screened_q[l] == verdicts[u_dut.u_jobs.b_job_q[l]]);
+    end
+    for (int j = 0; j < NumJobs; j++) begin
+      ok = ok && (drop_mode || !retired_q[j] || dispatched_q[j] || (JobW + 1)'(j) < passed);
     end
     return ok;
   endfunction
@@ -617,9 +710,14 @@ module fv_sched
   // value, and the registers without reset keep values that the first cycle allows already, so
   // it reaches no new state and only slows the solver down.
   logic init_done_q = 1'b0;
+  screen_file_t thresh_q;
+  mstop_bounds_t bounds_q;
 
+  // The thresholds and class bounds are static, any value
   always_ff @(posedge clk_i) begin
     init_done_q <= 1'b1;
+    thresh_q    <= screen_thresh_i;
+    bounds_q    <= mstop_bounds_i;
   end
 
   always_comb begin
@@ -627,6 +725,9 @@ module fv_sched
       assume (!rst_ni);
     end else begin
       assume (rst_ni);
+    end
+    if (init_done_q) begin
+      assume (screen_thresh_i == thresh_q && mstop_bounds_i == bounds_q);
     end
     if (rst_ni) begin
       assume (engine_contract());
@@ -654,6 +755,7 @@ module fv_sched
       assert (positions_in_order());
       assert (rob_consistent());
       assert (head_fresh());
+      assert (screen_consistent());
     end
   end
 `elsif FV_ASSUME_INVARIANTS
@@ -671,6 +773,7 @@ module fv_sched
       assume (positions_in_order());
       assume (rob_consistent());
       assume (head_fresh());
+      assume (screen_consistent());
     end
   end
 `endif
@@ -693,6 +796,10 @@ module fv_sched
       assert (in_flight_bound());
       assert (!end_token || all_retired());
 
+      // Screened jobs retire once, in the bucket pass, and are never offered
+      assert (screen_retire_ok());
+      assert (!job_valid_o || !verdicts[job_o.job]);
+
       // Records in table order, then one end token per slot
       assert (record_ok());
       assert (end_ok());
@@ -701,7 +808,7 @@ module fv_sched
                                                && !end_token));
 `ifdef FV_FAIR
       // Completion
-      assert (head_age_q <= SlotBound);
+      assert (head_age_q <= SlotBound + (head_screen ? ScreenStage : 0));
 `endif
     end
   end
@@ -711,6 +818,8 @@ module fv_sched
       cover (end_token && stat_o.rec.slot == SlotNumW'(1) && entry_q != '0);
       cover (drop && dispatched_q[drop_job]);
       cover (end_token && dispatched_q != '0);
+      cover (screen_ret == 2'b11);
+      cover (end_token && (retired_q & verdicts) != '0 && dispatched_q != '0);
     end
   end
 `else
@@ -724,6 +833,14 @@ module fv_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop |-> !dispatched_q[drop_job] || dead_q[drop_job] || abort_o)
   else $error("scheduler dropped job %0d that an engine still holds", drop_job);
+
+  p_screen_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) screen_retire_ok())
+  else $error("screened retire of job %0d out of place", screen_job[0]);
+
+  p_screened_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |-> !verdicts[job_o.job])
+  else $error("screened job %0d offered", job_o.job);
 
   p_record_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_ok())
@@ -787,6 +904,10 @@ module fv_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) rob_consistent())
   else $error("status reorder buffer inconsistent with the jobs and records");
 
+  p_screen_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) screen_consistent())
+  else $error("screen pipeline holds a job that is not new in this walk");
+
   p_head_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_fresh())
   else $error("slot at the head of the queue did not start fresh");
@@ -824,7 +945,8 @@ module fv_sched
   assign fair_window = fair_window_q && queue_fill_q != '0 && head_count <= TableCountW'(MaxCount);
 
   p_slot_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fair_window |-> head_age_q <= SlotBound)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fair_window |-> head_age_q <= SlotBound + (head_screen ? ScreenStage : 0))
   else $error("end token of slot %0d later than %0d cycles", head_num, SlotBound);
 
   c_slot_bound :
