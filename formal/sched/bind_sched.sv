@@ -7,8 +7,7 @@ bind tb_sched fv_sched #(
     .StatWait  (1),
     .JobWait   (1),
     .IdleWait  (1),
-    .SlotBound (26),
-    .ScreenStage(1)
+    .SlotBound (26)
 ) u_fv_sched (
     .clk_i           (dut.clk_i),
     .rst_ni          (dut.rst_ni),

@@ -3,23 +3,21 @@
 module fv_sched
   import hnd_pkg::*;
 #(
-    parameter  int unsigned NumEngines  = 2,
+    parameter  int unsigned NumEngines = 2,
     // Largest table count and number of sizes per entry the environment writes
-    parameter  int unsigned MaxCount    = TableDepth,
-    parameter  int unsigned MaxSizes    = NumSizes,
+    parameter  int unsigned MaxCount   = TableDepth,
+    parameter  int unsigned MaxSizes   = NumSizes,
     // Fair environment: job retire, status ready, job ready and rate recovery drain
-    parameter  int unsigned RetireWait  = 4,
-    parameter  int unsigned StatWait    = 2,
-    parameter  int unsigned JobWait     = 2,
-    parameter  int unsigned IdleWait    = 2,
-    // Cycles from a slot reaching the head of the queue to its end token, and the cycles that
-    // the screen adds for a slot that has it on
-    parameter  int unsigned SlotBound   = 64,
-    parameter  int unsigned ScreenStage = 1,
-    localparam int unsigned QueueDepth  = 8,
-    localparam int unsigned QueueW      = $clog2(QueueDepth),
-    localparam int unsigned FifoW       = $clog2(ClosedSlotDepth),
-    localparam int unsigned WaitW       = 8
+    parameter  int unsigned RetireWait = 4,
+    parameter  int unsigned StatWait   = 2,
+    parameter  int unsigned JobWait    = 2,
+    parameter  int unsigned IdleWait   = 2,
+    // Cycles from a slot reaching the head of the queue to its end token
+    parameter  int unsigned SlotBound  = 64,
+    localparam int unsigned QueueDepth = 8,
+    localparam int unsigned QueueW     = $clog2(QueueDepth),
+    localparam int unsigned FifoW      = $clog2(ClosedSlotDepth),
+    localparam int unsigned WaitW      = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -190,9 +188,6 @@ module fv_sched
   // Waiting slots as the ports report them: pushed one cycle after a turn unless lost
   logic [ QueueDepth-1:0][   SlotNumW-1:0] queue_num_q;
   logic [ QueueDepth-1:0][TableCountW-1:0] queue_count_q;
-  logic [ QueueDepth-1:0]                  queue_screen_q;
-  logic                                    turn_screen_q;
-  logic                                    head_screen;
   logic [     QueueW-1:0]                  queue_rd_q;
   logic [     QueueW-1:0]                  queue_wr_q;
   logic [       QueueW:0]                  queue_fill_q;
@@ -209,7 +204,6 @@ module fv_sched
                                                                 : bank_i.count;
   assign head_num = queue_num_q[queue_rd_q];
   assign head_count = queue_count_q[queue_rd_q];
-  assign head_screen = queue_screen_q[queue_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,12 +237,8 @@ module fv_sched
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      queue_num_q[queue_wr_q]    <= slot_count_o;
-      queue_count_q[queue_wr_q]  <= bank_count;
-      queue_screen_q[queue_wr_q] <= turn_screen_q;
-    end
-    if (turn_start_o) begin
-      turn_screen_q <= screen_enable_i;
+      queue_num_q[queue_wr_q]   <= slot_count_o;
+      queue_count_q[queue_wr_q] <= bank_count;
     end
   end
 
@@ -808,7 +798,7 @@ module fv_sched
                                                && !end_token));
 `ifdef FV_FAIR
       // Completion
-      assert (head_age_q <= SlotBound + (head_screen ? ScreenStage : 0));
+      assert (head_age_q <= SlotBound);
 `endif
     end
   end
@@ -945,8 +935,7 @@ module fv_sched
   assign fair_window = fair_window_q && queue_fill_q != '0 && head_count <= TableCountW'(MaxCount);
 
   p_slot_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fair_window |-> head_age_q <= SlotBound + (head_screen ? ScreenStage : 0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fair_window |-> head_age_q <= SlotBound)
   else $error("end token of slot %0d later than %0d cycles", head_num, SlotBound);
 
   c_slot_bound :

@@ -33,7 +33,7 @@ smallest: tcl reduce.tcl hnd_pkg_reduced.sv TableDepth 2 NumJobs 2 MaxInFlight 1
 full: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -I include hnd_pkg.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched_screen.sv hnd_sched.sv fv_sched.sv --top fv_sched
 small: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -D FV_INVARIANTS -I include hnd_pkg_reduced.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched_screen.sv hnd_sched.sv fv_sched.sv --top fv_sched
 tiny: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -D FV_INVARIANTS -I include hnd_pkg_reduced.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched_screen.sv hnd_sched.sv fv_sched.sv --top fv_sched
-live: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -D FV_FAIR -D FV_ASSUME_INVARIANTS -I include -G MaxCount=1 -G MaxSizes=1 -G RetireWait=2 -G StatWait=1 -G JobWait=1 -G IdleWait=1 -G SlotBound=26 -G ScreenStage=1 hnd_pkg_reduced.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched_screen.sv hnd_sched.sv fv_sched.sv --top fv_sched
+live: read_slang -D FORMAL -D SYNTHESIS -D HND_FORMAL -D FV_FAIR -D FV_ASSUME_INVARIANTS -I include -G MaxCount=1 -G MaxSizes=1 -G RetireWait=2 -G StatWait=1 -G JobWait=1 -G IdleWait=1 -G SlotBound=26 hnd_pkg_reduced.sv hnd_sched_walk.sv hnd_sched_jobs.sv hnd_sched_rob.sv hnd_sched_screen.sv hnd_sched.sv fv_sched.sv --top fv_sched
 prep -top fv_sched
 
 [files]

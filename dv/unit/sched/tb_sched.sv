@@ -16,8 +16,6 @@ module tb_sched;
   localparam int unsigned JobWait = 1;
   localparam int unsigned IdleWait = 1;
   localparam int unsigned SlotBound = 26;
-  // Cycles the screen adds to the bound, for a slot that has it on
-  localparam int unsigned ScreenStage = 1;
   // Slot ends inside a fair window that a run with fair slots must reach
   localparam int FairEndsMin = 50;
 
@@ -399,8 +397,6 @@ module tb_sched;
   logic                      turn_q;
   int                        queue_fill_q;
   int unsigned               queue_count_q      [ClosedSlotDepth+1];
-  bit                        queue_screen_q     [ClosedSlotDepth+1];
-  logic                      turn_screen_q;
   logic                      swap_ready;
   int                        queue_rd_q;
   int                        queue_wr_q;
@@ -446,7 +442,6 @@ module tb_sched;
       job_wait_q    <= 0;
       idle_wait_q   <= 0;
       turn_q        <= 1'b0;
-      turn_screen_q <= 1'b0;
       queue_fill_q  <= 0;
       queue_rd_q    <= 0;
       queue_wr_q    <= 0;
@@ -475,11 +470,9 @@ module tb_sched;
 
       // Head of the slot queue, pushed one cycle after a turn unless the slot is lost
       turn_q <= turn_start;
-      if (turn_start) turn_screen_q <= screen_enable;
       queue_fill_q <= queue_fill_q + int'(turn_q && !evt_slot_lost) - int'(end_token);
       if (turn_q && !evt_slot_lost) begin
         queue_count_q[queue_wr_q] <= (int'(bank.count) > TableDepth) ? TableDepth : int'(bank.count);
-        queue_screen_q[queue_wr_q] <= turn_screen_q;
         queue_wr_q <= (queue_wr_q + 1) % (ClosedSlotDepth + 1);
       end
       if (end_token) queue_rd_q <= (queue_rd_q + 1) % (ClosedSlotDepth + 1);
@@ -1457,9 +1450,9 @@ module tb_sched;
     prev_job = job;
 
     // Completion bound inside a fair window
-    if (fair_window && head_age_q > SlotBound + (queue_screen_q[queue_rd_q] ? ScreenStage : 0)) begin
-      $fatal(1, "slot at the head for %0d cycles in a fair window, bound %0d, screen %0b",
-             head_age_q, SlotBound, queue_screen_q[queue_rd_q]);
+    if (fair_window && head_age_q > SlotBound) begin
+      $fatal(1, "slot at the head for %0d cycles in a fair window, bound %0d", head_age_q,
+             SlotBound);
     end
     if (fair_window && end_token) begin
       if (n_fair_ends == 0 || head_age_q < fair_age_min) fair_age_min = head_age_q;
