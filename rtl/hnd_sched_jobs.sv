@@ -185,16 +185,9 @@ module hnd_sched_jobs
     end
   end
 
-  assign merged_o          = want && any_hit;
-  assign overrun_o         = want && !any_hit && full;
-  assign busy_o            = j_valid_q || link_valid_o;
-
-  // New job for the screen
-  assign alloc_o           = allocate;
-  assign alloc_job_o       = alloc_q[JobW-1:0];
-  assign alloc_store_cce_o = j_store_q;
-  assign alloc_al_o        = j_key_q.al;
-  assign alloc_a_o         = j_key_q.a;
+  assign merged_o  = want && any_hit;
+  assign overrun_o = want && !any_hit && full;
+  assign busy_o    = j_valid_q || link_valid_o;
 
   // Screen verdicts
   logic [NumJobs-1:0] screened_q;
@@ -209,7 +202,14 @@ module hnd_sched_jobs
     end
   end
 
-  assign screened_o = screened_q;
+  assign screened_o        = screened_q;
+
+  // New job for the screen
+  assign alloc_o           = allocate;
+  assign alloc_job_o       = alloc_q[JobW-1:0];
+  assign alloc_store_cce_o = j_store_q;
+  assign alloc_al_o        = j_key_q.al;
+  assign alloc_a_o         = j_key_q.a;
 
   // Link register
   logic               l_valid_q;
