@@ -1110,8 +1110,9 @@ jobs and before the first dispatch of the slot. A later entry that names the
 same job, of either kind, therefore finds it still pending, and the one retire
 clears the pending bits of every entry that names it. The records show the job
 in size_screened (see Status record and Entry outcome), and CNT_SCREENED counts
-it. No engine result of the slot can retire while screened jobs retire, so the
-only retires that can meet them are the drops of a strobe. A strobe during the
+it. No engine result of the slot can retire while screened jobs retire, and
+the screened retires stop in the strobe cycle, before the drops of that strobe
+begin, so a screened retire never meets another retire. A strobe during the
 walk or before the screened jobs have retired discards the screen's verdicts
 still in flight and drops every job of the slot that has not retired, screened
 or not, so each job still retires exactly once.
@@ -1590,8 +1591,9 @@ Requests that meet
        show it in size_screened.
    * - Strobe while the pre-screen has verdicts in flight or screened jobs
        not yet retired
-     - The verdicts in flight are discarded, and every job of the slot that
-       has not retired is dropped exactly once.
+     - The verdicts in flight are discarded, no screened job retires from the
+       strobe cycle on, and every job of the slot that has not retired is
+       dropped exactly once.
    * - Retire and abort in the same cycle
      - The retire is applied normally and the job is not dropped.
    * - Engine handoff and abort in the same cycle
