@@ -258,44 +258,17 @@ in the report set). Each takes as many noise-only decodes as one DCI point, and 
 left out of tuning and of the mean cycle share, which the run prints once more with
 them included. So the first four points keep the frames they had without them.
 
-`et_study` (`make et-study`) decodes the tuning set (6,000 frames and 3,000 noise-only
-decodes a point, 10 minutes on 3 workers), draws the curve of noise-only cycles
+`et_study` (`make et-study`) decodes the tuning set, draws the curve of noise-only cycles
 against held-out block errors for every rule family of the decoder specification
-(Threshold reset values, Choice of the rule) and fits the per-level tables. Besides the
-normalization sums, the decoder records at every normalization the best path's frozen
-penalty and frozen magnitude, the lowest metric among unmarked paths and their number.
-The study ran in 571 s on frames saved by an earlier run (`--rows`), at the fixed
-soft-bit amplitude of 8 that the figures runs used before their gain control.
+(Threshold reset values, Choice of the rule) and fits the (level, class) tables at the
+smallest K of each class (Fitting a class table). Besides the normalization sums, the
+decoder records at every normalization the best path's frozen penalty and frozen
+magnitude, the lowest metric among unmarked paths and their number.
 
-The report run was
-
-```
-python3 -m dv.model.figures --frames 4000 --noise 20000 --workers 3
-```
-
-and took 1,651 s on 3 workers of a shared machine. The level points were added to it
-later, and a run with them (now the default) took 584 s on 2 workers. The first four
-points keep their frames, so their figures did not change. The soft bits come from the
-demodulator model with its gain control (`figures_amplitude` in `candidate.py`), which
-holds the noise at a standard deviation of 10 soft-bit units at every point.
-
-| Point | Model | With the reset tables | Noise-only cycles, distributed CRC alone | With the reset tables |
-|---|---|---|---|---|
-| K = 36, AL2, -3.60 dB | 1.00% | 1.00% | 77.0% | 74.0% |
-| K = 80, AL4, -3.27 dB | 0.85% | 0.85% | 90.4% | 90.4% |
-| K = 164, AL8, -2.88 dB | 0.95% | 0.95% | 86.5% | 86.5% |
-| PBCH, K = 56, AL8, -7.92 dB | 1.05% | 1.05% | 87.6% | 87.6% |
-| K = 36, AL1, -0.32 dB | 1.40% | 1.40% | 76.1% | 76.1% |
-| K = 36, AL4, -6.85 dB | 1.12% | 1.12% | 82.5% | 82.5% |
-| K = 36, AL8, -9.81 dB | 0.97% | 0.97% | 82.5% | 82.5% |
-| K = 36, AL16, -12.86 dB | 2.10% | 2.10% | 82.5% | 82.5% |
-
-No noise-only decode gave a match, in 46,664 DCI decodes and 6,666 PBCH decodes. The
-mean share of a full decode's cycles over the noise-only decodes of the three accuracy
-points is 83.6% with the reset tables (82.1% with the level points included), 53.1% with
-the fitted tables (which lose 1.00%, 1.07% and 1.18% of the frames) and 68.6% with the
-single table of release 1.0, against the 40% target. The decoder specification gives the
-reasons.
+The soft bits come from the demodulator model with its gain control (`figures_amplitude`
+in `candidate.py`), which holds the noise at a standard deviation of 6 soft-bit units at
+every point. The figures of `make model` at the reset configuration, with their run, are
+given once in the decoder specification (Results).
 
 ## RTL figures
 
