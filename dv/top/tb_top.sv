@@ -20,6 +20,7 @@ module tb_top
   localparam longint DefaultWatchdog = 4_000_000;
   localparam int PollGap = 24;
   localparam int StatusCfgIdleBit = 4;
+  localparam int CtrlScreenEnableBit = 3;
   localparam longint IdleWaitLimit = 100_000;
 
   // ------------------------------------------------------------------
@@ -603,6 +604,9 @@ module tb_top
   logic [        15:0] desc_rd;
   logic [        15:0] stat_rd;
 
+  // A case that has turned the pre-screen on reads CNT_SCREENED with the other counters
+  bit                  screen_written;
+
   function automatic void snoop_write(string name, logic [31:0] value);
     case (name)
       "DESC_BASE_LO":  desc_base[31:0] = value;
@@ -614,6 +618,7 @@ module tb_top
       "DESC_RD_IDX":   desc_rd = value[15:0];
       "STAT_RD_IDX":   stat_rd = value[15:0];
       "IRQ_ENABLE":    irq_enable = value[IrqW-1:0];
+      "CTRL":          screen_written |= value[CtrlScreenEnableBit];
       default: ;
     endcase
   endfunction
@@ -744,7 +749,6 @@ module tb_top
   int max_decode_cycles;
 
   // Per-slot counters as read from the registers, or as CNTWAIT latched them for an earlier slot
-  localparam int CntRegs = 9;
   string cnt_names[CntRegs] = '{
       "CNT_SLOT",
       "CNT_JOBS",
@@ -754,7 +758,8 @@ module tb_top
       "CNT_DROPPED",
       "CNT_INVALID",
       "CNT_MISSING",
-      "CNT_ESCALATED"
+      "CNT_ESCALATED",
+      "CNT_SCREENED"
   };
   // Latched counters by slot number times CntRegs plus the register, and the slots latched
   int latched_cnt[int];
@@ -762,7 +767,8 @@ module tb_top
 
   // Expected value of counter n: the case file's, or what the records show (-1), or for
   // CNT_ESCALATED of a slot in which every job escalates the completed jobs (-3). -2 is not
-  // judged, and -4 is a range (CNTRANGE).
+  // judged, and -4 is a range (CNTRANGE). A screened job completes without an engine, so
+  // CNT_JOBS leaves it out and CNT_SCREENED counts it.
   // A slot that met a live-register write, whose jobs each ran with the old or the new setting
   function automatic void judge_range(slot_exp_t slot, int n, int value);
     if (value < slot.cnt_lo[n] || value > slot.cnt_hi[n]) begin
@@ -783,6 +789,7 @@ module tb_top
     derived[6] = slot.seen_invalid;
     derived[7] = slot.seen_missing;
     derived[8] = -2;
+    derived[9] = slot.jobs_screened();
     if (slot.cnt[n] == -1) return derived[n];
     if (slot.cnt[n] == -3) begin
       if (n != 8) $fatal(1, "slot %0d: -3 given for %s", slot.number, cnt_names[n]);
@@ -1123,6 +1130,13 @@ module tb_top
       end
       slot  = chk.slots[slot_pos];
       found = 1'b0;
+      begin
+        job_exp_t screened = slot.screened_job(beat[0]);
+        if (screened != null) begin
+          $fatal(1, "descriptor %0d: slot %0d job %0d was screened and must write none: %h", idx,
+                 number, screened.id, beat[0]);
+        end
+      end
       if (slot.et_old >= 0) begin
         found = switch_desc(slot, addr, beat);
       end
@@ -1283,6 +1297,9 @@ module tb_top
         for (int n = 0; n < CntRegs; n++) begin
           int want = counter_want(slot, n);
           if (want == -2) continue;
+          if (!latched_cnt.exists(slot.number * CntRegs + n)) begin
+            $fatal(1, "slot %0d: %s expected but not latched by CNTWAIT", slot.number, cnt_names[n]);
+          end
           if (want == -4) begin
             judge_range(slot, n, latched_cnt[slot.number*CntRegs+n]);
             continue;
@@ -1500,6 +1517,7 @@ module tb_top
     desc_rd              = '0;
     stat_rd              = '0;
     irq_enable           = '0;
+    screen_written       = 1'b0;
     max_decode_cycles    = 0;
     last_strobe_cycle    = 0;
 
@@ -1634,8 +1652,10 @@ module tb_top
             if (trace) $display("[%0d] CNT_SLOT %0d", cycle, value[15:0]);
           end while (value[15:0] != 16'(number));
           for (int n = 0; n < CntRegs; n++) begin
+            if (n == CntScreened && !screen_written) continue;
             reg_read(cnt_names[n], 0, 0, value);
             seen[n] = int'(value[15:0]);
+            latched_cnt[number*CntRegs+n] = seen[n];
           end
           reg_read("CNT_SLOT", 0, 0, value);
           if (value[15:0] != 16'(number)) begin
@@ -1643,7 +1663,6 @@ module tb_top
                    line_no, number, value[15:0]);
           end
           if (trace) $display("[%0d] counters of slot %0d: %p", cycle, number, seen);
-          foreach (seen[n]) latched_cnt[number*CntRegs+n] = seen[n];
           latched_slot[number] = 1'b1;
           checks++;
         end

@@ -1,5 +1,5 @@
-// PBCH, static-register and adaptive-list cover points of the top-level testbench, seen at the
-// ports of hnd_top
+// PBCH, static-register, adaptive-list and pre-screen cover points of the top-level testbench,
+// seen at the ports of hnd_top
 `include "hnd_assert.svh"
 
 module tb_top_cover
@@ -51,6 +51,7 @@ module tb_top_cover
   localparam int DescEscalatedBit = 27;
   localparam int BuildAdaptiveBit = 6;
   localparam int CtrlAlEnableBit = 2;
+  localparam int CtrlScreenEnableBit = 3;
 
   // Status record fields
   localparam int RecInvalidBit = 26;
@@ -59,6 +60,9 @@ module tb_top_cover
   localparam int RecNotWalkedBit = 29;
   localparam int RecCceRangeBit = 68;
   localparam int RecPbchFormBit = 69;
+  localparam int RecMaskLsb = 32;
+  localparam int RecDroppedLsb = 44;
+  localparam int RecScreenedLsb = 70;
 
   typedef enum int {
     CovRecDetected,
@@ -95,6 +99,19 @@ module tb_top_cover
     CovAlEnableMidSlot,
     CovAlMarginMidSlot,
     CovAlCntEscalated,
+    CovScreenedEntry,
+    CovScreenedSize0,
+    CovScreenedSize1,
+    CovScreenedSize2,
+    CovScreenedSize3,
+    CovScreenedPbch,
+    CovScreenedBesideDecoded,
+    CovScreenedInCutSlot,
+    CovScreenEnableTurn,
+    CovScreenEnableMidSlot,
+    CovScreenThreshRejected,
+    CovScreenThreshAccepted,
+    CovCntScreened,
     CovCount
   } cover_e;
 
@@ -112,6 +129,7 @@ module tb_top_cover
   logic [ApbAddrW-1:0] ctrl_offset;
   logic [ApbAddrW-1:0] margin_offset;
   logic [ApbAddrW-1:0] escalated_offset;
+  logic [ApbAddrW-1:0] screened_offset;
   logic [ApbAddrW-1:0] build_offset;
   logic [ApbAddrW-1:0] commit_offset;
   logic [ApbAddrW-1:0] count_offset;
@@ -122,11 +140,13 @@ module tb_top_cover
   logic [ApbAddrW-1:0] cce_count_offset[NumCarriers];
   logic [ApbAddrW-1:0] bounds_offset;
   logic [ApbAddrW-1:0] stop_offset     [StopTables*StopTableRegs];
+  logic [ApbAddrW-1:0] screen_offset   [StopTables];
 
   initial begin
     ctrl_offset   = ApbAddrW'(tb_top_reg_offset("CTRL", 0, 0));
     margin_offset = ApbAddrW'(tb_top_reg_offset("MARGIN_THRESH", 0, 0));
     escalated_offset = ApbAddrW'(tb_top_reg_offset("CNT_ESCALATED", 0, 0));
+    screened_offset = ApbAddrW'(tb_top_reg_offset("CNT_SCREENED", 0, 0));
     build_offset  = ApbAddrW'(tb_top_reg_offset("BUILD", 0, 0));
     commit_offset = ApbAddrW'(tb_top_reg_offset("COMMIT", 0, 0));
     count_offset  = ApbAddrW'(tb_top_reg_offset("TABLE_COUNT", 0, 0));
@@ -142,8 +162,16 @@ module tb_top_cover
       for (int i = 0; i < StopTableRegs; i++) begin
         stop_offset[t*StopTableRegs+i] = ApbAddrW'(tb_top_reg_offset("MSTOP_TABLE", t, i));
       end
+      screen_offset[t] = ApbAddrW'(tb_top_reg_offset("SCREEN_THRESH", t, 0));
     end
   end
+
+  function automatic bit is_screen_thresh(logic [ApbAddrW-1:0] word);
+    foreach (screen_offset[t]) begin
+      if (word == screen_offset[t]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit is_static(logic [ApbAddrW-1:0] word);
     if (word == bounds_offset) return 1'b1;
@@ -172,6 +200,9 @@ module tb_top_cover
   bit    al_enable;
   bit    al_built;
   int    engines;
+  // SCREEN_ENABLE as written, and as the last turn took it (-1 before the first turn)
+  bit    screen_enable;
+  int    turn_screen;
 
   function automatic bank_t empty_bank();
     bank_t bank;
@@ -254,6 +285,9 @@ module tb_top_cover
   int     slot_cce_base  [int];
   // Records still to come of each slot since its turn
   int     records_left   [int];
+  // Slots with a screened size, and slots with a dropped record, seen so far
+  bit     slot_screened  [int];
+  bit     slot_dropped   [int];
 
   function automatic int entry_key(int slot, int entry);
     return slot * EntryCount + entry;
@@ -280,7 +314,11 @@ module tb_top_cover
     slot_cce_count.delete();
     slot_cce_base.delete();
     records_left.delete();
+    slot_screened.delete();
+    slot_dropped.delete();
   endfunction
+
+  bit hit_turn_screen;
 
   // A turn takes the committed bank and opens slot k
   function automatic void start_turn();
@@ -290,6 +328,8 @@ module tb_top_cover
     end
     slot_number++;
     if (active.count != 0) records_left[slot_number] = active.count;
+    if (turn_screen >= 0 && int'(screen_enable) != turn_screen) hit_turn_screen = 1'b1;
+    turn_screen = int'(screen_enable);
     for (int c = 0; c < NumCarriers; c++) begin
       slot_cce_count[slot_number*NumCarriers+c] = active.cce_count[c];
       slot_cce_base[slot_number*NumCarriers+c]  = active.cce_base[c];
@@ -398,6 +438,22 @@ module tb_top_cover
         hit[CovSharedLostOneKind] = record_lost[other] != word[RecLostDescBit];
       end
     end
+    // screened sizes, beside a decoded size of the entry and in a slot that a strobe cut
+    if (walked && word[RecScreenedLsb+:NumSizes] != '0) begin
+      logic [NumSizes-1:0] screened = word[RecScreenedLsb+:NumSizes];
+      logic [NumSizes-1:0] decoded = word[RecMaskLsb+:NumSizes] & ~screened &
+          ~word[RecDroppedLsb+:NumSizes];
+      hit[CovScreenedEntry] = 1'b1;
+      hit[CovScreenedSize0] = screened[0];
+      hit[CovScreenedSize1] = screened[1];
+      hit[CovScreenedSize2] = screened[2];
+      hit[CovScreenedSize3] = screened[3];
+      hit[CovScreenedPbch] = kind;
+      hit[CovScreenedBesideDecoded] = !kind && decoded != '0;
+      slot_screened[slot] = 1'b1;
+    end
+    if (walked && outcome == OutDropped) slot_dropped[slot] = 1'b1;
+    hit[CovScreenedInCutSlot] = slot_screened.exists(slot) && slot_dropped.exists(slot);
     if (walked && desc_kind_seen.exists(kind_key(key, !kind))) begin
       if (kind) hit[CovRntiDescOnPbchEntry] = 1'b1;
       else hit[CovDescOnPdcchEntry] = 1'b1;
@@ -446,6 +502,8 @@ module tb_top_cover
       commit_pending = 1'b0;
       enable = 1'b0;
       al_enable = 1'b0;
+      screen_enable = ScreenEnableReset;
+      turn_screen = -1;
       slot_number = 0;
       last_turn = -1;
     end else begin
@@ -456,7 +514,9 @@ module tb_top_cover
       // turn first, so that a write in the strobe cycle lands after the copy
       if (slot_strobe_i && enable && (last_turn < 0 || cycle - last_turn > SwapWindow)) begin
         hit[CovStrobePending] = older_pbch_waiting(slot_number + 1);
+        hit_turn_screen = 1'b0;
         start_turn();
+        hit[CovScreenEnableTurn] = hit_turn_screen;
         last_turn = cycle;
       end
 
@@ -468,11 +528,18 @@ module tb_top_cover
         end
         hit[CovAlCntEscalated] = !apb_pwrite_i && word == escalated_offset &&
             apb_prdata_i[15:0] != '0;
+        hit[CovCntScreened] = !apb_pwrite_i && word == screened_offset && apb_prdata_i[15:0] != '0;
         // Live writes that a decoding slot meets, seen as a change while it has records to come
         if (apb_pwrite_i && !apb_pslverr_i && records_left.num() != 0) begin
           hit[CovAlEnableMidSlot] = word == ctrl_offset && al_built &&
               apb_pwdata_i[CtrlAlEnableBit] != al_enable;
           hit[CovAlMarginMidSlot] = word == margin_offset && al_enable;
+          hit[CovScreenEnableMidSlot] = word == ctrl_offset &&
+              apb_pwdata_i[CtrlScreenEnableBit] != screen_enable;
+        end
+        if (apb_pwrite_i && is_screen_thresh(word)) begin
+          hit[CovScreenThreshRejected] = apb_pslverr_i;
+          hit[CovScreenThreshAccepted] = !apb_pslverr_i;
         end
         if (apb_pwrite_i && is_static(word)) begin
           hit[CovStaticRejected] = apb_pslverr_i;
@@ -480,8 +547,9 @@ module tb_top_cover
         end
         if (apb_pwrite_i && !apb_pslverr_i) begin
           if (word == ctrl_offset) begin
-            enable    = apb_pwdata_i[0];
-            al_enable = apb_pwdata_i[CtrlAlEnableBit] && al_built;
+            enable        = apb_pwdata_i[0];
+            al_enable     = apb_pwdata_i[CtrlAlEnableBit] && al_built;
+            screen_enable = apb_pwdata_i[CtrlScreenEnableBit];
           end
           if (word == commit_offset && apb_pwdata_i[0]) commit_pending = 1'b1;
           bank_write(word, apb_pwdata_i);
@@ -508,6 +576,8 @@ module tb_top_cover
     enable = 1'b0;
     al_enable = 1'b0;
     al_built = 1'b0;
+    screen_enable = ScreenEnableReset;
+    turn_screen = -1;
     engines = 0;
     slot_number = 0;
   end
@@ -552,7 +622,8 @@ module tb_top_cover
   `HND_COVER(StaticWriteRejected_C, hit_q[CovStaticRejected], clk_i, armed_q)
   `HND_COVER(StaticWriteAccepted_C, hit_q[CovStaticAccepted], clk_i, armed_q)
 
-  // Hits of the adaptive-list points, printed at the end so that a run without coverage shows them
+  // Hits of the adaptive-list and pre-screen points, printed at the end so that a run without
+  // coverage shows them
   int al_hits[CovCount] = '{default: 0};
 
   always @(posedge clk_i) begin
@@ -561,15 +632,18 @@ module tb_top_cover
     end
   end
 
-  final begin
-    string  line;
-    cover_e point;
-    line = "cover: adaptive-list points";
-    for (int c = int'(CovAlDescFirstPass); c < int'(CovCount); c++) begin
-      point = cover_e'(c);
-      line  = {line, $sformatf(" %s=%0d", point.name(), al_hits[c])};
+  function automatic string hit_line(string title, cover_e first, cover_e last);
+    string line = title;
+    for (int c = int'(first); c <= int'(last); c++) begin
+      cover_e point = cover_e'(c);
+      line = {line, $sformatf(" %s=%0d", point.name(), al_hits[c])};
     end
-    $display("%s", line);
+    return line;
+  endfunction
+
+  final begin
+    $display("%s", hit_line("cover: adaptive-list points", CovAlDescFirstPass, CovAlCntEscalated));
+    $display("%s", hit_line("cover: pre-screen points", CovScreenedEntry, CovCntScreened));
   end
 
   // Adaptive-list descriptors by pass, early termination and kind
@@ -585,5 +659,22 @@ module tb_top_cover
   `HND_COVER(AlEnableMidSlot_C, hit_q[CovAlEnableMidSlot], clk_i, armed_q)
   `HND_COVER(AlMarginMidSlot_C, hit_q[CovAlMarginMidSlot], clk_i, armed_q)
   `HND_COVER(AlCntEscalated_C, hit_q[CovAlCntEscalated], clk_i, armed_q)
+
+  // Screened jobs by size position and kind, beside decoded sizes and in a cut slot
+  `HND_COVER(ScreenedEntry_C, hit_q[CovScreenedEntry], clk_i, armed_q)
+  `HND_COVER(ScreenedSize0_C, hit_q[CovScreenedSize0], clk_i, armed_q)
+  `HND_COVER(ScreenedSize1_C, hit_q[CovScreenedSize1], clk_i, armed_q)
+  `HND_COVER(ScreenedSize2_C, hit_q[CovScreenedSize2], clk_i, armed_q)
+  `HND_COVER(ScreenedSize3_C, hit_q[CovScreenedSize3], clk_i, armed_q)
+  `HND_COVER(ScreenedPbch_C, hit_q[CovScreenedPbch], clk_i, armed_q)
+  `HND_COVER(ScreenedBesideDecoded_C, hit_q[CovScreenedBesideDecoded], clk_i, armed_q)
+  `HND_COVER(ScreenedInCutSlot_C, hit_q[CovScreenedInCutSlot], clk_i, armed_q)
+
+  // The enable taken at a turn and written while a slot decodes, thresholds and the counter
+  `HND_COVER(ScreenEnableTurn_C, hit_q[CovScreenEnableTurn], clk_i, armed_q)
+  `HND_COVER(ScreenEnableMidSlot_C, hit_q[CovScreenEnableMidSlot], clk_i, armed_q)
+  `HND_COVER(ScreenThreshRejected_C, hit_q[CovScreenThreshRejected], clk_i, armed_q)
+  `HND_COVER(ScreenThreshAccepted_C, hit_q[CovScreenThreshAccepted], clk_i, armed_q)
+  `HND_COVER(CntScreened_C, hit_q[CovCntScreened], clk_i, armed_q)
 
 endmodule

@@ -33,6 +33,10 @@ package tb_top_pkg;
   } live_class_e;
 
   localparam int LiveClasses = 3;
+
+  // Per-slot counters, CNT_SLOT to CNT_ESCALATED and then CNT_SCREENED
+  localparam int CntRegs = 10;
+  localparam int CntScreened = 9;
   localparam longint NoBound = 64'sh3FFF_FFFF_FFFF_FFFF;
 
   // Kind bits of a descriptor (beat 0) and of a status record
@@ -54,6 +58,12 @@ package tb_top_pkg;
   class job_exp_t;
     int          id;
     int          written_descs;
+    // A job that the pre-screen retires, with the key that a descriptor of it would carry
+    bit          screened          = 1'b0;
+    int          key_carrier;
+    int          key_cce;
+    int          key_al;
+    int          key_a;
     job_state_e  state             = JobUnknown;
     int          next_desc         = 0;
     int          hw                = -1;
@@ -102,9 +112,9 @@ package tb_top_pkg;
     job_exp_t  jobs           [$];
     desc_exp_t descs          [$];
     rec_exp_t  recs           [$];
-    int        cnt            [9];
-    int        cnt_lo         [9];
-    int        cnt_hi         [9];
+    int        cnt            [CntRegs];
+    int        cnt_lo         [CntRegs];
+    int        cnt_hi         [CntRegs];
     int        lost_descs          = 0;
     int        et_old              = -1;
     string     switch_reg          = "";
@@ -146,10 +156,28 @@ package tb_top_pkg;
       seen_not_walked += int'(word[29]);
     endfunction
 
+    // An engine decoded the job, so a screened job is not counted
     function int jobs_completed();
       int n = 0;
-      foreach (jobs[k]) n += int'(jobs[k].state == JobCompleted);
+      foreach (jobs[k]) n += int'(jobs[k].state == JobCompleted && !jobs[k].screened);
       return n;
+    endfunction
+
+    function int jobs_screened();
+      int n = 0;
+      foreach (jobs[k]) n += int'(jobs[k].state == JobCompleted && jobs[k].screened);
+      return n;
+    endfunction
+
+    // The screened job whose key a descriptor names, or null
+    function job_exp_t screened_job(logic [127:0] beat0);
+      foreach (jobs[k]) begin
+        if (jobs[k].screened && int'(beat0[23:22]) == jobs[k].key_carrier &&
+            int'(beat0[31:24]) == jobs[k].key_cce && int'(beat0[34:32]) == jobs[k].key_al &&
+            int'(beat0[47:40]) == jobs[k].key_a)
+          return jobs[k];
+      end
+      return null;
     endfunction
 
     // Descriptors of a job that the ring lacks, where the slot met a full ring
@@ -312,6 +340,14 @@ package tb_top_pkg;
           job_exp_t job = new();
           job.id = toks[1].atoi();
           job.written_descs = 0;
+          if (toks.size() > 3) begin
+            if (toks[3] != "S" || toks.size() != 8) $fatal(1, "line %0d: bad JOB line", line_no);
+            job.screened = 1'b1;
+            job.key_carrier = toks[4].atoi();
+            job.key_cce = toks[5].atoi();
+            job.key_al = toks[6].atoi();
+            job.key_a = toks[7].atoi();
+          end
           slot.jobs.push_back(job);
         end
         "DESC": begin
@@ -360,7 +396,12 @@ package tb_top_pkg;
           rec.masks.push_back(16'(toks[2].atohex()));
           rec.words.push_back(hex128(toks[3]));
         end
-        "CNT": for (int n = 0; n < 9; n++) slot.cnt[n] = toks[1+n].atoi();
+        "CNT": begin
+          // Cases written before the pre-screen give nine counters and leave CNT_SCREENED unread
+          if (toks.size() != CntRegs && toks.size() != CntRegs + 1)
+            $fatal(1, "line %0d: %0d counters", line_no, toks.size() - 1);
+          for (int n = 0; n < CntRegs; n++) slot.cnt[n] = n + 1 < toks.size() ? toks[1+n].atoi() : -2;
+        end
         "CNTRANGE": begin
           slot.cnt_lo[toks[1].atoi()] = toks[2].atoi();
           slot.cnt_hi[toks[1].atoi()] = toks[3].atoi();

@@ -3,6 +3,14 @@
 
 #include "../../sw/include/hnd_regs.h"
 
+/* Pre-screen registers at their offsets of release 1.3, for a header that does not name them yet */
+#ifndef HND_REG_CNT_SCREENED
+#define HND_REG_CNT_SCREENED 0x0BCu
+#endif
+#ifndef HND_REG_SCREEN_THRESH
+#define HND_REG_SCREEN_THRESH(t) (0x400u + 0x40u * (unsigned int)(t) + 0x024u)
+#endif
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -44,6 +52,7 @@ static const struct reg_name plain_regs[] = {
   {"CNT_INVALID", HND_REG_CNT_INVALID},
   {"CNT_MISSING", HND_REG_CNT_MISSING},
   {"CNT_ESCALATED", HND_REG_CNT_ESCALATED},
+  {"CNT_SCREENED", HND_REG_CNT_SCREENED},
   {"ERR_FRAMING", HND_REG_ERR_FRAMING},
   {"ERR_STROBE", HND_REG_ERR_STROBE},
   {"ERR_DESC_OVF", HND_REG_ERR_DESC_OVF},
@@ -54,7 +63,7 @@ static const struct reg_name plain_regs[] = {
 
 /* Byte offset of a named register, or 0xFFFFFFFF for an unknown name.
    ENTRY takes the register index, MSTOP_TABLE the table and the register index, GATE_THRESH
-   the table, CAR_* the carrier and the RNTI index, RAW the offset itself. */
+   and SCREEN_THRESH the table, CAR_* the carrier and the RNTI index, RAW the offset itself. */
 unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   unsigned int k;
 
@@ -67,6 +76,7 @@ unsigned int tb_top_reg_offset(const char *name, int i, int j) {
   if (strcmp(name, "ENTRY") == 0) return HND_REG_ENTRY(i);
   if (strcmp(name, "MSTOP_TABLE") == 0) return HND_REG_MSTOP_TABLE(i, j);
   if (strcmp(name, "GATE_THRESH") == 0) return HND_REG_GATE_THRESH(i);
+  if (strcmp(name, "SCREEN_THRESH") == 0) return HND_REG_SCREEN_THRESH(i);
   if (strcmp(name, "CAR_RNTI") == 0) return HND_REG_CAR_RNTI(i, j);
   if (strcmp(name, "CAR_RNTI_VALID") == 0) return HND_REG_CAR_RNTI_VALID(i);
   if (strcmp(name, "CAR_SIZES") == 0) return HND_REG_CAR_SIZES(i);
