@@ -619,7 +619,7 @@ module tb_top
       "STAT_RD_IDX":   stat_rd = value[15:0];
       "IRQ_ENABLE":    irq_enable = value[IrqW-1:0];
       "CTRL":          screen_written |= value[CtrlScreenEnableBit];
-      default: ;
+      default:         ;
     endcase
   endfunction
 
@@ -1298,7 +1298,8 @@ module tb_top
           int want = counter_want(slot, n);
           if (want == -2) continue;
           if (!latched_cnt.exists(slot.number * CntRegs + n)) begin
-            $fatal(1, "slot %0d: %s expected but not latched by CNTWAIT", slot.number, cnt_names[n]);
+            $fatal(1, "slot %0d: %s expected but not latched by CNTWAIT", slot.number,
+                   cnt_names[n]);
           end
           if (want == -4) begin
             judge_range(slot, n, latched_cnt[slot.number*CntRegs+n]);

@@ -37,6 +37,7 @@ package tb_top_pkg;
   // Per-slot counters, CNT_SLOT to CNT_ESCALATED and then CNT_SCREENED
   localparam int CntRegs = 10;
   localparam int CntScreened = 9;
+  typedef int counters_t[CntRegs];
   localparam longint NoBound = 64'sh3FFF_FFFF_FFFF_FFFF;
 
   // Kind bits of a descriptor (beat 0) and of a status record
@@ -112,9 +113,6 @@ package tb_top_pkg;
     job_exp_t  jobs           [$];
     desc_exp_t descs          [$];
     rec_exp_t  recs           [$];
-    int        cnt            [CntRegs];
-    int        cnt_lo         [CntRegs];
-    int        cnt_hi         [CntRegs];
     int        lost_descs          = 0;
     int        et_old              = -1;
     string     switch_reg          = "";
@@ -124,6 +122,11 @@ package tb_top_pkg;
     int        seen_invalid        = 0;
     int        seen_missing        = 0;
     int        seen_not_walked     = 0;
+
+    // Per-slot counters expected, and the bounds of a CNTRANGE line
+    counters_t cnt;
+    counters_t cnt_lo;
+    counters_t cnt_hi;
 
     function job_exp_t find_job(int id);
       foreach (jobs[k]) begin
@@ -400,7 +403,9 @@ package tb_top_pkg;
           // Cases written before the pre-screen give nine counters and leave CNT_SCREENED unread
           if (toks.size() != CntRegs && toks.size() != CntRegs + 1)
             $fatal(1, "line %0d: %0d counters", line_no, toks.size() - 1);
-          for (int n = 0; n < CntRegs; n++) slot.cnt[n] = n + 1 < toks.size() ? toks[1+n].atoi() : -2;
+          for (int n = 0; n < CntRegs; n++) begin
+            slot.cnt[n] = n + 1 < toks.size() ? toks[1+n].atoi() : -2;
+          end
         end
         "CNTRANGE": begin
           slot.cnt_lo[toks[1].atoi()] = toks[2].atoi();
