@@ -604,7 +604,8 @@ module tb_top
   logic [        15:0] desc_rd;
   logic [        15:0] stat_rd;
 
-  // A case that has turned the pre-screen on reads CNT_SCREENED with the other counters
+  // A case that has written a screen threshold or set the screen enable reads CNT_SCREENED
+  // with the other counters
   bit                  screen_written;
 
   function automatic void snoop_write(string name, logic [31:0] value);
@@ -619,6 +620,7 @@ module tb_top
       "STAT_RD_IDX":   stat_rd = value[15:0];
       "IRQ_ENABLE":    irq_enable = value[IrqW-1:0];
       "CTRL":          screen_written |= value[CtrlScreenEnableBit];
+      "SCREEN_THRESH": screen_written = 1'b1;
       default:         ;
     endcase
   endfunction
@@ -1629,6 +1631,7 @@ module tb_top
           end
           apb_post(toks[1], offset_of(toks[1], toks[2].atoi(), toks[3].atoi()), toks[4].atohex(),
                    toks.size() > 6 && toks[6].atoi() != 0, 1'b1);
+          if (toks.size() <= 6 || toks[6].atoi() == 0) snoop_write(toks[1], toks[4].atohex());
           checks++;
           apb_drain();
           #1;
