@@ -560,3 +560,100 @@ target. It found the seven cases below.
      - ``top:et_pair`` and ``top/no_al:et_pair`` (with the list on, the jobs in
        which no stop ended the first pass and no metric stop a later one), and
        ``top:et_switch`` with the list off. Covered.
+
+CCE-energy pre-screen review
+----------------------------
+
+The pre-screen (Hunedoara-SCL Architecture, CCE-energy pre-screening) was reviewed
+before its design work in the same way, with the requirements and the whole
+architecture in hand. The reviewer also computed the threshold statistics from the
+quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip at
+31. The review found the seven cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - S1
+     - Entry 0 names an empty AL4 set with four sizes, and entry 5 names the same
+       set with size 0. If the screen retired job 0 as soon as its verdict came,
+       the request of entry 5 would find a retired job and set a pending bit that
+       nothing clears, so the slot would never end. A PBCH entry and a DCI entry
+       that share a job fail in the same way.
+     - serious
+     - The screen only records a verdict bit per job. Screened jobs retire in the
+       bucket pass, which runs after the walk has linked every entry to its jobs,
+       and no engine result of the slot can retire during it.
+     - ``top:screen_shared`` (an empty AL4 set named with four sizes by entry 0
+       and again by entries 5 and 9, and an empty PBCH region that a PBCH entry
+       and two AL8 DCI entries with A = 32 share, every record and the slot end
+       checked, then the same slot with the screen off).
+   * - S2
+     - A single threshold per level, fitted at the level's accuracy point,
+       screens 1.3% of the valid K = 56 AL4 candidates and about 20% of the
+       K = 36 AL4 candidates at their own 1% points, because a smaller payload
+       works at a lower Es/N0.
+     - serious
+     - One threshold per level and payload-size class (the class of the stop
+       tables), each fitted at the smallest K of its class at that K's own
+       floating-point 1% point, kept in the static register file.
+     - ``make model`` (the study for every level and class) and ``make figures``
+       (block errors with the screen on, at a (K, E) that no fit used). Not
+       covered yet, since the reset thresholds are still 0 in the model and in
+       the package.
+   * - S3
+     - A screen that takes two cycles a job falls behind a walk that creates a
+       job every cycle, which pushes the first offer past 320 cycles. Done in two
+       pipeline stages, the read, the alignment, a 16-term add and the compare
+       come to about 6 ns against 3 ns.
+     - serious
+     - One job a cycle in three stages: read, align and mask, then a carry-save
+       reduction, then the final add with minus T x AL, whose sign is the
+       verdict. The bucket pass waits about three cycles for the last verdict.
+     - ``make synth`` of the scheduler and the first-offer figure of
+       ``unit/sched``. ``top:screen_static`` holds its last slot, with 24 of its
+       56 jobs screened, to 41,600 cycles.
+   * - S4
+     - A screen rate of 1 in 10,000 valid candidates cannot be shown on a few
+       thousand tuning frames, because 0 screened of 4,000 still allows 7.5 in
+       10,000 at 95% confidence.
+     - minor
+     - The model computes the screen rate exactly from the distribution of the
+       sum, and checks that computation against counted frames at a higher rate.
+     - ``make model-test``. Not covered yet: the model's tests check the energy
+       and the screen rule, and the rate computation is not written.
+   * - S5
+     - A TLAST comes in the strobe cycle with the swap at its earliest. An energy
+       write a few cycles later that takes the current ingest half writes the
+       wrong half, and the sealed half keeps an energy from two slots back beside
+       a set valid bit.
+     - minor
+     - The energy write carries its half, and the turn does not swap the halves
+       until the write has landed.
+     - ``unit/ingest`` (TLAST in the strobe cycle). ``top:straddle`` already
+       has a TLAST in the strobe cycle but runs with the screen off.
+   * - S6
+     - A strobe lets drop mode drop job j while the screen still has j in flight,
+       and the screen then retires j a second time a cycle later.
+     - minor
+     - The screen pipeline is part of the walk's idle condition, and a strobe
+       discards the verdicts in flight.
+     - ``top:screen_strobe`` (strobes 40, 110, 160 and 400 cycles after the turn
+       of a 64-entry slot in which 32 of the 64 jobs are screened, with each
+       entry's record, the job states and the counters of the cut slot checked).
+   * - S7
+     - If a threshold of 0 still screened all-zero candidates, a top-level test
+       that feeds all-zero soft bits to get equal path metrics would no longer
+       reach an engine.
+     - minor
+     - The screen has an enable bit that is sampled at the turn, a threshold of
+       0 screens nothing, and such tests turn the screen off.
+     - ``top:screen_equal_metrics`` (all-zero candidates decoded with the screen
+       off, screened with it on, and decoded again with every threshold at 0).
+       No earlier top-level case feeds all-zero soft bits, and every earlier case
+       writes CTRL = 3, which turns the screen off.

@@ -443,6 +443,126 @@ adaptive list. On its first version they filled every class of the live-register
 rule (7 and 9 jobs that had to keep the old value, 25 and 23 that could take
 either), and they keep doing so only while the design's timing stays near it.
 
+CCE-energy pre-screen
+---------------------
+
+The model screens a job when the energy of its CCEs is below T x AL, with T the
+SCREEN_THRESH entry of its level and class and the enable that its slot took at the
+turn (``sched.screen_jobs``). A screened job has no decode and no descriptor, and its
+entries report it in the per-size screened bits of the status record (bits 73:70).
+The testbench compares those bits with the rest of the record word and CNT_SCREENED
+with the other per-slot counters. It also fails any descriptor that names the key of
+a screened job (carrier, first CCE, AL and A), which the JOB lines of the case file
+give. CNT_JOBS counts only the jobs that an engine decoded.
+
+Every case of an earlier release writes CTRL with SCREEN_ENABLE clear, which turns
+the screen off, and none writes a threshold, so their expected results stay as they
+were and they do not read CNT_SCREENED. A case reads it from the first write of a SCREEN_THRESH entry or of
+CTRL with SCREEN_ENABLE set, and its CNT lines then have ten values. The reset cases
+(``reset``, ``pbch_reset``, ``al_strobe`` and the reduced ``gate``) changed with the
+register map. After a reset they read ID 0x484E0103 and CTRL 0xA, ``reset`` also reads
+CNT_SCREENED and the twenty SCREEN_THRESH entries, and 0x0BC, 0x424 and 0x8E4 left its
+list of unmapped offsets.
+
+Most cases write their own thresholds, 200 + 60 x class + 10 x level energy units a
+CCE, which rise with the class as the fitted ones do. The soft bits of a screened or
+nearly screened set are written to an exact energy: between the limits T x AL of an
+entry's two sizes, one below the higher limit, or exactly on it, which is not
+screened. Some of these soft bits are 31 and -32, which counts as 31. Quiet CCEs,
+with magnitudes of 0 to 2 (about 130 a CCE), are screened by every written threshold,
+and noise at the functional amplitude (about 690 a CCE) and the DCIs are above all
+of them. Sets of AL2, AL4 and AL16 cross a row of 16 energies in the store.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Run
+     - Checks
+   * - ``top:screen_static``
+     - SCREEN_THRESH writes while enabled, while a slot decodes and while disabled
+       with work left, all refused with PSLVERR and no change. After
+       STATUS.CFG_IDLE the entries are written, partly through byte lanes, and the
+       next slot screens 24 of its 56 jobs on every carrier and level, with entries
+       screened on one size and decoded on the other. That slot is held to the
+       41,600-cycle budget.
+   * - ``top:screen_enable_switch``
+     - CTRL.SCREEN_ENABLE written 20 and 200 cycles after the turn, on and then
+       off. Each slot screens exactly as the enable stood at its turn.
+   * - ``top:screen_shared``
+     - Entries that meet on a screened job (design review, S1): an empty AL4 set
+       with four sizes named again by later entries, and an empty PBCH region
+       shared by a PBCH entry and A = 32 AL8 DCI entries. Then the same slot with
+       the screen off, where the empty PBCH region passes as the all-zero block.
+   * - ``top:screen_strobe``
+     - Strobes 40, 110, 160 and 400 cycles after the turn of a 64-entry slot with
+       32 screened jobs (design review, S6). Every entry gets one record, no job
+       is seen both screened and dropped, and the cut slot's counters (read with
+       ``CNTWAIT``) follow from its records.
+   * - ``top:screen_equal_metrics``
+     - All-zero candidates, PBCH and DCIs from AL1 to AL16 (design review, S7).
+       With the screen off they reach an engine, each PBCH as a match with
+       margin 0. With the screen on they are all screened, and with every
+       threshold at 0 they reach an engine again.
+   * - ``top:screen_occupied``
+     - Candidates that carry a valid codeword for an RNTI the carrier does not
+       monitor, from 10 dB down to -5 dB. None is screened and none gives a
+       descriptor. With early termination on 22 of the 24 entries end early,
+       with it off none does, and a MARGIN_THRESH of 4095 refuses the two DCIs
+       of our own that sit among them.
+
+``top/one_engine``, ``top/no_et`` and ``top/no_al`` run ``screen_static``, and
+``top/no_et`` also runs ``screen_occupied``, where no entry ends early.
+
+Two cases wait for the reset thresholds of the model study, which are still 0 in the
+model and in the package, so that nothing is screened at reset. ``screen_mix`` screens
+and decodes jobs on every carrier and level at the reset thresholds, with early
+termination on and then off, and ``screen_pbch_empty`` has an empty PBCH region
+screened at reset, where it must no longer pass as a PBCH match. The generator holds
+both, and until the thresholds are set it leaves them out of a full run with a
+message and refuses them by name. They are not yet in the run lists, so they are not
+run on any build.
+
+The port monitor has thirteen pre-screen cover points, printed at the end of every run
+beside the adaptive-list points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Hit by
+     - Run
+   * - ``ScreenedEntry_C``
+     - a walked record with a screened size
+     - ``screen_static``
+   * - ``ScreenedSize0_C`` to ``ScreenedSize3_C``
+     - a screened job at each size position
+     - ``screen_static``
+   * - ``ScreenedPbch_C``
+     - a PBCH record with its job screened
+     - ``screen_shared``
+   * - ``ScreenedBesideDecoded_C``
+     - a PDCCH record with one size screened and another decoded
+     - ``screen_static``
+   * - ``ScreenedInCutSlot_C``
+     - screened and dropped records in one slot
+     - ``screen_strobe``
+   * - ``ScreenEnableTurn_C``
+     - a turn that takes another SCREEN_ENABLE than the turn before
+     - ``screen_enable_switch``
+   * - ``ScreenEnableMidSlot_C``
+     - a CTRL write that changes SCREEN_ENABLE while a slot has records to come
+     - ``screen_enable_switch``
+   * - ``ScreenThreshRejected_C``, ``ScreenThreshAccepted_C``
+     - a SCREEN_THRESH write with PSLVERR, and one without
+     - ``screen_static``
+   * - ``CntScreened_C``
+     - a read of CNT_SCREENED that is not 0
+     - ``screen_static``
+
+These runs have not yet been run against the pre-screen RTL.
+
 Saturation of g
 ---------------
 
