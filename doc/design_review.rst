@@ -602,10 +602,10 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
      - One threshold per level and payload-size class (the class of the stop
        tables), each fitted at the smallest K of its class at that K's own
        floating-point 1% point, kept in the static register file.
-     - ``make model`` (the study for every level and class) and ``make figures``
-       (block errors with the screen on, at a (K, E) that no fit used). Not
-       covered yet, since the reset thresholds are still 0 in the model and in
-       the package.
+     - ``make screen-study`` (the reset threshold of every level and class from
+       the exact energy distribution, with its screen rates) and ``top:screen_mix``
+       (the reset thresholds in the RTL on every level and class). The block
+       errors of the RTL with the screen on (``make figures``) have not been run.
    * - S3
      - A screen that takes two cycles a job falls behind a walk that creates a
        job every cycle, which pushes the first offer past 320 cycles. Done in two
@@ -625,8 +625,8 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
      - minor
      - The model computes the screen rate exactly from the distribution of the
        sum, and checks that computation against counted frames at a higher rate.
-     - ``make model-test``. Not covered yet: the model's tests check the energy
-       and the screen rule, and the rate computation is not written.
+     - ``make screen-study`` and ``make model-test`` (the exact rate against
+       candidates counted at a higher rate).
    * - S5
      - A TLAST comes in the strobe cycle with the swap at its earliest. An energy
        write a few cycles later that takes the current ingest half writes the

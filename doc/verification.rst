@@ -464,14 +464,18 @@ register map. After a reset they read ID 0x484E0103 and CTRL 0xA, ``reset`` also
 CNT_SCREENED and the twenty SCREEN_THRESH entries, and 0x0BC, 0x424 and 0x8E4 left its
 list of unmapped offsets.
 
-Most cases write their own thresholds, 200 + 60 x class + 10 x level energy units a
-CCE, which rise with the class as the fitted ones do. The soft bits of a screened or
+``screen_mix`` and ``screen_pbch_empty`` run at the reset thresholds. The other cases
+write their own, 200 + 60 x class + 10 x level energy units a CCE, which rise with the
+class as the fitted ones do, so that they do not change when the study is run again. The soft bits of a screened or
 nearly screened set are written to an exact energy: between the limits T x AL of an
 entry's two sizes, one below the higher limit, or exactly on it, which is not
 screened. Some of these soft bits are 31 and -32, which counts as 31. Quiet CCEs,
-with magnitudes of 0 to 2 (about 130 a CCE), are screened by every written threshold,
-and noise at the functional amplitude (about 690 a CCE) and the DCIs are above all
-of them. Sets of AL2, AL4 and AL16 cross a row of 16 energies in the store.
+with magnitudes of 0 to 2 (about 130 a CCE), are screened by every threshold, and
+noise at the functional amplitude (about 690 a CCE) and the DCIs are above every
+written threshold. Note that the functional amplitude is not the gain control of the
+figures runs, so the reset thresholds screen more of these candidates than the
+written ones do (48 of the 56 jobs in each of the first two slots of
+``screen_static``). Sets of AL2, AL4 and AL16 cross a row of 16 energies in the store.
 
 .. list-table::
    :header-rows: 1
@@ -479,6 +483,16 @@ of them. Sets of AL2, AL4 and AL16 cross a row of 16 energies in the store.
 
    * - Run
      - Checks
+   * - ``top:screen_mix``
+     - Screened and decoded jobs on every carrier and level at the reset
+       thresholds (Hunedoara-SCL Decoder, CCE-energy pre-screen), 24 of 56 jobs
+       screened, with early termination on and then off. Every two-size entry is
+       screened on one size and decoded on the other. Both slots are held to the
+       41,600-cycle budget.
+   * - ``top:screen_pbch_empty``
+     - Two PBCH regions that the demodulator left empty (every soft bit 0) are
+       screened at reset, so they no longer pass as the all-zero PBCH block,
+       beside a real PBCH, a noise region and a DCI that are decoded.
    * - ``top:screen_static``
      - SCREEN_THRESH writes while enabled, while a slot decodes and while disabled
        with work left, all refused with PSLVERR and no change. After
@@ -511,17 +525,10 @@ of them. Sets of AL2, AL4 and AL16 cross a row of 16 energies in the store.
        with it off none does, and a MARGIN_THRESH of 4095 refuses the two DCIs
        of our own that sit among them.
 
-``top/one_engine``, ``top/no_et`` and ``top/no_al`` run ``screen_static``, and
-``top/no_et`` also runs ``screen_occupied``, where no entry ends early.
-
-Two cases wait for the reset thresholds of the model study, which are still 0 in the
-model and in the package, so that nothing is screened at reset. ``screen_mix`` screens
-and decodes jobs on every carrier and level at the reset thresholds, with early
-termination on and then off, and ``screen_pbch_empty`` has an empty PBCH region
-screened at reset, where it must no longer pass as a PBCH match. The generator holds
-both, and until the thresholds are set it leaves them out of a full run with a
-message and refuses them by name. They are not yet in the run lists, so they are not
-run on any build.
+``top/one_engine``, ``top/no_et`` and ``top/no_al`` run ``screen_mix`` and
+``screen_static``, and ``top/no_et`` also runs ``screen_occupied``, where no entry
+ends early. The one-engine build reports its slot time rather than holding it to the
+budget, as for the other cases.
 
 The port monitor has thirteen pre-screen cover points, printed at the end of every run
 beside the adaptive-list points.

@@ -3044,6 +3044,12 @@ def screen_setup(case, thresholds, screen=True, al=None, et=True):
     return cfg
 
 
+def screen_tables_used(table):
+    """Threshold entries of the jobs of a table of SCREEN_SIZES carriers. No AL1 job reaches class 3."""
+    return sorted({4 * ((word >> 8) & 7) + mstop_code_class(k, MSTOP_BOUNDS_RESET)
+                   for word in table for k in entry_classes(word, SCREEN_SIZES)[1]})
+
+
 class ScreenResetUnset(RuntimeError):
     """A case at the reset screen thresholds meets an entry that is still 0."""
 
@@ -3061,7 +3067,7 @@ def case_screen_mix():
     case = Case("screen_mix", 150)
     case.bus(aw=20, w=20, b=6, gap=10, apb=3)
     table = screen_table()
-    require_reset_thresholds(range(MSTOP_TABLE_COUNT))
+    require_reset_thresholds(screen_tables_used(table))
     cfg = screen_setup(case, None)
     case.table(table)
     for t in range(MSTOP_TABLE_COUNT):
@@ -3136,8 +3142,7 @@ def case_screen_static():
     table = screen_table()
     cfg = screen_setup(case, None)
     case.table(table)
-    used = sorted({4 * ((word >> 8) & 7) + mstop_code_class(k, MSTOP_BOUNDS_RESET)
-                   for word in table for k in entry_classes(word, SCREEN_SIZES)[1]})
+    used = screen_tables_used(table)
     assert len(used) == MSTOP_TABLE_COUNT - 1
 
     def slot_data():
