@@ -3223,7 +3223,8 @@ def case_screen_shared():
     case.deliver(data)
     case.strobe()
 
-    # one screened job for the four sizes of entry 0, one for the shared PBCH and DCI set
+    # the four jobs of entry 0's set and the jobs of the empty PBCH region are screened, and the
+    # PBCH and the A = 32 DCI entries share one job
     (res,) = last_results(case)
     screened = [job for job in res.jobs if job.result.screened]
     assert {(job.carrier, job.first_cce, job.al) for job in screened} == {(0, 0, AL_CODE[4]), (1, 16, AL_CODE[8])}
