@@ -604,10 +604,6 @@ module tb_top
   logic [        15:0] desc_rd;
   logic [        15:0] stat_rd;
 
-  // A case that has written a screen threshold or set the screen enable reads CNT_SCREENED
-  // with the other counters
-  bit                  screen_written;
-
   function automatic void snoop_write(string name, logic [31:0] value);
     case (name)
       "DESC_BASE_LO":  desc_base[31:0] = value;
@@ -619,8 +615,6 @@ module tb_top
       "DESC_RD_IDX":   desc_rd = value[15:0];
       "STAT_RD_IDX":   stat_rd = value[15:0];
       "IRQ_ENABLE":    irq_enable = value[IrqW-1:0];
-      "CTRL":          screen_written |= value[CtrlScreenEnableBit];
-      "SCREEN_THRESH": screen_written = 1'b1;
       default:         ;
     endcase
   endfunction
@@ -1520,7 +1514,6 @@ module tb_top
     desc_rd              = '0;
     stat_rd              = '0;
     irq_enable           = '0;
-    screen_written       = 1'b0;
     max_decode_cycles    = 0;
     last_strobe_cycle    = 0;
 
@@ -1656,7 +1649,6 @@ module tb_top
             if (trace) $display("[%0d] CNT_SLOT %0d", cycle, value[15:0]);
           end while (value[15:0] != 16'(number));
           for (int n = 0; n < CntRegs; n++) begin
-            if (n == CntScreened && !screen_written) continue;
             reg_read(cnt_names[n], 0, 0, value);
             seen[n] = int'(value[15:0]);
             latched_cnt[number*CntRegs+n] = seen[n];

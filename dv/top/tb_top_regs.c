@@ -3,14 +3,6 @@
 
 #include "../../sw/include/hnd_regs.h"
 
-/* Pre-screen registers at their offsets of release 1.3, for a header that does not name them yet */
-#ifndef HND_REG_CNT_SCREENED
-#define HND_REG_CNT_SCREENED 0x0BCu
-#endif
-#ifndef HND_REG_SCREEN_THRESH
-#define HND_REG_SCREEN_THRESH(t) (0x400u + 0x40u * (unsigned int)(t) + 0x024u)
-#endif
-
 #ifdef __cplusplus
 extern "C" {
 #endif
