@@ -579,7 +579,7 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
      - Severity
      - Fix or reason for none
      - Covering test or run
-   * - S1
+   * - E1
      - Entry 0 names an empty AL4 set with four sizes, and entry 5 names the same
        set with size 0. If the screen retired job 0 as soon as its verdict came,
        the request of entry 5 would find a retired job and set a pending bit that
@@ -593,7 +593,7 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
        and again by entries 5 and 9, and an empty PBCH region that a PBCH entry
        and two AL8 DCI entries with A = 32 share, every record and the slot end
        checked, then the same slot with the screen off).
-   * - S2
+   * - E2
      - A single threshold per level, fitted at the level's accuracy point,
        screens 1.3% of the valid K = 56 AL4 candidates and about 20% of the
        K = 36 AL4 candidates at their own 1% points, because a smaller payload
@@ -606,7 +606,7 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
        the exact energy distribution, with its screen rates) and ``top:screen_mix``
        (the reset thresholds in the RTL on every level and class). The block
        errors of the RTL with the screen on (``make figures``) have not been run.
-   * - S3
+   * - E3
      - A screen that takes two cycles a job falls behind a walk that creates a
        job every cycle, which pushes the first offer past 320 cycles. Done in two
        pipeline stages, the read, the alignment, a 16-term add and the compare
@@ -618,7 +618,7 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
      - ``make synth`` of the scheduler and the first-offer figure of
        ``unit/sched``. ``top:screen_static`` holds its last slot, with 24 of its
        56 jobs screened, to 41,600 cycles.
-   * - S4
+   * - E4
      - A screen rate of 1 in 10,000 valid candidates cannot be shown on a few
        thousand tuning frames, because 0 screened of 4,000 still allows 7.5 in
        10,000 at 95% confidence.
@@ -627,7 +627,7 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
        sum, and checks that computation against counted frames at a higher rate.
      - ``make screen-study`` and ``make model-test`` (the exact rate against
        candidates counted at a higher rate).
-   * - S5
+   * - E5
      - A TLAST comes in the strobe cycle with the swap at its earliest. An energy
        write a few cycles later that takes the current ingest half writes the
        wrong half, and the sealed half keeps an energy from two slots back beside
@@ -637,7 +637,7 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
        until the write has landed.
      - ``unit/ingest`` (TLAST in the strobe cycle). ``top:straddle`` already
        has a TLAST in the strobe cycle but runs with the screen off.
-   * - S6
+   * - E6
      - A strobe lets drop mode drop job j while the screen still has j in flight,
        and the screen then retires j a second time a cycle later.
      - minor
@@ -646,7 +646,7 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
      - ``top:screen_strobe`` (strobes 40, 110, 160 and 400 cycles after the turn
        of a 64-entry slot in which 32 of the 64 jobs are screened, with each
        entry's record, the job states and the counters of the cut slot checked).
-   * - S7
+   * - E7
      - If a threshold of 0 still screened all-zero candidates, a top-level test
        that feeds all-zero soft bits to get equal path metrics would no longer
        reach an engine.

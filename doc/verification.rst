@@ -504,17 +504,17 @@ written ones do (48 of the 56 jobs in each of the first two slots of
      - CTRL.SCREEN_ENABLE written 20 and 200 cycles after the turn, on and then
        off. Each slot screens exactly as the enable stood at its turn.
    * - ``top:screen_shared``
-     - Entries that meet on a screened job (design review, S1): an empty AL4 set
+     - Entries that meet on a screened job (design review, E1): an empty AL4 set
        with four sizes named again by later entries, and an empty PBCH region
        shared by a PBCH entry and A = 32 AL8 DCI entries. Then the same slot with
        the screen off, where the empty PBCH region passes as the all-zero block.
    * - ``top:screen_strobe``
      - Strobes 40, 110, 160 and 400 cycles after the turn of a 64-entry slot with
-       32 screened jobs (design review, S6). Every entry gets one record, no job
+       32 screened jobs (design review, E6). Every entry gets one record, no job
        is seen both screened and dropped, and the cut slot's counters (read with
        ``CNTWAIT``) follow from its records.
    * - ``top:screen_equal_metrics``
-     - All-zero candidates, PBCH and DCIs from AL1 to AL16 (design review, S7).
+     - All-zero candidates, PBCH and DCIs from AL1 to AL16 (design review, E7).
        With the screen off they reach an engine, each PBCH as a match with
        margin 0. With the screen on they are all screened, and with every
        threshold at 0 they reach an engine again.

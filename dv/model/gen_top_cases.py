@@ -3188,7 +3188,7 @@ def case_screen_static():
 
 
 def case_screen_shared():
-    """Entries that meet on a screened job (design review, S1): an empty AL4 set named with four
+    """Entries that meet on a screened job (design review, E1): an empty AL4 set named with four
     sizes by entry 0 and with size 0 alone by entry 5, and an empty PBCH region that a PBCH entry
     and an A = 32 AL8 DCI entry share. The screen only marks the job, which retires in the bucket
     pass, so each entry gets its record and the slot ends."""
@@ -3252,7 +3252,7 @@ def screen_strobe_table():
 
 def case_screen_strobe():
     """A strobe while a 64-entry slot with screened jobs is walked, screened or in its first
-    dispatches (design review, S6). Drop mode drops every job not yet retired once, each entry
+    dispatches (design review, E6). Drop mode drops every job not yet retired once, each entry
     still gets one record, and a job is never both screened and dropped."""
     case = Case("screen_strobe", 155)
     case.bus(aw=10, w=10, b=4, gap=0, apb=1)
@@ -3286,7 +3286,7 @@ def case_screen_strobe():
 
 
 def case_screen_equal_metrics():
-    """All-zero candidates, whose decodes have every path metric equal (design review, S7).
+    """All-zero candidates, whose decodes have every path metric equal (design review, E7).
     With the screen off they reach an engine, the PBCH as the all-zero block with margin 0 and
     the DCIs undetected. With it on they are screened, and with every threshold at 0 they reach
     an engine again."""
