@@ -119,7 +119,7 @@ module hnd_port_checks
       result = offset[11:2] != 10'h006;
     end else if (offset >= 12'h050 && offset <= 12'h060) begin
       result = 1'b1;
-    end else if (offset >= 12'h080 && offset <= 12'h0B8) begin
+    end else if (offset >= 12'h080 && offset <= 12'h0BC) begin
       result = 1'b1;
     end else if (offset == 12'h0C0) begin
       result = 1'b1;
@@ -128,7 +128,7 @@ module hnd_port_checks
     end else if (offset >= 12'h200 && offset <= 12'h2FF) begin
       result = offset[5:0] <= 6'h2C;
     end else if (offset >= 12'h400 && offset <= 12'h8FC) begin
-      result = offset[5:0] <= 6'h20;
+      result = offset[5:0] <= 6'h24;
     end else begin
       result = 1'b0;
     end
@@ -140,13 +140,13 @@ module hnd_port_checks
     if (offset inside {12'h000, 12'h004, 12'h01C, 12'h028, 12'h03C, 12'h05C}) begin
       result = 1'b1;
     end else begin
-      result = offset >= 12'h080 && offset <= 12'h0B8;
+      result = offset >= 12'h080 && offset <= 12'h0BC;
     end
     return result;
   endfunction
 
-  // Metric-stop boundaries, tables and gate thresholds, written only while the block is
-  // disabled and idle
+  // Metric-stop boundaries, tables, gate and screen thresholds, written only while the block
+  // is disabled and idle
   function automatic logic static_config(logic [ApbAddrW-1:0] offset);
     return offset == 12'h0C0 || offset >= 12'h400;
   endfunction
@@ -157,10 +157,10 @@ module hnd_port_checks
 
   // CTRL as the accepted writes set it. AL_ENABLE reads 0 in a build without the adaptive
   // list, whatever is written.
-  localparam logic [2:0] CtrlReset = {AdaptiveList && AlEnableReset, 2'b10};
-  localparam logic [2:0] CtrlMask = {AdaptiveList, 2'b11};
+  localparam logic [3:0] CtrlReset = {ScreenEnableReset, AdaptiveList && AlEnableReset, 2'b10};
+  localparam logic [3:0] CtrlMask = {1'b1, AdaptiveList, 2'b11};
 
-  logic [2:0] ctrl_q;
+  logic [3:0] ctrl_q;
   logic       enabled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,7 +168,7 @@ module hnd_port_checks
       ctrl_q <= CtrlReset;
     end else if (apb_done && apb_pwrite_i && !apb_pslverr_i && apb_offset == 12'h008 &&
                  apb_pstrb_i[0]) begin
-      ctrl_q <= apb_pwdata_i[2:0] & CtrlMask;
+      ctrl_q <= apb_pwdata_i[3:0] & CtrlMask;
     end
   end
 

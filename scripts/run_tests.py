@@ -104,9 +104,11 @@ def build(bench, build_root, jobs, coverage="off", prepare=True):
 
     # The C++ is compiled at -O1 rather than Verilator's -Os, which halves the compile of the
     # top-level coverage build and leaves the run times unchanged
+    # An elaboration-time $error of the RTL (a parameter or map check) stops the build, as it
+    # does in slang and Yosys, although the other warnings stay non-fatal
     flags = read_list(bench / "flags")
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-Wno-TIMESCALEMOD", "--x-assign", "unique", "--x-initial", "unique",
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
+           "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD", "--x-assign", "unique", "--x-initial", "unique",
            "-O2", "-j", str(jobs), "-I" + str(ROOT / "rtl" / "include"),
            "-f", str(bench / "files.f"), "--top-module", top_module(bench),
            "-Mdir", str(out), "-o", "sim", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1"] + flags
