@@ -193,7 +193,7 @@ def report(points, chunks, results, log, adaptive_list=False):
                 old = listed.get((int(p), kind), [0] * 10)
                 new = [a + b for a, b in zip(old, counts)]
                 # maxima of the two kinds of pass
-                new[7], new[9] = max(old[7], counts[7]), max(old[9], counts[9])
+                new[6], new[9] = max(old[6], counts[6]), max(old[9], counts[9])
                 listed[(int(p), kind)] = new
             else:
                 raise ValueError(f"unparsed figures line: {line}")
