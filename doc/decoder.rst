@@ -1002,16 +1002,17 @@ The engine testbench decodes every candidate once more with the list on, and the
 noise-only share with the list on is the cycles of both passes, gate decision and
 restart included, over those of an L = 8 decode with early termination off.
 
-Only a short set has been run, on the RTL of commit 33e74ab, with 200 frames at each
-point, 600 noise-only DCI decodes shared by the three DCI points and 200 PBCH decodes:
+The full set ran on the RTL of commit c62b725 (the release 1.2 engine, whose decodes the
+later commits leave unchanged), with 4,000 frames at each point, 20,000 noise-only DCI
+decodes shared by the three DCI points and 20,000 PBCH decodes:
 
 ::
 
-   make figures FIGURES_ARGS="--adaptive --frames 200 --noise 600 --pbch-noise 200"
+   make figures FIGURES_ARGS="--adaptive --frames 4000 --stop-after 9000"
 
-It took 5,138 s with three jobs on a heavily loaded shared machine (3,339 s of it for
-the two testbench builds), and all 8 chunks matched the model. The list-off cycle shares
-are from the same candidates.
+It took 5,293 s with three jobs beside a layout and a synthesis run, no chunk was cut by
+``--stop-after``, and all 114 chunks matched the model. The list-off cycle shares are
+from the same candidates.
 
 .. list-table::
    :header-rows: 1
@@ -1024,48 +1025,68 @@ are from the same candidates.
      - PBCH, K = 56, AL8 (N = 512)
      - Target
    * - Block errors, list on
-     - 2.00% (4 of 200)
-     - 0.50% (1 of 200)
-     - 1.00% (2 of 200)
-     - 1.00% (2 of 200)
+     - 1.07% (43 of 4,000)
+     - 1.03% (41 of 4,000)
+     - 0.97% (39 of 4,000)
+     - 0.92% (37 of 4,000)
      - at most 1.25%
+   * - False alarms, list on
+     - 0 of 6,667
+     - 0 of 6,667
+     - 0 of 6,666
+     - 0 of 20,000
+     - at most 2 in 20,000
    * - Noise-only cycles, list on and off, over L = 8 without early termination
-     - 117.3%, 73.4%
-     - 109.4%, 71.5%
-     - 78.9%, 53.0%
-     - 124.9%, 81.0%
+     - 116.6%, 72.7%
+     - 107.5%, 70.4%
+     - 80.1%, 53.8%
+     - 124.6%, 81.0%
      - 40% over the DCI points
-   * - L = 2 pass, largest of a frame and of a noise-only decode
-     - 160, 148
-     - 295, 285
-     - 410, 391
-     - 231, 233
+   * - Frames that escalated
+     - 260
+     - 326
+     - 278
+     - 331
+     -
+   * - Mean cycles of a frame, list on
+     - 171.0
+     - 334.2
+     - 458.7
+     - 262.1
+     -
+   * - L = 2 pass, mean and largest, frames
+     - 155.6, 160
+     - 291.0, 297
+     - 404.6, 410
+     - 228.4, 233
      - 450 at N = 512
-   * - L = 8 pass, largest of a frame and of a noise-only decode
-     - 245, 245
-     - 536, 536
-     - 791, 791
-     - 415, 415
+   * - L = 2 pass, mean and largest, noise-only decodes
+     - 106.2, 160
+     - 197.7, 297
+     - 207.1, 410
+     - 179.7, 233
+     - 450 at N = 512
+   * - L = 8 pass, mean and largest, frames that escalated
+     - 236.9, 245
+     - 529.3, 536
+     - 778.4, 791
+     - 407.7, 415
+     - 800 at N = 512
+   * - L = 8 pass, mean and largest, noise-only decodes
+     - 178.4, 245
+     - 377.5, 536
+     - 425.8, 791
+     - 336.3, 415
      - 800 at N = 512
 
-Over the three DCI points the noise-only decodes take 95.3% of a full decode's cycles
-with the list on, against 62.5% with it off, so the list misses the 40% target by more
-than the single pass does. Every noise-only decode escalated and every second pass ended
-early, and that L = 8 pass costs about as much as the whole decode with the list off, so
-the L = 2 pass comes on top. Of the 200 frames at each point 12, 14, 12 and 13
-escalated, and a frame took 169, 328, 451 and 254 cycles on average, where an L = 8
-decode without early termination takes 244, 535, 790 and 414 cycles on these codes.
-
-The block errors and false alarms of this run are far too few to judge the targets. The
-4 errors in 200 frames at K = 36 are 2.00%, but 200 frames cannot tell a loss of the
-list from chance. No wrong DCI or PBCH and no false alarm was reported. The full set
-(4,000 frames a point and 20,000 noise-only decodes of each kind) has not been run with
-the list on, and ``make model`` has not been run with it at all. At the load of the
-short run the full set would take about 17 hours with three jobs:
-
-::
-
-   make figures FIGURES_ARGS="--adaptive --frames 4000"
+With the list on, the block errors stay within 1.25% at all four points and no noise-only
+decode gave a match, so the accuracy and false-alarm targets hold in this configuration.
+Over the three DCI points the noise-only decodes take 95.1% of a full decode's cycles with
+the list on, against 62.4% with it off, so the list misses the 40% target by more than the
+single pass does. Every noise-only decode escalated and every second pass ended early,
+and that L = 8 pass costs about as much as the whole decode with the list off, so the
+L = 2 pass comes on top. An L = 8 decode without early termination takes 244, 535, 790
+and 414 cycles on these codes. ``make model`` has not been run with the list on.
 
 Adaptive list
 -------------
