@@ -149,6 +149,67 @@ arm that only random start values reached, and the holes between the carrier
 registers are read through the carrier view, whose ``default`` arm the register
 bench now reaches.
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``HND_COVER`` statements in the unit that sees
+each event, and every name ends in ``_C``. The units also hold cover points of their
+own for corner cases of their internals, named ``c_`` and the event (for example
+``c_evt_stall`` in ``hnd_scl_evtq``). ``make coverage`` requires every ``HND_COVER`` of
+the units and of the testbench to be hit.
+
+* ``hnd_result``: ``Al1NotDetected_C`` to ``Al16Dropped_C``, one per aggregation level
+  and outcome, when the status record of a walked entry that is valid and has all its
+  CCEs is taken for writing. ``DescRingWrap_C`` and ``StatRingWrap_C`` when a record
+  is issued to ring position 0 after at least one full lap.
+* ``hnd_code``: ``ModeRepeat_C``, ``ModePuncture_C`` and ``ModeShorten_C`` when a job
+  leaves with that mode, ``CacheHit_C`` and ``CacheMiss_C`` on a descriptor lookup.
+* ``hnd_scl_nodeseq``: ``NodeRate0_C``, ``NodeRate1_C``, ``NodeRep_C``, ``NodeSpc_C``
+  and ``NodeSplit_C`` when the controller takes a node of that class (fast build only).
+  ``NodeSplit_C`` counts nodes below the root whose parent was split.
+* ``hnd_scl_ctrl``: ``MetricStop_C`` and ``AllFailedStop_C`` when a decode ends on the
+  metric stop or with every path marked failed.
+* ``hnd_ingest``: ``BothHalvesHeld_C`` when the stream waits while the ingest half is
+  sealed and the decode side still holds the other half.
+* ``hnd_csr``: ``IrqSlotDone_C``, ``IrqDescWritten_C``, ``IrqRingOverflow_C``,
+  ``IrqBusError_C``, ``IrqStreamError_C`` and ``IrqOverrun_C`` when that interrupt
+  cause is set.
+
+The PBCH events are seen only across the ports, for example a status record together
+with the table that software committed. So these points sit in a monitor of the
+top-level testbench (``tb_top_cover``), which watches the APB, the slot strobe and the
+W channel, keeps its own copy of both configuration banks, and numbers the slots by the
+turns since reset. It cannot see the swap cycle, so it ignores every strobe within 16
+cycles of a turn. The one-engine and no-early-termination benches are built with cover
+points alone, so that the points of those builds count as well. The points are these,
+and a record of a valid entry means one that is valid and has all its CCEs:
+
+* ``PbchRecDetected_C``, ``PbchRecNotDetected_C``, ``PbchRecEarlyTerm_C`` and
+  ``PbchRecDropped_C``: the record of a walked PBCH entry has that outcome (not
+  detected and dropped only for a valid entry).
+* ``PbchRecFormInvalid_C``, ``PbchRecRangeInvalid_C``, ``PbchRecMissingCce_C`` and
+  ``PbchRecLostDesc_C``: a PBCH record has pbch_form, cce_range without pbch_form,
+  missing_cce, or lost_desc.
+* ``PbchDescEtOn_C`` and ``PbchDescEtOff_C``: a PBCH descriptor has early_build and
+  et_enabled set, or et_enabled clear. ``PbchDescNoEtBuild_C`` and
+  ``PbchDescOneEngine_C``: it has early_build clear, or follows a BUILD read that gives
+  one engine.
+* ``PbchSharedJob_C``: a PBCH entry and an AL8 PDCCH entry that selects a 32-bit size,
+  on the same carrier and first CCE, both get records of valid entries in one slot.
+  ``PbchSharedLostOneKind_C``: in such a pair only one record has lost_desc.
+* ``PbchDescOnPdcchEntry_C`` and ``RntiDescOnPbchEntry_C``: the entry field of a PBCH
+  descriptor names a PDCCH entry, or that of an RNTI descriptor a PBCH entry.
+  ``PbchSlotWithDci_C``: a slot has a PBCH descriptor and an RNTI descriptor.
+* ``PbchRegionEnd_C`` and ``PbchStoreEnd_C``: a valid PBCH entry ends exactly at the
+  carrier's CCE_COUNT, or at store address 256.
+* ``PbchStrobePending_C``: a turn starts while a PBCH entry of an older slot has no
+  record yet. ``PbchResetPending_C`` and ``PbchResetInDescriptor_C``: reset is asserted
+  while such an entry has no record, or while a PBCH descriptor has some but not all of
+  its W beats accepted.
+
+The cover points of the adaptive list are given in its own section below (Adaptive
+list), and those of the pre-screen in CCE-energy pre-screen.
+
 Mutants and proofs
 ------------------
 
