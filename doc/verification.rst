@@ -518,8 +518,9 @@ give. CNT_JOBS counts only the jobs that an engine decoded.
 
 Every case of an earlier release writes CTRL with SCREEN_ENABLE clear, which turns
 the screen off, and none writes a threshold, so their expected results stay as they
-were and they do not read CNT_SCREENED. A case reads it from the first write of a SCREEN_THRESH entry or of
-CTRL with SCREEN_ENABLE set, and its CNT lines then have ten values. The reset cases
+were. Every case reads CNT_SCREENED with the other per-slot counters. The CNT lines of
+the new cases have ten values, and where a line has nine the testbench expects the
+number of screened jobs that the slot's records show, which is 0 with the screen off. The reset cases
 (``reset``, ``pbch_reset``, ``al_strobe`` and the reduced ``gate``) changed with the
 register map. After a reset they read ID 0x484E0103 and CTRL 0xA, ``reset`` also reads
 CNT_SCREENED and the twenty SCREEN_THRESH entries, and 0x0BC, 0x424 and 0x8E4 left its
