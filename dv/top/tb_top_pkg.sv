@@ -400,11 +400,12 @@ package tb_top_pkg;
           rec.words.push_back(hex128(toks[3]));
         end
         "CNT": begin
-          // Cases written before the pre-screen give nine counters and leave CNT_SCREENED unread
+          // Cases written before the pre-screen give nine counters, and CNT_SCREENED is then
+          // taken from the screened bits of the slot's records
           if (toks.size() != CntRegs && toks.size() != CntRegs + 1)
             $fatal(1, "line %0d: %0d counters", line_no, toks.size() - 1);
           for (int n = 0; n < CntRegs; n++) begin
-            slot.cnt[n] = n + 1 < toks.size() ? toks[1+n].atoi() : -2;
+            slot.cnt[n] = n + 1 < toks.size() ? toks[1+n].atoi() : -1;
           end
         end
         "CNTRANGE": begin
