@@ -969,14 +969,15 @@ the routed clock nets still add a few picoseconds of skew (``hnd_csr`` without t
 margin ended at -3.1 ps at BC). ``ingest`` repairs to 60 ps, because the write data
 into its macros lost at least 37.5 ps of hold slack in detailed routing.
 
-Every layout so far ran with a clock uncertainty of 50 ps on setup and on hold. The
-SDC now gives 50 ps on setup and 20 ps on hold, with its reason in the SDC, and no
-layout has run with it yet.
+The SDC gives 50 ps of clock uncertainty on setup and 20 ps on hold, with its reason
+in the SDC. The earlier layouts ran with 50 ps on both. With 20 ps on hold the
+``psum`` run needed no hold buffer after clock tree synthesis (1,069 at 50 ps), and
+``ratercv`` needed 248 (about 12,000 at 50 ps).
 
-Of the engine units that the adaptive list changed, ``nodecap`` and ``ctrl`` pass
-their layouts on its RTL, and ``sclresult`` passes on the RTL before its margin flags
-moved into ``hnd_scl``. ``psum``, ``chbuf`` and ``llrslice`` have not been laid out on
-the adaptive-list RTL.
+Of the engine units that the adaptive list changed, ``nodecap``, ``ctrl`` and ``psum``
+pass their layouts on its RTL, and ``sclresult`` passes on the RTL before its margin
+flags moved into ``hnd_scl``. ``chbuf`` and ``llrslice`` have not been laid out on the
+adaptive-list RTL.
 
 Layout runs
 ~~~~~~~~~~~
@@ -984,8 +985,9 @@ Layout runs
 19 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
 gives the latest passing run of each, with the cells after layout, the worst slack of
 each corner and the peak memory of detailed routing. Every build in it routed all its
-nets. All these runs used the SDC with 50 ps of clock uncertainty on setup and on hold
-(SDC 50/50), not the 50/20 of the SDC today. The engine units are at N_MAX = 128.
+nets. Every run but the ``psum`` run of commit c62b725 used the SDC with 50 ps of clock
+uncertainty on setup and on hold (SDC 50/50). That ``psum`` run used the SDC of today,
+with 50 ps on setup and 20 ps on hold (SDC 50/20). The engine units are at N_MAX = 128.
 ``ctrl``, ``nodecap``, ``sclresult`` and ``mstop`` ran with the reference-pin hook, the
 others with its fixed-value form. A dash marks a figure that was not recorded.
 
@@ -1092,12 +1094,12 @@ others with its fixed-value form. A dash marks a figure that was not recorded.
      - 0
      - 15 min, 1.8 GB
    * - ``psum``
-     - release 1.1
-     - 19,811, 40.6%
-     - +1,524.9 / +1,943.4
-     - +43.1 / +18.4
+     - c62b725, SDC 50/20
+     - 20,702, 39.3%
+     - +1,318.0 / +1,831.9
+     - +81.3 / +29.9
      - 0
-     - 73 min, 6.3 GB
+     - 75 min, 6.3 GB
    * - ``sclresult``
      - 33e74ab
      - 20,565, 42.5%
@@ -1150,6 +1152,12 @@ The seven builds that do not pass are these.
   and no setup violation, left 15,815 violations after the first detailed-routing pass
   (as many as at 40%, mostly on M2, so from pin access rather than density), and was
   ended by the out-of-memory killer at 13.1 GB with 6,127 at 80% of the second pass.
+  The run of commit c62b725 under SDC 50/20 (33,807 cells, 30% core) put in only 248
+  hold buffers and again routed globally with no overflow (M2 at 32.8%), but left
+  15,708 violations after the first pass, 8,283 of them end-of-line keep-out faults on
+  M2, 1,428 end-of-line and 1,020 shorts on M2. So the hold buffers were not the cause,
+  and the pin access on M2 is. That run was stopped in its second pass at 12.8 GB to
+  free the memory for the top-level tests, so it is not a full attempt either.
 * ``code`` has no finished layout. At 40% it gets through global routing with no
   overflow at 38,873 cells and 46.5% utilization, with +934.6 ps of setup slack at WC
   and +20.1 ps of hold slack after it, and its detailed routing was stopped before it

@@ -51,6 +51,10 @@ slot n+1 streams into the other half of a ping-pong CCE store.
   on the same engine.
 - PBCH decode (release 1.1). A PBCH entry (A = 32, AL8) is a job like any other and
   merges with an AL8 DCI job of 32 bits over the same CCEs.
+- CCE-energy pre-screen (release 1.3, enabled at reset). The ingest sums each CCE's
+  soft-bit magnitudes, and the scheduler retires a job whose CCEs hold less energy than
+  a threshold by level and payload-size class, so an empty candidate never takes a code
+  descriptor, a rate recovery or an engine.
 - A 128-bit AXI4 write master for 64-byte descriptors and 16-byte status records, ring
   overflow accounting, a reliability-margin threshold and one interrupt.
 - Build options of `hnd_top`: `NumEngines` (1 or 2), `FastNodes`, `EarlyTerm` and
@@ -64,9 +68,10 @@ Software sees the block through `sw/include/hnd_regs.h`.
 
 ## Building and testing
 
-This is release 1.2. Release 1.1 added the PBCH decode to release 1.0, and release 1.2
-brings the stop tables by code class and the adaptive list. The ID register reads
-0x484E0102 (tag "HN", version 1.2), which the csr testbench checks against
+This is release 1.3. Release 1.1 added the PBCH decode to release 1.0, release 1.2 the
+stop tables by code class and the adaptive list, and release 1.3 the CCE-energy
+pre-screen. The ID register reads 0x484E0103 (tag "HN", version 1.3), which the csr
+testbench checks against
 `HND_VERSION_MAJOR` and `HND_VERSION_MINOR` of the register header.
 
 The release was built and measured with Verilator 5.052, slang 11.0.0, Yosys 0.69 with
