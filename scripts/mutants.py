@@ -77,12 +77,21 @@ def candidate_lines(units):
         unit = unit_of(path)
         if unit not in units:
             continue
-        for number, text in enumerate(path.read_text().splitlines(), 1):
+        source = path.read_text().splitlines()
+        open_parens = 0
+        for number, text in enumerate(source, 1):
             code = text.split("//", 1)[0]
             # Declarations, loop headers and the reset branch give faults that do not build
-            # or that any reset kills, so they are not drawn
-            if (not code.strip() or "`HND_" in code or "rst_ni" in code
-                    or re.match(r"\s*(input|output|localparam|parameter|typedef|for\b|assert|\$)", code)):
+            # or that any reset kills, so they are not drawn. Neither are the continuation
+            # lines of such a statement or of an assertion macro, nor the condition of an
+            # elaboration check, whose $error only stops the build
+            continued = open_parens > 0
+            if continued or "`HND_" in code or re.match(r"\s*(localparam|parameter|assert)", code):
+                open_parens = max(0, open_parens + code.count("(") - code.count(")"))
+            following = " ".join(line.split("//", 1)[0] for line in source[number:number + 2])
+            if (continued or not code.strip() or "`HND_" in code or "rst_ni" in code
+                    or re.match(r"\s*(input|output|localparam|parameter|typedef|for\b|assert|\$)", code)
+                    or (re.match(r"\s*if\b", code) and re.match(r"\s*\$(error|fatal)", following))):
                 continue
             if any(re.search(pattern, code) for pattern, _ in OPERATORS):
                 lines.append(f"{path.relative_to(ROOT)}:{number}")
