@@ -23,33 +23,17 @@ defined in the interface specification (Hunedoara-SCL Interface).
 Number formats
 --------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Quantity
-     - Format
-     - Range
-   * - Input LLR (stream)
-     - 6-bit two's complement
-     - -31 to 31 (the code -32 is read as -31)
-   * - Engine LLR
-     - 8-bit two's complement
-     - -127 to 127
-   * - Path metric
-     - 12-bit unsigned
-     - 0 to 4095, saturating
-   * - Normalization sum
-     - 16-bit unsigned
-     - 0 to 65535, saturating
-   * - Mean channel magnitude (metric stop)
-     - 7-bit unsigned
-     - 0 to 127
-   * - Entry x mean (metric stop)
-     - 19-bit unsigned
-     - 0 to 520,065
-   * - Stop limit, (entry x mean) / 16
-     - 15-bit unsigned
-     - 0 to 32,504
+====================================  ======================  =======================================
+Quantity                              Format                  Range
+====================================  ======================  =======================================
+Input LLR (stream)                    6-bit two's complement  -31 to 31 (the code -32 is read as -31)
+Engine LLR                            8-bit two's complement  -127 to 127
+Path metric                           12-bit unsigned         0 to 4095, saturating
+Normalization sum                     16-bit unsigned         0 to 65535, saturating
+Mean channel magnitude (metric stop)  7-bit unsigned          0 to 127
+Entry x mean (metric stop)            19-bit unsigned         0 to 520,065
+Stop limit, (entry x mean) / 16       15-bit unsigned         0 to 32,504
+====================================  ======================  =======================================
 
 A positive LLR favours bit 0. We write h(x) for the hard decision of an LLR x, which is
 1 when x < 0 and 0 otherwise, and c(x, u) for the cost of deciding bit u against x,
@@ -112,10 +96,8 @@ Decoding tree
 
 The decoder walks the polar code tree of depth n in successive-cancellation order. A
 node at stage s covers 2^s consecutive bit positions and receives one LLR vector alpha
-of length 2^s per active path, and the root receives ch. A node that splits computes
-the LLRs of its left child, decodes that child, computes the LLRs of its right child
-from the left child's partial sums, decodes that one too, and combines them. With
-h = 2^(s-1):
+of length 2^s per active path, and the root receives ch. A node that splits decodes
+its left child and then its right child, and with h = 2^(s-1):
 
 * alpha_L[i] = f(alpha[i], alpha[i + h]) for the left child
 * alpha_R[i] = g(alpha[i], alpha[i + h], beta_L[i]) for the right child
@@ -133,24 +115,14 @@ In the plain build every node splits down to single positions (leaves). The fast
 classifies each node top-down from the info mask before splitting it, and takes the
 first class that fits:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Class
-     - Info mask of the node
-     - Sizes
-   * - Rate-0
-     - no information position
-     - 2 to N/2
-   * - Rate-1
-     - every position information
-     - 2 to 32
-   * - REP
-     - only the last position information
-     - 2 to 32
-   * - SPC
-     - only the first position frozen
-     - 4 to 32
+=======  ===================================  ========
+Class    Info mask of the node                Sizes
+=======  ===================================  ========
+Rate-0   no information position              2 to N/2
+Rate-1   every position information           2 to 32
+REP      only the last position information   2 to 32
+SPC      only the first position frozen       4 to 32
+=======  ===================================  ========
 
 Any other node splits, and a node of size 1 is a leaf. The largest fast node, 32, is
 the package constant FastNodeMax. The classes apply to the root as well, so at N = 32 a
@@ -292,8 +264,7 @@ boundaries are meant to be ascending, but the count is defined for any order, an
 boundaries leave a class empty. The table index is t = 4c + class, where c = log2 AL (0
 for AL1 up to 4 for AL16), so there are 20 tables. For example, with the boundaries at
 56, 80 and 164, K = 36 to 55 is class 0, K = 56 to 79 (the PBCH among them) class 1,
-K = 80 to 163 class 2 and K = 164 class 3. Written out of order as 80, 56 and 164, the
-boundaries still put K = 56 to 79 in class 1, since K >= 56 holds and K >= 80 does not.
+K = 80 to 163 class 2 and K = 164 class 3.
 
 A table holds sixteen 12-bit entries MSTOP_t[0] to MSTOP_t[15], one for each sixteenth of
 the bit positions. The entries are scaled by the job's mean channel magnitude, mean =
@@ -342,44 +313,38 @@ MARGIN_THRESH resets to 0. A correct decode has a margin of 0 surprisingly often
 the 3,960 correct decodes at K = 36 with AL2), because another path of the final list
 ties the winner's metric, so any threshold above 0 costs far more block errors than it
 could save in false alarms. The table gives the block errors of the 4,000 report frames
-of each point (Results below) with the reset stop tables, from
+of each point (Results) with the reset stop tables, from
 ``python3 -m dv.model.figures --rows build/model/figures_report.pkl --margin-thresh N``.
 
-.. list-table:: Block errors of 4,000 report frames against MARGIN_THRESH
-   :header-rows: 1
+.. table:: Block errors of 4,000 report frames against MARGIN_THRESH
 
-   * - Point
-     - MARGIN_THRESH = 0, 1, 2, 4 and 8
-   * - K = 36, AL2, -3.60 dB
-     - 40 (1.00%), 266, 284, 328, 439
-   * - K = 80, AL4, -3.27 dB
-     - 39 (0.97%), 192, 209, 248, 345
-   * - K = 164, AL8, -2.88 dB
-     - 40 (1.00%), 175, 192, 234, 319
-   * - PBCH, K = 56, AL8, -7.92 dB
-     - 44 (1.10%), 168, 174, 194, 241
+   ===========================  ==================================
+   Point                        MARGIN_THRESH = 0, 1, 2, 4 and 8
+   ===========================  ==================================
+   K = 36, AL2, -3.60 dB        40 (1.00%), 266, 284, 328, 439
+   K = 80, AL4, -3.27 dB        39 (0.97%), 192, 209, 248, 345
+   K = 164, AL8, -2.88 dB       40 (1.00%), 175, 192, 234, 319
+   PBCH, K = 56, AL8, -7.92 dB  44 (1.10%), 168, 174, 194, 241
+   ===========================  ==================================
 
 No noise-only decode of the model gave a match at any threshold, so the false alarms do
-not depend on it. We counted them at the reset values on noise-only decodes with eight
-random RNTIs each, shared equally by the three accuracy points and drawn from noise
-seeds 800 to 802, which no other run uses:
+not depend on it. At the reset values, 201,000 noise-only decodes with eight random RNTIs
+each (noise seeds 800 to 802, shared equally by the three accuracy points) gave no match,
+which bounds the rate below 0.15 per 10,000 with 95% confidence. They were a run of
+45,000 decodes from ``--alarm-first`` 10,000, the command below with ``--alarm-first`` at
+25,000, 35,000, 45,000 and 55,000, and a run of 36,000 decodes from 65,000. The JSON file
+holds the reset tables and boundaries.
 
 ::
 
-   python3 -m dv.model.figures --alarms 45000 --alarm-first 10000 --tables build/model/figures_report.json
    python3 -m dv.model.figures --alarms 30000 --alarm-first 25000 --tables build/model/figures_report.json
-
-The JSON file holds the reset tables and boundaries (Results below). The first command,
-the second with ``--alarm-first`` at 25,000, 35,000, 45,000 and 55,000, and a run of
-36,000 decodes from 65,000 made 201,000 decodes, and none gave a match. That bounds the
-rate below 0.15 per 10,000 with 95% confidence, against the target of 1 per 10,000.
 
 Metric-stop tables
 ~~~~~~~~~~~~~~~~~~
 
-The class boundaries reset to B1 = 56, B2 = 80 and B3 = 164 (Class boundaries below).
-Each table was fitted at the smallest K of its class at its level, at the Es/N0 where
-the floating-point decoder gives 1% block errors for that code, and raised by the margin
+The class boundaries reset to B1 = 56, B2 = 80 and B3 = 164 (Class boundaries). Each
+table was fitted at the smallest K of its class at its level, at the Es/N0 where the
+floating-point decoder gives 1% block errors for that code, and raised by the margin
 given with it (Fitting a class table). The three accuracy points and the PBCH each start
 a class of their own level, so their tables are fitted at the points themselves.
 
@@ -389,110 +354,82 @@ belong to shortened codes of high rate (K = 56 and 80 with AL1, K = 164 with AL2
 fitted tables did not fire on noise and so saved no cycles at their own point. Table 3
 is never used, because AL1 has no K of 164 (K is at most E = 108).
 
-.. list-table:: Reset values of the metric-stop tables
-   :header-rows: 1
-   :widths: 6 30 64
+.. table:: Reset values of the metric-stop tables
 
-   * - t
-     - Level and class, fitted at, margin
-     - MSTOP_t[0] to MSTOP_t[15]
-   * - 0
-     - AL1 class 0, K = 36 at -0.32 dB, 7/64
-     - 104, 104, 104, 104, 151, 151, 192, 245, 284, 284, 320, 324, 382, 400, 400, 400
-   * - 1, 2, 3, 7
-     - AL1 classes 1 to 3, AL2 class 3
-     - 4095 in every step
-   * - 4
-     - AL2 class 0, K = 36 at -3.60 dB, 6/64
-     - 189, 189, 189, 189, 403, 403, 490, 617, 823, 823, 884, 967, 1059, 1177, 1239, 1243
-   * - 5
-     - AL2 class 1, K = 56 at -1.62 dB, 4/64
-     - 170, 170, 170, 170, 286, 286, 374, 425, 595, 595, 680, 742, 782, 838, 863, 863
-   * - 6
-     - AL2 class 2, K = 80 at +0.41 dB, 7/64
-     - 164, 164, 164, 164, 277, 277, 324, 331, 380, 448, 497, 519, 565, 583, 583, 583
-   * - 8
-     - AL4 class 0, K = 36 at -6.85 dB, 3/64
-     - 348, 348, 348, 348, 624, 624, 894, 1248, 1571, 1571, 1768, 2128, 2407, 2668, 2887, 2954
-   * - 9
-     - AL4 class 1, K = 56 at -4.83 dB, 5/64
-     - 328, 328, 328, 328, 643, 643, 893, 1299, 1596, 1596, 1838, 2049, 2260, 2519, 2614, 2614
-   * - 10
-     - AL4 class 2, K = 80 at -3.27 dB, 4/64
-     - 340, 340, 340, 340, 676, 676, 863, 1012, 1131, 1301, 1496, 1683, 1870, 2002, 2083, 2113
-   * - 11
-     - AL4 class 3, K = 164 at +0.38 dB, 7/64
-     - 235, 235, 235, 235, 320, 448, 537, 615, 721, 806, 941, 977, 1005, 1005, 1023, 1023
-   * - 12
-     - AL8 class 0, K = 36 at -9.81 dB, 4/64
-     - 593, 593, 593, 593, 904, 904, 1111, 1488, 1780, 1780, 1972, 2284, 2468, 2754, 3118, 3258
-   * - 13
-     - AL8 class 1, K = 56 at -7.92 dB, 3/64
-     - 559, 559, 559, 559, 888, 888, 1042, 1352, 1555, 1555, 1784, 1991, 2220, 2387, 2544, 2613
-   * - 14
-     - AL8 class 2, K = 80 at -6.31 dB, 3/64
-     - 506, 506, 506, 506, 814, 814, 933, 1193, 1271, 1438, 1583, 1765, 1871, 1994, 2083, 2128
-   * - 15
-     - AL8 class 3, K = 164 at -2.88 dB, 3/64
-     - 176, 176, 266, 436, 490, 589, 685, 752, 828, 918, 1001, 1014, 1079, 1098, 1098, 1098
-   * - 16
-     - AL16 class 0, K = 36 at -12.86 dB, 3/64
-     - 555, 555, 555, 555, 855, 855, 1052, 1409, 1696, 1696, 1906, 2159, 2357, 2628, 2890, 2946
-   * - 17
-     - AL16 class 1, K = 56 at -10.94 dB, 3/64
-     - 555, 555, 555, 555, 845, 845, 1017, 1253, 1564, 1564, 1703, 1951, 2139, 2278, 2465, 2537
-   * - 18
-     - AL16 class 2, K = 80 at -9.49 dB, 4/64
-     - 536, 536, 536, 536, 811, 811, 963, 1181, 1275, 1485, 1623, 1751, 1933, 2057, 2118, 2139
-   * - 19
-     - AL16 class 3, K = 164 at -5.87 dB, 6/64
-     - 186, 186, 276, 452, 521, 632, 711, 748, 836, 947, 1031, 1052, 1123, 1127, 1170, 1170
+   ==========  =======================================  =========================
+   t           Level and class, fitted at, margin       MSTOP_t[0] to MSTOP_t[15]
+   ==========  =======================================  =========================
+   0           AL1 class 0, K = 36 at -0.32 dB, 7/64    104, 104, 104, 104, 151, 151, 192, 245,
+                                                        284, 284, 320, 324, 382, 400, 400, 400
+   1, 2, 3, 7  AL1 classes 1 to 3, AL2 class 3          4095 in every step
+   4           AL2 class 0, K = 36 at -3.60 dB, 6/64    189, 189, 189, 189, 403, 403, 490, 617,
+                                                        823, 823, 884, 967, 1059, 1177, 1239, 1243
+   5           AL2 class 1, K = 56 at -1.62 dB, 4/64    170, 170, 170, 170, 286, 286, 374, 425,
+                                                        595, 595, 680, 742, 782, 838, 863, 863
+   6           AL2 class 2, K = 80 at +0.41 dB, 7/64    164, 164, 164, 164, 277, 277, 324, 331,
+                                                        380, 448, 497, 519, 565, 583, 583, 583
+   8           AL4 class 0, K = 36 at -6.85 dB, 3/64    348, 348, 348, 348, 624, 624, 894, 1248,
+                                                        1571, 1571, 1768, 2128, 2407, 2668, 2887, 2954
+   9           AL4 class 1, K = 56 at -4.83 dB, 5/64    328, 328, 328, 328, 643, 643, 893, 1299,
+                                                        1596, 1596, 1838, 2049, 2260, 2519, 2614, 2614
+   10          AL4 class 2, K = 80 at -3.27 dB, 4/64    340, 340, 340, 340, 676, 676, 863, 1012,
+                                                        1131, 1301, 1496, 1683, 1870, 2002, 2083, 2113
+   11          AL4 class 3, K = 164 at +0.38 dB, 7/64   235, 235, 235, 235, 320, 448, 537, 615,
+                                                        721, 806, 941, 977, 1005, 1005, 1023, 1023
+   12          AL8 class 0, K = 36 at -9.81 dB, 4/64    593, 593, 593, 593, 904, 904, 1111, 1488,
+                                                        1780, 1780, 1972, 2284, 2468, 2754, 3118, 3258
+   13          AL8 class 1, K = 56 at -7.92 dB, 3/64    559, 559, 559, 559, 888, 888, 1042, 1352,
+                                                        1555, 1555, 1784, 1991, 2220, 2387, 2544, 2613
+   14          AL8 class 2, K = 80 at -6.31 dB, 3/64    506, 506, 506, 506, 814, 814, 933, 1193,
+                                                        1271, 1438, 1583, 1765, 1871, 1994, 2083, 2128
+   15          AL8 class 3, K = 164 at -2.88 dB, 3/64   176, 176, 266, 436, 490, 589, 685, 752,
+                                                        828, 918, 1001, 1014, 1079, 1098, 1098, 1098
+   16          AL16 class 0, K = 36 at -12.86 dB, 3/64  555, 555, 555, 555, 855, 855, 1052, 1409,
+                                                        1696, 1696, 1906, 2159, 2357, 2628, 2890, 2946
+   17          AL16 class 1, K = 56 at -10.94 dB, 3/64  555, 555, 555, 555, 845, 845, 1017, 1253,
+                                                        1564, 1564, 1703, 1951, 2139, 2278, 2465, 2537
+   18          AL16 class 2, K = 80 at -9.49 dB, 4/64   536, 536, 536, 536, 811, 811, 963, 1181,
+                                                        1275, 1485, 1623, 1751, 1933, 2057, 2118, 2139
+   19          AL16 class 3, K = 164 at -5.87 dB, 6/64  186, 186, 276, 452, 521, 632, 711, 748,
+                                                        836, 947, 1031, 1052, 1123, 1127, 1170, 1170
+   ==========  =======================================  =========================
 
-A larger K at the same level runs at a higher Es/N0 and collects less metric per unit of
+A larger K of the same level runs at a higher Es/N0 and collects less metric per unit of
 mean magnitude, so a table fitted at the smallest K of its class should hold for the
-rest of the class at their own operating points. The entries do fall with K (step 15 of
-AL8 holds 3,258 at K = 36 and 1,098 at K = 164), and K = 100 with AL4, which no fit
-used, lost nothing to its class table (Results). Other payloads inside a class were not
-run.
+rest of the class. The entries do fall with K (step 15 of AL8 holds 3,258 at K = 36 and
+1,098 at K = 164), and K = 100 with AL4, which no fit used, lost nothing to its class
+table (Results). Other payloads inside a class were not run.
 
 Fitting a class table
-~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^
 
 A table is fitted on the tuning frames of its point. Every entry starts at the largest
-normalization sum that the correctly decoded even frames reach in its step. Frames are
-then given up one step at a time, where that saves the most noise-only cycles, until the
-point has added its budget of block errors to what the model loses alone on those
-frames. The budget is 0.1% (4 frames in 4,000), or less where the model's own losses
-leave less room below 1.25%. The entries are then raised by the smallest margin, in
-steps of 1/64 of the entry and at least 3/64, that keeps the losses on the odd frames
-within the budget. The final table is fitted in the same way on all frames, raised by
-that margin, rounded up and made non-decreasing. A step where the normalization sum
-stayed at 0 in every frame takes the entry of the next step, because other payloads of
-the class do collect metric there. We chose the floor of 3/64 on the odd tuning frames,
-where no accuracy point gives up more than 3 of its 2,000 frames at 3/64 against 5 at
-2/64, so the report frames are not fully held out from this one choice.
+normalization sum that the correctly decoded even frames reach in its step, and frames
+are then given up one step at a time, where that saves the most noise-only cycles, until
+the point has added 0.1% block errors (4 frames in 4,000) to what the model loses alone,
+or less where the model's own losses leave less room below 1.25%. The entries are raised
+by the smallest margin, in steps of 1/64 of the entry and at least 3/64, that keeps the
+losses on the odd frames within that budget. The final table is fitted in the same way
+on all frames, raised by that margin, rounded up and made non-decreasing, and a step
+where the normalization sum stayed at 0 in every frame takes the entry of the next step.
+We chose the floor of 3/64 on the odd tuning frames (no accuracy point gives up more
+than 3 of its 2,000 frames at 3/64, against 5 at 2/64), so the report frames are not
+fully held out from this one choice.
 
-The points of K = 36 and of the accuracy points are those of Operating points below.
-The other class starts were searched on the floating-point decoder with 700 frames at
-each of three Es/N0 and 2,000 in the final run (500 and 1,500 for AL1, AL2 and AL16), so
-they are good to about 0.15 dB. The first command below writes
-``dv/tests/cases/operating_points_classes.txt``. The DCI of K = 56 with AL8 is the PBCH
-code, so its table was fitted on DCI frames at the PBCH point.
+The K = 36 points and the accuracy points are those of Operating points, and K = 56
+with AL8 (the PBCH code) was fitted on DCI frames at the PBCH point. The other class
+starts were searched on the floating-point decoder with
+``python3 -m dv.model.gen_operating_points --classes`` (700 frames at each of three
+Es/N0 and 2,000 in the final run, or 500 and 1,500 for AL1, AL2 and AL16), so they are
+good to about 0.15 dB. They are kept in ``dv/tests/cases/operating_points_classes.txt``,
+``operating_points_classes_al2.txt`` and ``operating_points_classes_al1_al16.txt``, and
+each file names its command in its first line.
 
-::
-
-   python3 -m dv.model.gen_operating_points --classes --only 56,4 80,8 120,8 164,4 100,4 120,4 \
-       --search-frames 700 --final-frames 2000
-   python3 -m dv.model.gen_operating_points --classes --only 56,2 80,2 164,2 \
-       --search-frames 500 --final-frames 1500 --out dv/tests/cases/operating_points_classes_al2.txt
-   python3 -m dv.model.gen_operating_points --classes --only 56,16 80,16 164,16 56,1 80,1 \
-       --search-frames 500 --final-frames 1500 --out dv/tests/cases/operating_points_classes_al1_al16.txt
-
-The tuning frames come from seeds that no report or check run uses. The K = 36 points,
-the three accuracy points and K = 56 with AL8 have 4,000 frames and 2,000 noise-only
-decodes each (signal seeds 300 to 307, noise 400 to 407), and the other class starts
-3,000 frames and 1,500 noise-only decodes each (signal 320 to 325, 340 to 342 and 360 to
-364, noise 420 to 425, 440 to 442 and 460 to 464). The tables were fitted by
+The tuning seeds are used by no report or check run. The K = 36 points, the accuracy
+points and K = 56 with AL8 have 4,000 frames and 2,000 noise-only decodes each (signal
+seeds 300 to 307, noise 400 to 407), and the other class starts 3,000 frames and 1,500
+noise-only decodes each (signal 320 to 325, 340 to 342 and 360 to 364, noise 420 to 425,
+440 to 442 and 460 to 464). The tables were fitted by
 
 ::
 
@@ -508,86 +445,65 @@ decodes each (signal seeds 300 to 307, noise 400 to 407), and the other class st
        build/model/al2_tune.pkl build/model/al1_al16_tune.pkl --bounds 56,80,164 --cap 0.1 --min-margin 3
 
 Class boundaries
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
-The boundaries were chosen from the curves below. For each set of boundaries, every
-accuracy point takes the table fitted on the even tuning frames at the smallest K of its
-class, raised by the margin of the row. The block errors are those of the odd frames
-(2,000 a point, 0.80%, 0.75% and 1.50% without any stop).
+For each set of boundaries below, every accuracy point takes the table fitted on the
+even tuning frames at the smallest K of its class, raised by the margin of the row. The
+block errors are those of the odd frames (2,000 a point, 0.80%, 0.75% and 1.50% without
+any stop).
 
-.. list-table:: Noise-only cycles of the three accuracy points, and block errors on the odd tuning frames
-   :header-rows: 1
+.. table:: Noise-only cycles of the three accuracy points, and block errors on the odd tuning frames
 
-   * - Margin
-     - 56, 80, 164
-     - 56, 80, 120
-     - 255, 255, 255 (tables by level alone)
-   * - 0
-     - 54.7% (1.40%, 1.50%, 1.80%)
-     - 69.0% (1.40%, 1.50%, 1.75%)
-     - 78.5% (1.40%, 0.85%, 1.50%)
-   * - 2/64
-     - 60.8% (1.05%, 1.00%, 1.50%)
-     - 71.6% (1.05%, 1.00%, 1.65%)
-     - 80.0% (1.05%, 0.80%, 1.50%)
-   * - 3/64
-     - 63.7% (0.90%, 0.90%, 1.50%)
-     - 72.9% (0.90%, 0.90%, 1.55%)
-     - 80.6% (0.90%, 0.80%, 1.50%)
-   * - 4/64
-     - 66.7% (0.90%, 0.85%, 1.50%)
-     - 74.2% (0.90%, 0.85%, 1.50%)
-     - 81.2% (0.90%, 0.80%, 1.50%)
-   * - 6/64
-     - 72.2% (0.80%, 0.80%, 1.50%)
-     - 77.3% (0.80%, 0.80%, 1.50%)
-     - 82.6% (0.80%, 0.80%, 1.50%)
+   ======  ============================  ============================  ============================
+   Margin  56, 80, 164                   56, 80, 120                   255, 255, 255 (tables by
+                                                                       level alone)
+   ======  ============================  ============================  ============================
+   0       54.7% (1.40%, 1.50%, 1.80%)   69.0% (1.40%, 1.50%, 1.75%)   78.5% (1.40%, 0.85%, 1.50%)
+   2/64    60.8% (1.05%, 1.00%, 1.50%)   71.6% (1.05%, 1.00%, 1.65%)   80.0% (1.05%, 0.80%, 1.50%)
+   3/64    63.7% (0.90%, 0.90%, 1.50%)   72.9% (0.90%, 0.90%, 1.55%)   80.6% (0.90%, 0.80%, 1.50%)
+   4/64    66.7% (0.90%, 0.85%, 1.50%)   74.2% (0.90%, 0.85%, 1.50%)   81.2% (0.90%, 0.80%, 1.50%)
+   6/64    72.2% (0.80%, 0.80%, 1.50%)   77.3% (0.80%, 0.80%, 1.50%)   82.6% (0.80%, 0.80%, 1.50%)
+   ======  ============================  ============================  ============================
 
 ::
 
    python3 -m dv.model.et_study --class-rows build/model/known_tune.pkl build/model/classes_tune.pkl \
        --choices 56,80,164 56,80,120 80,120,164 255,255,255 --caps 0.1 --margins 0,2,3,4,6
 
-B3 = 164 gives K = 164 with AL8 its own table. The table fitted at K = 120 (whose AL8
-point lies low, at 1.55% of 2,000 frames) hardly ever fires on noise at K = 164 (86.0%
-against 58.7% at 3/64), so B3 = 120 gives up most of what the classes gain. B2 = 80
-gives the AL4 point its own table. The boundaries (80, 120, 164) give the same curve as
+B3 = 164 gives K = 164 with AL8 its own table, because the table fitted at K = 120
+hardly ever fires on noise at K = 164 (86.0% against 58.7% at 3/64). B2 = 80 gives the
+AL4 point its own table. The boundaries (80, 120, 164) give the same curve as
 (56, 80, 164) at the three points, but B1 = 56 gives the PBCH a table of its own, with
 which it takes 81.4% of a full decode's cycles on the report frames against 87.7% with
-the K = 36 table of AL8. The cost is that K from 81 to 163 shares the table of K = 80,
-which saves little at the upper end of that range (K = 100 with AL4 in Results).
+the K = 36 table of AL8.
 
 Choice of the rule
-~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^
 
-We compared the rule families below on the tuning frames of release 1.1 (``make
-et-study``, soft bits at the fixed amplitude of 8), and the metric stop with its 16
-scaled steps remains the rule. Each family was fitted on the even frames with 0% to 0.5%
-added block errors and margins of 0 to 4/64, and the table gives its lowest noise-only
-share over the three accuracy points that keeps every point at or below 1.25% on the
-odd frames (3,000 a point).
+The metric stop with its 16 scaled steps was chosen over the rule families below
+(``make et-study``, on the tuning frames with soft bits at a fixed amplitude of 8
+rather than the gain control of the demodulator model). Each family was fitted on the
+even frames with 0% to 0.5% added block errors and margins of 0 to 4/64, and the table
+gives its lowest noise-only share over the three accuracy points that keeps every point
+at or below 1.25% on the odd frames (3,000 a point).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Family
-     - Noise-only cycles (block errors on the odd frames at K = 36, 80 and 164)
-   * - Distributed CRC alone
-     - 84.6% (1.10%, 0.83%, 1.20%)
-   * - Metric, one table
-     - 76.5% (1.10%, 0.90%, 1.20%)
-   * - Metric, per level
-     - 61.7% (1.20%, 0.87%, 1.23%)
-   * - Metric unscaled, per level
-     - 84.5% (1.23%, 1.00%, 1.23%)
-   * - Frozen ratio (frozen penalty over frozen magnitude), one ratio per level
-     - 83.1% (1.23%, 0.97%, 1.20%)
-   * - Metric over frozen magnitude, 16 steps per level
-     - 75.1% (1.23%, 1.07%, 1.23%)
-   * - Gap (lowest unmarked metric), 16 steps scaled by mean, one table
-     - 84.0% (1.23%, 0.83%, 1.20%)
-   * - Metric and frozen ratio, per level
-     - 61.6% (1.20%, 0.87%, 1.23%)
+=============================================  =================================
+Family                                         Noise-only cycles (block errors
+                                               on the odd frames at K = 36, 80
+                                               and 164)
+=============================================  =================================
+Distributed CRC alone                          84.6% (1.10%, 0.83%, 1.20%)
+Metric, one table                              76.5% (1.10%, 0.90%, 1.20%)
+Metric, per level                              61.7% (1.20%, 0.87%, 1.23%)
+Metric unscaled, per level                     84.5% (1.23%, 1.00%, 1.23%)
+Frozen ratio (frozen penalty over frozen       83.1% (1.23%, 0.97%, 1.20%)
+magnitude), one ratio per level
+Metric over frozen magnitude, 16 steps per     75.1% (1.23%, 1.07%, 1.23%)
+level
+Gap (lowest unmarked metric), 16 steps         84.0% (1.23%, 0.83%, 1.20%)
+scaled by mean, one table
+Metric and frozen ratio, per level             61.6% (1.20%, 0.87%, 1.23%)
+=============================================  =================================
 
 The frozen ratio and the gap barely move the share and would need per-path accumulators
 or a masked minimum, where the scaled metric needs no new per-path state. Along its own
@@ -595,13 +511,13 @@ curve the metric stop reaches 38.9% only at 2.37%, 1.63% and 1.97% held-out bloc
 errors, so the 40% target takes about twice the allowed losses with this rule.
 
 Results
-~~~~~~~
+^^^^^^^
 
 The reset tables were checked on the report frames of ``make model``, whose seeds no
 fit used, with 4,000 frames and 4,000 noise-only decodes a point with eight RNTIs each.
 K = 100 with AL4 was also run at its own 1% point (-2.08 dB, from
 ``operating_points_classes.txt``), where no fit was made, with 4,000 frames and 2,000
-noise-only decodes from report seeds 107 and 121:
+noise-only decodes from report seeds 107 and 121. POINT.txt below holds its line.
 
 ::
 
@@ -610,114 +526,61 @@ noise-only decodes from report seeds 107 and 121:
    python3 -m dv.model.figures --points POINT.txt --no-pbch --extra-points --seed-offset 30 \
        --frames 4000 --noise 2000
 
-Here POINT.txt holds the line of K = 100 with AL4. The cycles are the mean share of a
-full decode's cycles over the noise-only decodes, from the model's node account.
+The cycles are the mean share of a full decode's cycles over the noise-only decodes,
+from the model's node account.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - Block errors, no metric stop and reset tables
-     - Noise-only cycles, no metric stop and reset tables
-   * - K = 36, AL2, -3.60 dB
-     - 0.97%, 1.00%
-     - 76.9%, 73.7%
-   * - K = 80, AL4, -3.27 dB
-     - 0.97%, 0.97%
-     - 90.5%, 70.6%
-   * - K = 164, AL8, -2.88 dB
-     - 0.97%, 1.00%
-     - 86.8%, 54.2%
-   * - PBCH, K = 56, AL8, -7.92 dB
-     - 1.05%, 1.10%
-     - 87.7%, 81.4%
-   * - K = 36, AL1, -0.32 dB
-     - 1.43%, 1.45%
-     - 76.0%, 72.8%
-   * - K = 36, AL4, -6.85 dB
-     - 1.18%, 1.20%
-     - 82.4%, 65.1%
-   * - K = 36, AL8, -9.81 dB
-     - 0.88%, 0.88%
-     - 82.5%, 80.8%
-   * - K = 36, AL16, -12.86 dB
-     - 1.15%, 1.15%
-     - 82.6%, 80.1%
-   * - K = 100, AL4, -2.08 dB (no fit)
-     - 0.80%, 0.80%
-     - 96.2%, 95.3%
+=================================  ==================  ==================
+Point                              Block errors, no    Noise-only cycles,
+                                   metric stop and     no metric stop and
+                                   reset tables        reset tables
+=================================  ==================  ==================
+K = 36, AL2, -3.60 dB              0.97%, 1.00%        76.9%, 73.7%
+K = 80, AL4, -3.27 dB              0.97%, 0.97%        90.5%, 70.6%
+K = 164, AL8, -2.88 dB             0.97%, 1.00%        86.8%, 54.2%
+PBCH, K = 56, AL8, -7.92 dB        1.05%, 1.10%        87.7%, 81.4%
+K = 36, AL1, -0.32 dB              1.43%, 1.45%        76.0%, 72.8%
+K = 36, AL4, -6.85 dB              1.18%, 1.20%        82.4%, 65.1%
+K = 36, AL8, -9.81 dB              0.88%, 0.88%        82.5%, 80.8%
+K = 36, AL16, -12.86 dB            1.15%, 1.15%        82.6%, 80.1%
+K = 100, AL4, -2.08 dB (no fit)    0.80%, 0.80%        96.2%, 95.3%
+=================================  ==================  ==================
 
 Over the noise-only decodes of the three accuracy points the share is 66.1% with the
 reset tables against 84.7% without a metric stop (71.0% with the K = 36 points
-included), so the 40% target is missed. No noise-only decode gave a match, in 28,000 DCI
-and 4,000 PBCH decodes. The limit lies in the rule rather than in the classes, because
-even tables fitted at the points themselves with no margin leave 54.7% (Class
-boundaries). K = 36 with AL1 stays above 1.25% with or without a stop, because the
+included), so the 40% target is missed. The limit lies in the rule rather than in the
+classes, because even tables fitted at the points themselves with no margin leave 54.7%
+(Class boundaries). No noise-only decode gave a match, in 28,000 DCI and 4,000 PBCH
+decodes. K = 36 with AL1 stays above 1.25% with or without a stop, because the
 floating-point decoder itself loses about 1.3% of the check frames at its Es/N0
 (Fixed-point loss at low Es/N0).
 
 CCE-energy pre-screen
 ~~~~~~~~~~~~~~~~~~~~~
 
-Most candidates of a slot are empty, and their soft bits are noise at the scale that the
-demodulator's gain control sets. The pre-screen compares the soft-bit energy of each job
-with a threshold before any decode, and a job whose energy is too low retires without
-taking an engine. Early termination still handles candidates that carry energy but no
-codeword for us.
+Most candidates of a slot are empty, so the pre-screen retires a job whose CCE energy
+is too low before it takes an engine, and early termination still handles candidates
+that carry energy but no codeword for us. A job is screened when the energy S of its AL
+CCEs is below T x AL, where T is SCREEN_THRESH[t] of the job's stop table t. The energy,
+the enable and the status of screened jobs are specified in Hunedoara-SCL Interface
+(CCE-energy pre-screen, Entry outcome). For example, an AL4 job with A = 40 (K = 64,
+class 1, t = 9, T = 521 at reset) is screened when its four CCEs add up to less than
+2,084. An all-zero candidate has S = 0, so at the reset thresholds it is screened in
+every class that can hold a candidate.
 
-Rule
-^^^^
-
-The energy of a CCE is the sum of min(\|LLR\|, 31) over its 108 soft bits, so the code -32
-counts as 31 and the largest energy is 3,348. Lanes 12 to 15 of beat 6 carry no soft bits
-and add nothing. The energy S of a job is the sum of the energies of its AL CCEs, at store
-addresses store_cce to store_cce + AL - 1.
-
-A job is screened when SCREEN_ENABLE was set at the turn of its slot and S < T x AL. T is
-the SCREEN_THRESH entry t = 4 x log2(AL) + class, where the class is the number of class
-boundaries (MSTOP_BOUNDS) at or below K = A + 24, the same index that picks the job's stop
-table. A PBCH job has A = 32, so K = 56. A threshold of 0 screens nothing. For example, an
-AL4 job with A = 40 (K = 64, class 1, t = 9, T = 521 at reset) is screened when its four
-CCEs add up to less than 2,084. An all-zero candidate has S = 0, so at the reset
-thresholds it is screened in every class that can hold a candidate. An empty PBCH region
-therefore no longer matches as the all-zero codeword.
-
-A screened job is never dispatched and writes no descriptor. It sets the screened bit of
-its size in the status record of every entry that names it, and counts in CNT_SCREENED
-but not in CNT_JOBS. Screened sizes count as neither detected nor terminated early, so an
-entry's outcome is:
-
-- detected if any of its jobs matched;
-- otherwise dropped if any job was dropped;
-- otherwise terminated early if every job that was not screened terminated early and at
-  least one job was not screened;
-- otherwise not detected.
-
-An entry whose sizes were all screened is not detected. When a strobe cuts a slot, each
-screened job has either retired as screened or been dropped.
-
-Choosing the thresholds
-^^^^^^^^^^^^^^^^^^^^^^^
-
-Each (level, class) is fitted at the smallest K of its class at E = 108 x AL, at the Es/N0
-where the floating-point decoder gives 1% block errors for that (K, E). These are the
-points at which the stop tables were fitted (Fitting a class table). The DCI of K = 56 at
-AL8 has the PBCH code, so it takes the PBCH point. AL1 class 3 holds no candidate, since
-K = 164 does not fit E = 108, and its threshold stays 0. A larger payload of a class runs
-at a higher Es/N0, which only raises its soft-bit magnitudes, so a threshold that is safe
-at the smallest K is safe for the whole class.
+Each (level, class) is fitted at the point where its stop table was fitted (Fitting a
+class table), which is the smallest K of the class at E = 108 x AL and the Es/N0 where
+the floating-point decoder gives 1% block errors. A larger payload of the class runs at
+a higher Es/N0, which only raises its soft-bit magnitudes, so the threshold holds for
+the whole class. AL1 class 3 holds no candidate and its threshold stays 0.
 
 In the demodulator model a soft bit is round(clip(a + 6z, -31, 31)) for a bit 0 and the
-same with -a for a bit 1, where z is a standard normal sample, a = 6 x 10^(Es/N0 / 20) is
-the signal amplitude and 6 is the noise that the gain control holds. The magnitude distribution does not depend on the bit sent,
-and every soft bit gets its own noise (also the repeated bits of a repetition code), so the
-108 x AL magnitudes of a valid candidate are independent and identically distributed. We take the
-probability of each magnitude 0 to 31 from the normal distribution and get the
-distribution of S exactly by repeated convolution on its integer support. Only the lower
-tail matters, so the convolutions are cut a little above the mean, which changes nothing
-below the cut. All terms are positive, so small probabilities keep their precision. T is
-then the largest integer with P(S < T x AL) at most 1e-4. Noise-only candidates are the
-same model with a = 0, which gives a mean energy of 516.4 per CCE.
+same with -a for a bit 1, where z is a standard normal sample, a = 6 x 10^(Es/N0 / 20)
+is the signal amplitude and 6 is the noise that the gain control holds. The 108 x AL
+magnitudes of a valid candidate are then independent and identically distributed, so
+we get the distribution of S exactly by repeated convolution of the magnitude
+probabilities, cut a little above the mean because only the lower tail matters. T is
+the largest integer with P(S < T x AL) at most 1e-4. Noise-only candidates are the same
+model with a = 0, which gives a mean energy of 516.4 per CCE.
 
 .. table:: Reset thresholds and screen rates (make screen-study)
 
@@ -748,33 +611,26 @@ same model with a = 0, which gives a mean energy of 516.4 per CCE.
    ==  ===========  ===  =====  ==========  ====  ============  ==========  ============
 
 The rate at T + 1 is above 1e-4 in every row (1.02e-4 to 1.40e-4). The screen removes
-nearly every empty candidate of the high-rate codes, but the low-rate codes of the large
-levels work so close to the noise floor that their valid and empty candidates differ by
-only a few percent in energy. At AL16 class 0 the mean valid energy is 529.8 per CCE
-against 516.4 for noise, and the screen removes under 1% of empty candidates.
+nearly every empty candidate of the high-rate codes, but at the low rates of the large
+levels valid and empty candidates differ by only a few percent in energy (529.8 against
+516.4 per CCE at AL16 class 0), and the screen removes under 1% of empty candidates.
 
-Check against counted candidates
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+The computation is checked by counting at a higher rate. For each of the 19 (level,
+class) the study takes the largest T that screens at most 5% of valid candidates and
+counts 4,000 of them from the model's own chain, which gave 162 to 217 against 162 to 200
+expected (3,607 in all against 3,626), each inside its 99% Wilson interval. Of the
+noise-only counts of the last column, AL16 class 0 alone falls outside, at 48 (1.20%)
+against an interval of 0.830% to 1.73% around the exact 0.827%, and with 38 intervals at
+99% one miss is expected in about one run of three. The model tests repeat the check on
+3,000 valid candidates of K = 36 at AL2 (T = 574, 4.80%) and 3,000 noise-only candidates
+at AL1 (T = 496, 29.4%), and recompute the 20 reset values from the operating-point files.
 
-A rate of 1e-4 cannot be shown by counting a few thousand frames, so we check the
-computation at a higher rate instead. For each of the 19 (level, class) the study takes
-the largest T that screens at most 5% of valid candidates and counts 4,000 of them, made
-by the model's own chain (CRC, polar code, rate matching, QPSK over AWGN, quantization
-with the gain control, CCE energies). The counts ranged from 162 to 217 against 162 to
-200 expected (3,607 in all against 3,626), and every one lies inside its 99% Wilson
-interval. It also counts 4,000 noise-only candidates at each reset threshold (last column
-above). 18 of the 19 counts are inside their intervals. AL16 class 0 gave 48 (1.20%),
-whose interval of 0.830% to 1.73% just misses the exact 0.827%. With 38 intervals at 99%, at
-least one miss is expected in about one run of three. The model tests repeat the check on
-3,000 valid candidates of K = 36 at AL2 (T = 574, 4.80%) and 3,000 noise-only candidates at
-AL1 (T = 496, 29.4%), and they recompute the 20 reset values from the operating-point files.
-
-Curve
-^^^^^
-
-The table gives T and the share of noise-only candidates screened when the valid screen
-rate may reach 1e-5, 1e-4 (the reset value), 1e-3 and 1e-2. Rows that screen more than
-99.7% of noise-only candidates at 1e-4 are left out.
+``make screen-study`` (``python3 -m dv.model.screen_study``) prints the thresholds, the
+rates, the curve below and the counted check, and fails when the thresholds differ from
+the model's reset values. It takes 161 s on 2 workers, or 2 s for the exact part alone
+with ``--candidates 0``. The table gives T and the share of noise-only candidates
+screened when the valid screen rate may reach 1e-5, 1e-4 (the reset value), 1e-3 and
+1e-2, for the rows that screen at most 99.7% of noise-only candidates at 1e-4.
 
 ============  ============  ============  ============  ============
 Level/class   1e-5          1e-4          1e-3          1e-2
@@ -793,30 +649,17 @@ AL16, 1       496, 1.5%     501, 5.0%     507, 15.8%    514, 39.9%
 AL16, 2       503, 7.7%     508, 18.5%    514, 39.9%    522, 72.2%
 ============  ============  ============  ============  ============
 
-Running the study
-^^^^^^^^^^^^^^^^^
-
-``make screen-study`` (``python3 -m dv.model.screen_study``) prints the thresholds, the
-rates, the curve for every (level, class) and the counted check, and fails when the
-thresholds differ from the model's reset values. The exact part takes 2 s and the whole
-run 161 s on 2 workers. ``--candidates 0`` leaves out the counted check.
-
-Gain control
-^^^^^^^^^^^^
-
-These thresholds fit the model's gain control, which holds the noise at 6 soft-bit units
-at every Es/N0. A handset scales its soft bits with its own gain control, so it derives its
-own thresholds from its noise estimate in the same way and writes them while the block is
-disabled.
+These thresholds fit the model's gain control, which holds the noise at 6 soft-bit
+units at every Es/N0. A handset derives its own thresholds from its own noise estimate
+in the same way and writes them while the block is disabled.
 
 Fixed-point loss at low Es/N0
 -----------------------------
 
-The soft bits reach the engine through several fixed-point stages, which are the 6-bit
-soft bit and its clip, the saturating repetition combine, the 8-bit engine LLR, the
-12-bit path metric and the fast nodes. We measured each by making it ideal while the
-others stay as designed and decoding the check frames again (``--set check``, which no
-fit or report run uses, fast build, early termination off):
+Each fixed-point stage (the 6-bit soft bit, the saturating repetition combine, the
+8-bit engine LLR, the 12-bit path metric and the fast nodes) was measured by making it
+ideal while the others stay as designed, on the check frames that no fit or report run
+uses (``--set check``, fast build, early termination off):
 
 ::
 
@@ -824,62 +667,47 @@ fit or report run uses, fast build, early termination off):
    python3 -m dv.model.fixed_point_study --chains candidates --points "K = 36, AL16" \
        "K = 36, AL8" "K = 36, AL2" "K = 36, AL1" "K = 80, AL4" "K = 164, AL8"
 
-With the noise held at 10 soft-bit units by the demodulator model's gain control, only
-the engine LLR cost frames beyond the spread of the counts. Widening it alone recovered
-35 of the 38 frames that K = 36 with AL16 lost against the floating-point decoder, and
-no other stage moved more than three frames at any point. At 10 units the engine's limit
-of 127 stands for an LLR of only 127/(5 sqrt(N0)), which is 5.8 at -12.86 dB, so a g
-output on the correct path clips while it is still weak evidence. We compared three
-fixes, a gain control that holds the noise at fewer units, a 9-bit engine LLR, and a
-repetition sum halved with rounding before it enters the engine.
+With the noise at 10 soft-bit units, only the engine LLR cost frames beyond the spread
+of the counts. Widening it alone recovered 35 of the 38 frames that K = 36 with AL16
+lost against the floating-point decoder, because at -12.86 dB the engine's limit of 127
+stands for an LLR of only 5.8 and a g output on the correct path clips while it is
+still weak evidence. We compared three fixes: a gain control that holds the noise at
+fewer units, a 9-bit engine LLR, and a repetition sum halved with rounding before it
+enters the engine.
 
-.. list-table:: Block errors of 4,000 check frames
-   :header-rows: 1
+.. table:: Block errors of 4,000 check frames
 
-   * - Chain
-     - K = 36 with AL16, AL8, AL2 and AL1, K = 80 with AL4, K = 164 with AL8
-   * - Floating-point decoder
-     - 36, 39, 30, 46, 33, 40
-   * - Design, noise at 10 units
-     - 74, 46, 31, 47, 35, 41
-   * - Noise at 8 units
-     - 48, 41, 32, 46, 35, 41
-   * - Noise at 6 units
-     - 42, 42, 27, 47, 35, 40
-   * - Noise at 5 units
-     - 38, 45, 26, 46, 36, 44
-   * - Noise at 4 units
-     - 40, 42, 30, 49, 38, 41
-   * - 9-bit engine LLR
-     - 39, 45, 31, 47, 35, 41
-   * - Repetition sum halved
-     - 37, 44, 31, 47, 35, 41
+   ==========================  ========================================================
+   Chain                       K = 36 with AL16, AL8, AL2 and AL1, K = 80 with AL4,
+                               K = 164 with AL8
+   ==========================  ========================================================
+   Floating-point decoder      36, 39, 30, 46, 33, 40
+   Design, noise at 10 units   74, 46, 31, 47, 35, 41
+   Noise at 8 units            48, 41, 32, 46, 35, 41
+   Noise at 6 units            42, 42, 27, 47, 35, 40
+   Noise at 5 units            38, 45, 26, 46, 36, 44
+   Noise at 4 units            40, 42, 30, 49, 38, 41
+   9-bit engine LLR            39, 45, 31, 47, 35, 41
+   Repetition sum halved       37, 44, 31, 47, 35, 41
+   ==========================  ========================================================
 
-The demodulator model's gain control holds the noise at 6 soft-bit units
-(``FIGURES_NOISE`` in ``candidate.py``). This takes K = 36 with AL16 from 74 to 42 block
-errors and leaves no other point worse than the design chain. Noise at 5 units does as
-well at AL16 but costs frames at K = 164 with AL8, which 4,000 more check frames
-confirmed (frames 0 to 7,999 gave 84 and 86 errors at 6 units, 81 and 96 at 5 units, and
-72 and 87 for the floating-point decoder). The two design changes recover AL16 too, but
-the halved sum changes the bit-exact rate recovery and the 9-bit LLR widens all 64 PEs
-and the LLR memories by an eighth. In a handset the demodulator's own gain control sets
-this scale. The stop tables, the gate study and every figure under Measured figures were
-measured at 6 units. The table above was measured with the design at 10 units, and
-``fixed_point_study`` now takes 6 units as its design chain, with the chain "noise at
-10" giving the former one.
-
-At AL1 the fixed-point chain stays close to the floating-point decoder, with 154 block
-errors against 153 over 12,000 check frames. What puts K = 36 with AL1 above 1.25% is
-its Es/N0, which was found on 10,000 frames.
+The demodulator model's gain control therefore holds the noise at 6 soft-bit units
+(``FIGURES_NOISE`` in ``candidate.py``), which leaves no point worse than the 10-unit
+chain. Noise at 5 units costs frames at K = 164 with AL8 (frames 0 to 7,999 gave 84 and
+86 errors at 6 units, 81 and 96 at 5 units, and 72 and 87 for the floating-point
+decoder), and the two design changes would alter the bit-exact rate recovery or widen
+all 64 PEs and the LLR memories by an eighth. The stop tables, the gate study and every
+figure under Measured figures were measured at 6 units, and ``fixed_point_study`` takes
+6 units as its design chain, with the chain "noise at 10" giving the design row above.
+At AL1 the fixed-point chain loses 154 of 12,000 check frames against 153 for the
+floating-point decoder, so what puts K = 36 with AL1 above 1.25% is its Es/N0, which was
+found on 10,000 frames.
 
 Measured figures
 ----------------
 
 ``make figures`` measures the accuracy, false-alarm and early-termination targets on the
-RTL of the default build. Every register keeps its reset value except ENABLE, the rings
-and the interrupt enables, and the testbench first reads MARGIN_THRESH, MSTOP_BOUNDS,
-the MSTOP_TABLE registers and CTRL back against the model's reset values. The run is
-not part of CI.
+RTL of the default build. It is not part of CI.
 
 Operating points
 ~~~~~~~~~~~~~~~~
@@ -887,33 +715,39 @@ Operating points
 The three accuracy points and the PBCH point sit at the Es/N0 where the floating-point
 CA-SCL decoder with L = 8 (``dv/model/float_scl.py``) gives about 1% block errors. They
 were found by search on that decoder with ``python3 -m dv.model.gen_operating_points``
-(``--pbch`` for the PBCH point), which no make target runs, and each final run had
-20,000 frames. They are kept in ``dv/tests/cases/operating_points.txt`` and
-``operating_points_pbch.txt``, and the table of Results on the RTL gives each point with
-the block errors of its final run. The search runs and their 95% intervals are listed in
-the model's README (Reference model, Operating points), together with the K = 36 points
-of the other levels. The PBCH run sits above 1% inside its interval, so that point errs
-towards the noisy side. The frames are built with py3gpp as the model's candidate
-builder does and are written to the build folder only.
+(``--pbch`` for the PBCH point), which no make target runs, with 20,000 frames in each
+final run, and are kept in ``dv/tests/cases/operating_points.txt`` and
+``operating_points_pbch.txt``. The search runs and their 95% intervals, and the K = 36
+points of the other levels, are listed in Reference model (Operating points). The PBCH
+run sits above 1% inside its interval, so that point errs towards the noisy side.
 
 Method
 ~~~~~~
 
+Every register keeps its reset value except ENABLE, the rings and the interrupt
+enables, and the testbench first reads MARGIN_THRESH, MSTOP_BOUNDS, the MSTOP_TABLE
+registers and CTRL back against the model's reset values. The frames are built with
+py3gpp as the model's candidate builder does and are written to the build folder only.
+
 Accuracy and false alarms are counted at the top level (``dv/top/figures``) from the
-descriptors that the block writes, so its own rate recovery from the 6-bit soft bits,
-RNTI match and margin decision are in the loop. Each slot holds 64 candidates (32 at
-AL8) on separate CCE sets of four carriers, with eight random RNTIs per carrier. A frame
-counts as right only when exactly one descriptor is written for its entry, with its
-kind, the transmitted RNTI and the payload, and nothing else is reported for it. Every
-descriptor written for a noise-only candidate is a false alarm.
+descriptors that the block writes, so its own rate recovery, RNTI match and margin
+decision are in the loop. Each slot holds 64 candidates (32 at AL8) on separate CCE
+sets of four carriers, with eight random RNTIs per carrier. A frame counts as right only
+when exactly one descriptor is written for its entry, with its kind, the transmitted
+RNTI and the payload. Every descriptor written for a noise-only candidate is a false
+alarm.
 
 Noise-only decodes write no descriptor, so the early-termination figure comes from the
 engine testbench (``dv/unit/engine_figures``). It decodes the same noise-only candidates
 once with early termination as after reset and once with it off, and sums the cycles
-field of each result.
+field of each result. With ``--adaptive`` the run also sets CTRL.AL_ENABLE and reads the
+GATE_THRESH registers back at their reset values, so every first pass without a match
+escalates. The engine testbench then decodes every candidate once more with the list
+on, and the share with the list on is the cycles of both passes, gate decision and
+restart included, over those of an L = 8 decode with early termination off.
 
-Every decode is also compared with the reference model (descriptors, status records
-and counters at the top level, matches, early flags and final lists in the engine
+Every decode is also compared with the reference model (descriptors, status records and
+counters at the top level, matches, early flags and final lists in the engine
 testbench), and a mismatch fails the run. ``make test`` runs a sample of 100 frames a
 point and 500 noise-only decodes through the same testbenches and judges only the match
 with the model.
@@ -926,167 +760,96 @@ runs 4,000 frames and 20,000 noise-only decodes of its own.
 Results on the RTL
 ~~~~~~~~~~~~~~~~~~
 
-The last full run was made on the release 1.2 RTL (commit 269ee7a) with every register
-at its reset value. It took 5,567 s with six jobs on a shared eight-core machine, and
-all 210 runs in it matched the model. K = 100 with AL4, a payload that no table fit used,
-was run on the same RTL at its own floating-point 1% point, on the seeds of point 0 of
-the full run:
+The last full run was made on the RTL of commit 269ee7a, which predates the CCE-energy
+pre-screen, with every register at its reset value. It took 5,567 s with six jobs, and
+all 210 runs in it matched the model.
+K = 100 with AL4, a payload that no table fit used, was run on the same RTL at its own
+floating-point 1% point, on the seeds of point 0, with its line of
+``operating_points_classes.txt`` in POINT.txt. That run took 941 s with four jobs and
+matched the model in all 16 runs.
 
 ::
 
    python3 scripts/rtl_figures.py --points POINT.txt --no-pbch --frames 4000 --noise 4000
 
-Here POINT.txt holds its line of ``operating_points_classes.txt``. That run took 941 s
-with four jobs and matched the model in all 16 runs.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 18 22 18 24
-
-   * - Point
-     - Es/N0 (floating-point decoder)
-     - Block errors (target 1.25%)
-     - False alarms (target 2 in 20,000)
-     - Noise-only cycles, early termination on over off (target 40%)
-   * - K = 36, AL2
-     - -3.60 dB (0.91%)
-     - 1.15% (229 of 20,000)
-     - 0
-     - 72.7%
-   * - K = 80, AL4
-     - -3.27 dB (1.01%)
-     - 1.08% (217 of 20,000)
-     - 0
-     - 70.4%
-   * - K = 164, AL8
-     - -2.88 dB (0.90%)
-     - 1.12% (225 of 20,000)
-     - 0
-     - 53.8%
-   * - All three
-     -
-     -
-     - 0 in 20,000
-     - 62.4%
-   * - PBCH, K = 56, AL8
-     - -7.92 dB (1.14%)
-     - 0.95% (38 of 4,000)
-     - 0 in 20,000
-     - 81.0%
-   * - K = 100, AL4 (no fit)
-     - -2.08 dB (0.80% of 2,000)
-     - 0.80% (32 of 4,000)
-     - 0 in 4,000
-     - 94.4%
+=========================  =================  =====================  ===========  ==============
+Point                      Es/N0              Block errors (target   False        Noise-only
+                           (floating-point    1.25%)                 alarms       cycles, early
+                           decoder)                                  (target 2    termination on
+                                                                     in 20,000)   over off
+                                                                                  (target 40%)
+=========================  =================  =====================  ===========  ==============
+K = 36, AL2                -3.60 dB (0.91%)   1.15% (229 of 20,000)  0            72.7%
+K = 80, AL4                -3.27 dB (1.01%)   1.08% (217 of 20,000)  0            70.4%
+K = 164, AL8               -2.88 dB (0.90%)   1.12% (225 of 20,000)  0            53.8%
+All three                                                            0 in 20,000  62.4%
+PBCH, K = 56, AL8          -7.92 dB (1.14%)   0.95% (38 of 4,000)    0 in 20,000  81.0%
+K = 100, AL4 (no fit)      -2.08 dB (0.80%    0.80% (32 of 4,000)    0 in 4,000   94.4%
+                           of 2,000)
+=========================  =================  =====================  ===========  ==============
 
 The block errors include 2, 1 and 1 wrong DCIs reported for a frame at the three DCI
-points and none elsewhere, and every other error is a frame with no descriptor. Every
-noise-only decode ended early. The cycle ratio of the mix is the sum of the three
-points' noise-only cycles with early termination over the same sum without it, so
-K = 164 weighs most. The engine testbench's own count from ``load_done`` to the done
-beat gives 73.1%, 70.5%, 54.0%, 62.6% and 81.1%.
+points, and every other error is a frame with no descriptor. Every noise-only decode
+ended early. The cycle ratio of the mix is the sum of the three points' noise-only
+cycles with early termination over the same sum without it, so K = 164 weighs most. The
+engine testbench's own count from ``load_done`` to the done beat gives 73.1%, 70.5%,
+54.0%, 62.6% and 81.1%.
 
 The early-termination target is missed on the RTL by about as much as on the model
-(Results). Decodes end early only late in the code, because a table that is safe for the
-smallest payload of its class must leave room for the correct path's growth there
-(Metric-stop tables, Fitting a class table). At K = 100 the decodes ended after 540 of
-572 cycles on average, because the AL4 table of class 2 was fitted at K = 80 and leaves
-far more room than K = 100 needs.
+(Metric-stop tables, Results). Decodes end early only late in the code, because a table
+that is safe for the smallest payload of its class must leave room for the correct
+path's growth there. At K = 100 the decodes ended after 540 of 572 cycles on average,
+because the AL4 table of class 2 was fitted at K = 80 and leaves far more room than
+K = 100 needs.
 
 Results on the RTL with the adaptive list
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``--adaptive`` the figures run also sets CTRL.AL_ENABLE and reads the GATE_THRESH
-registers back at their reset values, so every first pass without a match escalates.
-The engine testbench decodes every candidate once more with the list on, and the
-noise-only share with the list on is the cycles of both passes, gate decision and
-restart included, over those of an L = 8 decode with early termination off.
-
-The full set ran on the RTL of commit c62b725 (the release 1.2 engine, whose decodes the
-later commits leave unchanged), with 4,000 frames at each point, 20,000 noise-only DCI
-decodes shared by the three DCI points and 20,000 PBCH decodes:
+The full set ran with ``--adaptive`` (Method) on the RTL of commit c62b725, which also
+predates the pre-screen and whose decodes the later commits leave unchanged, with 4,000 frames at each point, 20,000
+noise-only DCI decodes shared by the three DCI points and 20,000 PBCH decodes. It took
+5,293 s with three jobs, no chunk was cut by ``--stop-after``, and all 114 chunks
+matched the model. The list-off cycle shares are from the same candidates.
 
 ::
 
    make figures FIGURES_ARGS="--adaptive --frames 4000 --stop-after 9000"
 
-It took 5,293 s with three jobs beside a layout and a synthesis run, no chunk was cut by
-``--stop-after``, and all 114 chunks matched the model. The list-off cycle shares are
-from the same candidates.
+.. table:: Accuracy, false alarms and noise-only cycles with the list on
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 14 14 14 14
+   ======================  ===================  ============  =============  =========  ===========
+   Point                   Block errors         False alarms  Noise-only     Frames     Mean cycles
+                           (target 1.25%)       (target 2     cycles, list   that       of a frame
+                                                in 20,000)    on and off     escalated
+                                                              (target 40%
+                                                              over the DCI
+                                                              points)
+   ======================  ===================  ============  =============  =========  ===========
+   K = 36, AL2 (N = 256)   1.07% (43 of 4,000)  0 of 6,667    116.6%, 72.7%  260        171.0
+   K = 80, AL4 (N = 512)   1.03% (41 of 4,000)  0 of 6,667    107.5%, 70.4%  326        334.2
+   K = 164, AL8 (N = 512)  0.97% (39 of 4,000)  0 of 6,666    80.1%, 53.8%   278        458.7
+   PBCH, K = 56, AL8       0.92% (37 of 4,000)  0 of 20,000   124.6%, 81.0%  331        262.1
+   ======================  ===================  ============  =============  =========  ===========
 
-   * - Figure
-     - K = 36, AL2 (N = 256)
-     - K = 80, AL4 (N = 512)
-     - K = 164, AL8 (N = 512)
-     - PBCH, K = 56, AL8 (N = 512)
-     - Target
-   * - Block errors, list on
-     - 1.07% (43 of 4,000)
-     - 1.03% (41 of 4,000)
-     - 0.97% (39 of 4,000)
-     - 0.92% (37 of 4,000)
-     - at most 1.25%
-   * - False alarms, list on
-     - 0 of 6,667
-     - 0 of 6,667
-     - 0 of 6,666
-     - 0 of 20,000
-     - at most 2 in 20,000
-   * - Noise-only cycles, list on and off, over L = 8 without early termination
-     - 116.6%, 72.7%
-     - 107.5%, 70.4%
-     - 80.1%, 53.8%
-     - 124.6%, 81.0%
-     - 40% over the DCI points
-   * - Frames that escalated
-     - 260
-     - 326
-     - 278
-     - 331
-     -
-   * - Mean cycles of a frame, list on
-     - 171.0
-     - 334.2
-     - 458.7
-     - 262.1
-     -
-   * - L = 2 pass, mean and largest, frames
-     - 155.6, 160
-     - 291.0, 297
-     - 404.6, 410
-     - 228.4, 233
-     - 450 at N = 512
-   * - L = 2 pass, mean and largest, noise-only decodes
-     - 106.2, 160
-     - 197.7, 297
-     - 207.1, 410
-     - 179.7, 233
-     - 450 at N = 512
-   * - L = 8 pass, mean and largest, frames that escalated
-     - 236.9, 245
-     - 529.3, 536
-     - 778.4, 791
-     - 407.7, 415
-     - 800 at N = 512
-   * - L = 8 pass, mean and largest, noise-only decodes
-     - 178.4, 245
-     - 377.5, 536
-     - 425.8, 791
-     - 336.3, 415
-     - 800 at N = 512
+.. table:: Mean and largest cycles of a pass (budget 450 for L = 2 and 800 for L = 8 at N = 512)
 
-With the list on, the block errors stay within 1.25% at all four points and no noise-only
-decode gave a match, so the accuracy and false-alarm targets hold in this configuration.
-Over the three DCI points the noise-only decodes take 95.1% of a full decode's cycles with
-the list on, against 62.4% with it off, so the list misses the 40% target by more than the
-single pass does. Every noise-only decode escalated and every second pass ended early,
-and that L = 8 pass costs about as much as the whole decode with the list off, so the
-L = 2 pass comes on top. An L = 8 decode without early termination takes 244, 535, 790
-and 414 cycles on these codes. ``make model`` has not been run with the list on.
+   ======================  ===========  ===========  ===========  ===========
+   Point                   L = 2 pass,  L = 2 pass,  L = 8 pass,  L = 8 pass,
+                           frames       noise-only   frames that  noise-only
+                                        decodes      escalated    decodes
+   ======================  ===========  ===========  ===========  ===========
+   K = 36, AL2 (N = 256)   155.6, 160   106.2, 160   236.9, 245   178.4, 245
+   K = 80, AL4 (N = 512)   291.0, 297   197.7, 297   529.3, 536   377.5, 536
+   K = 164, AL8 (N = 512)  404.6, 410   207.1, 410   778.4, 791   425.8, 791
+   PBCH, K = 56, AL8       228.4, 233   179.7, 233   407.7, 415   336.3, 415
+   ======================  ===========  ===========  ===========  ===========
+
+The accuracy and false-alarm targets hold with the list on. Over the three DCI points
+the noise-only decodes take 95.1% of a full decode's cycles with the list on, against
+62.4% with it off. Every noise-only decode escalated, and its second pass, although it
+always ended early, costs about as much as the whole decode with the list off. An L = 8
+decode without early termination takes 244, 535, 790 and 414 cycles on these codes.
+``make model`` has not been run with the list on.
 
 Adaptive list
 -------------
@@ -1149,30 +912,24 @@ escalates up to U = 365 and is held back from U = 366 on. The gate reads the fir
 where it ended, so after a distributed-CRC stop it compares the metric reached there,
 and it works with early termination off as well.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Reset
-     - Meaning
-   * - CTRL.AL_ENABLE
-     - 0
-     - Every job is one pass with L = 8.
-   * - GATE_THRESH[t], t = 0 to 19
-     - 4095
-     - Bypass. A first pass without a match always escalates.
+==============================  =====  =====================================================
+Field                           Reset  Meaning
+==============================  =====  =====================================================
+CTRL.AL_ENABLE                  0      Every job is one pass with L = 8.
+GATE_THRESH[t], t = 0 to 19     4095   Bypass. A first pass without a match always escalates.
+==============================  =====  =====================================================
 
 The model holds these as ``AL_ENABLE_RESET`` and ``GATE_ENTRIES_RESET`` in
-``dv/model/adaptive.py`` and the rule as ``gate_rule(entry)``. We compared it with
+``dv/model/adaptive.py`` and the rule as ``gate_rule(entry)``. We compared the rule with
 "always" (every first pass without a match), "no metric stop" (unless the metric stop
-ended the first pass) and "both" (both conditions).
-
-The study ran with the stop tables, boundaries and MARGIN_THRESH at reset and the L = 2
-pass counted with the PE sharing of Cycle budget at N = 512. At each of the three
-accuracy points and the PBCH point (tables 4, 10, 15 and 13) it used 4,000 tuning frames
-and 3,000 noise-only decodes with eight random RNTIs, from seeds of their own (signal
-310 to 313, noise 410 to 413). Every pass that a stop ended was decoded again with early
-termination off, so each gate is evaluated for both settings:
+ended the first pass) and "both" (both conditions). The study ran with the stop tables,
+boundaries and MARGIN_THRESH at reset and the L = 2 pass counted with the PE sharing of
+Cycle budget at N = 512. At each of the three accuracy points and the PBCH point (tables
+4, 10, 15 and 13) it used 4,000 tuning frames and 3,000 noise-only decodes with eight
+random RNTIs (signal seeds 310 to 313, noise 410 to 413). Every pass that a stop ended
+was decoded again with early termination off, so each gate is evaluated for both
+settings. The metric and combined gates take at each point the smallest entry that
+loses no even frame beyond "always", and the odd frames are held out of every fit.
 
 ::
 
@@ -1180,69 +937,47 @@ termination off, so each gate is evaluated for both settings:
        --save build/gate_rows.pkl
    python3 -m dv.model.adaptive_study gate --rows build/gate_rows.pkl --summary
 
-The metric and combined gates take at each point the smallest entry that loses no even
-frame beyond "always", and the odd frames are held out of every fit. The noise-only
-cycles count both passes against a full L = 8 decode with early termination off.
+.. table:: Early termination on, 4,000 frames and 3,000 noise-only decodes a point
 
-.. list-table:: Early termination on, 4,000 frames and 3,000 noise-only decodes a point
-   :header-rows: 1
-   :widths: 20 34 34 12
-
-   * - Gate
-     - Block errors (odd frames) at K = 36, K = 80, K = 164 and PBCH
-     - Noise-only cycles at K = 36, K = 80, K = 164 and PBCH
-     - DCI average
-   * - adaptive list off
-     - 39, 38, 42, 43
-     - 73.7%, 70.8%, 54.3%, 81.1%
-     - 66.3%
-   * - always (the reset gate)
-     - 39 (18), 38 (17), 42 (21), 43 (19)
-     - 120.2%, 110.3%, 82.9%, 127.5%
-     - 104.5%
-   * - no metric stop
-     - 39 (18), 69 (33), 84 (43), 53 (23)
-     - 111.5%, 93.3%, 38.2%, 114.4%
-     - 81.0%
-   * - metric
-     - 40 (19), 38 (17), 43 (22), 43 (19)
-     - 112.8%, 110.2%, 82.8%, 126.3%
-     - 101.9%
-   * - both
-     - 40 (19), 69 (33), 84 (43), 53 (23)
-     - 108.6%, 93.3%, 38.2%, 114.4%
-     - 80.0%
+   =======================  ==================================  ===============================  ========
+   Gate                     Block errors (odd frames) at        Noise-only cycles, both passes   DCI
+                            K = 36, K = 80, K = 164 and PBCH    over L = 8 without early         average
+                                                                termination, same order
+   =======================  ==================================  ===============================  ========
+   adaptive list off        39, 38, 42, 43                      73.7%, 70.8%, 54.3%, 81.1%       66.3%
+   always (the reset gate)  39 (18), 38 (17), 42 (21), 43 (19)  120.2%, 110.3%, 82.9%, 127.5%    104.5%
+   no metric stop           39 (18), 69 (33), 84 (43), 53 (23)  111.5%, 93.3%, 38.2%, 114.4%     81.0%
+   metric                   40 (19), 38 (17), 43 (22), 43 (19)  112.8%, 110.2%, 82.8%, 126.3%    101.9%
+   both                     40 (19), 69 (33), 84 (43), 53 (23)  108.6%, 93.3%, 38.2%, 114.4%     80.0%
+   =======================  ==================================  ===============================  ========
 
 The list of 2 alone finds about 92.5% of the frames, so everything rests on telling the
 weak frames from noise after the first pass, and no gate does. The stop condition loses
 frames because the stop tables were fitted on decodes with a list of 8, and the metric
-of the weak frames overlaps that of the noise. With early termination off "always"
-takes 162.1% and the fitted metric gate 140.6% over the DCI points, against 100% with
-the list off. The best gates that only keep the even frames within 1.25% take 98.0% with
-early termination on and 123.9% with it off, still more than with the list off.
+of the weak frames overlaps that of the noise. With early termination off "always" takes
+162.1% and the fitted metric gate 140.6% over the DCI points. The best gates that only
+keep the even frames within 1.25% take 98.0% with early termination on and 123.9% with
+it off, still more than with the list off.
 
 We therefore chose the metric rule with every entry at 4095, where it escalates exactly
-as "always" does and keeps the block errors of the list of 8, and left the list disabled
-at reset. Fitted entries save at most 7.4 points of noise-only cycles with early
-termination on, cost a frame at some points and move with Es/N0 (1,168, 2,144, 1,136
-and 2,592 at the points, 864, 2,032, 736 and 2,480 at 1 dB above them). At 1 dB above
-the points (``--offset 1.0``, 1,000 frames and 500 noise-only decodes a point) a frame
-takes 56% to 68% of its cycles with the list on, so software can enable it where more
-than 41% to 60% of the candidates carry a codeword, and fit its own entries with
-``--curve``.
+as "always" does, and left the list disabled at reset. Fitted entries save at most 7.4
+points of noise-only cycles with early termination on, cost a frame at some points and
+move with Es/N0 (1,168, 2,144, 1,136 and 2,592 at the points, 864, 2,032, 736 and 2,480
+at 1 dB above them). At 1 dB above the points (``--offset 1.0``, 1,000 frames and 500
+noise-only decodes a point) a frame takes 56% to 68% of its cycles with the list on, so
+software can enable it where more than 41% to 60% of the candidates carry a codeword,
+and fit its own entries with ``--curve``.
 
 False alarms at the reset gate were counted on 20,000 DCI decodes with eight random
-RNTIs each and 6,666 PBCH decodes of their own (noise seeds 900 to 903), with early
-termination on and off, and with the list off counted as their L = 8 pass alone:
+RNTIs each and 6,666 PBCH decodes (noise seeds 900 to 903), with early termination on
+and off, and with the list on and off (the list off counted as the L = 8 pass alone). No
+pass gave a match, so each of the four settings gave 0 false alarms. The one-sided 95%
+Clopper-Pearson bound of 1.5 per 10,000 (4.5 for the PBCH) does not show the target of 1
+per 10,000, which would take about 30,000 decodes without a match.
 
 ::
 
    python3 -m dv.model.adaptive_study alarms --noise 20000 --workers 3 --save build/alarm_rows.pkl
-
-No pass gave a match, so each of the four settings gave 0 false alarms in 20,000 DCI
-decodes and 0 in 6,666 PBCH decodes. The one-sided 95% Clopper-Pearson bound of 1.5 per
-10,000 (4.5 for the PBCH) does not show the target of 1 per 10,000, which would take
-about 30,000 decodes without a match.
 
 Cycle budget at N = 512
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1251,45 +986,30 @@ An L = 2 pass may take at most 450 cycles at N = 512, including the gate decisio
 the restart, and an L = 8 pass at most 800. With these limits 64 decodes fit the slot
 even when every job escalates and early termination is off, counting a lead-in of about
 808 cycles before engine 1's first decode, 32 escalated jobs on each engine and about 50
-cycles for the last write. We counted both passes on the frozen sets of every DCI K from
-36 to 164 at the three levels of N = 512 (387 codes) with
+cycles for the last write. ``python3 -m dv.model.adaptive_study budget`` counts both
+passes on the frozen sets of every DCI K from 36 to 164 at the three levels of N = 512
+(387 codes) and checks its counts against the decoder's own node account. Each row is
+the worst of the three levels for its K, and the slot bound is 808 + 32 x job + 50.
 
-::
-
-   python3 -m dv.model.adaptive_study budget
-
-which checks its counts against the decoder's own node account. Each row is the worst
-of the three levels for its K, and the slot bound is 808 + 32 x job + 50.
-
-.. list-table::
-   :header-rows: 1
-
-   * - K
-     - L = 2 pass, L = 8 pass, escalated job, slot bound
-   * - 36
-     - 199, 328, 527, 17,731
-   * - 68
-     - 278, 466, 744, 24,672
-   * - 100
-     - 339, 568, 907, 29,876
-   * - 140
-     - 426, 738, 1,163, 38,078
-   * - 163
-     - 442, 784, 1,226, 40,073
-   * - 164 (E = 864)
-     - 449, 793, 1,241, 40,574
+==============  ===========  ===========  =============  ==========
+K               L = 2 pass   L = 8 pass   Escalated job  Slot bound
+==============  ===========  ===========  =============  ==========
+36              199          328          527            17,731
+68              278          466          744            24,672
+100             339          568          907            29,876
+140             426          738          1,163          38,078
+163             442          784          1,226          40,073
+164 (E = 864)   449          793          1,241          40,574
+==============  ===========  ===========  =============  ==========
 
 The worst L = 2 pass is 449 cycles (448.5) at K = 164, with each live path on four
-slots' PEs for every f and g pass. Fewer forks save about 210 cycles at K = 164, but the
-fixed cost of each node stays, so the PE sharing matters as much as the forks. Sharing
-only on passes of at least 32 LLRs a path, as the lone path before the first fork does,
+slots' PEs for every f and g pass. Sharing only on passes of at least 32 LLRs a path
 gives 466 cycles and puts 6 codes (K = 163 and 164) over the budget, and no sharing
-gives 592 cycles with 183 codes over, so the engine shares on every pass.
-
-The cycles come from the weights of ``dv/model/cycles.py``, fitted to the fast-build
-engine bench with L = 8 (within 2.4%), with an allowance of 8 cycles for the gate
-decision and restart. The RTL engine takes at most 408 cycles for the L = 2 pass at
-N = 512 and 791 for the L = 8 pass (``make test``, ``unit/engine_fast:al_cycles``).
+gives 592 cycles with 183 codes over, so the engine shares on every pass. The cycles
+come from the weights of ``dv/model/cycles.py``, fitted to the fast-build engine bench
+with L = 8 (within 2.4%), with 8 cycles for the gate decision and restart. The RTL
+engine takes at most 408 cycles for the L = 2 pass at N = 512 and 791 for the L = 8
+pass (``make test``, ``unit/engine_fast:al_cycles``).
 
 The estimate assumes that the event queue of ``hnd_crc`` never stalls the engine, which
 does not hold in the worst case. At L = 2 a Rate-1 or SPC node sends its bits after one
