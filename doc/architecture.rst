@@ -43,66 +43,43 @@ Block diagram
                             v
                           m_axi (descriptors, status records)
 
-The scheduler sends status records to ``hnd_result`` and gets retires back, and it
-also sees which engine results have been offered. Its abort pulse goes to
-``hnd_code``, ``hnd_ratercv`` and the engines. ``hnd_csr`` holds the registers and
-both configuration banks, drives the active bank and the control fields to the other
-units and collects their events.
+The scheduler sends status records to ``hnd_result``, gets retires back and also sees
+which engine results have been offered. Its abort pulse goes to ``hnd_code``,
+``hnd_ratercv`` and the engines. ``hnd_csr`` holds the registers and both
+configuration banks, drives the active bank and the control fields to the other units
+and collects their events.
 
 Units
 -----
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 56 28
-
-   * - Unit
-     - Job
-     - Main state
-   * - ``hnd_ingest``
-     - Writes stream beats into the ingest half at {TUSER, beat}, keeps a valid
-       bit and an energy per CCE, checks framing, seals and swaps the halves.
-     - CCE store, valid maps, energy flops
-   * - ``hnd_sched``
-     - Runs the slot turn, walks and validates the table, merges duplicate
-       requests, screens new jobs by CCE energy, orders and dispatches up to 16
-       jobs, aborts at a turn and issues status records in table order.
-     - Job table with verdict bits, screen pipeline, bucket lists, entry
-       state, waiting-slot queue
-   * - ``hnd_code``
-     - Derives N and the rate-matching mode for (K, E), scans the reliability
-       ROM into an info mask and caches code descriptors.
-     - Descriptor cache
-   * - ``hnd_ratercv``
-     - Reads a job's CCEs, undoes the rate matching, sub-block deinterleaves and
-       loads a free channel buffer of an engine.
-     - Combine buffer
-   * - ``hnd_scl``
-     - Fast-SSCL list decoder, L = 8, 64 f/g PEs, Rate-0, Rate-1, REP and SPC
-       nodes. One per engine, like the three units below.
-     - Channel buffers, LLR and partial-sum memories
-   * - ``hnd_pmsort``
-     - Best 8 of 16 candidates with the fixed tie rule, three stages.
-     - Pipeline registers
-   * - ``hnd_pathmem``
-     - Pointer tables for lazy copy of the LLR and partial-sum memories.
-     - Pointer tables
-   * - ``hnd_crc``
-     - Per-path CRC24C syndromes, early-termination checks, the final check of 8
-       RNTIs and the PBCH on 8 paths, and payload extraction.
-     - Syndromes, masks, payloads
-   * - ``hnd_result``
-     - Margin threshold, descriptor and status writes over AXI4, ring indices,
-       and the retire of each job after its write responses.
-     - Command queue, burst tracker
-   * - ``hnd_csr``
-     - APB4 registers, shadow and active banks with copy on commit, interrupt
-       and counters.
-     - Banks, counters
-   * - ``hnd_csr_mstop``
-     - Static register file of class boundaries, stop tables, gate and screen
-       thresholds, and the engines' shared read port.
-     - Stop tables, thresholds
+=================  ========================================================================
+Unit               Job
+=================  ========================================================================
+``hnd_ingest``     Writes stream beats into the ingest half at {TUSER, beat}, keeps a valid
+                   bit and an energy per CCE, checks framing, and seals and swaps the
+                   halves.
+``hnd_sched``      Runs the slot turn, walks and validates the table, merges duplicate
+                   requests into a job table, screens new jobs by CCE energy, orders jobs
+                   in bucket lists and keeps up to 16 in flight, aborts at a turn and
+                   issues status records in table order.
+``hnd_code``       Derives N and the rate-matching mode for (K, E), scans the reliability
+                   ROM into an info mask and caches code descriptors.
+``hnd_ratercv``    Reads a job's CCEs, undoes the rate matching in a combine buffer,
+                   sub-block deinterleaves and loads a free channel buffer of an engine.
+``hnd_scl``        Fast-SSCL list decoder, L = 8, 64 f/g PEs, Rate-0, Rate-1, REP and SPC
+                   nodes, one per engine like the three units below.
+``hnd_pmsort``     Best 8 of 16 candidates with the fixed tie rule, three stages.
+``hnd_pathmem``    Pointer tables for lazy copy of the LLR and partial-sum memories.
+``hnd_crc``        Per-path CRC24C syndromes, early-termination checks, the final check of
+                   8 RNTIs and the PBCH on 8 paths, and payload extraction.
+``hnd_result``     Margin threshold, descriptor and status writes over AXI4 through a
+                   command queue and burst tracker, ring indices, and the retire of each
+                   job after its write responses.
+``hnd_csr``        APB4 registers, shadow and active banks with copy on commit, interrupt
+                   and counters.
+``hnd_csr_mstop``  Static register file of class boundaries, stop tables, gate and screen
+                   thresholds, and the engines' shared read port.
+=================  ========================================================================
 
 The scheduler is split into ``hnd_sched_walk`` (table walk and validation),
 ``hnd_sched_jobs`` (job table, buckets and dispatch) and ``hnd_sched_rob`` (status
@@ -112,62 +89,58 @@ flop FIFO of ``hnd_result`` and ``hnd_crc_fetch``. The modules of an engine are 
 under Decoding engine.
 
 ``hnd_csr_mstop`` sits beside ``hnd_csr`` in ``hnd_top``. ``hnd_csr`` forwards each
-APB transfer to it over a plain request (``reg_req_t``), and the file answers in the
+APB transfer to it as a plain request (``reg_req_t``), and the file answers in the
 access phase from its own flops (``reg_rsp_t``), which ``hnd_csr`` ORs into its
-registered read data and PSLVERR. The file is static configuration, written only while
-STATUS.CFG_IDLE is set. Its stop tables and gate thresholds reach the engines through
-the read port, and its screen thresholds and class boundaries reach ``hnd_sched`` as
-plain wires.
+registered read data and PSLVERR. The file is written only while STATUS.CFG_IDLE is
+set. Its stop tables and gate thresholds reach the engines through the read port, and
+its screen thresholds and class boundaries reach ``hnd_sched`` as plain wires.
 
 The one RAM, the CCE store, sits behind ``hnd_ram_1p`` and the reset synchronizer
 behind ``hnd_rst_sync``. Types, widths, record layouts and register offsets come from
-``hnd_pkg``, and the constant tables and the reliability ROM are in ``hnd_tables.sv``,
+``hnd_pkg``. The constant tables and the reliability ROM are in ``hnd_tables.sv``,
 which ``scripts/gen_tables.py`` generates from py3gpp.
 
 Job flow
 --------
 
-Take an entry on carrier 0 with AL4 at first CCE 8 and sizes 40 and 60 selected.
-The walk issues two requests, {0, 8, AL4, 40} and {0, 8, AL4, 60}. Each is looked up
-in the 64-job table by a parallel compare. If another entry already named the same
-key, the request merges into that job, otherwise it allocates a new one, and a new
-job is screened by the energy of its CCEs (CCE-energy pre-screening). After the walk
-one pass over the job table retires the screened jobs and puts every other job into
-one of 20 bucket lists (4 priorities x 5 aggregation levels). Dispatch takes the
-head of the first non-empty bucket, so no part of the ordering is a search.
+Take an entry on carrier 0 with AL4 at first CCE 8 and sizes 40 and 60 selected. The
+walk issues two requests, {0, 8, AL4, 40} and {0, 8, AL4, 60}, and looks each up in
+the 64-job table by a parallel compare. A request whose key another entry already
+named merges into that job. Any other allocates a new job, which is screened by the
+energy of its CCEs (CCE-energy pre-screening). After the walk one pass over the job
+table retires the screened jobs and puts every other job into one of 20 bucket lists
+(4 priorities x 5 aggregation levels). Dispatch takes the head of the first non-empty
+bucket, so no part of the ordering is a search.
 
-``hnd_code`` finds N = 512 and puncturing for both jobs (E = 432), builds the info
-masks or finds them in its cache, and passes each job on. ``hnd_ratercv`` reads store
-addresses CCE_BASE + 8 to CCE_BASE + 11, seven words each, and loads the recovered
-LLRs into a free channel buffer of the engine with more free buffers (engine 0 on a
-tie). The engine decodes and offers zero or more match beats and one done beat.
-``hnd_result`` writes a descriptor for every accepted match and retires the job once
-every burst issued before its done beat, on either ring, has its write response. A
-slot end waits the same way, so one count of outstanding bursts serves both, at the
-cost of a retire sometimes waiting for a burst of another job. The retire clears the
-pending bits of every entry that names the job, and the status record of the oldest
-entry leaves as soon as it has none left.
+``hnd_code`` finds N = 512 and puncturing for both jobs (E = 432) and builds their
+info masks or finds them in its cache. ``hnd_ratercv`` reads seven words each at store
+addresses CCE_BASE + 8 to CCE_BASE + 11 and loads the recovered LLRs into a free
+channel buffer of the engine with more free buffers (engine 0 on a tie). The engine
+offers zero or more match beats and one done beat. ``hnd_result`` writes a descriptor
+for every accepted match and retires the job once every burst issued before its done
+beat, on either ring, has its write response. A slot end waits the same way, so one
+count of outstanding bursts serves both, at the cost of a retire sometimes waiting for
+a burst of another job. The retire clears the pending bits of every entry that names
+the job, and the status record of the oldest entry leaves as soon as it has none left.
 
 PBCH entries take the same path. The walk gives a PBCH entry one request at size
 position 0 with A = 32 (``PbchA``), so a PBCH at CCE 48 of carrier 0 is the key {0,
 48, AL8, 32}, and an AL8 PDCCH entry with a 32-bit size over the same CCEs lands on
-the same job. Each job keeps a two-bit kind set, which goes to ``hnd_crc`` in the start
-event. ``hnd_crc`` starts every syndrome at zero and compares it with nine expected
-values: the ones term of K xor each RNTI, and zero for the PBCH. A CRC bit's column is
-one-hot on the syndrome bit it finalizes, so one masked compare per hypothesis covers
-the distributed checks of both kinds, and a path is marked once its nine-bit mask is
-empty. The retire carries one outcome and one lost flag for each kind, and the reorder
-buffer picks the pair that matches the kind of each entry, so an entry never counts a
-match of the other kind.
+the same job. Each job keeps a two-bit kind set, which goes to ``hnd_crc`` in the
+start event and selects the valid hypotheses (Hunedoara-SCL Decoder, CRC and payload).
+A CRC bit's column is one-hot on the syndrome bit it finalizes, so one masked compare
+per hypothesis covers the distributed checks of both kinds. The retire carries one
+outcome and one lost flag for each kind, and the reorder buffer picks the pair that
+matches the kind of each entry, so an entry never counts a match of the other kind.
 
-The scheduler's own part of a slot is bounded in cycles. We count from the cycle in
-which the slot becomes the oldest slot without a slot end, that is, the cycle after
-the previous slot end, or the cycle after the turn that queues it when no slot is
-outstanding. Take a slot with one entry and S selected sizes, engines that retire
-each job at most N cycles after its dispatch, ``job_ready`` and ``stat_ready`` low for
-at most J and M cycles in a row while their valid is high, and ``rcv_idle`` low for
-at most R cycles in a row during a turn. Strobes may come in any cycle. Then the slot
-end is handed over within SlotBound = 19 + R + S + J + N + 2M cycles:
+The scheduler's own part of a slot is bounded. We count from the cycle in which the
+slot becomes the oldest slot without a slot end, which is the cycle after the previous
+slot end, or the cycle after the turn that queues it when no slot is outstanding. Take
+a slot with one entry and S selected sizes, engines that retire each job at most N
+cycles after its dispatch, ``job_ready`` and ``stat_ready`` low for at most J and M
+cycles in a row while their valid is high, and ``rcv_idle`` low for at most R cycles
+in a row during a turn. Strobes may come in any cycle. Then the slot end is handed
+over within SlotBound = 19 + R + S + J + N + 2M cycles:
 
 * the turn ends with its swap and the walk starts within 3 + R cycles,
 * the last request leaves the walk 4 + S cycles later, and the job table and link
@@ -180,9 +153,9 @@ end is handed over within SlotBound = 19 + R + S + J + N + 2M cycles:
 
 For S = 1, N = 2 and R = J = M = 1 this gives 26 cycles. The scheduler proof (``make
 formal``) shows this bound unbounded in time, with the tables cut to 2 entries and 2
-jobs. The bound and its proof predate the pre-screen. With the screen enabled the
-bucket pass also waits for the last verdict, and the turn waits for the last energy
-write, and neither the bound nor the proof has been redone for that.
+jobs. The bound and its proof do not cover the pre-screen. With the screen enabled the
+bucket pass also waits for the last verdict and the turn for the last energy write,
+and neither the bound nor the proof has been redone for that.
 
 Internal handshakes
 -------------------
@@ -250,20 +223,19 @@ ready is low, unless stated otherwise. Each carries its concurrent assertions.
      - ``screen_thresh``, ``mstop_bounds``
      - The 20 screen thresholds and the class boundaries, static.
 
-The turn is a short sequence. The scheduler raises ``turn_start`` in the strobe
-cycle T, pulses ``abort`` in T+1 at every turn, and pulses ``swap`` once ``rcv_idle``
-is high, ``energy_pending`` is low and at least two cycles have passed since T+1. In
-the abort cycle ``hnd_code`` and ``hnd_ratercv`` take no new job, and no
-channel-buffer write or ``load_done`` leaves ``hnd_ratercv``. A job offer to
-``hnd_code`` that is still waiting is withdrawn in T+1 without ``job_ready``, the one
-place where a valid falls before its handshake. ``rcv_idle`` is high from the cycle
-after the abort, so without a pending energy write the swap comes at T+3 and TREADY
-is low from T+1 to T+3, well inside the 16 cycles that the interface allows.
+The turn (Hunedoara-SCL Interface, Slot turn) is a short sequence. The scheduler
+raises ``turn_start`` in the strobe cycle T, pulses ``abort`` in T+1 at every turn, and
+pulses ``swap`` once ``rcv_idle`` is high, ``energy_pending`` is low and at least two
+cycles have passed since T+1. In the abort cycle ``hnd_code`` and ``hnd_ratercv`` take
+no new job, and no channel-buffer write or ``load_done`` leaves ``hnd_ratercv``. A job
+offer to ``hnd_code`` that is still waiting is withdrawn in T+1 without ``job_ready``,
+the one place where a valid falls before its handshake. ``rcv_idle`` is high from the
+cycle after the abort, so without a pending energy write the swap comes at T+3.
 
-We keep one cut point for the abort, the engine-to-result handshake, because a
-result that has been offered may already have descriptors on the bus. Everything
-upstream of it can be dropped without a trace, and the scheduler retires those jobs
-itself through its one retire path.
+The abort cuts at the engine-to-result handshake (Hunedoara-SCL Interface, Abort cut
+point), because a result that has been offered may already have descriptors on the
+bus. Everything upstream of it is dropped without a trace, and the scheduler retires
+those jobs itself through its one retire path.
 
 The ports of ``hnd_top`` are watched by ``hnd_port_checks``, which the top
 instantiates outside synthesis, so its assertions run in every top-level testbench.
@@ -387,91 +359,78 @@ An engine is built from the modules below. The sorter, the pointer tables and th
 unit are units of their own in the table above, and the rest sit only inside
 ``hnd_scl``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Module
-     - Job
-   * - ``hnd_scl_chbuf``
-     - Two channel buffers, and the LLR magnitude sum of each load for the
-       metric stop.
-   * - ``hnd_scl_nodeseq``
-     - Fast build only. Cuts the code into fast nodes and single bits from the
-       info mask, two cycles a node, ahead of the walk.
-   * - ``hnd_scl_ctrl``, with ``hnd_scl_walk``
-     - Tree walk, list passes, CRC events and the end of a job. The walk keeps
-       the position, operand addresses, drain cycles and PE lending or sharing.
-   * - ``hnd_scl_evtq``
-     - Two-entry CRC event queue, and the background bits of the last Rate-1 or
-       SPC node.
-   * - ``hnd_scl_llrmem``, with two ``hnd_scl_llrslice``
-     - LLR blocks per stage and path slot, read through the pointer tables and
-       registered in front of the PEs. Each slice holds four bits of every LLR.
-   * - ``hnd_scl_pe``
-     - The 64 f/g PEs, 8 per path slot.
-   * - ``hnd_scl_node``
-     - Fast build only. Node set-up, capture banks, the ranking steps and the
-       costs offered to the list, in ``hnd_scl_nodecap`` (capture and penalty
-       sums, one per slot, 32 lanes for slots 0 and 1), ``hnd_scl_rank`` (one per
-       slot), ``hnd_scl_fork`` (order, fork count and costs) and ``hnd_scl_beta``
-       (decisions, parity and the decided node).
-   * - ``hnd_scl_list``
-     - Path metrics, the sorter, slot placement, normalization and the
-       metric-stop compare.
-   * - ``hnd_scl_mstop``
-     - Metric-stop threshold of the node being decided, from the job's copy of
-       its (level, class) table, and the job's gate entry.
-   * - ``hnd_scl_gate``
-     - Adaptive-list build only. At the end of a first pass, whether a match
-       reaches MARGIN_THRESH and whether the job escalates.
-   * - ``hnd_scl_psum``
-     - Partial sums of every stage per path slot, read 8 or 32 lanes a path.
-   * - ``hnd_crc`` parts
-     - ``hnd_crc_fetch`` (eight-entry event queue and fetch stage),
-       ``hnd_crc_pos`` (interleaver walk, up to eight positions a cycle),
-       ``hnd_crc_apply`` (syndromes, masks and failed marks),
-       ``hnd_crc_payload`` (payloads in natural bit order) and
-       ``hnd_crc_final`` (final check of nine hypotheses on eight paths).
-   * - ``hnd_scl_result``
-     - Result beats of a finished job, matches in RNTI index order and then the
-       done beat.
+===================  ======================================================================
+Module               Job
+===================  ======================================================================
+``hnd_scl_chbuf``    Two channel buffers, and the LLR magnitude sum of each load for the
+                     metric stop.
+``hnd_scl_nodeseq``  Fast build only. Cuts the code into fast nodes and single bits from
+                     the info mask, two cycles a node, ahead of the walk.
+``hnd_scl_ctrl``     Tree walk, list passes, CRC events and the end of a job. Its
+                     ``hnd_scl_walk`` keeps the position, operand addresses, drain cycles
+                     and PE lending or sharing.
+``hnd_scl_evtq``     Two-entry CRC event queue, and the background bits of the last Rate-1
+                     or SPC node.
+``hnd_scl_llrmem``   LLR blocks per stage and path slot, read through the pointer tables
+                     and registered in front of the PEs. Its two ``hnd_scl_llrslice`` hold
+                     four bits of every LLR each.
+``hnd_scl_pe``       The 64 f/g PEs, 8 per path slot.
+``hnd_scl_node``     Fast build only. Node set-up, capture banks, the ranking steps and the
+                     costs offered to the list, in ``hnd_scl_nodecap`` (capture and penalty
+                     sums, one per slot, 32 lanes for slots 0 and 1), ``hnd_scl_rank`` (one
+                     per slot), ``hnd_scl_fork`` (order, fork count and costs) and
+                     ``hnd_scl_beta`` (decisions, parity and the decided node).
+``hnd_scl_list``     Path metrics, the sorter, slot placement, normalization and the
+                     metric-stop compare.
+``hnd_scl_mstop``    Metric-stop threshold of the node being decided, from the job's copy
+                     of its (level, class) table, and the job's gate entry.
+``hnd_scl_gate``     Adaptive-list build only. At the end of a first pass, whether a match
+                     reaches MARGIN_THRESH and whether the job escalates.
+``hnd_scl_psum``     Partial sums of every stage per path slot, read 8 or 32 lanes a path.
+``hnd_scl_result``   Result beats of a finished job, matches in RNTI index order and then
+                     the done beat.
+``hnd_crc`` parts    ``hnd_crc_fetch`` (eight-entry event queue and fetch stage),
+                     ``hnd_crc_pos`` (interleaver walk, up to eight positions a cycle),
+                     ``hnd_crc_apply`` (syndromes, masks and failed marks),
+                     ``hnd_crc_payload`` (payloads in natural bit order) and
+                     ``hnd_crc_final`` (final check of nine hypotheses on eight paths).
+===================  ======================================================================
 
 The walk reaches the node at position i with one g at the stage above the trailing
 zeros of i and then f stages down to the node. Each stage takes one PE word a cycle,
 which is 8 LLR pairs per path. The operands are read through the pointer tables and
-registered in front of the PEs, so a stage that reads what the previous stage has
-just written needs one drain cycle. Two cases skip it. A stage of one word feeds the
-next f straight from the PE outputs, and a stage of four or more words is read only
-where the writes are at least a cycle old. ``hnd_scl_walk`` makes this choice at the
-last word of every stage. In the fast build, while only one path is live (before the
-first fork), that path borrows the PEs of the seven idle slots and computes 64 LLR
-pairs a cycle on stages of at least 64 LLRs a half.
+registered in front of the PEs, so a stage that reads what the previous stage has just
+written needs one drain cycle. Two cases skip it. A stage of one word feeds the next f
+straight from the PE outputs, and a stage of four or more words is read only where the
+writes are at least a cycle old. ``hnd_scl_walk`` makes this choice at the last word of
+every stage.
 
-A pass with a list of 2 shares the PEs after its first fork. Its two paths live in
-slots 0 and 1, the path in slot 0 on the PEs of slots 0 to 3 and the path in slot 1 on
-those of slots 4 to 7, so each computes 32 LLR pairs a cycle on every f and g. PE group
-k of a path computes word 4w + k of the path's stage, where w counts words of 32 LLRs.
-The walk shares only when the pass's list is ``ListShort`` and exactly slots 0 and 1
-are active. For example, an f into a Rate-0 node of 128 LLRs takes 16 cycles with one
-slot's PEs, 2 when lent and 4 when shared. Everything that feeds the PEs follows that
-width: the LLR memory reads four words of block 0 or 1, the root four channel words,
-the partial sums 32 lanes, and the capture of slots 0 and 1 adds 32 lanes a cycle into
-the penalty sums. A stage of two shared words would need a drain cycle, so the next f
-takes its a half from the memory and its b half straight from the PEs.
+In the fast build, while only one path is live (before the first fork), that path
+borrows the PEs of the seven idle slots and computes 64 LLR pairs a cycle on stages of
+at least 64 LLRs a half. A pass with a list of 2 shares the PEs after its first fork,
+when its list is ``ListShort`` and exactly slots 0 and 1 are active. The path in slot 0
+then runs on the PEs of slots 0 to 3 and the path in slot 1 on those of slots 4 to 7,
+so each computes 32 LLR pairs a cycle on every f and g, and PE group k of a path
+computes word 4w + k of its stage, where w counts words of 32 LLRs. For example, an f
+into a Rate-0 node of 128 LLRs takes 16 cycles with one slot's PEs, 2 when lent and 4
+when shared. Everything that feeds the PEs follows that width: the LLR memory reads
+four words of block 0 or 1, the root four channel words, the partial sums 32 lanes, and
+the capture of slots 0 and 1 adds 32 lanes a cycle into the penalty sums. A stage of
+two shared words would need a drain cycle, so the next f takes its a half from the
+memory and its b half straight from the PEs.
 
 Every decision runs one pass of the list. The candidate metrics go into the three
 sorter stages, and in the fourth cycle the survivors are placed into slots and
 normalized, so a leaf or REP fork takes 4 cycles. The placement also goes out
 registered once more, for the partial sums, the pointer tables and the CRC event.
-Inside a Rate-1 or SPC node the next fork is launched in the placement cycle itself,
-because the child metrics of every candidate for the next fork are prepared a cycle
-ahead, so those forks take 3 cycles each. A frozen leaf or a Rate-0 node offers only
-the bit-0 candidates, and the walk goes on without waiting for its pass. The fast
-build takes the placement that ends a node in the list's own cycle rather than from
-the register, which puts the placement and the partial-sum update in one cycle and
-saves a cycle on every such node. The N = 512 budget needs that cycle, and the path
-is timed only in the engine build at N_MAX = 128 (Engine timing).
+Inside a Rate-1 or SPC node the child metrics of every candidate for the next fork are
+prepared a cycle ahead, so the next fork is launched in the placement cycle itself and
+those forks take 3 cycles each. A frozen leaf or a Rate-0 node offers only the bit-0
+candidates, and the walk goes on without waiting for its pass. The fast build takes the
+placement that ends a node in the list's own cycle rather than from the register, which
+puts the placement and the partial-sum update in one cycle and saves a cycle on every
+such node. The N = 512 budget needs that cycle, and the path is timed only in the
+engine build at N_MAX = 128 (Engine timing).
 
 At a job start the engine asks ``hnd_csr_mstop`` for the job's table over the shared
 read port. A request is granted in its own cycle unless the other engine asks in the
@@ -488,75 +447,57 @@ CRC state is exact however far ``hnd_crc`` lags, and the engine waits for it onl
 the end of a decode or when its queue is full. ``hnd_scl_evtq`` holds two events and
 sends the information bits of the last Rate-1 or SPC node in the background, eight to
 an event, whenever the controller has nothing to send. Behind it ``hnd_crc`` keeps its
-own eight-entry queue and applies one event a cycle. Its interleaver walk scans the
-164-entry pattern eight entries a cycle. The fetch stage registers the head event with
-its positions, and the apply stage updates every slot from that register in the next
-cycle. After the end event the final check takes three stages, and the result stage
-offers its beats back to back. Once loaded, the result stage ignores the abort, which
-is what makes the engine-to-result handshake the cut point.
+own eight-entry queue and applies one event a cycle. The fetch stage registers the
+head event with its positions, and the apply stage updates every slot from that
+register in the next cycle. After the end event the final check takes three stages,
+and the result stage offers its beats back to back. Once loaded, the result stage
+ignores the abort, which is what makes the engine-to-result handshake the cut point.
 
-The queue of ``hnd_crc`` does not fill in a decode, whatever the job. ``hnd_crc``
-applies the event at its head in the cycle it arrives, unless the apply stage holds
-after the end event or the head waits for its bit positions. The controller sends at
-most one event a cycle, its forks are at least three cycles apart, and a Rate-1 or SPC
-node sends at most four bits events after its last fork. A head waits long only where
-the groups ahead of the walk hold few of the K positions (at K = 41, groups 9 to 11
-hold none). ``python3 -m dv.model.crc_queue`` finds the worst case for every K from 25
-to 164 in about 30 seconds. It steps the queue and the walk cycle by cycle against a
-controller held only to these limits, and searches every sequence of nodes, which
-covers the plain build and every code of the decoder specification.
+With the full list the queue of ``hnd_crc`` does not fill in a decode, whatever the
+job. ``hnd_crc`` applies the event at its head in the cycle it arrives, unless the
+apply stage holds after the end event or the head waits for its bit positions. The
+controller sends at most one event a cycle, its forks are at least three cycles apart,
+and a Rate-1 or SPC node sends at most four bits events after its last fork. A head
+waits long only where the groups ahead of the walk hold few of the K positions (at K =
+41, groups 9 to 11 hold none). ``python3 -m dv.model.crc_queue`` steps the queue and
+the walk cycle by cycle against a controller held only to these limits, and searches
+every sequence of nodes for every K from 25 to 164 in about 30 seconds, which covers
+the plain build and every code of the decoder specification. The queue then holds at
+most 2 events for K from 25 to 30, 4 from 31 to 40, 5 from 41 to 56, 4 from 57 to 83
+and 3 from 84 to 164. In a pass with a list of 2 a Rate-1 or SPC node sends its bits
+after a single fork, and there the same search fills the queue at some K
+(Hunedoara-SCL Decoder, Cycle budget at N = 512).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - K
-     - Most events in the queue of ``hnd_crc``
-   * - 25 to 30
-     - 2
-   * - 31 to 40
-     - 4
-   * - 41 to 56
-     - 5
-   * - 57 to 83
-     - 4
-   * - 84 to 164
-     - 3
-
-So ``evt_ready`` falls only while the apply stage is held, and the stall of
-``hnd_scl_evtq`` stays for that case. Its cover point ``c_evt_stall`` is reached only
-in the ``crc_hold`` run of the engine testbench, which holds the apply stage by force,
-and every other run of the engine benches fails if the queue fills.
+So ``evt_ready`` falls in a full-list pass only while the apply stage is held, and the
+stall of ``hnd_scl_evtq`` stays for that case. Its cover point ``c_evt_stall`` is
+reached only in the ``crc_hold`` run of the engine testbench, which holds the apply
+stage by force, and every other run of the engine benches fails if the queue fills.
 
 Passes of a job
 ~~~~~~~~~~~~~~~
 
 With the adaptive list built in (``AdaptiveList``, fast build only), a job can take
-two passes on the same channel buffer. The controller latches ET_ENABLE, AL_ENABLE and
-MARGIN_THRESH in the cycle it takes the job and uses only these copies until the job
-retires. A job with AL_ENABLE clear is one pass with the full list, exactly as in a
-build without the feature.
+two passes on the same channel buffer (Hunedoara-SCL Decoder, Adaptive list). The
+controller latches ET_ENABLE, AL_ENABLE and MARGIN_THRESH in the cycle it takes the
+job and uses only these copies until the job retires.
 
 The list size of the pass is ``list_q`` of ``hnd_scl_ctrl`` (``ListShort`` or
 ``ListFull``), and it goes out as ``list_o`` for the walk and the PE sharing. In a
-short pass only slots 0 and 1 are ever live. The sorter is the same, because its
-strict order (metric, then candidate number 2s + b, inactive candidates last) already
-puts the best two first. With two survivors a slot whose both candidates survive
-always finds slot 0 or 1 free, so the placement is unchanged too. A Rate-1 node forks
-once (min(L - 1, size) with L = 2) and an SPC node once after its parity step, which
-``hnd_scl_fork`` takes from the pass's list size. ``hnd_crc`` follows the active mask
-of every event and needs nothing new.
+short pass only slots 0 and 1 are ever live. The sorter and the placement are the same,
+because the sorter's strict order already puts the best two first and a slot whose both
+candidates survive always finds slot 0 or 1 free. ``hnd_scl_fork`` takes the fork
+count of Rate-1 and SPC nodes from the pass's list size, and ``hnd_crc`` follows the
+active mask of every event and needs nothing new.
 
 When the first pass ends, at its final check or at a stop, the controller waits in
 ``StGate``. ``hnd_scl_gate`` registers the accept (some match with a margin at or
 above the latched MARGIN_THRESH), the lowest live metric, and the gate entry times the
-mean channel magnitude. A cycle later it compares the unnormalized best metric U (the
-normalization sum plus the lowest live metric, 17 bits so that it cannot wrap) with
-(entry x mean) / 16. The job escalates when no match is accepted and either the entry
-is 4095 or U <= (entry x mean) / 16. An entry of 4095 sets no limit even when the mean
-is 0. The margin of each of the nine hypotheses is compared with MARGIN_THRESH once,
-in ``hnd_scl``, on the final check that ``hnd_crc`` holds on offer. The gate ORs these
-flags, because the result stage is loaded only after the gate has decided.
+mean channel magnitude. A cycle later it applies the escalation rule (Hunedoara-SCL
+Decoder, Escalation gate), with U (the normalization sum plus the lowest live metric)
+held in 17 bits so that it cannot wrap. The margin of each of the nine hypotheses is
+compared with MARGIN_THRESH once, in ``hnd_scl``, on the final check that ``hnd_crc``
+holds on offer, and the gate ORs these flags, because the result stage is loaded only
+after the gate has decided.
 
 The decision is out three cycles after the pass ends. If the pass accepts a match, or
 the gate does not let the job through, the first pass's result is loaded as usual.
@@ -574,9 +515,9 @@ was taken to the result load of the last pass.
 
 A short pass with early termination must end exactly where the model ends it, since
 the gate reads the list at that point. In a full pass the controller sees the marks of
-``hnd_crc`` a few cycles late, and the list may have taken more normalizations by
-then, which would change U. So in a short pass with early termination each list pass
-is launched only once the event queue and ``hnd_crc`` are empty. The walk to the next
+``hnd_crc`` a few cycles late, and the list may have taken more normalizations by then,
+which would change U. So in a short pass with early termination each list pass is
+launched only once the event queue and ``hnd_crc`` are empty, and the walk to the next
 node mostly covers the wait. Because a deferred Rate-0 pass can then come long after
 the walk has left its node, every capture bank of ``hnd_scl_node`` records whether its
 node was captured with borrowed PEs.
@@ -586,22 +527,12 @@ noise-only jobs of every DCI K from 36 to 164 at the three levels, with early
 termination off and every job escalating (``make test``). The first pass includes the
 gate and the restart.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Pass
-     - Worst cycles
-     - K
-     - Limit
-   * - L = 2
-     - 408
-     - 164
-     - 450
-   * - L = 8
-     - 791
-     - 164
-     - 800
+=======  ============  ====  =====
+Pass     Worst cycles  K     Limit
+=======  ============  ====  =====
+L = 2    408           164   450
+L = 8    791           164   800
+=======  ============  ====  =====
 
 The L = 2 pass meets its limit only because its two paths share the PEs. With each
 path on the eight PEs of its own slot the same run measured 561 cycles.
@@ -619,75 +550,55 @@ two bitonic halves left is sorted by a three-layer bitonic network, and the halv
 merged by counting: entry i of one half goes to place i + c, where c is the number of
 entries of the other half that come before it.
 
-The sorting networks compare the magnitude with the position index below it, so no
-two keys are equal and the tie rule needs no logic of its own. A lane outside a node
-of fewer than 32 lanes keys as magnitude 127. For example, a 4-lane SPC node with
+The sorting networks compare the magnitude with the position index below it, so no two
+keys are equal and the tie rule needs no logic of its own. A lane outside a node of
+fewer than 32 lanes keys as magnitude 127. For example, a 4-lane SPC node with
 magnitudes 5, 2, 2 and 9 gets the order 1, 2, 0, 3, and places 4 to 7 hold lanes 4 to
 7. The order is then loaded into ``hnd_scl_fork`` and the hard decisions into
 ``hnd_scl_beta``, and the two follow the slots through every placement together. We
 keep them apart only so that each can be laid out alone.
+
 Memories
 --------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 42 30
+Every memory but the CCE store is built of flops. The ROMs are case tables generated
+from the standard's tables, and their generator is committed with them.
 
-   * - Memory
-     - Size
-     - Built as
-   * - CCE store
-     - 2 halves x 2,048 words x 96 bits (256 CCEs of 8 words, word 7 unused)
-     - ``hnd_ram_1p``, three fakeram7_2048x39 macros a half
-   * - Valid maps
-     - 2 x 256 bits
-     - Flops in ``hnd_ingest``
-   * - CCE energies
-     - 2 x 256 x 12 bits, 16 rows of 16 CCEs a half
-     - Flops in ``hnd_ingest``
-   * - Configuration banks
-     - 2 x 1,963 bits (count 7, 4 carriers x 185, 64 entries x 19)
-     - Flops
-   * - Job table and entry state
-     - 64 jobs with a 21-bit key and a verdict bit, 64 entries x 4 size
-       positions of job index and pending bit
-     - Flops
-   * - Metric-stop file
-     - 20 tables of 16 stop entries, a gate threshold and a screen threshold,
-       12 bits each, and three class boundaries
-     - Flops in ``hnd_csr_mstop``
-   * - Code descriptor cache
-     - 8 x 545 bits (n, E, K, A, mode, 512-bit info mask)
-     - Flops
-   * - Combine buffer
-     - 16 banks x 32 x 8 bits
-     - Flops
-   * - Channel buffers
-     - 2 per engine x 512 x 8 bits
-     - Flops
-   * - LLR memory
-     - 8 paths x 511 x 8 bits per engine
-     - Flops, two bit slices
-   * - Partial sums, pointers, CRC state
-     - about 6 kbit per engine
-     - Flops
-   * - ROMs
-     - reliability 1,024 x 10, input interleaver 164 x 8, sub-block pattern
-       32 x 5, CRC24C columns
-     - Case tables generated from the standard's tables, with their generator
+=================================  ========================================================
+Memory                             Size
+=================================  ========================================================
+CCE store                          2 halves x 2,048 words x 96 bits (256 CCEs of 8 words,
+                                   word 7 unused), three fakeram7_2048x39 macros a half
+Valid maps                         2 x 256 bits in ``hnd_ingest``
+CCE energies                       2 x 256 x 12 bits in ``hnd_ingest``, 16 rows of 16 CCEs
+                                   a half
+Configuration banks                2 x 1,963 bits (count 7, 4 carriers x 185, 64 entries x
+                                   19)
+Job table and entry state          64 jobs with a 21-bit key and a verdict bit, and 64
+                                   entries x 4 size positions of job index and pending bit
+Metric-stop file                   20 tables of 16 stop entries, a gate threshold and a
+                                   screen threshold, 12 bits each, and three class
+                                   boundaries, in ``hnd_csr_mstop``
+Code descriptor cache              8 x 545 bits (n, E, K, A, mode, 512-bit info mask)
+Combine buffer                     16 banks x 32 x 8 bits
+Channel buffers                    2 per engine x 512 x 8 bits
+LLR memory                         8 paths x 511 x 8 bits per engine, in two bit slices
+Partial sums, pointers, CRC state  about 6 kbit per engine
+ROMs                               reliability 1,024 x 10, input interleaver 164 x 8,
+                                   sub-block pattern 32 x 5, CRC24C columns
+=================================  ========================================================
 
 Each half of the store is written by one side and read by the other, never both, so
-one-port macros without a write mask are enough. Keeping the word address as {CCE,
-beat} wastes word 7 of every CCE but needs no address arithmetic on the stream side.
-The energies are flops in rows, so that the screen reads two rows of 16 CCEs in one
-cycle. The LLR memory is the largest block of flops, about 32,700 bits per engine.
+one-port macros without a write mask are enough. The word address {CCE, beat} wastes
+word 7 of every CCE but needs no address arithmetic on the stream side. The LLR memory
+is the largest block of flops, about 32,700 bits per engine.
 
-None of the flop arrays is a one-read, one-write RAM, so none of them maps onto a
-two-port register-file macro. The combine buffer is read at 16 addresses in one cycle
-by the deinterleaver, the channel buffers serve two root reads and the wide read of a
-path that borrows every PE, the LLR memory is read and written by all eight paths at
-once, and the code descriptor cache is compared in parallel and sets scattered bits
-of one mask while another entry is read.
+No flop array is a one-read, one-write RAM that a two-port register-file macro could
+take. The combine buffer is read at 16 addresses in one cycle by the deinterleaver,
+the channel buffers serve two root reads and the wide read of a path that borrows
+every PE, the LLR memory is read and written by all eight paths at once, and the code
+descriptor cache is compared in parallel and sets scattered bits of one mask while
+another entry is read.
 
 The combine buffer holds y in rate-matched order and is read out in natural order,
 so one output word of 16 LLRs gathers LLRs from up to 16 combine words. We split the
@@ -701,210 +612,124 @@ through a 16 x 16 crossbar. For example, at N = 32 output word 0 takes y[0..8], 
 y[12] and y[14] from combine word 0 and y[16], y[18], y[20] and y[22] from word 1 (x =
 13), which land in banks 0 to 8, 10, 12, 14 and 13, 15, 9, 11.
 
-Cycle budgets
--------------
+Measured figures
+----------------
 
 A 125 us slot at 333 MHz is 41,625 cycles, and the target is 41,600. The throughput
-case is 64 decodes of N = 512 with early termination off, on the default build, and
-we count from the strobe.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 44 14 42
-
-   * - Step
-     - Cycles
-     - Basis
-   * - Slot turn, walk and bucket pass
-     - 320
-     - From the turn, 64 entries x 4 sizes at one request a cycle (256) and
-       the bucket pass at one job a cycle.
-   * - First code miss
-     - 140
-     - 1,024 ROM entries at 8 a cycle, plus set-up.
-   * - First load (AL16)
-     - 174
-     - 7 x 16 + 512/16 + 30.
-   * - 32 decodes on the later engine
-     - 25,600
-     - 32 x 800, starting one load after the first engine.
-   * - Last records
-     - about 100
-     - Up to 64 one-beat records after the last retire.
+case is 64 decodes of N = 512 with early termination off on the default build, counted
+from the strobe. Its budget adds up the slot turn, walk and bucket pass (64 entries x 4
+sizes at one request a cycle, and the bucket pass at one job a cycle), the first code
+miss (1,024 ROM entries at 8 a cycle, and set-up), the first load at AL16, 32 decodes
+of 800 cycles on the engine that starts one load later (25,600 cycles), and about 100
+cycles for up to 64 one-beat records after the last retire. The step budgets are those
+of the table below. They are set for the default build, and the one-engine build has
+no slot budget of its own.
 
 Rate recovery takes 7 x AL + N/16 + 30 cycles for a job: seven store reads per CCE,
 N/16 channel-buffer writes and about 30 cycles of pipeline and set-up. Two engines at
 800 cycles a decode need one load every 400 cycles. Code construction of the next job
-overlaps the current load, so even a cache miss on every job next to the longest load
-keeps well inside that. Each engine has two channel buffers, so after its first load
-an engine never waits for input.
+overlaps the current load, so even a code miss on every job next to the longest load
+keeps well inside that, and with two channel buffers an engine never waits for input
+after its first load.
 
-The engine's own budget of 800 cycles for N = 512 is the tightest. Early termination
-must bring noise-only decodes to 40% of a full decode on average, which is 320 cycles
-at 800. The budgets are set for the default build. The one-engine and plain builds
-have no slot budget of their own, and their measured figures are given below.
+The unit, engine and top-level testbenches measure the figures below in ``make test``,
+over every seed in their run lists. A ``cycles`` run fails if a decode exceeds its
+budget, and a ``throughput`` case if its slot or one of its decodes does. The plain
+build misses both, so its two runs are listed as known failures.
 
-Measured figures
-----------------
+=============================  ===========  ==============  ========================================
+Run                            Budget       Measured        Figure
+=============================  ===========  ==============  ========================================
+``unit/sched``                 320          303 to 305      Strobe to the first job offer, 64
+                                                            entries of 4 sizes (256 requests),
+                                                            scheduler idle at the strobe.
+``unit/code``                  140          45 to 138       Code descriptor miss, job taken to
+                                                            descriptor offered, one job at a time
+                                                            with the output free, 2,618 (K, E)
+                                                            cases.
+``unit/ratercv``               45, 60, 90,  25, 41, 70,     Rate recovery, job taken to
+                               118, 174     98, 154         ``load_done``, longest of the random
+                                                            jobs that were not held up, for AL1
+                                                            (N = 128), AL2 (N = 256) and AL4, AL8,
+                                                            AL16 (N = 512).
+``unit/engine_fast:cycles``    800          326 to 790      One decode, N = 512, DCI K from 36 to
+                                                            164, early termination off, default
+                                                            build.
+``unit/engine_fast``           none         168 to 357      The same at N = 128 and at N = 256.
+                                            and 244 to 566
+``unit/engine:cycles``         800          2,729 to 3,184  One decode, N = 512, plain build.
+``top:throughput``             41,600       18,074          64 decodes of N = 512, strobe to the
+                                                            last status record, default build.
+``top/no_et:throughput``       41,600       18,074          The same, no-early-termination build.
+``top/one_engine:throughput``  none         35,755          The same, one-engine build.
+``top/plain:throughput``       41,600       94,402          The same, plain build.
+``top:al_throughput``          41,600       38,612          64 noise-only decodes of N = 512 with
+                                                            the adaptive list enabled, every job
+                                                            escalating, early termination off,
+                                                            default build.
+=============================  ===========  ==============  ========================================
 
-The unit testbenches measure these figures on their own unit, over every seed in
-their run lists, in ``make test``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 22 18 20
-
-   * - Figure
-     - Measured
-     - Budget
-     - Testbench
-   * - Strobe to the first job offer, 64 entries of 4 sizes (256 requests),
-       scheduler idle at the strobe
-     - 303 to 305 cycles
-     - 320
-     - ``dv/unit/sched``
-   * - Code descriptor miss, job taken to descriptor offered, one job at a time
-       with the output free, 2,618 (K, E) cases
-     - 45 to 138 cycles
-     - 140
-     - ``dv/unit/code``
-   * - Rate recovery, job taken to ``load_done``, longest of the random jobs
-       that were not held up, for AL1 (N = 128), AL2 (N = 256) and AL4, AL8,
-       AL16 (N = 512)
-     - 25, 41, 70, 98, 154 cycles
-     - 45, 60, 90, 118, 174
-     - ``dv/unit/ratercv``
-
-The engine and the whole slot are measured by the engine testbenches
-(``dv/unit/engine_fast`` for the default build, ``dv/unit/engine`` for the plain
-build) and by the top-level ``throughput`` case, all run by ``make test``. The
-``cycles`` run fails if any decode of N = 512 (every DCI K in the default build) takes
-more than 800 cycles, and the ``throughput`` case fails if its slot takes more than
-41,600 cycles from the strobe to the last status record or one of its decodes more
-than 800. The plain build misses both, so its two runs are listed as known failures.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 22 18 20
-
-   * - Figure
-     - Measured
-     - Budget
-     - Testbench
-   * - One decode, N = 512, DCI K from 36 to 164, early termination off,
-       default build
-     - 326 to 790 cycles
-     - 800
-     - ``dv/unit/engine_fast``
-   * - One decode, N = 128 and N = 256, DCI K, early termination off, default
-       build
-     - 168 to 357 and 244 to 566 cycles
-     - none
-     - ``dv/unit/engine_fast``
-   * - One decode, N = 512, plain build
-     - 2,729 to 3,184 cycles
-     - none
-     - ``dv/unit/engine``
-   * - 64 decodes of N = 512, strobe to the last status record, default build
-     - 18,074 cycles
-     - 41,600
-     - ``dv/top`` case ``throughput``
-   * - The same, no-early-termination build
-     - 18,074 cycles
-     - 41,600
-     - ``dv/top/no_et`` case ``throughput``
-   * - The same, one-engine build
-     - 35,755 cycles
-     - none
-     - ``dv/top/one_engine`` case ``throughput``
-   * - The same, plain build
-     - 94,402 cycles
-     - 41,600
-     - ``dv/top/plain`` case ``throughput``
-   * - 64 noise-only decodes of N = 512 with the adaptive list enabled, every
-       job escalating, early termination off, default build
-     - 38,612 cycles
-     - 41,600
-     - ``dv/top`` case ``al_throughput``
-
-The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so the 30
-cycles of set-up in the budget leave about 20 to spare. A code cache hit is checked to
-take at most 4 cycles, and its exact figure is not logged. The rate-recovery and
-code-descriptor benches give the same figures on the release 1.2 RTL of commit
-33e74ab as on release 1.0. Every figure in this section was measured before the
-CCE-energy pre-screen was added to the RTL.
-
-The accuracy, false-alarm and early-termination figures of ``make figures`` are given
-with their method in Hunedoara-SCL Decoder, Measured figures.
+The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so the
+budget leaves about 20 cycles to spare. A code cache hit is checked to take at most 4
+cycles, and its exact figure is not logged. Every figure in this section was measured
+before the CCE-energy pre-screen was added to the RTL, and the rate-recovery and
+code-descriptor benches give the same figures on the release 1.2 RTL of commit 33e74ab
+as on release 1.0. The accuracy, false-alarm and early-termination figures of ``make
+figures`` are given with their method in Hunedoara-SCL Decoder, Measured figures.
 
 Build options
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 16 62
-
-   * - Option
-     - Default
-     - Effect
-   * - ``NumEngines``
-     - 2
-     - Number of ``hnd_scl`` instances, 1 or 2.
-   * - ``FastNodes``
-     - 1
-     - Rate-0, Rate-1, REP and SPC nodes. Without them every node splits.
-   * - ``EarlyTerm``
-     - 1
-     - Distributed-CRC checks and the metric stop. Without them only the final
-       check runs.
-   * - ``AdaptiveList``
-     - 1
-     - The first pass with a list of 2, the escalation gate and the second pass
-       (Passes of a job). Off whenever ``FastNodes`` is 0.
-   * - ``NMax``
-     - 512
-     - Sizes every engine memory. A package constant, changed only for layout.
+=================  =======  ==============================================================
+Option             Default  Effect
+=================  =======  ==============================================================
+``NumEngines``     2        Number of ``hnd_scl`` instances, 1 or 2.
+``FastNodes``      1        Rate-0, Rate-1, REP and SPC nodes. Without them every node
+                            splits.
+``EarlyTerm``      1        Distributed-CRC checks and the metric stop. Without them only
+                            the final check runs.
+``AdaptiveList``   1        The first pass with a list of 2, the escalation gate and the
+                            second pass (Passes of a job). Off whenever ``FastNodes`` is 0.
+``NMax``           512      Sizes every engine memory. A package constant, changed only
+                            for layout.
+=================  =======  ==============================================================
 
 The first four are parameters of ``hnd_top``. Each option leaves its logic out
 entirely, and the BUILD register reports all five. The pre-screen has no option and is
 in every build. The shipped builds are the default and the four builds that each leave
-out one option (one engine, no fast nodes, no early termination, no adaptive list).
-Every shipped build is linted, elaborated and tested. Because forks and metrics are the
-same with early termination on and off, the same vectors give the same descriptors in
-both, except for decodes that the metric stop ends.
+out one option (one engine, no fast nodes, no early termination, no adaptive list), and
+every one of them is linted, elaborated and tested. Forks and metrics are the same with
+early termination on and off, so the same vectors give the same descriptors in both,
+except for decodes that the metric stop ends.
 
 Layout plan
 -----------
 
-The full default build has 1,537,587 cells after synthesis (``make synth``, release
-1.0 RTL), far past the 40,000 cells that the layout flow takes as one block. So ``make
-synth`` synthesizes and times the full default build, and ``make pnr`` lays out the
-units one by one, each alone with its ports as the block boundary. ``hnd_csr``,
-``hnd_csr_mstop``, ``hnd_result``, ``hnd_ratercv``, ``hnd_code`` and ``hnd_ingest``
-(with its six macros) are laid out at full size. Three builds are laid out at a reduced
-size, set by a define that only their layout build passes and that overrides one
-package constant and nothing else: ``hnd_sched`` at 16 entries and 16 jobs
-(``HND_TABLE_DEPTH`` and ``HND_NUM_JOBS``, 64 and 64 shipped), the engine units at
-N_MAX = 128 and ``hnd_scl_llrslice`` at N_MAX = 64 (``HND_NMAX``, 512 shipped).
+The full default build is far past the 40,000 cells that the layout flow takes as one
+block (Full default build). So ``make synth`` synthesizes and times the full default
+build, and ``make pnr`` lays out the units one by one, each alone with its ports as the
+block boundary. ``hnd_csr``, ``hnd_csr_mstop``, ``hnd_result``, ``hnd_ratercv``,
+``hnd_code`` and ``hnd_ingest`` (with its six macros) are laid out at full size. Three
+builds are laid out at a reduced size, set by a define that only their layout build
+passes and that overrides one package constant and nothing else: ``hnd_sched`` at 16
+entries and 16 jobs (``HND_TABLE_DEPTH`` and ``HND_NUM_JOBS``, 64 and 64 shipped), the
+engine units at N_MAX = 128 and ``hnd_scl_llrslice`` at N_MAX = 64 (``HND_NMAX``, 512
+shipped). These are layout vehicles and not shipped builds, because the reduced engine
+decodes only codes up to N_MAX and the reduced scheduler takes only 16 entries a slot.
 
 The scheduler comes to 75,795 cells at full size (``make pnr``, at the floorplan),
-because its reorder buffer and its job table both grow linearly with their depths. At
-16 and 16 it synthesizes to 25,105 cells (``make pnr-synth-sched``, release 1.1 RTL),
-with every structure still there and the in-flight limit of 16 unchanged. The reduced
-builds are layout vehicles and not shipped builds, because the reduced engine decodes
-only codes up to N_MAX and the reduced scheduler takes only 16 entries a slot.
+because its reorder buffer and job table grow linearly with their depths. At 16 and 16
+it synthesizes to 25,105 cells (``make pnr-synth-sched``, release 1.1 RTL), with every
+structure still there and the in-flight limit of 16 unchanged.
 
-The engine does not fit the flow even at N_MAX = 128. Its build has 429,353 cells
-(``make synth SYNTH_BUILDS=engine``, commit 30a655c), and the node datapath, which is
-sized by the 32-leaf limit and not by N_MAX, took 170,305 of the 399,407 cells of the
-run before the adaptive list. So ``make pnr`` lays out the engine's modules one by one
-at N_MAX = 128: ``ctrl`` (with ``hnd_scl_walk`` and ``hnd_scl_evtq``), ``list`` (with
-``hnd_pmsort``), ``pe``, ``llrslice``, ``chbuf``, ``mstop``, ``pathmem``, ``psum``,
-``nodeseq``, ``sclresult``, the five parts of ``hnd_crc`` (``crcpos``, ``crcfetch``,
-``crcapply``, ``crcpayload`` and ``crcfinal``) and the parts of the node datapath
-(``rank`` and ``nodecap``, one instance each of eight, ``beta`` and ``fork``). Left
-out are the wrapper gates of ``hnd_crc``, the set-up and capture banks of
-``hnd_scl_node`` (2,004 cells) and the wiring of ``hnd_scl`` and
+The engine does not fit the flow even at N_MAX = 128 (Engine timing), because its node
+datapath is sized by the 32-leaf limit and not by N_MAX. So ``make pnr`` lays out the
+engine's modules one by one at N_MAX = 128, as the builds named under Layout runs.
+``ctrl`` takes ``hnd_scl_walk`` and ``hnd_scl_evtq`` with it and ``list`` takes
+``hnd_pmsort``, ``hnd_crc`` is laid out in five parts (``crcpos``, ``crcfetch``,
+``crcapply``, ``crcpayload`` and ``crcfinal``), and ``rank`` and ``nodecap`` are one
+instance each of eight. Left out are the wrapper gates of ``hnd_crc``, the set-up and
+capture banks of ``hnd_scl_node`` (2,004 cells) and the wiring of ``hnd_scl`` and
 ``hnd_scl_llrmem``. The engine build itself (``PNR_BUILDS=engine``) stays defined but
 out of the default list.
 
@@ -923,13 +748,10 @@ pnr-synth-<build>``).
   ``csrmstop``.
 * The LLR memory with the PE sharing came to 45,762 cells at N_MAX = 64, so it is
   split by bits into two ``hnd_scl_llrslice`` instances (22,621 cells and 2,528 flops
-  each).
-
-We cut the LLR memory by bits because it only moves LLRs between its flops, the
-channel inputs and the PEs and never computes with them, so each bit position can sit
-in its own copy as long as every copy sees the same controls. That halves the ports
-along with the cells (1,685 ports for a slice, 3,317 for the whole memory), where a
-cut between storage and read logic would run all 4,032 stored bits across it.
+  each). It only moves LLRs and never computes with them, so each bit position can sit
+  in its own copy under the same controls. That halves the ports along with the cells
+  (1,685 for a slice, 3,317 for the whole memory), where a cut between storage and read
+  logic would run all 4,032 stored bits across it.
 
 Every layout uses the one flow configuration (``syn/config.mk``) and the one SDC
 (``syn/hnd_top.sdc``) at 333 MHz, with the slow corner (WC) and the fast corner (BC)
@@ -952,11 +774,11 @@ neighbour on the same tree launches no earlier than that, and each corner adds t
 clock arrival that it computes at that pin. The hook writes its values to
 ``4_input_hold.rpt``. The maximum input delays also count from that pin after clock
 tree synthesis, which is stricter. Note that this holds at the top only while no
-neighbour's flop sees a shorter insertion delay than the unit's own smallest. Most
-layouts in the table under Layout runs were made with an earlier form of the hook,
-which added one fixed value (earliest insertion delay plus clock-to-Q, both at the
-fast corner) to every input. On the clock tree of ``sclresult`` that form left 1,742
-end points below zero hold slack at WC, and the reference pin leaves 106.
+neighbour's flop sees a shorter insertion delay than the unit's own smallest. The
+fixed-value form of the hook, which most runs under Layout runs used, added the
+earliest insertion delay plus clock-to-Q, both at the fast corner, to every input. On
+the clock tree of ``sclresult`` it left 1,742 end points below zero hold slack at WC,
+where the reference pin leaves 106.
 
 What remains comes from the clock uncertainty that the SDC applied to hold, and from
 the spread of the tree. A register-to-register path gets part of it back as clock
@@ -970,9 +792,8 @@ margin ended at -3.1 ps at BC). ``ingest`` repairs to 60 ps, because the write d
 into its macros lost at least 37.5 ps of hold slack in detailed routing.
 
 The SDC gives 50 ps of clock uncertainty on setup and 20 ps on hold, with its reason
-in the SDC. The earlier layouts ran with 50 ps on both. With 20 ps on hold the
-``psum`` run needed no hold buffer after clock tree synthesis (1,069 at 50 ps), and
-``ratercv`` needed 248 (about 12,000 at 50 ps).
+in the SDC. With 20 ps on hold the ``psum`` run needed no hold buffer after clock tree
+synthesis (1,069 at 50 ps), and ``ratercv`` needed 248 (about 12,000 at 50 ps).
 
 Of the engine units that the adaptive list changed, ``nodecap``, ``ctrl`` and ``psum``
 pass their layouts on its RTL, and ``sclresult`` passes on the RTL before its margin
@@ -1286,11 +1107,10 @@ Synthesis
 ``make synth`` runs the synthesis step of the stock OpenROAD flow on the ASAP7
 platform for each build in ``SYNTH_BUILDS`` (the default build unless set), one at a
 time, because a full-size run needs over 10 GB. Every build uses the one flow
-configuration and the one SDC. The CCE store is mapped to ``fakeram7_2048x39``
-through ``hnd_ram_1p``, and the engine memories are flops. The units (``hnd_ingest``,
-``hnd_sched``, ``hnd_code``, ``hnd_ratercv``, ``hnd_scl`` with its ``hnd_pmsort``,
-``hnd_pathmem`` and ``hnd_crc``, ``hnd_result`` and ``hnd_csr``) keep their hierarchy
-so that their cells can be counted, and everything below them is flattened.
+configuration and the one SDC. The CCE store is mapped to ``fakeram7_2048x39`` through
+``hnd_ram_1p``, and the engine memories are flops. The units of the table under Full
+default build keep their hierarchy so that their cells can be counted, and everything
+below them is flattened.
 
 The netlist is timed with OpenSTA at the slow corner (WC) against the SDC. Before
 placement the synchronized reset is one unbuffered net to every flop, so the recovery
@@ -1307,58 +1127,29 @@ Full default build
 ~~~~~~~~~~~~~~~~~~
 
 The one run of ``make synth`` on the full default build was made on the release 1.0
-RTL. It took 8,374 s with a peak of 8.7 GB in Yosys. The netlist has 1,537,587 cells
-(153,301 flops and six macros) and 210,292 um^2, and it meets 3.0 ns at WC with no
-failing end point. The worst slack is +1,043.6 ps, and the ten worst end points are all
-first-stage compares of the path-metric sorter (``u_pmsort.beats_q``, +1,044 to +1,067
-ps).
+RTL. It predates the PBCH decode, the stop tables by class, the adaptive list and the
+pre-screen, as well as the banked combine buffer of ``hnd_ratercv``, the new mask write
+of ``hnd_code`` and the ranking in ``hnd_scl_rank``. It took 8,374 s with a peak of 8.7
+GB in Yosys. The netlist has 1,537,587 cells (153,301 flops and six macros) and 210,292
+um^2, and it meets 3.0 ns at WC with no failing end point. The worst slack is +1,043.6
+ps, and the ten worst end points are all first-stage compares of the path-metric sorter
+(``u_pmsort.beats_q``, +1,044 to +1,067 ps).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 52 26 22
-
-   * - Unit (default build, WC)
-     - Cells
-     - Area (um^2)
-   * - ``hnd_scl``, each of two, without the three parts below
-     - 585,017 and 585,927
-     - 71,734 and 71,815
-   * - ``hnd_crc``, each of two
-     - 76,311 and 76,290
-     - 9,174 and 9,182
-   * - ``hnd_pmsort``, each of two
-     - 10,228
-     - 1,273
-   * - ``hnd_pathmem``, each of two
-     - 3,468
-     - 388
-   * - ``hnd_sched``
-     - 73,532
-     - 9,472
-   * - ``hnd_ratercv``
-     - 45,477
-     - 5,923
-   * - ``hnd_code``
-     - 32,561
-     - 4,634
-   * - ``hnd_csr``
-     - 23,621
-     - 3,351
-   * - ``hnd_result``
-     - 8,529
-     - 1,125
-   * - ``hnd_ingest`` with its six fakeram7_2048x39 macros
-     - 2,892
-     - 20,557
-   * - ``hnd_top`` in all
-     - 1,537,587
-     - 210,292
-
-The run has not been repeated since. It predates the PBCH decode, the stop tables by
-class, the adaptive list and the pre-screen, as well as the banked combine buffer of
-``hnd_ratercv``, the new mask write of ``hnd_code`` and the ranking in
-``hnd_scl_rank``. The full default build has not been synthesized with the adaptive
-list, whose 32-lane capture needed a faster penalty sum (Engine timing).
+=======================================================  ===================  =================
+Unit (default build, WC)                                 Cells                Area (um^2)
+=======================================================  ===================  =================
+``hnd_scl``, each of two, without the three parts below  585,017 and 585,927  71,734 and 71,815
+``hnd_crc``, each of two                                 76,311 and 76,290    9,174 and 9,182
+``hnd_pmsort``, each of two                              10,228               1,273
+``hnd_pathmem``, each of two                             3,468                388
+``hnd_sched``                                            73,532               9,472
+``hnd_ratercv``                                          45,477               5,923
+``hnd_code``                                             32,561               4,634
+``hnd_csr``                                              23,621               3,351
+``hnd_result``                                           8,529                1,125
+``hnd_ingest`` with its six fakeram7_2048x39 macros      2,892                20,557
+``hnd_top`` in all                                       1,537,587            210,292
+=======================================================  ===================  =================
 
 Engine timing
 ~~~~~~~~~~~~~
@@ -1370,24 +1161,20 @@ shipped, keeps the hierarchy of its units, and times it the same way. The cell n
 of a path then show the units it passes through (``u_list``, ``gen_fast.u_node``,
 ``u_ctrl``, ``u_psum`` and so on).
 
-The first engine build with the adaptive list (commit 33e74ab) missed 3.0 ns by 217.2
-ps, with 43 failing end points, every one a penalty sum of path slot 1. In a list of 2
-the capture of slots 0 and 1 takes 32 lanes, and the penalty sums added them as a
-chain of 32 adders. They are now a pairwise tree, five adders deep. ``make synth
-SYNTH_BUILDS=nodecap`` times that capture alone at N_MAX = 512 (``CapLanes`` = 32),
-and it went from -706.2 ps and 9,983 cells with the chain to +1,122.3 ps and 5,457
-cells with the tree.
+On the RTL of commit 30a655c the engine build meets 3.0 ns at WC with no failing end
+point. Its worst slack is +386.6 ps, and all ten worst end points are fork costs
+(``u_fork``, ``cost0_o`` and ``cost1_o``, up to +456.4 ps). The netlist has 429,353
+cells and 29,377 flops, and the two LLR slices have 34,419 and 35,308 cells. The run
+took 45 minutes with a peak of 1.7 GB. At N_MAX = 512 the partial sums and pointer
+tables grow while the node and list logic stays the same, so the parent select drives
+four times as many loads in the partial sums.
 
-With the tree, the shared margin compare and the LLR memory in two bit slices (commit
-30a655c), the engine build meets 3.0 ns at WC with no failing end point. Its worst
-slack is +386.6 ps, and all ten worst end points are fork costs (``u_fork``,
-``cost0_o`` and ``cost1_o``, up to +456.4 ps). The netlist has 429,353 cells and
-29,377 flops, and the two LLR slices have 34,419 and 35,308 cells. The run took 45
-minutes with a peak of 1.7 GB. In the engine builds before the adaptive list no path
-ran from an input port to an output port, so none of the engine's interfaces was
-combinational through it.
+In a list of 2 the capture of slots 0 and 1 takes 32 lanes, and their penalty sums are
+a pairwise tree, five adders deep, because a chain of 32 adders missed 3.0 ns in the
+engine build. ``make synth SYNTH_BUILDS=nodecap`` times that capture alone at N_MAX =
+512 (``CapLanes`` = 32), and it went from -706.2 ps and 9,983 cells with the chain to
++1,122.3 ps and 5,457 cells with the tree. The full default build has not been
+synthesized with the adaptive list.
 
 Note that ABC buffers a net of high fanout before placement as a chain of ``BUFx2``
-cells, each driving ten pins, and the slacks above include these chains. At N_MAX = 512
-the partial sums and pointer tables grow while the node and list logic stays the same,
-so the parent select drives four times as many loads in the partial sums.
+cells, each driving ten pins, and the slacks above include these chains.
