@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Accuracy, false-alarm and early-termination figures of the RTL (make figures)."""
+"""Accuracy, false-alarm, early-termination and pre-screen figures of the RTL (make figures)."""
 import argparse
 import concurrent.futures as cf
 import pathlib
@@ -28,6 +28,8 @@ CYCLES_RE = re.compile(r"^figures: cycles k (\d+) n (\d+) off jobs (\d+) early (
                        r"on jobs (\d+) early (\d+) rtl (\d+) own (\d+)$")
 PASSES_RE = re.compile(r"^passes job=\d+ N=\d+ E=\d+ K=(\d+) escalated=([01]) first=(\d+) \(L=(\d)\) second=(\d+) "
                        r"total=(\d+)$", re.M)
+SCREENED_RE = re.compile(r"^figures: screened point (\d+) frames (\d+) noise (\d+)$")
+SCREEN_RE = re.compile(r"^figures: screen point (\d+) candidates (\d+) screened (\d+) kept (\d+) on (\d+) off (\d+)$")
 ADAPTIVE_RE = re.compile(r"^figures: adaptive point (\d+) (signal|noise) jobs (\d+) early (\d+) escalated (\d+) "
                          r"cycles (\d+) short (\d+) (\d+) (\d+) full (\d+) (\d+) (\d+)$")
 HEX = r"([0-9a-f]{32})"
@@ -124,14 +126,46 @@ def adaptive_line(chunk, text):
             f"cycles {total} short {' '.join(map(str, passes[2]))} full {' '.join(map(str, passes[8]))}")
 
 
-def run_chunk(chunk, args, sims, deadline):
+def screen_lines(chunk, points, frames, top_lines, engine_text):
+    """The screen's figures lines of a chunk. The screened counts that the top-level testbench
+    took from the status records must equal those of the truth file, and the cycle sums of the
+    join must equal those that the engine testbench printed."""
+    counts = gen_figures.screen_counts(frames)
+    for line in top_lines:
+        if m := SCREENED_RE.match(line):
+            p, signal, noise = (int(v) for v in m.groups())
+            row = counts.get(p, [0, 0, 0, 0])
+            if (signal, noise) != (row[1], row[3]):
+                raise ValueError(f"chunk {chunk.name} point {p}: {signal} frames and {noise} noise-only candidates "
+                                 f"screened in the records, {row[1]} and {row[3]} in the truth file")
+    if engine_text is None:
+        return []
+    sums = {}
+    for m in (CYCLES_RE.match(t) for t in engine_text.splitlines()):
+        if m:
+            values = [int(v) for v in m.groups()]
+            sums[values[0]] = (values[4], values[8])
+    tally = gen_figures.screen_cycles(frames, engine_text, {p: point.k for p, point in enumerate(points)})
+    lines = []
+    for p, (count, screened, kept, on, off) in sorted(tally.items()):
+        if sums.get(points[p].k) != (off, on):
+            raise ValueError(f"chunk {chunk.name} point {p}: {on} and {off} cycles joined, the engine testbench "
+                             f"summed {sums.get(points[p].k)} (off, on)")
+        lines.append(f"figures: screen point {p} candidates {count} screened {screened} kept {kept} on {on} off {off}")
+    return lines
+
+
+def run_chunk(chunk, args, points, sims, deadline):
     if time.time() > deadline:
         return chunk, None, [], ""
     out = pathlib.Path(args.build) / "runs"
     cmd = [sys.executable, "-m", "dv.model.gen_figures", "--points", args.points, "--pbch-points", args.pbch_points,
-           "--out", str(out), "--chunk", chunk.name, "--noise", str(args.noise), "--pbch-noise", str(args.pbch_noise)]
+           "--out", str(out), "--chunk", chunk.name, "--noise", str(args.noise), "--pbch-noise", str(args.pbch_noise),
+           "--screen", args.screen]
     if args.no_pbch:
         cmd.append("--no-pbch")
+    if args.only:
+        cmd += ["--only", args.only]
     if args.frames:
         cmd += ["--frames", str(args.frames)]
     if args.adaptive:
@@ -149,12 +183,20 @@ def run_chunk(chunk, args, sims, deadline):
     found = [t for t in text.splitlines() if t.startswith("figures:")]
     if not ok:
         return chunk, False, found, short_case(chunk, files, "top", text)
+    engine_text = None
     if chunk.noise:
-        ok, text = simulate(sims["engine"], out / f"{chunk.name}_engine.log",
-                            [f"+vectors={files['engine']}", "+serial", f"+seed={chunk.seed}"], args.timeout)
-        found += [t for t in text.splitlines() if t.startswith("figures:")]
+        # Every decode's cycles are printed, so that the screened candidates can be left out
+        ok, engine_text = simulate(sims["engine"], out / f"{chunk.name}_engine.log",
+                                   [f"+vectors={files['engine']}", "+serial", "+print_cycles", f"+seed={chunk.seed}"],
+                                   args.timeout)
+        found += [t for t in engine_text.splitlines() if t.startswith("figures:")]
         if not ok:
-            return chunk, False, found, short_case(chunk, files, "engine", text)
+            return chunk, False, found, short_case(chunk, files, "engine", engine_text)
+    try:
+        frames = gen_figures.truth_frames(files["truth"].read_text())
+        found += screen_lines(chunk, points, frames, found, engine_text)
+    except ValueError as error:
+        return chunk, False, found, f"  {error}"
     if args.adaptive:
         files["engine"] = out / f"{chunk.name}_engine_al.txt"
         ok, text = simulate(sims["engine"], out / f"{chunk.name}_engine_al.log",
@@ -170,9 +212,11 @@ def verdict(met):
     return "met" if met else "MISSED"
 
 
-def report(points, chunks, results, log, adaptive_list=False):
+def report(points, chunks, results, log, adaptive_list=False, screen=True):
     signal = {p: [0, 0, 0] for p in range(len(points))}
     noise = {p: [0, 0, 0, 0] for p in range(len(points))}
+    screened = {p: [0, 0] for p in range(len(points))}
+    joined = {p: [0] * 5 for p in range(len(points))}
     cycles = {}
     listed = {}
     for _, _, lines, _ in results:
@@ -183,6 +227,12 @@ def report(points, chunks, results, log, adaptive_list=False):
             elif m := NOISE_RE.match(line):
                 p, *counts = (int(v) for v in m.groups())
                 noise[p] = [a + b for a, b in zip(noise[p], counts)]
+            elif m := SCREENED_RE.match(line):
+                p, *counts = (int(v) for v in m.groups())
+                screened[p] = [a + b for a, b in zip(screened[p], counts)]
+            elif m := SCREEN_RE.match(line):
+                p, *counts = (int(v) for v in m.groups())
+                joined[p] = [a + b for a, b in zip(joined[p], counts)]
             elif m := CYCLES_RE.match(line):
                 k, n, *counts = (int(v) for v in m.groups())
                 old = cycles.get(k, [0] * 8)
@@ -200,8 +250,11 @@ def report(points, chunks, results, log, adaptive_list=False):
 
     met = True
     settings = "CTRL.AL_ENABLE set, other registers" if adaptive_list else "registers"
+    if not screen:
+        settings = settings.replace("registers", "CTRL.SCREEN_ENABLE cleared, other registers", 1)
     log(f"Accuracy (top level, default build, {settings} at reset values; a frame is right when its DCI or "
-        "PBCH is reported once with its kind, RNTI and payload and nothing else is reported for it)")
+        "PBCH is reported once with its kind, RNTI and payload and nothing else is reported for it"
+        + (", so a screened frame is an error)" if screen else ")"))
     for p, point in enumerate(points):
         frames, errors, wrong = signal[p]
         seeds = sorted(c.seed for c in chunks if not c.noise and c.segments[0][0] == p)
@@ -213,7 +266,8 @@ def report(points, chunks, results, log, adaptive_list=False):
         met &= rate <= BLER_TARGET
         log(f"  {point.label()}: {errors} block errors in {frames} frames = {100 * rate:.2f}% "
             f"(floating-point CA-SCL {100 * point.float_bler:.2f}%, target 1.25%: {verdict(rate <= BLER_TARGET)}), "
-            f"{wrong} wrong {'PBCHs' if point.pbch else 'DCIs'} reported, seeds {seeds[0]} to {seeds[-1]}")
+            f"{wrong} wrong {'PBCHs' if point.pbch else 'DCIs'} reported, {screened[p][0]} frames screened, "
+            f"seeds {seeds[0]} to {seeds[-1]}")
 
     # DCI decodes are judged together, and the PBCH decodes on their own
     for pbch in (False, True):
@@ -224,19 +278,22 @@ def report(points, chunks, results, log, adaptive_list=False):
         alarms = sum(noise[p][1] for p in kind)
         limit = int(decodes * ALARM_RATE)
         what = "PBCH entries" if pbch else "eight RNTIs per carrier"
-        log(f"False alarms (top level, {what}, MARGIN_THRESH at reset{settings_note(adaptive_list)}): "
-            f"{alarms} in {decodes} "
-            f"noise-only decodes (target at most {limit}: {verdict(decodes > 0 and alarms <= limit)})")
+        decoded = decodes - sum(screened[p][1] for p in kind)
+        log(f"False alarms (top level, {what}, MARGIN_THRESH at reset{settings_note(adaptive_list, screen)}): "
+            f"{alarms} in {decodes} noise-only candidates, {decoded} of them decoded by an engine "
+            f"(target at most {limit}: {verdict(decodes > 0 and alarms <= limit)})")
         met &= decodes > 0 and alarms <= limit
     for p, point in enumerate(points):
         count, found, detected, early = noise[p]
         seeds = sorted(c.seed for c in chunks if c.noise and c.segments[0][0] == p)
-        log(f"  {point.label()}: {found} in {count}, status records {detected} detected and {early} "
-            f"terminated early, seeds {seeds[0] if seeds else '-'} to {seeds[-1] if seeds else '-'}")
+        log(f"  {point.label()}: {found} in {count}, {count - screened[p][1]} decoded, status records {detected} "
+            f"detected and {early} terminated early, seeds {seeds[0] if seeds else '-'} to "
+            f"{seeds[-1] if seeds else '-'}")
 
     log(f"Early termination{' with the adaptive list off' if adaptive_list else ''} (engine testbench on the "
-        "same noise-only candidates, default build, MSTOP_TABLE at reset; decode cycles with early termination "
-        "on over off, from the engine's cycles field, with the testbench's own load-to-done count in brackets)")
+        "same noise-only candidates, every one decoded as with the screen off, default build, MSTOP_TABLE at "
+        "reset; decode cycles with early termination on over off, from the engine's cycles field, with the "
+        "testbench's own load-to-done count in brackets)")
     # With the list on, the list-off ratio is shown for comparison and the target is judged on the list
     judged = met
     total = [0, 0, 0, 0]
@@ -260,13 +317,48 @@ def report(points, chunks, results, log, adaptive_list=False):
         met &= ratio <= ET_TARGET
         log(f"  mix of the DCI points: {100 * ratio:.1f}% ({100 * total[2] / total[3]:.1f}%), "
             f"target 40%: {verdict(ratio <= ET_TARGET)}")
+    screen_ok = report_screen(points, screened, joined, log, screen)
+    met &= screen_ok
     if adaptive_list:
-        met = report_adaptive(points, cycles, listed, log) and judged
+        met = report_adaptive(points, cycles, listed, log) and judged and screen_ok
     return met
 
 
-def settings_note(adaptive_list):
-    return ", adaptive list on, gate entries at reset" if adaptive_list else ""
+def report_screen(points, screened, joined, log, screen):
+    """Screened candidates, and the noise-only cycles with early termination and the screen on
+    against a decode with early termination off. The figure has no target of its own, since the
+    40% target is judged with the screen off."""
+    if not screen:
+        frames = sum(row[0] for row in screened.values())
+        empty = sum(row[1] for row in screened.values())
+        log(f"Pre-screen off (CTRL.SCREEN_ENABLE cleared): {frames} frames and {empty} noise-only candidates "
+            "screened")
+        return frames == 0 and empty == 0
+    log("Pre-screen (top level and engine testbench, CTRL.SCREEN_ENABLE and SCREEN_THRESH at reset; noise-only "
+        "cycles with early termination and the screen on, a screened candidate taking none, over a decode "
+        "with early termination off, and in brackets the same with the screen off)")
+    total = [0, 0, 0]
+    complete = True
+    for p, point in enumerate(points):
+        count, empty, kept, on, off = joined[p]
+        frames = screened[p][0]
+        if not count or not off or empty != screened[p][1]:
+            log(f"  {point.label()}: {frames} frames screened, no joined noise-only cycles")
+            complete = False
+            continue
+        log(f"  {point.label()}: {frames} frames screened, {empty} of {count} noise-only candidates screened = "
+            f"{100 * empty / count:.1f}%, mean {kept / count:.1f} cycles against {off / count:.1f} = "
+            f"{100 * kept / off:.1f}% ({100 * on / off:.1f}%), no target")
+        if not point.pbch:
+            total = [total[0] + kept, total[1] + on, total[2] + off]
+    if total[2]:
+        log(f"  mix of the DCI points: {100 * total[0] / total[2]:.1f}% ({100 * total[1] / total[2]:.1f}%)")
+    return complete
+
+
+def settings_note(adaptive_list, screen=True):
+    notes = ", adaptive list on, gate entries at reset" if adaptive_list else ""
+    return notes + (", screen on at SCREEN_THRESH reset" if screen else ", screen off")
 
 
 def pass_text(count, total, longest):
@@ -333,6 +425,9 @@ def main():
     parser.add_argument("--no-pbch", action="store_true", help="DCI points only")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds a simulation may take")
     parser.add_argument("--adaptive", action="store_true", help="adaptive list enabled (CTRL.AL_ENABLE = 1)")
+    parser.add_argument("--screen", choices=("on", "off"), default="on",
+                        help="CCE-energy pre-screen (CTRL.SCREEN_ENABLE), on as after reset")
+    parser.add_argument("--only", help="DCI points of the points file to run, as K,AL pairs, e.g. \"100,4\"")
     parser.add_argument("--stop-after", type=int, help="seconds after which no further chunk is started")
     parser.add_argument("--from-logs", action="store_true",
                         help="report from the logs of an earlier run in the build folder, simulating nothing")
@@ -343,14 +438,15 @@ def main():
     def log(text):
         print(text, flush=True)
 
-    points = gen_figures.read_points(args.points, None if args.no_pbch else args.pbch_points)
+    only = gen_figures.point_list(args.only) if args.only else None
+    points = gen_figures.read_points(args.points, None if args.no_pbch else args.pbch_points, only)
     chunks = gen_figures.plan(points, args.frames, args.noise, pbch_noise=args.pbch_noise)
     build = pathlib.Path(args.build)
     log(f"operating points from {args.points}:")
     for p, point in enumerate(points):
         log(f"  point {p}: {point.label()}, floating-point CA-SCL {100 * point.float_bler:.2f}%")
     log(f"{len(chunks)} chunks of at most {gen_figures.CHUNK_FRAMES} candidates, {args.jobs} at a time"
-        + (", adaptive list on" if args.adaptive else ""))
+        + (", adaptive list on" if args.adaptive else "") + f", screen {args.screen}")
 
     sims = {}
     for name, bench in () if args.from_logs else (("top", TOP_BENCH), ("engine", ENGINE_BENCH)):
@@ -365,7 +461,7 @@ def main():
     order = sorted(chunks, key=lambda c: int(c.name.rsplit("_c", 1)[1]))
     results, skipped = [], []
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_chunk, chunk, args, sims if sims else dict(top=None, engine=None), deadline)
+        futures = [pool.submit(run_chunk, chunk, args, points, sims if sims else dict(top=None, engine=None), deadline)
                    for chunk in order]
         for future in cf.as_completed(futures):
             chunk, ok, lines, failure = future.result()
@@ -383,7 +479,7 @@ def main():
         log(f"stopped after {args.stop_after} s: {len(skipped)} chunks not run "
             f"({', '.join(sorted(c.name for c in skipped))}), so the figures below cover part of the plan")
     ran = [c for c in chunks if c not in skipped]
-    met = report(points, ran, [r for r in results if r[1]], log, args.adaptive)
+    met = report(points, ran, [r for r in results if r[1]], log, args.adaptive, args.screen == "on")
     log(f"run time {time.time() - start:.0f} s with {args.jobs} jobs")
     if failed:
         log("figures FAILED: a run did not match the model")

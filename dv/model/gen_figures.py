@@ -5,6 +5,7 @@ import argparse
 import contextlib
 import dataclasses
 import pathlib
+import re
 from dataclasses import dataclass
 
 import numpy as np
@@ -16,7 +17,7 @@ from .code import build_code, rate_recover
 from .decoder import LIST_SIZE, MSTOP_STEPS, MSTOP_TABLE_COUNT, NUM_RNTIS, DecodeJob, decode, mstop_table_index
 from .figures import PBCH_POINTS_FILE, POINTS_FILE, read_point_file
 from .gen_top_cases import AL_CODE, Case
-from .top_model import NUM_CARRIERS, TopModel, entry_word, pbch_word, tables_key
+from .top_model import LOST, NUM_CARRIERS, TopModel, entry_word, pbch_word, tables_key
 from .vectors import engine_block
 
 GENERATOR = "dv/model/gen_figures.py"
@@ -33,6 +34,8 @@ CHUNK_FRAMES = 512
 SAMPLE_FRAMES = 100
 SAMPLE_NOISE = 500
 SLOT_CYCLES = 200_000
+RECORD_SCREENED_LSB = 70
+RECORD_SIZES = 4
 
 # Chunk c of point p draws from seed BASE + 1000 p + c; the samples have their own seeds
 SIGNAL_SEED = 10_000
@@ -63,16 +66,30 @@ class Point:
         return f"{kind}K = {self.k}, AL{self.al}, E = {self.e}, Es/N0 {self.esn0:+.2f} dB"
 
 
-def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE):
+def read_points(path=POINTS_FILE, pbch_path=PBCH_POINTS_FILE, only=None):
     """The DCI points, then the PBCH point when pbch_path is given. The PBCH point runs PBCH_FRAMES
-    frames, whatever number of frames its floating-point figure took."""
+    frames, whatever number of frames its floating-point figure took. only, a set of (K, AL),
+    keeps those DCI points of the file and no other."""
     points = []
-    for path, pbch in ((path, False), (pbch_path, True)):
-        if path is None:
+    for file, pbch in ((path, False), (pbch_path, True)):
+        if file is None:
             continue
-        for k, al, esn0, bler, frames in read_point_file(path, pbch):
-            points.append(Point(k, al, esn0, bler, PBCH_FRAMES if pbch else frames, pbch))
+        for k, al, esn0, bler, frames in read_point_file(file, pbch):
+            if pbch or only is None or (k, al) in only:
+                points.append(Point(k, al, esn0, bler, PBCH_FRAMES if pbch else frames, pbch))
+    missing = set(only or ()) - {(point.k, point.al) for point in points if not point.pbch}
+    if missing:
+        raise ValueError(f"{path}: no point " + ", ".join(f"K = {k}, AL{al}" for k, al in sorted(missing)))
     return points
+
+
+def point_list(text):
+    """The (K, AL) pairs of an option such as "100,4 80,8"."""
+    pairs = set()
+    for item in text.split():
+        k, al = item.split(",")
+        pairs.add((int(k), int(al)))
+    return pairs
 
 
 @dataclass(frozen=True)
@@ -166,18 +183,32 @@ def adaptive_block(job, reset):
     return lines
 
 
-def generate(chunk, points, out, top=True, engine=True, adaptive_list=False):
-    """Writes the chunk's files. The random draws do not depend on which files are written, so
-    a noise-only chunk gives the same candidates to the top-level case and the engine vectors.
-    With adaptive_list the block runs with CTRL.AL_ENABLE set, and every candidate also goes
-    into a second vector file with the list on."""
+def generate(chunk, points, out, top=True, engine=True, adaptive_list=False, screen=True):
+    """Writes the chunk's files. The random draws do not depend on which files are written or on
+    the screen, so a noise-only chunk gives the same candidates to the top-level case and the
+    engine vectors in either setting. With adaptive_list the block runs with CTRL.AL_ENABLE set,
+    and every candidate also goes into a second vector file with the list on. screen is
+    CTRL.SCREEN_ENABLE, set after reset."""
     if not adaptive_list:
-        return write_chunk(chunk, points, out, top, engine, False, decode)
+        return write_chunk(chunk, points, out, top, engine, False, decode, screen)
     with shared_decodes() as decode_once:
-        return write_chunk(chunk, points, out, top, engine, True, decode_once)
+        return write_chunk(chunk, points, out, top, engine, True, decode_once, screen)
 
 
-def write_chunk(chunk, points, out, top, engine, adaptive_list, run_decode):
+def screened_entries(results):
+    """(slot, entry) of every status record with a screened size, from the model's slot results."""
+    found = set()
+    for res in results:
+        assert res.mode != LOST
+        for rec in res.records:
+            assert len(rec.alts) == 1, "a figures slot has exactly one record per entry"
+            word = rec.alts[0][2]
+            if (word >> RECORD_SCREENED_LSB) & ((1 << RECORD_SIZES) - 1):
+                found.add((word & 0xFFFF, (word >> 16) & 0x3F))
+    return found
+
+
+def write_chunk(chunk, points, out, top, engine, adaptive_list, run_decode, screen):
     out = pathlib.Path(out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(chunk.seed)
@@ -194,12 +225,17 @@ def write_chunk(chunk, points, out, top, engine, adaptive_list, run_decode):
     for t in range(len(reset.mstop)):
         for i in range(MSTOP_STEPS // 2):
             case.r("MSTOP_TABLE", reset.static_value("MSTOP_TABLE", t, i), t, i)
+    for t in range(MSTOP_TABLE_COUNT):
+        case.r("SCREEN_THRESH", reset.static_value("SCREEN_THRESH", t), t)
     case.r("CTRL", reset.ctrl_value())
+    # CNT_SCREENED is compared in both settings, so with the screen off it must read 0
+    case.screen_counted = True
     if adaptive_list:
         for t in range(MSTOP_TABLE_COUNT):
             case.r("GATE_THRESH", reset.static_value("GATE_THRESH", t), t)
     case.rings(desc_log=8, stat_log=9)
-    truth = [head]
+    frames_sent = []
+    screened = set()
     vectors = [head]
     al_vectors = [head]
     slot = 0
@@ -213,7 +249,7 @@ def write_chunk(chunk, points, out, top, engine, adaptive_list, run_decode):
             case.w("CAR_CCE_BASE", c, value=CARRIER_CCES * c)
             case.w("CAR_CCE_COUNT", c, value=CARRIER_CCES)
         if slot == 0:
-            case.start(et=reset.et_enable, al=adaptive_list or None)
+            case.start(et=reset.et_enable, al=adaptive_list or None, screen=screen)
 
         for first_frame in range(0, count, slot_capacity(point)):
             frames = min(slot_capacity(point), count - first_frame)
@@ -265,14 +301,16 @@ def write_chunk(chunk, points, out, top, engine, adaptive_list, run_decode):
                 for addr in order:
                     case.cce(addr, store[addr])
                 if slot > 1:
-                    case.check()
+                    screened |= screened_entries(case.check())
                 case.sync()
                 case.strobe()
                 assert case.model.slot_count == slot
-            truth += [f"FRAME {slot} {n} {p} {kind} {rnti:04x} {point.a} {payload:x}" for n, kind, rnti, payload in rows]
+            frames_sent += [(slot, n, p, kind, rnti, point.a, payload) for n, kind, rnti, payload in rows]
     written = []
     if top:
-        case.check()
+        screened |= screened_entries(case.check())
+        truth = [head] + [f"FRAME {slot} {n} {p} {kind} {rnti:04x} {a} {payload:x} {int((slot, n) in screened)}"
+                          for slot, n, p, kind, rnti, a, payload in frames_sent]
         case.lines.append("END")
         path = out / f"{chunk.name}.txt"
         path.write_text("\n".join(case.lines) + "\n")
@@ -289,11 +327,66 @@ def write_chunk(chunk, points, out, top, engine, adaptive_list, run_decode):
     return written
 
 
+# Tallies of a chunk's runs
+TRUTH_RE = re.compile(r"^FRAME \d+ \d+ (\d+) ([SPN]) [0-9a-f]+ \d+ [0-9a-f]+ ([01])$")
+DECODE_RE = re.compile(r"^decode job=(\d+) N=\d+ K=(\d+) early=[01] metric_stop=[01] cycles=(\d+)$", re.M)
+
+
+def truth_frames(text):
+    """(point, kind, screened) of every FRAME line of a truth file, in file order."""
+    frames = []
+    for line in text.splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        m = TRUTH_RE.match(line)
+        if not m:
+            raise ValueError(f"bad truth line {line!r}")
+        frames.append((int(m[1]), m[2], m[3] == "1"))
+    return frames
+
+
+def screen_counts(frames):
+    """Per point: frames, frames screened, noise-only candidates and noise-only candidates screened."""
+    counts = {}
+    for p, kind, screened in frames:
+        row = counts.setdefault(p, [0, 0, 0, 0])
+        column = 2 if kind == "N" else 0
+        row[column] += 1
+        row[column + 1] += int(screened)
+    return counts
+
+
+def screen_cycles(frames, engine_log, ks):
+    """Engine cycles of a chunk's noise-only candidates with the screen on, where a screened
+    candidate takes none. Noise-only candidate i of the truth file is engine job 2i with early
+    termination on and job 2i + 1 with it off, and every decode must carry the K of its point
+    (ks[p]). Per point: candidates, screened, cycles with early termination on of the candidates
+    not screened, then of all candidates with it on and with it off."""
+    decodes = sorted((int(job), int(k), int(cycles)) for job, k, cycles in DECODE_RE.findall(engine_log))
+    noise = [(p, screened) for p, kind, screened in frames if kind == "N"]
+    if [job for job, _, _ in decodes] != list(range(2 * len(noise))):
+        raise ValueError(f"{len(decodes)} decodes for {len(noise)} noise-only candidates")
+    tally = {}
+    for i, (p, screened) in enumerate(noise):
+        (_, k_on, on), (_, k_off, off) = decodes[2 * i], decodes[2 * i + 1]
+        if k_on != ks[p] or k_off != ks[p]:
+            raise ValueError(f"noise-only candidate {i} of point {p}: decodes of K = {k_on} and {k_off}, "
+                             f"expected {ks[p]}")
+        row = tally.setdefault(p, [0, 0, 0, 0, 0])
+        row[0] += 1
+        row[1] += int(screened)
+        row[2] += 0 if screened else on
+        row[3] += on
+        row[4] += off
+    return tally
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--points", default=str(POINTS_FILE), help="operating points file")
     parser.add_argument("--pbch-points", default=str(PBCH_POINTS_FILE), help="PBCH operating point file")
     parser.add_argument("--no-pbch", action="store_true", help="DCI points only")
+    parser.add_argument("--only", type=point_list, help="DCI points of the file to run, as K,AL pairs")
     parser.add_argument("--out", required=True, help="folder for the generated files")
     parser.add_argument("--sample", action="store_true", help="the make test sample")
     parser.add_argument("--chunk", help="one chunk of the full run, by name")
@@ -303,8 +396,10 @@ def main():
     parser.add_argument("--top", action="store_true", help="top-level cases only")
     parser.add_argument("--engine", action="store_true", help="engine vectors only")
     parser.add_argument("--adaptive", action="store_true", help="adaptive list enabled")
+    parser.add_argument("--screen", choices=("on", "off"), default="on",
+                        help="CTRL.SCREEN_ENABLE, on after reset")
     args = parser.parse_args()
-    points = read_points(args.points, None if args.no_pbch else args.pbch_points)
+    points = read_points(args.points, None if args.no_pbch else args.pbch_points, args.only)
     chunks = sample_plan(points) if args.sample else plan(points, args.frames, args.noise,
                                                            pbch_noise=args.pbch_noise)
     if args.chunk:
@@ -314,7 +409,7 @@ def main():
     top = args.top or not args.engine
     engine = args.engine or not args.top
     for chunk in chunks:
-        for path in generate(chunk, points, args.out, top, engine, args.adaptive):
+        for path in generate(chunk, points, args.out, top, engine, args.adaptive, args.screen == "on"):
             print(f"{path}: chunk {chunk.name}, seed {chunk.seed}")
 
 

@@ -490,6 +490,7 @@ class Case:
 
     # expected results
     def check(self, measure=False):
+        """The CHECK block of every slot since the last check. Returns the model's slot results."""
         results = self.model.finish()
         walked = [r for r in results if r.mode != LOST]
         cut = any(r.mode == CUT or r.old_setting is not None for r in results)
@@ -557,6 +558,7 @@ class Case:
         self.lines.append("ENDCHECK")
         self.model.consume()
         self._stream_errs = errs["framing"] + errs["strobe"]
+        return results
 
     def stream_errs_seen(self):
         return getattr(self, "_stream_errs", 0)

@@ -6,6 +6,7 @@ module tb_top_figures
   localparam int MaxPoints = 8;
   localparam int DescBeatCount = 4;
   localparam int DescKindBit = 51;
+  localparam int RecScreenedLsb = 70;
 
   // The case script, the bus models and the checks against the model
   tb_top u_tb ();
@@ -21,13 +22,15 @@ module tb_top_figures
   int               wrong      [longint];
   int               records    [longint];
   int               outcome    [longint];
+  bit               screen_exp [longint];
+  bit               screened   [longint];
   int               points = 0;
 
   function automatic longint frame_key(int slot, int entry);
     return longint'(slot) * 64 + longint'(entry);
   endfunction
 
-  // One FRAME line a candidate
+  // One FRAME line a candidate, ending in the model's screen verdict
   initial begin
     string              path;
     string              line;
@@ -39,6 +42,7 @@ module tb_top_figures
     logic   [RntiW-1:0] value;
     int                 a;
     logic   [ AMax-1:0] bits;
+    int                 verdict;
     longint             key;
     if (!$value$plusargs("truth=%s", path)) $fatal(1, "no +truth=<file>");
     fd = $fopen(path, "r");
@@ -48,11 +52,11 @@ module tb_top_figures
     ) != 0) begin
       if (line.len() == 0 || line.getc(0) == "#") continue;
       if ($sscanf(
-              line, "FRAME %d %d %d %s %h %d %h", slot, entry, p, kind, value, a, bits
-          ) != 7) begin
+              line, "FRAME %d %d %d %s %h %d %h %d", slot, entry, p, kind, value, a, bits, verdict
+          ) != 8) begin
         $fatal(1, "%s: bad line %s", path, line);
       end
-      if (p < 0 || p >= MaxPoints || !(kind inside {"S", "P", "N"}))
+      if (p < 0 || p >= MaxPoints || !(kind inside {"S", "P", "N"}) || !(verdict inside {0, 1}))
         $fatal(1, "%s: bad line %s", path, line);
       key = frame_key(slot, entry);
       point[key] = p;
@@ -65,6 +69,8 @@ module tb_top_figures
       wrong[key] = 0;
       records[key] = 0;
       outcome[key] = -1;
+      screen_exp[key] = verdict == 1;
+      screened[key] = 0;
       if (p >= points) points = p + 1;
     end
     $fclose(fd);
@@ -108,7 +114,12 @@ module tb_top_figures
     if (!point.exists(key))
       $fatal(1, "status record for slot %0d entry %0d, no frame sent there", slot, entry);
     records[key]++;
-    outcome[key] = int'(word[25:24]);
+    outcome[key]  = int'(word[25:24]);
+    screened[key] = word[RecScreenedLsb+:NumSizes] != '0;
+    if (screened[key] != screen_exp[key]) begin
+      $error("status record for slot %0d entry %0d: screened %0b, the truth file gives %0b", slot,
+             entry, screened[key], screen_exp[key]);
+    end
   endfunction
 
   always @(posedge u_tb.clk) begin
@@ -139,6 +150,8 @@ module tb_top_figures
     int alarms[MaxPoints];
     int detected[MaxPoints];
     int early[MaxPoints];
+    int signal_screened[MaxPoints];
+    int noise_screened[MaxPoints];
     int unrecorded = 0;
     foreach (point[key]) begin
       int p;
@@ -149,10 +162,12 @@ module tb_top_figures
         alarms[p] += wrong[key];
         detected[p] += int'(outcome[key] == OutDetected);
         early[p] += int'(outcome[key] == OutEarlyTerm);
+        noise_screened[p] += int'(screened[key]);
       end else begin
         signal[p]++;
         errors[p] += int'(right[key] != 1 || wrong[key] != 0);
         misses[p] += wrong[key];
+        signal_screened[p] += int'(screened[key]);
       end
     end
     for (int p = 0; p < points; p++) begin
@@ -163,6 +178,10 @@ module tb_top_figures
       if (noise_count[p] != 0) begin
         $display("figures: noise point %0d decodes %0d false_alarms %0d detected %0d early %0d", p,
                  noise_count[p], alarms[p], detected[p], early[p]);
+      end
+      if (signal[p] != 0 || noise_count[p] != 0) begin
+        $display("figures: screened point %0d frames %0d noise %0d", p, signal_screened[p],
+                 noise_screened[p]);
       end
     end
     if (unrecorded != 0) $error("%0d frames without exactly one status record", unrecorded);
