@@ -121,8 +121,9 @@ et-study:
 screen-study:
 	$(PYTHON) -m dv.model.screen_study
 
-# Accuracy, false-alarm and early-termination figures of the RTL, outside CI. FIGURES_ARGS
-# passes options to the script, e.g. FIGURES_ARGS="--adaptive" for the adaptive list.
+# Accuracy, false-alarm, early-termination and pre-screen figures of the RTL, outside CI.
+# FIGURES_ARGS passes options to the script, e.g. FIGURES_ARGS="--adaptive" for the adaptive
+# list or FIGURES_ARGS="--screen off" for the screen off.
 FIGURES_JOBS ?= 3
 FIGURES_ARGS ?=
 figures:

@@ -875,11 +875,11 @@ its Es/N0, which was found on 10,000 frames.
 Measured figures
 ----------------
 
-``make figures`` measures the accuracy, false-alarm and early-termination targets on the
-RTL of the default build. Every register keeps its reset value except ENABLE, the rings
-and the interrupt enables, and the testbench first reads MARGIN_THRESH, MSTOP_BOUNDS,
-the MSTOP_TABLE registers and CTRL back against the model's reset values. The run is
-not part of CI.
+``make figures`` measures the accuracy, false-alarm and early-termination targets and the
+pre-screen figures on the RTL of the default build. Every register keeps its reset value
+except ENABLE, the rings and the interrupt enables, and the testbench first reads
+MARGIN_THRESH, MSTOP_BOUNDS, the MSTOP_TABLE and SCREEN_THRESH registers and CTRL back
+against the model's reset values. The run is not part of CI.
 
 Operating points
 ~~~~~~~~~~~~~~~~
@@ -917,6 +917,28 @@ and counters at the top level, matches, early flags and final lists in the engin
 testbench), and a mismatch fails the run. ``make test`` runs a sample of 100 frames a
 point and 500 noise-only decodes through the same testbenches and judges only the match
 with the model.
+
+The pre-screen is on by default, as after reset. A valid frame that the screen retires
+writes no descriptor, so it counts as a block error, and the report also gives the number of
+such frames. The top-level testbench reads the screened bits of every status record, and they
+must match the model's verdict for that candidate, which the generator writes into the
+frame list. For the cycles with the screen on, each noise-only candidate takes the engine
+testbench's cycles with early termination on, or 0 where it was screened, and the sum is
+divided by that of the decodes with early termination off. The early-termination figure
+judged against 40% stays the one over every candidate, as with the screen off, and the
+report prints both. With the screen on, only the noise-only candidates that the screen
+lets through are decoded, so the false-alarm lines give their number beside the number of
+candidates. ``--screen off`` clears SCREEN_ENABLE and every candidate is decoded. The
+candidates do not depend on the setting, so the engine runs, and the early-termination
+figure with them, are the same in both.
+
+A point that no fit used is run from its operating-point file with ``--only``, for example
+K = 100 with AL4:
+
+::
+
+   python3 scripts/rtl_figures.py --points dv/tests/cases/operating_points_classes.txt \
+       --only 100,4 --no-pbch --frames 4000 --noise 4000
 
 The seeds are 10000 + 1000p + c for chunk c of the frames of point p and
 20000 + 1000p + c for its noise-only candidates, with chunks of 512. The three DCI

@@ -100,7 +100,7 @@ of parallel jobs of `make lint`, `make test` and `make mutants`.
 | `make synth` | synthesis of the full default build on ASAP7, timed at the slow corner. `SYNTH_BUILDS=engine`, `rank` or `mstop` synthesizes `hnd_scl` at `HND_NMAX` = 128, `hnd_scl_rank` or `hnd_scl_mstop` alone |
 | `make pnr` | layout of the units one by one (`syn/pnr.mk`), the LLR memory as its bit slice. `make pnr-synth` runs only the synthesis step of each build |
 | `make gate` | `gate-reset`, `gate-regs` and `gate-top` on the reduced netlist (one engine, `HND_NMAX` = 128) in Icarus with the ASAP7 cell models |
-| `make figures` | accuracy, false-alarm and early-termination figures on the RTL |
+| `make figures` | accuracy, false-alarm, early-termination and pre-screen figures on the RTL (`FIGURES_ARGS="--screen off"` with the screen off) |
 | `make model` | the same figures on the reference model |
 | `make et-study` | curves of the early-termination rule families on the model |
 | `make tables` | regenerates `rtl/hnd_tables.sv` from py3gpp's tables |

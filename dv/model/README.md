@@ -287,9 +287,15 @@ point, the PBCH point included, and 500 noise-only decodes shared by the four.
 | File | Contents |
 |---|---|
 | `<chunk>.txt` | top-level case, one slot per 64 candidates (32 at AL8) on separate CCE sets of four carriers, eight random RNTIs per carrier and slot, expected results from `top_model` |
-| `<chunk>_truth.txt` | one `FRAME` line per candidate: slot, entry, point, `S` with the transmitted RNTI and payload, `P` with RNTI 0 and the PBCH payload, or `N` for noise only |
+| `<chunk>_truth.txt` | one `FRAME` line per candidate: slot, entry, point, `S` with the transmitted RNTI and payload, `P` with RNTI 0 and the PBCH payload, or `N` for noise only, then 1 where the model screens the candidate and 0 otherwise |
 | `<chunk>_engine.txt` | noise-only chunks: the same candidates as engine vectors, each with early termination as after reset and again with it off |
 | `<chunk>_engine_al.txt` | with `--adaptive` only, every chunk: the same candidates as engine vectors with the adaptive list on and the other settings as after reset |
+
+The case sets CTRL.SCREEN_ENABLE, as after reset, unless `--screen off` is given, and it
+compares CNT_SCREENED in both settings. The screen verdicts of the frame list come from the
+status records of `top_model`. `rtl_figures` runs the engine vectors of a noise-only chunk
+with `+print_cycles` and pairs noise-only candidate i of the frame list with engine jobs 2i
+(early termination on) and 2i + 1 (off), which `screen_cycles` sums per point.
 
 With `--adaptive` the case sets CTRL.AL_ENABLE and reads back the reset gate entries, so
 every job runs the two passes of `adaptive.decode_job`. The generator then keeps the
@@ -306,4 +312,5 @@ change to the stop rule or a threshold reaches the figures without an edit here.
 python3 -m dv.model.gen_figures --sample --out build/figures/sample     # the make test sample
 python3 -m dv.model.gen_figures --chunk noise_p1_c03 --out build/x      # one chunk of make figures
 python3 -m dv.model.gen_figures --chunk noise_p1_c03 --adaptive --out build/x   # the same with the list on
+python3 -m dv.model.gen_figures --chunk noise_p1_c03 --screen off --out build/x  # the same with the screen off
 ```
