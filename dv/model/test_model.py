@@ -768,6 +768,24 @@ def test_top_screen_empty_pbch():
             assert (word >> 70) & 0xF == 0 and (word >> 24) & 3 == sched.OUT_DETECTED
 
 
+def test_top_screen_enable_at_strobe():
+    """A SCREEN_ENABLE write in the strobe cycle reaches the next turn, not the one it meets."""
+    from .gen_top_cases import pbch_word
+    from .top_model import CTRL_SCREEN_ENABLE
+    case, cfg, setup = _top_case(67)
+    setup()
+    case.table([pbch_word(8, 0)])
+    for write, screened in ((True, False), (None, True), (False, True), (None, False)):
+        for addr in range(8, 16):
+            case.cce(addr, [0] * 108)
+        if write is None:
+            case.strobe()
+        else:
+            case.strobe_write("CTRL", 0, 0, case.ctrl_word() | CTRL_SCREEN_ENABLE * write)
+        (res,) = case.model.finish()
+        assert res.counters[9] == int(screened)
+
+
 def test_screen_reset_copies():
     """The reset thresholds of hnd_pkg are the model's, table 4 x level + class first."""
     pkg = (pathlib.Path(__file__).resolve().parents[2] / "rtl" / "hnd_pkg.sv").read_text()

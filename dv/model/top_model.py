@@ -361,6 +361,8 @@ class TopModel:
         if self.pending:
             self.active = self.shadow.copy()
             self.pending = False
+        # The turn samples SCREEN_ENABLE in the strobe cycle, before a write in that cycle lands
+        screen_enable = self.screen_enable
         if write:
             self.write(*write)
 
@@ -372,7 +374,7 @@ class TopModel:
         slot = Slot(self.slot_count, self.active.count, self.active.copy(), cces,
                     dict(et=self.et_enable, al=self.al_enable, mstop=tables_key(self.mstop),
                          bounds=tuple(self.bounds), gate=tuple(self.gate), margin=self.margin,
-                         screen=self.screen_enable, screen_thresh=tuple(self.screen)))
+                         screen=screen_enable, screen_thresh=tuple(self.screen)))
         waiting = len([s for s in self.unfinished[1:] if s.mode != LOST])
         if state == "stalled" and waiting >= QUEUE_DEPTH:
             slot.mode = LOST
