@@ -49,6 +49,7 @@ module tb_sched;
     int                    key_screen[int];
     int                    n_screened;
     bit                    enable_changed;
+    bit                    cut_in_walk;
 
     // Walk model
     int                    reason                [ 64];
@@ -116,6 +117,7 @@ module tb_sched;
       foreach (energy[i]) energy[i] = 0;
       n_screened = 0;
       enable_changed = 0;
+      cut_in_walk = 0;
     endfunction
 
     // Payload-size class: the number of class bounds at or below K
@@ -606,6 +608,17 @@ module tb_sched;
   int                n_screen_slots;
   int                n_all_screened_entries;
   int                n_early_with_screened;
+  int                n_level_screened       [         5];
+  int                n_level_kept           [         5];
+  int                n_two_rows_screened;
+  int                n_two_rows_kept;
+  int                n_second_row_decides;
+  int                n_last_cce_decides;
+  int                n_equal_nonzero;
+  int                n_one_short;
+  int                n_energy_wide;
+  int                n_limit_wide;
+  int                n_walk_cut_screened;
 
   function automatic int urand(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -685,13 +698,13 @@ module tb_sched;
       b.entry[e].size_mask = chance(4) ? 4'h0 : 4'(urand(1, 15));
       b.entry[e].prio = 2'($urandom);
     end
-    // An entry whose CCE set ends at the last CCE of the store
-    if (chance(25)) begin
+    // An entry whose CCE set ends at the last CCE of the store, mostly one that the slot walks
+    if (chance(50)) begin
       int e;
       int c;
       int cces;
       int base;
-      e = urand(0, 63);
+      e = (b.count > 0 && chance(80)) ? urand(0, int'(b.count) - 1) : urand(0, 63);
       c = int'(b.entry[e].carrier);
       b.entry[e].al = 3'(urand(0, 4));
       cces = 1 << b.entry[e].al;
@@ -770,8 +783,17 @@ module tb_sched;
     bit none;
     none = chance(10);
     for (int t = 0; t < MstopTables; t++) begin
-      screen_thresh[t] = (none || chance(15)) ? '0 : EnergyW'(urand(1, 700));
+      case (urand(0, 19))
+        0, 1, 2: screen_thresh[t] = '0;
+        3: screen_thresh[t] = EnergyW'(4095);
+        4: screen_thresh[t] = EnergyW'(urand(3347, 3349));
+        5: screen_thresh[t] = EnergyW'(urand(1, 2));
+        default: screen_thresh[t] = EnergyW'(urand(1, 700));
+      endcase
+      if (none) screen_thresh[t] = '0;
     end
+    // An AL16 limit past 15 bits
+    if (!none && chance(30)) screen_thresh[urand(16, 19)] = EnergyW'(4095);
     for (int b = 0; b < MstopBounds; b++) mstop_bounds[b] = KW'(urand(36, 164));
     if (chance(70)) begin
       mstop_bounds[0] = 8'd56;
@@ -780,14 +802,28 @@ module tb_sched;
     end
   endtask
 
-  // Energies of a new decode half: empty CCEs near zero, occupied ones up to 108 x 31. Some
-  // slots get one job whose energy equals T x AL exactly.
-  function automatic void random_energy(slot_exp s);
-    for (int i = 0; i < 256; i++) begin
-      s.energy[i] = chance(45) ? urand(0, 150) : urand(150, 3348);
-      if (chance(3)) s.energy[i] = 0;
-    end
-    if (s.count > 0 && chance(40)) begin
+  // True for an entry whose set ends at the last CCE, or with crossing set, one that crosses a
+  // row of 16 energies
+  function automatic bit edge_set(slot_exp s, int e, bit crossing);
+    entry_t en;
+    int     first;
+    int     last;
+    en = s.tbl.entry[e];
+    if (en.al > 4) return 0;
+    first = int'(s.tbl.carrier[en.carrier].cce_base) + int'(en.first_cce);
+    last  = first + (1 << en.al) - 1;
+    return last == 255 || (crossing && first / 16 != last / 16);
+  endfunction
+
+  // One entry's set given T x AL - deficit in all, from the threshold above 0 of one of its
+  // sizes. With edge_pct the set is one that ends at the last CCE of the store or, with
+  // crossing_pct, crosses a row.
+  function automatic void craft_energy(slot_exp s, int deficit, int edge_pct, int crossing_pct);
+    bit prefer_edge;
+    bit crossing;
+    prefer_edge = chance(edge_pct);
+    crossing = chance(crossing_pct);
+    for (int tries = 0; tries < 256; tries++) begin
       entry_t   en;
       carrier_t c;
       int       e;
@@ -795,16 +831,54 @@ module tb_sched;
       int       base;
       int       a;
       int       t;
+      int       p;
       e  = urand(0, s.count - 1);
       en = s.tbl.entry[e];
       c  = s.tbl.carrier[en.carrier];
-      if (en.al > 4) return;
+      if (en.al > 4 || (prefer_edge && tries < 192 && !edge_set(s, e, crossing))) continue;
       cces = 1 << en.al;
       base = int'(c.cce_base) + int'(en.first_cce);
-      if (base + cces > 256) return;
-      a = (en.kind == KindPbch) ? 32 : int'(c.size_a[urand(0, 3)]);
+      if (base + cces > 256) continue;
+      a = 32;
+      if (en.kind == KindPdcch) begin
+        p = urand(0, 3);
+        if (en.size_mask == 0) continue;
+        while (!en.size_mask[p]) p = (p + 1) % 4;
+        a = int'(c.size_a[p]);
+      end
       t = int'(s.thresh[4*int'(en.al)+s.size_class(a+24)]);
+      if (t == 0 || t > 3348 || t < deficit) continue;
+      // The CCE short of its share is the last one, in the second row where the set has one
       for (int i = 0; i < cces; i++) s.energy[base+i] = t;
+      s.energy[base+cces-1] -= deficit;
+      return;
+    end
+  endfunction
+
+  // Energies of a new decode half: empty CCEs near zero, occupied ones up to 108 x 31, and now
+  // and then a half that is all full or all empty. Some slots get a job whose energy equals
+  // T x AL exactly, and one whose energy falls one short of it.
+  function automatic void random_energy(slot_exp s);
+    int fill;
+    fill = urand(0, 24);
+    for (int i = 0; i < 256; i++) begin
+      s.energy[i] = chance(45) ? urand(0, 150) : urand(150, 3348);
+      if (chance(3)) s.energy[i] = 0;
+      if (chance(5)) s.energy[i] = 3348;
+      if (fill == 0) s.energy[i] = 3348;
+      if (fill == 1) s.energy[i] = 0;
+    end
+    // An AL16 set at full scale, whose energy takes the top bit of the job sum
+    if (chance(s.screen ? 70 : 20)) begin
+      for (int e = 0; e < s.count; e++) begin
+        entry_t en;
+        int     base;
+        en   = s.tbl.entry[e];
+        base = int'(s.tbl.carrier[en.carrier].cce_base) + int'(en.first_cce);
+        if (en.al != 4 || base + 16 > 256) continue;
+        for (int i = 0; i < 16; i++) s.energy[base+i] = 3348;
+        break;
+      end
     end
     // Empty PBCH regions, which may share their job with an AL8 DCI entry
     for (int e = 0; e < s.count; e++) begin
@@ -812,8 +886,13 @@ module tb_sched;
       int     base;
       en   = s.tbl.entry[e];
       base = int'(s.tbl.carrier[en.carrier].cce_base) + int'(en.first_cce);
-      if (en.kind != KindPbch || en.al != PbchAl || base + 8 > 256 || !chance(50)) continue;
+      if (en.kind != KindPbch || en.al != PbchAl || base + 8 > 256 || !chance(70)) continue;
       for (int i = 0; i < 8; i++) s.energy[base+i] = urand(0, 20);
+    end
+    if (s.count > 0 && s.screen) begin
+      if (chance(50)) craft_energy(s, 0, 70, 50);
+      if (chance(50)) craft_energy(s, 1, 70, 50);
+      if (chance(80)) craft_energy(s, 0, 100, 0);
     end
   endfunction
 
@@ -864,13 +943,16 @@ module tb_sched;
       end else if (s.job_screened[s.size_key[e][p]]) begin
         int key;
         key = s.size_key[e][p];
-        // A strobe before the bucket pass reached the job drops it instead. Without a
-        // dispatch before the strobe the ports do not tell which, so the first record that
-        // names the job decides, and every later one must agree.
+        // A strobe before the bucket pass reached the job drops it instead. A strobe while
+        // STATUS.WALKING is high comes before the bucket pass, so there every job is dropped.
+        // After the walk and before the first dispatch the ports do not tell which, so the
+        // first record that names the job decides, and every later one must agree.
         if (!s.key_screen.exists(key)) begin
           if (!s.turn_hit || s.first_dispatch >= 0) s.key_screen[key] = StRetired;
+          else if (s.cut_in_walk) s.key_screen[key] = StDropped;
           else s.key_screen[key] = stat.rec.size_screened[p] ? StRetired : StDropped;
           if (s.key_screen[key] == StRetired) s.n_screened++;
+          if (s.cut_in_walk) n_walk_cut_screened++;
         end
         if (s.key_screen[key] == StRetired) r.rec.size_screened[p] = 1'b1;
         else r.rec.size_dropped[p] = 1'b1;
@@ -1136,6 +1218,17 @@ module tb_sched;
     n_screen_slots = 0;
     n_all_screened_entries = 0;
     n_early_with_screened = 0;
+    foreach (n_level_screened[i]) n_level_screened[i] = 0;
+    foreach (n_level_kept[i]) n_level_kept[i] = 0;
+    n_two_rows_screened = 0;
+    n_two_rows_kept = 0;
+    n_second_row_decides = 0;
+    n_last_cce_decides = 0;
+    n_equal_nonzero = 0;
+    n_one_short = 0;
+    n_energy_wide = 0;
+    n_limit_wide = 0;
+    n_walk_cut_screened = 0;
     bank_due = 0;
     map_due = 0;
     reset_left = 0;
@@ -1586,7 +1679,10 @@ module tb_sched;
       abort_due = 1;
       push_due  = 1;
       if (dec_slot != null) begin
-        if (!dec_slot.turn_hit && dec_slot.first_dispatch < 0 && walking) n_cut_walks++;
+        if (!dec_slot.turn_hit && dec_slot.first_dispatch < 0 && walking) begin
+          n_cut_walks++;
+          dec_slot.cut_in_walk = 1;
+        end
         dec_slot.turn_hit = 1;
       end
       foreach (waiting[i]) waiting[i].turn_hit = 1;
@@ -1745,16 +1841,44 @@ module tb_sched;
     foreach (s.job_keys[i]) begin
       int key;
       int named;
+      int first;
+      int last;
+      int energy;
+      int limit;
+      int second_row;
       key = s.job_keys[i];
       if (s.job_owner[key] >= s.boundary) continue;
-      if (s.job_screened[key]) n_screened_jobs++;
-      else n_unscreened_on++;
+      first = s.job_store[key];
+      last = first + (1 << slot_exp::key_al(key)) - 1;
+      energy = s.job_energy(key);
+      limit = s.job_limit(key);
+      if (s.job_screened[key]) begin
+        n_screened_jobs++;
+        n_level_screened[slot_exp::key_al(key)]++;
+      end else begin
+        n_unscreened_on++;
+        n_level_kept[slot_exp::key_al(key)]++;
+      end
       n_level_on[slot_exp::key_al(key)]++;
-      if (s.job_store[key] / 16 != (s.job_store[key] + (1 << slot_exp::key_al(key)) - 1) / 16)
+      // A row or the last CCE decides the verdict when the job would go the other way without it
+      if (first / 16 != last / 16) begin
         n_two_rows++;
-      if (s.job_store[key] + (1 << slot_exp::key_al(key)) == 256) n_last_cce++;
-      if (s.job_energy(key) == s.job_limit(key)) n_equal++;
-      if (s.job_limit(key) == 0) n_zero_thresh++;
+        if (s.job_screened[key]) n_two_rows_screened++;
+        else n_two_rows_kept++;
+        second_row = 0;
+        for (int i = (last / 16) * 16; i <= last; i++) second_row += s.energy[i];
+        if ((energy < limit) != (energy - second_row < limit)) n_second_row_decides++;
+      end
+      if (last == 255) begin
+        n_last_cce++;
+        if ((energy < limit) != (energy - s.energy[255] < limit)) n_last_cce_decides++;
+      end
+      if (energy == limit) n_equal++;
+      if (limit > 0 && energy == limit) n_equal_nonzero++;
+      if (limit > 0 && energy == limit - 1) n_one_short++;
+      if (limit > 0 && energy >= 32768) n_energy_wide++;
+      if (limit >= 32768) n_limit_wide++;
+      if (limit == 0) n_zero_thresh++;
       if (!s.job_screened[key]) continue;
       named = 0;
       for (int e = 0; e < s.boundary; e++) begin
@@ -1836,6 +1960,15 @@ module tb_sched;
         "screen: merged screened jobs %0d, screened jobs of both kinds %0d, entries all screened %0d, early with a screened size %0d, walks cut %0d (%0d with verdicts in flight), enable changed in a slot %0d, swaps held by energy writes %0d",
         n_screen_merged, n_screen_both_kinds, n_all_screened_entries, n_early_with_screened,
         n_screen_cut, n_screen_inflight, n_enable_changed, n_pending_delays);
+    $display(
+        "screen: screened and kept by level %0d/%0d %0d/%0d %0d/%0d %0d/%0d %0d/%0d, two rows %0d/%0d, decided by the second row %0d, by CCE 255 %0d",
+        n_level_screened[0], n_level_kept[0], n_level_screened[1], n_level_kept[1],
+        n_level_screened[2], n_level_kept[2], n_level_screened[3], n_level_kept[3],
+        n_level_screened[4], n_level_kept[4], n_two_rows_screened, n_two_rows_kept,
+        n_second_row_decides, n_last_cce_decides);
+    $display(
+        "screen: S = T x AL with T > 0 %0d, S = T x AL - 1 %0d, S from 32768 %0d, T x AL from 32768 %0d, screened jobs of walks cut while walking %0d",
+        n_equal_nonzero, n_one_short, n_energy_wide, n_limit_wide, n_walk_cut_screened);
     if (n_pending_delays == 0) $fatal(1, "energy_pending never held a swap");
     if (screen_pct > 0 && screen_pct < 100 && n_enable_changed == 0)
       $fatal(1, "enable never changed during a slot");
@@ -1845,6 +1978,14 @@ module tb_sched;
           || n_all_screened_entries == 0 || n_screen_cut == 0 || n_screen_inflight == 0)
         $fatal(1, "screen cases not exercised");
       foreach (n_level_on[i]) if (n_level_on[i] == 0) $fatal(1, "screen never ran at level %0d", i);
+      foreach (n_level_on[i]) begin
+        if (n_level_screened[i] == 0 || n_level_kept[i] == 0)
+          $fatal(1, "level %0d: no screened or no kept job", i);
+      end
+      if (n_two_rows_screened == 0 || n_two_rows_kept == 0 || n_second_row_decides == 0
+          || n_last_cce_decides == 0 || n_equal_nonzero == 0 || n_one_short == 0
+          || n_energy_wide == 0 || n_limit_wide == 0 || n_walk_cut_screened == 0)
+        $fatal(1, "screen boundary cases not exercised");
     end
     $display("TEST PASSED");
     $finish;
