@@ -489,7 +489,10 @@ class Case:
         self.sync()
 
     # expected results
-    def check(self, measure=False):
+    def check(self, measure=False, walk_cut=False):
+        """Expected results of every unfinished slot. walk_cut says that the strobe which cut a
+        slot came while its table was still walked, so every job that the walk created before
+        the cut is dropped, screened or not."""
         results = self.model.finish()
         walked = [r for r in results if r.mode != LOST]
         cut = any(r.mode == CUT or r.old_setting is not None for r in results)
@@ -538,9 +541,12 @@ class Case:
                 if res.mode != CUT and (rec.alts[0][2] >> 24) & 3 == 3:
                     irq |= 1 << IRQ_OVERRUN
                 ids = " ".join(str(j) for j in rec.jobs)
+                alts = rec.alts
+                if walk_cut and res.mode == CUT:
+                    alts = [alt for alt in alts if alt[0] == "N" or alt[1] == (1 << len(rec.jobs)) - 1]
                 self.lines.append(f"REC {rec.entry} {int(rec.written)} {len(rec.jobs)}{' ' + ids if ids else ''} "
-                                  f"{len(rec.alts)}")
-                for kind, mask, word in rec.alts:
+                                  f"{len(alts)}")
+                for kind, mask, word in alts:
                     self.lines.append(f"ALT {kind} {mask:x} {hex128(word)}")
             counters = res.counters if self.screen_counted else res.counters[:9]
             assert self.screen_counted or res.counters[9] in (0, -1), "jobs screened in a case that never set the enable"
@@ -3250,6 +3256,21 @@ def screen_strobe_table():
     return first + again
 
 
+def screen_strobe_slot(case, table, cfg):
+    """Soft bits of a screen_strobe slot: of every four AL4 sets of the first half of the table,
+    two quiet, one noise and one DCI."""
+    data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+    for n, word in enumerate(table[:32]):
+        first, c = word & 0xFF, (word >> 12) & 3
+        if n % 4 == 1:
+            continue
+        a = min(SCREEN_SIZES[p] for p in range(4) if (word >> (16 + p)) & 1)
+        cces = case.dci(a, cfg[c][0][n % 8], 4) if n % 4 == 3 else [quiet_cce(case) for _ in range(4)]
+        for i, llrs in enumerate(cces):
+            data[cfg[c][3] + first + i] = llrs
+    case.deliver(data)
+
+
 def case_screen_strobe():
     """A strobe while a 64-entry slot with screened jobs is walked, screened or in its first
     dispatches (design review, E6). Drop mode drops every job not yet retired once, each entry
@@ -3260,20 +3281,8 @@ def case_screen_strobe():
     table = screen_strobe_table()
     case.table(table)
 
-    def slot_data():
-        data = {addr: case.noise() for addr in used_addrs(table, cfg)}
-        for n, word in enumerate(table[:32]):
-            first, c = word & 0xFF, (word >> 12) & 3
-            if n % 4 == 1:
-                continue
-            a = min(SCREEN_SIZES[p] for p in range(4) if (word >> (16 + p)) & 1)
-            cces = case.dci(a, cfg[c][0][n % 8], 4) if n % 4 == 3 else [quiet_cce(case) for _ in range(4)]
-            for i, llrs in enumerate(cces):
-                data[cfg[c][3] + first + i] = llrs
-        case.deliver(data)
-
     for offset in SCREEN_STROBE_AT:
-        slot_data()
+        screen_strobe_slot(case, table, cfg)
         case.strobe()
         cut = case.model.slot_count
         screened, decoded = screened_jobs(case)
@@ -3383,8 +3392,291 @@ def case_screen_occupied():
     return case
 
 
+# Strobes of screen_strobe_walk: two that cut the walk of the 96 requests, which starts at T + 4
+# at the earliest, and then one every other cycle across the end of the walk and the bucket pass
+SCREEN_WALK_CUT_AT = (24, 60)
+SCREEN_WALK_END_AT = tuple(range(96, 126, 2))
+# Screen thresholds of screen_thresh_limits by payload class, the same at every level: first the
+# largest CCE energy, one above it, the largest entry and 0, then 1, 1, 2 and the largest entry
+SCREEN_LIMITS_HIGH = (108 * 31, 108 * 31 + 1, 0xFFF, 0)
+SCREEN_LIMITS_LOW = (1, 1, 2, 0xFFF)
+
+
+def case_screen_strobe_walk():
+    """Strobes that cut a 64-entry slot with screened jobs while it is walked, where every job
+    that the walk created is dropped and none is screened, and then strobes every other cycle
+    across the end of the walk, the last verdicts and the bucket pass (design review, E6)."""
+    case = Case("screen_strobe_walk", 158)
+    case.bus(aw=10, w=10, b=4, gap=0, apb=1)
+    cfg = screen_setup(case, SCREEN_WRITTEN)
+    table = screen_strobe_table()
+    case.table(table)
+    for offset in SCREEN_WALK_CUT_AT + SCREEN_WALK_END_AT:
+        screen_strobe_slot(case, table, cfg)
+        case.strobe()
+        cut = case.model.slot_count
+        screened, decoded = screened_jobs(case)
+        assert screened and decoded
+        case.idle(offset)
+        case.strobe("cut")
+        case.cnt_wait(cut)
+        case.check(walk_cut=offset in SCREEN_WALK_CUT_AT)
+    return case
+
+
+def loud_dci(case, a, rnti, al):
+    """The CCEs of a DCI with every soft bit at full scale, +31 for a 0 and -31 or -32 for a 1,
+    so that each CCE holds 108 x 31."""
+    bits = transmit_bits(random_payload(a, case.rng), rnti, a + 24, 108 * al)
+    llrs = [31 if b == 0 else int(case.rng.choice((-31, -32))) for b in bits]
+    return [llrs[108 * i:108 * (i + 1)] for i in range(al)]
+
+
+def limits_table():
+    """One entry a level on each carrier, carrier c selecting the size of class c, and on
+    carrier 3 one more AL2 entry over the last two CCEs of the store. AL1 takes no A = 140."""
+    table = [entry_word(first, AL_CODE[al], c, 1 << c, prio=(c + n) % 4)
+             for c in range(NUM_CARRIERS) for n, (al, first) in enumerate(SCREEN_LAYOUT) if al > 1 or c < 3]
+    return table + [entry_word(62, AL_CODE[2], 3, 1 << 3)]
+
+
+def case_screen_thresh_limits():
+    """Screen thresholds at the ends of their range against sets at the ends of the energy
+    range. Full-scale DCIs hold exactly T x AL at T = 3348, so they are decoded, while T = 3349
+    and the largest entry 4095 screen them at every level (4095 x 16 needs the full width of
+    the limit). With T = 0 even all-zero sets are decoded. In the second slot T = 1 screens a
+    set one unit short of AL and decodes one holding exactly AL, T = 2 leaves a full-scale AL16
+    DCI (53,568, far above 2 x 16) decoded, and T = 4095 screens all-zero sets."""
+    case = Case("screen_thresh_limits", 159)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    table = limits_table()
+
+    def thresholds(by_class):
+        return [by_class[t % 4] for t in range(MSTOP_TABLE_COUNT)]
+
+    cfg = screen_setup(case, thresholds(SCREEN_LIMITS_HIGH))
+    case.table(table)
+    for t in range(MSTOP_TABLE_COUNT):
+        case.r("SCREEN_THRESH", SCREEN_LIMITS_HIGH[t % 4], t)
+
+    def slot_data(kinds):
+        data = {}
+        for n, word in enumerate(table):
+            first, c = word & 0xFF, (word >> 12) & 3
+            al = 1 << ((word >> 8) & 7)
+            rntis = cfg[c][0]
+            kind = kinds(c, al, first)
+            if kind == "loud":
+                cces = loud_dci(case, SCREEN_SIZES[c], rntis[n % 8], al)
+            elif kind == "zero":
+                cces = [[0] * 108 for _ in range(al)]
+            else:
+                cces = crafted_set(case.rng, al + kind, al)
+            for i, llrs in enumerate(cces):
+                data[cfg[c][3] + first + i] = llrs
+        case.deliver(data)
+
+    def judge(want):
+        (res,) = last_results(case)
+        for job in res.jobs:
+            screened = job.result.screened
+            assert screened == want(job.carrier, 1 << job.al, job.first_cce), \
+                f"case {case.name}: carrier {job.carrier} AL{1 << job.al} at {job.first_cce} screened {screened}"
+            if not screened and job.carrier in (0, 2):
+                assert job.descs, f"case {case.name}: full-scale DCI on carrier {job.carrier} not found"
+
+    # T = 3348, 3349, 4095 and 0 by class: full-scale DCIs everywhere but one all-zero AL2 set
+    # of class 3
+    slot_data(lambda c, al, first: "zero" if (c, al, first) == (3, 2, 15) else "loud")
+    case.strobe()
+    judge(lambda c, al, first: c in (1, 2))
+    case.check()
+
+    # T = 1, 1, 2 and 4095, half of them written with every bit set
+    case.w("CTRL", value=case.ctrl_word(enable=False, screen=True))
+    case.wait_idle()
+    for t in range(MSTOP_TABLE_COUNT):
+        value = SCREEN_LIMITS_LOW[t % 4]
+        case.w("SCREEN_THRESH", t, value=0xFFFF_FFFF if value == 0xFFF and t % 8 == 3 else value)
+    for t in range(MSTOP_TABLE_COUNT):
+        case.r("SCREEN_THRESH", SCREEN_LIMITS_LOW[t % 4], t)
+    case.w("CTRL", value=case.ctrl_word(enable=True, screen=True))
+    kinds = {0: -1, 1: 0, 2: "loud"}
+    slot_data(lambda c, al, first: kinds.get(c, "loud" if al == 16 else "zero"))
+    case.strobe()
+    judge(lambda c, al, first: c == 0 or c == 3)
+    case.check()
+    return case
+
+
+def case_screen_enable_strobe():
+    """CTRL.SCREEN_ENABLE written in the strobe cycle, on and then off. The turn samples the old
+    value, so the slot of that turn keeps it and the next slot takes the new one."""
+    case = Case("screen_enable_strobe", 160)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    table = screen_table()
+    cfg = screen_setup(case, SCREEN_WRITTEN, screen=False)
+    case.table(table)
+    for write, want in ((True, False), (None, True), (False, True), (None, False)):
+        screen_slot_data(case, table, cfg, SCREEN_SIZES, SCREEN_WRITTEN)
+        if write is None:
+            case.strobe()
+        else:
+            case.strobe_write("CTRL", 0, 0, case.ctrl_word(screen=write))
+        screened, decoded = screened_jobs(case)
+        assert bool(screened) == want and decoded
+        case.check()
+    case.r("CTRL", case.model.ctrl_value())
+    return case
+
+
+def case_screen_store():
+    """The energy of a CCE comes from the last packet for its address in the slot: a loud CCE
+    sent again quiet is screened, a quiet one sent again loud is decoded, a good one followed by
+    a broken packet leaves its entry missing a CCE, and a good packet after the broken one makes
+    the CCE valid again. CCE 255 is the last CCE of an AL2 set and
+    arrives with its TLAST in the strobe cycle, quiet in one slot and loud two slots later, so
+    an energy written into the wrong half would leave the value of two slots back beside a set
+    valid bit (design review, E5)."""
+    case = Case("screen_store", 161)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    cfg = screen_setup(case, SCREEN_WRITTEN)
+    pairs = [(0, 2), (1, 4), (1, 8), (2, 2), (2, 6), (3, 60)]
+    table = [entry_word(first, AL_CODE[2], c, 0b0001, prio=n % 4) for n, (c, first) in enumerate(pairs)]
+    table.append(entry_word(62, AL_CODE[2], 3, 0b0001))
+    case.table(table)
+    last = cfg[3][3] + 63
+    assert last == 255
+
+    def addr(n, i):
+        c, first = pairs[n]
+        return cfg[c][3] + first + i
+
+    def slot(tail):
+        """tail: None leaves CCE 255 out, otherwise it is quiet or loud with TLAST in the strobe cycle."""
+        case.cce(addr(0, 0), quiet_cce(case))
+        case.cce(addr(0, 1), quiet_cce(case))
+        case.cce(addr(1, 0), case.noise())
+        case.cce(addr(1, 1), quiet_cce(case))
+        case.cce(addr(1, 0), quiet_cce(case))
+        case.cce(addr(2, 0), quiet_cce(case))
+        case.cce(addr(2, 1), quiet_cce(case))
+        case.cce(addr(2, 0), case.noise())
+        case.cce(addr(3, 0), case.noise())
+        case.cce(addr(3, 1), case.noise())
+        case.bad_cce(addr(3, 1), case.noise(), "SHORT", 3)
+        case.cce(addr(4, 0), quiet_cce(case))
+        case.cce(addr(4, 1), quiet_cce(case))
+        case.bad_cce(addr(4, 1), case.noise(), "SHORT", 2)
+        case.cce(addr(4, 1), quiet_cce(case))
+        case.cce(addr(5, 0), case.noise())
+        case.cce(addr(5, 1), case.noise())
+        case.cce(last - 1, quiet_cce(case))
+        case.sync()
+        if tail is None:
+            case.strobe()
+        else:
+            case.last_beat_strobe(last, quiet_cce(case) if tail == "quiet" else case.noise())
+        (res,) = last_results(case)
+        screened = {job.first_cce for job in res.jobs if job.result.screened and job.carrier == 3}
+        assert (62 in screened) == (tail == "quiet") and (62 in {j.first_cce for j in res.jobs if j.carrier == 3}) \
+            == (tail is not None)
+        case.check()
+        case.r("ERR_FRAMING", case.model.errors["framing"])
+
+    for tail in ("loud", None, "quiet", None, "loud", "quiet"):
+        slot(tail)
+    return case
+
+
+def case_screen_al():
+    """The pre-screen and the adaptive list on together: in one slot quiet sets that the screen
+    retires beside DCIs that the first pass finds, DCIs found only after escalating and weak ones
+    that escalate and stay undetected, with early termination on and then off. CNT_SCREENED and
+    CNT_ESCALATED are both compared."""
+    case = Case("screen_al", 162)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = four_carriers(case, sizes)
+    base_setup(case, cfg, al=True, screen=True, screen_thresh=SCREEN_WRITTEN)
+    table = slot_table(20)
+    case.table(table)
+    for et in (True, False):
+        case.w("CTRL", value=case.ctrl_word(et=et, screen=True))
+        data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+        for n, word in enumerate(table):
+            first, c, mask = word & 0xFF, (word >> 12) & 3, (word >> 16) & 0xF
+            a = sizes[mask.bit_length() - 1]
+            rntis, valid, tx = cfg[c][0], cfg[c][1], n % 8
+            if n % 5 == 0:
+                cces = escalated_dci(case, a, rntis, valid, tx, 4, et=et)
+            elif n % 5 == 1:
+                cces = case.dci(a, rntis[tx], 4)
+            elif n % 5 == 2:
+                cces = [quiet_cce(case) for _ in range(4)]
+            elif n % 5 == 3:
+                cces = case.dci(a, rntis[tx], 4, WEAK_DCI_ESN0[4][-1])
+            else:
+                continue
+            for i, llrs in enumerate(cces):
+                data[cfg[c][3] + first + i] = llrs
+        case.deliver(data)
+        case.strobe()
+        assert_mix(case, ("first", "second", "missed"))
+        screened, decoded = screened_jobs(case)
+        assert screened and decoded
+        case.check()
+    return case
+
+
+def case_screen_counters():
+    """CNT_SCREENED over consecutive slots: two slots with different numbers of screened jobs, a
+    slot with the screen off, an empty slot, then a reset while a slot with screened jobs
+    decodes. After the reset CNT_SCREENED reads 0, SCREEN_ENABLE is set again and every
+    SCREEN_THRESH holds its reset value, and the next slot screens by those."""
+    case = Case("screen_counters", 163)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    table = screen_table()
+    require_reset_thresholds(screen_tables_used(table))
+    cfg = screen_setup(case, SCREEN_WRITTEN)
+    counts = []
+    for entries, screen in ((table, True), (table[:20], True), (table, False), ([], True), (table, True)):
+        if screen != case.model.screen_enable:
+            case.w("CTRL", value=case.ctrl_word(screen=screen))
+        case.table(entries)
+        screen_slot_data(case, entries, cfg, SCREEN_SIZES, SCREEN_WRITTEN)
+        case.strobe()
+        (res,) = last_results(case)
+        counts.append(res.counters[9])
+        case.check()
+        case.r("CNT_SCREENED", counts[-1])
+        case.w("CNT_SCREENED", value=0, err=1)
+        case.r("CNT_SCREENED", counts[-1])
+    assert counts[0] > counts[1] > 0 and counts[2:4] == [0, 0] and counts[4] == counts[0]
+
+    # reset while a slot with screened jobs decodes
+    screen_slot_data(case, table, cfg, SCREEN_SIZES, SCREEN_WRITTEN)
+    case.strobe()
+    case.idle(400)
+    case.reset(cfg[0][3], case.noise())
+    for reg, value in (("CTRL", case.model.ctrl_value()), ("CNT_SLOT", 0), ("CNT_SCREENED", 0), ("CNT_JOBS", 0)):
+        case.r(reg, value)
+    for t in range(MSTOP_TABLE_COUNT):
+        case.r("SCREEN_THRESH", SCREEN_THRESH_RESET[t], t)
+    base_setup(case, cfg, screen=True)
+    case.table(table)
+    screen_slot_data(case, table, cfg, SCREEN_SIZES, SCREEN_THRESH_RESET)
+    case.strobe()
+    (res,) = last_results(case)
+    assert res.counters[9] > 0
+    case.check()
+    return case
+
+
 CASES_SCREEN = [case_screen_mix, case_screen_pbch_empty, case_screen_enable_switch, case_screen_static,
-                case_screen_shared, case_screen_strobe, case_screen_equal_metrics, case_screen_occupied]
+                case_screen_shared, case_screen_strobe, case_screen_equal_metrics, case_screen_occupied,
+                case_screen_strobe_walk, case_screen_thresh_limits, case_screen_enable_strobe, case_screen_store,
+                case_screen_al, case_screen_counters]
 
 
 CASES_ADAPTIVE = [case_al_mix, case_al_pbch, case_al_switch, case_al_margin_switch, case_et_pair, case_gate_static,
@@ -3413,13 +3705,15 @@ BUILD_CASES = {
                 "invalid", "strobe_pending", "close_strobes", "stall_queue", "straddle", "commit_strobe",
                 "empty_table", "full_ring", "bus_error", "reset", "throughput", "random1", "random2", "random3"],
     "one_engine": ["throughput", "strobe_pending", "reset", "random1", "pbch_mix", "pbch_reset", "mstop_classes",
-                   "mstop_static", "al_mix", "al_pbch", "al_throughput", "al_strobe", "screen_mix", "screen_static"],
+                   "mstop_static", "al_mix", "al_pbch", "al_throughput", "al_strobe", "screen_mix", "screen_static",
+                   "screen_thresh_limits", "screen_al"],
     "no_et": ["throughput", "strobe_pending", "et_switch", "random1", "pbch_mix", "pbch_shared", "pbch_et_switch",
               "mstop_classes", "mstop_static", "al_mix", "al_pbch", "al_switch", "al_margin_switch", "et_pair",
-              "gate_static", "al_throughput", "al_strobe", "screen_mix", "screen_static", "screen_occupied"],
+              "gate_static", "al_throughput", "al_strobe", "screen_mix", "screen_static", "screen_occupied",
+              "screen_thresh_limits", "screen_al"],
     "no_al": ["throughput", "strobe_pending", "reset", "et_switch", "margin_switch", "random1", "pbch_mix",
               "pbch_shared", "mstop_static", "al_mix", "al_switch", "al_margin_switch", "et_pair", "gate_static",
-              "al_throughput", "al_strobe", "screen_mix", "screen_static"],
+              "al_throughput", "al_strobe", "screen_mix", "screen_static", "screen_thresh_limits", "screen_al"],
     "reduced": ["gate", "gate_levels", "gate_pending", "gate_ring"],
 }
 
