@@ -637,6 +637,8 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
        until the write has landed.
      - ``unit/ingest`` (TLAST in the strobe cycle). ``top:straddle`` already
        has a TLAST in the strobe cycle but runs with the screen off.
+       ``top:screen_store`` sends the last CCE of the store with its TLAST in
+       the strobe cycle, quiet and loud in the same half two slots apart.
    * - E6
      - A strobe lets drop mode drop job j while the screen still has j in flight,
        and the screen then retires j a second time a cycle later.
@@ -645,7 +647,11 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
        discards the verdicts in flight.
      - ``top:screen_strobe`` (strobes 40, 110, 160 and 400 cycles after the turn
        of a 64-entry slot in which 32 of the 64 jobs are screened, with each
-       entry's record, the job states and the counters of the cut slot checked).
+       entry's record, the job states and the counters of the cut slot checked),
+       ``top:screen_strobe_walk`` (strobes every other cycle from 96 to 124
+       cycles after the turn, and two during the walk, where every job must be
+       dropped) and ``unit/sched`` (random strobes, some with verdicts in
+       flight).
    * - E7
      - If a threshold of 0 still screened all-zero candidates, a top-level test
        that feeds all-zero soft bits to get equal path metrics would no longer

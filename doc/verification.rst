@@ -516,6 +516,28 @@ with the other per-slot counters. It also fails any descriptor that names the ke
 a screened job (carrier, first CCE, AL and A), which the JOB lines of the case file
 give. CNT_JOBS counts only the jobs that an engine decoded.
 
+Two unit benches check the pre-screen on its own. ``unit/ingest`` sums the magnitudes
+of every packet in its own model of the store and compares both energy read ports
+with it in every cycle. Its packets hold random soft bits, all -32, all 31, all 0,
+all -31 or a mix of these, and the largest magnitudes in lanes 12 to 15 of beat 6,
+which must not count. Every run must read back the energy of a CCE whose TLAST came
+in the strobe cycle with the swap at its earliest (design review, E5), a CCE cut by
+the seal must read as invalid, and ``energy_pending_o`` must hold at least one swap.
+``unit/sched`` screens every job of its random tables against the energies and
+thresholds that it drives, and compares the screened bits of every record, the
+dispatch order without the screened jobs and the screened count of the slot
+statistics. A strobe while STATUS.WALKING is high comes before the bucket pass, so
+there every job of the slot must be dropped, screened or not. Its thresholds include
+0, 1 and 2, 3347 to 3349 and 4095, and some halves hold every CCE at 0 or at 3348.
+Each run of 150 turns or more must reach, with the screen on, a screened and a kept
+job at every level and among the sets that cross a row of 16 energies, a verdict that
+the second row of a set decides and one that CCE 255 decides, S = T x AL and
+S = T x AL - 1 with T above 0, a job energy and a limit T x AL of 32,768 or more,
+screened jobs named twice and named by both kinds, and strobes with verdicts in
+flight. ``first_none``, ``first_mixed`` and ``first_all`` start with 64 entries of
+four sizes and the screen on, with none, some or all of the jobs screened, and hold
+the first offer of that slot (with all screened, its last record) to 320 cycles.
+
 Every case of an earlier release writes CTRL with SCREEN_ENABLE clear, which turns
 the screen off, and none writes a threshold, so their expected results stay as they
 were. Every case reads CNT_SCREENED with the other per-slot counters. The CNT lines of
@@ -526,9 +548,10 @@ register map. After a reset they read ID 0x484E0103 and CTRL 0xA, ``reset`` also
 CNT_SCREENED and the twenty SCREEN_THRESH entries, and 0x0BC, 0x424 and 0x8E4 left its
 list of unmapped offsets.
 
-``screen_mix`` and ``screen_pbch_empty`` run at the reset thresholds. The other cases
-write their own, 200 + 60 x class + 10 x level energy units a CCE, which rise with the
-class as the fitted ones do, so that they do not change when the study is run again. The soft bits of a screened or
+``screen_mix``, ``screen_pbch_empty`` and the last slot of ``screen_counters`` run at
+the reset thresholds, and ``screen_thresh_limits`` writes the ends of the range. The
+other cases write their own, 200 + 60 x class + 10 x level energy units a CCE, which
+rise with the class as the fitted ones do, so that they do not change when the study is run again. The soft bits of a screened or
 nearly screened set are written to an exact energy: between the limits T x AL of an
 entry's two sizes, one below the higher limit, or exactly on it, which is not
 screened. Some of these soft bits are 31 and -32, which counts as 31. Quiet CCEs,
@@ -586,11 +609,51 @@ written ones do (48 of the 56 jobs in each of the first two slots of
        descriptor. With early termination on 22 of the 24 entries end early,
        with it off none does, and a MARGIN_THRESH of 4095 refuses the two DCIs
        of our own that sit among them.
+   * - ``top:screen_strobe_walk``
+     - The 64-entry slot of ``screen_strobe`` cut 24 and 60 cycles after the
+       turn, while its 96 requests are still walked, where every job that the
+       walk created must be dropped and none screened. Then strobes every other
+       cycle from 96 to 124 cycles after the turn, across the end of the walk,
+       the last verdicts and the bucket pass (design review, E6). On the
+       present design the first screened jobs retire before a strobe at 106.
+   * - ``top:screen_thresh_limits``
+     - Thresholds at the ends of their range on every level. DCIs sent at full
+       scale hold exactly 108 x 31 a CCE, so T = 3348 decodes and finds them,
+       while T = 3349 and T = 4095 screen them. T = 0 decodes all-zero sets. In
+       the next slot T = 1 screens a set of AL - 1 units and decodes one of
+       exactly AL, T = 2 decodes full-scale DCIs (53,568 units at AL16), and
+       T = 4095, written as 0xFFFFFFFF, screens all-zero sets and a full-scale
+       AL16 DCI (4095 x 16 = 65,520). An AL2 set ends at store address 255.
+   * - ``top:screen_enable_strobe``
+     - CTRL.SCREEN_ENABLE written in the strobe cycle, on and then off. The slot
+       of that turn keeps the old value and the next slot takes the new one.
+   * - ``top:screen_store``
+     - Two packets for one address, where the last decides the energy: loud
+       then quiet is screened, quiet then loud is decoded. A good packet
+       followed by a short one leaves its entry missing a CCE, and a good one
+       after the short one makes the CCE valid again. The last CCE of the
+       store arrives with its TLAST in the strobe cycle, loud, quiet and loud
+       two slots apart in the same half, so an energy written into the wrong
+       half would be seen (design review, E5).
+   * - ``top:screen_al``
+     - The screen and the adaptive list on together. Quiet sets are screened
+       beside DCIs found by the first pass, DCIs found after escalating and
+       weak ones that escalate and stay undetected, with early termination on
+       and then off, and CNT_SCREENED and CNT_ESCALATED are both compared.
+   * - ``top:screen_counters``
+     - CNT_SCREENED over five slots: 24 and then 20 screened jobs, 0 with the
+       screen off, 0 for an empty table and 24 again, each read in full after
+       the check, and a write to it refused with PSLVERR. A reset while a slot
+       with screened jobs decodes leaves CNT_SCREENED at 0, CTRL at 0xA and
+       every SCREEN_THRESH at its reset value, and the next slot screens by
+       the reset thresholds.
 
-``top/one_engine``, ``top/no_et`` and ``top/no_al`` run ``screen_mix`` and
-``screen_static``, and ``top/no_et`` also runs ``screen_occupied``, where no entry
-ends early. The one-engine build reports its slot time rather than holding it to the
-budget, as for the other cases.
+``top/one_engine``, ``top/no_et`` and ``top/no_al`` run ``screen_mix``,
+``screen_static``, ``screen_thresh_limits`` and ``screen_al``, and ``top/no_et``
+also runs ``screen_occupied``, where no entry ends early. In ``top/no_al`` the
+AL_ENABLE write of ``screen_al`` has no effect, so every job there is one pass. The
+one-engine build reports its slot time rather than holding it to the budget, as for
+the other cases.
 
 The port monitor has thirteen pre-screen cover points, printed at the end of every run
 beside the adaptive-list points.
@@ -630,7 +693,16 @@ beside the adaptive-list points.
      - a read of CNT_SCREENED that is not 0
      - ``screen_static``
 
-These runs have not yet been run against the pre-screen RTL.
+Every run of this section, on the default build and on the one-engine,
+no-early-termination and no-adaptive-list builds, and every run of ``unit/ingest`` and
+``unit/sched`` passed on the RTL of commit 31253c8 (``python3 scripts/run_tests.py
+--jobs 2`` with the runs named). The benches were checked against slips of their own
+expected values: ``unit/sched`` with S <= T x AL as the rule, or with screened jobs
+expected to retire after a strobe during the walk, ``unit/ingest`` with -32 counted as
+32 or with lanes 12 to 15 of beat 6 counted, ``top:screen_thresh_limits`` with
+S <= T x AL, ``top:screen_enable_strobe`` with the new enable taken at the strobe,
+``top:screen_store`` with the first packet of an address deciding its energy, and
+``top:screen_strobe_walk`` with every cut taken as a cut during the walk. Each failed.
 
 Saturation of g
 ---------------
