@@ -279,6 +279,7 @@ package hnd_pkg;
   localparam int unsigned NumPrios = 4;
   localparam int unsigned NumAls = 5;
   localparam int unsigned ClosedSlotDepth = 4;
+  localparam int unsigned PassLanes = 2;
 
   // Code descriptor cache
   localparam int unsigned CodeCacheDepth = 8;

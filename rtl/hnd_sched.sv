@@ -276,16 +276,16 @@ module hnd_sched
   // screen retires only in the bucket pass, before any dispatch and never in drop mode,
   // so it meets neither of the others. Its second lane carries the second screened job
   // of a pass step.
-  logic                         ret_valid_q;
-  logic                         ret_ext_q;
-  retire_t                      ret_q;
-  logic                         ret_second_valid_q;
-  logic    [JobW-1:0]           ret_second_job_q;
-  logic                         drop_valid;
-  logic    [JobW-1:0]           drop_job;
-  logic                         drop_taken;
-  logic    [     1:0]           screen_ret_valid;
-  logic    [     1:0][JobW-1:0] screen_ret_job;
+  logic                              ret_valid_q;
+  logic                              ret_ext_q;
+  retire_t                           ret_q;
+  logic                              ret_second_valid_q;
+  logic    [     JobW-1:0]           ret_second_job_q;
+  logic                              drop_valid;
+  logic    [     JobW-1:0]           drop_job;
+  logic                              drop_taken;
+  logic    [PassLanes-1:0]           screen_ret_valid;
+  logic    [PassLanes-1:0][JobW-1:0] screen_ret_job;
 
   assign drop_taken = drop_valid && !retire_valid_i && !screen_ret_valid[0];
 

@@ -14,8 +14,7 @@ module hnd_sched_jobs
   import hnd_pkg::*;
 #(
     parameter  int unsigned NumEngines = DefaultNumEngines,
-    localparam int unsigned InFlightW  = $clog2(MaxInFlight + 1),
-    localparam int unsigned PassLanes  = 2
+    localparam int unsigned InFlightW  = $clog2(MaxInFlight + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -117,16 +117,16 @@ module fv_sched
 
   // Events at the ports, and the scheduler's own drops and screened retires as they enter
   // the retire register
-  logic                         dispatch;
-  logic                         drop;
-  logic [   JobW-1:0]           drop_job;
-  logic [        1:0]           screen_ret;
-  logic [        1:0][JobW-1:0] screen_job;
-  logic [NumJobs-1:0]           screen_onehot;
-  logic [NumJobs-1:0]           verdicts;
-  logic                         record;
-  logic                         end_token;
-  logic [     JobW:0]           allocated;
+  logic                           dispatch;
+  logic                           drop;
+  logic [     JobW-1:0]           drop_job;
+  logic [PassLanes-1:0]           screen_ret;
+  logic [PassLanes-1:0][JobW-1:0] screen_job;
+  logic [  NumJobs-1:0]           screen_onehot;
+  logic [  NumJobs-1:0]           verdicts;
+  logic                           record;
+  logic                           end_token;
+  logic [       JobW:0]           allocated;
 
   assign dispatch = job_valid_o && job_ready_i;
   assign drop = u_dut.drop_taken;
@@ -283,7 +283,7 @@ module fv_sched
   function automatic logic screen_retire_ok();
     logic ok;
     ok = screen_ret[0] || !screen_ret[1];
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < PassLanes; l++) begin
       ok = ok && (!screen_ret[l] || (!retired_q[screen_job[l]] && !dispatched_q[screen_job[l]]
                                      && verdicts[screen_job[l]]
                                      && (JobW + 1)'(screen_job[l]) < allocated
