@@ -354,9 +354,10 @@ been dispatched yet, so the retire port sees only the screen and, after a strobe
 drops.
 
 The screen pipeline is part of the walk's idle condition. A strobe discards the
-verdicts in flight, and drop mode then drops every job not yet retired exactly once,
-as for any other strobe. A job screened before the strobe keeps its screened
-retire.
+verdicts in flight, and no screened job enters the retire register from the strobe
+cycle on. Drop mode then drops every job not yet retired exactly once, screened or not,
+as for any other strobe. A job whose screened retire was taken before the strobe cycle
+keeps it.
 
 An entry's outcome stays one of the four of the status record, and screened jobs
 count as neither detected nor terminated early:

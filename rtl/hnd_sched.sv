@@ -588,7 +588,8 @@ module hnd_sched
   `HND_ASSERT(sched_dispatch_normal, job_valid_o |-> !drop_q)
   `HND_ASSERT(sched_idle_empty, idle_o |-> (in_flight == '0) && !job_valid_o && !walking_o)
   `HND_ASSERT(sched_retire_not_screened, retire_valid_i |-> !retire_i.screened)
-  `HND_ASSERT(sched_screen_retire_alone, screen_ret_valid[0] |-> !retire_valid_i && !drop_valid)
+  `HND_ASSERT(sched_screen_retire_alone,
+              screen_ret_valid[0] |-> !retire_valid_i && !drop_valid && !turn_start_o)
   `HND_ASSERT(
       sched_screen_retire_walked,
       screen_ret_valid[0] |-> dec_active_q && walk_started_q && !drop_q && pipe_idle && in_flight == '0)

@@ -322,14 +322,20 @@ module hnd_sched_jobs
   assign b_append       = b_valid_q & ~b_screened_q;
   assign pass_started_o = (pass_idx_q != '0) || pass_done_q;
 
-  // Screened jobs go to the retire register, the first one in lane 0
+  // Screened jobs go to the retire register, the first one in lane 0. None enters it in
+  // the strobe cycle, so the drop scan that follows finds them not retired and drops them
+  // with the rest of the slot.
+  logic [PassLanes-1:0] b_retire;
+
+  assign b_retire = flush_i ? '0 : b_valid_q & b_screened_q;
+
   always_comb begin
     screen_ret_valid_o = '0;
     screen_ret_job_o   = b_job_q;
-    if (b_valid_q[0] && b_screened_q[0]) begin
+    if (b_retire[0]) begin
       screen_ret_valid_o[0] = 1'b1;
-      screen_ret_valid_o[1] = b_valid_q[1] && b_screened_q[1];
-    end else if (b_valid_q[1] && b_screened_q[1]) begin
+      screen_ret_valid_o[1] = b_retire[1];
+    end else if (b_retire[1]) begin
       screen_ret_valid_o[0] = 1'b1;
       screen_ret_job_o[0]   = b_job_q[1];
     end
@@ -582,6 +588,7 @@ module hnd_sched_jobs
   `HND_ASSERT(jobs_screened_never_selected, sel_valid_q |-> !screened_q[sel_job_q])
   `HND_ASSERT(jobs_verdict_before_pass,
               verdict_valid_i |-> !pass_started_o && used_q[verdict_job_i])
+  `HND_ASSERT(jobs_screen_retire_no_flush, (screen_ret_valid_o != '0) |-> !flush_i)
   `HND_ASSERT(
       jobs_screen_retire_no_dispatch,
       (b_valid_q & b_screened_q) != '0 |-> in_flight_q == '0 && !out_valid_q && !sel_valid_q)

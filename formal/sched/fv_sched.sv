@@ -279,7 +279,7 @@ module fv_sched
   endfunction
 
   // A screened retire takes a job the screen marked, that was never dispatched nor retired,
-  // and only once the walk has linked every entry of the slot
+  // only once the walk has linked every entry of the slot, and never in a strobe cycle
   function automatic logic screen_retire_ok();
     logic ok;
     ok = screen_ret[0] || !screen_ret[1];
@@ -288,7 +288,7 @@ module fv_sched
                                      && verdicts[screen_job[l]]
                                      && (JobW + 1)'(screen_job[l]) < allocated
                                      && u_dut.u_rob.walked_q == u_dut.dec_count_q
-                                     && !retire_valid_i && !drop));
+                                     && !retire_valid_i && !drop && !turn_start_o));
     end
     return ok && (!(screen_ret[0] && screen_ret[1]) || screen_job[0] != screen_job[1]);
   endfunction
@@ -809,6 +809,7 @@ module fv_sched
       cover (drop && dispatched_q[drop_job]);
       cover (end_token && dispatched_q != '0);
       cover (screen_ret == 2'b11);
+      cover (turn_start_o && (u_dut.u_jobs.b_valid_q & u_dut.u_jobs.b_screened_q) != '0);
       cover (end_token && (retired_q & verdicts) != '0 && dispatched_q != '0);
     end
   end

@@ -522,6 +522,7 @@ module tb_sched;
   int                strobe_mode;
   bit                wait_idle;
   bit                wait_walk;
+  bit                wait_pass;
   bit                wait_dispatch;
   bit                wait_offer;
   longint            idle_since;
@@ -585,6 +586,7 @@ module tb_sched;
 
   // Screen stimulus and coverage
   int                screen_pct;
+  int                pass_cut_pct;
   string             first_screen;
   int                pending_left;
   bit                turn_screen;
@@ -601,6 +603,7 @@ module tb_sched;
   int                n_screen_both_kinds;
   int                n_screen_cut;
   int                n_screen_inflight;
+  int                n_screen_pass_cut;
   int                n_enable_changed;
   int                n_pending_delays;
   int                n_screen_slots;
@@ -1001,6 +1004,7 @@ module tb_sched;
     prev_stat_hold = 0;
     wait_idle = 1;
     wait_walk = 0;
+    wait_pass = 0;
     wait_dispatch = 0;
     wait_offer = 0;
     strobe_at = -1;
@@ -1024,6 +1028,7 @@ module tb_sched;
     strobe_mode = urand(0, 10);
     wait_idle = 0;
     wait_walk = 0;
+    wait_pass = 0;
     wait_dispatch = 0;
     wait_offer = 0;
     strobe_at = -1;
@@ -1041,10 +1046,22 @@ module tb_sched;
       end
       default: strobe_at = now + urand(120, 2500);
     endcase
+    // A run that asks for it aims some strobes at the bucket pass
+    if (pass_cut_pct > 0) begin
+      if (chance(pass_cut_pct)) begin
+        wait_idle = 0;
+        wait_walk = 0;
+        wait_dispatch = 0;
+        wait_offer = 0;
+        strobe_at = -1;
+        wait_pass = 1;
+      end
+    end
     // Keep strobing while the status channel is stalled, to fill the waiting-slot queue
     if (now < stall_until && strobe_mode != 3) begin
       wait_idle = 0;
       wait_walk = 0;
+      wait_pass = 0;
       wait_dispatch = 0;
       wait_offer = 0;
       strobe_at = now + urand(200, 600);
@@ -1062,6 +1079,7 @@ module tb_sched;
     if (!$value$plusargs("full=%d", full_table_pct)) full_table_pct = 15;
     if (!$value$plusargs("fair=%d", fair_pct)) fair_pct = 0;
     if (!$value$plusargs("screen=%d", screen_pct)) screen_pct = 50;
+    if (!$value$plusargs("pass_cut=%d", pass_cut_pct)) pass_cut_pct = 0;
     if (!$value$plusargs("first_screen=%s", first_screen)) first_screen = "";
     void'($urandom(seed));
     stat_ready_pct = urand(40, 100);
@@ -1072,6 +1090,7 @@ module tb_sched;
     if (fair_pct > 0) $display("fair slots %0d%%", fair_pct);
     $display("screen on at %0d%% of turns", screen_pct);
     if (first_screen != "") $display("first slot screened: %s", first_screen);
+    if (pass_cut_pct > 0) $display("strobes aimed at the bucket pass after %0d%% of turns", pass_cut_pct);
 
     now = 0;
     n_records = 0;
@@ -1131,6 +1150,7 @@ module tb_sched;
     n_screen_both_kinds = 0;
     n_screen_cut = 0;
     n_screen_inflight = 0;
+    n_screen_pass_cut = 0;
     n_enable_changed = 0;
     n_pending_delays = 0;
     n_screen_slots = 0;
@@ -1334,6 +1354,13 @@ module tb_sched;
                 3
             ))
           fire = 1;
+        if (system_idle() && now - idle_since > 200) fire = 1;
+      end else if (wait_pass) begin
+        // Strobe while the bucket pass holds screened jobs that have not retired, aimed
+        // from inside the scheduler because the pass shows at no port. A slot without
+        // them gets its strobe after the first dispatch.
+        if ((dut.u_jobs.b_valid_q & dut.u_jobs.b_screened_q) != '0) fire = 1;
+        if (dec_slot != null && dec_slot.first_dispatch >= 0) fire = 1;
         if (system_idle() && now - idle_since > 200) fire = 1;
       end else if (wait_walk) begin
         if (walking && chance(5)) fire = 1;
@@ -1576,6 +1603,7 @@ module tb_sched;
         n_screen_cut++;
       // Verdicts in flight at the strobe, read inside the scheduler for coverage only
       if (dut.screen_busy) n_screen_inflight++;
+      if ((dut.u_jobs.b_valid_q & dut.u_jobs.b_screened_q) != '0) n_screen_pass_cut++;
       turn_cycle = now;
       tb_turn_active = 1;
       tb_slot_count++;
@@ -1608,6 +1636,7 @@ module tb_sched;
       if (turns_done == 1) begin
         wait_idle = 1;
         wait_walk = 0;
+        wait_pass = 0;
         wait_dispatch = 0;
         wait_offer = 0;
         strobe_at = -1;
@@ -1833,10 +1862,12 @@ module tb_sched;
         n_level_on[2], n_level_on[3], n_level_on[4], n_two_rows, n_last_cce, n_equal,
         n_zero_thresh);
     $display(
-        "screen: merged screened jobs %0d, screened jobs of both kinds %0d, entries all screened %0d, early with a screened size %0d, walks cut %0d (%0d with verdicts in flight), enable changed in a slot %0d, swaps held by energy writes %0d",
+        "screen: merged screened jobs %0d, screened jobs of both kinds %0d, entries all screened %0d, early with a screened size %0d, walks cut %0d (%0d with verdicts in flight), strobes meeting screened jobs in the bucket pass %0d, enable changed in a slot %0d, swaps held by energy writes %0d",
         n_screen_merged, n_screen_both_kinds, n_all_screened_entries, n_early_with_screened,
-        n_screen_cut, n_screen_inflight, n_enable_changed, n_pending_delays);
+        n_screen_cut, n_screen_inflight, n_screen_pass_cut, n_enable_changed, n_pending_delays);
     if (n_pending_delays == 0) $fatal(1, "energy_pending never held a swap");
+    if (pass_cut_pct > 0 && n_screen_pass_cut == 0)
+      $fatal(1, "no strobe met screened jobs in the bucket pass");
     if (screen_pct > 0 && screen_pct < 100 && n_enable_changed == 0)
       $fatal(1, "enable never changed during a slot");
     if (screen_pct > 0 && first_screen == "" && turns_wanted >= 150) begin
