@@ -1819,8 +1819,8 @@ module tb_sched;
     // which leaves after the bucket pass has retired every job.
     if (first_screen != "all") begin
       if (lat_full_n == 0) $fatal(1, "no full-table offer latency measured");
-      if (lat_full_min > 320)
-        $fatal(1, "full-table offer latency %0d cycles, budget 320", lat_full_min);
+      if (lat_full_max > 320)
+        $fatal(1, "full-table offer latency %0d cycles, budget 320", lat_full_max);
     end
     if (first_screen == "all") begin
       $display(
