@@ -213,7 +213,7 @@ ready is low, unless stated otherwise. Each carries its concurrent assertions.
    * - sched and ingest
      - ``energy_row``, ``energy``, ``energy_pending``
      - Two row indices out, the two rows of 16 CCE energies of the decode half
-       back in the same cycle, and a flag that an energy write has not landed.
+       back one cycle later, and a flag that an energy write has not landed.
    * - engine to ratercv
      - ``free_bufs``, ``load_buf``
      - The number of free channel buffers and the one to load next.
@@ -300,7 +300,11 @@ writes only its own half and the decode side reads only the sealed half. A CCE w
 valid bit is clear has an energy that nobody reads, because a job with a missing CCE
 is never created. Each half holds 256 x 12 bits of flops, organized as 16 rows of 16
 CCEs (``EnergyRows``, ``EnergyRowCces``), and the decode side reads two whole rows a
-cycle through ``energy_row`` and ``energy``.
+cycle through ``energy_row`` and ``energy``. The ingest registers the rows, so a row
+arrives one cycle after its address and comes from the decode half as it was in the
+address cycle. The screen uses only rows read during a walk with no turn in progress,
+and a strobe empties the screen before the next swap can come, so no read that it uses
+spans a swap.
 
 Screen pipeline
 ~~~~~~~~~~~~~~~
@@ -309,10 +313,12 @@ The scheduler screens each job that a request allocates, in a pipeline behind th
 job table that takes one job a cycle, so it keeps up with the walk however fast jobs
 are created. A request that merges into an existing job adds nothing to screen. The
 job's CCEs sit at store addresses ``store_cce`` to ``store_cce`` + AL - 1, which lie
-in at most two adjacent rows.
+in at most two adjacent rows. The scheduler addresses both rows from every walk
+request, a cycle before the job table decides whether the request allocates a job, so
+the rows are there when the new job enters the screen.
 
-1. The first stage reads both rows, aligns them to the first CCE and masks every CCE
-   outside the set.
+1. The first stage aligns both rows to the first CCE and masks every CCE outside the
+   set.
 2. The second stage reduces the (at most 16) energies with a carry-save tree into
    two partial sums.
 3. The third stage adds the two partial sums to -T x AL. The sign of the result is

@@ -4,8 +4,9 @@
 // cycle, and each CCE gets a valid bit and an energy (the sum of its soft-bit magnitudes)
 // in flops of the same half. A turn start seals the ingest half, and the swap, which waits
 // for the last energy write, hands it to the decode side. The decode side reads soft bits
-// through the RAM port and two energy rows a cycle straight from the flops. Framing errors
-// and a CCE cut by the seal leave the CCE invalid, with no energy written.
+// through the RAM port and two energy rows a cycle, each registered one cycle after its
+// address. Framing errors and a CCE cut by the seal leave the CCE invalid, with no energy
+// written.
 module hnd_ingest
   import hnd_pkg::*;
 (
@@ -323,9 +324,10 @@ module hnd_ingest
     end
   end
 
-  // Decode-half row reads
-  logic                                     dec_half;
-  logic [EnergyRows-1:0][EnergyRowCces-1:0] dec_valid_rows;
+  // Decode-half row reads, registered
+  logic                                                 dec_half;
+  logic        [     EnergyRows-1:0][EnergyRowCces-1:0] dec_valid_rows;
+  energy_row_t [EnergyReadPorts-1:0]                    energy_rd_q;
 
   assign dec_half = !half_q;
   assign dec_valid_rows = dec_valid_q;
@@ -333,6 +335,7 @@ module hnd_ingest
   for (genvar p = 0; p < EnergyReadPorts; p++) begin : gen_energy_port
     energy_row_t                     row;
     logic        [EnergyRowCces-1:0] row_valid;
+    energy_row_t                     row_masked;
 
     assign row = energy_q[dec_half][energy_row_i[p]];
     assign row_valid = dec_valid_rows[energy_row_i[p]];
@@ -340,9 +343,15 @@ module hnd_ingest
     // The energy flops have no reset and a failed CCE is never written, so we gate every
     // entry with its valid bit to keep an X of a gate-level run off the port.
     for (genvar c = 0; c < EnergyRowCces; c++) begin : gen_cce
-      assign energy_o[p][c] = row[c] & {EnergyW{row_valid[c]}};
+      assign row_masked[c] = row[c] & {EnergyW{row_valid[c]}};
+    end
+
+    always_ff @(posedge clk_i) begin
+      energy_rd_q[p] <= row_masked;
     end
   end
+
+  assign energy_o = energy_rd_q;
 
   // Assertions
   `HND_ASSERT(a_ready_low_sealed, sealed_q |-> !s_axis_tready_o)

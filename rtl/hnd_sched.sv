@@ -410,6 +410,11 @@ module hnd_sched
   );
 
   // Energy screen
+  //
+  // The store returns each row a cycle after its address, from the decode half of the
+  // address cycle. The screen takes only rows read in a walk with no turn in progress,
+  // and a strobe empties every stage before the next swap can come, so no read that it
+  // uses spans a swap.
   logic screen_take;
 
   assign screen_take = alloc && dec_screen_q && !drop_q;
@@ -418,6 +423,8 @@ module hnd_sched
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (turn_start_o),
+      .read_i         (req_valid),
+      .read_cce_i     (req_store_cce),
       .take_i         (screen_take),
       .job_i          (alloc_job),
       .store_cce_i    (alloc_store_cce),
@@ -597,11 +604,12 @@ module hnd_sched
   `HND_ASSERT(sched_screen_in_walk,
               screen_busy |-> dec_active_q && walk_started_q && !drop_q && !pass_started)
   `HND_ASSERT(sched_energy_read, screen_take |-> dec_active_q && walk_started_q && !turn_active_q)
+  `HND_ASSERT(sched_energy_half_held, (screen_take || screen_busy) |-> !swap_o && !$past(swap_o))
   `HND_ASSERT(sched_screen_enabled, screen_take |-> dec_screen_q)
   `HND_ASSERT_KNOWN(sched_known_ctrl, {turn_start_o, swap_o, abort_o, job_valid_o, stat_valid_o,
                                        slot_stats_valid_o, evt_strobe_err_o, evt_slot_lost_o,
                                        evt_overrun_o, walking_o, in_flight_o})
-  `HND_ASSERT_KNOWN(sched_known_energy_row, screen_take ? energy_row_o : '0)
+  `HND_ASSERT_KNOWN(sched_known_energy_row, req_valid ? energy_row_o : '0)
 
 `ifdef HND_FORMAL
   // Invariants over registered state, one expression each, for the proof

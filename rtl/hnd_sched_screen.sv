@@ -1,10 +1,11 @@
 // CCE-energy screen of the slot scheduler
 //
 // We take each new job as the job table allocates it, one a cycle, and decide whether
-// its CCE set carries less energy than T x AL. Stage 1 reads the two energy rows that
-// hold the set, aligns the set to lane 0 and masks the lanes past AL. Stage 2 reduces
-// the 16 lanes to a sum and a carry word, and stage 3 adds them to minus T x AL, so the
-// sign is the verdict that the job table stores.
+// its CCE set carries less energy than T x AL. The two energy rows that hold the set are
+// addressed a cycle ahead, from every walk request, and the soft-bit store returns them
+// from a register. Stage 1 aligns the set to lane 0 and masks the lanes past AL, stage 2
+// reduces the 16 lanes to a sum and a carry word, and stage 3 adds them to minus T x AL,
+// so the sign is the verdict that the job table stores.
 
 `include "hnd_assert.svh"
 
@@ -15,6 +16,9 @@ module hnd_sched_screen
     input logic rst_ni,
 
     input logic flush_i,
+
+    input logic            read_i,
+    input logic [CceW-1:0] read_cce_i,
 
     input logic             take_i,
     input logic [ JobW-1:0] job_i,
@@ -63,7 +67,7 @@ module hnd_sched_screen
 
   typedef logic [RowLanes-1:0][JobEnergyW-1:0] terms_t;
 
-  // Stage 1: row read, align and mask
+  // Row read, one cycle ahead of the take
   logic        [      LaneW-1:0]              offset;
   logic        [ 2*RowLanes-1:0][EnergyW-1:0] window;
   energy_row_t                                aligned;
@@ -72,8 +76,10 @@ module hnd_sched_screen
   logic        [MstopClassW-1:0]              k_class;
   logic        [    EnergyW-1:0]              thresh;
 
-  assign energy_row_o[0] = store_cce_i[CceW-1:LaneW];
-  assign energy_row_o[1] = store_cce_i[CceW-1:LaneW] + 1'b1;
+  assign energy_row_o[0] = read_cce_i[CceW-1:LaneW];
+  assign energy_row_o[1] = read_cce_i[CceW-1:LaneW] + 1'b1;
+
+  // Stage 1: align and mask
   assign offset          = store_cce_i[LaneW-1:0];
   assign window          = {energy_i[1], energy_i[0]};
 
@@ -172,6 +178,7 @@ module hnd_sched_screen
   `HND_ASSERT(screen_set_in_rows, take_i |-> (al_i <= Al16) && (32'(store_cce_i) + 32'(al_cces(al_i
                                   )) <= CcesPerHalf))
   `HND_ASSERT_KNOWN(screen_known_ctrl, {busy_o, verdict_valid_o})
-  `HND_ASSERT_KNOWN(screen_known_rows, take_i ? energy_row_o : '0)
+  `HND_ASSERT_KNOWN(screen_known_rows, read_i ? energy_row_o : '0)
+  `HND_ASSERT(screen_take_read, take_i |-> $past(read_i) && ($past(read_cce_i) == store_cce_i))
 
 endmodule

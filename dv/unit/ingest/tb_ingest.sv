@@ -375,6 +375,12 @@ module tb_ingest;
   longint unsigned model_errs_hist[2];
   longint unsigned dut_errs = 0;
 
+  logic energy_check;
+  logic energy_expect_half;
+  int unsigned energy_expect_row[EnergyReadPorts];
+  logic energy_expect_valid[EnergyReadPorts][EnergyRowCces];
+  int unsigned energy_expect[EnergyReadPorts][EnergyRowCces];
+
   logic rd_pending;
   logic rd_check;
   logic [StreamW-1:0] rd_expect;
@@ -450,6 +456,7 @@ module tb_ingest;
       seal_last_open = 1'b0;
       seal_last_check = 1'b0;
       rd_pending = 1'b0;
+      energy_check = 1'b0;
       xfer_seen <= 1'b0;
       model_errs_hist[0] = model_errs;
       model_errs_hist[1] = model_errs;
@@ -478,31 +485,45 @@ module tb_ingest;
                model_pending != '0);
       end
 
-      // Energy rows of the decode half. An entry whose valid bit is clear reads as zero.
+      // Energy rows addressed in the previous cycle, from the decode half of that cycle
+      if (energy_check) begin
+        for (int unsigned p = 0; p < EnergyReadPorts; p++) begin
+          for (int unsigned c = 0; c < EnergyRowCces; c++) begin
+            int unsigned index;
+            index = energy_expect_row[p] * EnergyRowCces + c;
+            if (energy[p][c] !== EnergyW'(energy_expect[p][c])) begin
+              $fatal(1, "cycle %0d: energy of CCE %0d in half %b is %0d, expected %0d (valid %b)",
+                     cycle, index, energy_expect_half, energy[p][c], energy_expect[p][c],
+                     energy_expect_valid[p][c]);
+            end
+            energies_checked++;
+            if (energy_expect_valid[p][c]) begin
+              cov_kind_checked[model_kind[energy_expect_half][index]]++;
+              cov_half_checked[energy_expect_half]++;
+              if (model_garbage[energy_expect_half][index]) cov_garbage_checked++;
+              if (seal_last_check && seal_last_half == energy_expect_half &&
+                  seal_last_cce == index) begin
+                cov_seal_last_checked++;
+                seal_last_check = 1'b0;
+              end
+            end else begin
+              cov_invalid_checked++;
+            end
+          end
+        end
+      end
+
+      // Energy rows of this cycle, checked at the next edge. An entry whose valid bit is
+      // clear reads as zero.
+      energy_check = 1'b1;
+      energy_expect_half = !model_half;
       for (int unsigned p = 0; p < EnergyReadPorts; p++) begin
+        energy_expect_row[p] = energy_row[p];
         for (int unsigned c = 0; c < EnergyRowCces; c++) begin
           int unsigned index;
-          logic valid;
-          int unsigned expected;
           index = energy_row[p] * EnergyRowCces + c;
-          valid = model_valid[!model_half][index];
-          expected = valid ? model_energy[!model_half][index] : 0;
-          if (energy[p][c] !== EnergyW'(expected)) begin
-            $fatal(1, "cycle %0d: energy of CCE %0d in half %b is %0d, expected %0d (valid %b)",
-                   cycle, index, !model_half, energy[p][c], expected, valid);
-          end
-          energies_checked++;
-          if (valid) begin
-            cov_kind_checked[model_kind[!model_half][index]]++;
-            cov_half_checked[!model_half]++;
-            if (model_garbage[!model_half][index]) cov_garbage_checked++;
-            if (seal_last_check && seal_last_half == !model_half && seal_last_cce == index) begin
-              cov_seal_last_checked++;
-              seal_last_check = 1'b0;
-            end
-          end else begin
-            cov_invalid_checked++;
-          end
+          energy_expect_valid[p][c] = model_valid[!model_half][index];
+          energy_expect[p][c] = energy_expect_valid[p][c] ? model_energy[!model_half][index] : 0;
         end
       end
 

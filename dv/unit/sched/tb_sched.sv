@@ -316,11 +316,12 @@ module tb_sched;
   logic                                                energy_pending;
   logic          [    CcesPerHalf-1:0][   EnergyW-1:0] energy_store;
 
-  // Energies of the decode half, read in the same cycle
-  always_comb begin
+  // Energies of the decode half, registered like the store: a row answers the cycle
+  // after its address
+  always_ff @(posedge clk) begin
     for (int p = 0; p < EnergyReadPorts; p++) begin
       for (int i = 0; i < EnergyRowCces; i++) begin
-        energy[p][i] = energy_store[int'(energy_row[p])*EnergyRowCces+i];
+        energy[p][i] <= energy_store[int'(energy_row[p])*EnergyRowCces+i];
       end
     end
   end
