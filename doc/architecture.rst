@@ -844,67 +844,6 @@ CCE-energy pre-screen was added to the RTL.
 The accuracy, false-alarm and early-termination figures of ``make figures`` are given
 with their method in Hunedoara-SCL Decoder, Measured figures.
 
-Cover points
-------------
-
-The cover points of the test plan are ``HND_COVER`` statements in the unit that sees
-each event, and every name ends in ``_C``. The units also hold cover points of their
-own for corner cases of their internals, named ``c_`` and the event (for example
-``c_evt_stall`` in ``hnd_scl_evtq``). ``make coverage`` requires every ``HND_COVER`` of
-the units and of the testbench to be hit.
-
-* ``hnd_result``: ``Al1NotDetected_C`` to ``Al16Dropped_C``, one per aggregation level
-  and outcome, when the status record of a walked entry that is valid and has all its
-  CCEs is taken for writing. ``DescRingWrap_C`` and ``StatRingWrap_C`` when a record
-  is issued to ring position 0 after at least one full lap.
-* ``hnd_code``: ``ModeRepeat_C``, ``ModePuncture_C`` and ``ModeShorten_C`` when a job
-  leaves with that mode, ``CacheHit_C`` and ``CacheMiss_C`` on a descriptor lookup.
-* ``hnd_scl_nodeseq``: ``NodeRate0_C``, ``NodeRate1_C``, ``NodeRep_C``, ``NodeSpc_C``
-  and ``NodeSplit_C`` when the controller takes a node of that class (fast build only).
-  ``NodeSplit_C`` counts nodes below the root whose parent was split.
-* ``hnd_scl_ctrl``: ``MetricStop_C`` and ``AllFailedStop_C`` when a decode ends on the
-  metric stop or with every path marked failed.
-* ``hnd_ingest``: ``BothHalvesHeld_C`` when the stream waits while the ingest half is
-  sealed and the decode side still holds the other half.
-* ``hnd_csr``: ``IrqSlotDone_C``, ``IrqDescWritten_C``, ``IrqRingOverflow_C``,
-  ``IrqBusError_C``, ``IrqStreamError_C`` and ``IrqOverrun_C`` when that interrupt
-  cause is set.
-
-The PBCH events are seen only across the ports, for example a status record together
-with the table that software committed. So these points sit in a monitor of the
-top-level testbench (``tb_top_cover``), which watches the APB, the slot strobe and the
-W channel, keeps its own copy of both configuration banks, and numbers the slots by the
-turns since reset. It cannot see the swap cycle, so it ignores every strobe within 16
-cycles of a turn. The one-engine and no-early-termination benches are built with cover
-points alone, so that the points of those builds count as well. The points are these,
-and a record of a valid entry means one that is valid and has all its CCEs:
-
-* ``PbchRecDetected_C``, ``PbchRecNotDetected_C``, ``PbchRecEarlyTerm_C`` and
-  ``PbchRecDropped_C``: the record of a walked PBCH entry has that outcome (not
-  detected and dropped only for a valid entry).
-* ``PbchRecFormInvalid_C``, ``PbchRecRangeInvalid_C``, ``PbchRecMissingCce_C`` and
-  ``PbchRecLostDesc_C``: a PBCH record has pbch_form, cce_range without pbch_form,
-  missing_cce, or lost_desc.
-* ``PbchDescEtOn_C`` and ``PbchDescEtOff_C``: a PBCH descriptor has early_build and
-  et_enabled set, or et_enabled clear. ``PbchDescNoEtBuild_C`` and
-  ``PbchDescOneEngine_C``: it has early_build clear, or follows a BUILD read that gives
-  one engine.
-* ``PbchSharedJob_C``: a PBCH entry and an AL8 PDCCH entry that selects a 32-bit size,
-  on the same carrier and first CCE, both get records of valid entries in one slot.
-  ``PbchSharedLostOneKind_C``: in such a pair only one record has lost_desc.
-* ``PbchDescOnPdcchEntry_C`` and ``RntiDescOnPbchEntry_C``: the entry field of a PBCH
-  descriptor names a PDCCH entry, or that of an RNTI descriptor a PBCH entry.
-  ``PbchSlotWithDci_C``: a slot has a PBCH descriptor and an RNTI descriptor.
-* ``PbchRegionEnd_C`` and ``PbchStoreEnd_C``: a valid PBCH entry ends exactly at the
-  carrier's CCE_COUNT, or at store address 256.
-* ``PbchStrobePending_C``: a turn starts while a PBCH entry of an older slot has no
-  record yet. ``PbchResetPending_C`` and ``PbchResetInDescriptor_C``: reset is asserted
-  while such an entry has no record, or while a PBCH descriptor has some but not all of
-  its W beats accepted.
-
-The cover points of the adaptive list are given in Hunedoara-SCL Verification,
-Adaptive list.
-
 Build options
 -------------
 
@@ -1037,14 +976,15 @@ the routed clock nets still add a few picoseconds of skew (``hnd_csr`` without t
 margin ended at -3.1 ps at BC). ``ingest`` repairs to 60 ps, because the write data
 into its macros lost at least 37.5 ps of hold slack in detailed routing.
 
-Every layout so far ran with a clock uncertainty of 50 ps on setup and on hold. The
-SDC now gives 50 ps on setup and 20 ps on hold, with its reason in the SDC, and no
-layout has run with it yet.
+The SDC gives 50 ps of clock uncertainty on setup and 20 ps on hold, with its reason
+in the SDC. The earlier layouts ran with 50 ps on both. With 20 ps on hold the
+``psum`` run needed no hold buffer after clock tree synthesis (1,069 at 50 ps), and
+``ratercv`` needed 248 (about 12,000 at 50 ps).
 
-Of the engine units that the adaptive list changed, ``nodecap`` and ``ctrl`` pass
-their layouts on its RTL, and ``sclresult`` passes on the RTL before its margin flags
-moved into ``hnd_scl``. ``psum``, ``chbuf`` and ``llrslice`` have not been laid out on
-the adaptive-list RTL.
+Of the engine units that the adaptive list changed, ``nodecap``, ``ctrl`` and ``psum``
+pass their layouts on its RTL, and ``sclresult`` passes on the RTL before its margin
+flags moved into ``hnd_scl``. ``chbuf`` and ``llrslice`` have not been laid out on the
+adaptive-list RTL.
 
 Layout runs
 ~~~~~~~~~~~
@@ -1052,8 +992,9 @@ Layout runs
 19 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
 gives the latest passing run of each, with the cells after layout, the worst slack of
 each corner and the peak memory of detailed routing. Every build in it routed all its
-nets. All these runs used the SDC with 50 ps of clock uncertainty on setup and on hold
-(SDC 50/50), not the 50/20 of the SDC today. The engine units are at N_MAX = 128.
+nets. Every run but the ``psum`` run of commit c62b725 used the SDC with 50 ps of clock
+uncertainty on setup and on hold (SDC 50/50). That ``psum`` run used the SDC of today,
+with 50 ps on setup and 20 ps on hold (SDC 50/20). The engine units are at N_MAX = 128.
 ``ctrl``, ``nodecap``, ``sclresult`` and ``mstop`` ran with the reference-pin hook, the
 others with its fixed-value form. A dash marks a figure that was not recorded.
 
@@ -1160,12 +1101,12 @@ others with its fixed-value form. A dash marks a figure that was not recorded.
      - 0
      - 15 min, 1.8 GB
    * - ``psum``
-     - release 1.1
-     - 19,811, 40.6%
-     - +1,524.9 / +1,943.4
-     - +43.1 / +18.4
+     - c62b725, SDC 50/20
+     - 20,702, 39.3%
+     - +1,318.0 / +1,831.9
+     - +81.3 / +29.9
      - 0
-     - 73 min, 6.3 GB
+     - 75 min, 6.3 GB
    * - ``sclresult``
      - 33e74ab
      - 20,565, 42.5%
@@ -1218,6 +1159,12 @@ The seven builds that do not pass are these.
   and no setup violation, left 15,815 violations after the first detailed-routing pass
   (as many as at 40%, mostly on M2, so from pin access rather than density), and was
   ended by the out-of-memory killer at 13.1 GB with 6,127 at 80% of the second pass.
+  The run of commit c62b725 under SDC 50/20 (33,807 cells, 30% core) put in only 248
+  hold buffers and again routed globally with no overflow (M2 at 32.8%), but left
+  15,708 violations after the first pass, 8,283 of them end-of-line keep-out faults on
+  M2, 1,428 end-of-line and 1,020 shorts on M2. So the hold buffers were not the cause,
+  and the pin access on M2 is. That run was stopped in its second pass at 12.8 GB to
+  free the memory for the top-level tests, so it is not a full attempt either.
 * ``code`` has no finished layout. At 40% it gets through global routing with no
   overflow at 38,873 cells and 46.5% utilization, with +934.6 ps of setup slack at WC
   and +20.1 ps of hold slack after it, and its detailed routing was stopped before it
