@@ -185,6 +185,19 @@ module fv_sched
     end
   end
 
+  // Swap of the previous cycle. An energy row comes back a cycle after its address, from
+  // the half that was decoding then, so a screen take right after a swap would get a row
+  // of the slot before.
+  logic swap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_q <= 1'b0;
+    end else begin
+      swap_q <= swap_o;
+    end
+  end
+
   // Waiting slots as the ports report them: pushed one cycle after a turn unless lost
   logic [ QueueDepth-1:0][   SlotNumW-1:0] queue_num_q;
   logic [ QueueDepth-1:0][TableCountW-1:0] queue_count_q;
@@ -580,7 +593,7 @@ module fv_sched
                 || (u_dut.u_jobs.dispatched_q == '0 && !u_dut.u_jobs.sel_valid_q
                     && !u_dut.u_jobs.out_valid_q && u_dut.u_jobs.in_flight_q == '0));
     ok = ok && (u_dut.u_jobs.b_valid_q == '0 || (!drop_mode && walk_done));
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < PassLanes; l++) begin
       ok = ok && (!u_dut.u_jobs.b_valid_q[l]
                   || u_dut.u_jobs.b_screened_q[l] == verdicts[u_dut.u_jobs.b_job_q[l]]);
     end
@@ -790,6 +803,9 @@ module fv_sched
       assert (screen_retire_ok());
       assert (!job_valid_o || !verdicts[job_o.job]);
 
+      // The screen takes no energy row read across a swap
+      assert (!(u_dut.screen_take && swap_q));
+
       // Records in table order, then one end token per slot
       assert (record_ok());
       assert (end_ok());
@@ -828,6 +844,10 @@ module fv_sched
   p_screen_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) screen_retire_ok())
   else $error("screened retire of job %0d out of place", screen_job[0]);
+
+  p_screen_row_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(u_dut.screen_take && swap_q))
+  else $error("screen took job %0d with an energy row read in a swap cycle", u_dut.alloc_job);
 
   p_screened_not_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |-> !verdicts[job_o.job])
