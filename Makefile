@@ -141,8 +141,9 @@ soak:
 # SYNTH_BUILDS picks the builds (one at a time, since each needs over 10 GB). The
 # extra build "engine" is hnd_scl alone at a reduced mother code, with its own units
 # kept, so that the paths between them can be read. "rank" is the reliability order
-# of one path alone, "mstop" the metric-stop threshold of one engine alone, and
-# "nodecap" the capture of path slot 0 or 1 with the 32 lanes of a list of 2.
+# of one path alone, "mstop" the metric-stop threshold of one engine alone,
+# "nodecap" the capture of path slot 0 or 1 with the 32 lanes of a list of 2, and
+# "sched" and "ingest" the scheduler and the soft-bit store alone at full size.
 SYNTH_BUILDS ?= default
 SYNTH_KEEP := hnd_csr hnd_csr_mstop hnd_ingest hnd_sched hnd_code hnd_ratercv hnd_scl hnd_pmsort \
   hnd_pathmem hnd_crc hnd_result
@@ -155,6 +156,8 @@ SET_SYNTH_TOP = case $$b in \
   engine) top=hnd_scl; defines="-D HND_NMAX=$(SYNTH_ENGINE_NMAX)"; keep="$(SYNTH_ENGINE_KEEP)";; \
   rank) top=hnd_scl_rank; defines=""; keep="";; \
   mstop) top=hnd_scl_mstop; defines=""; keep="";; \
+  sched) top=hnd_sched; defines=""; keep="";; \
+  ingest) top=hnd_ingest; defines=""; keep="";; \
   nodecap) top=hnd_scl_nodecap; defines=""; keep=""; p="-GCapLanes=32";; \
   *) top=hnd_top; defines=""; keep="$(SYNTH_KEEP)";; esac
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \

@@ -1367,6 +1367,43 @@ class, the adaptive list and the pre-screen, as well as the banked combine buffe
 ``hnd_scl_rank``. The full default build has not been synthesized with the adaptive
 list, whose 32-lane capture needed a faster penalty sum (Engine timing).
 
+Scheduler and soft-bit store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_BUILDS=sched`` and ``SYNTH_BUILDS=ingest`` synthesize ``hnd_sched``
+(64 entries, 64 jobs) and ``hnd_ingest`` (with its six macros) alone at full size,
+flattened, and time them in the same way. Their ports get the SDC's 20% of the cycle,
+so the energy row read, which crosses from the scheduler to the store, is timed as a
+flop-to-port path in one build and a port-to-flop path in the other. Both builds were
+run on the RTL of commit 5e9fe0b, in which the store registers the energy rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 26 18
+
+   * - Build
+     - Cells
+     - Worst slack at WC
+     - Worst end point
+     - Run time, memory
+   * - ``sched``
+     - 85,215 (10,320 flops)
+     - +1,494.2 ps
+     - ``turn_start_o``
+     - 207 s, 0.6 GB
+   * - ``ingest``
+     - 50,400 (7,201 flops, six macros)
+     - +1,880.9 ps
+     - ``energy_o`` register
+     - 74 s, 0.5 GB
+
+Neither build has a failing end point. A ``report_checks`` through the row ports of
+the two netlists shows the row address reaching ``energy_row_o`` 659 ps after the clock
+(+1,691.0 ps of slack), and the store taking 447 ps from ``energy_row_i`` to its row
+register, so before placement the whole read comes to about 1.1 ns of the
+2.95 ns cycle when the two units sit side by side. The memory figure is the peak of the
+largest process of the run.
+
 Engine timing
 ~~~~~~~~~~~~~
 

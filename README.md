@@ -97,7 +97,7 @@ of parallel jobs of `make lint`, `make test` and `make mutants`.
 
 | Target | What it does |
 |---|---|
-| `make synth` | synthesis of the full default build on ASAP7, timed at the slow corner. `SYNTH_BUILDS=engine`, `rank` or `mstop` synthesizes `hnd_scl` at `HND_NMAX` = 128, `hnd_scl_rank` or `hnd_scl_mstop` alone |
+| `make synth` | synthesis of the full default build on ASAP7, timed at the slow corner. `SYNTH_BUILDS=engine`, `rank`, `mstop`, `sched` or `ingest` synthesizes `hnd_scl` at `HND_NMAX` = 128, `hnd_scl_rank`, `hnd_scl_mstop`, `hnd_sched` or `hnd_ingest` alone |
 | `make pnr` | layout of the units one by one (`syn/pnr.mk`), the LLR memory as its bit slice. `make pnr-synth` runs only the synthesis step of each build |
 | `make gate` | `gate-reset`, `gate-regs` and `gate-top` on the reduced netlist (one engine, `HND_NMAX` = 128) in Icarus with the ASAP7 cell models |
 | `make figures` | accuracy, false-alarm and early-termination figures on the RTL |
