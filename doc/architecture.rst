@@ -186,7 +186,7 @@ ready is low, unless stated otherwise. Each carries its concurrent assertions.
    * - sched and ingest
      - ``energy_row``, ``energy``, ``energy_pending``
      - Two row indices out, the two rows of 16 CCE energies of the decode half
-       back in the same cycle, and a flag that an energy write has not landed.
+       back one cycle later, and a flag that an energy write has not landed.
    * - engine to ratercv
      - ``free_bufs``, ``load_buf``
      - The number of free channel buffers and the one to load next.
@@ -272,7 +272,11 @@ writes only its own half and the decode side reads only the sealed half. A CCE w
 valid bit is clear has an energy that nobody reads, because a job with a missing CCE
 is never created. Each half holds 256 x 12 bits of flops, organized as 16 rows of 16
 CCEs (``EnergyRows``, ``EnergyRowCces``), and the decode side reads two whole rows a
-cycle through ``energy_row`` and ``energy``.
+cycle through ``energy_row`` and ``energy``. The ingest registers the rows, so a row
+arrives one cycle after its address and comes from the decode half as it was in the
+address cycle. The screen uses only rows read during a walk with no turn in progress,
+and a strobe empties the screen before the next swap can come, so no read that it uses
+spans a swap.
 
 Screen pipeline
 ~~~~~~~~~~~~~~~
@@ -281,10 +285,12 @@ The scheduler screens each job that a request allocates, in a pipeline behind th
 job table that takes one job a cycle, so it keeps up with the walk however fast jobs
 are created. A request that merges into an existing job adds nothing to screen. The
 job's CCEs sit at store addresses ``store_cce`` to ``store_cce`` + AL - 1, which lie
-in at most two adjacent rows.
+in at most two adjacent rows. The scheduler addresses both rows from every walk
+request, a cycle before the job table decides whether the request allocates a job, so
+the rows are there when the new job enters the screen.
 
-1. The first stage reads both rows, aligns them to the first CCE and masks every CCE
-   outside the set.
+1. The first stage aligns both rows to the first CCE and masks every CCE outside the
+   set.
 2. The second stage reduces the (at most 16) energies with a carry-save tree into
    two partial sums.
 3. The third stage adds the two partial sums to -T x AL. The sign of the result is
@@ -326,9 +332,10 @@ been dispatched yet, so the retire port sees only the screen and, after a strobe
 drops.
 
 The screen pipeline is part of the walk's idle condition. A strobe discards the
-verdicts in flight, and drop mode then drops every job not yet retired exactly once,
-as for any other strobe. A job screened before the strobe keeps its screened
-retire.
+verdicts in flight, and no screened job enters the retire register from the strobe
+cycle on. Drop mode then drops every job not yet retired exactly once, screened or not,
+as for any other strobe. A job whose screened retire was taken before the strobe cycle
+keeps it.
 
 An entry's outcome stays one of the four of the status record, and screened jobs
 count as neither detected nor terminated early:
@@ -1150,6 +1157,43 @@ Unit (default build, WC)                                 Cells                Ar
 ``hnd_ingest`` with its six fakeram7_2048x39 macros      2,892                20,557
 ``hnd_top`` in all                                       1,537,587            210,292
 =======================================================  ===================  =================
+
+Scheduler and soft-bit store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_BUILDS=sched`` and ``SYNTH_BUILDS=ingest`` synthesize ``hnd_sched``
+(64 entries, 64 jobs) and ``hnd_ingest`` (with its six macros) alone at full size,
+flattened, and time them in the same way. Their ports get the SDC's 20% of the cycle,
+so the energy row read, which crosses from the scheduler to the store, is timed as a
+flop-to-port path in one build and a port-to-flop path in the other. Both builds were
+run on the RTL of commit 5e9fe0b, in which the store registers the energy rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 26 18
+
+   * - Build
+     - Cells
+     - Worst slack at WC
+     - Worst end point
+     - Run time, memory
+   * - ``sched``
+     - 85,215 (10,320 flops)
+     - +1,494.2 ps
+     - ``turn_start_o``
+     - 207 s, 0.6 GB
+   * - ``ingest``
+     - 50,400 (7,201 flops, six macros)
+     - +1,880.9 ps
+     - ``energy_o`` register
+     - 74 s, 0.5 GB
+
+Neither build has a failing end point. A ``report_checks`` through the row ports of
+the two netlists shows the row address reaching ``energy_row_o`` 659 ps after the clock
+(+1,691.0 ps of slack), and the store taking 447 ps from ``energy_row_i`` to its row
+register, so before placement the whole read comes to about 1.1 ns of the
+2.95 ns cycle when the two units sit side by side. The memory figure is the peak of the
+largest process of the run.
 
 Engine timing
 ~~~~~~~~~~~~~

@@ -318,11 +318,12 @@ module tb_sched;
   logic                                                energy_pending;
   logic          [    CcesPerHalf-1:0][   EnergyW-1:0] energy_store;
 
-  // Energies of the decode half, read in the same cycle
-  always_comb begin
+  // Energies of the decode half, registered like the store: a row answers the cycle
+  // after its address
+  always_ff @(posedge clk) begin
     for (int p = 0; p < EnergyReadPorts; p++) begin
       for (int i = 0; i < EnergyRowCces; i++) begin
-        energy[p][i] = energy_store[int'(energy_row[p])*EnergyRowCces+i];
+        energy[p][i] <= energy_store[int'(energy_row[p])*EnergyRowCces+i];
       end
     end
   end
@@ -524,6 +525,7 @@ module tb_sched;
   int                strobe_mode;
   bit                wait_idle;
   bit                wait_walk;
+  bit                wait_pass;
   bit                wait_dispatch;
   bit                wait_offer;
   longint            idle_since;
@@ -587,6 +589,7 @@ module tb_sched;
 
   // Screen stimulus and coverage
   int                screen_pct;
+  int                pass_cut_pct;
   string             first_screen;
   int                pending_left;
   bit                turn_screen;
@@ -603,6 +606,7 @@ module tb_sched;
   int                n_screen_both_kinds;
   int                n_screen_cut;
   int                n_screen_inflight;
+  int                n_screen_pass_cut;
   int                n_enable_changed;
   int                n_pending_delays;
   int                n_screen_slots;
@@ -1083,6 +1087,7 @@ module tb_sched;
     prev_stat_hold = 0;
     wait_idle = 1;
     wait_walk = 0;
+    wait_pass = 0;
     wait_dispatch = 0;
     wait_offer = 0;
     strobe_at = -1;
@@ -1106,6 +1111,7 @@ module tb_sched;
     strobe_mode = urand(0, 10);
     wait_idle = 0;
     wait_walk = 0;
+    wait_pass = 0;
     wait_dispatch = 0;
     wait_offer = 0;
     strobe_at = -1;
@@ -1123,10 +1129,22 @@ module tb_sched;
       end
       default: strobe_at = now + urand(120, 2500);
     endcase
+    // A run that asks for it aims some strobes at the bucket pass
+    if (pass_cut_pct > 0) begin
+      if (chance(pass_cut_pct)) begin
+        wait_idle = 0;
+        wait_walk = 0;
+        wait_dispatch = 0;
+        wait_offer = 0;
+        strobe_at = -1;
+        wait_pass = 1;
+      end
+    end
     // Keep strobing while the status channel is stalled, to fill the waiting-slot queue
     if (now < stall_until && strobe_mode != 3) begin
       wait_idle = 0;
       wait_walk = 0;
+      wait_pass = 0;
       wait_dispatch = 0;
       wait_offer = 0;
       strobe_at = now + urand(200, 600);
@@ -1144,6 +1162,7 @@ module tb_sched;
     if (!$value$plusargs("full=%d", full_table_pct)) full_table_pct = 15;
     if (!$value$plusargs("fair=%d", fair_pct)) fair_pct = 0;
     if (!$value$plusargs("screen=%d", screen_pct)) screen_pct = 50;
+    if (!$value$plusargs("pass_cut=%d", pass_cut_pct)) pass_cut_pct = 0;
     if (!$value$plusargs("first_screen=%s", first_screen)) first_screen = "";
     void'($urandom(seed));
     stat_ready_pct = urand(40, 100);
@@ -1154,6 +1173,7 @@ module tb_sched;
     if (fair_pct > 0) $display("fair slots %0d%%", fair_pct);
     $display("screen on at %0d%% of turns", screen_pct);
     if (first_screen != "") $display("first slot screened: %s", first_screen);
+    if (pass_cut_pct > 0) $display("strobes aimed at the bucket pass after %0d%% of turns", pass_cut_pct);
 
     now = 0;
     n_records = 0;
@@ -1213,6 +1233,7 @@ module tb_sched;
     n_screen_both_kinds = 0;
     n_screen_cut = 0;
     n_screen_inflight = 0;
+    n_screen_pass_cut = 0;
     n_enable_changed = 0;
     n_pending_delays = 0;
     n_screen_slots = 0;
@@ -1427,6 +1448,13 @@ module tb_sched;
                 3
             ))
           fire = 1;
+        if (system_idle() && now - idle_since > 200) fire = 1;
+      end else if (wait_pass) begin
+        // Strobe while the bucket pass holds screened jobs that have not retired, aimed
+        // from inside the scheduler because the pass shows at no port. A slot without
+        // them gets its strobe after the first dispatch.
+        if ((dut.u_jobs.b_valid_q & dut.u_jobs.b_screened_q) != '0) fire = 1;
+        if (dec_slot != null && dec_slot.first_dispatch >= 0) fire = 1;
         if (system_idle() && now - idle_since > 200) fire = 1;
       end else if (wait_walk) begin
         if (walking && chance(5)) fire = 1;
@@ -1669,6 +1697,7 @@ module tb_sched;
         n_screen_cut++;
       // Verdicts in flight at the strobe, read inside the scheduler for coverage only
       if (dut.screen_busy) n_screen_inflight++;
+      if ((dut.u_jobs.b_valid_q & dut.u_jobs.b_screened_q) != '0) n_screen_pass_cut++;
       turn_cycle = now;
       tb_turn_active = 1;
       tb_slot_count++;
@@ -1704,6 +1733,7 @@ module tb_sched;
       if (turns_done == 1) begin
         wait_idle = 1;
         wait_walk = 0;
+        wait_pass = 0;
         wait_dispatch = 0;
         wait_offer = 0;
         strobe_at = -1;
@@ -1914,8 +1944,8 @@ module tb_sched;
     // which leaves after the bucket pass has retired every job.
     if (first_screen != "all") begin
       if (lat_full_n == 0) $fatal(1, "no full-table offer latency measured");
-      if (lat_full_min > 320)
-        $fatal(1, "full-table offer latency %0d cycles, budget 320", lat_full_min);
+      if (lat_full_max > 320)
+        $fatal(1, "full-table offer latency %0d cycles, budget 320", lat_full_max);
     end
     if (first_screen == "all") begin
       $display(
@@ -1957,9 +1987,9 @@ module tb_sched;
         n_level_on[2], n_level_on[3], n_level_on[4], n_two_rows, n_last_cce, n_equal,
         n_zero_thresh);
     $display(
-        "screen: merged screened jobs %0d, screened jobs of both kinds %0d, entries all screened %0d, early with a screened size %0d, walks cut %0d (%0d with verdicts in flight), enable changed in a slot %0d, swaps held by energy writes %0d",
+        "screen: merged screened jobs %0d, screened jobs of both kinds %0d, entries all screened %0d, early with a screened size %0d, walks cut %0d (%0d with verdicts in flight), strobes meeting screened jobs in the bucket pass %0d, enable changed in a slot %0d, swaps held by energy writes %0d",
         n_screen_merged, n_screen_both_kinds, n_all_screened_entries, n_early_with_screened,
-        n_screen_cut, n_screen_inflight, n_enable_changed, n_pending_delays);
+        n_screen_cut, n_screen_inflight, n_screen_pass_cut, n_enable_changed, n_pending_delays);
     $display(
         "screen: screened and kept by level %0d/%0d %0d/%0d %0d/%0d %0d/%0d %0d/%0d, two rows %0d/%0d, decided by the second row %0d, by CCE 255 %0d",
         n_level_screened[0], n_level_kept[0], n_level_screened[1], n_level_kept[1],
@@ -1970,6 +2000,8 @@ module tb_sched;
         "screen: S = T x AL with T > 0 %0d, S = T x AL - 1 %0d, S from 32768 %0d, T x AL from 32768 %0d, screened jobs of walks cut while walking %0d",
         n_equal_nonzero, n_one_short, n_energy_wide, n_limit_wide, n_walk_cut_screened);
     if (n_pending_delays == 0) $fatal(1, "energy_pending never held a swap");
+    if (pass_cut_pct > 0 && n_screen_pass_cut == 0)
+      $fatal(1, "no strobe met screened jobs in the bucket pass");
     if (screen_pct > 0 && screen_pct < 100 && n_enable_changed == 0)
       $fatal(1, "enable never changed during a slot");
     if (screen_pct > 0 && first_screen == "" && turns_wanted >= 150) begin
