@@ -804,18 +804,17 @@ synthesis (1,069 at 50 ps), and ``ratercv`` needed 248 (about 12,000 at 50 ps).
 
 Of the engine units that the adaptive list changed, ``nodecap``, ``ctrl`` and ``psum``
 pass their layouts on its RTL, and ``sclresult`` passes on the RTL before its margin
-flags moved into ``hnd_scl``. ``chbuf`` and ``llrslice`` have not been laid out on the
-adaptive-list RTL.
+flags moved into ``hnd_scl``. ``chbuf`` passes on the RTL of commit 31253c8 (one hold
+buffer under SDC 50/20), and ``llrslice`` has no finished layout.
 
 Layout runs
 ~~~~~~~~~~~
 
-19 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
+20 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
 gives the latest passing run of each, with the cells after layout, the worst slack of
 each corner and the peak memory of detailed routing. Every build in it routed all its
-nets. Every run but the ``psum`` run of commit c62b725 used the SDC with 50 ps of clock
-uncertainty on setup and on hold (SDC 50/50). That ``psum`` run used the SDC of today,
-with 50 ps on setup and 20 ps on hold (SDC 50/20). The engine units are at N_MAX = 128.
+nets. The runs marked SDC 50/20 used the SDC of today, with 50 ps of clock uncertainty
+on setup and 20 ps on hold, and every other run used 50 ps on both (SDC 50/50). The engine units are at N_MAX = 128.
 ``ctrl``, ``nodecap``, ``sclresult`` and ``mstop`` ran with the reference-pin hook, the
 others with its fixed-value form. A dash marks a figure that was not recorded.
 
@@ -921,6 +920,13 @@ others with its fixed-value form. A dash marks a figure that was not recorded.
      - +36.0 / +16.8
      - 0
      - 15 min, 1.8 GB
+   * - ``chbuf``
+     - 31253c8, SDC 50/20
+     - 21,780, 42.1%
+     - +391.0 / +1,092.6
+     - +52.4 / +25.9
+     - 0
+     - 45 min, 7.2 GB
    * - ``psum``
      - c62b725, SDC 50/20
      - 20,702, 39.3%
@@ -973,7 +979,7 @@ synthesis and was stopped early in detailed routing. ``sclresult`` now takes the
 margin flags of the final check instead of MARGIN_THRESH, and that RTL has not been
 laid out.
 
-The seven builds that do not pass are these.
+The six builds that do not pass are these.
 
 * ``ratercv`` has no finished layout. Its best run (commit 33e74ab, ``make pnr
   PNR_BUILDS=ratercv PNR_CORES=4``, 30% core) finished global routing with no overflow
@@ -990,14 +996,13 @@ The seven builds that do not pass are these.
   overflow at 38,873 cells and 46.5% utilization, with +934.6 ps of setup slack at WC
   and +20.1 ps of hold slack after it, and its detailed routing was stopped before it
   finished.
-* ``chbuf`` has no finished layout. Its furthest run, on the RTL before the PE
-  sharing, was stopped from outside at the start of its second detailed-routing pass
-  (7,114 violations after the first, 7.1 GB).
 * ``beta`` was stopped after global routing, for the machine's memory.
-* ``llrslice`` has not been laid out. The whole memory before the bit split
-  (``llrmem``) routed globally with no overflow and +1,286.9 ps of setup slack at WC,
-  and its detailed routing was stopped at 60% of the first pass (6,923 violations,
-  10.6 GB) for memory.
+* ``llrslice`` has no finished layout. Its first run (commit 31253c8, SDC 50/20) was
+  ended by the out-of-memory killer at 8.1 GB at the start of the first detailed-routing
+  pass, beside a full synthesis and the figures run, so it is not a full attempt. The
+  whole memory before the bit split (``llrmem``) routed globally with no overflow and
+  +1,286.9 ps of setup slack at WC, and its detailed routing was stopped at 60% of the
+  first pass (6,923 violations, 10.6 GB) for memory.
 * ``csrmstop`` and ``crcpayload`` have not been laid out.
 
 Gate-level runs
@@ -1133,29 +1138,28 @@ gate-level runs.
 Full default build
 ~~~~~~~~~~~~~~~~~~
 
-The one run of ``make synth`` on the full default build was made on the release 1.0
-RTL. It predates the PBCH decode, the stop tables by class, the adaptive list and the
-pre-screen, as well as the banked combine buffer of ``hnd_ratercv``, the new mask write
-of ``hnd_code`` and the ranking in ``hnd_scl_rank``. It took 8,374 s with a peak of 8.7
-GB in Yosys. The netlist has 1,537,587 cells (153,301 flops and six macros) and 210,292
-um^2, and it meets 3.0 ns at WC with no failing end point. The worst slack is +1,043.6
-ps, and the ten worst end points are all first-stage compares of the path-metric sorter
-(``u_pmsort.beats_q``, +1,044 to +1,067 ps).
+``make synth`` of the full default build on the RTL of commit 31253c8 (the pre-screen
+with the energy rows still read without a register, and the adaptive list) took 6,234 s
+with a peak of 7.5 GB in Yosys. The netlist has 1,620,860 cells (166,272 flops and six
+macros) and 219,463 um^2, and it meets 3.0 ns at WC with no failing end point. The worst
+slack is +444.5 ps, and the ten worst end points are the half-merge registers of the
+reliability order (``gen_rank[*].u_rank.half_q``, +444.5 to +455.7 ps).
 
 =======================================================  ===================  =================
 Unit (default build, WC)                                 Cells                Area (um^2)
 =======================================================  ===================  =================
-``hnd_scl``, each of two, without the three parts below  585,017 and 585,927  71,734 and 71,815
-``hnd_crc``, each of two                                 76,311 and 76,290    9,174 and 9,182
-``hnd_pmsort``, each of two                              10,228               1,273
-``hnd_pathmem``, each of two                             3,468                388
-``hnd_sched``                                            73,532               9,472
-``hnd_ratercv``                                          45,477               5,923
-``hnd_code``                                             32,561               4,634
-``hnd_csr``                                              23,621               3,351
-``hnd_result``                                           8,529                1,125
-``hnd_ingest`` with its six fakeram7_2048x39 macros      2,892                20,557
-``hnd_top`` in all                                       1,537,587            210,292
+``hnd_scl``, each of two, without the three parts below  587,232 and 586,891  71,355 and 71,107
+``hnd_crc``, each of two                                 79,085 and 79,200    9,481 and 9,490
+``hnd_pmsort``, each of two                              10,147 and 10,165    1,264
+``hnd_pathmem``, each of two                             3,471                387
+``hnd_sched``                                            83,877               10,808
+``hnd_ingest`` with its six fakeram7_2048x39 macros      49,895               26,379
+``hnd_ratercv``                                          34,199               4,895
+``hnd_code``                                             31,153               4,138
+``hnd_csr_mstop``                                        30,053               4,037
+``hnd_csr``                                              23,312               3,323
+``hnd_result``                                           8,670                1,147
+``hnd_top`` in all                                       1,620,860            219,463
 =======================================================  ===================  =================
 
 Scheduler and soft-bit store
@@ -1217,8 +1221,7 @@ In a list of 2 the capture of slots 0 and 1 takes 32 lanes, and their penalty su
 a pairwise tree, five adders deep, because a chain of 32 adders missed 3.0 ns in the
 engine build. ``make synth SYNTH_BUILDS=nodecap`` times that capture alone at N_MAX =
 512 (``CapLanes`` = 32), and it went from -706.2 ps and 9,983 cells with the chain to
-+1,122.3 ps and 5,457 cells with the tree. The full default build has not been
-synthesized with the adaptive list.
++1,122.3 ps and 5,457 cells with the tree.
 
 Note that ABC buffers a net of high fanout before placement as a chain of ``BUFx2``
 cells, each driving ten pins, and the slacks above include these chains.

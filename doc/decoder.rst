@@ -782,36 +782,48 @@ runs 4,000 frames and 20,000 noise-only decodes of its own.
 Results on the RTL
 ~~~~~~~~~~~~~~~~~~
 
-The last full run was made on the RTL of commit 269ee7a, which predates the CCE-energy
-pre-screen, with every register at its reset value. It took 5,567 s with six jobs, and
-all 210 runs in it matched the model.
-K = 100 with AL4, a payload that no table fit used, was run on the same RTL at its own
-floating-point 1% point, on the seeds of point 0, with its line of
-``operating_points_classes.txt`` in POINT.txt. That run took 941 s with four jobs and
-matched the model in all 16 runs.
+The release figures come from the RTL of commit d7f76a2 with every register at its reset
+value, so the pre-screen is on. The run took 3,329 s with two jobs and all 114 chunks
+matched the model. K = 100 with AL4, a payload that no table fit used, ran on the same
+RTL at its own floating-point 1% point with the second command (464 s).
 
 ::
 
-   python3 scripts/rtl_figures.py --points POINT.txt --no-pbch --frames 4000 --noise 4000
+   make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"
+   python3 scripts/rtl_figures.py --points dv/tests/cases/operating_points_classes.txt \
+       --only 100,4 --no-pbch --frames 4000 --noise 4000
 
-=========================  =================  =====================  ===========  ==============
-Point                      Es/N0              Block errors (target   False        Noise-only
-                           (floating-point    1.25%)                 alarms       cycles, early
-                           decoder)                                  (target 2    termination on
-                                                                     in 20,000)   over off
-                                                                                  (target 40%)
-=========================  =================  =====================  ===========  ==============
-K = 36, AL2                -3.60 dB (0.91%)   1.15% (229 of 20,000)  0            72.7%
-K = 80, AL4                -3.27 dB (1.01%)   1.08% (217 of 20,000)  0            70.4%
-K = 164, AL8               -2.88 dB (0.90%)   1.12% (225 of 20,000)  0            53.8%
-All three                                                            0 in 20,000  62.4%
-PBCH, K = 56, AL8          -7.92 dB (1.14%)   0.95% (38 of 4,000)    0 in 20,000  81.0%
-K = 100, AL4 (no fit)      -2.08 dB (0.80%    0.80% (32 of 4,000)    0 in 4,000   94.4%
-                           of 2,000)
-=========================  =================  =====================  ===========  ==============
+=====================  ================  ===================  ==============  ===========  ==============  ==========
+Point                  Es/N0             Block errors         False alarms    Noise-only   Noise-only      Noise-only
+                       (floating-point   (target 1.25%)       (target 2 in    candidates   cycles, early   cycles,
+                       decoder)                               20,000), and    screened     termination on  screen and
+                                                              decodes run                  over off        early
+                                                                                           (target 40%)    termination
+                                                                                                           on
+=====================  ================  ===================  ==============  ===========  ==============  ==========
+K = 36, AL2            -3.60 dB (0.91%)  1.07% (43 of 4,000)  0 (3,623)       45.7%        72.7%           41.2%
+K = 80, AL4            -3.27 dB (1.01%)  1.03% (41 of 4,000)  0 (209)         96.9%        70.4%           2.8%
+K = 164, AL8           -2.88 dB (0.90%)  0.97% (39 of 4,000)  0 (0)           100.0%       53.8%           0.0%
+All three                                                     0 in 20,000                  62.4%           7.4%
+PBCH, K = 56, AL8      -7.92 dB (1.14%)  0.95% (38 of 4,000)  0 in 20,000     19.4%        81.0%           67.0%
+                                                              (16,128)
+K = 100, AL4 (no fit)  -2.08 dB (0.80%)  0.80% (32 of 4,000)  0 in 4,000      96.9%        94.4%           3.0%
+                                                              (124)
+=====================  ================  ===================  ==============  ===========  ==============  ==========
 
-The block errors include 2, 1 and 1 wrong DCIs reported for a frame at the three DCI
-points, and every other error is a frame with no descriptor. Every noise-only decode
+No valid frame was screened at any point. With the screen on, only the noise-only
+candidates that the screen lets through are decoded, so the false-alarm column gives
+that number in brackets. The early-termination column is judged against the 40% target
+and covers every noise-only candidate decoded as with the screen off. The last column
+counts a screened candidate as 0 cycles.
+
+The run of commit 269ee7a, before the pre-screen, gives the screen-off accuracy over
+20,000 frames a point: 1.15% (229), 1.08% (217) and 1.12% (225) at the three DCI
+points, 0.95% (38 of 4,000) at PBCH, and 0 false alarms in 20,000 DCI and 20,000 PBCH
+decodes, every one decoded by an engine. Its early-termination shares are those above.
+
+In the release run every block error is a frame with no descriptor. The run of commit
+269ee7a also reported 2, 1 and 1 wrong DCIs for a frame at the three DCI points. Every noise-only decode
 ended early. The cycle ratio of the mix is the sum of the three points' noise-only
 cycles with early termination over the same sum without it, so K = 164 weighs most. The
 engine testbench's own count from ``load_done`` to the done beat gives 73.1%, 70.5%,
