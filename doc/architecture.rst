@@ -810,7 +810,7 @@ buffer under SDC 50/20), and ``llrslice`` has no finished layout.
 Layout runs
 ~~~~~~~~~~~
 
-20 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
+21 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
 gives the latest passing run of each, with the cells after layout, the worst slack of
 each corner and the peak memory of detailed routing. Every build in it routed all its
 nets. The runs marked SDC 50/20 used the SDC of today, with 50 ps of clock uncertainty
@@ -920,6 +920,13 @@ others with its fixed-value form. A dash marks a figure that was not recorded.
      - +36.0 / +16.8
      - 0
      - 15 min, 1.8 GB
+   * - ``beta``
+     - 31253c8, SDC 50/20
+     - 21,254, 40.4%
+     - +42.1 / +932.7
+     - +89.3 / +33.8
+     - 0
+     - 45 min, 7.0 GB
    * - ``chbuf``
      - 31253c8, SDC 50/20
      - 21,780, 42.1%
@@ -970,8 +977,9 @@ others with its fixed-value form. A dash marks a figure that was not recorded.
      - 0
      - 80 min, 7.8 GB
 
-The worst setup slack of these layouts is that of ``rank`` (+49.3 ps at WC), on a path
-from ``half_q`` through the merge to ``order_o``, and the worst hold slack that of
+The worst setup slack of these layouts is that of ``beta`` (+42.1 ps at WC), whose
+path report was not kept, then ``rank`` (+49.3 ps), on a path from ``half_q`` through
+the merge to ``order_o``, and the worst hold slack that of
 ``sched`` (+6.5 ps at BC). ``csr`` passed only before the stop-table file moved out of
 it, and it has not been laid out in its present form. The run on the release 1.2 RTL
 with the file still inside (52,842 cells) put in 16,949 hold buffers after clock tree
@@ -979,7 +987,7 @@ synthesis and was stopped early in detailed routing. ``sclresult`` now takes the
 margin flags of the final check instead of MARGIN_THRESH, and that RTL has not been
 laid out.
 
-The six builds that do not pass are these.
+The five builds that do not pass are these.
 
 * ``ratercv`` has no finished layout. Its best run (commit 33e74ab, ``make pnr
   PNR_BUILDS=ratercv PNR_CORES=4``, 30% core) finished global routing with no overflow
@@ -996,7 +1004,6 @@ The six builds that do not pass are these.
   overflow at 38,873 cells and 46.5% utilization, with +934.6 ps of setup slack at WC
   and +20.1 ps of hold slack after it, and its detailed routing was stopped before it
   finished.
-* ``beta`` was stopped after global routing, for the machine's memory.
 * ``llrslice`` has no finished layout. Its first run (commit 31253c8, SDC 50/20) was
   ended by the out-of-memory killer at 8.1 GB at the start of the first detailed-routing
   pass, beside a full synthesis and the figures run, so it is not a full attempt. The
