@@ -634,8 +634,6 @@ module hnd_scl
         .final_valid_i(crc_final_valid),
         .match_i      (crc_final.match),
         .accept_i     (final_accept),
-        .active_i     (list_active),
-        .metric_i     (list_metric),
         .normsum_i    (list_normsum),
         .entry_i      (gate_entry),
         .mean_i       (ch_mean),
@@ -643,6 +641,13 @@ module hnd_scl
         .accept_o     (gate_accept),
         .escalate_o   (gate_escalate)
     );
+
+    // The gate takes the normalization sum alone as the unnormalized best metric
+    logic [ListSize-1:0] best_slot;
+    for (genvar s = 0; s < ListSize; s++) begin : gen_best_slot
+      assign best_slot[s] = list_active[s] && (list_metric[s] == '0);
+    end
+    `HND_ASSERT(a_best_normalized, gate_start |-> (best_slot != '0))
   end else begin : gen_no_gate
     assign gate_valid    = 1'b0;
     assign gate_accept   = 1'b0;
