@@ -101,7 +101,13 @@ module hnd_scl_list
     end
   end
 
-  // Sorter
+  // Sorter. A candidate that is not live in a launched pass goes in as all ones, because the
+  // costs of an idle slot come from LLR blocks that no path has written since reset. In
+  // gate-level simulation their X otherwise reaches the path metrics through the
+  // synthesized hold logic of pm_q, although the RTL never selects them.
+  logic                           sort_load;
+  logic [NumCands-1:0]            sort_in_active;
+  logic [NumCands-1:0][  PmW-1:0] sort_in_metric;
   logic                           sort_valid;
   logic [ListSize-1:0]            sort_active;
   logic [ListSize-1:0][CandW-1:0] sort_index;
@@ -114,10 +120,10 @@ module hnd_scl_list
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (abort_i || init_i),
-      .valid_i     (launch_i || chain),
+      .valid_i     (sort_load),
       .short_i     (list_i == ListShort),
-      .active_i    (chain ? chain_active : cand_active),
-      .metric_i    (chain ? chain_metric : cand_metric),
+      .active_i    (sort_in_active),
+      .metric_i    (sort_in_metric),
       .valid_o     (sort_valid),
       .out_active_o(sort_active),
       .out_index_o (sort_index),
@@ -227,6 +233,18 @@ module hnd_scl_list
   assign chain     = place && chain_i && !stop_d;
   assign chained_o = chain;
 
+  assign sort_load = launch_i || chain;
+
+  always_comb begin
+    for (int k = 0; k < NumCands; k++) begin
+      sort_in_active[k] = chain ? chain_active[k] : cand_active[k];
+      sort_in_metric[k] = '1;
+      if (sort_load && sort_in_active[k]) begin
+        sort_in_metric[k] = chain ? chain_metric[k] : cand_metric[k];
+      end
+    end
+  end
+
   always_comb begin
     active_d  = active_q;
     pm_d      = pm_q;
@@ -273,11 +291,11 @@ module hnd_scl_list
       if (launch_i) begin
         thresh_q  <= stop_thresh_i;
         pending_q <= 1'b1;
-        cand_q    <= cand_metric;
-      end else if (chain) begin
-        cand_q <= chain_metric;
-      end else if (place) begin
+      end else if (place && !chain) begin
         pending_q <= 1'b0;
+      end
+      if (sort_load) begin
+        cand_q <= sort_in_metric;
       end
       if (place) begin
         place_src_o <= src_d;
@@ -315,6 +333,7 @@ module hnd_scl_list
   `HND_ASSERT(a_not_empty, place |-> ((keep | child) != '0))
   `HND_ASSERT(a_children_in_free_slots, place |-> ((keep & child) == '0))
   `HND_ASSERT(a_known, !$isunknown({init_i, abort_i, launch_i, list_i}))
+  `HND_ASSERT(a_sort_in_known, !$isunknown({sort_load, sort_in_active, sort_in_metric}))
   `HND_ASSERT(a_short_slots, (list_i == ListShort) |-> (active_q[ListSize-1:ShortListSize] == '0))
   for (genvar s = 0; s < ListSize; s++) begin : gen_slot_check
     `HND_ASSERT(a_metric_order, (place && (keep[s] || child[s])) |-> (chosen[s] >= best))
