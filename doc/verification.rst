@@ -149,6 +149,67 @@ arm that only random start values reached, and the holes between the carrier
 registers are read through the carrier view, whose ``default`` arm the register
 bench now reaches.
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``HND_COVER`` statements in the unit that sees
+each event, and every name ends in ``_C``. The units also hold cover points of their
+own for corner cases of their internals, named ``c_`` and the event (for example
+``c_evt_stall`` in ``hnd_scl_evtq``). ``make coverage`` requires every ``HND_COVER`` of
+the units and of the testbench to be hit.
+
+* ``hnd_result``: ``Al1NotDetected_C`` to ``Al16Dropped_C``, one per aggregation level
+  and outcome, when the status record of a walked entry that is valid and has all its
+  CCEs is taken for writing. ``DescRingWrap_C`` and ``StatRingWrap_C`` when a record
+  is issued to ring position 0 after at least one full lap.
+* ``hnd_code``: ``ModeRepeat_C``, ``ModePuncture_C`` and ``ModeShorten_C`` when a job
+  leaves with that mode, ``CacheHit_C`` and ``CacheMiss_C`` on a descriptor lookup.
+* ``hnd_scl_nodeseq``: ``NodeRate0_C``, ``NodeRate1_C``, ``NodeRep_C``, ``NodeSpc_C``
+  and ``NodeSplit_C`` when the controller takes a node of that class (fast build only).
+  ``NodeSplit_C`` counts nodes below the root whose parent was split.
+* ``hnd_scl_ctrl``: ``MetricStop_C`` and ``AllFailedStop_C`` when a decode ends on the
+  metric stop or with every path marked failed.
+* ``hnd_ingest``: ``BothHalvesHeld_C`` when the stream waits while the ingest half is
+  sealed and the decode side still holds the other half.
+* ``hnd_csr``: ``IrqSlotDone_C``, ``IrqDescWritten_C``, ``IrqRingOverflow_C``,
+  ``IrqBusError_C``, ``IrqStreamError_C`` and ``IrqOverrun_C`` when that interrupt
+  cause is set.
+
+The PBCH events are seen only across the ports, for example a status record together
+with the table that software committed. So these points sit in a monitor of the
+top-level testbench (``tb_top_cover``), which watches the APB, the slot strobe and the
+W channel, keeps its own copy of both configuration banks, and numbers the slots by the
+turns since reset. It cannot see the swap cycle, so it ignores every strobe within 16
+cycles of a turn. The one-engine and no-early-termination benches are built with cover
+points alone, so that the points of those builds count as well. The points are these,
+and a record of a valid entry means one that is valid and has all its CCEs:
+
+* ``PbchRecDetected_C``, ``PbchRecNotDetected_C``, ``PbchRecEarlyTerm_C`` and
+  ``PbchRecDropped_C``: the record of a walked PBCH entry has that outcome (not
+  detected and dropped only for a valid entry).
+* ``PbchRecFormInvalid_C``, ``PbchRecRangeInvalid_C``, ``PbchRecMissingCce_C`` and
+  ``PbchRecLostDesc_C``: a PBCH record has pbch_form, cce_range without pbch_form,
+  missing_cce, or lost_desc.
+* ``PbchDescEtOn_C`` and ``PbchDescEtOff_C``: a PBCH descriptor has early_build and
+  et_enabled set, or et_enabled clear. ``PbchDescNoEtBuild_C`` and
+  ``PbchDescOneEngine_C``: it has early_build clear, or follows a BUILD read that gives
+  one engine.
+* ``PbchSharedJob_C``: a PBCH entry and an AL8 PDCCH entry that selects a 32-bit size,
+  on the same carrier and first CCE, both get records of valid entries in one slot.
+  ``PbchSharedLostOneKind_C``: in such a pair only one record has lost_desc.
+* ``PbchDescOnPdcchEntry_C`` and ``RntiDescOnPbchEntry_C``: the entry field of a PBCH
+  descriptor names a PDCCH entry, or that of an RNTI descriptor a PBCH entry.
+  ``PbchSlotWithDci_C``: a slot has a PBCH descriptor and an RNTI descriptor.
+* ``PbchRegionEnd_C`` and ``PbchStoreEnd_C``: a valid PBCH entry ends exactly at the
+  carrier's CCE_COUNT, or at store address 256.
+* ``PbchStrobePending_C``: a turn starts while a PBCH entry of an older slot has no
+  record yet. ``PbchResetPending_C`` and ``PbchResetInDescriptor_C``: reset is asserted
+  while such an entry has no record, or while a PBCH descriptor has some but not all of
+  its W beats accepted.
+
+The cover points of the adaptive list are given in its own section below (Adaptive
+list), and those of the pre-screen in CCE-energy pre-screen.
+
 Mutants and proofs
 ------------------
 
@@ -442,6 +503,134 @@ T + 2,400) were placed from the model's pass lengths, before the engine had the
 adaptive list. On its first version they filled every class of the live-register
 rule (7 and 9 jobs that had to keep the old value, 25 and 23 that could take
 either), and they keep doing so only while the design's timing stays near it.
+
+CCE-energy pre-screen
+---------------------
+
+The model screens a job when the energy of its CCEs is below T x AL, with T the
+SCREEN_THRESH entry of its level and class and the enable that its slot took at the
+turn (``sched.screen_jobs``). A screened job has no decode and no descriptor, and its
+entries report it in the per-size screened bits of the status record (bits 73:70).
+The testbench compares those bits with the rest of the record word and CNT_SCREENED
+with the other per-slot counters. It also fails any descriptor that names the key of
+a screened job (carrier, first CCE, AL and A), which the JOB lines of the case file
+give. CNT_JOBS counts only the jobs that an engine decoded.
+
+Every case of an earlier release writes CTRL with SCREEN_ENABLE clear, which turns
+the screen off, and none writes a threshold, so their expected results stay as they
+were. Every case reads CNT_SCREENED with the other per-slot counters. The CNT lines of
+the new cases have ten values, and where a line has nine the testbench expects the
+number of screened jobs that the slot's records show, which is 0 with the screen off. The reset cases
+(``reset``, ``pbch_reset``, ``al_strobe`` and the reduced ``gate``) changed with the
+register map. After a reset they read ID 0x484E0103 and CTRL 0xA, ``reset`` also reads
+CNT_SCREENED and the twenty SCREEN_THRESH entries, and 0x0BC, 0x424 and 0x8E4 left its
+list of unmapped offsets.
+
+``screen_mix`` and ``screen_pbch_empty`` run at the reset thresholds. The other cases
+write their own, 200 + 60 x class + 10 x level energy units a CCE, which rise with the
+class as the fitted ones do, so that they do not change when the study is run again. The soft bits of a screened or
+nearly screened set are written to an exact energy: between the limits T x AL of an
+entry's two sizes, one below the higher limit, or exactly on it, which is not
+screened. Some of these soft bits are 31 and -32, which counts as 31. Quiet CCEs,
+with magnitudes of 0 to 2 (about 130 a CCE), are screened by every threshold, and
+noise at the functional amplitude (about 690 a CCE) and the DCIs are above every
+written threshold. Note that the functional amplitude is not the gain control of the
+figures runs, so the reset thresholds screen more of these candidates than the
+written ones do (48 of the 56 jobs in each of the first two slots of
+``screen_static``). Sets of AL2, AL4 and AL16 cross a row of 16 energies in the store.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Run
+     - Checks
+   * - ``top:screen_mix``
+     - Screened and decoded jobs on every carrier and level at the reset
+       thresholds (Hunedoara-SCL Decoder, CCE-energy pre-screen), 24 of 56 jobs
+       screened, with early termination on and then off. Every two-size entry is
+       screened on one size and decoded on the other. Both slots are held to the
+       41,600-cycle budget.
+   * - ``top:screen_pbch_empty``
+     - Two PBCH regions that the demodulator left empty (every soft bit 0) are
+       screened at reset, so they no longer pass as the all-zero PBCH block,
+       beside a real PBCH, a noise region and a DCI that are decoded.
+   * - ``top:screen_static``
+     - SCREEN_THRESH writes while enabled, while a slot decodes and while disabled
+       with work left, all refused with PSLVERR and no change. After
+       STATUS.CFG_IDLE the entries are written, partly through byte lanes, and the
+       next slot screens 24 of its 56 jobs on every carrier and level, with entries
+       screened on one size and decoded on the other. That slot is held to the
+       41,600-cycle budget.
+   * - ``top:screen_enable_switch``
+     - CTRL.SCREEN_ENABLE written 20 and 200 cycles after the turn, on and then
+       off. Each slot screens exactly as the enable stood at its turn.
+   * - ``top:screen_shared``
+     - Entries that meet on a screened job (design review, E1): an empty AL4 set
+       with four sizes named again by later entries, and an empty PBCH region
+       shared by a PBCH entry and A = 32 AL8 DCI entries. Then the same slot with
+       the screen off, where the empty PBCH region passes as the all-zero block.
+   * - ``top:screen_strobe``
+     - Strobes 40, 110, 160 and 400 cycles after the turn of a 64-entry slot with
+       32 screened jobs (design review, E6). Every entry gets one record, no job
+       is seen both screened and dropped, and the cut slot's counters (read with
+       ``CNTWAIT``) follow from its records.
+   * - ``top:screen_equal_metrics``
+     - All-zero candidates, PBCH and DCIs from AL1 to AL16 (design review, E7).
+       With the screen off they reach an engine, each PBCH as a match with
+       margin 0. With the screen on they are all screened, and with every
+       threshold at 0 they reach an engine again.
+   * - ``top:screen_occupied``
+     - Candidates that carry a valid codeword for an RNTI the carrier does not
+       monitor, from 10 dB down to -5 dB. None is screened and none gives a
+       descriptor. With early termination on 22 of the 24 entries end early,
+       with it off none does, and a MARGIN_THRESH of 4095 refuses the two DCIs
+       of our own that sit among them.
+
+``top/one_engine``, ``top/no_et`` and ``top/no_al`` run ``screen_mix`` and
+``screen_static``, and ``top/no_et`` also runs ``screen_occupied``, where no entry
+ends early. The one-engine build reports its slot time rather than holding it to the
+budget, as for the other cases.
+
+The port monitor has thirteen pre-screen cover points, printed at the end of every run
+beside the adaptive-list points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Hit by
+     - Run
+   * - ``ScreenedEntry_C``
+     - a walked record with a screened size
+     - ``screen_static``
+   * - ``ScreenedSize0_C`` to ``ScreenedSize3_C``
+     - a screened job at each size position
+     - ``screen_static``
+   * - ``ScreenedPbch_C``
+     - a PBCH record with its job screened
+     - ``screen_shared``
+   * - ``ScreenedBesideDecoded_C``
+     - a PDCCH record with one size screened and another decoded
+     - ``screen_static``
+   * - ``ScreenedInCutSlot_C``
+     - screened and dropped records in one slot
+     - ``screen_strobe``
+   * - ``ScreenEnableTurn_C``
+     - a turn that takes another SCREEN_ENABLE than the turn before
+     - ``screen_enable_switch``
+   * - ``ScreenEnableMidSlot_C``
+     - a CTRL write that changes SCREEN_ENABLE while a slot has records to come
+     - ``screen_enable_switch``
+   * - ``ScreenThreshRejected_C``, ``ScreenThreshAccepted_C``
+     - a SCREEN_THRESH write with PSLVERR, and one without
+     - ``screen_static``
+   * - ``CntScreened_C``
+     - a read of CNT_SCREENED that is not 0
+     - ``screen_static``
+
+These runs have not yet been run against the pre-screen RTL.
 
 Saturation of g
 ---------------
