@@ -27,6 +27,12 @@ GATE_TOP_DEFINES ?= $(GATE_REDUCED_DEFINES)
 GATE_TOP_PARAMS ?= -GNumEngines=1
 GATE_CASES ?= $(addprefix dv/tests/cases/reduced/top_,$(addsuffix .txt,gate gate_levels gate_pending gate_ring))
 
+# ID register value of the release, from the register header. An empty value leaves the
+# define without a number, so the register bench does not build.
+GATE_BLOCK_ID := $(shell $(PYTHON) -c "import re; h = open('sw/include/hnd_regs.h').read(); \
+  print('%04X%02X%02X' % tuple(int(re.search(r'define ' + n + r'\s+(\w+?)u\b', h).group(1), 0) \
+  for n in ('HND_ID_TAG', 'HND_VERSION_MAJOR', 'HND_VERSION_MINOR')))")
+
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(wildcard $(GATE_CELL_DIR)/empty.v)
 GATE_RAM := dv/gate/fakeram7_2048x39.sv
@@ -80,6 +86,7 @@ define gate_icarus
 	@$(call gate_check,$(2))
 	@mkdir -p $(GATE_WORK)
 	iverilog -g2012 -s tb_gate_$(1) -o $(GATE_WORK)/$(1).vvp $(INC) -Idv/gate $(GATE_REDUCED_DEFINES) \
+	  -DHND_GATE_ID="32'h$(GATE_BLOCK_ID)" \
 	  $(GATE_PKG) $(GATE_CELLS) $(GATE_RAM) $(2) dv/gate/tb_gate_$(1).sv \
 	  > $(GATE_WORK)/$(1)_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE_WORK)/$(1)_build.log | tail -n 20; echo "gate $(1): build FAILED"; exit 1; }

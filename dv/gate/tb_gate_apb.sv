@@ -2,7 +2,8 @@
 module tb_gate_apb;
   `include "tb_gate_dut.svh"
 
-  localparam logic [31:0] IdValue = 32'h484E_0102;
+  // Release ID from the register header, passed in by the make target
+  localparam logic [31:0] IdValue = `HND_GATE_ID;
   // One engine, fast nodes, early termination, adaptive list, log2(N_MAX) = 7
   localparam logic [31:0] BuildValue = 32'h0000_0771;
   localparam logic [31:0] CtrlReset = 32'h0000_0002;
