@@ -549,10 +549,12 @@ of every event and needs nothing new.
 
 When the first pass ends, at its final check or at a stop, the controller waits in
 ``StGate``. ``hnd_scl_gate`` registers the accept (some match with a margin at or
-above the latched MARGIN_THRESH), the lowest live metric, and the gate entry times the
-mean channel magnitude. A cycle later it compares the unnormalized best metric U (the
-normalization sum plus the lowest live metric, 17 bits so that it cannot wrap) with
-(entry x mean) / 16. The job escalates when no match is accepted and either the entry
+above the latched MARGIN_THRESH), the normalization sum, and the gate entry times the
+mean channel magnitude. A cycle later it compares the unnormalized best metric U with
+(entry x mean) / 16. Every placement subtracts the best survivor's metric, so the best
+live path of a pass always has metric 0 and U is the normalization sum itself. The gate
+therefore reads no path metric, and ``hnd_scl`` asserts at the gate start that some live
+slot has metric 0. The job escalates when no match is accepted and either the entry
 is 4095 or U <= (entry x mean) / 16. An entry of 4095 sets no limit even when the mean
 is 0. The margin of each of the nine hypotheses is compared with MARGIN_THRESH once,
 in ``hnd_scl``, on the final check that ``hnd_crc`` holds on offer. The gate ORs these

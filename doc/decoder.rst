@@ -1139,15 +1139,16 @@ Escalation gate
 
 The engine escalates a first pass that has no match at or above MARGIN_THRESH when the
 gate entry of the job's table (GATE_THRESH[t]) is 4095, or when 16 x U <= entry x mean,
-compared as integers. U is the normalization sum plus the lowest active path metric
-where the first pass ended, taken without wrapping (17 bits), and mean is the job's mean
-channel magnitude of the metric stop. Entry 4095 is an explicit bypass that escalates
-every such first pass, even with a mean of 0. For entries up to 4094 the compare is
-exactly U <= (entry x mean) >> 4, and with a mean of 0 only a first pass with U = 0
-escalates. For example, entry 1,168 with a mean of 5 gives 16 x U <= 5,840, so the job
-escalates up to U = 365 and is held back from U = 366 on. The gate reads the first pass
-where it ended, so after a distributed-CRC stop it compares the metric reached there,
-and it works with early termination off as well.
+compared as integers. U is the unnormalized metric of the best path where the first
+pass ended. The list is normalized after every fork and frozen step, so U is the
+normalization sum, and mean is the job's mean channel magnitude of the metric stop.
+Entry 4095 is an explicit bypass that escalates every such first pass, even with a mean
+of 0. For entries up to 4094 the compare is exactly U <= (entry x mean) >> 4, and with a
+mean of 0 only a first pass with U = 0 escalates. For example, entry 1,168 with a mean
+of 5 gives 16 x U <= 5,840, so the job escalates up to U = 365 and is held back from
+U = 366 on. The gate reads the first pass where it ended, so after a distributed-CRC
+stop it compares the metric reached there, and it works with early termination off as
+well.
 
 .. list-table::
    :header-rows: 1
