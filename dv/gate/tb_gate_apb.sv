@@ -6,7 +6,8 @@ module tb_gate_apb;
   localparam logic [31:0] IdValue = `HND_GATE_ID;
   // One engine, fast nodes, early termination, adaptive list, log2(N_MAX) = 7
   localparam logic [31:0] BuildValue = 32'h0000_0771;
-  localparam logic [31:0] CtrlReset = 32'h0000_0002;
+  // ET_ENABLE and SCREEN_ENABLE
+  localparam logic [31:0] CtrlReset = 32'h0000_000A;
   // CFG_IDLE
   localparam logic [31:0] StatusReset = 32'h0000_0010;
   localparam int AccessLimit = 4;
