@@ -498,13 +498,15 @@ active mask of every event and needs nothing new.
 
 When the first pass ends, at its final check or at a stop, the controller waits in
 ``StGate``. ``hnd_scl_gate`` registers the accept (some match with a margin at or
-above the latched MARGIN_THRESH), the lowest live metric, and the gate entry times the
+above the latched MARGIN_THRESH), the normalization sum, and the gate entry times the
 mean channel magnitude. A cycle later it applies the escalation rule (Hunedoara-SCL
-Decoder, Escalation gate), with U (the normalization sum plus the lowest live metric)
-held in 17 bits so that it cannot wrap. The margin of each of the nine hypotheses is
-compared with MARGIN_THRESH once, in ``hnd_scl``, on the final check that ``hnd_crc``
-holds on offer, and the gate ORs these flags, because the result stage is loaded only
-after the gate has decided.
+Decoder, Escalation gate). Every placement subtracts the best survivor's metric, so the
+best live path always has metric 0 and U is the normalization sum itself. The gate
+therefore reads no path metric, and ``hnd_scl`` asserts at the gate start that some
+live slot has metric 0. The margin of each of the nine hypotheses is compared with
+MARGIN_THRESH once, in ``hnd_scl``, on the final check that ``hnd_crc`` holds on offer,
+and the gate ORs these flags, because the result stage is loaded only after the gate
+has decided.
 
 The decision is out three cycles after the pass ends. If the pass accepts a match, or
 the gate does not let the job through, the first pass's result is loaded as usual.
