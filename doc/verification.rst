@@ -369,6 +369,9 @@ which the specification gives as safe rather than tight. In the same way,
 ``top:mstop_classes`` has both engines ask for their tables in the same cycle only
 at the present timing, and only the cover point ``c_both_ask`` of ``hnd_csr_mstop``
 shows that it does.
+The walk and the swap cycle cannot be seen at the top-level ports either, so the
+strobes of ``top:screen_strobe_walk`` (96 to 124 cycles after the turn) and the earliest
+swap of ``top:screen_store`` hit their windows only at the present timing.
 
 Adaptive list
 -------------
@@ -809,6 +812,10 @@ holds and error responses. The strobes come held for two cycles, on a packet, wi
 COMMIT write or while the block is disabled, and some cut a decoding slot or meet a
 stalled bus that closes and loses slots. Resets come at once, in a burst or in a
 packet, and one live register may be written in mid-slot.
+
+The soak cases write CTRL with SCREEN_ENABLE clear, as do the fixed random cases, so
+random stimulus has not run with the pre-screen on. The pre-screen is covered by its own
+directed and random cases (CCE-energy pre-screen).
 
 A failing seed is run again alone with ``make soak SOAK_SEEDS=<seed>
 SOAK_OPTION_SEEDS=``, and its log is ``build/soak/top/run_soak<seed>.log``. A seed that
