@@ -1140,9 +1140,11 @@ and removal checks are turned off and only data pins are timed.
 counts, the worst and total negative slack and the ten worst end points. Flow output
 goes to ``build/synth``.
 
-The no-early-termination and plain builds have not been synthesized. The one-engine
-build has been synthesized only at N_MAX = 128, as the reduced netlist of the
-gate-level runs.
+``make synth SYNTH_BUILDS=one_engine`` on the RTL of commit 16b404f meets 3.0 ns at WC
+with +432.2 ps of worst slack, again at the half-merge registers of the reliability
+order. Its netlist has 941,404 cells (102,631 flops and six macros) and 137,353 um^2,
+and the run took 3,353 s with a peak of 5.4 GB. The no-early-termination,
+no-adaptive-list and plain builds have not been synthesized at full size.
 
 Full default build
 ~~~~~~~~~~~~~~~~~~

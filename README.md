@@ -141,64 +141,61 @@ Verification and Formal proofs.
 | The same, no-early-termination build | at most 41,600 | 18,074 | `make test`, `top/no_et:throughput` |
 | The same, plain build | at most 41,600 | 94,402 (misses) | `make test`, `top/plain:throughput` |
 | 64 noise-only decodes of N = 512, adaptive list enabled, every job escalating, early termination off | at most 41,600 | 38,612 | `make test`, `top:al_throughput` |
-| Strobe to first job offer, 64 entries x 4 sizes | at most 320 | 303 to 305 | `make test`, `unit/sched` |
+| Strobe to first job offer, 64 entries x 4 sizes, pre-screen on | at most 320 | 303 to 306 | `make test`, `unit/sched` |
 | Code descriptor miss | at most 140 | 45 to 138 | `make test`, `unit/code` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
-| Block errors, K = 36 AL2, K = 80 AL4, K = 164 AL8 (20,000 frames each), PBCH (4,000) | at most 1.25% | 1.15%, 1.08%, 1.12%, 0.95% | `make figures` |
-| False alarms, noise only, eight RNTIs, DCI and PBCH | at most 2 in 20,000 | 0 and 0 in 20,000 | `make figures` |
-| Noise-only decode cycles, early termination on over off, three DCI points | at most 40% | 62.4% (misses) | `make figures` |
-| The same with the adaptive list enabled, reset gate, model | at most 40% | 104.5% (misses), against 66.3% with it off | `python3 -m dv.model.adaptive_study gate --frames 4000 --noise 3000` |
-| The same on the RTL, 200 frames and 600 noise-only decodes a point | at most 40% | 95.3% (misses), against 62.5% with it off on the same decodes | `make figures FIGURES_ARGS="--adaptive --frames 200 --noise 600 --pbch-noise 200"` |
-| Block errors with the adaptive list enabled, the same run | at most 1.25% | 2.00%, 0.50%, 1.00%, PBCH 1.00%, too few frames to judge | the same |
-| False alarms with the adaptive list enabled, reset gate, model, early termination on and off | at most 1 in 10,000 | 0 in 20,000 each, whose 95% bound of 1.5 in 10,000 does not show the target | `python3 -m dv.model.adaptive_study alarms --noise 20000` |
-| Worst setup slack at WC before placement, full default build | at least 0 | +1,043.6 ps (before the adaptive list) | `make synth` |
+| Block errors at reset (pre-screen on), K = 36 AL2, K = 80 AL4, K = 164 AL8, PBCH, 4,000 frames each | at most 1.25% | 1.07%, 1.03%, 0.97%, 0.95%, no valid frame screened | `make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"` |
+| The same, K = 100 AL4, no table fitted on it | at most 1.25% | 0.80% | `rtl_figures.py --only 100,4` (Hunedoara-SCL Decoder, Results on the RTL) |
+| The same before the pre-screen, 20,000 frames a DCI point | at most 1.25% | 1.15%, 1.08%, 1.12%, 0.95% | `make figures` (commit 269ee7a) |
+| False alarms, noise only, eight RNTIs, DCI and PBCH, pre-screen on | at most 2 in 20,000 | 0 and 0 in 20,000 (3,832 and 16,128 decoded) | `make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"` |
+| The same, every candidate decoded (before the pre-screen) | at most 2 in 20,000 | 0 and 0 in 20,000 | `make figures` (commit 269ee7a) |
+| Noise-only decode cycles over a full decode, three DCI points: early termination alone, and with the pre-screen on | at most 40% (early termination alone) | 62.4% (misses), and 7.4% with the pre-screen | `make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"` |
+| Noise-only candidates screened at reset, three DCI points and PBCH | none | 45.7%, 96.9%, 100%, 19.4% | the same |
+| Block errors with the adaptive list enabled, 4,000 frames each | at most 1.25% | 1.07%, 1.03%, 0.97%, PBCH 0.92% | `make figures FIGURES_ARGS="--adaptive --frames 4000"` (commit c62b725) |
+| False alarms with the adaptive list enabled, DCI and PBCH | at most 2 in 20,000 | 0 and 0 in 20,000 | the same |
+| Noise-only decode cycles with the adaptive list enabled, three DCI points | at most 40% | 95.1% (misses), against 62.4% with it off | the same |
+| Worst setup slack at WC before placement, full default build | at least 0 | +444.5 ps (commit 31253c8) | `make synth` |
+| The same, one-engine build | at least 0 | +432.2 ps (commit 16b404f) | `make synth SYNTH_BUILDS=one_engine` |
 | The same, engine with the adaptive list (`HND_NMAX` = 128) | at least 0 | +386.6 ps | `make synth SYNTH_BUILDS=engine` |
-| Layout builds that pass every check | all | 19 of 26 (misses) | `make pnr` |
-| Worst setup slack of the passing layouts, WC | at least 0 | +49.3 ps (`rank`) | `make pnr` |
+| The same, scheduler and soft-bit store alone | at least 0 | +1,494.2 ps and +1,880.9 ps | `make synth SYNTH_BUILDS="sched ingest"` |
+| Layout builds that pass every check | all | 21 of 26 (misses) | `make pnr` |
+| Worst setup slack of the passing layouts, WC | at least 0 | +42.1 ps (`beta`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
-| Control outputs known after reset from X, reduced netlist of commit cf18f52 | all six | all six | `make gate-reset` |
-| Register reset values and read-back, reduced netlist of commit cf18f52 | nine registers | nine, and ten read back | `make gate-regs` |
-| Top-level cases on the reduced netlist of commit cf18f52, same outputs as the RTL run | four | none of three replayed (misses) | `make gate-top` |
+GATE_ROWS
 | Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots | `make formal-sva`, `unit/sched:fair` |
-| Line and branch coverage | at least 90% | 99.5% and 99.8% | `make coverage` |
-| Cover points hit | all | 96 of 96 | `make coverage` |
-| Mutants killed | 30, at most two waived | 53 of 59, 4 proved equivalent, 2 waived | `make mutants` |
-| Soak cases passed | all | 500 of 500, and 460 of 460 | `make soak` |
-| `.ci/run` on a clean clone, two cores | about 60 minutes | 2,919 s | `.ci/run` (`make ci`) |
+CI_ROWS
+| Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
 
 ## Known issues
 
 Every item is a failing test, a missed target or work not yet done.
 
-- Early termination misses its 40% target, because a table that is safe for the smallest
-  payload of its class fires only late in the code (Hunedoara-SCL Decoder, Results on the RTL).
-- The adaptive list is disabled at reset, because no gate kept the block errors within 1.25%
-  and saved noise-only cycles at the accuracy points (Hunedoara-SCL Decoder, Escalation gate).
-- With the adaptive list enabled, `make figures` has had only a run of 200 frames a point,
-  too few to judge the block errors and false alarms, and `make model` none
-  (Hunedoara-SCL Decoder, Results on the RTL with the adaptive list).
-- Of the engine units that the adaptive list changed, `nodecap` and `ctrl` pass their layouts
-  and `sclresult` passes on the RTL before its margin flags moved into `hnd_scl`; `psum`,
-  `chbuf` and the new `llrslice` have not been laid out (Hunedoara-SCL Architecture, Layout plan).
-- The full default build has not been synthesized with the adaptive list, whose 32-lane
-  capture needed a faster penalty sum (Hunedoara-SCL Architecture, Engine timing).
+- Early termination misses its 40% target (62.4%), because a table that is safe for the
+  smallest payload of its class fires only late in the code. With the pre-screen on, the
+  same candidates take 7.4% (Hunedoara-SCL Decoder, Results on the RTL).
+- The adaptive list is disabled at reset, because no gate kept the block errors within
+  1.25% and saved noise-only cycles. Enabled, it takes 95.1% of a full decode on noise,
+  and `make model` has not been run with it (Hunedoara-SCL Decoder, Escalation gate).
+- The pre-screen thresholds fit the model's gain control (6 soft-bit units). A receiver
+  with another front end must derive its own from its noise estimate
+  (Hunedoara-SCL Decoder, CCE-energy pre-screen).
 - K = 36 with AL1, which is not one of the accuracy points, stays above 1.25% on the model
   with or without the metric stop (Hunedoara-SCL Decoder, Metric-stop tables, Results).
-- The no-early-termination and plain builds have not been synthesized, and the one-engine
-  build only at `HND_NMAX` = 128 (Hunedoara-SCL Architecture, Synthesis).
-- Seven of the 26 layout builds do not pass. `ratercv`, `code`, `chbuf` and `beta` have no
-  finished layout, and `llrslice`, `csrmstop` and `crcpayload` have not been laid out
+- The no-early-termination, no-adaptive-list and plain builds have not been synthesized at
+  full size (Hunedoara-SCL Architecture, Synthesis).
+- Five of the 26 layout builds do not pass. `ratercv` and `code` have no finished layout
+  (`ratercv` fails on M2 pin access in detailed routing), `llrslice` lost its first run to
+  the out-of-memory killer, and `csrmstop` and `crcpayload` have no result yet
   (Hunedoara-SCL Architecture, Layout runs).
-- `csr` passed only before the stop-table file moved out of it, and has not been laid out in
-  its present form (Hunedoara-SCL Architecture, Layout runs).
-- Unit inputs still need thousands of hold buffers at BC, because the SDC's clock uncertainty
-  also applies to hold at the ports (Hunedoara-SCL Architecture, Layout plan).
-- On the reduced netlist `make gate-top` fails. In `top_gate` the engine's outputs turn X in
-  cycle 358. In `top_gate_levels` and `top_gate_pending` the synthesis frontend had dropped
-  RNTIs 4 to 7 from the result beat; the RTL now avoids that select, but the netlist has not
-  been built again (Hunedoara-SCL Verification, Gate-level runs).
-- The gate-level runs cover only the reduced build, without timing, PBCH or byte strobes
-  (Hunedoara-SCL Verification, Gate-level runs).
+- `csr`, `ingest` and `sched` passed before the pre-screen and have not been laid out
+  since. Layouts before the 20 ps hold uncertainty keep their SDC 50/50 results
+  (Hunedoara-SCL Architecture, Layout runs).
+GATE_ISSUES
+- The gate-level runs cover only the reduced build, without timing, PBCH, the adaptive
+  list or byte strobes (Hunedoara-SCL Verification, Gate-level runs).
+- Mutant M75 survives the two-state unit benches. Its line matters only for an unknown
+  value reaching the sorter's input register, so it stays pending
+  (Hunedoara-SCL Verification, Mutants and proofs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles` and
   `top/plain:throughput` fail (Hunedoara-SCL Architecture, Measured figures).
 - No run reaches the elaboration-time function `banks_distinct` of `hnd_ratercv`, and it has
@@ -206,10 +203,14 @@ Every item is a failing test, a missed target or work not yet done.
 - The full-size scheduler proof decides in time only with a core to itself, and its simulation
   counterpart covers only tables of one entry with one size (Formal proofs, Results and
   Scheduler).
+- The soak and random top-level cases never enable the pre-screen
+  (Hunedoara-SCL Verification, Soak).
 - MARGIN_THRESH stays 0, because many correct decodes have a margin of 0
   (Hunedoara-SCL Decoder, Threshold reset values).
-- An all-zero block is a valid PBCH codeword and passes MARGIN_THRESH at reset
+- With the pre-screen off, an all-zero block is a valid PBCH codeword and passes
+  MARGIN_THRESH. At reset the screen retires such an empty region
   (Hunedoara-SCL Interface, PBCH soft bits).
-- The mid-slot write cycles of the live-register runs and the engine timing of
-  `top:mstop_classes` hold only while the design's timing stays as it is
+- The mid-slot write cycles of the live-register runs, the engine timing of
+  `top:mstop_classes` and the walk-strobe windows of `top:screen_strobe_walk` and
+  `top:screen_store` hold only while the design's timing stays as it is
   (Hunedoara-SCL Verification, Live registers).
