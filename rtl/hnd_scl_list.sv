@@ -101,10 +101,11 @@ module hnd_scl_list
     end
   end
 
-  // Sorter. A candidate that is not live in a launched pass goes in as all ones, because the
-  // costs of an idle slot come from LLR blocks that no path has written since reset. In
-  // gate-level simulation their X otherwise reaches the path metrics through the
-  // synthesized hold logic of pm_q, although the RTL never selects them.
+  // Sorter. It samples its inputs in every cycle, so every candidate goes in as all ones
+  // unless a pass loads it live. Between passes the node's costs are undefined, and an idle
+  // slot's costs come from LLR blocks that no path has written. In a four-state gate-level
+  // run the X of the sorter's outputs otherwise reached pm_q through its synthesized hold
+  // logic, whose gates rejoin the placement data although no placement takes place.
   logic                           sort_load;
   logic [NumCands-1:0]            sort_in_active;
   logic [NumCands-1:0][  PmW-1:0] sort_in_metric;
