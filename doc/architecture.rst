@@ -1100,8 +1100,64 @@ logic. The count of the W record FIFO of ``hnd_result`` (``u_wrec_fifo``) was up
 through a term of the form ``wlast | !wlast`` in the gates, and WLAST came from the
 ``is_desc`` bit of the FIFO head, which had no reset. From commit cf18f52 on,
 ``hnd_fifo`` can reset the top bits of its entries (``ResetW``), and ``u_wrec_fifo``
-resets ``is_desc`` that way. The runs on that netlist and what the gate-level runs
-leave out are given in Hunedoara-SCL Verification, Gate-level runs.
+resets ``is_desc`` that way.
+
+On the netlist of commit cf18f52 the engine's outputs turned X in cycle 358 of
+``top_gate``, and the cause was again X pessimism. ``hnd_pmsort`` samples its inputs
+in every cycle, and between passes the costs from the node are undefined, so the
+sorter's outputs (``survive`` and ``sort_metric``) were X in cycles without a
+placement. Synthesis had folded the hold of ``pm_q`` into the placement data
+(``pm_d = active_d ? chosen - best : 0`` in ``hnd_scl_list``). The flop of bit 11 of
+slot 6, the best path with metric 0, took its D input through an OA222 cell whose
+second and third terms come from that subtraction. Both terms are 1 for any 0 or 1
+on the sorter's outputs, but X in simulation, so in cycle 339, with no placement, the
+metric turned X where the RTL holds it. The next placement read it as a candidate
+metric, and the X spread through the list, the CRC unit and the controller. We
+replayed the case with every unit output watched and evaluated the cone of that D
+input with its 73 unknown inputs set to 64 random patterns of 0 and 1, which gave the
+held value each time. From commit f1ff373 on, ``hnd_scl_list`` gives the sorter all
+ones for every candidate that a pass does not load live, so the sorter's outputs stay
+known, and in ``top_gate`` on the netlist of commit 8761cf3 no output of the list or
+the sorter is X after reset. A netlist of the present RTL without that change also
+passed ``top_gate``, with the sorter's outputs X between passes but every metric
+known, so whether the X shows depends on how synthesis shapes the hold logic.
+
+The present runs use the reduced netlist of commit 8761cf3, which has 661,955 cells
+(61,142 flops, 16,187 of them with an asynchronous reset, and six macros) and
+101,080 um2 of cell area. Its synthesis took 38 minutes with a peak of 2.3 GB.
+Compiling the netlist in Icarus peaks at 7.2 GB, so a gate-level target needs that
+much free memory for its first two minutes. ``make gate-top`` built its three
+testbenches in about 2 minutes. Every run passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Run
+     - Time
+     - Result
+   * - ``make gate-reset``
+     - 103 s
+     - Passed.
+   * - ``make gate-regs``
+     - 105 s
+     - Passed. The bench takes the expected ID from the register header, and CTRL
+       resets to 0xA (ET_ENABLE and SCREEN_ENABLE).
+   * - ``top_gate``
+     - 234 s
+     - Passed, 930 cycles, no output differs from the RTL run.
+   * - ``top_gate_levels``
+     - 1,112 s
+     - Passed, 2,975 cycles, no output differs from the RTL run.
+   * - ``top_gate_pending``
+     - 1,025 s
+     - Passed, 3,865 cycles, no output differs from the RTL run.
+   * - ``top_gate_ring``
+     - 738 s
+     - Passed, 3,400 cycles, no output differs from the RTL run.
+
+What the gate-level runs leave out is given in Hunedoara-SCL Verification,
+Gate-level runs.
 
 Synthesis
 ---------

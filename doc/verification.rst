@@ -753,7 +753,7 @@ Gate-level runs
 
 ``make gate`` runs the synthesis netlist of the reduced build (one engine,
 ``HND_NMAX`` = 128) in Icarus with the ASAP7 cell models and our own model of the SRAM
-macro. It is not part of ``make ci``, because the netlist alone takes over an hour to
+macro. It is not part of ``make ci``, because the netlist alone takes up to an hour to
 synthesize. The benches and the four cases are described in the architecture document
 (Hunedoara-SCL Architecture, Gate-level runs).
 
@@ -791,55 +791,18 @@ the RTL run catches an interrupt that differs between those reads. ``make gate-r
 keeps every APB byte strobe set, so byte strobes are not tested at gate level, and
 ``make gate-reset`` checks only the six control outputs.
 
-The last runs were on the reduced netlist of commit cf18f52, which has 615,252 cells
-(54,089 flops, 15,551 of them with an asynchronous reset, and six macros) and 95,046
-um2 of cell area. Its synthesis took 52 minutes with a peak of 2.4 GB. Compiling the
-netlist in Icarus peaks at 6.7 GB, so a gate-level target needs that much free memory
-for its first minute or two.
+The netlist, the runs on it and their results are given in Hunedoara-SCL
+Architecture, Gate-level runs, together with the two X pessimism faults that earlier
+netlists showed.
 
-* ``make gate-reset`` passed (165 s). The W record FIFO of the result writer now
-  resets the ``is_desc`` bit of each entry, which the release 1.2 netlist left unknown
-  (Hunedoara-SCL Architecture, Gate-level runs). A synthesis of ``hnd_result`` on its
-  own, from the release 1.2 RTL and from the RTL just before this change, did not show
-  the X with idle or X data inputs, even when put into the new netlist in place of
-  the changed module. So we cannot say for sure that this bit was the only cause.
-* ``make gate-regs`` passed (155 s) after its bench was brought to the interface
-  specification. BUILD now has the adaptive-list bit (0x771), and STATUS resets to
-  0x10, because CFG_IDLE is set after reset.
-* ``make gate-top`` built its three testbenches in about 3 minutes and
-  failed. Every RTL run passed.
-
-  * ``top_gate`` (927 cycles, replayed in 4 minutes) gets through reset, the register
-    accesses and the strobe with known outputs, so the X after reset is gone. In cycle
-    361, while the two decodes run and nothing is written in the RTL run (its first
-    write is in cycle 580), AWVALID, WVALID and BREADY turn X together and stay X, and
-    irq_o and the read data follow. A second replay with the nets
-    between the units dumped shows where it starts. In cycle 358 the engine's
-    outputs turn X all at once (``res_valid``, most of ``res``, ``eng_busy``,
-    ``eng_free_bufs`` and the metric-stop request), and the result writer only
-    passes the X on. The fault inside ``hnd_scl`` has not been found yet.
-  * ``top_gate_levels`` (2,970 cycles, 18 minutes) keeps every output known and
-    differs from the RTL run in three write-data beats only. Descriptor beat 0 of the
-    matches on RNTIs 4, 5 and 7 of carrier 1 (cycles 893, 1,503 and 2,499) carries
-    RNTI 0 instead of 0x8CFB, 0x60A9 and 0x3596, while the matches on RNTIs 1 and 2
-    come out right. In the synthesized ``hnd_scl_result`` the RNTI of a result
-    beat depends only on RNTIs 0 to 3 of the job and on ``left_q[3:0]``, which a
-    synthesis of that module alone shows as well. This is a fault of the netlist
-    against the RTL, not an X artefact.
-  * ``top_gate_pending`` (3,865 cycles, 23 minutes) fails the same way. The two
-    descriptors of the match on RNTI 6 of carrier 0 (cycles 1,699 and 2,738) carry
-    RNTI 0 instead of 0x414E, and every other output equals the RTL run.
-  * ``top_gate_ring`` was stopped in its replay for lack of time, so it has no result
-    on this netlist.
-
-The RNTI fault comes from the synthesis frontend. The beat's RNTI was selected with the
-loop index cast to the width of an RNTI index, and the frontend kept only the first four
-RNTIs of that select. Selected by the loop index itself, the same module synthesized
-alone (the synthesis step of the flow with ``HND_TOP=hnd_scl_result``) gives RNTI bits
-whose input cone holds all eight RNTIs of the job and all eight bits of ``left_q``,
-where the earlier netlist has four of each. The RTL behaves the same either way. The
-reduced netlist has not been built again with this change, so the three ``gate-top``
-cases stay on the list of known failures until it is.
+On the netlist of commit cf18f52, ``top_gate_levels`` and ``top_gate_pending`` differed
+from the RTL run in the RNTI of a few descriptors (RNTI 0 in place of RNTIs 4 to 7).
+The beat's RNTI was selected with the loop index cast to the width of an RNTI index,
+and the synthesis frontend kept only the first four RNTIs of that select. Selected by
+the loop index itself, the same module synthesized alone (the synthesis step of the
+flow with ``HND_TOP=hnd_scl_result``) gives RNTI bits whose input cone holds all eight
+RNTIs of the job and all eight bits of ``left_q``. The RTL behaves the same either
+way, and both cases pass on the netlist of commit 8761cf3, which has this change.
 
 Checks outside the make targets
 -------------------------------

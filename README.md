@@ -156,9 +156,9 @@ Verification and Formal proofs.
 | Layout builds that pass every check | all | 19 of 26 (misses) | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +49.3 ps (`rank`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
-| Control outputs known after reset from X, reduced netlist of commit cf18f52 | all six | all six | `make gate-reset` |
-| Register reset values and read-back, reduced netlist of commit cf18f52 | nine registers | nine, and ten read back | `make gate-regs` |
-| Top-level cases on the reduced netlist of commit cf18f52, same outputs as the RTL run | four | none of three replayed (misses) | `make gate-top` |
+| Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
+| Register reset values and read-back, reduced netlist of commit 8761cf3 | nine registers | nine, and ten read back | `make gate-regs` |
+| Top-level cases on the reduced netlist of commit 8761cf3, same outputs as the RTL run | four | four | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots | `make formal-sva`, `unit/sched:fair` |
 | Line and branch coverage | at least 90% | 99.5% and 99.8% | `make coverage` |
 | Cover points hit | all | 96 of 96 | `make coverage` |
@@ -193,10 +193,6 @@ Every item is a failing test, a missed target or work not yet done.
   its present form (Hunedoara-SCL Architecture, Layout runs).
 - Unit inputs still need thousands of hold buffers at BC, because the SDC's clock uncertainty
   also applies to hold at the ports (Hunedoara-SCL Architecture, Layout plan).
-- On the reduced netlist `make gate-top` fails. In `top_gate` the engine's outputs turn X in
-  cycle 358. In `top_gate_levels` and `top_gate_pending` the synthesis frontend had dropped
-  RNTIs 4 to 7 from the result beat; the RTL now avoids that select, but the netlist has not
-  been built again (Hunedoara-SCL Verification, Gate-level runs).
 - The gate-level runs cover only the reduced build, without timing, PBCH or byte strobes
   (Hunedoara-SCL Verification, Gate-level runs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles` and
