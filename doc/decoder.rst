@@ -706,8 +706,11 @@ found on 10,000 frames.
 Measured figures
 ----------------
 
-``make figures`` measures the accuracy, false-alarm and early-termination targets on the
-RTL of the default build. It is not part of CI.
+``make figures`` measures the accuracy, false-alarm and early-termination targets and the
+pre-screen figures on the RTL of the default build. Every register keeps its reset value
+except ENABLE, the rings and the interrupt enables, and the testbench first reads
+MARGIN_THRESH, MSTOP_BOUNDS, the MSTOP_TABLE and SCREEN_THRESH registers and CTRL back
+against the model's reset values. The run is not part of CI.
 
 Operating points
 ~~~~~~~~~~~~~~~~
@@ -724,10 +727,7 @@ run sits above 1% inside its interval, so that point errs towards the noisy side
 Method
 ~~~~~~
 
-Every register keeps its reset value except ENABLE, the rings and the interrupt
-enables, and the testbench first reads MARGIN_THRESH, MSTOP_BOUNDS, the MSTOP_TABLE
-registers and CTRL back against the model's reset values. The frames are built with
-py3gpp as the model's candidate builder does and are written to the build folder only.
+The frames are built with py3gpp as the model's candidate builder does and are written to the build folder only.
 
 Accuracy and false alarms are counted at the top level (``dv/top/figures``) from the
 descriptors that the block writes, so its own rate recovery, RNTI match and margin
@@ -752,6 +752,28 @@ testbench), and a mismatch fails the run. ``make test`` runs a sample of 100 fra
 point and 500 noise-only decodes through the same testbenches and judges only the match
 with the model.
 
+The pre-screen is on by default, as after reset. A valid frame that the screen retires
+writes no descriptor, so it counts as a block error, and the report also gives the number of
+such frames. The top-level testbench reads the screened bits of every status record, and they
+must match the model's verdict for that candidate, which the generator writes into the
+frame list. For the cycles with the screen on, each noise-only candidate takes the engine
+testbench's cycles with early termination on, or 0 where it was screened, and the sum is
+divided by that of the decodes with early termination off. The early-termination figure
+judged against 40% stays the one over every candidate, as with the screen off, and the
+report prints both. With the screen on, only the noise-only candidates that the screen
+lets through are decoded, so the false-alarm lines give their number beside the number of
+candidates. ``--screen off`` clears SCREEN_ENABLE and every candidate is decoded. The
+candidates do not depend on the setting, so the engine runs, and the early-termination
+figure with them, are the same in both.
+
+A point that no fit used is run from its operating-point file with ``--only``, for example
+K = 100 with AL4:
+
+::
+
+   python3 scripts/rtl_figures.py --points dv/tests/cases/operating_points_classes.txt \
+       --only 100,4 --no-pbch --frames 4000 --noise 4000
+
 The seeds are 10000 + 1000p + c for chunk c of the frames of point p and
 20000 + 1000p + c for its noise-only candidates, with chunks of 512. The three DCI
 points run 20,000 frames each and share 20,000 noise-only decodes, and the PBCH point
@@ -760,36 +782,48 @@ runs 4,000 frames and 20,000 noise-only decodes of its own.
 Results on the RTL
 ~~~~~~~~~~~~~~~~~~
 
-The last full run was made on the RTL of commit 269ee7a, which predates the CCE-energy
-pre-screen, with every register at its reset value. It took 5,567 s with six jobs, and
-all 210 runs in it matched the model.
-K = 100 with AL4, a payload that no table fit used, was run on the same RTL at its own
-floating-point 1% point, on the seeds of point 0, with its line of
-``operating_points_classes.txt`` in POINT.txt. That run took 941 s with four jobs and
-matched the model in all 16 runs.
+The release figures come from the RTL of commit d7f76a2 with every register at its reset
+value, so the pre-screen is on. The run took 3,329 s with two jobs and all 114 chunks
+matched the model. K = 100 with AL4, a payload that no table fit used, ran on the same
+RTL at its own floating-point 1% point with the second command (464 s).
 
 ::
 
-   python3 scripts/rtl_figures.py --points POINT.txt --no-pbch --frames 4000 --noise 4000
+   make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"
+   python3 scripts/rtl_figures.py --points dv/tests/cases/operating_points_classes.txt \
+       --only 100,4 --no-pbch --frames 4000 --noise 4000
 
-=========================  =================  =====================  ===========  ==============
-Point                      Es/N0              Block errors (target   False        Noise-only
-                           (floating-point    1.25%)                 alarms       cycles, early
-                           decoder)                                  (target 2    termination on
-                                                                     in 20,000)   over off
-                                                                                  (target 40%)
-=========================  =================  =====================  ===========  ==============
-K = 36, AL2                -3.60 dB (0.91%)   1.15% (229 of 20,000)  0            72.7%
-K = 80, AL4                -3.27 dB (1.01%)   1.08% (217 of 20,000)  0            70.4%
-K = 164, AL8               -2.88 dB (0.90%)   1.12% (225 of 20,000)  0            53.8%
-All three                                                            0 in 20,000  62.4%
-PBCH, K = 56, AL8          -7.92 dB (1.14%)   0.95% (38 of 4,000)    0 in 20,000  81.0%
-K = 100, AL4 (no fit)      -2.08 dB (0.80%    0.80% (32 of 4,000)    0 in 4,000   94.4%
-                           of 2,000)
-=========================  =================  =====================  ===========  ==============
+=====================  ================  ===================  ==============  ===========  ==============  ==========
+Point                  Es/N0             Block errors         False alarms    Noise-only   Noise-only      Noise-only
+                       (floating-point   (target 1.25%)       (target 2 in    candidates   cycles, early   cycles,
+                       decoder)                               20,000), and    screened     termination on  screen and
+                                                              decodes run                  over off        early
+                                                                                           (target 40%)    termination
+                                                                                                           on
+=====================  ================  ===================  ==============  ===========  ==============  ==========
+K = 36, AL2            -3.60 dB (0.91%)  1.07% (43 of 4,000)  0 (3,623)       45.7%        72.7%           41.2%
+K = 80, AL4            -3.27 dB (1.01%)  1.03% (41 of 4,000)  0 (209)         96.9%        70.4%           2.8%
+K = 164, AL8           -2.88 dB (0.90%)  0.97% (39 of 4,000)  0 (0)           100.0%       53.8%           0.0%
+All three                                                     0 in 20,000                  62.4%           7.4%
+PBCH, K = 56, AL8      -7.92 dB (1.14%)  0.95% (38 of 4,000)  0 in 20,000     19.4%        81.0%           67.0%
+                                                              (16,128)
+K = 100, AL4 (no fit)  -2.08 dB (0.80%)  0.80% (32 of 4,000)  0 in 4,000      96.9%        94.4%           3.0%
+                                                              (124)
+=====================  ================  ===================  ==============  ===========  ==============  ==========
 
-The block errors include 2, 1 and 1 wrong DCIs reported for a frame at the three DCI
-points, and every other error is a frame with no descriptor. Every noise-only decode
+No valid frame was screened at any point. With the screen on, only the noise-only
+candidates that the screen lets through are decoded, so the false-alarm column gives
+that number in brackets. The early-termination column is judged against the 40% target
+and covers every noise-only candidate decoded as with the screen off. The last column
+counts a screened candidate as 0 cycles.
+
+The run of commit 269ee7a, before the pre-screen, gives the screen-off accuracy over
+20,000 frames a point: 1.15% (229), 1.08% (217) and 1.12% (225) at the three DCI
+points, 0.95% (38 of 4,000) at PBCH, and 0 false alarms in 20,000 DCI and 20,000 PBCH
+decodes, every one decoded by an engine. Its early-termination shares are those above.
+
+In the release run every block error is a frame with no descriptor. The run of commit
+269ee7a also reported 2, 1 and 1 wrong DCIs for a frame at the three DCI points. Every noise-only decode
 ended early. The cycle ratio of the mix is the sum of the three points' noise-only
 cycles with early termination over the same sum without it, so K = 164 weighs most. The
 engine testbench's own count from ``load_done`` to the done beat gives 73.1%, 70.5%,

@@ -117,16 +117,16 @@ module fv_sched
 
   // Events at the ports, and the scheduler's own drops and screened retires as they enter
   // the retire register
-  logic                         dispatch;
-  logic                         drop;
-  logic [   JobW-1:0]           drop_job;
-  logic [        1:0]           screen_ret;
-  logic [        1:0][JobW-1:0] screen_job;
-  logic [NumJobs-1:0]           screen_onehot;
-  logic [NumJobs-1:0]           verdicts;
-  logic                         record;
-  logic                         end_token;
-  logic [     JobW:0]           allocated;
+  logic                           dispatch;
+  logic                           drop;
+  logic [     JobW-1:0]           drop_job;
+  logic [PassLanes-1:0]           screen_ret;
+  logic [PassLanes-1:0][JobW-1:0] screen_job;
+  logic [  NumJobs-1:0]           screen_onehot;
+  logic [  NumJobs-1:0]           verdicts;
+  logic                           record;
+  logic                           end_token;
+  logic [       JobW:0]           allocated;
 
   assign dispatch = job_valid_o && job_ready_i;
   assign drop = u_dut.drop_taken;
@@ -182,6 +182,19 @@ module fv_sched
       if (abort_o) begin
         dead_q <= dead_q | (engine_owned & ~offered_q & ~offered_now);
       end
+    end
+  end
+
+  // Swap of the previous cycle. An energy row comes back a cycle after its address, from
+  // the half that was decoding then, so a screen take right after a swap would get a row
+  // of the slot before.
+  logic swap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_q <= 1'b0;
+    end else begin
+      swap_q <= swap_o;
     end
   end
 
@@ -279,16 +292,16 @@ module fv_sched
   endfunction
 
   // A screened retire takes a job the screen marked, that was never dispatched nor retired,
-  // and only once the walk has linked every entry of the slot
+  // only once the walk has linked every entry of the slot, and never in a strobe cycle
   function automatic logic screen_retire_ok();
     logic ok;
     ok = screen_ret[0] || !screen_ret[1];
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < PassLanes; l++) begin
       ok = ok && (!screen_ret[l] || (!retired_q[screen_job[l]] && !dispatched_q[screen_job[l]]
                                      && verdicts[screen_job[l]]
                                      && (JobW + 1)'(screen_job[l]) < allocated
                                      && u_dut.u_rob.walked_q == u_dut.dec_count_q
-                                     && !retire_valid_i && !drop));
+                                     && !retire_valid_i && !drop && !turn_start_o));
     end
     return ok && (!(screen_ret[0] && screen_ret[1]) || screen_job[0] != screen_job[1]);
   endfunction
@@ -580,7 +593,7 @@ module fv_sched
                 || (u_dut.u_jobs.dispatched_q == '0 && !u_dut.u_jobs.sel_valid_q
                     && !u_dut.u_jobs.out_valid_q && u_dut.u_jobs.in_flight_q == '0));
     ok = ok && (u_dut.u_jobs.b_valid_q == '0 || (!drop_mode && walk_done));
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < PassLanes; l++) begin
       ok = ok && (!u_dut.u_jobs.b_valid_q[l]
                   || u_dut.u_jobs.b_screened_q[l] == verdicts[u_dut.u_jobs.b_job_q[l]]);
     end
@@ -790,6 +803,9 @@ module fv_sched
       assert (screen_retire_ok());
       assert (!job_valid_o || !verdicts[job_o.job]);
 
+      // The screen takes no energy row read across a swap
+      assert (!(u_dut.screen_take && swap_q));
+
       // Records in table order, then one end token per slot
       assert (record_ok());
       assert (end_ok());
@@ -809,6 +825,7 @@ module fv_sched
       cover (drop && dispatched_q[drop_job]);
       cover (end_token && dispatched_q != '0);
       cover (screen_ret == 2'b11);
+      cover (turn_start_o && (u_dut.u_jobs.b_valid_q & u_dut.u_jobs.b_screened_q) != '0);
       cover (end_token && (retired_q & verdicts) != '0 && dispatched_q != '0);
     end
   end
@@ -827,6 +844,10 @@ module fv_sched
   p_screen_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) screen_retire_ok())
   else $error("screened retire of job %0d out of place", screen_job[0]);
+
+  p_screen_row_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(u_dut.screen_take && swap_q))
+  else $error("screen took job %0d with an energy row read in a swap cycle", u_dut.alloc_job);
 
   p_screened_not_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |-> !verdicts[job_o.job])
