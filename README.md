@@ -161,9 +161,14 @@ Verification and Formal proofs.
 | Layout builds that pass every check | all | 21 of 26 (misses) | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +42.1 ps (`beta`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
-GATE_ROWS
+| Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
+| Register reset values and read-back, reduced netlist of commit 8761cf3 | nine registers | nine, and ten read back | `make gate-regs` |
+| Top-level cases on the reduced netlist of commit 8761cf3, same outputs as the RTL run | four | four | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots | `make formal-sva`, `unit/sched:fair` |
-CI_ROWS
+| Line and branch coverage | at least 90% | 99.3% and 99.7% | `make coverage` |
+| Cover points hit | all | 110 of 110 | `make coverage` |
+| Mutants killed | 30, at most two waived | 59 of 66 run, 5 proved equivalent, 2 waived, M75 pending | `make mutants` |
+| `.ci/run` on a clean clone, four cores (commit 323e5ef) | inside 120 minutes on two cores | 1,670 s, about 85 minutes of processor time, not timed on two cores | `.ci/run` (`make ci`) |
 | Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
 
 ## Known issues
@@ -190,7 +195,6 @@ Every item is a failing test, a missed target or work not yet done.
 - `csr`, `ingest` and `sched` passed before the pre-screen and have not been laid out
   since. Layouts before the 20 ps hold uncertainty keep their SDC 50/50 results
   (Hunedoara-SCL Architecture, Layout runs).
-GATE_ISSUES
 - The gate-level runs cover only the reduced build, without timing, PBCH, the adaptive
   list or byte strobes (Hunedoara-SCL Verification, Gate-level runs).
 - Mutant M75 survives the two-state unit benches. Its line matters only for an unknown
