@@ -213,23 +213,20 @@ list), and those of the pre-screen in CCE-energy pre-screen.
 Mutants and proofs
 ------------------
 
-``dv/mutants/table.tsv`` holds 59 mutants. In the ``.ci/run`` of the release 1.2
-tree, ``make mutants`` killed 37 and proved 3 equivalent, and M08 had left the table
-with its line. Of the two drawn in its place, M48 was killed and M49 proved
-equivalent in a run of those two alone (``python3 scripts/mutants.py run --only
-M48,M49``). M42 then left the table with its line when the metric-stop file moved
-out of ``hnd_csr``, and M50 was drawn from the lines of that move. A run of the
-``unit/csr`` mutants alone (``python3 scripts/mutants.py run --only
-M04,M11,M43,M48,M50``) killed all five. So the 44 rows drawn before the adaptive
-list stand at 38 killed, 4 proved equivalent and two waived, each with its reason in
-the table.
+``dv/mutants/table.tsv`` holds 67 mutants. In the ``.ci/run`` of commit 323e5ef,
+``make mutants`` killed 59 and proved 5 equivalent. Two rows are waived and M75 is
+pending, each with its reason in the table. Rows drawn from lines that later changes
+removed have left the table, and the table's header says why for each.
 
 Rows M51 to M65 were written by hand on the RTL lines that the adaptive list added or
 rewrote (``git diff 269ee7a -- rtl/``). They keep away from the engine's controller,
 gate, result stage and LLR memory and from ``hnd_result``, whose adaptive-list lines
 were still changing. Each is a slip that a designer could make on its line, and each
-was run alone (``python3 scripts/mutants.py run --only M51`` and so on). All fifteen
-were killed, so the table stands at 53 killed, 4 proved equivalent and two waived.
+was run alone (``python3 scripts/mutants.py run --only M51`` and so on), and all fifteen
+were killed. Rows M66 to M76 were drawn from the lines of the pre-screen, the registered
+energy read, the escalation gate and the masked sorter inputs. M75 survived its run
+alone: its line keeps an active candidate's metric off the sorter's input register while
+nothing is loaded, which only a four-state run with unwritten LLR words can see.
 
 .. list-table::
    :header-rows: 1

@@ -167,7 +167,7 @@ Verification and Formal proofs.
 | Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots | `make formal-sva`, `unit/sched:fair` |
 | Line and branch coverage | at least 90% | 99.3% and 99.7% | `make coverage` |
 | Cover points hit | all | 110 of 110 | `make coverage` |
-| Mutants killed | 30, at most two waived | 59 of 66 run, 5 proved equivalent, 2 waived, M75 pending | `make mutants` |
+| Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 pending, of 67 | `make mutants` |
 | `.ci/run` on a clean clone, four cores (commit 323e5ef) | inside 120 minutes on two cores | 1,670 s, about 85 minutes of processor time, not timed on two cores | `.ci/run` (`make ci`) |
 | Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
 
