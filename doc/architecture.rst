@@ -812,7 +812,7 @@ buffer under SDC 50/20), and ``llrslice`` has no finished layout.
 Layout runs
 ~~~~~~~~~~~
 
-21 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
+22 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
 gives the latest passing run of each, with the cells after layout, the worst slack of
 each corner and the peak memory of detailed routing. Every build in it routed all its
 nets. The runs marked SDC 50/20 used the SDC of today, with 50 ps of clock uncertainty
@@ -971,6 +971,13 @@ others with its fixed-value form. A dash marks a figure that was not recorded.
      - +83.6 / +17.9
      - 0
      - 77 min, 4.8 GB
+   * - ``crcpayload``
+     - 31253c8, SDC 50/20
+     - 28,055, 39.7%
+     - +1,256.5 / +1,824.6
+     - +90.5 / +33.8
+     - 0
+     - 77 min, 9.6 GB
    * - ``crcfinal``
      - release 1.1
      - 19,150, 44.4%
@@ -989,7 +996,7 @@ synthesis and was stopped early in detailed routing. ``sclresult`` now takes the
 margin flags of the final check instead of MARGIN_THRESH, and that RTL has not been
 laid out.
 
-The five builds that do not pass are these.
+The four builds that do not pass are these.
 
 * ``ratercv`` has no finished layout. Its best run (commit 33e74ab, ``make pnr
   PNR_BUILDS=ratercv PNR_CORES=4``, 30% core) finished global routing with no overflow
@@ -1012,7 +1019,8 @@ The five builds that do not pass are these.
   whole memory before the bit split (``llrmem``) routed globally with no overflow and
   +1,286.9 ps of setup slack at WC, and its detailed routing was stopped at 60% of the
   first pass (6,923 violations, 10.6 GB) for memory.
-* ``csrmstop`` and ``crcpayload`` have not been laid out.
+* ``csrmstop`` has no finished layout. Its first run, on the RTL of commit 31253c8, was
+  still in the flow when these figures were written down.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~

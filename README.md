@@ -158,7 +158,7 @@ Verification and Formal proofs.
 | The same, one-engine build | at least 0 | +432.2 ps (commit 16b404f) | `make synth SYNTH_BUILDS=one_engine` |
 | The same, engine with the adaptive list (`HND_NMAX` = 128) | at least 0 | +386.6 ps | `make synth SYNTH_BUILDS=engine` |
 | The same, scheduler and soft-bit store alone | at least 0 | +1,494.2 ps and +1,880.9 ps | `make synth SYNTH_BUILDS="sched ingest"` |
-| Layout builds that pass every check | all | 21 of 26 (misses) | `make pnr` |
+| Layout builds that pass every check | all | 22 of 26 (misses) | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +42.1 ps (`beta`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
@@ -188,9 +188,9 @@ Every item is a failing test, a missed target or work not yet done.
   with or without the metric stop (Hunedoara-SCL Decoder, Metric-stop tables, Results).
 - The no-early-termination, no-adaptive-list and plain builds have not been synthesized at
   full size (Hunedoara-SCL Architecture, Synthesis).
-- Five of the 26 layout builds do not pass. `ratercv` and `code` have no finished layout
+- Four of the 26 layout builds do not pass. `ratercv` and `code` have no finished layout
   (`ratercv` fails on M2 pin access in detailed routing), `llrslice` lost its first run to
-  the out-of-memory killer, and `csrmstop` and `crcpayload` have no result yet
+  the out-of-memory killer, and `csrmstop` has no result yet
   (Hunedoara-SCL Architecture, Layout runs).
 - `csr`, `ingest` and `sched` passed before the pre-screen and have not been laid out
   since. Layouts before the 20 ps hold uncertainty keep their SDC 50/50 results
