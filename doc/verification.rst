@@ -226,7 +226,8 @@ was run alone (``python3 scripts/mutants.py run --only M51`` and so on), and all
 were killed. Rows M66 to M76 were drawn from the lines of the pre-screen, the registered
 energy read, the escalation gate and the masked sorter inputs. M75 survived its run
 alone: its line keeps an active candidate's metric off the sorter's input register while
-nothing is loaded, which only a four-state run with unwritten LLR words can see.
+nothing is loaded, which only a four-state run can see, between passes when the
+node's costs are unknown.
 
 .. list-table::
    :header-rows: 1
