@@ -2505,22 +2505,27 @@ def assert_mix(case, want):
     assert not missing, f"case {case.name}: no job of kind {', '.join(sorted(missing))}"
 
 
-def mixed_slot_data(case, table, cfg, sizes, et=True):
+def mixed_slot_data(case, table, cfg, sizes, et=True, quiet=False):
     """Soft bits for a slot of AL4 entries: in turn a DCI that only the second pass finds, one
-    that the first pass finds, noise, and a DCI that neither pass may find."""
+    that the first pass finds, noise, and a DCI that neither pass may find. With quiet, an
+    entry over quiet CCEs, which the screen retires, comes before the weak DCI."""
+    kinds = ("second", "first", "quiet", "weak", "noise") if quiet else ("second", "first", "noise", "weak")
     data = {addr: case.noise() for addr in used_addrs(table, cfg)}
     for n, word in enumerate(table):
         first, c, mask = word & 0xFF, (word >> 12) & 3, (word >> 16) & 0xF
         a = sizes[mask.bit_length() - 1]
         rntis, valid, tx = cfg[c][0], cfg[c][1], n % 8
-        if n % 4 == 0:
+        kind = kinds[n % len(kinds)]
+        if kind == "second":
             cces = escalated_dci(case, a, rntis, valid, tx, 4, et=et)
-        elif n % 4 == 1:
+        elif kind == "first":
             cces = case.dci(a, rntis[tx], 4)
-        elif n % 4 == 2:
-            continue
-        else:
+        elif kind == "quiet":
+            cces = [quiet_cce(case) for _ in range(4)]
+        elif kind == "weak":
             cces = case.dci(a, rntis[tx], 4, WEAK_DCI_ESN0[4][-1])
+        else:
+            continue
         for i, llrs in enumerate(cces):
             data[cfg[c][3] + first + i] = llrs
     case.deliver(data)
@@ -3604,24 +3609,7 @@ def case_screen_al():
     case.table(table)
     for et in (True, False):
         case.w("CTRL", value=case.ctrl_word(et=et, screen=True))
-        data = {addr: case.noise() for addr in used_addrs(table, cfg)}
-        for n, word in enumerate(table):
-            first, c, mask = word & 0xFF, (word >> 12) & 3, (word >> 16) & 0xF
-            a = sizes[mask.bit_length() - 1]
-            rntis, valid, tx = cfg[c][0], cfg[c][1], n % 8
-            if n % 5 == 0:
-                cces = escalated_dci(case, a, rntis, valid, tx, 4, et=et)
-            elif n % 5 == 1:
-                cces = case.dci(a, rntis[tx], 4)
-            elif n % 5 == 2:
-                cces = [quiet_cce(case) for _ in range(4)]
-            elif n % 5 == 3:
-                cces = case.dci(a, rntis[tx], 4, WEAK_DCI_ESN0[4][-1])
-            else:
-                continue
-            for i, llrs in enumerate(cces):
-                data[cfg[c][3] + first + i] = llrs
-        case.deliver(data)
+        mixed_slot_data(case, table, cfg, sizes, et=et, quiet=True)
         case.strobe()
         assert_mix(case, ("first", "second", "missed"))
         screened, decoded = screened_jobs(case)
