@@ -88,12 +88,12 @@ reorder buffer). ``hnd_csr`` keeps both configuration banks in ``hnd_csr_bank``,
 flop FIFO of ``hnd_result`` and ``hnd_crc_fetch``. The modules of an engine are listed
 under Decoding engine.
 
-``hnd_csr_mstop`` sits beside ``hnd_csr`` in ``hnd_top``. ``hnd_csr`` forwards each
-APB transfer to it as a plain request (``reg_req_t``), and the file answers in the
-access phase from its own flops (``reg_rsp_t``), which ``hnd_csr`` ORs into its
-registered read data and PSLVERR. The file is written only while STATUS.CFG_IDLE is
-set. Its stop tables and gate thresholds reach the engines through the read port, and
-its screen thresholds and class boundaries reach ``hnd_sched`` as plain wires.
+``hnd_csr`` forwards each APB transfer to ``hnd_csr_mstop`` as a plain request
+(``reg_req_t``). The file answers in the access phase from its own flops
+(``reg_rsp_t``), and ``hnd_csr`` ORs the answer into its registered read data and
+PSLVERR. The file is written only while STATUS.CFG_IDLE is set. Its stop tables and
+gate thresholds reach the engines through the read port, and its screen thresholds
+and class boundaries reach ``hnd_sched`` as plain wires.
 
 The one RAM, the CCE store, sits behind ``hnd_ram_1p`` and the reset synchronizer
 behind ``hnd_rst_sync``. Types, widths, record layouts and register offsets come from
@@ -131,7 +131,7 @@ start event and selects the valid hypotheses (Hunedoara-SCL Decoder, CRC and pay
 A CRC bit's column is one-hot on the syndrome bit it finalizes, so one masked compare
 per hypothesis covers the distributed checks of both kinds. The retire carries one
 outcome and one lost flag for each kind, and the reorder buffer picks the pair that
-matches the kind of each entry, so an entry never counts a match of the other kind.
+matches the kind of each entry.
 
 The scheduler's own part of a slot is bounded. We count from the cycle in which the
 slot becomes the oldest slot without a slot end, which is the cycle after the previous
@@ -153,9 +153,9 @@ over within SlotBound = 19 + R + S + J + N + 2M cycles:
 
 For S = 1, N = 2 and R = J = M = 1 this gives 26 cycles. The scheduler proof (``make
 formal``) shows this bound unbounded in time, with the tables cut to 2 entries and 2
-jobs. The bound and its proof do not cover the pre-screen. With the screen enabled the
-bucket pass also waits for the last verdict and the turn for the last energy write,
-and neither the bound nor the proof has been redone for that.
+jobs. Neither the bound nor the proof covers the pre-screen. With the screen enabled
+the bucket pass also waits for the last verdict and the turn for the last energy
+write, and the bound has not been redone for that.
 
 Internal handshakes
 -------------------
@@ -163,74 +163,60 @@ Internal handshakes
 All handshakes are valid/ready, and the payload is stable while valid is high and
 ready is low, unless stated otherwise. Each carries its concurrent assertions.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 22 56
+===============================  ====================================  ============================================
+From, to                         Signals                               Use
+===============================  ====================================  ============================================
+sched to code                    ``job_valid``, ``job_ready``,         One dispatched job, with its slot, lowest
+                                 ``job`` (``job_t``)                   entry, key, K, E and the carrier's RNTIs as
+                                                                       latched at walk start.
+code to ratercv                  ``cjob_valid``, ``cjob_ready``,       The job with n, the mode and the info mask.
+                                 ``cjob`` (``code_job_t``)
+ratercv to ingest                ``store_rd_en``, ``store_rd_addr``,   Reads of the decode half, data one cycle
+                                 ``store_rd_data``                     after the address, no ready.
+ingest to sched                  ``dec_valid``                         The valid map of the decode half, for the
+                                                                       missing-CCE check.
+sched and ingest                 ``energy_row``, ``energy``,           Two row indices out, the two rows of 16 CCE
+                                 ``energy_pending``                    energies of the decode half back one cycle
+                                                                       later, and a flag that an energy write has
+                                                                       not landed.
+engine to ratercv                ``free_bufs``, ``load_buf``           The number of free channel buffers and the
+                                                                       one to load next.
+ratercv to engine                ``chbuf_wr_valid``, ``chbuf_wr``,     Channel-buffer writes, 16 LLRs a cycle, with
+                                 then ``load_done`` with ``load_buf``  no ready because they go only to a free
+                                 and ``load_job``                      buffer. ``load_done`` hands the buffer and
+                                                                       the job over.
+engine to result                 ``res_valid``, ``res_ready``,         Match beats and one done beat per job,
+                                 ``res`` (``eng_res_t``)               contiguous per engine. The scheduler also
+                                                                       sees ``res_valid`` and ``res_job``, for the
+                                                                       cut point.
+result to sched                  ``retire_valid``, ``retire``          One retire per decoded job with its outcome
+                                 (``retire_t``)                        and lost-descriptor flag. No ready, the
+                                                                       scheduler always takes it. ``screened`` is
+                                                                       always 0 here.
+sched to result                  ``stat_valid``, ``stat_ready``,       Status records in table order, then the slot
+                                 ``stat`` (``stat_req_t``)             end.
+sched to ingest and csr          ``turn_start``, ``swap``              ``turn_start`` is combinational in the
+                                                                       strobe cycle, seals the ingest half and
+                                                                       samples the commit bit. ``swap`` swaps the
+                                                                       halves.
+sched to code, ratercv, engines  ``abort``                             One-cycle pulse in the cycle after the turn
+                                                                       start.
+ratercv to sched                 ``rcv_idle``                          No store read is in progress, so the halves
+                                                                       may swap.
+csr to all                       ``ctrl`` (``ctrl_t``), ``bank``       Live control fields and the active bank.
+                                 (``bank_t``)
+csr_mstop to sched               ``screen_thresh``, ``mstop_bounds``   The 20 screen thresholds and the class
+                                                                       boundaries, static.
+===============================  ====================================  ============================================
 
-   * - From, to
-     - Signals
-     - Use
-   * - sched to code
-     - ``job_valid``, ``job_ready``, ``job`` (``job_t``)
-     - One dispatched job, with its slot, lowest entry, key, K, E and the
-       carrier's RNTIs as latched at walk start.
-   * - code to ratercv
-     - ``cjob_valid``, ``cjob_ready``, ``cjob`` (``code_job_t``)
-     - The job with n, the mode and the info mask.
-   * - ratercv to ingest
-     - ``store_rd_en``, ``store_rd_addr``, ``store_rd_data``
-     - Reads of the decode half, data one cycle after the address, no ready.
-   * - ingest to sched
-     - ``dec_valid``
-     - The valid map of the decode half, for the missing-CCE check.
-   * - sched and ingest
-     - ``energy_row``, ``energy``, ``energy_pending``
-     - Two row indices out, the two rows of 16 CCE energies of the decode half
-       back one cycle later, and a flag that an energy write has not landed.
-   * - engine to ratercv
-     - ``free_bufs``, ``load_buf``
-     - The number of free channel buffers and the one to load next.
-   * - ratercv to engine
-     - ``chbuf_wr_valid``, ``chbuf_wr``, then ``load_done`` with ``load_buf``
-       and ``load_job``
-     - Channel-buffer writes, 16 LLRs a cycle, with no ready because they go
-       only to a free buffer. ``load_done`` hands the buffer and the job over.
-   * - engine to result
-     - ``res_valid``, ``res_ready``, ``res`` (``eng_res_t``)
-     - Match beats and one done beat per job, contiguous per engine. The
-       scheduler also sees ``res_valid`` and ``res_job``, for the cut point.
-   * - result to sched
-     - ``retire_valid``, ``retire`` (``retire_t``)
-     - One retire per decoded job with its outcome and lost-descriptor flag. No
-       ready, the scheduler always takes it. ``screened`` is always 0 here.
-   * - sched to result
-     - ``stat_valid``, ``stat_ready``, ``stat`` (``stat_req_t``)
-     - Status records in table order, then the slot end.
-   * - sched to ingest and csr
-     - ``turn_start``, ``swap``
-     - ``turn_start`` is combinational in the strobe cycle, seals the ingest
-       half and samples the commit bit. ``swap`` swaps the halves.
-   * - sched to code, ratercv, engines
-     - ``abort``
-     - One-cycle pulse in the cycle after the turn start.
-   * - ratercv to sched
-     - ``rcv_idle``
-     - No store read is in progress, so the halves may swap.
-   * - csr to all
-     - ``ctrl`` (``ctrl_t``), ``bank`` (``bank_t``)
-     - Live control fields and the active bank.
-   * - csr_mstop to sched
-     - ``screen_thresh``, ``mstop_bounds``
-     - The 20 screen thresholds and the class boundaries, static.
-
-The turn (Hunedoara-SCL Interface, Slot turn) is a short sequence. The scheduler
-raises ``turn_start`` in the strobe cycle T, pulses ``abort`` in T+1 at every turn, and
-pulses ``swap`` once ``rcv_idle`` is high, ``energy_pending`` is low and at least two
-cycles have passed since T+1. In the abort cycle ``hnd_code`` and ``hnd_ratercv`` take
-no new job, and no channel-buffer write or ``load_done`` leaves ``hnd_ratercv``. A job
-offer to ``hnd_code`` that is still waiting is withdrawn in T+1 without ``job_ready``,
-the one place where a valid falls before its handshake. ``rcv_idle`` is high from the
-cycle after the abort, so without a pending energy write the swap comes at T+3.
+The scheduler raises ``turn_start`` in the strobe cycle T, pulses ``abort`` in T+1 at
+every turn, and pulses ``swap`` once ``rcv_idle`` is high, ``energy_pending`` is low
+and at least two cycles have passed since T+1 (Hunedoara-SCL Interface, Slot turn). In
+the abort cycle ``hnd_code`` and ``hnd_ratercv`` take no new job, and no channel-buffer
+write or ``load_done`` leaves ``hnd_ratercv``. A job offer to ``hnd_code`` that is
+still waiting is withdrawn in T+1 without ``job_ready``, which is the one place where
+a valid falls before its handshake. ``rcv_idle`` is high from the cycle after the
+abort, so without a pending energy write the swap comes at T+3.
 
 The abort cuts at the engine-to-result handshake (Hunedoara-SCL Interface, Abort cut
 point), because a result that has been offered may already have descriptors on the
@@ -239,10 +225,10 @@ those jobs itself through its one retire path.
 
 The ports of ``hnd_top`` are watched by ``hnd_port_checks``, which the top
 instantiates outside synthesis, so its assertions run in every top-level testbench.
-It checks the AXI4-Stream, APB4 and AXI4 rules and the reset behaviour that the
-interface specification gives, down to the PSLVERR of every offset and the burst
-length behind each WLAST. Its checks named ``a_env_`` are on the environment (the
-stream source, the APB master and the AXI4 slave), so a failure there points at the
+It checks the AXI4-Stream, APB4 and AXI4 rules and the reset behaviour of the
+interface specification, down to the PSLVERR of every offset and the burst length
+behind each WLAST. Its checks named ``a_env_`` are on the environment (the stream
+source, the APB master and the AXI4 slave), so a failure there points at the
 testbench.
 
 CCE-energy pre-screening
@@ -251,10 +237,9 @@ CCE-energy pre-screening
 Most candidates of a slot are empty. Nothing was sent on their CCEs, and their soft
 bits are noise at the scale that the demodulator's gain control sets. The pre-screen
 finds them from the soft-bit energy before any decode, so an empty candidate never
-takes an engine, a rate recovery or a code descriptor. It does not replace early
-termination, which still handles candidates that carry energy but no codeword for
-us, such as another handset's PDCCH, and the early-termination figure is measured
-with the screen off.
+takes an engine, a rate recovery or a code descriptor. Early termination still
+handles candidates that carry energy but no codeword for us, such as another
+handset's PDCCH, and the early-termination figure is measured with the screen off.
 
 Energy of a CCE
 ~~~~~~~~~~~~~~~
@@ -262,21 +247,19 @@ Energy of a CCE
 ``hnd_ingest`` adds up min(\|llr\|, 31) over the 108 soft bits of a CCE as its beats
 arrive, so -32 counts as 31 and lanes 12 to 15 of beat 6 are ignored. The energy is
 at most 108 x 31 = 3,348 and takes 12 bits (``EnergyW``). Its write lands a few
-cycles after TLAST, so it carries the half of its CCE with it, and
-``energy_pending`` stays high until it has landed. The turn holds the swap while
-``energy_pending`` is high, which keeps the last CCE of a slot from having its
-energy written into a half that already belongs to the decode side.
+cycles after TLAST and carries the half of its CCE with it. ``energy_pending`` stays
+high until the write has landed, and the turn holds the swap meanwhile, so the last
+CCE of a slot never has its energy written into a half that already belongs to the
+decode side.
 
-The energies follow the ownership of the soft bits and the valid map. The ingest side
-writes only its own half and the decode side reads only the sealed half. A CCE whose
-valid bit is clear has an energy that nobody reads, because a job with a missing CCE
-is never created. Each half holds 256 x 12 bits of flops, organized as 16 rows of 16
-CCEs (``EnergyRows``, ``EnergyRowCces``), and the decode side reads two whole rows a
-cycle through ``energy_row`` and ``energy``. The ingest registers the rows, so a row
-arrives one cycle after its address and comes from the decode half as it was in the
-address cycle. The screen uses only rows read during a walk with no turn in progress,
-and a strobe empties the screen before the next swap can come, so no read that it uses
-spans a swap.
+A CCE whose valid bit is clear has an energy that nobody reads, because a job with a
+missing CCE is never created. Each half holds 256 x 12 bits of flops, organized as 16
+rows of 16 CCEs (``EnergyRows``, ``EnergyRowCces``), and the decode side reads two
+whole rows a cycle through ``energy_row`` and ``energy``. The ingest registers the
+rows, so a row arrives one cycle after its address and comes from the decode half as
+it was in the address cycle. The screen uses only rows read during a walk with no turn
+in progress, and a strobe empties the screen before the next swap can come, so no read
+that it uses spans a swap.
 
 Screen pipeline
 ~~~~~~~~~~~~~~~
@@ -296,67 +279,42 @@ the rows are there when the new job enters the screen.
 3. The third stage adds the two partial sums to -T x AL. The sign of the result is
    the verdict.
 
-So a job is screened when its energy S is below T x AL. AL is a power of two, so
-T x AL is a shift, and S fits ``JobEnergyW`` (16 bits). The verdict is one bit per
-job in the job table. A threshold of 0 screens nothing. For example, an AL4 job with
-T = 100 is screened when its four CCEs add up to 399 or less. With any threshold
-above 0 an all-zero candidate is screened, which also keeps an empty PBCH region from
-passing the PBCH check as the all-zero codeword.
+A job is screened when its energy S is below T x AL. AL is a power of two, so T x AL
+is a shift, and S fits ``JobEnergyW`` (16 bits). The verdict is one bit per job in
+the job table. For example, an AL4 job with T = 100 is screened when its four CCEs
+add up to 399 or less.
 
 T is the screen threshold of the job's aggregation level and payload-size class,
 entry ``mstop_index(al, class)`` = 4 x level + class of ``screen_thresh``. The class
 is the number of class boundaries at or below K (``mstop_class``), the same class
-that picks the job's stop table, with K = A + 24 and A = 32 for PBCH. A smaller
-payload works at a lower Es/N0, so it needs a lower threshold at the same level. The
-20 thresholds are 12 bits each, in units of energy per CCE, and sit in the static
-register file of ``hnd_csr_mstop`` beside the stop tables and gate thresholds, with
-the same write rule. Their reset values and the study that chose them are given in
-Hunedoara-SCL Decoder, CCE-energy pre-screen.
+that picks the job's stop table, with K = A + 24 and A = 32 for PBCH. The 20
+thresholds are 12 bits each, in units of energy per CCE, and sit in
+``hnd_csr_mstop`` beside the stop tables and gate thresholds, with the same write
+rule. Their reset values and the study that chose them are given in Hunedoara-SCL
+Decoder, CCE-energy pre-screen.
 
 CTRL.SCREEN_ENABLE turns the screen on. The scheduler samples it at the turn, so it
-holds for the whole slot, and with it clear no job of that slot is screened. It is
-set after reset. Most top-level cases write CTRL = 3 (ENABLE and ET_ENABLE), which
-leaves the screen off, and a test that needs every soft bit at zero must leave it off
-as well.
+holds for the whole slot. Most top-level cases write CTRL = 3 (ENABLE and
+ET_ENABLE), which leaves the screen off.
 
 Screened jobs
 ~~~~~~~~~~~~~
 
-A screened job is never put in a bucket and never dispatched, and it writes no
-descriptor. It retires during the bucket pass, with ``retire.screened`` set, through
-the scheduler's one retire port. The bucket pass runs after the walk has linked every
-entry to its jobs, so a later entry that names the same job can never find it already
-retired, and it waits for the verdict of the last job before it starts. No engine
-result of the slot can retire during the bucket pass, because nothing of the slot has
+A screened job is never put in a bucket. It retires during the bucket pass, with
+``retire.screened`` set, through the scheduler's one retire port. The bucket pass
+waits for the verdict of the last job before it starts, and nothing of the slot has
 been dispatched yet, so the retire port sees only the screen and, after a strobe, the
-drops.
-
-The screen pipeline is part of the walk's idle condition. A strobe discards the
-verdicts in flight, and no screened job enters the retire register from the strobe
-cycle on. Drop mode then drops every job not yet retired exactly once, screened or not,
-as for any other strobe. A job whose screened retire was taken before the strobe cycle
-keeps it.
-
-An entry's outcome stays one of the four of the status record, and screened jobs
-count as neither detected nor terminated early:
-
-* detected if any of its jobs matched,
-* otherwise overrun if any of its jobs was dropped,
-* otherwise terminated early if every job that was not screened terminated early
-  and at least one was not screened,
-* otherwise not detected.
-
-The status record has per-size screened bits beside the per-size detected,
-terminated-early and dropped bits, so software sees which sizes were never decoded.
-CNT_SCREENED counts the screened jobs of a slot, and CNT_JOBS counts a job only when
-an engine decoded it. The screen has no build option and the BUILD register is
-unchanged. The register fields and record bits are given in Hunedoara-SCL Interface,
-Registers and Status record.
+drops. The screen pipeline is part of the walk's idle condition. A strobe discards the
+verdicts in flight, no screened job enters the retire register from the strobe cycle
+on, and drop mode then drops every job not yet retired. How screened jobs count in an
+entry's outcome, its record bits and the counters is given in Hunedoara-SCL Interface
+(CCE-energy pre-screen, Entry outcome). The screen has no build option and leaves the
+BUILD register unchanged.
 
 The slot budget and the per-decode budget are unchanged, because the screen only
-removes work. The 320-cycle budget from the strobe to the first job offer also
-holds with the screen on. The only cycles that the screen adds to it are the wait of
-the bucket pass for the last verdict, which comes three stages after its job was
+removes work. The 320-cycle budget from the strobe to the first job offer also holds
+with the screen on. The only cycles that the screen adds to it are the wait of the
+bucket pass for the last verdict, which comes three stages after its job was
 allocated.
 
 Decoding engine
@@ -420,11 +378,11 @@ then runs on the PEs of slots 0 to 3 and the path in slot 1 on those of slots 4 
 so each computes 32 LLR pairs a cycle on every f and g, and PE group k of a path
 computes word 4w + k of its stage, where w counts words of 32 LLRs. For example, an f
 into a Rate-0 node of 128 LLRs takes 16 cycles with one slot's PEs, 2 when lent and 4
-when shared. Everything that feeds the PEs follows that width: the LLR memory reads
-four words of block 0 or 1, the root four channel words, the partial sums 32 lanes, and
-the capture of slots 0 and 1 adds 32 lanes a cycle into the penalty sums. A stage of
-two shared words would need a drain cycle, so the next f takes its a half from the
-memory and its b half straight from the PEs.
+when shared. Everything that feeds the PEs follows that width. The LLR memory reads
+four words of block 0 or 1, the root four channel words and the partial sums 32
+lanes, and the capture of slots 0 and 1 adds 32 lanes a cycle into the penalty sums.
+A stage of two shared words would need a drain cycle, so the next f takes its a half
+from the memory and its b half straight from the PEs.
 
 Every decision runs one pass of the list. The candidate metrics go into the three
 sorter stages, and in the fourth cycle the survivors are placed into slots and
@@ -448,17 +406,18 @@ start. The metric-stop threshold of a node is ready two cycles after the walk re
 it, and the room left under it is registered ahead of the placement, so the stop is a
 single compare against the best survivor.
 
-The engine sends ``hnd_crc`` one ordered stream of events (``crc_evt_t``): a start,
-node bits, fork survivor maps and an end. They are applied strictly in order, so the
-CRC state is exact however far ``hnd_crc`` lags, and the engine waits for it only at
-the end of a decode or when its queue is full. ``hnd_scl_evtq`` holds two events and
-sends the information bits of the last Rate-1 or SPC node in the background, eight to
-an event, whenever the controller has nothing to send. Behind it ``hnd_crc`` keeps its
-own eight-entry queue and applies one event a cycle. The fetch stage registers the
-head event with its positions, and the apply stage updates every slot from that
-register in the next cycle. After the end event the final check takes three stages,
-and the result stage offers its beats back to back. Once loaded, the result stage
-ignores the abort, which is what makes the engine-to-result handshake the cut point.
+The engine sends ``hnd_crc`` one ordered stream of events (``crc_evt_t``) made of a
+start, node bits, fork survivor maps and an end. They are applied strictly in order,
+so the CRC state is exact however far ``hnd_crc`` lags, and the engine waits for it
+only at the end of a decode or when its queue is full. ``hnd_scl_evtq`` holds two
+events and sends the information bits of the last Rate-1 or SPC node in the
+background, eight to an event, whenever the controller has nothing to send. Behind it
+``hnd_crc`` keeps its own eight-entry queue and applies one event a cycle. The fetch
+stage registers the head event with its positions, and the apply stage updates every
+slot from that register in the next cycle. After the end event the final check takes
+three stages, and the result stage offers its beats back to back. Once loaded, the
+result stage ignores the abort, which is what makes the engine-to-result handshake the
+cut point.
 
 With the full list the queue of ``hnd_crc`` does not fill in a decode, whatever the
 job. ``hnd_crc`` applies the event at its head in the cycle it arrives, unless the
@@ -473,12 +432,9 @@ the plain build and every code of the decoder specification. The queue then hold
 most 2 events for K from 25 to 30, 4 from 31 to 40, 5 from 41 to 56, 4 from 57 to 83
 and 3 from 84 to 164. In a pass with a list of 2 a Rate-1 or SPC node sends its bits
 after a single fork, and there the same search fills the queue at some K
-(Hunedoara-SCL Decoder, Cycle budget at N = 512).
-
-So ``evt_ready`` falls in a full-list pass only while the apply stage is held, and the
-stall of ``hnd_scl_evtq`` stays for that case. Its cover point ``c_evt_stall`` is
-reached only in the ``crc_hold`` run of the engine testbench, which holds the apply
-stage by force, and every other run of the engine benches fails if the queue fills.
+(Hunedoara-SCL Decoder, Cycle budget at N = 512). So ``evt_ready`` falls in a
+full-list pass only while the apply stage is held, and the stall of ``hnd_scl_evtq``
+stays for that case.
 
 Passes of a job
 ~~~~~~~~~~~~~~~
@@ -534,7 +490,9 @@ node was captured with borrowed PEs.
 The ``al_cycles`` run of ``unit/engine_fast`` measures each pass at N = 512, on
 noise-only jobs of every DCI K from 36 to 164 at the three levels, with early
 termination off and every job escalating (``make test``). The first pass includes the
-gate and the restart.
+gate and the restart. The L = 2 pass meets its limit only because its two paths share
+the PEs. With each path on the eight PEs of its own slot the same run measured 561
+cycles.
 
 =======  ============  ====  =====
 Pass     Worst cycles  K     Limit
@@ -542,9 +500,6 @@ Pass     Worst cycles  K     Limit
 L = 2    408           164   450
 L = 8    791           164   800
 =======  ============  ====  =====
-
-The L = 2 pass meets its limit only because its two paths share the PEs. With each
-path on the eight PEs of its own slot the same run measured 561 cycles.
 
 Reliability order
 ~~~~~~~~~~~~~~~~~
@@ -556,7 +511,7 @@ eight LLRs is sorted by an odd-even merge network (19 compare-exchanges in six
 layers), and each pair of sorted groups is cut to its eight smallest by comparing
 entry i of one group with entry 7 - i of the other. In the second cycle each of the
 two bitonic halves left is sorted by a three-layer bitonic network, and the halves are
-merged by counting: entry i of one half goes to place i + c, where c is the number of
+merged by counting. Entry i of one half goes to place i + c, where c is the number of
 entries of the other half that come before it.
 
 The sorting networks compare the magnitude with the position index below it, so no two
@@ -681,7 +636,7 @@ Run                            Budget       Measured        Figure
 The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so the
 budget leaves about 20 cycles to spare. A code cache hit is checked to take at most 4
 cycles, and its exact figure is not logged. Every figure in this section was measured
-before the CCE-energy pre-screen was added to the RTL, and the rate-recovery and
+before the CCE-energy pre-screen was added to the RTL. The rate-recovery and
 code-descriptor benches give the same figures on the release 1.2 RTL of commit 33e74ab
 as on release 1.0. The accuracy, false-alarm and early-termination figures of ``make
 figures`` are given with their method in Hunedoara-SCL Decoder, Measured figures.
@@ -704,12 +659,12 @@ Option             Default  Effect
 =================  =======  ==============================================================
 
 The first four are parameters of ``hnd_top``. Each option leaves its logic out
-entirely, and the BUILD register reports all five. The pre-screen has no option and is
-in every build. The shipped builds are the default and the four builds that each leave
-out one option (one engine, no fast nodes, no early termination, no adaptive list), and
-every one of them is linted, elaborated and tested. Forks and metrics are the same with
-early termination on and off, so the same vectors give the same descriptors in both,
-except for decodes that the metric stop ends.
+entirely, and the BUILD register reports all five. The pre-screen is in every build.
+The shipped builds are the default and the four builds that each leave out one option
+(one engine, no fast nodes, no early termination, no adaptive list), and every one of
+them is linted, elaborated and tested. Forks and metrics are the same with early
+termination on and off, so the same vectors give the same descriptors in both, except
+for decodes that the metric stop ends.
 
 Layout plan
 -----------
@@ -773,41 +728,31 @@ in ``syn/pnr.mk``, each with its reason there: ``crcfinal`` places its 3,168 pin
 track apart, ``sclresult`` takes 25% core utilization for its 2,170 ports and their
 hold buffers, and ``ratercv`` takes 30%.
 
+The SDC gives 50 ps of clock uncertainty on setup and 20 ps on hold, with its reason
+in the SDC. With 20 ps on hold the ``psum`` run needed no hold buffer after clock tree
+synthesis (1,069 at 50 ps), and ``ratercv`` needed 248 (about 12,000 at 50 ps).
+
 Hold at the unit ports needs the most care. The SDC gives every input a 20 ps minimum
 delay, which is right against an ideal clock, but once the tree is built our capture
 flops sit a whole insertion delay behind the clock port. So after clock tree
 synthesis, just before its hold repair, the layout raises the minimum input delay to
 the smallest flop clock-to-Q at the fast corner, counted from the clock pin of the
-unit's earliest flop (``set_input_delay -reference_pin``, in ``syn/pnr_cts.tcl``). A
-neighbour on the same tree launches no earlier than that, and each corner adds the
-clock arrival that it computes at that pin. The hook writes its values to
-``4_input_hold.rpt``. The maximum input delays also count from that pin after clock
-tree synthesis, which is stricter. Note that this holds at the top only while no
-neighbour's flop sees a shorter insertion delay than the unit's own smallest. The
-fixed-value form of the hook, which most runs under Layout runs used, added the
-earliest insertion delay plus clock-to-Q, both at the fast corner, to every input. On
-the clock tree of ``sclresult`` it left 1,742 end points below zero hold slack at WC,
-where the reference pin leaves 106.
+unit's earliest flop (``set_input_delay -reference_pin``, in ``syn/pnr_cts.tcl``), and
+writes its values to ``4_input_hold.rpt``. A neighbour on the same tree launches no
+earlier than that, and the maximum input delays also count from that pin, which is
+stricter. Note that this holds at the top only while no
+neighbour's flop sees a shorter insertion delay than the unit's own smallest. Most
+runs under Layout runs used the older fixed-value form of the hook, which added the
+earliest insertion delay plus clock-to-Q at the fast corner to every input. On the
+clock tree of ``sclresult`` that form left 1,742 end points below zero hold slack at
+WC, where the reference pin leaves 106.
 
-What remains comes from the clock uncertainty that the SDC applied to hold, and from
-the spread of the tree. A register-to-register path gets part of it back as clock
-reconvergence pessimism, but a port shares no clock path with its capture flop. For
-example, ``final_i[1147]`` of ``hnd_scl_result`` reaches its flop at 171.3 ps at BC
-and must arrive no earlier than 190.2 ps (clock at 127.8 ps, 50 ps of uncertainty and
-12.4 ps of hold time), so unit inputs still take thousands of hold buffers at BC. Hold
-is repaired to a 20 ps margin, because the last repair runs after global routing and
-the routed clock nets still add a few picoseconds of skew (``hnd_csr`` without the
-margin ended at -3.1 ps at BC). ``ingest`` repairs to 60 ps, because the write data
-into its macros lost at least 37.5 ps of hold slack in detailed routing.
-
-The SDC gives 50 ps of clock uncertainty on setup and 20 ps on hold, with its reason
-in the SDC. With 20 ps on hold the ``psum`` run needed no hold buffer after clock tree
-synthesis (1,069 at 50 ps), and ``ratercv`` needed 248 (about 12,000 at 50 ps).
-
-Of the engine units that the adaptive list changed, ``nodecap``, ``ctrl`` and ``psum``
-pass their layouts on its RTL, and ``sclresult`` passes on the RTL before its margin
-flags moved into ``hnd_scl``. ``chbuf`` passes on the RTL of commit 31253c8 (one hold
-buffer under SDC 50/20), and ``llrslice`` has no finished layout.
+A port shares no clock path with its capture flop, so unit inputs still take hold
+buffers at BC. Hold is repaired to a 20 ps margin, because the last repair runs after
+global routing and the routed clock nets still add a few picoseconds of skew
+(``hnd_csr`` without the margin ended at -3.1 ps at BC). ``ingest`` repairs to 60 ps,
+because the write data into its macros lost at least 37.5 ps of hold slack in
+detailed routing.
 
 Layout runs
 ~~~~~~~~~~~
@@ -815,200 +760,62 @@ Layout runs
 22 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
 gives the latest passing run of each, with the cells after layout, the worst slack of
 each corner and the peak memory of detailed routing. Every build in it routed all its
-nets. The runs marked SDC 50/20 used the SDC of today, with 50 ps of clock uncertainty
-on setup and 20 ps on hold, and every other run used 50 ps on both (SDC 50/50). The engine units are at N_MAX = 128.
-``ctrl``, ``nodecap``, ``sclresult`` and ``mstop`` ran with the reference-pin hook, the
-others with its fixed-value form. A dash marks a figure that was not recorded.
+nets with no DRC violation. The runs marked SDC 50/20 used the present SDC, and every
+other run used 50 ps of uncertainty on both setup and hold (SDC 50/50). The engine
+units are at N_MAX = 128. ``ctrl``, ``nodecap``, ``sclresult`` and ``mstop`` ran with
+the reference-pin hook and the others with its fixed-value form. A dash marks a figure
+that was not recorded.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 16 17 17 15 7 16
-
-   * - Build
-     - RTL
-     - Cells, utilization
-     - Setup WC / BC (ps)
-     - Hold WC / BC (ps)
-     - DRC
-     - Run time, memory
-   * - ``csr``
-     - release 1.0
-     - 44,716, 57.9%
-     - +1,075.2 / +1,744.8
-     - +79.5 / +12.1
-     - 0
-     - 53 min, -
-   * - ``result``
-     - release 1.0
-     - 15,918, 60.5%
-     - +794.8 / +1,373.5
-     - +99.4 / +17.4
-     - 0
-     - 25 min, -
-   * - ``ingest``
-     - -
-     - 12,570, 41.1%
-     - +1,583.3 / +1,863.9
-     - +108.4 / +21.1
-     - 0
-     - 33 min, 12.3 GB
-   * - ``sched``
-     - release 1.1
-     - 37,279, 51.1%
-     - +1,397.0 / +1,587.5
-     - +69.4 / +6.5
-     - 0
-     - 150 min, 10.2 GB
-   * - ``ctrl``
-     - 8e23fbe
-     - 11,211, 57.3%
-     - +957.8 / +1,368.4
-     - +66.0 / +14.3
-     - 0
-     - 41.1 min, 3.3 GB
-   * - ``list``
-     - release 1.1
-     - 23,784, 44.1%
-     - +624.4 / +1,403.0
-     - +45.8 / +16.9
-     - 0
-     - 78 min, 7.1 GB
-   * - ``pe``
-     - release 1.1
-     - 16,551, 41.5%
-     - +889.6 / +1,362.8
-     - +110.9 / +45.5
-     - 0
-     - 27 min, 2.5 GB
-   * - ``rank``
-     - release 1.1
-     - 13,314, 41.8%
-     - +49.3 / +1,281.6
-     - +51.1 / +18.0
-     - 0
-     - 77 min, 4.2 GB
-   * - ``nodecap``
-     - b94f6e8
-     - 7,415, 47.7%
-     - +1,076.3 / +1,639.8
-     - +53.5 / +18.6
-     - 0
-     - 31.8 min, 2.8 GB
-   * - ``fork``
-     - node split, after release 1.1
-     - 29,123, 43.3%
-     - +504.1 / +1,294.2
-     - +46.6 / +18.1
-     - 0
-     - 109 min, 8.4 GB
-   * - ``nodeseq``
-     - -
-     - 1,608, 48.9%
-     - +1,911.6 / +2,149.5
-     - +22.6 / +16.9
-     - 0
-     - 7 min, 1.3 GB
-   * - ``mstop``
-     - release 1.2
-     - 3,648, 52.5%
-     - +1,106.0 / +1,573.2
-     - +65.4 / +17.5
-     - 0
-     - 15 min, 1.8 GB
-   * - ``pathmem``
-     - -
-     - 2,933, 40.9%
-     - +1,165.6 / +1,499.0
-     - +36.0 / +16.8
-     - 0
-     - 15 min, 1.8 GB
-   * - ``beta``
-     - 31253c8, SDC 50/20
-     - 21,254, 40.4%
-     - +42.1 / +932.7
-     - +89.3 / +33.8
-     - 0
-     - 45 min, 7.0 GB
-   * - ``chbuf``
-     - 31253c8, SDC 50/20
-     - 21,780, 42.1%
-     - +391.0 / +1,092.6
-     - +52.4 / +25.9
-     - 0
-     - 45 min, 7.2 GB
-   * - ``psum``
-     - c62b725, SDC 50/20
-     - 20,702, 39.3%
-     - +1,318.0 / +1,831.9
-     - +81.3 / +29.9
-     - 0
-     - 75 min, 6.3 GB
-   * - ``sclresult``
-     - 33e74ab
-     - 20,565, 42.5%
-     - +1,310.5 / +1,805.5
-     - +49.8 / +12.7
-     - 0
-     - 118.4 min, 5.6 GB
-   * - ``crcpos``
-     - release 1.1
-     - 15,448, 41.4%
-     - +1,083.9 / +1,774.5
-     - +50.2 / +18.5
-     - 0
-     - 131 min, 5.1 GB
-   * - ``crcfetch``
-     - release 1.1
-     - 16,983, 51.7%
-     - +1,023.2 / +1,512.3
-     - +46.1 / +17.2
-     - 0
-     - 54 min, 7.5 GB
-   * - ``crcapply``
-     - release 1.2
-     - 14,495, 42.3%
-     - +943.9 / +1,705.4
-     - +83.6 / +17.9
-     - 0
-     - 77 min, 4.8 GB
-   * - ``crcpayload``
-     - 31253c8, SDC 50/20
-     - 28,055, 39.7%
-     - +1,256.5 / +1,824.6
-     - +90.5 / +33.8
-     - 0
-     - 77 min, 9.6 GB
-   * - ``crcfinal``
-     - release 1.1
-     - 19,150, 44.4%
-     - +1,461.0 / +1,614.4
-     - +40.0 / +18.2
-     - 0
-     - 80 min, 7.8 GB
+==============  =============================  ======  =====  ==================  ================  =========  =======
+Build           RTL                            Cells   Util.  Setup WC, BC (ps)   Hold WC, BC (ps)  Run time   Memory
+==============  =============================  ======  =====  ==================  ================  =========  =======
+``csr``         release 1.0                    44,716  57.9%  +1,075.2, +1,744.8  +79.5, +12.1      53 min     \-
+``result``      release 1.0                    15,918  60.5%  +794.8, +1,373.5    +99.4, +17.4      25 min     \-
+``ingest``      \-                             12,570  41.1%  +1,583.3, +1,863.9  +108.4, +21.1     33 min     12.3 GB
+``sched``       release 1.1                    37,279  51.1%  +1,397.0, +1,587.5  +69.4, +6.5       150 min    10.2 GB
+``ctrl``        8e23fbe                        11,211  57.3%  +957.8, +1,368.4    +66.0, +14.3      41.1 min   3.3 GB
+``list``        release 1.1                    23,784  44.1%  +624.4, +1,403.0    +45.8, +16.9      78 min     7.1 GB
+``pe``          release 1.1                    16,551  41.5%  +889.6, +1,362.8    +110.9, +45.5     27 min     2.5 GB
+``rank``        release 1.1                    13,314  41.8%  +49.3, +1,281.6     +51.1, +18.0      77 min     4.2 GB
+``nodecap``     b94f6e8                        7,415   47.7%  +1,076.3, +1,639.8  +53.5, +18.6      31.8 min   2.8 GB
+``fork``        node split, after release 1.1  29,123  43.3%  +504.1, +1,294.2    +46.6, +18.1      109 min    8.4 GB
+``nodeseq``     \-                             1,608   48.9%  +1,911.6, +2,149.5  +22.6, +16.9      7 min      1.3 GB
+``mstop``       release 1.2                    3,648   52.5%  +1,106.0, +1,573.2  +65.4, +17.5      15 min     1.8 GB
+``pathmem``     \-                             2,933   40.9%  +1,165.6, +1,499.0  +36.0, +16.8      15 min     1.8 GB
+``beta``        31253c8, SDC 50/20             21,254  40.4%  +42.1, +932.7       +89.3, +33.8      45 min     7.0 GB
+``chbuf``       31253c8, SDC 50/20             21,780  42.1%  +391.0, +1,092.6    +52.4, +25.9      45 min     7.2 GB
+``psum``        c62b725, SDC 50/20             20,702  39.3%  +1,318.0, +1,831.9  +81.3, +29.9      75 min     6.3 GB
+``sclresult``   33e74ab                        20,565  42.5%  +1,310.5, +1,805.5  +49.8, +12.7      118.4 min  5.6 GB
+``crcpos``      release 1.1                    15,448  41.4%  +1,083.9, +1,774.5  +50.2, +18.5      131 min    5.1 GB
+``crcfetch``    release 1.1                    16,983  51.7%  +1,023.2, +1,512.3  +46.1, +17.2      54 min     7.5 GB
+``crcapply``    release 1.2                    14,495  42.3%  +943.9, +1,705.4    +83.6, +17.9      77 min     4.8 GB
+``crcpayload``  31253c8, SDC 50/20             28,055  39.7%  +1,256.5, +1,824.6  +90.5, +33.8      77 min     9.6 GB
+``crcfinal``    release 1.1                    19,150  44.4%  +1,461.0, +1,614.4  +40.0, +18.2      80 min     7.8 GB
+==============  =============================  ======  =====  ==================  ================  =========  =======
 
 The worst setup slack of these layouts is that of ``beta`` (+42.1 ps at WC), whose
 path report was not kept, then ``rank`` (+49.3 ps), on a path from ``half_q`` through
-the merge to ``order_o``, and the worst hold slack that of
-``sched`` (+6.5 ps at BC). ``csr`` passed only before the stop-table file moved out of
-it, and it has not been laid out in its present form. The run on the release 1.2 RTL
-with the file still inside (52,842 cells) put in 16,949 hold buffers after clock tree
-synthesis and was stopped early in detailed routing. ``sclresult`` now takes the nine
-margin flags of the final check instead of MARGIN_THRESH, and that RTL has not been
-laid out.
+the merge to ``order_o``. The worst hold slack is that of ``sched`` (+6.5 ps at BC).
 
-The four builds that do not pass are these.
+Several rows are older than the present RTL. ``csr`` passed only before the stop-table
+file moved out of it, and it has not been laid out in its present form. Of the engine
+units that the adaptive list changed, ``nodecap``, ``ctrl`` and ``psum`` pass on its
+RTL, and ``sclresult`` passes on the RTL before its margin flags moved into
+``hnd_scl``. ``sclresult`` now takes the nine margin flags of the final check instead
+of MARGIN_THRESH, and that RTL has not been laid out. ``chbuf`` passes on the RTL of
+commit 31253c8 with one hold buffer.
 
-* ``ratercv`` has no finished layout. Its best run (commit 33e74ab, ``make pnr
-  PNR_BUILDS=ratercv PNR_CORES=4``, 30% core) finished global routing with no overflow
-  and no setup violation, left 15,815 violations after the first detailed-routing pass
-  (as many as at 40%, mostly on M2, so from pin access rather than density), and was
-  ended by the out-of-memory killer at 13.1 GB with 6,127 at 80% of the second pass.
-  The run of commit c62b725 under SDC 50/20 (33,807 cells, 30% core) put in only 248
-  hold buffers and again routed globally with no overflow (M2 at 32.8%), but left
-  15,708 violations after the first pass, 8,283 of them end-of-line keep-out faults on
-  M2, 1,428 end-of-line and 1,020 shorts on M2. So the hold buffers were not the cause,
-  and the pin access on M2 is. That run was stopped in its second pass at 12.8 GB to
-  free the memory for the top-level tests, so it is not a full attempt either.
+The four builds below do not pass.
+
+* ``ratercv`` has no finished layout. At 30% core (``make pnr PNR_BUILDS=ratercv
+  PNR_CORES=4``) it routes globally with no overflow and no setup violation, but the
+  first detailed-routing pass leaves as many violations as at 40%, mostly on M2, so
+  the cause is pin access on M2 and not density. The run of commit c62b725 under SDC 50/20 (33,807 cells, M2 at 32.8% after
+  global routing) left 15,708 violations after that pass, 8,283 of them end-of-line
+  keep-out faults, 1,428 end-of-line and 1,020 shorts on M2. It was stopped in its
+  second pass at 12.8 GB to free memory, and the earlier run of commit 33e74ab was
+  ended in its second pass by the out-of-memory killer at 13.1 GB, so neither is a
+  full attempt.
 * ``code`` has no finished layout. At 40% it gets through global routing with no
   overflow at 38,873 cells and 46.5% utilization, with +934.6 ps of setup slack at WC
   and +20.1 ps of hold slack after it, and its detailed routing was stopped before it
@@ -1034,65 +841,55 @@ above this build stops the mother code at N = 128 and repeats it to fill E, so i
 cases are written with ``gen_top_cases --build reduced``, whose model and transmitter
 stop at N = 128 as well.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 14 68
-
-   * - Target
-     - Simulator
-     - Check
-   * - ``make gate-reset``
-     - Icarus
-     - Clock, reset and every flop start unknown. The six control outputs
-       (``s_axis_tready_o``, ``apb_pready_o``, ``m_axi_awvalid_o``,
-       ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``irq_o``) must be 0 in reset and
-       in the first cycle after it, then hold their idle values (TREADY and
-       PREADY 1, the rest 0) for 64 cycles.
-   * - ``make gate-regs``
-     - Icarus
-     - Reset values of ID, BUILD (0x771 in this build), CTRL, TABLE_COUNT,
-       STATUS, IRQ_ENABLE, SLOT_COUNT, DESC_BASE_LO and STAT_BASE_LO, then ten
-       registers written and read back. STAT_BASE_LO takes all ones and two
-       alternating patterns, so every read data bit is seen at 1 and at 0. Every
-       access must complete without wait states or PSLVERR, and the six control
-       outputs must hold their idle values.
-   * - ``make gate-top``
-     - Verilator and Icarus
-     - The top-level testbench runs each case of ``GATE_CASES`` on the RTL and
-       records the inputs and outputs of ``hnd_top`` at every falling edge. The
-       netlist replays those inputs in Icarus from unknown state, and its outputs
-       are sampled just before each rising edge. No control output may be X, and
-       every output must equal that of the RTL run (address and data only while
-       valid). The testbench then runs against a player of the netlist's outputs
-       that fails on any input that differs from the recording, so its own checks
-       against the reference model judge the netlist.
+===================  ==========  ==============================================================
+Target               Simulator   Check
+===================  ==========  ==============================================================
+``make gate-reset``  Icarus      Clock, reset and every flop start unknown. The six control
+                                 outputs (``s_axis_tready_o``, ``apb_pready_o``,
+                                 ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``,
+                                 ``irq_o``) must be 0 in reset and in the first cycle after it,
+                                 then hold their idle values (TREADY and PREADY 1, the rest 0)
+                                 for 64 cycles.
+``make gate-regs``   Icarus      Reset values of ID, BUILD (0x771 in this build), CTRL,
+                                 TABLE_COUNT, STATUS, IRQ_ENABLE, SLOT_COUNT, DESC_BASE_LO and
+                                 STAT_BASE_LO, then ten registers written and read back.
+                                 STAT_BASE_LO takes all ones and two alternating patterns, so
+                                 every read data bit is seen at 1 and at 0. Every access must
+                                 complete without wait states or PSLVERR, and the six control
+                                 outputs must hold their idle values.
+``make gate-top``    Verilator   The top-level testbench runs each case of ``GATE_CASES`` on
+                     and Icarus  the RTL and records the inputs and outputs of ``hnd_top`` at
+                                 every falling edge. The netlist replays those inputs in Icarus
+                                 from unknown state, and its outputs are sampled just before
+                                 each rising edge. No control output may be X, and every output
+                                 must equal that of the RTL run (address and data only while
+                                 valid). The testbench then runs against a player of the
+                                 netlist's outputs that fails on any input that differs from
+                                 the recording, so its own checks against the reference model
+                                 judge the netlist.
+===================  ==========  ==============================================================
 
 The cases of ``make gate-top`` are in ``dv/tests/cases/reduced``, and all of them run
 with early termination on and the reset metric-stop tables.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Case
-     - Stimulus
-   * - ``top_gate.txt``
-     - Reset values and register read-back, then one slot of two AL1 decodes
-       (one DCI with A = 40 and one noise candidate).
-   * - ``top_gate_levels.txt``
-     - One slot with a DCI at each level from AL1 to AL16 (A = 24, 40, 60, 40 and
-       100), so E runs from 108 to 1,728 on the N = 128 mother code, and an AL16
-       entry of three sizes over noise.
-   * - ``top_gate_pending.txt``
-     - Two carriers with eight AL2 entries. AWREADY is held low from the first
-       strobe on, and the next strobe comes 1,200 cycles later, so it finds the
-       first slot's jobs pending and they are dropped (outcome 3, OVERRUN). The
-       second slot is then decoded in full.
-   * - ``top_gate_ring.txt``
-     - A status ring of four records and a descriptor ring of two. A slot of
-       seven AL2 entries with four DCIs loses three records and two descriptors
-       at the full rings, and the next slot of three entries fits once the
-       testbench has read the rings.
+========================  ================================================================
+Case                      Stimulus
+========================  ================================================================
+``top_gate.txt``          Reset values and register read-back, then one slot of two AL1
+                          decodes (one DCI with A = 40 and one noise candidate).
+``top_gate_levels.txt``   One slot with a DCI at each level from AL1 to AL16 (A = 24, 40,
+                          60, 40 and 100), so E runs from 108 to 1,728 on the N = 128
+                          mother code, and an AL16 entry of three sizes over noise.
+``top_gate_pending.txt``  Two carriers with eight AL2 entries. AWREADY is held low from
+                          the first strobe on, and the next strobe comes 1,200 cycles
+                          later, so it finds the first slot's jobs pending and they are
+                          dropped (outcome 3, OVERRUN). The second slot is then decoded in
+                          full.
+``top_gate_ring.txt``     A status ring of four records and a descriptor ring of two. A
+                          slot of seven AL2 entries with four DCIs loses three records and
+                          two descriptors at the full rings, and the next slot of three
+                          entries fits once the testbench has read the rings.
+========================  ================================================================
 
 A failed case does not stop the others, and every case keeps its traces and logs in
 ``build/gate/cases/<case>``. One case can be run alone, for example ``make gate-top
@@ -1121,67 +918,46 @@ the netlist of commit 445b8ec. A missing reset flop, ``irq_o`` forced to X, inve
 reset values, stuck read-data bits and a stuck write enable each failed ``make
 gate-reset`` or ``make gate-regs`` on the release 1.0 netlist.
 
-On the release 1.2 netlist (commit 32ffa39) WVALID went X in the second cycle after
-reset and stayed X, through X pessimism in the simulation rather than a fault of the
-logic. The count of the W record FIFO of ``hnd_result`` (``u_wrec_fifo``) was updated
-through a term of the form ``wlast | !wlast`` in the gates, and WLAST came from the
-``is_desc`` bit of the FIFO head, which had no reset. From commit cf18f52 on,
-``hnd_fifo`` can reset the top bits of its entries (``ResetW``), and ``u_wrec_fifo``
-resets ``is_desc`` that way.
+Two earlier netlists turned outputs X through X pessimism in simulation rather than a
+fault of the logic, and the RTL now avoids both.
 
-On the netlist of commit cf18f52 the engine's outputs turned X in cycle 358 of
-``top_gate``, and the cause was again X pessimism. ``hnd_pmsort`` samples its inputs
-in every cycle, and between passes the costs from the node are undefined, so the
-sorter's outputs (``survive`` and ``sort_metric``) were X in cycles without a
-placement. Synthesis had folded the hold of ``pm_q`` into the placement data
-(``pm_d = active_d ? chosen - best : 0`` in ``hnd_scl_list``). The flop of bit 11 of
-slot 6, the best path with metric 0, took its D input through an OA222 cell whose
-second and third terms come from that subtraction. Both terms are 1 for any 0 or 1
-on the sorter's outputs, but X in simulation, so in cycle 339, with no placement, the
-metric turned X where the RTL holds it. The next placement read it as a candidate
-metric, and the X spread through the list, the CRC unit and the controller. We
-replayed the case with every unit output watched and evaluated the cone of that D
-input with its 73 unknown inputs set to 64 random patterns of 0 and 1, which gave the
-held value each time. From commit f1ff373 on, ``hnd_scl_list`` gives the sorter all
-ones for every candidate that a pass does not load live, so the sorter's outputs stay
-known, and in ``top_gate`` on the netlist of commit 8761cf3 no output of the list or
-the sorter is X after reset. A netlist of the present RTL without that change also
-passed ``top_gate``, with the sorter's outputs X between passes but every metric
-known, so whether the X shows depends on how synthesis shapes the hold logic.
+* On the release 1.2 netlist (commit 32ffa39) WVALID went X in the second cycle after
+  reset and stayed X. The count of the W record FIFO of ``hnd_result``
+  (``u_wrec_fifo``) was updated through a term of the form ``wlast | !wlast`` in the
+  gates, and WLAST came from the ``is_desc`` bit of the FIFO head, which had no reset.
+  From commit cf18f52 on, ``hnd_fifo`` can reset the top bits of its entries
+  (``ResetW``), and ``u_wrec_fifo`` resets ``is_desc`` that way.
+* On the netlist of commit cf18f52 the engine's outputs turned X in cycle 358 of
+  ``top_gate``. Between passes the costs from the node are undefined, so the outputs
+  of ``hnd_pmsort`` were X in cycles without a placement. Synthesis had folded the
+  hold of ``pm_q`` into the placement data (``pm_d = active_d ? chosen - best : 0`` in
+  ``hnd_scl_list``), so in cycle 339 a path metric took the X through an OA222 cell
+  whose terms are 1 for any known sorter output, and the next placement spread it.
+  The cone of that D input with its 73 unknown inputs set to 64 random patterns gave
+  the held value each time. From commit f1ff373 on, ``hnd_scl_list`` gives the sorter
+  all ones for every candidate that a pass does not load live, so the sorter's
+  outputs stay known. A netlist of the present RTL without that change also passed
+  ``top_gate``, so whether the X shows depends on how synthesis shapes the hold logic.
 
 The present runs use the reduced netlist of commit 8761cf3, which has 661,955 cells
 (61,142 flops, 16,187 of them with an asynchronous reset, and six macros) and
 101,080 um2 of cell area. Its synthesis took 38 minutes with a peak of 2.3 GB.
 Compiling the netlist in Icarus peaks at 7.2 GB, so a gate-level target needs that
 much free memory for its first two minutes. ``make gate-top`` built its three
-testbenches in about 2 minutes. Every run passed.
+testbenches in about 2 minutes. Every run passed, and in ``top_gate`` no output of the
+list or the sorter is X after reset. The register bench takes the expected ID from the
+register header, and CTRL resets to 0xA (ET_ENABLE and SCREEN_ENABLE).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Run
-     - Time
-     - Result
-   * - ``make gate-reset``
-     - 103 s
-     - Passed.
-   * - ``make gate-regs``
-     - 105 s
-     - Passed. The bench takes the expected ID from the register header, and CTRL
-       resets to 0xA (ET_ENABLE and SCREEN_ENABLE).
-   * - ``top_gate``
-     - 234 s
-     - Passed, 930 cycles, no output differs from the RTL run.
-   * - ``top_gate_levels``
-     - 1,112 s
-     - Passed, 2,975 cycles, no output differs from the RTL run.
-   * - ``top_gate_pending``
-     - 1,025 s
-     - Passed, 3,865 cycles, no output differs from the RTL run.
-   * - ``top_gate_ring``
-     - 738 s
-     - Passed, 3,400 cycles, no output differs from the RTL run.
+======================  ========  ======  ===========================================
+Run                     Time      Cycles  Result
+======================  ========  ======  ===========================================
+``make gate-reset``     103 s             Passed.
+``make gate-regs``      105 s             Passed.
+``top_gate``            234 s     930     Passed, no output differs from the RTL run.
+``top_gate_levels``     1,112 s   2,975   Passed, no output differs from the RTL run.
+``top_gate_pending``    1,025 s   3,865   Passed, no output differs from the RTL run.
+``top_gate_ring``       738 s     3,400   Passed, no output differs from the RTL run.
+======================  ========  ======  ===========================================
 
 What the gate-level runs leave out is given in Hunedoara-SCL Verification,
 Gate-level runs.
@@ -1202,7 +978,9 @@ placement the synchronized reset is one unbuffered net to every flop, so the rec
 and removal checks are turned off and only data pins are timed.
 ``scripts/synth_report.py`` prints the cells and area of each unit, the flop and macro
 counts, the worst and total negative slack and the ten worst end points. Flow output
-goes to ``build/synth``.
+goes to ``build/synth``. Note that ABC buffers a net of high fanout before placement
+as a chain of ``BUFx2`` cells, each driving ten pins, and the slacks below include
+these chains.
 
 ``make synth SYNTH_BUILDS=one_engine`` on the RTL of commit 16b404f meets 3.0 ns at WC
 with +432.2 ps of worst slack, again at the half-merge registers of the reliability
@@ -1245,34 +1023,21 @@ Scheduler and soft-bit store
 flattened, and time them in the same way. Their ports get the SDC's 20% of the cycle,
 so the energy row read, which crosses from the scheduler to the store, is timed as a
 flop-to-port path in one build and a port-to-flop path in the other. Both builds were
-run on the RTL of commit 5e9fe0b, in which the store registers the energy rows.
+run on the RTL of commit 5e9fe0b, in which the store registers the energy rows. The
+memory figure is the peak of the largest process of the run.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 22 22 26 18
-
-   * - Build
-     - Cells
-     - Worst slack at WC
-     - Worst end point
-     - Run time, memory
-   * - ``sched``
-     - 85,215 (10,320 flops)
-     - +1,494.2 ps
-     - ``turn_start_o``
-     - 207 s, 0.6 GB
-   * - ``ingest``
-     - 50,400 (7,201 flops, six macros)
-     - +1,880.9 ps
-     - ``energy_o`` register
-     - 74 s, 0.5 GB
+==========  ================================  ==================  ======================  ===========  ======
+Build       Cells                             Worst slack at WC   Worst end point         Run time     Memory
+==========  ================================  ==================  ======================  ===========  ======
+``sched``   85,215 (10,320 flops)             +1,494.2 ps         ``turn_start_o``        207 s        0.6 GB
+``ingest``  50,400 (7,201 flops, six macros)  +1,880.9 ps         ``energy_o`` register   74 s         0.5 GB
+==========  ================================  ==================  ======================  ===========  ======
 
 Neither build has a failing end point. A ``report_checks`` through the row ports of
 the two netlists shows the row address reaching ``energy_row_o`` 659 ps after the clock
 (+1,691.0 ps of slack), and the store taking 447 ps from ``energy_row_i`` to its row
-register, so before placement the whole read comes to about 1.1 ns of the
-2.95 ns cycle when the two units sit side by side. The memory figure is the peak of the
-largest process of the run.
+register, so before placement the whole read comes to about 1.1 ns of the 2.95 ns
+cycle when the two units sit side by side.
 
 Engine timing
 ~~~~~~~~~~~~~
@@ -1297,6 +1062,3 @@ a pairwise tree, five adders deep, because a chain of 32 adders missed 3.0 ns in
 engine build. ``make synth SYNTH_BUILDS=nodecap`` times that capture alone at N_MAX =
 512 (``CapLanes`` = 32), and it went from -706.2 ps and 9,983 cells with the chain to
 +1,122.3 ps and 5,457 cells with the tree.
-
-Note that ABC buffers a net of high fanout before placement as a chain of ``BUFx2``
-cells, each driving ten pins, and the slacks above include these chains.
