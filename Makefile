@@ -110,8 +110,11 @@ tables-check:
 model-test:
 	$(PYTHON) -m dv.model.test_model
 
+# MODEL_ARGS passes options to the script, e.g. MODEL_ARGS="--adaptive --workers 2" for the
+# adaptive list on its reset gate
+MODEL_ARGS ?=
 model:
-	$(PYTHON) -m dv.model.figures
+	$(PYTHON) -m dv.model.figures $(MODEL_ARGS)
 
 # Stop-rule curves and per-class table fit on the tuning frames, outside CI
 et-study:

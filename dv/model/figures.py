@@ -1,5 +1,6 @@
 """Accuracy, false-alarm and early-termination figures of the model against the floating-point CA-SCL."""
 import argparse
+import functools
 import json
 import multiprocessing
 import pathlib
@@ -8,13 +9,13 @@ import time
 
 import numpy as np
 
-from . import candidate, cycles, float_scl
+from . import adaptive, candidate, cycles, float_scl
 from .candidate import (PBCH_E, PBCH_K, exact_llr, figures_amplitude, noise_only, pbch_transmit_bits, qpsk_channel,
                         quantize, random_payload, transmit_bits)
 from .code import build_code, rate_recover
-from .decoder import (MSTOP_BOUNDS_RESET, MSTOP_CODE_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC, MSTOP_LEVELS,
-                      MSTOP_STEPS, MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, DecodeJob, decode, mstop_step,
-                      mstop_table_index)
+from .decoder import (LIST_SIZE, MSTOP_BOUNDS_RESET, MSTOP_CODE_CLASSES, MSTOP_ENTRY_MAX, MSTOP_FRAC,
+                      MSTOP_LEVELS, MSTOP_STEPS, MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, DecodeJob, decode,
+                      mstop_step, mstop_table_index)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 POINTS_FILE = ROOT / "dv" / "tests" / "cases" / "operating_points.txt"
@@ -84,23 +85,33 @@ def _trace(res, ch=None, rntis=None):
                 final=np.array(res.acct, dtype=np.int32), early=res.early)
 
 
-def _signal_chunk(args):
-    """Paired frames: float CA-SCL and the model on the same received samples. A PBCH job is named
-    by PBCH entries alone, so only its PBCH hypothesis is checked."""
-    k, e, esn0, frames, seed, paired, pbch = args
+def _signal_frames(k, e, esn0, frames, seed, pbch):
+    """RNTIs of the chunk, then the payload, received samples and recovered channel of each frame."""
     rng = np.random.default_rng(seed)
     code = build_code(k, e)
     rntis = (TX_RNTI,) + tuple(int(v) for v in rng.integers(0, 0x10000, 7))
-    rows = []
     for _ in range(frames):
         payload = random_payload(k - 24, rng)
         bits = pbch_transmit_bits(payload) if pbch else transmit_bits(payload, TX_RNTI, k, e)
         received = qpsk_channel(bits, esn0, rng)
+        yield rntis, payload, received, rate_recover(code, quantize(received, figures_amplitude(esn0)))
+
+
+def _found(matches, want, pbch):
+    """A PBCH job is named by PBCH entries alone, so only its PBCH hypothesis is checked."""
+    return [m for m in matches if m.pbch == pbch and (pbch or m.rnti_idx == 0) and m.payload == want]
+
+
+def _signal_chunk(args):
+    """Paired frames: float CA-SCL and the model on the same received samples."""
+    k, e, esn0, frames, seed, paired, pbch = args
+    code = build_code(k, e)
+    rows = []
+    for rntis, payload, received, ch in _signal_frames(k, e, esn0, frames, seed, pbch):
         ref = float_scl.decode(code, exact_llr(received, esn0), None if pbch else TX_RNTI) if paired else None
-        ch = rate_recover(code, quantize(received, figures_amplitude(esn0)))
         res = decode(_job(k, e, ch, rntis, None, pbch=pbch), record_events=False, record_norm=True)
         want = sum(int(b) << i for i, b in enumerate(payload))
-        hit = [m for m in res.matches if m.pbch == pbch and (pbch or m.rnti_idx == 0) and m.payload == want]
+        hit = _found(res.matches, want, pbch)
         wrong = [m.margin for m in res.matches if not hit or m is not hit[0]]
         rows.append(dict(float_ok=(ref is not None and np.array_equal(ref, payload)) if paired else None, ok=bool(hit),
                          margin=hit[0].margin if hit else -1, wrong=wrong,
@@ -123,6 +134,33 @@ def _noise_chunk(args):
     for rntis, ch in _noise_frames(k, e, esn0, frames, seed):
         res = decode(_job(k, e, ch, rntis, None, pbch=pbch), record_events=False, record_norm=True)
         rows.append(dict(margins=[m.margin for m in res.matches], **_trace(res, ch if frames == 1 else None, rntis)))
+    return rows
+
+
+def _adaptive_chunk(args, noise, margin_thresh):
+    """Frames or noise-only decodes of a chunk through both passes of the adaptive list, with the
+    reset stop tables and the gate at its reset entry. A noise-only decode that did not escalate
+    is decoded once more with L = 8 for its list-off cycles, which otherwise are its second pass."""
+    k, e, esn0, frames, seed, _, pbch = args
+    al = e // 108
+    gate = adaptive.gate_rule(adaptive.GATE_ENTRIES_RESET[mstop_table_index(al, k, MSTOP_BOUNDS_RESET)])
+    settings = adaptive.Settings(et_enable=True, adaptive=True, margin_thresh=margin_thresh)
+    if noise:
+        source = ((rntis, None, ch) for rntis, ch in _noise_frames(k, e, esn0, frames, seed))
+    else:
+        source = ((rntis, sum(int(b) << i for i, b in enumerate(payload)), ch)
+                  for rntis, payload, _, ch in _signal_frames(k, e, esn0, frames, seed, pbch))
+    rows = []
+    for rntis, want, ch in source:
+        job = _job(k, e, ch, rntis, MSTOP_TABLES_RESET, al, pbch)
+        res = adaptive.decode_job(job, settings, gate)
+        row = dict(ok=want is not None and bool(_found(res.reported, want, pbch)), reported=len(res.reported),
+                   escalated=res.escalated, passes=[adaptive.pass_cycles(r) for r in res.passes],
+                   total=res.total_cycles)
+        if noise:
+            full = res.passes[1] if res.escalated else decode(job, record_events=False, list_size=LIST_SIZE)
+            row["list_off"] = adaptive.pass_cycles(full)
+        rows.append(row)
     return rows
 
 
@@ -163,19 +201,23 @@ def _split(pool, fn, k, e, esn0, frames, seed, paired=False, pbch=False, chunk=1
     return [row for rows in pool.map(fn, jobs) for row in rows]
 
 
-def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKERS, seed_offset=0):
+def simulate(points, frames, noise, frame_set, log, paired=False, workers=WORKERS, seed_offset=0,
+             chunks=(_signal_chunk, _noise_chunk), save=None):
     signal_seed, noise_seed = (seed + seed_offset for seed in SEEDS[frame_set])
+    signal_chunk, noise_chunk = chunks
     data = []
     dci = [p for p in points if not p[4] and not p[5]] or points
     with multiprocessing.Pool(workers) as pool:
         for index, (k, e, esn0, name, pbch, extra) in enumerate(points):
-            rows = _split(pool, _signal_chunk, k, e, esn0, frames, signal_seed + index, paired, pbch)
+            rows = _split(pool, signal_chunk, k, e, esn0, frames, signal_seed + index, paired, pbch)
             # the PBCH point and every extra point take as many noise-only decodes as one DCI point
             share = noise // len(dci) + (1 if index < noise % len(dci) else 0)
-            noise_rows = _split(pool, _noise_chunk, k, e, esn0, share, noise_seed + index, pbch=pbch)
+            noise_rows = _split(pool, noise_chunk, k, e, esn0, share, noise_seed + index, pbch=pbch)
             data.append(dict(k=k, e=e, esn0=esn0, name=name, pbch=pbch, extra=extra, signal=rows, noise=noise_rows,
                              seed_offset=seed_offset, noise_units=candidate.FIGURES_NOISE))
             log(f"{name}: {esn0:+.2f} dB, {frames} frames and {share} noise-only decodes simulated")
+            if save:
+                save(data)
     return data
 
 
@@ -320,6 +362,66 @@ def report(points, tables, bounds, log, margin_thresh=0):
                                                           for p in dci) + f", mean cycle share {shared.mean():.3f}")
 
 
+def report_adaptive(data, log):
+    """Figures with the adaptive list on. The cycle shares are over a full L = 8 decode with early
+    termination off, and the mean over the DCI points weighs every noise-only decode alike."""
+    groups = {"dci": [], "all": []}
+    for point in data:
+        full = cycles.decode_cycles(_full_acct(build_code(point["k"], point["e"])))
+        signal, noise = point["signal"], point["noise"]
+        lost = sum(not r["ok"] for r in signal)
+        alarms = sum(r["reported"] for r in noise)
+        up = [r for r in signal if r["escalated"]]
+        noise_up = [r for r in noise if r["escalated"]]
+        share = np.array([r["total"] for r in noise]) / full
+        share_off = np.array([r["list_off"] for r in noise]) / full
+
+        def mean(rows, index):
+            return f"{np.mean([r['passes'][index] for r in rows]):.1f}" if rows else "-"
+
+        log(f"{point['name']}: list on {lost / len(signal):.4f} ({lost} of {len(signal)} frames), "
+            f"{len(up)} escalated, mean cycles of a frame {np.mean([r['total'] for r in signal]):.1f}; "
+            f"{len(noise)} noise-only decodes, {alarms} false alarms, {len(noise_up)} escalated, "
+            f"cycle share {share.mean():.3f} (list off {share_off.mean():.3f})")
+        log(f"{point['name']}: mean pass cycles, L = 2 {mean(signal, 0)} on frames and {mean(noise, 0)} on "
+            f"noise, L = 8 {mean(up, 1)} on escalated frames and {mean(noise_up, 1)} on noise; full L = 8 "
+            f"decode {full:.1f}")
+        if not point.get("pbch"):
+            groups["all"].append((share, share_off, alarms))
+            if not point.get("extra"):
+                groups["dci"].append((share, share_off, alarms))
+    names = {"dci": "all noise-only DCI decodes", "all": "with the extra points"}
+    for key, group in groups.items():
+        if not group or (key == "all" and len(group) == len(groups["dci"])):
+            continue
+        share = np.concatenate([g[0] for g in group])
+        share_off = np.concatenate([g[1] for g in group])
+        log(f"{names[key]}: mean cycle share {share.mean():.3f} (list off {share_off.mean():.3f}), "
+            f"{sum(g[2] for g in group)} false alarms in {len(share)}")
+
+
+def run_adaptive(args, log, lines, start):
+    """Frames and noise-only decodes of the point files through the adaptive list, saved after
+    every point so that a stopped run keeps what it finished."""
+    out = pathlib.Path(f"{args.out}_adaptive_{args.set}")
+    out.parent.mkdir(parents=True, exist_ok=True)
+    if args.rows:
+        data = pickle.loads(pathlib.Path(args.rows).read_bytes())
+        candidate.FIGURES_NOISE = data[0].get("noise_units", candidate.FIGURES_NOISE)
+    else:
+        points = read_points(args.points, None if args.no_pbch else args.pbch_points, args.extra_points)
+        chunks = tuple(functools.partial(_adaptive_chunk, noise=noise, margin_thresh=args.margin_thresh)
+                       for noise in (False, True))
+        data = simulate(points, args.frames, args.noise, args.set, log, False, args.workers, args.seed_offset,
+                        chunks, lambda done: out.with_suffix(".pkl").write_bytes(pickle.dumps(done)))
+    log(f"adaptive list on: first pass L = {adaptive.FIRST_LIST}, reset stop tables, class boundaries "
+        + " ".join(str(v) for v in MSTOP_BOUNDS_RESET) + f", gate rule {adaptive.GATE_RULE} with its reset "
+        f"entries, MARGIN_THRESH {args.margin_thresh}")
+    report_adaptive(data, log)
+    log(f"run time {time.time() - start:.0f} s on {args.workers} workers")
+    out.with_suffix(".json").write_text(json.dumps(dict(log=lines), indent=1))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--frames", type=int, default=4000)
@@ -346,7 +448,12 @@ def main():
     parser.add_argument("--seed-offset", type=int, default=0, help="added to the set's signal and noise seeds")
     parser.add_argument("--noise-units", type=float, help="noise level of the demodulator's gain control in soft-bit "
                         "units, instead of the model's")
+    parser.add_argument("--adaptive", action="store_true", help="decode with the adaptive list on, the gate and "
+                        "stop tables at their reset values")
     args = parser.parse_args()
+    if args.adaptive and (args.paired or args.tune or args.tables or args.bounds or args.alarms):
+        parser.error("--adaptive takes the reset tables and gate, and no --paired, --tune, --tables, --bounds "
+                     "or --alarms")
     if args.noise_units:
         candidate.FIGURES_NOISE = args.noise_units
     start = time.time()
@@ -355,6 +462,10 @@ def main():
     def log(text):
         print(text, flush=True)
         lines.append(text)
+
+    if args.adaptive:
+        run_adaptive(args, log, lines, start)
+        return
 
     out = pathlib.Path(args.out + f"_{args.set}")
     out.parent.mkdir(parents=True, exist_ok=True)

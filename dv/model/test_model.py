@@ -1388,6 +1388,35 @@ def test_adaptive_gate_reset():
         assert adaptive.gate_reset(table)(None, first) == adaptive.gate_rule(entry)(None, first)
 
 
+def test_figures_adaptive_against_list_off():
+    """The adaptive figures decode the list-off figures' frames. At the reset gate every first pass
+    without a report escalates, so an escalated frame is lost exactly when the list-off figures
+    lose it with the reset table, and a noise-only decode costs the list-off figures' cycles in
+    its second pass."""
+    import functools
+    from . import adaptive, figures
+    point = [(36, 216, -3.60, "K = 36, AL2", False, False)]
+    table = MSTOP_TABLES_RESET[mstop_table_index(2, 36, MSTOP_BOUNDS_RESET)]
+    assert adaptive.GATE_ENTRIES_RESET[mstop_table_index(2, 36, MSTOP_BOUNDS_RESET)] == adaptive.GATE_NO_LIMIT
+    off = figures.Point(figures.simulate(point, 100, 100, "report", lambda text: None, workers=2)[0], 0, "report")
+    chunks = tuple(functools.partial(figures._adaptive_chunk, noise=noise, margin_thresh=0) for noise in (False, True))
+    on = figures.simulate(point, 100, 100, "report", lambda text: None, workers=2, chunks=chunks)[0]
+
+    lost = off.lost(table)
+    escalated = [i for i, row in enumerate(on["signal"]) if row["escalated"]]
+    assert escalated and len(escalated) < 100
+    for i in escalated:
+        assert on["signal"][i]["ok"] == (not lost[i]), i
+    assert all(row["ok"] for row in on["signal"] if not row["escalated"])
+
+    _, share = off.noise_figures(table)
+    for i, row in enumerate(on["noise"]):
+        assert row["escalated"] or row["reported"], i
+        assert np.isclose(row["list_off"] / off.full, share[i]), i
+        if row["escalated"]:
+            assert len(row["passes"]) == 2 and row["passes"][1] == row["list_off"]
+            assert np.isclose(row["total"], sum(row["passes"]) + adaptive.GATE_CYCLES + adaptive.RESTART_CYCLES)
+
 
 def test_adaptive_gate_compare():
     from . import adaptive

@@ -265,6 +265,17 @@ smallest K of each class (Fitting a class table). Besides the normalization sums
 decoder records at every normalization the best path's frozen penalty and frozen
 magnitude, the lowest metric among unmarked paths and their number.
 
+`--adaptive` decodes the same frames and noise-only candidates with the adaptive list on
+(`adaptive.decode_job`, first pass L = 2, the gate at its reset entries, MARGIN_THRESH 0
+unless `--margin-thresh` is given) and the reset stop tables, so no table can be evaluated
+afterwards. For each point it prints the block errors, the false alarms, how many frames
+and noise-only decodes escalated, the mean cycles of each pass, and the noise-only cycles
+with the list on and off as a share of a full L = 8 decode with early termination off.
+A noise-only decode that stops after its first pass is decoded once more with L = 8 for
+the list-off share. The rows go to `build/model/figures_adaptive_report.pkl` after every
+point, and `--rows` prints the report again from them. `make model MODEL_ARGS="--adaptive"`
+runs it.
+
 The soft bits come from the demodulator model with its gain control (`figures_amplitude`
 in `candidate.py`), which holds the noise at a standard deviation of 6 soft-bit units at
 every point. The figures of `make model` at the reset configuration, with their run, are
