@@ -883,7 +883,75 @@ the noise-only decodes take 95.1% of a full decode's cycles with the list on, ag
 62.4% with it off. Every noise-only decode escalated, and its second pass, although it
 always ended early, costs about as much as the whole decode with the list off. An L = 8
 decode without early termination takes 244, 535, 790 and 414 cycles on these codes.
-``make model`` has not been run with the list on.
+
+Results on the model with the adaptive list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``--adaptive``, ``make model`` decodes the report frames and noise-only candidates
+of the list-off run (Metric-stop tables, Results) through both passes of the adaptive
+list, with the reset stop tables, the gate at its reset entries and MARGIN_THRESH at 0.
+The run below used 4,000 frames and 4,000 noise-only decodes at every point, on commit
+b1771e9, and took 311 s on two workers.
+
+::
+
+   make model MODEL_ARGS="--adaptive --frames 4000 --noise 12000 --workers 2"
+
+The cycle shares are the mean of the noise-only decodes' cycles over those of a full
+L = 8 decode with early termination off, both from the model's node account (248, 534,
+793 and 416 cycles at the first four points). With the list on they include both passes
+and the 8-cycle gate and restart allowance. The list-off columns come from the list-off
+run on the same commit and frames, which gives the figures of Metric-stop tables, Results
+again (``python3 -m dv.model.figures --frames 4000 --noise 12000 --workers 2``, 851 s).
+
+.. table:: Model figures with the list on, 4,000 frames and 4,000 noise-only decodes a point
+
+   =======================  =============  =============  ============  ===========  =============
+   Point                    Block errors,  Block errors,  False alarms  Frames that  Noise-only
+                            list on        list off                     escalated    cycles, list
+                                                                                     on and off
+   =======================  =============  =============  ============  ===========  =============
+   K = 36, AL2              1.00% (40)     1.00% (40)     0             6.7% (269)   120.3%, 73.7%
+   K = 80, AL4              0.97% (39)     0.97% (39)     0             7.5% (298)   110.1%, 70.6%
+   K = 164, AL8             1.00% (40)     1.00% (40)     0             7.0% (279)   82.5%, 54.2%
+   PBCH, K = 56, AL8        1.10% (44)     1.10% (44)     0             7.8% (313)   128.1%, 81.4%
+   K = 36, AL1              1.45% (58)     1.45% (58)     0             7.5% (298)   122.3%, 72.8%
+   K = 36, AL4              1.20% (48)     1.20% (48)     0             7.4% (295)   101.6%, 65.1%
+   K = 36, AL8              0.88% (35)     0.88% (35)     0             6.5% (258)   124.4%, 80.8%
+   K = 36, AL16             1.10% (44)     1.15% (46)     0             6.8% (271)   123.5%, 80.1%
+   =======================  =============  =============  ============  ===========  =============
+
+Every noise-only decode escalated, as the reset gate lets every first pass without a
+match through, and none gave a false alarm. Over the three DCI points the noise-only
+decodes take 104.3% of a full decode with the list on and 66.1% with it off. Every frame
+lost with the list on had escalated, and its second pass is the list-off decode itself, so
+the list costs no frame. At K = 36 with AL16 the first pass finds two frames that the
+list-off decode loses.
+
+A longer run on the same commit decoded 20,000 frames and 20,000 noise-only decodes at each
+of the first four points, of which the first 4,000 are those above with the same results.
+It took 1,811 s on two workers of a loaded machine.
+
+::
+
+   make model MODEL_ARGS="--adaptive --frames 20000 --noise 60000 --extra-points --workers 2 \
+       --out build/model/large"
+
+It gave 0.98% (196), 0.97% (195), 1.12% (224) and 1.00% (199) block errors, escalated
+6.9%, 8.0%, 7.3% and 7.8% of the frames and gave no false alarm in 60,000 DCI and 20,000
+PBCH decodes. Every noise-only decode escalated again, and no cycle share moved by more
+than 0.2 points.
+
+The RTL run above drew its frames from seeds of its own, so the two runs share no frame
+and agree only as statistics. At the first four points the model loses 40, 39, 40 and
+44 frames against 43, 41, 39 and 37 on the RTL, and escalates 269, 298, 279 and 313
+frames against 260, 326, 278 and 331. No difference exceeds 1.2 standard deviations of
+the difference of two binomial counts. The noise-only shares with the list off agree
+within one point (62.8% against 62.4% over the DCI points, summed as the RTL figure is,
+which weighs K = 164 most), but with the list on the model lies 2.4 to 3.7 points above
+the RTL (97.8% against 95.1%). The node account was fitted on L = 8 decodes and puts a
+full L = 2 pass 3% to 7% above the engine (165, 313, 441 and 244 cycles against the RTL's
+largest 160, 297, 410 and 233), and the 8-cycle allowance adds to every escalated job.
 
 Adaptive list
 -------------
