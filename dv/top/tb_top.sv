@@ -1477,6 +1477,7 @@ module tb_top
     string  toks    [$];
     check_t chk;
     int     line_no;
+    bit     ended;
 
     // a real falling edge, so every asynchronous reset is applied before the first clock edge
     rst_n = 1'b1;
@@ -1532,6 +1533,7 @@ module tb_top
     do @(posedge clk); while (in_reset);
 
     line_no = 0;
+    ended = 1'b0;
     while ($fgets(
         line, fd
     ) != 0) begin
@@ -1710,11 +1712,19 @@ module tb_top
           chk = read_check(fd, toks, line_no);
           run_check(chk);
         end
-        "END": break;
+        "END": begin
+          ended = 1'b1;
+          break;
+        end
         default: $fatal(1, "line %0d: unknown command %s", line_no, kw);
       endcase
     end
     $fclose(fd);
+
+    // A case file cut short would otherwise pass on the checks it reached
+    if (!ended) begin
+      $fatal(1, "%s ends at line %0d without END", path, line_no);
+    end
 
     if (checks == 0) begin
       $fatal(1, "nothing was checked");
