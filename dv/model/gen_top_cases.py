@@ -115,8 +115,8 @@ from .decoder import (LIST_SIZE, MSTOP_BOUNDS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEP
 from .sched import OUT_DETECTED, OUT_EARLY, SCREEN_THRESH_RESET, cce_energy
 from .top_model import (CLOSED, CTRL_AL_ENABLE, CTRL_ENABLE, CTRL_ET_ENABLE, CTRL_SCREEN_ENABLE, CUT,
                         GATE_ENTRIES_RESET, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
-                        MSTOP_REGS, NUM_CARRIERS, STATIC_REGS, STATUS_CFG_IDLE, WALKED, TopModel, entry_word,
-                        gate_rule, pbch_word, tables_key)
+                        APB_ADDR_MASK, ID_VALUE, MSTOP_REGS, NUM_CARRIERS, STATIC_REGS, STATUS_CFG_IDLE, WALKED, TopModel, entry_word,
+                        desc_kind, gate_rule, pbch_word, register_access, register_at, tables_key)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -176,7 +176,6 @@ BUILDS = {"default": (2, True, True, 9, True), "no_fast": (2, False, True, 9, Tr
           "one_engine": (1, True, True, 9, True), "no_et": (2, True, False, 9, True),
           "no_al": (2, True, True, 9, False), "reduced": (1, True, True, 7, True)}
 BUILD = dict(name="default", engines=2, fast=True, early=True, nmax_log=9, adaptive=True)
-ID_VALUE = 0x484E0103
 
 
 def adaptive_built():
@@ -210,14 +209,14 @@ class Case:
     def watchdog(self, cycles):
         self.lines.append(f"WATCHDOG {cycles}")
 
-    def w(self, reg, i=0, j=0, value=0, err=0, strobe=0xF):
-        """A write. The model decides PSLVERR of a static register, err names it for the others."""
+    def w(self, reg, i=0, j=0, value=0, err=None, strobe=0xF):
+        """A write, whose PSLVERR the model decides. err, where given, is what the caller means
+        the write to show, and the model must agree."""
+        refused = int(not self.model.write(reg, i, j, value, strobe))
+        assert err is None or err == refused, f"write of {reg}: PSLVERR {refused} from the model, {err} meant"
+        err = refused
         if reg in STATIC_REGS:
-            assert not err
-            err = int(not self.model.write(reg, i, j, value, strobe))
             assert err or self.idle_known or self.model.enable, "a static write must follow WAITIDLE"
-        elif not err:
-            self.model.write(reg, i, j, value, strobe)
         self.lines.append(f"W {reg} {i} {j} {value:x} {err}" + ("" if strobe == 0xF else f" {strobe:x}"))
         if reg == "CTRL" and not err and value & 1:
             self.idle_known = False
@@ -352,8 +351,8 @@ class Case:
         if tail:
             # the rest of the cut packet is short of beat 6, so it is one bad packet
             self.model.errors["framing"] += 1
+            self.model.stream_error = True
         self.model.packet(addr, llrs)
-        self._stream_errs = 0
 
     # configuration helpers
     def rings(self, desc_log=8, stat_log=9):
@@ -555,18 +554,16 @@ class Case:
                 self.lines.append("CNTRANGE 8 {} {}".format(*res.escalated_range))
             self.lines.append("ENDSLOT")
         errs = self.model.errors
-        if errs["framing"] + errs["strobe"] > self.stream_errs_seen():
+        if self.model.stream_error:
             irq |= 1 << IRQ_STREAM_ERROR
         self.lines.append(f"IRQ {irq:x} {care:x}")
         self.lines.append(f"ERRS {errs['framing']} {errs['strobe']} {errs['desc_ovf']} {errs['stat_ovf']} "
                           f"{errs['slot_lost']}")
         self.lines.append("ENDCHECK")
         self.model.consume()
-        self._stream_errs = errs["framing"] + errs["strobe"]
+        # The testbench clears IRQ_PENDING at the end of every check
+        self.model.stream_error = False
         return results
-
-    def stream_errs_seen(self):
-        return getattr(self, "_stream_errs", 0)
 
     def write(self, folder=CASES):
         self.lines.append("END")
@@ -1034,6 +1031,132 @@ def case_reset():
     case.strobe()
     case.check()
     case.r("SLOT_COUNT", 1)
+    return case
+
+
+def readable(case, name, i=0, j=0):
+    """Read value that the model gives, BUILD from the build the case is written for."""
+    return build_value() if name == "BUILD" else case.model.read(name, i, j)
+
+
+def mapped_registers():
+    """(name, i, j) of every mapped register, in offset order."""
+    found = [register_at(offset) for offset in range(0, APB_ADDR_MASK + 1, 4)]
+    return [reg for reg in found if reg is not None]
+
+
+def read_all(case):
+    for name, i, j in mapped_registers():
+        case.r(name, readable(case, name, i, j), i, j)
+
+
+def case_regs():
+    """The register block as software sees it: every mapped register and every hole of the map,
+    read-only and write-one-to-clear or set registers, reserved bits, byte lanes and the clamps
+    after the lane merge. Then a slot whose bank went in partly through byte lanes, and a bus
+    error whose sticky bit clears only through its own lane."""
+    case = Case("regs", 170)
+    case.bus(apb=3)
+    model = case.model
+
+    # reset values, and address bits 1:0 ignored
+    read_all(case)
+    case.r("RAW", ID_VALUE, i=0x003)
+
+    # every hole: reads 0, and reads and writes end with PSLVERR
+    holes = [offset for offset in range(0, APB_ADDR_MASK + 1, 4) if register_at(offset) is None]
+    for offset in holes:
+        case.r("RAW", 0, i=offset, err=1)
+        case.w("RAW", offset, value=0xFFFFFFFF)
+
+    # every read-only register refuses a write, and nothing of the above changed any register
+    for name, i, j in mapped_registers():
+        if register_access(name) == "RO":
+            case.w(name, i, j, 0xFFFFFFFF)
+    read_all(case)
+
+    # reserved bits read 0, and TABLE_COUNT and CCE_COUNT clamp
+    ones = ["CTRL", "TABLE_COUNT", "MARGIN_THRESH", "IRQ_ENABLE", "DESC_BASE_LO", "DESC_BASE_HI", "DESC_SIZE_LOG",
+            "DESC_RD_IDX", "STAT_BASE_LO", "STAT_BASE_HI", "STAT_SIZE_LOG", "STAT_RD_IDX", "MSTOP_BOUNDS"]
+    indexed = [("ENTRY", 0, 0), ("ENTRY", 63, 0), ("CAR_RNTI", 3, 7), ("CAR_RNTI_VALID", 2, 0), ("CAR_SIZES", 1, 0),
+               ("CAR_CCE_BASE", 0, 0), ("CAR_CCE_COUNT", 3, 0), ("MSTOP_TABLE", 19, 7), ("GATE_THRESH", 5, 0),
+               ("SCREEN_THRESH", 12, 0)]
+    for name, i, j in [(name, 0, 0) for name in ones] + indexed:
+        # ENABLE stays clear, so that the static registers can still be written
+        case.w(name, i, j, 0xFFFFFFFE if name == "CTRL" else 0xFFFFFFFF)
+        case.r(name, readable(case, name, i, j), i, j)
+
+    # byte lanes of plain registers, of the bank and of the configuration
+    for name, i, j, value, lanes in (
+            ("ENTRY", 5, 0, 0x11223344, 0xF), ("ENTRY", 5, 0, 0xFFFFFFFF, 0b0100), ("ENTRY", 5, 0, 0, 0b0000),
+            ("ENTRY", 5, 0, 0xEEEE00EE, 0b1001), ("CAR_SIZES", 2, 0, 0x8C6A4F18, 0b1010),
+            ("CAR_RNTI", 1, 4, 0xA5A5C3C3, 0b0010), ("MARGIN_THRESH", 0, 0, 0x00000ABC, 0b0010),
+            ("MARGIN_THRESH", 0, 0, 0x00000ABC, 0b0001), ("CTRL", 0, 0, 0, 0b1110),
+            ("TABLE_COUNT", 0, 0, 0x41, 0b0001), ("TABLE_COUNT", 0, 0, 0xFFFFFF00, 0b1110),
+            ("TABLE_COUNT", 0, 0, 0x05, 0b0001), ("CAR_CCE_COUNT", 1, 0, 0x100, 0xF),
+            ("CAR_CCE_COUNT", 1, 0, 0xFF, 0b0001), ("CAR_CCE_COUNT", 1, 0, 0, 0b0010),
+            ("CAR_CCE_COUNT", 1, 0, 0x1C0, 0b0010), ("CAR_CCE_COUNT", 1, 0, 0x1C0, 0b0001),
+            ("SCREEN_THRESH", 7, 0, 0xFFFF0234, 0b0010), ("MSTOP_BOUNDS", 0, 0, 0x00605040, 0b0100)):
+        case.w(name, i, j, value, strobe=lanes)
+        case.r(name, readable(case, name, i, j), i, j)
+
+    # COMMIT sets only through lane 0 and by a 1
+    for value, lanes in ((1, 0b1110), (0, 0xF), (0xFFFFFFFE, 0xF), (1, 0b0001)):
+        case.w("COMMIT", value=value, strobe=lanes)
+        case.r("COMMIT", readable(case, "COMMIT"))
+
+    # STREAM_ERROR of a bad packet clears only by a 1 through lane 0
+    case.bad_cce(0x10, case.noise(), "SHORT", 1)
+    case.sync()
+    case.idle(8)
+    case.r("ERR_FRAMING", readable(case, "ERR_FRAMING"))
+    for value, lanes in ((1 << IRQ_STREAM_ERROR, 0b1110), (0x2F, 0xF), (1 << IRQ_STREAM_ERROR, 0b0001)):
+        case.r("IRQ_PENDING", readable(case, "IRQ_PENDING"))
+        case.w("IRQ_PENDING", value=value, strobe=lanes)
+    case.r("IRQ_PENDING", readable(case, "IRQ_PENDING"))
+    read_all(case)
+
+    # a slot whose carrier and entries went in partly through byte lanes
+    sizes = [40, 60, 24, 100]
+    rntis = case.random_rntis()
+    case.rings()
+    case.w("DESC_RD_IDX", value=0)
+    case.w("STAT_RD_IDX", value=0)
+    case.w("IRQ_ENABLE", value=0x3F)
+    case.w("MARGIN_THRESH", value=0)
+    case.w("MSTOP_BOUNDS", value=sum(b << (8 * n) for n, b in enumerate(MSTOP_BOUNDS_RESET)))
+    case.w("SCREEN_THRESH", 7, value=SCREEN_THRESH_RESET[7])
+    for j, value in enumerate(rntis):
+        case.w("CAR_RNTI", 0, j, value & 0xFF, strobe=0b0001)
+        case.w("CAR_RNTI", 0, j, value | 0xFFFF0000, strobe=0b1110)
+    case.w("CAR_RNTI_VALID", 0, value=0xFF)
+    for p, a in enumerate(sizes):
+        case.w("CAR_SIZES", 0, value=a << (8 * p), strobe=1 << p)
+    case.w("CAR_CCE_BASE", 0, value=0)
+    case.w("CAR_CCE_COUNT", 0, value=0x20, strobe=0b0001)
+    case.w("CAR_CCE_COUNT", 0, value=0, strobe=0b0010)
+    entries = [entry_word(4 * n, AL_CODE[4], 0, 1 << (n % 4), prio=n % 3) for n in range(6)]
+    for i, word in enumerate(entries):
+        case.w("ENTRY", i, value=word & 0x0000FFFF, strobe=0b0011)
+        case.w("ENTRY", i, value=word & 0xFFFF0000, strobe=0b1100)
+    case.w("TABLE_COUNT", value=len(entries))
+    for i in range(len(entries), 64):
+        case.w("ENTRY", i, value=0, strobe=0xF)
+    case.w("COMMIT", value=1, strobe=0b0001)
+    case.w("CTRL", value=case.ctrl_word(enable=True, et=True, al=True))
+    case.fill(range(0, 24), [(0, 40, rntis[0], 4), (8, 24, rntis[2], 4), (16, 40, rntis[4], 4)])
+    case.strobe()
+    case.check()
+
+    # the sticky bus error clears only by a 1 through lane 0
+    case.slverr(1)
+    case.fill(range(0, 24), [(4, 60, rntis[1], 4)])
+    case.strobe()
+    case.idle(20000)
+    for value, lanes in ((1, 0b1110), (0, 0xF)):
+        case.w("BUS_ERR_STATUS", value=value, strobe=lanes)
+        case.r("BUS_ERR_STATUS", 1)
+    case.check()
     return case
 
 
@@ -2594,8 +2717,30 @@ def case_al_pbch():
         case.deliver(data)
         case.strobe()
         assert_mix(case, ("first", "second", "missed"))
+        assert_escalated_kinds(case, entries)
         case.check()
     return case
+
+
+def assert_escalated_kinds(case, entries):
+    """In a build with the adaptive list, the pending slots report an escalated PBCH match of a
+    PBCH job, and an escalated PBCH match and an escalated RNTI match of jobs that a PBCH and a
+    PDCCH entry share."""
+    if not adaptive_built():
+        return
+    seen = set()
+    for res in last_results(case):
+        kinds = {}
+        for rec in res.records:
+            for job in rec.jobs:
+                kinds.setdefault(job, set()).add((entries[rec.entry] >> 28) & 1)
+        for desc in res.descs:
+            if not (desc.beats[3] >> 27) & 1:
+                continue
+            shared = kinds.get(desc.job) == {0, 1}
+            seen.add(("shared " if shared else "") + ("PBCH" if desc_kind(desc) else "RNTI"))
+    missing = {"PBCH", "shared PBCH", "shared RNTI"} - seen
+    assert not missing, f"case {case.name}: no escalated match of kind {', '.join(sorted(missing))}"
 
 
 def case_al_switch():
@@ -2790,6 +2935,34 @@ def case_al_throughput():
     assert len(jobs) == 64
     if adaptive_built():
         assert all(job.result.escalated for job in jobs), "a job of the throughput slot did not escalate"
+    case.check(measure=True)
+    return case
+
+
+def case_al_found_throughput():
+    """The slot of al_throughput with a weak DCI at A = 140 on every CCE set, which only the second
+    pass finds. Every job escalates and half of them report a match, so the slot must end within
+    41,600 cycles and every descriptor's cycles field must stay within the limit of its passes."""
+    case = Case("al_found_throughput", 148)
+    case.bus()
+    sizes = [140, 139, 140, 139]
+    cfg = {c: (case.random_rntis(), 0xFF, list(sizes), 64 * c, 64) for c in range(NUM_CARRIERS)}
+    base_setup(case, cfg, et=False, al=True)
+    entries = [entry_word(8 * n, AL_CODE[8], c, 0b0011, prio=(n + c) % 4) for c in range(NUM_CARRIERS)
+               for n in range(8)]
+    case.table(entries)
+    data = {addr: case.noise() for addr in range(256)}
+    for n, word in enumerate(entries):
+        first, c = word & 0xFF, (word >> 12) & 3
+        for i, llrs in enumerate(escalated_dci(case, sizes[0], cfg[c][0], cfg[c][1], n % 8, 8, et=False)):
+            data[cfg[c][3] + first + i] = llrs
+    case.deliver(data)
+    case.strobe()
+    jobs = last_results(case)[0].jobs
+    assert len(jobs) == 64
+    assert sum(1 for job in jobs if job.descs) == len(entries), "a weak DCI of the slot is not found"
+    if adaptive_built():
+        assert all(job.result.escalated for job in jobs), "a job of the slot did not escalate"
     case.check(measure=True)
     return case
 
@@ -3669,7 +3842,7 @@ CASES_SCREEN = [case_screen_mix, case_screen_pbch_empty, case_screen_enable_swit
 
 
 CASES_ADAPTIVE = [case_al_mix, case_al_pbch, case_al_switch, case_al_margin_switch, case_et_pair, case_gate_static,
-                  case_al_throughput, case_al_strobe]
+                  case_al_throughput, case_al_found_throughput, case_al_strobe]
 
 
 CASES_PBCH = [case_pbch_mix, case_pbch_four_sizes, case_pbch_shared, case_pbch_region_end, case_pbch_invalid,
@@ -3682,7 +3855,7 @@ CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set
                   case_stall_queue, case_straddle, case_commit_strobe, case_empty_table, case_full_ring,
                   case_bus_error, case_reset, case_throughput, case_lost_desc, case_framing, case_et_switch,
                   case_lost_part, case_mstop_switch, case_margin_switch, case_mstop_level_switch, case_mstop_classes,
-                  case_mstop_static] + CASES_PBCH + CASES_ADAPTIVE + CASES_SCREEN
+                  case_mstop_static, case_regs] + CASES_PBCH + CASES_ADAPTIVE + CASES_SCREEN
 RANDOM_SEEDS = (1, 2, 3)
 # Soak seeds kept as cases of each build, because they failed there
 SOAK_KEPT = {}
@@ -3694,15 +3867,17 @@ BUILD_CASES = {
                 "invalid", "strobe_pending", "close_strobes", "stall_queue", "straddle", "commit_strobe",
                 "empty_table", "full_ring", "bus_error", "reset", "throughput", "random1", "random2", "random3"],
     "one_engine": ["throughput", "strobe_pending", "reset", "random1", "pbch_mix", "pbch_reset", "mstop_classes",
-                   "mstop_static", "al_mix", "al_pbch", "al_throughput", "al_strobe", "screen_mix", "screen_static",
-                   "screen_thresh_limits", "screen_al"],
+                   "mstop_static", "al_mix", "al_pbch", "et_pair", "gate_static", "al_throughput",
+                   "al_found_throughput", "al_strobe", "screen_mix", "screen_static", "screen_thresh_limits",
+                   "screen_al"],
     "no_et": ["throughput", "strobe_pending", "et_switch", "random1", "pbch_mix", "pbch_shared", "pbch_et_switch",
               "mstop_classes", "mstop_static", "al_mix", "al_pbch", "al_switch", "al_margin_switch", "et_pair",
-              "gate_static", "al_throughput", "al_strobe", "screen_mix", "screen_static", "screen_occupied",
-              "screen_thresh_limits", "screen_al"],
+              "gate_static", "al_throughput", "al_found_throughput", "al_strobe", "screen_mix", "screen_static",
+              "screen_occupied", "screen_thresh_limits", "screen_al"],
     "no_al": ["throughput", "strobe_pending", "reset", "et_switch", "margin_switch", "random1", "pbch_mix",
-              "pbch_shared", "mstop_static", "al_mix", "al_switch", "al_margin_switch", "et_pair", "gate_static",
-              "al_throughput", "al_strobe", "screen_mix", "screen_static", "screen_thresh_limits", "screen_al"],
+              "pbch_shared", "mstop_static", "regs", "al_mix", "al_pbch", "al_switch", "al_margin_switch", "et_pair",
+              "gate_static", "al_throughput", "al_found_throughput", "al_strobe", "screen_mix", "screen_static",
+              "screen_thresh_limits", "screen_al"],
     "reduced": ["gate", "gate_levels", "gate_pending", "gate_ring"],
 }
 

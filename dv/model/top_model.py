@@ -21,6 +21,64 @@ STATUS_CFG_IDLE = 1 << 4
 # Static configuration: written only while STATUS.CFG_IDLE is set, otherwise PSLVERR and no change
 STATIC_REGS = ("MSTOP_BOUNDS", "MSTOP_TABLE", "GATE_THRESH", "SCREEN_THRESH")
 
+ID_VALUE = 0x484E0103
+
+# Register map of the interface specification: offset and access of each register by its name
+# in the register header. Indexed registers give their first offset and their strides.
+RO, RW, STATIC, W1C, W1S = "RO", "RW", "RW, static", "W1C", "W1S"
+PLAIN_REGS = {
+    "ID": (0x000, RO), "BUILD": (0x004, RO), "CTRL": (0x008, RW), "COMMIT": (0x00C, W1S),
+    "TABLE_COUNT": (0x010, RW), "MARGIN_THRESH": (0x014, RW), "STATUS": (0x01C, RO),
+    "IRQ_ENABLE": (0x020, RW), "IRQ_PENDING": (0x024, W1C), "SLOT_COUNT": (0x028, RO),
+    "BUS_ERR_STATUS": (0x02C, W1C),
+    "DESC_BASE_LO": (0x030, RW), "DESC_BASE_HI": (0x034, RW), "DESC_SIZE_LOG": (0x038, RW),
+    "DESC_WR_IDX": (0x03C, RO), "DESC_RD_IDX": (0x040, RW),
+    "STAT_BASE_LO": (0x050, RW), "STAT_BASE_HI": (0x054, RW), "STAT_SIZE_LOG": (0x058, RW),
+    "STAT_WR_IDX": (0x05C, RO), "STAT_RD_IDX": (0x060, RW),
+    "CNT_SLOT": (0x080, RO), "CNT_JOBS": (0x084, RO), "CNT_MERGED": (0x088, RO), "CNT_DETECTED": (0x08C, RO),
+    "CNT_EARLY": (0x090, RO), "CNT_DROPPED": (0x094, RO), "CNT_INVALID": (0x098, RO), "CNT_MISSING": (0x09C, RO),
+    "ERR_FRAMING": (0x0A0, RO), "ERR_STROBE": (0x0A4, RO), "ERR_DESC_OVF": (0x0A8, RO),
+    "ERR_STAT_OVF": (0x0AC, RO), "ERR_BUS": (0x0B0, RO), "ERR_SLOT_LOST": (0x0B4, RO),
+    "CNT_ESCALATED": (0x0B8, RO), "CNT_SCREENED": (0x0BC, RO), "MSTOP_BOUNDS": (0x0C0, STATIC),
+}
+# name: (base, stride of i, count of i, stride of j, count of j, access)
+INDEXED_REGS = {
+    "ENTRY": (0x100, 4, 64, 0, 1, RW),
+    "CAR_RNTI": (0x200, 0x40, 4, 4, 8, RW),
+    "CAR_RNTI_VALID": (0x220, 0x40, 4, 0, 1, RW),
+    "CAR_SIZES": (0x224, 0x40, 4, 0, 1, RW),
+    "CAR_CCE_BASE": (0x228, 0x40, 4, 0, 1, RW),
+    "CAR_CCE_COUNT": (0x22C, 0x40, 4, 0, 1, RW),
+    "MSTOP_TABLE": (0x400, 0x40, 20, 4, 8, STATIC),
+    "GATE_THRESH": (0x420, 0x40, 20, 0, 1, STATIC),
+    "SCREEN_THRESH": (0x424, 0x40, 20, 0, 1, STATIC),
+}
+APB_ADDR_MASK = 0xFFF
+
+
+def register_at(offset):
+    """(name, i, j) of the register at a byte offset, or None where the offset is unmapped.
+    Address bits 1:0 are ignored."""
+    word = offset & APB_ADDR_MASK & ~3
+    for name, (base, _) in PLAIN_REGS.items():
+        if word == base:
+            return name, 0, 0
+    for name, (base, stride_i, count_i, stride_j, count_j, _) in INDEXED_REGS.items():
+        for i in range(count_i):
+            for j in range(count_j):
+                if word == base + stride_i * i + stride_j * j:
+                    return name, i, j
+    return None
+
+
+def register_access(name):
+    return PLAIN_REGS[name][1] if name in PLAIN_REGS else INDEXED_REGS[name][5]
+
+
+def lane_mask(strobe):
+    return sum(0xFF << (8 * n) for n in range(4) if (strobe >> n) & 1)
+
+
 CTRL_ENABLE = 1 << 0
 CTRL_ET_ENABLE = 1 << 1
 CTRL_AL_ENABLE = 1 << 2
@@ -211,6 +269,7 @@ class TopModel:
         self.desc_ring = Ring()
         self.stat_ring = Ring()
         self.errors = dict(framing=0, strobe=0, desc_ovf=0, stat_ovf=0, bus=0, slot_lost=0)
+        self.stream_error = False
         self.irq_events = 0
 
     def cfg_idle(self):
@@ -233,10 +292,82 @@ class TopModel:
         table = self.mstop[i]
         return table[2 * j] | table[2 * j + 1] << 16
 
+    def read(self, name, i=0, j=0):
+        """Read value of a register whose contents the model follows: the configuration, the
+        shadow bank, the ring registers, SLOT_COUNT and the error counters (ERR_BUS only while
+        no bus error was injected). An unmapped offset (RAW) reads 0."""
+        if name == "RAW":
+            found = register_at(i)
+            return 0 if found is None else self.read(*found)
+        bank = self.shadow
+        rings = {"DESC": self.desc_ring, "STAT": self.stat_ring}
+        if name in STATIC_REGS:
+            return self.static_value(name, i, j)
+        if name == "ID":
+            return ID_VALUE
+        if name == "CTRL":
+            return self.ctrl_value()
+        if name == "COMMIT":
+            return int(self.pending)
+        if name == "TABLE_COUNT":
+            return bank.count
+        if name == "MARGIN_THRESH":
+            return self.margin
+        if name == "IRQ_ENABLE":
+            return self.irq_enable
+        if name == "SLOT_COUNT":
+            return self.slot_count
+        # Before the first turn nothing but a stream error can be pending and no counter is latched
+        if name in ("STATUS", "IRQ_PENDING", "BUS_ERR_STATUS") or name.startswith("CNT_"):
+            if self.slot_count or self.unfinished:
+                raise ValueError(f"no model of a read of {name} after a turn")
+            if name == "STATUS":
+                return 0 if self.enable else STATUS_CFG_IDLE
+            return int(self.stream_error) << IRQ_STREAM_ERROR if name == "IRQ_PENDING" else 0
+        if name[:5] in ("DESC_", "STAT_"):
+            ring, field_name = rings[name[:4]], name[5:]
+            return {"BASE_LO": ring.base & 0xFFFFFFFF, "BASE_HI": ring.base >> 32, "SIZE_LOG": ring.size_log,
+                    "WR_IDX": ring.wr, "RD_IDX": ring.rd}[field_name]
+        if name.startswith("ERR_"):
+            return self.errors[name[4:].lower()]
+        if name == "ENTRY":
+            return bank.entries[i]
+        carrier = bank.carriers[i]
+        if name == "CAR_RNTI":
+            return carrier.rnti[j]
+        if name == "CAR_RNTI_VALID":
+            return carrier.rnti_valid
+        if name == "CAR_SIZES":
+            return sum(a << (8 * p) for p, a in enumerate(carrier.sizes))
+        if name == "CAR_CCE_BASE":
+            return carrier.cce_base
+        if name == "CAR_CCE_COUNT":
+            return carrier.cce_count
+        raise ValueError(f"no model of a read of {name}")
+
+    def access_error(self, name, i=0, write=False):
+        """PSLVERR of an access that does not depend on the block's state: an unmapped offset
+        (RAW), or a write to a read-only register."""
+        if name == "RAW":
+            found = register_at(i)
+            if found is None:
+                return True
+            name = found[0]
+        return write and register_access(name) == RO
+
     # register writes, by the names of the register header
     def write(self, name, i=0, j=0, value=0, strobe=0xF):
-        """One APB write. Returns False where the block answers PSLVERR and keeps its state."""
-        lanes = sum(0xFF << (8 * n) for n in range(4) if (strobe >> n) & 1)
+        """One APB write. Returns False where the block answers PSLVERR and keeps its state.
+        Only the byte lanes whose strobe is set are written, and a W1C or W1S bit acts only
+        through its own lane."""
+        lanes = lane_mask(strobe)
+        if name == "RAW":
+            found = register_at(i)
+            if found is None:
+                return False
+            name, i, j = found
+        if register_access(name) == RO:
+            return False
         if name in STATIC_REGS:
             if name == "MSTOP_TABLE" and not (0 <= i < MSTOP_TABLE_COUNT and 0 <= j < MSTOP_REGS):
                 raise ValueError(f"no MSTOP_TABLE({i}, {j})")
@@ -256,7 +387,10 @@ class TopModel:
                 self.mstop[i][2 * j] = word & MSTOP_ENTRY_MAX
                 self.mstop[i][2 * j + 1] = (word >> 16) & MSTOP_ENTRY_MAX
             return True
-        assert strobe == 0xF, f"no model of a byte-lane write to {name}"
+        if register_access(name) == RW:
+            value = (self.read(name, i, j) & ~lanes) | (value & lanes)
+        else:
+            value &= lanes
         bank = self.shadow
         if name == "CTRL":
             al = self.adaptive_build and bool(value & CTRL_AL_ENABLE)
@@ -276,7 +410,10 @@ class TopModel:
             self.margin = value & 0xFFF
         elif name == "IRQ_ENABLE":
             self.irq_enable = value & 0x3F
-        elif name in ("IRQ_PENDING", "BUS_ERR_STATUS"):
+        elif name == "IRQ_PENDING":
+            if (value >> IRQ_STREAM_ERROR) & 1:
+                self.stream_error = False
+        elif name == "BUS_ERR_STATUS":
             pass
         elif name == "DESC_BASE_LO":
             self.desc_ring.base = (self.desc_ring.base & ~0xFFFFFFFF) | value
@@ -330,6 +467,7 @@ class TopModel:
             self.ingest[addr] = list(llrs)
         else:
             self.errors["framing"] += 1
+            self.stream_error = True
 
     def straddle(self, addr):
         """A packet part-way in at the strobe: invalid in the sealed half, tail dropped after the swap."""
@@ -370,6 +508,7 @@ class TopModel:
         self.ingest = {}
         if self.partial is not None:
             self.errors["framing"] += 1
+            self.stream_error = True
             self.partial = None
         slot = Slot(self.slot_count, self.active.count, self.active.copy(), cces,
                     dict(et=self.et_enable, al=self.al_enable, mstop=tables_key(self.mstop),
@@ -383,6 +522,7 @@ class TopModel:
 
     def strobe_error(self):
         self.errors["strobe"] += 1
+        self.stream_error = True
 
     # results of every unfinished slot, in slot order
     def finish(self):
