@@ -371,6 +371,27 @@ The walk and the swap cycle cannot be seen at the top-level ports either, so the
 strobes of ``top:screen_strobe_walk`` (96 to 124 cycles after the turn) and the earliest
 swap of ``top:screen_store`` hit their windows only at the present timing.
 
+Register block
+--------------
+
+``top:regs`` checks the register map as software sees it, with every expected value
+from the model's own copy of the map in the interface specification. It reads every
+mapped register at reset, and reads and writes every unmapped word offset, which must
+read 0 and end with PSLVERR. It writes all ones to every read-only register, which
+must end with PSLVERR, and then reads every register again to show that none of
+those writes changed anything. It then writes all ones to each kind of read-write
+register and reads back only its fields, with TABLE_COUNT at 64 and CCE_COUNT at 256,
+and writes through single byte lanes, where the clamps act on the merged value (for
+example 0x1C0 through lane 0 of a CCE_COUNT of 256 stores 256). COMMIT must set only
+on a 1 through lane 0, and the STREAM_ERROR bit of a bad packet and the sticky bus
+error must clear only on a 1 through lane 0. A read at offset 0x003 returns ID.
+A slot whose carrier and entries were written through byte lanes must then decode
+as the model does. ``top/no_al:regs`` runs the same case on the build without the
+adaptive list, where AL_ENABLE and every GATE_THRESH read 0.
+
+The testbench also fails a case file that ends without its END line, so a file cut
+short cannot pass on the checks that it reached.
+
 Adaptive list
 -------------
 
@@ -405,7 +426,10 @@ the per-pass limit of 800 is checked in the engine bench.
        generator checks that every kind is present.
    * - ``top:al_pbch``
      - PBCH jobs and shared PBCH and DCI jobs that escalate, found as PBCH or as
-       DCI by the second pass, beside noise and first-pass finds.
+       DCI by the second pass, beside noise and first-pass finds. The generator
+       checks in every build with the list that each slot reports an escalated
+       PBCH match of a PBCH job and an escalated PBCH match and RNTI match of
+       shared jobs.
    * - ``top:al_switch``, ``top:al_margin_switch``
      - AL_ENABLE, and MARGIN_THRESH with the adaptive list on, written early and in
        mid-slot (design review, A6). Each job must match the results of the values
@@ -426,13 +450,18 @@ the per-pass limit of 800 is checked in the engine bench.
      - 64 noise-only decodes at N = 512 (K = 164 and 163, AL8) with early
        termination off, so that every job escalates. The slot must end within
        41,600 cycles (design review, A2).
+   * - ``top:al_found_throughput``
+     - The slot of ``al_throughput`` with a weak DCI on each of its 32 CCE sets,
+       which only the second pass finds. All 64 jobs escalate and 32 report, so
+       besides the slot time every descriptor is held to the limit of its passes,
+       which noise alone cannot show.
    * - ``top:al_strobe``
      - Two slots in which every job escalates are cut by a strobe about 2,500
        cycles in, one with weak DCIs that only the second pass finds and one with
        clean DCIs whose first-pass matches a MARGIN_THRESH of 0x180 refuses. A cut
        job leaves no descriptor from either pass. An empty slot follows each pair
        and must latch 0. Then a reset comes in mid-slot with the list on, after
-       which CTRL reads 0x2, every GATE_THRESH 4095 (one was 0x400) and
+       which CTRL reads 0xA, every GATE_THRESH 4095 (one was 0x400) and
        CNT_ESCALATED 0, and the next slot runs with the list off.
 
 The counters of a cut slot are overwritten when the next slot ends, so
@@ -489,15 +518,16 @@ The monitor prints its hits of these points at the end of every run, so they can
 be seen without a coverage build. The coverage figures above were measured before
 the points were added, and ``make coverage`` has not been run with them yet.
 
-``top/one_engine`` runs ``al_mix``, ``al_pbch``, ``al_strobe`` and ``al_throughput``,
-whose slot time is reported rather than held to the limit. ``top/no_et`` runs every
-case above, which covers the adaptive list without early termination (design
-review, A5).
+``top/one_engine`` runs every case above but ``al_switch`` and ``al_margin_switch``,
+whose mid-slot write cycles were placed for two engines. Its slot time is reported
+rather than held to the limit, and its descriptors are held to theirs. ``top/no_et``
+runs every case above, which covers the adaptive list without early termination
+(design review, A5).
 ``top/no_al`` is the build without the adaptive list (``-GAdaptiveList=0``). Its
 CTRL.AL_ENABLE and GATE_THRESH read 0 and every job is one pass with a list of 8. It
-runs the adaptive-list cases other than ``al_pbch``, where ``al_switch`` checks that
-the AL_ENABLE writes change nothing, and the release 1.1 cases that touch CTRL,
-MARGIN_THRESH, PBCH jobs and the reset values.
+runs every case above, where ``al_switch`` checks that the AL_ENABLE writes change
+nothing, and the release 1.1 cases that touch CTRL, MARGIN_THRESH, PBCH jobs and the
+reset values.
 
 The mid-slot write cycles of ``al_switch`` and ``al_margin_switch`` (T + 1,400 and
 T + 2,400) were placed from the model's pass lengths, before the engine had the
