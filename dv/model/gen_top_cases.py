@@ -31,6 +31,8 @@ starting with # are comments. The first line says which generator wrote the file
   STROBE <length dec>         Slot strobe held for length cycles.
   STROBEW <reg> <i dec> <j dec> <value>
       Strobe whose cycle is the access cycle of this APB write.
+  STROBEA <reg> <i dec> <j dec> <value>
+      Strobe in the cycle after the access cycle of this APB write.
   WAT <reg> <i dec> <j dec> <value> <offset dec> [<err 0|1>]
       APB write whose access cycle is offset cycles after the last strobe cycle (3 or
       more), with the expected PSLVERR (low without the token).
@@ -313,6 +315,15 @@ class Case:
         self.lines.append(f"STROBEW {reg} {i} {j} {value:x}")
         self.idle_known = False
         self.model.strobe(state, write=(reg, i, j, value))
+
+    def write_before_strobe(self, reg, i, j, value, state="idle"):
+        """A write whose access cycle is the cycle before the strobe, so the turn takes it."""
+        assert reg not in STATIC_REGS
+        self.note_screen(reg, value)
+        self.lines.append(f"STROBEA {reg} {i} {j} {value:x}")
+        self.idle_known = False
+        assert self.model.write(reg, i, j, value)
+        self.model.strobe(state)
 
     def straddle(self, addr, llrs, beats, state="idle"):
         self.lines.append(f"CCEX {addr:x} MID {beats} {llr_text(llrs)}")
@@ -3709,6 +3720,34 @@ def case_screen_enable_strobe():
     return case
 
 
+def case_write_before_strobe():
+    """CTRL.SCREEN_ENABLE and COMMIT written in the cycle before the strobe, the last cycle whose
+    write the turn takes. The slot of that turn screens as the new enable says and walks the
+    table just committed."""
+    case = Case("write_before_strobe", 171)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    table = screen_table()
+    cfg = screen_setup(case, SCREEN_WRITTEN, screen=False)
+    case.table(table)
+    for write in (True, False, True):
+        screen_slot_data(case, table, cfg, SCREEN_SIZES, SCREEN_WRITTEN)
+        case.write_before_strobe("CTRL", 0, 0, case.ctrl_word(screen=write))
+        screened, decoded = screened_jobs(case)
+        assert bool(screened) == write and decoded
+        case.check()
+
+    # a shorter table committed in the cycle before the strobe
+    short = table[:len(table) // 2]
+    case.table(short, commit=False)
+    screen_slot_data(case, short, cfg, SCREEN_SIZES, SCREEN_WRITTEN)
+    case.write_before_strobe("COMMIT", 0, 0, 1)
+    assert last_results(case)[0].count == len(short)
+    case.check()
+    case.r("COMMIT", case.model.read("COMMIT"))
+    case.r("CTRL", case.model.ctrl_value())
+    return case
+
+
 def case_screen_store():
     """The energy of a CCE comes from the last packet for its address in the slot: a loud CCE
     sent again quiet is screened, a quiet one sent again loud is decoded, a good one followed by
@@ -3838,7 +3877,7 @@ def case_screen_counters():
 CASES_SCREEN = [case_screen_mix, case_screen_pbch_empty, case_screen_enable_switch, case_screen_static,
                 case_screen_shared, case_screen_strobe, case_screen_equal_metrics, case_screen_occupied,
                 case_screen_strobe_walk, case_screen_thresh_limits, case_screen_enable_strobe, case_screen_store,
-                case_screen_al, case_screen_counters]
+                case_screen_al, case_screen_counters, case_write_before_strobe]
 
 
 CASES_ADAPTIVE = [case_al_mix, case_al_pbch, case_al_switch, case_al_margin_switch, case_et_pair, case_gate_static,

@@ -472,6 +472,7 @@ module tb_top
     logic [31:0]         wdata;
     logic [3:0]          strb;
     bit                  with_strobe;
+    bit                  strobe_after;
     bit                  timed;
     bit                  expect_err;
     bit                  check_err;
@@ -486,6 +487,7 @@ module tb_top
   logic     [31:0] apb_rdata;
   bit              apb_err;
   bit              apb_flush;
+  bit              strobe_after_q;
 
   function automatic bit apb_idle();
     return apb_queue.size() == 0 && apb_state == 0;
@@ -495,6 +497,7 @@ module tb_top
     apb_state = 0;
     apb_wait  = 0;
     apb_done  = 0;
+    strobe_after_q = 1'b0;
     forever begin
       @(posedge clk);
       if (apb_flush) begin
@@ -502,6 +505,10 @@ module tb_top
         apb_psel    <= 1'b0;
         apb_penable <= 1'b0;
         continue;
+      end
+      if (strobe_after_q) begin
+        slot_strobe <= 1'b0;
+        strobe_after_q = 1'b0;
       end
       if (apb_state == 2 && apb_pready) begin
         apb_rdata = apb_prdata;
@@ -512,6 +519,11 @@ module tb_top
         end
         if (apb_current.with_strobe) begin
           slot_strobe <= 1'b0;
+        end
+        if (apb_current.strobe_after) begin
+          slot_strobe <= 1'b1;
+          last_strobe_cycle = cycle + 1;
+          strobe_after_q = 1'b1;
         end
         apb_done++;
         apb_state = 0;
@@ -549,7 +561,7 @@ module tb_top
 
   task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] addr,
                             input logic [31:0] wdata, output logic [31:0] rdata, output bit err,
-                            input bit with_strobe = 1'b0);
+                            input bit with_strobe = 1'b0, input bit strobe_after = 1'b0);
     apb_req_t req;
     int       ticket;
     req.write = write;
@@ -557,6 +569,7 @@ module tb_top
     req.wdata = wdata;
     req.strb = 4'hF;
     req.with_strobe = with_strobe;
+    req.strobe_after = strobe_after;
     req.timed = 1'b0;
     req.check_err = 1'b0;
     req.expect_err = 1'b0;
@@ -577,6 +590,7 @@ module tb_top
     req.wdata = wdata;
     req.strb = strb;
     req.with_strobe = 1'b0;
+    req.strobe_after = 1'b0;
     req.timed = timed;
     req.check_err = 1'b1;
     req.expect_err = expect_err;
@@ -1697,6 +1711,20 @@ module tb_top
                      value, err, 1'b1);
           if (err) $fatal(1, "line %0d: write in the strobe cycle failed", line_no);
           snoop_write(toks[1], toks[4].atohex());
+        end
+        "STROBEA": begin
+          logic [31:0] value;
+          bit          err;
+          apb_access(1'b1, offset_of(toks[1], toks[2].atoi(), toks[3].atoi()), toks[4].atohex(),
+                     value, err, 1'b0, 1'b1);
+          if (err) $fatal(1, "line %0d: write before the strobe failed", line_no);
+          snoop_write(toks[1], toks[4].atohex());
+          @(posedge clk);
+          #1;
+          if (strobe_cycles.size() == 0 || strobe_cycles[$] != last_write_access + 1) begin
+            $fatal(1, "line %0d: the strobe does not follow the access cycle of the write", line_no);
+          end
+          checks++;
         end
         "AWHOLD": aw_hold = toks[1].atoi() != 0;
         "SLVERR": slverr_left += toks[1].atoi();
