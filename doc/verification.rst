@@ -344,6 +344,14 @@ the old value, or either. The runs are ``top:et_switch``, ``top:margin_switch`` 
 ``top/no_et:pbch_et_switch``, which reuse the write cycles of ``et_switch``. The
 adaptive-list runs ``top:al_switch`` and ``top:al_margin_switch`` are described below.
 
+The turn takes CTRL.SCREEN_ENABLE and the commit pending bit in its strobe cycle, so a
+write in the cycle before is the last one that reaches the slot of that turn.
+``top:write_before_strobe`` writes SCREEN_ENABLE on, off and on again, and then COMMIT
+with a table half as long, each with its access cycle right before the strobe (script
+command ``STROBEA``). Each slot must screen as the new enable says and walk the new
+table. ``top:screen_enable_strobe`` and ``top:commit_strobe`` cover the other side,
+a write in the strobe cycle itself, which the turn must not take.
+
 From the adaptive list on, an engine latches MARGIN_THRESH together with ET_ENABLE
 and AL_ENABLE when it takes a job, and the result writer follows the engine's
 accept flag. The testbench therefore judges a MARGIN_THRESH write by the decode row
