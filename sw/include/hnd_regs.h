@@ -224,6 +224,20 @@
 #define HND_CAR_CCE_BASE_MASK      0x000000FFu
 #define HND_CAR_CCE_COUNT_MASK     0x000001FFu
 
+/* Ring records: a descriptor is four 16-byte beats, words 0 to 15, and a status record one */
+#define HND_DESC_BYTES             64u
+#define HND_STAT_BYTES             16u
+
+/* Descriptor word 0 */
+#define HND_DESC_W0_SLOT_SHIFT     0u
+#define HND_DESC_W0_SLOT_MASK      0x0000FFFFu
+#define HND_DESC_W0_ENTRY_SHIFT    16u
+#define HND_DESC_W0_ENTRY_MASK     0x003F0000u
+#define HND_DESC_W0_CARRIER_SHIFT  22u
+#define HND_DESC_W0_CARRIER_MASK   0x00C00000u
+#define HND_DESC_W0_FIRST_CCE_SHIFT 24u
+#define HND_DESC_W0_FIRST_CCE_MASK 0xFF000000u
+
 /* Descriptor word 1 */
 #define HND_DESC_W1_AL_SHIFT       0u
 #define HND_DESC_W1_AL_MASK        0x00000007u
@@ -235,6 +249,19 @@
 #define HND_DESC_W1_KIND_MASK      0x00080000u
 #define HND_DESC_KIND_RNTI         0u
 #define HND_DESC_KIND_PBCH         1u
+
+/* Descriptor words 2 and 3 */
+#define HND_DESC_W2_RNTI_SHIFT     0u
+#define HND_DESC_W2_RNTI_MASK      0x0000FFFFu
+#define HND_DESC_W2_METRIC_SHIFT   16u
+#define HND_DESC_W2_METRIC_MASK    0x0FFF0000u
+#define HND_DESC_W3_MARGIN_SHIFT   0u
+#define HND_DESC_W3_MARGIN_MASK    0x00000FFFu
+#define HND_DESC_W3_JOB_SHIFT      16u
+#define HND_DESC_W3_JOB_MASK       0x003F0000u
+
+/* Payload bit a_i is bit 31 - (i mod 32) of word 7 - floor(i / 32) for i < 128, and of word
+   11 - floor((i - 128) / 32) above */
 
 /* Descriptor word 12, the first word of beat 3 */
 #define HND_DESC_W12_CYCLES_SHIFT      0u
@@ -254,9 +281,41 @@
 #define HND_DESC_LIST_SHORT            2u
 #define HND_DESC_LIST_FULL             8u
 
-/* Status record word 1: entry kind */
-#define HND_STAT_W1_KIND_SHIFT     27u
-#define HND_STAT_W1_KIND_MASK      0x08000000u
+/* Status record word 0 */
+#define HND_STAT_W0_SLOT_SHIFT     0u
+#define HND_STAT_W0_SLOT_MASK      0x0000FFFFu
+#define HND_STAT_W0_ENTRY_SHIFT    16u
+#define HND_STAT_W0_ENTRY_MASK     0x003F0000u
+#define HND_STAT_W0_OUTCOME_SHIFT  24u
+#define HND_STAT_W0_OUTCOME_MASK   0x03000000u
+#define HND_STAT_W0_INVALID        0x04000000u
+#define HND_STAT_W0_MISSING_CCE    0x08000000u
+#define HND_STAT_W0_LOST_DESC      0x10000000u
+#define HND_STAT_W0_NOT_WALKED     0x20000000u
+#define HND_OUTCOME_NOT_DETECTED   0u
+#define HND_OUTCOME_DETECTED       1u
+#define HND_OUTCOME_EARLY          2u
+#define HND_OUTCOME_DROPPED        3u
+
+/* Status record word 1: the entry as walked, and per size position the outcome of its job */
+#define HND_STAT_W1_SIZE_MASK_SHIFT     0u
+#define HND_STAT_W1_SIZE_MASK_MASK      0x0000000Fu
+#define HND_STAT_W1_SIZE_DETECTED_SHIFT 4u
+#define HND_STAT_W1_SIZE_DETECTED_MASK  0x000000F0u
+#define HND_STAT_W1_SIZE_EARLY_SHIFT    8u
+#define HND_STAT_W1_SIZE_EARLY_MASK     0x00000F00u
+#define HND_STAT_W1_SIZE_DROPPED_SHIFT  12u
+#define HND_STAT_W1_SIZE_DROPPED_MASK   0x0000F000u
+#define HND_STAT_W1_FIRST_CCE_SHIFT     16u
+#define HND_STAT_W1_FIRST_CCE_MASK      0x00FF0000u
+#define HND_STAT_W1_AL_SHIFT            24u
+#define HND_STAT_W1_AL_MASK             0x07000000u
+#define HND_STAT_W1_KIND_SHIFT          27u
+#define HND_STAT_W1_KIND_MASK           0x08000000u
+#define HND_STAT_W1_CARRIER_SHIFT       28u
+#define HND_STAT_W1_CARRIER_MASK        0x30000000u
+#define HND_STAT_W1_PRIO_SHIFT          30u
+#define HND_STAT_W1_PRIO_MASK           0xC0000000u
 
 /* Status record word 2: invalid-entry reasons, and a screened bit per size position */
 #define HND_STAT_W2_BAD_AL         0x00000001u
