@@ -462,7 +462,9 @@ the per-pass limit of 800 is checked in the engine bench.
      - The slot of ``al_throughput`` with a weak DCI on each of its 32 CCE sets,
        which only the second pass finds. All 64 jobs escalate and 32 report, so
        besides the slot time every descriptor is held to the limit of its passes,
-       which noise alone cannot show.
+       which noise alone cannot show. On commit 12cfcf1 the slot ended 38,617 cycles
+       after its strobe and the largest descriptor gave 1,199 cycles against the
+       limit of 1,250 (``python3 scripts/run_tests.py top``).
    * - ``top:al_strobe``
      - Two slots in which every job escalates are cut by a strobe about 2,500
        cycles in, one with weak DCIs that only the second pass finds and one with
