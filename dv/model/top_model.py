@@ -345,16 +345,6 @@ class TopModel:
             return carrier.cce_count
         raise ValueError(f"no model of a read of {name}")
 
-    def access_error(self, name, i=0, write=False):
-        """PSLVERR of an access that does not depend on the block's state: an unmapped offset
-        (RAW), or a write to a read-only register."""
-        if name == "RAW":
-            found = register_at(i)
-            if found is None:
-                return True
-            name = found[0]
-        return write and register_access(name) == RO
-
     # register writes, by the names of the register header
     def write(self, name, i=0, j=0, value=0, strobe=0xF):
         """One APB write. Returns False where the block answers PSLVERR and keeps its state.
