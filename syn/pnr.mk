@@ -82,12 +82,14 @@ pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 # larger die stays until a run at 40% shows the buffers gone.
 pnr_flow_sclresult := CORE_UTILIZATION=25
 
-# Rate recovery takes about 12,000 hold buffers after clock tree synthesis, which raise
-# its core from 40% to 49%, and its first detailed-routing pass at 40% left 15,836
-# violations, twice as many as any unit that routes, with most vias on M1 and M2 (pin
-# access). So this build takes a larger die, with room for the hold buffers. Those runs
-# had a hold uncertainty of 50 ps, and the die stays at 30% under the 20 ps of today.
-pnr_flow_ratercv := CORE_UTILIZATION=30
+# Rate recovery is laid out at the default 40% again. Its 30% core was room for about
+# 12,000 hold buffers, which it needed under a hold uncertainty of 50 ps, and under
+# 20 ps it needs 248. Placement keeps the same local density at either size, because
+# PLACE_DENSITY is 0.60 for every build, so the larger die only added empty rows. The
+# first detailed-routing pass leaves about 15,700 violations, most of them end-of-line
+# faults on M2, but crcpayload leaves 19,927 of the same kind and then routes clean.
+# The runs at 30% were ended by memory (12.8 to 13.1 GB) in the second pass, not by
+# the router.
 
 # The write data into the CCE store macros ended at -17.5 ps of hold slack at BC after
 # detailed routing, although the repair after global routing had left every end point
