@@ -13,6 +13,8 @@ rtl/hnd_crc_pos.sv
 rtl/hnd_csr.sv
 rtl/hnd_csr_bank.sv
 rtl/hnd_csr_mstop.sv
+rtl/hnd_ingest_store.sv
+rtl/hnd_ingest_energy.sv
 rtl/hnd_ingest.sv
 rtl/hnd_pathmem.sv
 rtl/hnd_pmsort.sv

@@ -2,8 +2,14 @@
 #
 # Each build is a shipped module laid out alone. The slot-path units are laid out at
 # full size, except the scheduler. Its entry table and job table both scale with
-# their depths of 64, which puts it at about 76,000 cells, so its build shrinks both
-# to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS. The list engine is far too large to
+# their depths of 64, which puts it at about 85,000 cells with the pre-screen, so its
+# build shrinks both to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS (31,621 cells).
+# The screen stays in that build, because its row address feeds the energy read of the
+# soft-bit store and its verdict the job table, and both paths are cut if it is laid out
+# apart. The soft-bit store is about 50,000 cells with the pre-screen, most of them in
+# the 2 x 256 x 12 energy flops and their row reads, so it is laid out as its framing and
+# RAMs (ingest, hnd_ingest_store) and as one of the two 6-bit slices of the energy flops
+# (energyslice). The list engine is far too large to
 # route here as one block even at HND_NMAX = 128 (about 400,000 cells), so its units
 # are laid out one by one at that mother code, with every other parameter as the
 # engine sets it. The node datapath is about 172,000 cells with its eight ranks, so
@@ -22,9 +28,11 @@ PNR_CONFIG ?= $(ROOT)/syn/config.mk
 PNR_CORES ?= 3
 PNR_ENGINE_BUILDS := ctrl list pe llrslice crcpos crcfetch crcapply crcpayload crcfinal rank \
   nodecap beta fork chbuf mstop pathmem psum nodeseq sclresult
-PNR_BUILDS ?= csr csrmstop result ratercv code ingest sched $(PNR_ENGINE_BUILDS)
+PNR_BUILDS ?= csr csrmstop result ratercv code ingest energyslice sched $(PNR_ENGINE_BUILDS)
 
-pnr_top_ingest := hnd_ingest
+pnr_top_ingest := hnd_ingest_store
+pnr_top_energyslice := hnd_ingest_energy
+pnr_params_energyslice := Width=6
 pnr_top_sched := hnd_sched
 pnr_defines_sched := -DHND_TABLE_DEPTH=16 -DHND_NUM_JOBS=16
 pnr_top_code := hnd_code

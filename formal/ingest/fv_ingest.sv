@@ -56,9 +56,9 @@ module fv_ingest
   logic [NumHalves-1:0][StoreAddrW-1:0] ram_addr;
   logic [NumHalves-1:0]                 energy_we;
 
-  assign ram_req   = u_dut.ram_req;
-  assign ram_we    = u_dut.ram_we;
-  assign ram_addr  = u_dut.ram_addr;
+  assign ram_req   = u_dut.u_store.ram_req;
+  assign ram_we    = u_dut.u_store.ram_we;
+  assign ram_addr  = u_dut.u_store.ram_addr;
   assign energy_we = u_dut.energy_we;
 
   // Ownership as the turn handshake defines it
@@ -140,8 +140,8 @@ module fv_ingest
         assert (energy_ok(h));
       end
       assert (!store_rd_en_i || (ram_req[!half_q] && !ram_we[!half_q]));
-      assert (!read_q || u_dut.rd_half_q == read_half_q);
-      assert (!swapped_q || u_dut.ing_valid_q == '0);
+      assert (!read_q || u_dut.u_store.rd_half_q == read_half_q);
+      assert (!swapped_q || u_dut.u_store.ing_valid_q == '0);
       assert (ingest_half_o == half_q);
     end
   end
@@ -174,13 +174,14 @@ module fv_ingest
 
   p_read_data_half :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_rd_en_i |=> u_dut.rd_half_q == $past(
+      store_rd_en_i |=> u_dut.u_store.rd_half_q == $past(
       !half_q
   ))
   else $error("read data taken from the wrong half");
 
   p_released_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_i |=> u_dut.ing_valid_q == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      swap_i |=> u_dut.u_store.ing_valid_q == '0)
   else $error("released half has valid CCEs after the swap");
 
   p_half_index :
