@@ -1,15 +1,15 @@
 # Layout builds for make pnr, included by the Makefile
 #
 # Each build is a shipped module laid out alone. The slot-path units are laid out at
-# full size, except the scheduler. Its entry table and job table both scale with
-# their depths of 64, which puts it at about 85,000 cells with the pre-screen, so its
-# build shrinks both to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS (31,621 cells).
-# The screen stays in that build, because its row address feeds the energy read of the
-# soft-bit store and its verdict the job table, and both paths are cut if it is laid out
-# apart. The soft-bit store is about 50,000 cells with the pre-screen, most of them in
-# the 2 x 256 x 12 energy flops and their row reads, so it is laid out as its framing and
-# RAMs (ingest, hnd_ingest_store) and as one of the two 6-bit slices of the energy flops
-# (energyslice). The list engine is far too large to
+# full size, except the scheduler and the soft-bit store. The scheduler's entry table and
+# job table both scale with their depths of 64, which puts it at about 85,000 cells with
+# the pre-screen, so its build shrinks both to 16 through HND_TABLE_DEPTH and HND_NUM_JOBS
+# (31,621 cells). The screen stays in that build, because it takes its row address
+# from the walk's request and hands its last add to the job table's verdict flops, and
+# both paths would end at ports if it were laid out apart. The soft-bit store is about 50,000 cells, most of them
+# in its energy flops and their row reads, so it is laid out as its framing and RAMs
+# (ingest, hnd_ingest_store, 3,638 cells) and as one of the two 6-bit slices of the
+# energy flops (energyslice, 23,270 cells). The list engine is far too large to
 # route here as one block even at HND_NMAX = 128 (about 400,000 cells), so its units
 # are laid out one by one at that mother code, with every other parameter as the
 # engine sets it. The node datapath is about 172,000 cells with its eight ranks, so
