@@ -673,7 +673,7 @@ The full default build is far past the 40,000 cells that the layout flow takes a
 block (Full default build). So ``make synth`` synthesizes and times the full default
 build, and ``make pnr`` lays out the units one by one, each alone with its ports as the
 block boundary. ``hnd_csr``, ``hnd_csr_mstop``, ``hnd_result``, ``hnd_ratercv``,
-``hnd_code`` and ``hnd_ingest`` (with its six macros) are laid out at full size. Three
+``hnd_code`` and the two parts of ``hnd_ingest`` are laid out at full size. Three
 builds are laid out at a reduced size, set by a define that only their layout build
 passes and that overrides one package constant and nothing else: ``hnd_sched`` at 16
 entries and 16 jobs (``HND_TABLE_DEPTH`` and ``HND_NUM_JOBS``, 64 and 64 shipped), the
@@ -683,8 +683,10 @@ decodes only codes up to N_MAX and the reduced scheduler takes only 16 entries a
 
 The scheduler comes to 75,795 cells at full size (``make pnr``, at the floorplan),
 because its reorder buffer and job table grow linearly with their depths. At 16 and 16
-it synthesizes to 25,105 cells (``make pnr-synth-sched``, release 1.1 RTL), with every
-structure still there and the in-flight limit of 16 unchanged.
+it synthesizes to 31,621 cells with the pre-screen (``make pnr-synth-sched``), with every
+structure still there and the in-flight limit of 16 unchanged. The screen stays in this
+build, because it takes its row address from the walk and feeds the job table's verdict
+flops without a register in between, so both paths would be cut at a build boundary.
 
 The engine does not fit the flow even at N_MAX = 128 (Engine timing), because its node
 datapath is sized by the 32-leaf limit and not by N_MAX. So ``make pnr`` lays out the
@@ -697,7 +699,7 @@ capture banks of ``hnd_scl_node`` (2,004 cells) and the wiring of ``hnd_scl`` an
 ``hnd_scl_llrmem``. The engine build itself (``PNR_BUILDS=engine``) stays defined but
 out of the default list.
 
-Four modules were split so that each part fits one build. Every register, reset and
+Five modules were split so that each part fits one build. Every register, reset and
 access rule is unchanged by the splits (Hunedoara-SCL Verification, Checks outside the
 make targets), and the cell counts are from the synthesis step (``make
 pnr-synth-<build>``).
@@ -716,6 +718,15 @@ pnr-synth-<build>``).
   in its own copy under the same controls. That halves the ports along with the cells
   (1,685 for a slice, 3,317 for the whole memory), where a cut between storage and read
   logic would run all 4,032 stored bits across it.
+* The soft-bit store came to 50,400 cells with the pre-screen, most of them in its
+  2 x 256 x 12 energy flops and their row reads. So ``hnd_ingest`` is a wrapper around
+  ``hnd_ingest_store`` (framing, valid maps, energy sums and the six macros, ``ingest``
+  3,638 cells) and two 6-bit slices of ``hnd_ingest_energy`` (``energyslice`` 23,270
+  cells each). The energy sum is written from the store's adder and the rows are
+  addressed by the scheduler, so in ``energyslice`` those paths are timed only against
+  the port budget, as in ``llrslice``. The split netlist was proved equivalent to the
+  unsplit one with a one-off Yosys induction check (8,663 points, the macros as cut
+  points), which is not part of the repository.
 
 Every layout uses the one flow configuration (``syn/config.mk``) and the one SDC
 (``syn/hnd_top.sdc``) at 333 MHz, with the slow corner (WC) and the fast corner (BC)
@@ -726,7 +737,7 @@ and run time, and fails on a missing report or a line it cannot read. Each build
 from an empty folder under ``build/pnr``. Three builds set flow options of their own
 in ``syn/pnr.mk``, each with its reason there: ``crcfinal`` places its 3,168 pins one
 track apart, ``sclresult`` takes 25% core utilization for its 2,170 ports and their
-hold buffers, and ``ratercv`` takes 30%.
+hold buffers, and ``ingest`` repairs hold to 60 ps on the write data of its macros.
 
 The SDC gives 50 ps of clock uncertainty on setup and 20 ps on hold, with its reason
 in the SDC. With 20 ps on hold the ``psum`` run needed no hold buffer after clock tree
