@@ -130,13 +130,16 @@ figures:
 	$(PYTHON) scripts/rtl_figures.py --build $(BUILD)/figures --jobs $(FIGURES_JOBS) $(FIGURES_ARGS)
 
 # Random soak of the top level on fresh seeds, outside CI. The benches are built without
-# coverage, one at a time, and at most SOAK_JOBS cases run at once.
+# coverage, one at a time, and at most SOAK_JOBS cases run at once. The SOAK_SCREEN seeds
+# are cases of their own with the pre-screen in play.
 SOAK_SEEDS ?= 1-100
 SOAK_OPTION_SEEDS ?= 1-30
+SOAK_SCREEN_SEEDS ?= 1-100
+SOAK_SCREEN_OPTION_SEEDS ?= 1-30
 SOAK_JOBS ?= 2
 soak:
 	$(PYTHON) scripts/soak.py --build $(BUILD)/soak --seeds "$(SOAK_SEEDS)" --option-seeds "$(SOAK_OPTION_SEEDS)" \
-	  --jobs $(SOAK_JOBS)
+	  --screen-seeds "$(SOAK_SCREEN_SEEDS)" --screen-option-seeds "$(SOAK_SCREEN_OPTION_SEEDS)" --jobs $(SOAK_JOBS)
 
 # Full-size synthesis on ASAP7 with the OpenROAD flow, timed at the slow corner.
 # SYNTH_BUILDS picks the builds (one at a time, since each needs over 10 GB). The

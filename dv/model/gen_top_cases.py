@@ -112,7 +112,7 @@ from .code import build_code, rate_recover, set_n_max_log
 from .decoder import (LIST_SIZE, MSTOP_BOUNDS_RESET, MSTOP_ENTRY_MAX, MSTOP_STEPS, MSTOP_TABLE_COUNT,
                       MSTOP_TABLE_OFF, MSTOP_TABLE_RESET, MSTOP_TABLES_RESET, DecodeJob, decode, mstop_code_class,
                       mstop_table_index, ones_term)
-from .sched import OUT_DETECTED, OUT_EARLY, SCREEN_THRESH_RESET, cce_energy
+from .sched import OUT_DETECTED, OUT_EARLY, SCREEN_THRESH_MAX, SCREEN_THRESH_RESET, cce_energy
 from .top_model import (CLOSED, CTRL_AL_ENABLE, CTRL_ENABLE, CTRL_ET_ENABLE, CTRL_SCREEN_ENABLE, CUT,
                         GATE_ENTRIES_RESET, IRQ_OVERRUN, IRQ_RING_OVERFLOW, IRQ_SLOT_DONE, IRQ_STREAM_ERROR, LOST,
                         MSTOP_REGS, NUM_CARRIERS, STATIC_REGS, STATUS_CFG_IDLE, WALKED, TopModel, entry_word,
@@ -1698,9 +1698,13 @@ def random_case(seed):
 
 # The soak draws from seeds of its own, so that its cases never repeat the fixed random ones
 SOAK_SEED_BASE = 50_000
+SOAK_SCREEN_SEED_BASE = 60_000
 SOAK_ESN0 = (-3.0, 6.0)
 SOAK_BAD_SIZES = (0, 11, 141, 255)
 SOAK_MARGINS = (0, 1, 2, 0x40, 0x80, 0x100)
+# Screen thresholds at the ends of the range: 0 screens nothing, 3348 is the energy of a
+# full-scale CCE and 4095 screens every set
+SOAK_SCREEN_LIMITS = (0, 1, 2, 108 * 31, 108 * 31 + 1, SCREEN_THRESH_MAX)
 
 
 def soak_mstop_pair(rng):
@@ -1763,9 +1767,10 @@ def soak_entries(case, cfg, count=None):
     return entries[:count]
 
 
-def soak_deliver(case, bank):
+def soak_deliver(case, bank, screen=False):
     """Soft bits of every CCE that the bank's table names, less a few, with DCIs and PBCHs at
-    Es/N0 from clean to hopeless, and now and then a short packet. Returns the CCEs sent."""
+    Es/N0 from clean to hopeless, and now and then a short packet. With screen, some sets are
+    empty instead (see soak_empty_set). Returns the CCEs sent."""
     rng = case.rng
     cfg = {c: (car.rnti, car.rnti_valid, car.sizes, car.cce_base, car.cce_count) for c, car in enumerate(bank.carriers)}
     entries = bank.entries[:bank.count]
@@ -1776,8 +1781,7 @@ def soak_deliver(case, bank):
     data = {addr: case.noise() for addr in addrs}
     taken = set()
     for word in entries:
-        first, al_code, c, mask, kind = (word & 0xFF, (word >> 8) & 7, (word >> 12) & 3, (word >> 16) & 0xF,
-                                         (word >> 28) & 1)
+        first, al_code, c = word & 0xFF, (word >> 8) & 7, (word >> 12) & 3
         if al_code > 4 or rng.random() < 0.4:
             continue
         al = 1 << al_code
@@ -1785,24 +1789,12 @@ def soak_deliver(case, bank):
         span = set(range(base, base + al))
         if span & taken or not span <= set(data) or first + al > cfg[c][4]:
             continue
-        esn0 = DCI_ESN0 if rng.random() < 0.7 else float(rng.uniform(*SOAK_ESN0))
-        if kind:
-            if al != 8:
-                continue
-            cces = case.pbch(esn0)
+        if screen and rng.random() < 0.35:
+            cces = soak_empty_set(case, word, cfg[c][2])
         else:
-            picked = [q for q in range(4) if (mask >> q) & 1]
-            if not picked:
-                continue
-            a = cfg[c][2][picked[int(rng.integers(0, len(picked)))]]
-            if a < 12 or a > 140 or a + 24 > 108 * al:
-                continue
-            valid = [j for j in range(8) if (cfg[c][1] >> j) & 1]
-            if valid and rng.random() > 0.05:
-                rnti = cfg[c][0][valid[int(rng.integers(0, len(valid)))]]
-            else:
-                rnti = int(rng.integers(1, 0x10000))
-            cces = case.dci(a, rnti, al, esn0)
+            cces = soak_codeword(case, word, cfg[c])
+        if cces is None:
+            continue
         taken |= span
         for i, llrs in enumerate(cces):
             data[base + i] = llrs
@@ -1818,6 +1810,51 @@ def soak_deliver(case, bank):
             case.cce(addr, data[addr])
         case.sync()
     return data
+
+
+def soak_codeword(case, word, carrier):
+    """The CCEs of a PBCH or of a DCI for one of the entry's sizes, mostly for a valid RNTI, or
+    None where the entry cannot carry one."""
+    rng = case.rng
+    al, mask, kind = 1 << ((word >> 8) & 7), (word >> 16) & 0xF, (word >> 28) & 1
+    rntis, valid, sizes = carrier[0], carrier[1], carrier[2]
+    esn0 = DCI_ESN0 if rng.random() < 0.7 else float(rng.uniform(*SOAK_ESN0))
+    if kind:
+        return case.pbch(esn0) if al == 8 else None
+    picked = [q for q in range(4) if (mask >> q) & 1]
+    if not picked:
+        return None
+    a = sizes[picked[int(rng.integers(0, len(picked)))]]
+    if a < 12 or a > 140 or a + 24 > 108 * al:
+        return None
+    indices = [j for j in range(8) if (valid >> j) & 1]
+    if indices and rng.random() > 0.05:
+        rnti = rntis[indices[int(rng.integers(0, len(indices)))]]
+    else:
+        rnti = int(rng.integers(1, 0x10000))
+    return case.dci(a, rnti, al, esn0)
+
+
+def soak_empty_set(case, word, sizes):
+    """An empty set for the pre-screen: all zero, quiet, or crafted one below, at or one above
+    the limit T x AL of one of the entry's sizes under the thresholds and boundaries that the
+    next turn takes."""
+    rng = case.rng
+    al_code, mask, kind = (word >> 8) & 7, (word >> 16) & 0xF, (word >> 28) & 1
+    al = 1 << al_code
+    style = str(rng.choice(["zero", "quiet", "edge"], p=[0.2, 0.4, 0.4]))
+    if style == "zero":
+        return [[0] * 108 for _ in range(al)]
+    ks = [PBCH_A + 24] if kind else [sizes[p] + 24 for p in range(4) if (mask >> p) & 1]
+    if style == "quiet" or not ks:
+        return [quiet_cce(case) for _ in range(al)]
+    k = ks[int(rng.integers(0, len(ks)))]
+    limit = case.model.screen[4 * al_code + mstop_code_class(k, case.model.bounds)] * al
+    energy = min(max(limit + int(rng.integers(-1, 2)), 0), al * 108 * 31)
+    if energy > al * 2000:
+        # crafted_set splits unevenly and could give one CCE more than 108 x 31
+        return [crafted_cce(rng, energy // al + (i < energy % al)) for i in range(al)]
+    return crafted_set(rng, energy, al)
 
 
 def soak_strobe(case, data, state, commit):
@@ -1862,12 +1899,18 @@ def soak_reset(case):
     case.reset(int(rng.integers(0, 256)), case.noise(), point, point == "PACKET" and rng.random() < 0.5, hold)
 
 
-def soak_case(seed):
+def soak_case(seed, screen=False):
     """Random slots that also draw what random_case leaves out, such as PBCH entries, weak
     candidates, strobes that cut a slot or meet a stalled bus, resets, mid-slot writes of
     the live registers, and stop tables and boundaries written while the block is idle or,
-    failing with PSLVERR, while it is not."""
-    case = Case(f"soak{seed}", SOAK_SEED_BASE + seed)
+    failing with PSLVERR, while it is not. With screen the pre-screen joins in, on its reset
+    or random thresholds, with empty sets among the candidates and SCREEN_ENABLE switched in
+    mid-slot and while the block is disabled."""
+    if screen:
+        case = Case(f"soak_screen{seed}", SOAK_SCREEN_SEED_BASE + seed)
+        case.screen_counted = True
+    else:
+        case = Case(f"soak{seed}", SOAK_SEED_BASE + seed)
     rng = case.rng
     profile = int(rng.choice(3, p=[0.2, 0.55, 0.25]))
     if profile == 0:
@@ -1883,9 +1926,15 @@ def soak_case(seed):
     cfg = {c: soak_carrier(case, c) for c in range(NUM_CARRIERS)}
     small_rings = rng.random() < 0.15
     rings = (int(rng.integers(1, 5)), int(rng.integers(2, 6))) if small_rings else (8, 9)
-    static_writes = soak_static_writes(rng) if rng.random() < 0.3 else []
+    static_writes = soak_static_writes(rng, screen=screen) if rng.random() < 0.3 else []
     live = dict(et=rng.random() < 0.7, margin=int(rng.choice(SOAK_MARGINS)), al=rng.random() < 0.5)
     irq = int(rng.integers(0, 0x40))
+    thresholds = None
+    live["screen"] = False
+    if screen:
+        live["screen"] = rng.random() < 0.85
+        if rng.random() < 0.5:
+            thresholds = soak_screen_thresholds(rng)
 
     def setup():
         case.rings(*rings)
@@ -1893,7 +1942,8 @@ def soak_case(seed):
             case.carrier(c, *setting)
         for write in static_writes:
             case.w(*write)
-        case.start(et=live["et"], irq=irq, margin=live["margin"], al=live["al"])
+        case.start(et=live["et"], irq=irq, margin=live["margin"], al=live["al"], screen=live["screen"],
+                   screen_thresh=thresholds)
 
     setup()
     slots = int(rng.integers(3, 8))
@@ -1927,7 +1977,7 @@ def soak_case(seed):
 
             # Soft bits for the bank that the strobe makes active, which a carrier written
             # without a commit does not reach
-            data = soak_deliver(case, case.model.shadow if case.model.pending else case.model.active)
+            data = soak_deliver(case, case.model.shadow if case.model.pending else case.model.active, screen)
             if rng.random() < 0.1:
                 case.slverr(int(rng.integers(1, 4)))
 
@@ -1942,7 +1992,7 @@ def soak_case(seed):
         # a strobe on a packet holds the script until the stream is empty, too late for the
         # early write cycles.
         if event == "live" and strobe in ("plain", "commit") and not (cutting or extra_strobes or small_rings):
-            soak_live_write(case, live)
+            soak_live_write(case, live, screen)
         elif event == "hold":
             case.awhold(True)
             case.idle(int(rng.integers(100, 4000)))
@@ -1952,7 +2002,7 @@ def soak_case(seed):
             waiting = soak_entries(case, cfg, int(rng.integers(0, 6)))
             case.table(waiting)
             for _ in range(int(rng.integers(1, 7))):
-                soak_deliver(case, case.model.shadow)
+                soak_deliver(case, case.model.shadow, screen)
                 case.strobe("stalled")
                 case.idle(int(rng.integers(100, 400)))
             case.awhold(False)
@@ -1966,6 +2016,10 @@ def soak_case(seed):
             continue
         elif event == "reset" and not last:
             soak_reset(case)
+            if screen:
+                entry = int(rng.integers(0, MSTOP_TABLE_COUNT))
+                case.r("CTRL", case.model.ctrl_value())
+                case.r("SCREEN_THRESH", SCREEN_THRESH_RESET[entry], entry)
             setup()
             extra_strobes = True
             continue
@@ -1973,33 +2027,44 @@ def soak_case(seed):
         extra_strobes = False
 
         # A static write while the block is enabled fails
-        if rng.random() < 0.05:
-            case.w(*soak_static_writes(rng, 1)[0])
+        if rng.random() < (0.2 if screen else 0.05):
+            register, i, j, value, _, strobe = soak_static_writes(rng, 1, screen)[0]
+            case.w(register, i, j, value, strobe=strobe)
+            if screen:
+                case.r(register, case.model.static_value(register, i, j), i, j)
 
         # The block disabled for a while, with soft bits and a strobe that it ignores, and now and
         # then new tables or boundaries once it is idle. That strobe is seen at the port, so the
         # next slot gets no live write.
-        if not last and rng.random() < 0.08:
-            case.w("CTRL", value=case.ctrl_word(enable=False, et=live["et"], al=live["al"]))
+        if not last and rng.random() < (0.2 if screen else 0.08):
+            case.w("CTRL", value=case.ctrl_word(enable=False, et=live["et"], al=live["al"], screen=live["screen"]))
             if rng.random() < 0.6:
                 case.wait_idle()
-                for write in soak_static_writes(rng):
+                for write in soak_static_writes(rng, screen=screen):
                     case.w(*write)
-            soak_deliver(case, case.model.active)
+                if screen and rng.random() < 0.5:
+                    case.tables(screen=soak_screen_thresholds(rng))
+            soak_deliver(case, case.model.active, screen)
             case.strobe()
-            case.w("CTRL", value=case.ctrl_word(enable=True, et=live["et"], al=live["al"]))
+            if screen and rng.random() < 0.3:
+                live["screen"] = not live["screen"]
+            case.w("CTRL", value=case.ctrl_word(enable=True, et=live["et"], al=live["al"], screen=live["screen"]))
             extra_strobes = True
     case.r("SLOT_COUNT", case.model.slot_count)
     return case
 
 
-def soak_static_writes(rng, count=None):
+def soak_static_writes(rng, count=None, screen=False):
     """Writes of metric-stop table registers and now and then of the boundaries, some through
-    part of the byte lanes, as (register, i, j, value, err, strobe)."""
+    part of the byte lanes, as (register, i, j, value, err, strobe). With screen, screen
+    thresholds are among them."""
     writes = []
     for _ in range(count or int(rng.integers(1, 9))):
         strobe = 0xF if rng.random() < 0.8 else int(rng.integers(1, 16))
-        if rng.random() < 0.2:
+        if screen and rng.random() < 0.4:
+            value = soak_screen_thresholds(rng, 1)[0] | int(rng.integers(0, 0x10000)) << 16
+            writes.append(("SCREEN_THRESH", int(rng.integers(0, MSTOP_TABLE_COUNT)), 0, value, 0, strobe))
+        elif rng.random() < 0.2:
             bounds = sorted(int(v) for v in rng.integers(36, 170, 3))
             if rng.random() < 0.2:
                 rng.shuffle(bounds)
@@ -2010,10 +2075,27 @@ def soak_static_writes(rng, count=None):
     return writes
 
 
-def soak_live_write(case, live):
+def soak_screen_thresholds(rng, count=MSTOP_TABLE_COUNT):
+    """Screen thresholds, mostly within half of the reset ones either way, some anywhere up to a
+    full-scale CCE, and a few at the ends of the range."""
+    values = []
+    for t in range(count):
+        style = rng.random()
+        if style < 0.1:
+            values.append(int(rng.choice(SOAK_SCREEN_LIMITS)))
+        elif style < 0.3:
+            values.append(int(rng.integers(0, 108 * 31 + 1)))
+        else:
+            centre = SCREEN_THRESH_RESET[int(rng.integers(0, MSTOP_TABLE_COUNT))] or 500
+            values.append(int(rng.integers(centre // 2, centre * 3 // 2 + 1)))
+    return values
+
+
+def soak_live_write(case, live, screen=False):
     """One write of a live register at a random cycle of the slot, or of a static one, which
     fails. A write that the model cannot give results for (a MARGIN_THRESH write that meets a
-    job with two matches) is taken back."""
+    job with two matches) is taken back. With screen a CTRL write may switch SCREEN_ENABLE
+    instead, which the next turn takes."""
     rng = case.rng
     register = str(rng.choice(["CTRL", "MARGIN_THRESH", "MSTOP_TABLE", "MSTOP_BOUNDS"], p=[0.35, 0.35, 0.2, 0.1]))
     reach = rng.random()
@@ -2024,14 +2106,18 @@ def soak_live_write(case, live):
     saved_model, saved_lines = copy.deepcopy(case.model), len(case.lines)
     changed = dict(live)
     if register == "CTRL":
-        field = "al" if rng.random() < 0.5 else "et"
+        if screen and rng.random() < 0.5:
+            field = "screen"
+        else:
+            field = "al" if rng.random() < 0.5 else "et"
         changed[field] = not live[field]
-        case.timed_write("CTRL", 0, case.ctrl_word(et=changed["et"], al=changed["al"]), offset)
+        case.timed_write("CTRL", 0, case.ctrl_word(et=changed["et"], al=changed["al"], screen=changed["screen"]),
+                         offset)
     elif register == "MARGIN_THRESH":
         changed["margin"] = int(rng.choice([m for m in SOAK_MARGINS if m != live["margin"]]))
         case.timed_write("MARGIN_THRESH", 0, changed["margin"], offset)
     else:
-        register, i, j, value, _, _ = soak_static_writes(rng, 1)[0]
+        register, i, j, value, _, _ = soak_static_writes(rng, 1, screen)[0]
         case.timed_write(register, i, value, offset, j)
     try:
         copy.deepcopy(case.model).finish()
@@ -3736,6 +3822,7 @@ def main():
     parser.add_argument("--build", choices=sorted(BUILDS), default="default")
     parser.add_argument("--out", default=str(CASES), help="folder for the case files")
     parser.add_argument("--soak", metavar="SEEDS", help="write soak cases of these seeds (e.g. 100-199) instead")
+    parser.add_argument("--screen", action="store_true", help="soak cases with the pre-screen")
     args = parser.parse_args()
     BUILD["name"] = args.build
     BUILD["engines"], BUILD["fast"], BUILD["early"], BUILD["nmax_log"], BUILD["adaptive"] = BUILDS[args.build]
@@ -3743,7 +3830,8 @@ def main():
     folder = pathlib.Path(args.out)
     folder.mkdir(parents=True, exist_ok=True)
     if args.soak:
-        cases = [(f"soak{seed}", lambda seed=seed: soak_case(seed)) for seed in seed_list(args.soak)]
+        prefix = "soak_screen" if args.screen else "soak"
+        cases = [(f"{prefix}{seed}", lambda seed=seed: soak_case(seed, args.screen)) for seed in seed_list(args.soak)]
         names = None
     else:
         cases = all_cases()
