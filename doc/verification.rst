@@ -798,8 +798,9 @@ Soak
 ``make soak`` runs random top-level cases outside CI (``scripts/soak.py``). The model
 writes the cases of ``SOAK_SEEDS`` (default 1-100) for the default build and of
 ``SOAK_OPTION_SEEDS`` (default 1-30) for the no-early-termination, one-engine and
-no-adaptive-list builds into ``build/soak/cases/``, and the top-level testbench judges them, at most
-``SOAK_JOBS`` (2) at a time. The target fails if any case fails.
+no-adaptive-list builds into ``build/soak/cases/``, and as many pre-screen cases from
+``SOAK_SCREEN_SEEDS`` and ``SOAK_SCREEN_OPTION_SEEDS``. The top-level testbench judges
+them, at most ``SOAK_JOBS`` (2) at a time. The target fails if any case fails.
 
 The soak cases (``gen_top_cases --soak``) go further than the three fixed random
 cases. Each runs three to seven slots on seeds of its own and also draws PBCH
@@ -811,19 +812,86 @@ COMMIT write or while the block is disabled, and some cut a decoding slot or mee
 stalled bus that closes and loses slots. Resets come at once, in a burst or in a
 packet, and one live register may be written in mid-slot.
 
-The soak cases write CTRL with SCREEN_ENABLE clear, as do the fixed random cases, so
-random stimulus has not run with the pre-screen on. The pre-screen is covered by its own
-directed and random cases (CCE-energy pre-screen).
+The plain soak cases (``soak<seed>``) write CTRL with SCREEN_ENABLE clear, as do the
+fixed random cases, and they are written exactly as before the pre-screen cases came in.
+
+The pre-screen cases (``gen_top_cases --soak --screen``, named ``soak_screen<seed>``)
+draw from seeds of their own and add the pre-screen to everything above. Most of them
+(85%) turn it on. Half keep the reset thresholds, and the other half write twenty random
+thresholds while the block is idle. A random threshold mostly lies within half of a
+reset value either way, one in five lies anywhere from 0 to 3,348, and one in ten is
+0, 1, 2, 3,348, 3,349 or 4,095. About a third of the candidates that would otherwise
+carry a codeword are empty instead: all zero, quiet (magnitudes of 0 to 2), or written
+to one below, exactly at or one above the limit T x AL of one of the entry's sizes, with
+T taken from the thresholds and boundaries that the next turn will use. The rest are
+noise or DCIs and PBCHs as in the plain cases. SCREEN_THRESH writes join the static
+writes, so they are accepted while the block is idle and refused with PSLVERR while it
+is enabled or a slot decodes, and a refused write is read back unchanged. Half of the
+mid-slot CTRL writes switch SCREEN_ENABLE, which the next turn takes, and the enable
+may also change while the block is disabled. After a reset the case reads CTRL and one
+SCREEN_THRESH entry against their reset values. Every pre-screen case compares
+CNT_SCREENED. At the end the script prints how many screened jobs the passed cases hold,
+any carrier and level without one, and the hits of the testbench's pre-screen cover
+points.
 
 A failing seed is run again alone with ``make soak SOAK_SEEDS=<seed>
-SOAK_OPTION_SEEDS=``, and its log is ``build/soak/top/run_soak<seed>.log``. A seed that
-fails on the design is kept as a case in ``dv/tests/cases/`` (``SOAK_KEPT`` in the
-generator), with a run in the bench and a line in ``dv/known_failures.txt``.
+SOAK_OPTION_SEEDS= SOAK_SCREEN_SEEDS= SOAK_SCREEN_OPTION_SEEDS=``, or with the seed
+in ``SOAK_SCREEN_SEEDS`` for a pre-screen case, and its log is
+``build/soak/top/run_soak<seed>.log`` or ``run_soak_screen<seed>.log``. A seed that
+fails on the design is kept as a case in ``dv/tests/cases/`` (``SOAK_KEPT`` or
+``SOAK_SCREEN_KEPT`` in the generator), with a run in the bench and a line in
+``dv/known_failures.txt``.
 
 The last run, ``make soak SOAK_SEEDS=1-300 SOAK_OPTION_SEEDS=1-100``, passed all 500
 cases (300, 100 and 100) in 1,387 s on two jobs of a shared machine, with the
 benches already built. A second run of seeds 301 to 600 and 101 to 180 passed all
 460 in 1,268 s. Building the three benches without coverage takes about 8 minutes.
+
+The pre-screen cases were run on the RTL of release 1.3 (commit 670741b) through
+``scripts/soak.py`` with its build step skipped, on the four benches built beforehand
+from that commit, two jobs at a time. Every case passed, and so did the plain cases run
+beside them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 22 16 16
+
+   * - Build
+     - Plain seeds
+     - Pre-screen seeds
+     - Passed
+     - Screened jobs
+   * - Default
+     - 1-10
+     - 1-600
+     - 610 of 610
+     - 14,791
+   * - No early termination
+     - 1-5
+     - 1-200
+     - 205 of 205
+     - 4,498
+   * - One engine
+     - 1-5
+     - 1-200
+     - 205 of 205
+     - 4,498
+   * - No adaptive list
+     - 1-5
+     - 1-200
+     - 205 of 205
+     - 4,498
+
+The 1,225 cases took 4,908 s in four runs on a shared machine. The three option builds
+screen the same number of jobs, because a seed gives them largely the same stimulus and
+the screen looks only at the soft bits. Every carrier and level has screened jobs on every build,
+and each of the testbench's thirteen pre-screen cover points was hit on every build. On
+the default build alone there were 245 refused threshold writes
+(CovScreenThreshRejected), 63 enable writes in mid-slot (CovScreenEnableMidSlot), 1,086
+screened PBCH entries (CovScreenedPbch) and 6,861 screened entries in cut slots
+(CovScreenedInCutSlot). As a check of the checks, a passing case file with one
+CNT_SCREENED value raised by one, or with the size_screened bits of one record cleared,
+makes the testbench fail.
 
 Gate-level runs
 ---------------

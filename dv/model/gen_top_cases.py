@@ -3770,8 +3770,9 @@ CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set
                   case_lost_part, case_mstop_switch, case_margin_switch, case_mstop_level_switch, case_mstop_classes,
                   case_mstop_static] + CASES_PBCH + CASES_ADAPTIVE + CASES_SCREEN
 RANDOM_SEEDS = (1, 2, 3)
-# Soak seeds kept as cases of each build, because they failed there
+# Soak seeds kept as cases of each build, because they failed there, without and with the pre-screen
 SOAK_KEPT = {}
+SOAK_SCREEN_KEPT = {}
 
 # Cases written for each build when no names are given
 BUILD_CASES = {
@@ -3814,6 +3815,8 @@ def all_cases():
         yield f"random{seed}", lambda seed=seed: random_case(seed)
     for seed in SOAK_KEPT.get(BUILD["name"], ()):
         yield f"soak{seed}", lambda seed=seed: soak_case(seed)
+    for seed in SOAK_SCREEN_KEPT.get(BUILD["name"], ()):
+        yield f"soak_screen{seed}", lambda seed=seed: soak_case(seed, screen=True)
 
 
 def main():
