@@ -768,7 +768,7 @@ detailed routing.
 Layout runs
 ~~~~~~~~~~~
 
-22 of the 26 builds of ``make pnr`` have a layout that passes every check. The table
+22 of the 27 builds of ``make pnr`` have a layout that passes every check. The table
 gives the latest passing run of each, with the cells after layout, the worst slack of
 each corner and the peak memory of detailed routing. Every build in it routed all its
 nets with no DRC violation. The runs marked SDC 50/20 used the present SDC, and every
@@ -802,6 +802,7 @@ Build           RTL                            Cells   Util.  Setup WC, BC (ps) 
 ``crcapply``    release 1.2                    14,495  42.3%  +943.9, +1,705.4    +83.6, +17.9      77 min     4.8 GB
 ``crcpayload``  31253c8, SDC 50/20             28,055  39.7%  +1,256.5, +1,824.6  +90.5, +33.8      77 min     9.6 GB
 ``crcfinal``    release 1.1                    19,150  44.4%  +1,461.0, +1,614.4  +40.0, +18.2      80 min     7.8 GB
+``csrmstop``    31253c8, SDC 50/20             34,188  43.2%  +607.6, +1,456.5    +62.2, +20.4      54.8 min   10.4 GB
 ==============  =============================  ======  =====  ==================  ================  =========  =======
 
 The worst setup slack of these layouts is that of ``beta`` (+42.1 ps at WC), whose
@@ -816,29 +817,31 @@ RTL, and ``sclresult`` passes on the RTL before its margin flags moved into
 of MARGIN_THRESH, and that RTL has not been laid out. ``chbuf`` passes on the RTL of
 commit 31253c8 with one hold buffer.
 
-The four builds below do not pass.
+The ``ingest`` row is that of the whole soft-bit store before the pre-screen. The
+present ``ingest`` build (``hnd_ingest_store``) and ``energyslice`` have not been laid
+out. ``csrmstop`` passes on the RTL of commit 31253c8, which is the present RTL of
+``hnd_csr_mstop``. Its run was stopped in detailed routing and taken up again from its
+clock-tree result with the same make variables, so global and detailed routing and
+everything after them ran again (46.7 min of the 54.8).
 
-* ``ratercv`` has no finished layout. At 30% core (``make pnr PNR_BUILDS=ratercv
-  PNR_CORES=4``) it routes globally with no overflow and no setup violation, but the
-  first detailed-routing pass leaves as many violations as at 40%, mostly on M2, so
-  the cause is pin access on M2 and not density. The run of commit c62b725 under SDC 50/20 (33,807 cells, M2 at 32.8% after
-  global routing) left 15,708 violations after that pass, 8,283 of them end-of-line
-  keep-out faults, 1,428 end-of-line and 1,020 shorts on M2. It was stopped in its
-  second pass at 12.8 GB to free memory, and the earlier run of commit 33e74ab was
-  ended in its second pass by the out-of-memory killer at 13.1 GB, so neither is a
-  full attempt.
-* ``code`` has no finished layout. At 40% it gets through global routing with no
-  overflow at 38,873 cells and 46.5% utilization, with +934.6 ps of setup slack at WC
-  and +20.1 ps of hold slack after it, and its detailed routing was stopped before it
-  finished.
-* ``llrslice`` has no finished layout. Its first run (commit 31253c8, SDC 50/20) was
-  ended by the out-of-memory killer at 8.1 GB at the start of the first detailed-routing
-  pass, beside a full synthesis and the figures run, so it is not a full attempt. The
-  whole memory before the bit split (``llrmem``) routed globally with no overflow and
-  +1,286.9 ps of setup slack at WC, and its detailed routing was stopped at 60% of the
-  first pass (6,923 violations, 10.6 GB) for memory.
-* ``csrmstop`` has no finished layout. Its first run, on the RTL of commit 31253c8, was
-  still in the flow when these figures were written down.
+The three builds below have never finished.
+
+* ``ratercv``: every run ended on memory in the second detailed-routing pass (13.1 GB
+  on commit 33e74ab, stopped at 12.8 GB on commit c62b725, both at 30% core), never on
+  a routing fault. Its first pass leaves about 15,700 violations, most of them
+  end-of-line faults on M2, of the same kind as the 19,927 of ``crcpayload``, which then
+  routes clean. Up to global routing on commit 670741b its densest cells (the lane
+  crossbar after the bank reads) carry 16.6 signal pins per um\ :sup:`2` over 20 um,
+  against 21.7 in ``crcpayload`` and 16.4 in ``chbuf``, so no congested region sets it
+  apart. The build is back at the default 40% core (679 hold buffers, M2 at 40.9%, no
+  overflow) and still needs one detailed route with about 13 GB to itself.
+* ``code``: at 40% it gets through global routing with no overflow at 38,873 cells and
+  46.5% utilization, with +934.6 ps of setup slack at WC and +20.1 ps of hold slack
+  after it, and its detailed routing was stopped before it finished.
+* ``llrslice``: both runs (SDC 50/20) were ended by the out-of-memory killer beside
+  full syntheses, so neither is a full attempt. The second, on commit 9beb38e, took
+  detailed routing to 0 violations in 38.5 min at a peak of 9.2 GB and was killed at
+  8.8 GB after it, before the routed database was written.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~

@@ -141,6 +141,7 @@ Verification and Formal proofs.
 | The same, no-early-termination build | at most 41,600 | 18,074 | `make test`, `top/no_et:throughput` |
 | The same, plain build | at most 41,600 | 94,402 (misses) | `make test`, `top/plain:throughput` |
 | 64 noise-only decodes of N = 512, adaptive list enabled, every job escalating, early termination off | at most 41,600 | 38,612 | `make test`, `top:al_throughput` |
+| The same with a DCI on each of the 32 CCE sets: slot, and the longest escalated job | at most 41,600 and 1,250 | 38,617 and 1,199 | `make test`, `top:al_found_throughput` |
 | Strobe to first job offer, 64 entries x 4 sizes, pre-screen on | at most 320 | 303 to 306 | `make test`, `unit/sched` |
 | Code descriptor miss | at most 140 | 45 to 138 | `make test`, `unit/code` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
@@ -154,11 +155,12 @@ Verification and Formal proofs.
 | Block errors with the adaptive list enabled, 4,000 frames each | at most 1.25% | 1.07%, 1.03%, 0.97%, PBCH 0.92% | `make figures FIGURES_ARGS="--adaptive --frames 4000"` (commit c62b725) |
 | False alarms with the adaptive list enabled, DCI and PBCH | at most 2 in 20,000 | 0 and 0 in 20,000 | the same |
 | Noise-only decode cycles with the adaptive list enabled, three DCI points | at most 40% | 95.1% (misses), against 62.4% with it off | the same |
+| The same three figures on the model, 4,000 frames and 4,000 noise-only decodes a point | as above | 1.00%, 0.97%, 1.00%, PBCH 1.10%; 0 false alarms; 97.8% | `make model MODEL_ARGS="--adaptive --frames 4000 --noise 12000"` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +444.5 ps (commit 31253c8) | `make synth` |
 | The same, one-engine build | at least 0 | +432.2 ps (commit 16b404f) | `make synth SYNTH_BUILDS=one_engine` |
 | The same, engine with the adaptive list (`HND_NMAX` = 128) | at least 0 | +386.6 ps | `make synth SYNTH_BUILDS=engine` |
 | The same, scheduler and soft-bit store alone | at least 0 | +1,494.2 ps and +1,880.9 ps | `make synth SYNTH_BUILDS="sched ingest"` |
-| Layout builds that pass every check | all | 22 of 26 (misses) | `make pnr` |
+| Layout builds that pass every check | all | 22 of 27 (misses) | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +42.1 ps (`beta`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
@@ -170,6 +172,7 @@ Verification and Formal proofs.
 | Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 pending, of 67 | `make mutants` |
 | `.ci/run` on a clean clone, four cores (commit 323e5ef) | inside 120 minutes on two cores | 1,670 s, about 85 minutes of processor time, not timed on two cores | `.ci/run` (`make ci`) |
 | Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
+| Soak cases passed with the pre-screen, commit 670741b, four builds | all | 1,225 of 1,225 (1,200 with the pre-screen) | `scripts/soak.py` as `make soak` runs it, benches built beforehand |
 
 ## Known issues
 
@@ -179,8 +182,11 @@ Every item is a failing test, a missed target or work not yet done.
   smallest payload of its class fires only late in the code. With the pre-screen on, the
   same candidates take 7.4% (Hunedoara-SCL Decoder, Results on the RTL).
 - The adaptive list is disabled at reset, because no gate kept the block errors within
-  1.25% and saved noise-only cycles. Enabled, it takes 95.1% of a full decode on noise,
-  and `make model` has not been run with it (Hunedoara-SCL Decoder, Escalation gate).
+  1.25% and saved noise-only cycles. Enabled, it takes 95.1% of a full decode on noise on
+  the RTL and 97.8% on the model, because every noise-only decode escalates
+  (Hunedoara-SCL Decoder, Results on the model with the adaptive list).
+- The model's cycle estimate was fitted on L = 8 decodes and puts a full L = 2 pass 3% to
+  7% above the engine (Hunedoara-SCL Decoder, Results on the model with the adaptive list).
 - The pre-screen thresholds fit the model's gain control (6 soft-bit units). A receiver
   with another front end must derive its own from its noise estimate
   (Hunedoara-SCL Decoder, CCE-energy pre-screen).
@@ -188,12 +194,12 @@ Every item is a failing test, a missed target or work not yet done.
   with or without the metric stop (Hunedoara-SCL Decoder, Metric-stop tables, Results).
 - The no-early-termination, no-adaptive-list and plain builds have not been synthesized at
   full size (Hunedoara-SCL Architecture, Synthesis).
-- Four of the 26 layout builds do not pass. `ratercv` and `code` have no finished layout
-  (`ratercv` fails on M2 pin access in detailed routing), `llrslice` lost its first run to
-  the out-of-memory killer, and `csrmstop` has no result yet
+- Five of the 27 layout builds have no passing layout. Every run of `ratercv`, `code`
+  and `llrslice` ended on memory or was stopped before the end of detailed routing, and
+  the two parts of the split soft-bit store (`ingest`, `energyslice`) have not been run
   (Hunedoara-SCL Architecture, Layout runs).
-- `csr`, `ingest` and `sched` passed before the pre-screen and have not been laid out
-  since. Layouts before the 20 ps hold uncertainty keep their SDC 50/50 results
+- `csr`, `sched` and `sclresult` pass only on RTL older than their present form.
+  Layouts before the 20 ps hold uncertainty keep their SDC 50/50 results
   (Hunedoara-SCL Architecture, Layout runs).
 - The gate-level runs cover only the reduced build, without timing, PBCH, the adaptive
   list or byte strobes (Hunedoara-SCL Verification, Gate-level runs).
@@ -207,8 +213,6 @@ Every item is a failing test, a missed target or work not yet done.
 - The full-size scheduler proof decides in time only with a core to itself, and its simulation
   counterpart covers only tables of one entry with one size (Formal proofs, Results and
   Scheduler).
-- The soak and random top-level cases never enable the pre-screen
-  (Hunedoara-SCL Verification, Soak).
 - MARGIN_THRESH stays 0, because many correct decodes have a margin of 0
   (Hunedoara-SCL Decoder, Threshold reset values).
 - With the pre-screen off, an all-zero block is a valid PBCH codeword and passes
