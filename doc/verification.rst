@@ -16,7 +16,9 @@ Test command
 ``make ci`` runs the steps below in groups sized for the memory of a 24 GB machine.
 Each group prints its wall time, processor time and the machine's load. Tests that
 fail on the design as it stands are listed in ``dv/known_failures.txt`` and reported
-as known failures, and every other failure fails the run.
+as known failures, and every other failure fails the run. A listed test that passes
+fails the run as well (``UNEXPECTED PASS``), so the list and the README's known issues
+are brought up to date with the fix.
 
 .. list-table::
    :header-rows: 1

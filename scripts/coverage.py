@@ -215,16 +215,19 @@ def report(checks, known):
     passed = failed = known_failed = 0
     for name, (ok, details) in checks.items():
         detail = "; ".join(details)
-        if ok:
+        if ok and name in known:
+            failed += 1
+            status = "UNEXPECTED PASS"
+        elif ok:
             passed += 1
-            status = "PASS" if name not in known else "PASS (listed as a known failure)"
+            status = "PASS"
         elif name in known:
             known_failed += 1
             status = "KNOWN FAILURE"
         else:
             failed += 1
             status = "FAIL"
-        print(f"{status:14s} {name}  {detail}")
+        print(f"{status:15s} {name}  {detail}")
     print(f"known failures (listed in dv/known_failures.txt): {known_failed}")
     print(f"coverage: {passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

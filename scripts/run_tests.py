@@ -226,7 +226,12 @@ def main():
 
     passed = failed = known_failed = 0
     for test, ok, log in sorted(results):
-        if ok:
+        # A listed failure that passes fails the run, so that the list and the known
+        # issues are brought up to date with the fix
+        if ok and test in known:
+            failed += 1
+            status = "UNEXPECTED PASS"
+        elif ok:
             passed += 1
             status = "PASS"
         elif test in known:
@@ -235,12 +240,12 @@ def main():
         else:
             failed += 1
             status = "FAIL"
-        print(f"{status:14s} {test}  ({os.path.relpath(log, ROOT)})")
+        print(f"{status:15s} {test}  ({os.path.relpath(log, ROOT)})")
     # The coverage checks and gate-level runs are listed beside the tests and reported by
     # scripts/coverage.py and make gate
     for test in sorted(known) if not args.benches else []:
         if not test.startswith(("coverage:", "gate:")) and test not in {r[0] for r in results}:
-            print(f"{'FAIL':14s} {test}  (listed as a known failure but not run)")
+            print(f"{'FAIL':15s} {test}  (listed as a known failure but not run)")
             failed += 1
     print(f"known failures (listed in dv/known_failures.txt): {known_failed}")
     print(f"{passed} passed, {failed} failed")
