@@ -141,7 +141,9 @@ removed. Line coverage is below
 its release 1.0 figure. The lines that no run reaches are the bank check
 ``banks_distinct`` of ``hnd_ratercv``, an elaboration-time function that Verilator
 counts as code but that runs only when the design elaborates. No waiver was added
-for it. From release 1.2 on Verilator places no coverage point in ``hnd_pkg`` at
+for it. Since the soft-bit store was split for its layout, ``hnd_ingest`` holds only
+the instances of the store and its two energy slices and their wiring, in which
+Verilator places no coverage point, so it has a file waiver like ``hnd_top``. From release 1.2 on Verilator places no coverage point in ``hnd_pkg`` at
 all, so the release 1.1 waiver of the lines of ``al_cces()`` and ``al_e_bits()``
 now names the whole file, and the reset-table function of release 1.1 that was
 counted there as unreached is gone. The two controller lines and the branch that release 1.1 lost are reached
