@@ -94,6 +94,14 @@ machine shared with layouts. The aim is about 60 minutes on two cores.
      - tables-check 1 s, model-test 52 s, lint 54 s, elab 719 s, test and
        coverage 1,052 s (189 passed, 2 known failures), mutants 384 s (42 rows),
        formal-sva 153 s, formal 80 s, about 129 minutes of processor time in all
+   * - 094615a
+     - two (``taskset -c 0,1``), 3 to 14, beside two full syntheses
+     - 3,187 s
+     - tables-check 1 s, model-test 76 s, lint 158 s, elab 548 s, test and
+       coverage 1,830 s (237 passed, 2 known failures, and the coverage file check
+       failed on ``hnd_ingest``, which has had its file waiver since), mutants
+       530 s (64 rows passed), formal-sva 140 s, formal 139 s, about 94 minutes of
+       processor time in all
 
 Coverage
 --------

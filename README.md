@@ -170,7 +170,7 @@ Verification and Formal proofs.
 | Line and branch coverage | at least 90% | 99.3% and 99.7% | `make coverage` |
 | Cover points hit | all | 110 of 110 | `make coverage` |
 | Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 pending, of 67 | `make mutants` |
-| `.ci/run` on a clean clone, four cores (commit 323e5ef) | inside 120 minutes on two cores | 1,670 s, about 85 minutes of processor time, not timed on two cores | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, two cores (commit 094615a) | inside 120 minutes on two cores | 3,187 s, beside two full syntheses | `taskset -c 0,1 .ci/run` |
 | Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
 | Soak cases passed with the pre-screen, commit 670741b, four builds | all | 1,225 of 1,225 (1,200 with the pre-screen) | `scripts/soak.py` as `make soak` runs it, benches built beforehand |
 
