@@ -996,11 +996,22 @@ goes to ``build/synth``. Note that ABC buffers a net of high fanout before place
 as a chain of ``BUFx2`` cells, each driving ten pins, and the slacks below include
 these chains.
 
-``make synth SYNTH_BUILDS=one_engine`` on the RTL of commit 16b404f meets 3.0 ns at WC
-with +432.2 ps of worst slack, again at the half-merge registers of the reliability
-order. Its netlist has 941,404 cells (102,631 flops and six macros) and 137,353 um^2,
-and the run took 3,353 s with a peak of 5.4 GB. The no-early-termination,
-no-adaptive-list and plain builds have not been synthesized at full size.
+The other shipped builds were synthesized at full size in the same way (``make synth
+SYNTH_BUILDS=<build>``), each one parameter apart from the default build. Each meets
+3.0 ns at WC with no failing end point, and in each the worst end points are again
+the half-merge registers of the reliability order. The plain build (``FastNodes`` = 0) misses the slot budget in simulation and
+has not been synthesized at full size.
+
+==============  =======  =========  =======  =========  ========  ======
+Build           RTL      Cells      Flops    Worst WC   Run time  Memory
+==============  =======  =========  =======  =========  ========  ======
+``one_engine``  16b404f  941,404    102,631  +432.2 ps  3,353 s   5.4 GB
+``no_al``       670741b  1,586,218  165,413  +461.1 ps  5,520 s   6.3 GB
+==============  =======  =========  =======  =========  ========  ======
+
+Without the adaptive list each ``hnd_scl`` has 573,237 and 565,419 cells without its
+three kept parts, against 587,232 and 586,891 in the default build of commit 31253c8,
+and every other unit is within 2% of its count there.
 
 Full default build
 ~~~~~~~~~~~~~~~~~~
