@@ -1007,11 +1007,15 @@ Build           RTL      Cells      Flops    Worst WC   Run time  Memory
 ==============  =======  =========  =======  =========  ========  ======
 ``one_engine``  16b404f  941,404    102,631  +432.2 ps  3,353 s   5.4 GB
 ``no_al``       670741b  1,586,218  165,413  +461.1 ps  5,520 s   6.3 GB
+``no_et``       670741b  1,615,121  165,868  +391.8 ps  7,568 s   7.3 GB
 ==============  =======  =========  =======  =========  ========  ======
 
 Without the adaptive list each ``hnd_scl`` has 573,237 and 565,419 cells without its
 three kept parts, against 587,232 and 586,891 in the default build of commit 31253c8,
-and every other unit is within 2% of its count there.
+and every other unit is within 2% of its count there. Without early termination each
+``hnd_crc`` has 75,668 and 75,527 cells (79,085 and 79,200 with it). The ``no_et`` run
+shared the machine with the ``no_al`` run and a ``.ci/run``, so its run time is longer
+than its work.
 
 Full default build
 ~~~~~~~~~~~~~~~~~~

@@ -102,6 +102,13 @@ machine shared with layouts. The aim is about 60 minutes on two cores.
        failed on ``hnd_ingest``, which has had its file waiver since), mutants
        530 s (64 rows passed), formal-sva 140 s, formal 139 s, about 94 minutes of
        processor time in all
+   * - 0fd2dc3
+     - four (``taskset``), 3 to 7, beside one full synthesis
+     - 1,780 s
+     - tables-check 1 s, model-test 47 s (60 passed), lint 63 s, elab 263 s, test
+       and coverage 942 s (237 passed, 2 known failures, 99.3% of lines, 99.7% of
+       branches, 110 of 110 cover points), mutants 365 s (64 rows passed),
+       formal-sva 119 s, formal 89 s
 
 Coverage
 --------

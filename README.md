@@ -158,6 +158,7 @@ Verification and Formal proofs.
 | The same three figures on the model, 4,000 frames and 4,000 noise-only decodes a point | as above | 1.00%, 0.97%, 1.00%, PBCH 1.10%; 0 false alarms; 97.8% | `make model MODEL_ARGS="--adaptive --frames 4000 --noise 12000"` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +444.5 ps (commit 31253c8) | `make synth` |
 | The same, one-engine build | at least 0 | +432.2 ps (commit 16b404f) | `make synth SYNTH_BUILDS=one_engine` |
+| The same, no-adaptive-list and no-early-termination builds | at least 0 | +461.1 ps and +391.8 ps (commit 670741b) | `make synth SYNTH_BUILDS="no_al no_et"` |
 | The same, engine with the adaptive list (`HND_NMAX` = 128) | at least 0 | +386.6 ps | `make synth SYNTH_BUILDS=engine` |
 | The same, scheduler and soft-bit store alone | at least 0 | +1,494.2 ps and +1,880.9 ps | `make synth SYNTH_BUILDS="sched ingest"` |
 | Layout builds that pass every check | all | 22 of 27 (misses) | `make pnr` |
@@ -192,7 +193,7 @@ Every item is a failing test, a missed target or work not yet done.
   (Hunedoara-SCL Decoder, CCE-energy pre-screen).
 - K = 36 with AL1, which is not one of the accuracy points, stays above 1.25% on the model
   with or without the metric stop (Hunedoara-SCL Decoder, Metric-stop tables, Results).
-- The no-early-termination, no-adaptive-list and plain builds have not been synthesized at
+- The plain build, which misses the slot budget in simulation, has not been synthesized at
   full size (Hunedoara-SCL Architecture, Synthesis).
 - Five of the 27 layout builds have no passing layout. Every run of `ratercv`, `code`
   and `llrslice` ended on memory or was stopped before the end of detailed routing, and
