@@ -8,6 +8,10 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+
+import run_tests  # noqa: E402
+
 FILE_LIST = ROOT / "rtl" / "hnd_top.f"
 # Testbench files whose cover points count beside those of the RTL
 BENCH_LIST = ROOT / "dv" / "top" / "files.f"
@@ -18,15 +22,8 @@ NOT_SHIPPED_BY_HAND = {"rtl/hnd_tables.sv"}
 THRESHOLD = 90.0
 
 
-def read_list(path):
-    if not path.exists():
-        return []
-    return [line.split("#", 1)[0].strip() for line in path.read_text().splitlines()
-            if line.split("#", 1)[0].strip()]
-
-
 def shipped_files():
-    files = [line for line in read_list(FILE_LIST) if line.endswith(".sv")]
+    files = [line for line in run_tests.read_list(FILE_LIST) if line.endswith(".sv")]
     return [f for f in files if f not in NOT_SHIPPED_BY_HAND]
 
 
@@ -88,7 +85,7 @@ def parse_points(path):
 
 
 def bench_files():
-    return [line for line in read_list(BENCH_LIST) if line.startswith("dv/") and line.endswith(".sv")]
+    return [line for line in run_tests.read_list(BENCH_LIST) if line.startswith("dv/") and line.endswith(".sv")]
 
 
 def cover_points():
@@ -116,7 +113,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     data = sorted(build.glob("*/coverage_*.dat"))
     checks = {}
-    known = set(read_list(KNOWN))
+    known = set(run_tests.read_list(KNOWN))
 
     def check(name, ok, detail):
         # Several findings of one check are reported on one line
@@ -215,18 +212,10 @@ def report(checks, known):
     passed = failed = known_failed = 0
     for name, (ok, details) in checks.items():
         detail = "; ".join(details)
-        if ok and name in known:
-            failed += 1
-            status = "UNEXPECTED PASS"
-        elif ok:
-            passed += 1
-            status = "PASS"
-        elif name in known:
-            known_failed += 1
-            status = "KNOWN FAILURE"
-        else:
-            failed += 1
-            status = "FAIL"
+        status = run_tests.outcome(ok, name in known)
+        passed += status == "PASS"
+        known_failed += status == "KNOWN FAILURE"
+        failed += status in ("FAIL", "UNEXPECTED PASS")
         print(f"{status:15s} {name}  {detail}")
     print(f"known failures (listed in dv/known_failures.txt): {known_failed}")
     print(f"coverage: {passed} passed, {failed} failed")

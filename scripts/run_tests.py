@@ -45,6 +45,14 @@ def limit_builds(jobs):
     BUILD_SLOTS = threading.BoundedSemaphore(build_slot_count)
 
 
+def outcome(ok, listed):
+    """Status of a test or check against dv/known_failures.txt. A listed one that passes
+    fails the run, so that the list and the known issues are brought up to date with the fix."""
+    if ok:
+        return "UNEXPECTED PASS" if listed else "PASS"
+    return "KNOWN FAILURE" if listed else "FAIL"
+
+
 def read_list(path):
     if not path.exists():
         return []
@@ -226,20 +234,10 @@ def main():
 
     passed = failed = known_failed = 0
     for test, ok, log in sorted(results):
-        # A listed failure that passes fails the run, so that the list and the known
-        # issues are brought up to date with the fix
-        if ok and test in known:
-            failed += 1
-            status = "UNEXPECTED PASS"
-        elif ok:
-            passed += 1
-            status = "PASS"
-        elif test in known:
-            known_failed += 1
-            status = "KNOWN FAILURE"
-        else:
-            failed += 1
-            status = "FAIL"
+        status = outcome(ok, test in known)
+        passed += status == "PASS"
+        known_failed += status == "KNOWN FAILURE"
+        failed += status in ("FAIL", "UNEXPECTED PASS")
         print(f"{status:15s} {test}  ({os.path.relpath(log, ROOT)})")
     # The coverage checks and gate-level runs are listed beside the tests and reported by
     # scripts/coverage.py and make gate
