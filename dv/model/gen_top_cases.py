@@ -3015,10 +3015,9 @@ def case_gate_static():
     return case
 
 
-def case_al_throughput():
-    """64 decodes at N = 512 with K = 164 and 163 at AL8, noise only and early termination off, so
-    every job runs both passes (design review, A2). The slot must end within 41,600 cycles."""
-    case = Case("al_throughput", 146)
+def al_throughput_slot(case):
+    """Configuration and table of the throughput slots of the adaptive list: K = 164 and 163 at
+    AL8 on every carrier, early termination off, eight entries a carrier."""
     case.bus()
     sizes = [140, 139, 140, 139]
     cfg = {c: (case.random_rntis(), 0xFF, list(sizes), 64 * c, 64) for c in range(NUM_CARRIERS)}
@@ -3026,6 +3025,14 @@ def case_al_throughput():
     entries = [entry_word(8 * n, AL_CODE[8], c, 0b0011, prio=(n + c) % 4) for c in range(NUM_CARRIERS)
                for n in range(8)]
     case.table(entries)
+    return sizes, cfg, entries
+
+
+def case_al_throughput():
+    """64 decodes at N = 512 with K = 164 and 163 at AL8, noise only and early termination off, so
+    every job runs both passes (design review, A2). The slot must end within 41,600 cycles."""
+    case = Case("al_throughput", 146)
+    al_throughput_slot(case)
     case.fill(range(256))
     case.strobe()
     jobs = last_results(case)[0].jobs
@@ -3041,13 +3048,7 @@ def case_al_found_throughput():
     pass finds. Every job escalates and half of them report a match, so the slot must end within
     41,600 cycles and every descriptor's cycles field must stay within the limit of its passes."""
     case = Case("al_found_throughput", 148)
-    case.bus()
-    sizes = [140, 139, 140, 139]
-    cfg = {c: (case.random_rntis(), 0xFF, list(sizes), 64 * c, 64) for c in range(NUM_CARRIERS)}
-    base_setup(case, cfg, et=False, al=True)
-    entries = [entry_word(8 * n, AL_CODE[8], c, 0b0011, prio=(n + c) % 4) for c in range(NUM_CARRIERS)
-               for n in range(8)]
-    case.table(entries)
+    sizes, cfg, entries = al_throughput_slot(case)
     data = {addr: case.noise() for addr in range(256)}
     for n, word in enumerate(entries):
         first, c = word & 0xFF, (word >> 12) & 3
