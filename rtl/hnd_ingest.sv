@@ -40,6 +40,10 @@ module hnd_ingest
   localparam int unsigned EnergySlices = 2;
   localparam int unsigned SliceW = EnergyW / EnergySlices;
 
+  if (EnergySlices * SliceW != EnergyW) begin : gen_width_error
+    $error("EnergyW must be a whole number of slices");
+  end
+
   logic [        1:0] energy_we;
   logic [   CceW-1:0] energy_cce;
   logic [EnergyW-1:0] energy_sum;
