@@ -15,8 +15,9 @@ prints them. A testbench is named by its folder under ``dv`` (for example
 ``straddle`` run of the default-build top-level testbench). Proofs are named by
 their folder and task under ``formal`` (``formal/sched:small``), assertions by
 their label, and other runs by their make target. The plain build
-(``top/plain``) runs the same case files as the default build under the same
-run names, except ``lost_desc``, ``framing`` and ``et_switch``.
+(``top/plain``) runs the functional cases of the first release, ``carriers`` to
+``random3`` in the run list of ``top``, under the same run names and from case
+files written for that build.
 
 ``make tables-check`` fails when a name in the last column does not exist, and
 when a case names nothing and does not say that it is not covered.
@@ -60,10 +61,11 @@ Architecture review
      - ``unit/engine:et``, ``unit/crc:trace_et`` and ``unit/crc:trace_et_off``
        (marks never change the list, and the same traces with early
        termination off give the same matches). ``top:et_switch`` decodes with
-       early termination on and off against the model. The false-alarm run of
-       ``make figures`` on the release 1.1 RTL gave 2 in 20,000 noise-only
-       decodes at the top level, exactly the limit. No top-level run decodes
-       the same vectors with early termination on and off. Partly covered.
+       early termination on and off against the model, and ``top:et_pair``
+       decodes the same slot both ways and requires the same descriptors from
+       every job that the metric stop did not end. ``make figures`` counts
+       the false alarms with early termination on (Hunedoara-SCL Decoder,
+       Results on the RTL). Covered.
    * - R3
      - On noise-only decodes the unscrambled CRC bits come at 40% to 90% of the
        decode order (the first check after about 50% of the cycles for K = 36
@@ -76,9 +78,9 @@ Architecture review
        by the code sixteenth of the node (MSTOP_TABLE) and scaled by the mean
        channel magnitude, with reset values tuned on the model so that the
        accuracy and false-alarm targets hold with the stop on.
-     - ``make model`` (noise-only decodes use 83.6% of a full decode's
-       fast-build cycles with the reset tables) and ``make figures`` (85.7% on
-       the release 1.1 RTL). Partly covered, and the 40% target is missed.
+     - ``make model`` and ``make figures`` (Hunedoara-SCL Decoder,
+       Metric-stop tables, Results, and Results on the RTL). Partly covered,
+       because the 40% target is missed.
    * - R4
      - The information bits of a Rate-1 node wait in the CRC queue while the
        engine forks at the next node. Applying the survivor map at once gives
@@ -162,10 +164,10 @@ Architecture review
        size, the scheduler at a reduced table depth and job count and the
        engine at a reduced N_MAX, each set in one place, while the full build
        is synthesized and timed.
-     - ``make synth`` and ``make pnr``. ``make pnr`` passes for the CSR unit,
-       the result writer and the engine controller. The other
-       layouts have not finished, and the engine at N_MAX = 128 synthesizes to
-       399,407 cells, far past what the flow routes. Not yet covered.
+     - ``make synth`` and ``make pnr`` (Hunedoara-SCL Architecture, Layout
+       plan, Layout runs and Synthesis). The engine is laid out module by
+       module at N_MAX = 128, and not every layout build passes. Partly
+       covered.
    * - R12
      - The soft bits are defined as descrambled per CCE, but NR scrambling
        restarts per candidate, and with interleaved or multi-symbol CORESETs a
@@ -364,11 +366,15 @@ the same received frames.
        tables for the other levels remain possible. Tables fitted at K = 36 of
        AL1, AL4, AL8 and AL16 were tried and not adopted, because they lose
        more than 1.25% at K = 36 and save nothing at the accuracy points
-       (Hunedoara-SCL Decoder, Fitting a class table).
+       (Hunedoara-SCL Decoder, Fitting a class table). Release 1.2 replaced
+       the tables by level with one table per level and payload-size class,
+       each fitted at the smallest K of its class, and the reset values are
+       now those (Hunedoara-SCL Decoder, Metric-stop tables).
      - ``make model`` and ``make figures`` run the reset tables at the three
        points and the PBCH point (K = 56 with AL8), and ``make model`` also
        at K = 36 with every level at its own 1% point, where the reset
-       tables cut no frame.
+       tables add at most one block error to a point's 4,000 frames
+       (Hunedoara-SCL Decoder, Metric-stop tables, Results).
    * - M2
      - Without any stop, the model loses 51 of 1,200 frames (4.25%) at K = 56
        with AL8 and -8.0 dB, where the floating-point decoder loses 15. The
@@ -381,7 +387,8 @@ the same received frames.
        standard deviation of 10 soft-bit units, the same setting for every
        point. At K = 56 with AL8 and -7.92 dB the model then lost 18 to 21 of
        1,500 frames, against 45 at the fixed amplitude. Functional test cases
-       keep the fixed amplitude of 8.
+       keep the fixed amplitude of 8. The gain control was later set to 6
+       units (Hunedoara-SCL Decoder, Fixed-point loss at low Es/N0).
      - ``make model`` and ``make figures`` (PBCH point).
    * - M3
      - K = 164 with AL4 (E = 432), a size the AL4 table never saw. The
@@ -392,8 +399,10 @@ the same received frames.
        either. At +0.45 dB the noise-only decodes take 85.5% of a full decode
        with the stop and 86.3% without it.
      - minor
-     - The per-class fit of M1 gives large K its own tighter table.
-     - Not covered. The model run of M1 is to be written.
+     - The per-class fit of M1 gives large K its own tighter table (table 11,
+       fitted at K = 164 with AL4).
+     - ``make et-study`` fits that table on the tuning frames of K = 164 with
+       AL4. No report run checks it there, so the case is partly covered.
    * - M4
      - Every A from 12 to 140 at every valid AL, noiseless at the model's
        amplitude, three payloads each (1,767 decodes). None is stopped and all
@@ -401,10 +410,10 @@ the same received frames.
        needs a sum strictly above the limit, so this sweep cannot fail for any
        table.
      - minor
-     - A sweep a few dB above each (K, AL)'s 1% point catches a table that is
-       too tight. It is to be written as a model test.
-     - ``unit/engine:et`` runs the single reset table on engine vectors. The
-       per-level tables are not covered.
+     - A sweep a few dB above each (K, AL)'s 1% point would catch a table that
+       is too tight. No such sweep has been written.
+     - ``unit/engine:et`` runs the single reset table of the engine vectors.
+       The tables by level and class are not covered by a sweep.
    * - M5
      - A level's table is eight registers, so a rewrite takes eight APB
        accesses. A job of that level taken between the first and the last write
@@ -604,8 +613,10 @@ quantized soft-bit distribution, with the noise at 6 soft-bit units and the clip
        floating-point 1% point, kept in the static register file.
      - ``make screen-study`` (the reset threshold of every level and class from
        the exact energy distribution, with its screen rates) and ``top:screen_mix``
-       (the reset thresholds in the RTL on every level and class). The block
-       errors of the RTL with the screen on (``make figures``) have not been run.
+       (the reset thresholds in the RTL on every level and class).
+       ``make figures`` runs the RTL at the reset thresholds, and no valid
+       frame was screened at any point, K = 100 with AL4 included
+       (Hunedoara-SCL Decoder, Results on the RTL).
    * - E3
      - A screen that takes two cycles a job falls behind a walk that creates a
        job every cycle, which pushes the first offer past 320 cycles. Done in two
