@@ -54,7 +54,7 @@ Run times
 ~~~~~~~~~
 
 The runs below are of ``.ci/run`` on a clean clone with an empty HOME, on a
-machine shared with layouts. The aim is about 60 minutes on two cores.
+machine shared with layouts. The aim is half an hour.
 
 .. list-table::
    :header-rows: 1
@@ -114,8 +114,8 @@ Coverage
 --------
 
 Every bench is built with coverage except the build-option benches
-(``top/no_et``, ``top/one_engine``, ``top/plain``, ``unit/engine_no_et`` and
-``unit/engine_no_et_no_al``) and the
+(``top/no_et``, ``top/one_engine``, ``top/plain``, ``top/no_al``,
+``unit/engine_no_et`` and ``unit/engine_no_et_no_al``) and the
 figures benches (``top/figures`` and ``unit/engine_figures``). Their ``coverage``
 file says ``off``, or ``points`` for ``top/no_et`` and ``top/one_engine``. Those two
 are built with cover points alone, because the testbench's PBCH points of those
@@ -163,7 +163,7 @@ all, so the release 1.1 waiver of the lines of ``al_cces()`` and ``al_e_bits()``
 now names the whole file, and the reset-table function of release 1.1 that was
 counted there as unreached is gone. The two controller lines and the branch that release 1.1 lost are reached
 again by the directed engine jobs of ``dv/tests/cases/engine_directed.txt``
-(described in the model's README). The lent write of the LLR memory no longer has an
+(Reference model, Vector files). The lent write of the LLR memory no longer has an
 arm that only random start values reached, and the holes between the carrier
 registers are read through the carrier view, whose ``default`` arm the register
 bench now reaches.
@@ -544,8 +544,8 @@ descriptors and the APB:
      - ``al_mix``
 
 The monitor prints its hits of these points at the end of every run, so they can
-be seen without a coverage build. The coverage figures above were measured before
-the points were added, and ``make coverage`` has not been run with them yet.
+be seen without a coverage build. ``make coverage`` counts them with the other cover
+points (Run times, commit 8e23fbe and later).
 
 ``top/one_engine`` runs every case above but ``al_switch`` and ``al_margin_switch``,
 whose mid-slot write cycles were placed for two engines. Its slot time is reported
