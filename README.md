@@ -168,10 +168,10 @@ Verification and Formal proofs.
 | Register reset values and read-back, reduced netlist of commit 8761cf3 | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level cases on the reduced netlist of commit 8761cf3, same outputs as the RTL run | four | four | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots | `make formal-sva`, `unit/sched:fair` |
-| Line and branch coverage | at least 90% | 99.3% and 99.7% | `make coverage` |
-| Cover points hit | all | 110 of 110 | `make coverage` |
-| Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 pending, of 67 | `make mutants` |
-| `.ci/run` on a clean clone, two cores (commit 094615a) | inside 120 minutes on two cores | 3,187 s, beside two full syntheses | `taskset -c 0,1 .ci/run` |
+| Line and branch coverage | at least 90% | 99.3% and 99.7% (commit 0fd2dc3) | `make coverage` |
+| Cover points hit | all | 110 of 110 (commit 0fd2dc3) | `make coverage` |
+| Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 pending, of 67 (commit 323e5ef) | `make mutants` |
+| `.ci/run` on a clean clone | half an hour (aim) | 3,187 s on two cores beside two full syntheses (commit 094615a, misses), 1,780 s on four (commit 0fd2dc3) | `.ci/run` under `taskset` |
 | Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
 | Soak cases passed with the pre-screen, commit 670741b, four builds | all | 1,225 of 1,225 (1,200 with the pre-screen) | `scripts/soak.py` as `make soak` runs it, benches built beforehand |
 
