@@ -153,9 +153,10 @@ over within SlotBound = 19 + R + S + J + N + 2M cycles:
 
 For S = 1, N = 2 and R = J = M = 1 this gives 26 cycles. The scheduler proof (``make
 formal``) shows this bound unbounded in time, with the tables cut to 2 entries and 2
-jobs. Neither the bound nor the proof covers the pre-screen. With the screen enabled
-the bucket pass also waits for the last verdict and the turn for the last energy
-write, and the bound has not been redone for that.
+jobs. Its CCE energies and screen enable are free, so it covers screened jobs, and the
+swap's wait for the last energy write counts toward R (Formal proofs, Scheduler). The
+terms above were not recounted for the screen, whose verdicts the bucket pass waits
+for.
 
 Internal handshakes
 -------------------
@@ -604,9 +605,10 @@ build misses both, so its two runs are listed as known failures.
 =============================  ===========  ==============  ========================================
 Run                            Budget       Measured        Figure
 =============================  ===========  ==============  ========================================
-``unit/sched``                 320          303 to 305      Strobe to the first job offer, 64
+``unit/sched``                 320          303 to 306      Strobe to the first job offer, 64
                                                             entries of 4 sizes (256 requests),
-                                                            scheduler idle at the strobe.
+                                                            scheduler idle at the strobe, with
+                                                            the pre-screen on in some slots.
 ``unit/code``                  140          45 to 138       Code descriptor miss, job taken to
                                                             descriptor offered, one job at a time
                                                             with the output free, 2,618 (K, E)
@@ -635,8 +637,9 @@ Run                            Budget       Measured        Figure
 
 The rate-recovery figures fit 7 x AL + N/16 + 10 cycles (one more at AL2), so the
 budget leaves about 20 cycles to spare. A code cache hit is checked to take at most 4
-cycles, and its exact figure is not logged. Every figure in this section was measured
-before the CCE-energy pre-screen was added to the RTL. The rate-recovery and
+cycles, and its exact figure is not logged. The ``unit/sched`` figure comes from the
+RTL of commit c02b6cc, and every other figure in this section was measured before the
+CCE-energy pre-screen was added to the RTL. The rate-recovery and
 code-descriptor benches give the same figures on the release 1.2 RTL of commit 33e74ab
 as on release 1.0. The accuracy, false-alarm and early-termination figures of ``make
 figures`` are given with their method in Hunedoara-SCL Decoder, Measured figures.
