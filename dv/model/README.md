@@ -279,7 +279,7 @@ runs it.
 The soft bits come from the demodulator model with its gain control (`figures_amplitude`
 in `candidate.py`), which holds the noise at a standard deviation of 6 soft-bit units at
 every point. The figures of `make model` at the reset configuration, with their run, are
-given once in the decoder specification (Results).
+given once in Hunedoara-SCL Decoder (Metric-stop tables, Results).
 
 ## RTL figures
 
