@@ -537,8 +537,8 @@ CCE store                          2 halves x 2,048 words x 96 bits (256 CCEs of
 Valid maps                         2 x 256 bits in ``hnd_ingest``
 CCE energies                       2 x 256 x 12 bits in ``hnd_ingest``, 16 rows of 16 CCEs
                                    a half
-Configuration banks                2 x 1,963 bits (count 7, 4 carriers x 185, 64 entries x
-                                   19)
+Configuration banks                2 x 2,027 bits (count 7, 4 carriers x 185, 64 entries x
+                                   20)
 Job table and entry state          64 jobs with a 21-bit key and a verdict bit, and 64
                                    entries x 4 size positions of job index and pending bit
 Metric-stop file                   20 tables of 16 stop entries, a gate threshold and a
