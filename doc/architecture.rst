@@ -544,7 +544,7 @@ Job table and entry state          64 jobs with a 21-bit key and a verdict bit, 
 Metric-stop file                   20 tables of 16 stop entries, a gate threshold and a
                                    screen threshold, 12 bits each, and three class
                                    boundaries, in ``hnd_csr_mstop``
-Code descriptor cache              8 x 545 bits (n, E, K, A, mode, 512-bit info mask)
+Code descriptor cache              8 x 538 bits (valid, K, E, n, mode, 512-bit info mask)
 Combine buffer                     16 banks x 32 x 8 bits
 Channel buffers                    2 per engine x 512 x 8 bits
 LLR memory                         8 paths x 511 x 8 bits per engine, in two bit slices
