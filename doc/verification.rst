@@ -353,6 +353,150 @@ The proofs, their sizes, depths and run times are given in the formal document
 completion bound of the scheduler is also checked in simulation by ``make
 formal-sva`` in the ``fair`` run of ``unit/sched``.
 
+Top-level cases
+---------------
+
+Each run of ``top`` replays one case file of ``dv/tests/cases/``, which
+``gen_top_cases`` writes from the model with the bus timing, stream gaps and APB
+waits of the case. The testbench compares every descriptor, status record, counter
+and interrupt with the model. The cases of the first two releases are listed below.
+The live-register, register-block, adaptive-list and pre-screen cases are described
+in their own sections.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Run
+     - Checks
+   * - ``top:carriers``
+     - Four carriers with their own RNTIs and store regions, two entries each, one
+       DCI a carrier.
+   * - ``top:al_levels``
+     - A DCI at every aggregation level, and an AL16 entry with four sizes over
+       noise.
+   * - ``top:rm_boundary``
+     - Payloads either side of the boundary between puncturing and shortening
+       (K = 47 and 48 at AL1, 94 and 95 at AL2), alone and two to an entry.
+   * - ``top:same_set_prio``
+     - Entries of different priorities that name the same CCE set and size
+       (design review, R8).
+   * - ``top:equal_sizes``
+     - A carrier with three equal sizes, named by one entry and by several
+       (design review, S1).
+   * - ``top:overlap``
+     - A DCI at AL2 inside candidates of AL1, AL4, AL8 and AL16 that overlap it.
+   * - ``top:all_rntis``
+     - DCIs under several RNTI indices, two indices holding the same value (the
+       lower one is reported), and a DCI under an RNTI that the carrier does not
+       have.
+   * - ``top:invalid``
+     - Every invalid-entry reason, alone and together, and entries missing a CCE
+       on two carriers, beside valid entries.
+   * - ``top:strobe_pending``
+     - A strobe while results wait behind a held AW channel (design review, R5).
+   * - ``top:close_strobes``
+     - A second strobe 150 cycles after a turn, held for two cycles, so it also
+       counts one strobe error (design review, R6).
+   * - ``top:stall_queue``
+     - Six strobes while the status records of a 64-entry slot are held up, which
+       closes slots and loses two (design review, S4).
+   * - ``top:straddle``
+     - A CCE straddling the strobe, and a TLAST in the strobe cycle (design review,
+       R7).
+   * - ``top:commit_strobe``
+     - An entry write and a COMMIT in the strobe cycle, and a table-only rewrite
+       every slot (design review, R9).
+   * - ``top:empty_table``
+     - Slots with TABLE_COUNT = 0 before and after a slot with entries (design
+       review, S3).
+   * - ``top:full_ring``
+     - A status ring of four records that loses five records of a slot, then a
+       second slot (design review, S3).
+   * - ``top:bus_error``
+     - SLVERR responses in two slots. The records still count as written, and
+       ERR_BUS, BUS_ERR_STATUS and the interrupt follow the errors.
+   * - ``top:reset``
+     - A reset while the first descriptor burst is part-way out, and one in the
+       middle of a stream packet and of a held APB write, which completes after
+       the reset. The registers read their reset values, the unmapped offsets
+       answer PSLVERR, and the next slots decode.
+   * - ``top:throughput``
+     - 64 decodes of N = 512 with early termination off, held to the slot budget
+       (Hunedoara-SCL Architecture, Measured figures).
+   * - ``top:random1`` to ``top:random3``
+     - Four slots each of random carriers, sizes, RNTI masks and tables, with
+       merged and invalid entries, missing CCEs and random bus timing. The odd
+       seeds turn the adaptive list on.
+   * - ``top:lost_desc``
+     - Twelve detected jobs at a descriptor ring of four, then exactly a ring's
+       worth.
+   * - ``top:framing``
+     - Every framing error (early TLAST, a one-beat packet, no TLAST, TUSER
+       changed inside a packet and on the TLAST beat, a bad packet after a good
+       one), then the same addresses well framed.
+   * - ``top:lost_part``
+     - Jobs that match two RNTIs at rings of one and four descriptors, where which
+       descriptor is lost depends on the order in which the engines finish.
+   * - ``top:pbch_mix``
+     - PBCH and PDCCH entries of four carriers in one slot, with early termination
+       on and then off.
+   * - ``top:pbch_four_sizes``, ``top:pbch_shared``, ``top:pbch_region_end``,
+       ``top:pbch_invalid``, ``top:pbch_lost_desc``
+     - The PBCH cases of the design review (P1 to P3).
+   * - ``top:pbch_strobe_pending``
+     - A strobe while PBCH jobs wait behind a stalled bus.
+   * - ``top:pbch_reset``
+     - Resets while PBCH jobs decode, once with the first PBCH descriptor burst
+       part-way out and once a few hundred cycles after a strobe.
+
+``top/plain`` runs the cases from ``carriers`` to ``random3``, and ``top/no_et``,
+``top/no_al`` and ``top/one_engine`` the subsets named in their run lists, each from
+case files written for that build.
+
+Unit run lists
+--------------
+
+A unit bench's runs differ only in the seed and the options on their line of the
+``runs`` file. Runs named ``seed1``, ``seed2`` and so on are random runs on their own
+seeds. The engine, scheduler and CRC benches name their runs after the stimulus,
+which their options set as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Option
+     - Stimulus
+   * - ``+vectors``, ``+trace``
+     - The model's vector or trace file that the run replays.
+   * - ``+serial``
+     - One engine job at a time, for the cycle figures and the clipping counts.
+   * - ``+ready_pct``, ``+write_pct``
+     - Percent of cycles with the result ready high, and with a channel-buffer
+       write offered.
+   * - ``+abort``, ``+abort_offer``, ``+abort_root``, ``+abort_pass``
+     - Aborts at random, while a result is on offer, during a root read, and in
+       either pass of an escalated job. A run with aimed aborts fails if none met
+       its target.
+   * - ``+resets``, ``+resets_second``
+     - Resets in mid-traffic, and resets during a second pass.
+   * - ``+stall``, ``+crc_hold``
+     - The CRC event queue held full, and the apply stage of ``hnd_crc`` held.
+   * - ``+port_wait``
+     - Waits on the shared table port of ``hnd_csr_mstop``.
+   * - ``+screen``, ``+first_screen``, ``+pass_cut``, ``+fair``, ``+full``,
+       ``+turns``
+     - In ``unit/sched``, the percent of turns with the screen on, a first slot with
+       none, some or all jobs screened, strobes aimed at the bucket pass, slots
+       within the fair environment of the completion bound, full job tables, and
+       the number of turns.
+   * - ``+self``, ``+random``, ``+et_off``, ``+timing``
+     - In ``unit/crc``, codewords encoded by the testbench, random event lists
+       against its reference state with flushes and one reset, early termination
+       off, and a first phase without gaps that holds the event rate and the
+       final-check latency to their limits.
+
 Live registers
 --------------
 
