@@ -204,8 +204,9 @@ Architecture review
      - Rate recovery serves the engine with more free buffers first, and the
        budget is 7 x AL + N/16 + 30 cycles.
      - ``unit/ratercv`` (engine choice with the tie rule and the 7 x AL + N/16
-       + 30 bound on every job), ``top:throughput`` (18,074 cycles for the slot
-       in the default build). ``top/plain:throughput`` misses its target with
+       + 30 bound on every job), ``top:throughput`` (the slot of the default
+       build within its budget, Hunedoara-SCL Architecture, Measured figures).
+       ``top/plain:throughput`` misses its target with
        the plain engine and is a known failure. Covered.
 
 Slot bookkeeping review
