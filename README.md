@@ -141,21 +141,21 @@ Verification and Formal proofs.
 | The same, no-early-termination build | at most 41,600 | 18,074 | `make test`, `top/no_et:throughput` |
 | The same, plain build | at most 41,600 | 94,402 (misses) | `make test`, `top/plain:throughput` |
 | 64 noise-only decodes of N = 512, adaptive list enabled, every job escalating, early termination off | at most 41,600 | 38,612 | `make test`, `top:al_throughput` |
-| The same with a DCI on each of the 32 CCE sets: slot, and the longest escalated job | at most 41,600 and 1,250 | 38,617 and 1,199 | `make test`, `top:al_found_throughput` |
+| The same with a DCI on each of the 32 CCE sets: slot, and the longest escalated job | at most 41,600 and 1,250 | 38,617 and 1,199 (commit 12cfcf1) | `make test`, `top:al_found_throughput` |
 | Strobe to first job offer, 64 entries x 4 sizes, pre-screen on | at most 320 | 303 to 306 | `make test`, `unit/sched` |
 | Code descriptor miss | at most 140 | 45 to 138 | `make test`, `unit/code` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
-| Block errors at reset (pre-screen on), K = 36 AL2, K = 80 AL4, K = 164 AL8, PBCH, 4,000 frames each | at most 1.25% | 1.07%, 1.03%, 0.97%, 0.95%, no valid frame screened | `make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"` |
-| The same, K = 100 AL4, no table fitted on it | at most 1.25% | 0.80% | `rtl_figures.py --only 100,4` (Hunedoara-SCL Decoder, Results on the RTL) |
+| Block errors at reset (pre-screen on), K = 36 AL2, K = 80 AL4, K = 164 AL8, PBCH, 4,000 frames each | at most 1.25% | 1.07%, 1.03%, 0.97%, 0.95%, no valid frame screened (commit d7f76a2) | `make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"` |
+| The same, K = 100 AL4, no table fitted on it | at most 1.25% | 0.80% (commit d7f76a2) | `rtl_figures.py --only 100,4` (Hunedoara-SCL Decoder, Results on the RTL) |
 | The same before the pre-screen, 20,000 frames a DCI point | at most 1.25% | 1.15%, 1.08%, 1.12%, 0.95% | `make figures` (commit 269ee7a) |
-| False alarms, noise only, eight RNTIs, DCI and PBCH, pre-screen on | at most 2 in 20,000 | 0 and 0 in 20,000 (3,832 and 16,128 decoded) | `make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"` |
+| False alarms, noise only, eight RNTIs, DCI and PBCH, pre-screen on | at most 2 in 20,000 | 0 and 0 in 20,000 (3,832 and 16,128 decoded, commit d7f76a2) | `make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"` |
 | The same, every candidate decoded (before the pre-screen) | at most 2 in 20,000 | 0 and 0 in 20,000 | `make figures` (commit 269ee7a) |
-| Noise-only decode cycles over a full decode, three DCI points: early termination alone, and with the pre-screen on | at most 40% (early termination alone) | 62.4% (misses), and 7.4% with the pre-screen | `make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"` |
+| Noise-only decode cycles over a full decode, three DCI points: early termination alone, and with the pre-screen on | at most 40% (early termination alone) | 62.4% (misses), and 7.4% with the pre-screen (commit d7f76a2) | `make figures FIGURES_JOBS=2 FIGURES_ARGS="--frames 4000"` |
 | Noise-only candidates screened at reset, three DCI points and PBCH | none | 45.7%, 96.9%, 100%, 19.4% | the same |
 | Block errors with the adaptive list enabled, 4,000 frames each | at most 1.25% | 1.07%, 1.03%, 0.97%, PBCH 0.92% | `make figures FIGURES_ARGS="--adaptive --frames 4000"` (commit c62b725) |
 | False alarms with the adaptive list enabled, DCI and PBCH | at most 2 in 20,000 | 0 and 0 in 20,000 | the same |
 | Noise-only decode cycles with the adaptive list enabled, three DCI points | at most 40% | 95.1% (misses), against 62.4% with it off | the same |
-| The same three figures on the model, 4,000 frames and 4,000 noise-only decodes a point | as above | 1.00%, 0.97%, 1.00%, PBCH 1.10%; 0 false alarms; 97.8% | `make model MODEL_ARGS="--adaptive --frames 4000 --noise 12000"` |
+| The same three figures on the model, 4,000 frames and 4,000 noise-only decodes a point | as above | 1.00%, 0.97%, 1.00%, PBCH 1.10%; 0 false alarms; 97.8% (commit b1771e9) | `make model MODEL_ARGS="--adaptive --frames 4000 --noise 12000"` |
 | Worst setup slack at WC before placement, full default build | at least 0 | +444.5 ps (commit 31253c8) | `make synth` |
 | The same, one-engine build | at least 0 | +432.2 ps (commit 16b404f) | `make synth SYNTH_BUILDS=one_engine` |
 | The same, no-adaptive-list and no-early-termination builds | at least 0 | +461.1 ps and +391.8 ps (commit 670741b) | `make synth SYNTH_BUILDS="no_al no_et"` |
@@ -167,7 +167,7 @@ Verification and Formal proofs.
 | Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
 | Register reset values and read-back, reduced netlist of commit 8761cf3 | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level cases on the reduced netlist of commit 8761cf3, same outputs as the RTL run | four | four | `make gate-top` |
-| Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots | `make formal-sva`, `unit/sched:fair` |
+| Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots (commit 33e74ab) | `make formal-sva`, `unit/sched:fair` |
 | Line and branch coverage | at least 90% | 99.3% and 99.7% (commit 0fd2dc3) | `make coverage` |
 | Cover points hit | all | 110 of 110 (commit 0fd2dc3) | `make coverage` |
 | Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 pending, of 67 (commit 323e5ef) | `make mutants` |
