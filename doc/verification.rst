@@ -524,7 +524,7 @@ The metric-stop tables and the class boundaries are static configuration from
 release 1.2 on. ``top:mstop_switch`` and ``top:mstop_level_switch`` keep the
 mid-slot writes of release 1.1 and now check that each one ends with PSLVERR and
 changes neither the read-back nor any decode. ``top:mstop_static`` (also on the
-one-engine and no-early-termination builds) writes the tables and boundaries while
+one-engine, no-early-termination and no-adaptive-list builds) writes the tables and boundaries while
 the block is enabled, while a slot decodes and while it is disabled with work left,
 all refused, and then after STATUS.CFG_IDLE, when the next slot must use them.
 ``top:mstop_classes`` decodes every level and class in one slot with twenty
