@@ -1111,8 +1111,8 @@ gives 466 cycles and puts 6 codes (K = 163 and 164) over the budget, and no shar
 gives 592 cycles with 183 codes over, so the engine shares on every pass. The cycles
 come from the weights of ``dv/model/cycles.py``, fitted to the fast-build engine bench
 with L = 8 (within 2.4%), with 8 cycles for the gate decision and restart. The RTL
-engine takes at most 408 cycles for the L = 2 pass at N = 512 and 791 for the L = 8
-pass (``make test``, ``unit/engine_fast:al_cycles``).
+engine keeps both passes within their limits (Hunedoara-SCL Architecture, Passes of a
+job).
 
 The estimate assumes that the event queue of ``hnd_crc`` never stalls the engine, which
 does not hold in the worst case. At L = 2 a Rate-1 or SPC node sends its bits after one
