@@ -109,8 +109,9 @@ of parallel jobs of `make lint`, `make test` and `make mutants`.
 Every layout build uses the one flow configuration (`syn/config.mk`) and the one SDC
 (`syn/hnd_top.sdc`). The scheduler and the engine are past 40,000 cells, so `make pnr`
 lays out the scheduler at 16 entries and 16 jobs (64 and 64 shipped) and the engine unit
-by unit at `HND_NMAX` = 128, with the LLR memory at 64. The CRC unit and the register
-block are laid out in parts, and every other unit is laid out whole at full size
+by unit at `HND_NMAX` = 128, with the LLR memory at 64. The CRC unit, the register
+block and the soft-bit store are laid out in parts, and every other unit is laid out whole
+at full size
 (Hunedoara-SCL Architecture, Layout plan).
 
 | Folder | Contents |
