@@ -485,6 +485,15 @@ which their options set as follows.
      - The CRC event queue held full, and the apply stage of ``hnd_crc`` held.
    * - ``+port_wait``
      - Waits on the shared table port of ``hnd_csr_mstop``.
+   * - ``+grid``, ``+k_step``, ``+grid_al``
+     - The cycle runs, which add the codes of ``code_masks.txt`` at every K step
+       and hold each N = 512 decode, or each pass with ``+grid_al``, to its limit.
+   * - ``+pbch``, ``+table_copy``, ``+al_mix``, ``+al_overlap``, ``+shared_pes``,
+       ``+g_clip``
+     - Requirements on the run, which fails without a PBCH match, a job loaded
+       behind a decode on another table, the mix of adaptive-list outcomes, a load
+       during a second pass, reads and node words on shared PEs, or g clipped both
+       ways (Saturation of g).
    * - ``+screen``, ``+first_screen``, ``+pass_cut``, ``+fair``, ``+full``,
        ``+turns``
      - In ``unit/sched``, the percent of turns with the screen on, a first slot with
