@@ -67,6 +67,10 @@ python3 -m dv.model.screen_study    # pre-screen thresholds and the counted chec
 | `engine_pbch_fast.txt` | the same jobs for the fast-node build, from another seed |
 | `crc_pbch.txt` | the CRC event traces of every PBCH job that the metric stop does not end |
 | `engine_directed.txt` | both builds: metric stops in the last sixteenth of shortened codes (AL1 K = 60, AL2 K = 120), each with the largest step-15 entry that the final normalization sum passes (in the fast build a stop on the last normalization) and with the next entry up, which decodes to the end, and an N = 128 code with every information bit in the upper half (K = 36 and 60), noiseless, noisy and noise only |
+| `engine_table_copy.txt` | both builds: pairs of jobs of other levels and classes, the second loaded while the first decodes, with the boundaries in order and out of order |
+| `engine_no_et.txt` | fast-node build without early termination (written by `gen_vectors_no_et.py`): every job asks for early termination, most with a metric stop that would fire at once, and expects the full decode |
+| `engine_adaptive.txt` | fast-node build, adaptive list on and off (written by `gen_vectors_adaptive.py`): first passes that stand with every node kind, all candidate metrics tied, metric stops in the first pass, escalations, margin thresholds and gate entries on either side of their limits, and a mean channel magnitude of 0 |
+| `engine_adaptive_no_et.txt`, `engine_adaptive_no_al.txt` | the jobs of `engine_adaptive.txt` as the builds without early termination and without the adaptive list decode them |
 | `engine_share_pairs.txt` | fast-node build, adaptive list on (written by `gen_vectors_adaptive.py`): pair codes of N = 64 to 512 (K from 25 to 164), a REP node over the first 8 or 32 positions, frozen bits up to N/2 and the most reliable positions of the upper half, noiseless, noisy and noise only, with the first pass standing (gate entry 0) and the noise-only jobs once more with the gate open |
 
 The jobs at N = 32 and 64 use payloads of 2 to 20 bits, below the table's range of 12
