@@ -358,8 +358,9 @@ Top-level cases
 
 Each run of ``top`` replays one case file of ``dv/tests/cases/``, which
 ``gen_top_cases`` writes from the model with the bus timing, stream gaps and APB
-waits of the case. The testbench compares every descriptor, status record, counter
-and interrupt with the model. The cases of the first two releases are listed below.
+waits of the case. The testbench compares every descriptor and status record, and
+every counter and pending interrupt that the case reads, with the model. The cases of
+the first two releases are listed below.
 The live-register, register-block, adaptive-list and pre-screen cases are described
 in their own sections.
 
