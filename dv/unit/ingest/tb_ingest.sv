@@ -257,8 +257,12 @@ module tb_ingest;
       if (xfer_seen) void'(beat_queue.pop_front());
       next_valid = tvalid;
       next_last = tlast;
+      // The stream stops once the last turn is read back, so that the error pulse of the
+      // last beat is counted before the totals are compared
       if (tvalid && !xfer_seen) begin
         // held
+      end else if (seq == SeqDone) begin
+        next_valid = 1'b0;
       end else if (gap != 0) begin
         next_valid = 1'b0;
         gap <= gap - 1;
