@@ -7,10 +7,10 @@ module tb_sched;
   localparam int unsigned NumEngines = 2;
   localparam int NoJob = -1;
 
-  // Fair environment of the completion bound, with the values the scheduler harness is bound
-  // with in this testbench
-  localparam int unsigned FairCount = 1;
-  localparam int unsigned FairSizes = 1;
+  // Fair environment of the completion bound, with the waits the scheduler harness is bound
+  // with in this testbench. SlotBound is the proof's bound for one entry of one size. A run may
+  // allow larger tables (fair_count and fair_sizes), and every slot also gets its own bound
+  // from its table (slot_exp::bound).
   localparam int unsigned RetireWait = 2;
   localparam int unsigned StatWait = 1;
   localparam int unsigned JobWait = 1;
@@ -39,6 +39,8 @@ module tb_sched;
     bit                    quiet;
     bit                    modeled;
     bit                    fair;
+    bit                    worst;
+    bit                    swapped;
 
     // Screen: enable sampled at the turn, thresholds and class bounds, decode-half energies
     bit                    screen;
@@ -65,6 +67,7 @@ module tb_sched;
     int                    merged_upto           [ 65];
     int                    overrun_upto          [ 65];
     int                    requests;
+    int                    walk_cycles;
     int                    order                 [  $];
 
     // Dispatch and job outcome by key
@@ -98,6 +101,8 @@ module tb_sched;
       turn_hit = 0;
       modeled = 0;
       fair = 0;
+      worst = 0;
+      swapped = 0;
       next_dispatch = 0;
       first_dispatch = -1;
       first_offer = -1;
@@ -166,6 +171,7 @@ module tb_sched;
       merged = 0;
       overrun = 0;
       requests = 0;
+      walk_cycles = 0;
       merged_upto[0] = 0;
       overrun_upto[0] = 0;
       for (int e = 0; e < count; e++) begin
@@ -208,6 +214,8 @@ module tb_sched;
             if (!map[base+int'(en.first_cce)+i]) missing[e] = 1;
           end
         end
+        // One walk request per selected size, or one placeholder for an entry without a job
+        walk_cycles += (r == 0 && !missing[e]) ? $countones(selected(en)) : 1;
         if (r == 0 && !missing[e]) begin
           for (int p = 0; p < 4; p++) begin
             if (selected(en) [p]) begin
@@ -222,7 +230,7 @@ module tb_sched;
                 if (int'(en.prio) < job_prio[key]) job_prio[key] = en.prio;
                 if (en.kind == KindPbch) job_pbch[key] = 1;
                 else job_dci[key] = 1;
-              end else if (made < 64) begin
+              end else if (made < NumJobs) begin
                 keymap[key] = made;
                 made++;
                 job_keys.push_back(key);
@@ -257,6 +265,22 @@ module tb_sched;
           end
         end
       end
+    endfunction
+
+    // Completion bound in a fair window with the given waits: the turn and the walk start, one
+    // walk request a cycle, the job table, link and screen stages, the bucket pass at two jobs a
+    // cycle, one dispatch per job, the last retire, and one record per entry and the slot end.
+    // A strobe while the slot is outstanding adds the drop scan, one cycle per job, and the
+    // retires that hold it up.
+    function int bound(int idle_wait, int job_wait, int retire_wait, int stat_wait);
+      int jobs;
+      int n;
+      model();
+      jobs = job_keys.size();
+      n = 14 + idle_wait + walk_cycles + int'(screen) + (jobs + 1) / 2
+          + order.size() * (1 + job_wait) + retire_wait + (count + 1) * (1 + stat_wait);
+      if (turn_hit) n += jobs + retire_wait - 2;
+      return n;
     endfunction
   endclass
 
@@ -375,15 +399,17 @@ module tb_sched;
   // Fair windows at the ports
   // ------------------------------------------------------------------
   // A slot is in a fair window from the cycle it reaches the head of the queue for as long as
-  // every wait stays within the limits above, the tables stay within FairCount entries of
-  // FairSizes sizes, and the engines hold and retire only jobs of their own. The window and the
+  // every wait stays within the limits above, the tables stay within fair_count entries of
+  // fair_sizes sizes, and the engines hold and retire only jobs of their own. The window and the
   // head age follow the scheduler harness cycle by cycle, so the bound is also checked where
   // the harness is not bound.
   //
-  // The slot must also have been committed with at most FairCount entries. Its count is taken at
+  // The slot must also have been committed with at most fair_count entries. Its count is taken at
   // the push, before the window starts, so a large slot that a later turn closed can reach the
   // head while the bank already holds a fair table. The proof never sees such a slot, and its
   // not-walked records alone can take longer than the bound.
+  int                        fair_count;
+  int                        fair_sizes;
   logic                      end_token;
   logic        [NumJobs-1:0] offered_now;
   logic        [NumJobs-1:0] engine_owned;
@@ -409,7 +435,7 @@ module tb_sched;
 
   assign end_token = stat_valid && stat_ready && stat.kind == StatSlotEnd;
   assign swap_ready = rcv_idle && !energy_pending;
-  assign fair_window = fair_window_q && queue_fill_q > 0 && queue_count_q[queue_rd_q] <= FairCount;
+  assign fair_window = fair_window_q && queue_fill_q > 0 && queue_count_q[queue_rd_q] <= fair_count;
   assign engine_owned = owned_dispatched_q & ~owned_retired_q & ~owned_dead_q;
 
   always_comb begin
@@ -421,12 +447,12 @@ module tb_sched;
 
   always_comb begin
     fair_now = (stat_wait_q < StatWait || stat_ready) && (job_wait_q < JobWait || job_ready)
-        && (idle_wait_q < IdleWait || swap_ready) && int'(bank.count) <= FairCount;
+        && (idle_wait_q < IdleWait || swap_ready) && int'(bank.count) <= fair_count;
     for (int j = 0; j < NumJobs; j++) begin
       if (job_age_q[j] > RetireWait) fair_now = 1'b0;
     end
-    for (int e = 0; e < FairCount; e++) begin
-      if ($countones(bank.entry[e].size_mask) > FairSizes) fair_now = 1'b0;
+    for (int e = 0; e < fair_count && e < TableDepth; e++) begin
+      if ($countones(bank.entry[e].size_mask) > fair_sizes) fair_now = 1'b0;
     end
     contract_ok = !retire_valid || (engine_owned[retire.job] && owned_offered_q[retire.job]);
     for (int e = 0; e < NumEngines; e++) begin
@@ -489,6 +515,10 @@ module tb_sched;
     end
   end
 
+  c_slot_bound_table :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fair_window && end_token && queue_count_q[queue_rd_q] > 1);
+
   // ------------------------------------------------------------------
   // Testbench state
   // ------------------------------------------------------------------
@@ -526,6 +556,7 @@ module tb_sched;
   bit                wait_idle;
   bit                wait_walk;
   bit                wait_pass;
+  bit                wait_last;
   bit                wait_dispatch;
   bit                wait_offer;
   longint            idle_since;
@@ -535,6 +566,7 @@ module tb_sched;
   int                retire_pct;
   int                full_table_pct;
   int                fair_pct;
+  int                fair_worst_pct;
   bit                next_fair;
   bit                turn_fair;
   longint            reset_at               [         $];
@@ -586,10 +618,27 @@ module tb_sched;
   int                n_fair_decoded;
   longint            fair_age_min;
   longint            fair_age_max;
+  int                n_bound_ends;
+  int                n_bound_tables;
+  int                n_bound_merged;
+  int                n_bound_pbch;
+  int                n_bound_screened;
+  int                n_bound_hit;
+  int                n_bound_full;
+  int                n_bound_worst;
+  int                bound_slack_min;
+  int                bound_slack_max;
+  longint            bound_tight_age;
+  int                bound_tight_limit;
+  int                bound_tight_slot;
+  int                bound_hit_slack_min;
+  int                bound_worst_slack_min;
 
   // Screen stimulus and coverage
   int                screen_pct;
   int                pass_cut_pct;
+  int                last_cut_pct;
+  int                n_last_cuts;
   string             first_screen;
   int                pending_left;
   bit                turn_screen;
@@ -641,8 +690,8 @@ module tb_sched;
     b = '0;
     full = force_full || chance(full_table_pct);
     if (full) begin
-      // 64 entries of 4 distinct valid sizes and distinct CCE sets fill the job tbl
-      b.count = 7'(TableDepth);
+      // Every entry with 4 distinct valid sizes and distinct CCE sets fills the job table
+      b.count = TableCountW'(TableDepth);
       for (int c = 0; c < 4; c++) begin
         b.carrier[c].cce_base  = '0;
         b.carrier[c].cce_count = 9'(256);
@@ -650,7 +699,7 @@ module tb_sched;
         for (int r = 0; r < 8; r++) b.carrier[c].rnti[r] = 16'($urandom);
         b.carrier[c].rnti_valid = 8'($urandom);
       end
-      for (int e = 0; e < 64; e++) begin
+      for (int e = 0; e < TableDepth; e++) begin
         b.entry[e].carrier = 2'(e % 4);
         b.entry[e].al = 3'(urand(0, 4));
         b.entry[e].first_cce = 8'(e * 2);
@@ -663,8 +712,8 @@ module tb_sched;
         0, 9
     ))
       0: b.count = '0;
-      1, 2, 3: b.count = 7'(TableDepth);
-      default: b.count = 7'(urand(1, 63));
+      1, 2, 3: b.count = TableCountW'(TableDepth);
+      default: b.count = TableCountW'(urand(1, TableDepth - 1));
     endcase
     for (int c = 0; c < 4; c++) begin
       int base;
@@ -689,7 +738,7 @@ module tb_sched;
       for (int r = 0; r < 8; r++) b.carrier[c].rnti[r] = 16'($urandom);
       b.carrier[c].rnti_valid = 8'($urandom);
     end
-    for (int e = 0; e < 64; e++) begin
+    for (int e = 0; e < TableDepth; e++) begin
       int al;
       al = chance(4) ? urand(5, 7) : urand(0, 4);
       b.entry[e].al = 3'(al);
@@ -708,7 +757,7 @@ module tb_sched;
       int c;
       int cces;
       int base;
-      e = (b.count > 0 && chance(80)) ? urand(0, int'(b.count) - 1) : urand(0, 63);
+      e = (b.count > 0 && chance(80)) ? urand(0, int'(b.count) - 1) : urand(0, TableDepth - 1);
       c = int'(b.entry[e].carrier);
       b.entry[e].al = 3'(urand(0, 4));
       cces = 1 << b.entry[e].al;
@@ -722,7 +771,7 @@ module tb_sched;
       end
     end
     // PBCH entries, most of them well formed and some over the CCEs of an AL8 DCI entry
-    for (int e = 0; e < 64; e++) begin
+    for (int e = 0; e < TableDepth; e++) begin
       if (!chance(15)) continue;
       b.entry[e].kind = KindPbch;
       if (chance(80)) begin
@@ -732,7 +781,7 @@ module tb_sched;
       end
       if (chance(50)) begin
         int other;
-        other = urand(0, 63);
+        other = urand(0, TableDepth - 1);
         if (b.entry[other].kind == KindPdcch && b.entry[other].size_mask != 0) begin
           b.entry[other].al = 3'(PbchAl);
           b.entry[other].carrier = b.entry[e].carrier;
@@ -747,19 +796,30 @@ module tb_sched;
     return b;
   endfunction
 
-  // A table within the fair environment, mostly of entries that make a job
+  // A table within the fair environment. With the limits of the proof, mostly of entries that
+  // make a job. Larger limits take the random tables of the other turns, cut to the limits.
   function automatic bank_t fair_bank();
     bank_t b;
+    if (fair_count > 1 || fair_sizes > 1) begin
+      b = random_bank(chance(full_table_pct));
+      if (int'(b.count) > fair_count) b.count = TableCountW'(fair_count);
+      for (int e = 0; e < TableDepth; e++) begin
+        while ($countones(b.entry[e].size_mask) > fair_sizes) begin
+          b.entry[e].size_mask[urand(0, 3)] = 1'b0;
+        end
+      end
+      return b;
+    end
     b = random_bank(0);
-    b.count = chance(10) ? 7'(urand(0, FairCount - 1)) : 7'(FairCount);
-    for (int e = 0; e < FairCount; e++) begin
+    b.count = chance(10) ? TableCountW'(urand(0, fair_count - 1)) : TableCountW'(fair_count);
+    for (int e = 0; e < fair_count; e++) begin
       int c;
       int cces;
       int room;
       b.entry[e].size_mask = '0;
       b.entry[e].kind = KindPdcch;
       if (!chance(4)) begin
-        for (int n = urand(1, FairSizes); n > 0; n--) b.entry[e].size_mask[urand(0, 3)] = 1'b1;
+        for (int n = urand(1, fair_sizes); n > 0; n--) b.entry[e].size_mask[urand(0, 3)] = 1'b1;
       end
       if (chance(10)) continue;
       c = int'(b.entry[e].carrier);
@@ -924,7 +984,7 @@ module tb_sched;
     r = '0;
     r.kind = StatRecord;
     r.rec.slot = 16'(s.num);
-    r.rec.entry = 6'(e);
+    r.rec.entry = EntryW'(e);
     en = s.tbl.entry[e];
     c = s.tbl.carrier[en.carrier];
     r.rec.size_mask = en.size_mask;
@@ -1112,6 +1172,7 @@ module tb_sched;
     wait_idle = 0;
     wait_walk = 0;
     wait_pass = 0;
+    wait_last = 0;
     wait_dispatch = 0;
     wait_offer = 0;
     strobe_at = -1;
@@ -1140,11 +1201,24 @@ module tb_sched;
         wait_pass = 1;
       end
     end
+    // And some at the last job of a slot, which then leaves no time to the drop scan
+    if (last_cut_pct > 0) begin
+      if (chance(last_cut_pct)) begin
+        wait_idle = 0;
+        wait_walk = 0;
+        wait_pass = 0;
+        wait_dispatch = 0;
+        wait_offer = 0;
+        strobe_at = -1;
+        wait_last = 1;
+      end
+    end
     // Keep strobing while the status channel is stalled, to fill the waiting-slot queue
     if (now < stall_until && strobe_mode != 3) begin
       wait_idle = 0;
       wait_walk = 0;
       wait_pass = 0;
+      wait_last = 0;
       wait_dispatch = 0;
       wait_offer = 0;
       strobe_at = now + urand(200, 600);
@@ -1161,8 +1235,12 @@ module tb_sched;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
     if (!$value$plusargs("full=%d", full_table_pct)) full_table_pct = 15;
     if (!$value$plusargs("fair=%d", fair_pct)) fair_pct = 0;
+    if (!$value$plusargs("fair_count=%d", fair_count)) fair_count = 1;
+    if (!$value$plusargs("fair_sizes=%d", fair_sizes)) fair_sizes = 1;
+    if (!$value$plusargs("fair_worst=%d", fair_worst_pct)) fair_worst_pct = 0;
     if (!$value$plusargs("screen=%d", screen_pct)) screen_pct = 50;
     if (!$value$plusargs("pass_cut=%d", pass_cut_pct)) pass_cut_pct = 0;
+    if (!$value$plusargs("last_cut=%d", last_cut_pct)) last_cut_pct = 0;
     if (!$value$plusargs("first_screen=%s", first_screen)) first_screen = "";
     void'($urandom(seed));
     stat_ready_pct = urand(40, 100);
@@ -1170,10 +1248,14 @@ module tb_sched;
     retire_pct = urand(20, 80);
     $display("seed %0d: turns %0d, stat ready %0d%%, job ready %0d%%, retire %0d%%", seed,
              turns_wanted, stat_ready_pct, job_ready_pct, retire_pct);
-    if (fair_pct > 0) $display("fair slots %0d%%", fair_pct);
+    if (fair_pct > 0) begin
+      $display("fair slots %0d%%, up to %0d entries of %0d sizes, %0d%% of them at every wait limit",
+               fair_pct, fair_count, fair_sizes, fair_worst_pct);
+    end
     $display("screen on at %0d%% of turns", screen_pct);
     if (first_screen != "") $display("first slot screened: %s", first_screen);
     if (pass_cut_pct > 0) $display("strobes aimed at the bucket pass after %0d%% of turns", pass_cut_pct);
+    if (last_cut_pct > 0) $display("strobes aimed at the last job after %0d%% of turns", last_cut_pct);
 
     now = 0;
     n_records = 0;
@@ -1219,6 +1301,21 @@ module tb_sched;
     n_fair_decoded = 0;
     fair_age_min = 0;
     fair_age_max = 0;
+    n_bound_ends = 0;
+    n_bound_tables = 0;
+    n_bound_merged = 0;
+    n_bound_pbch = 0;
+    n_bound_screened = 0;
+    n_bound_hit = 0;
+    n_bound_full = 0;
+    n_bound_worst = 0;
+    bound_slack_min = 0;
+    bound_slack_max = 0;
+    bound_tight_age = 0;
+    bound_tight_limit = 0;
+    bound_tight_slot = 0;
+    bound_hit_slack_min = -1;
+    bound_worst_slack_min = -1;
     pending_left = 0;
     turn_screen = 0;
     first_lat = -1;
@@ -1234,6 +1331,7 @@ module tb_sched;
     n_screen_cut = 0;
     n_screen_inflight = 0;
     n_screen_pass_cut = 0;
+    n_last_cuts = 0;
     n_enable_changed = 0;
     n_pending_delays = 0;
     n_screen_slots = 0;
@@ -1420,6 +1518,14 @@ module tb_sched;
         rcv_idle = 1'b1;
         energy_pending = 1'b0;
       end
+      // Or at every limit: each offer, record and swap waits as long as it may, the swap from
+      // the first cycle it could come
+      if (dec_slot.worst) begin
+        job_ready = job_wait_q >= JobWait;
+        stat_ready = stat_wait_q >= StatWait;
+        rcv_idle = now - turn_cycle < 3 || idle_wait_q >= IdleWait;
+        energy_pending = 1'b0;
+      end
     end
 
     // Strobes
@@ -1456,6 +1562,15 @@ module tb_sched;
         if ((dut.u_jobs.b_valid_q & dut.u_jobs.b_screened_q) != '0) fire = 1;
         if (dec_slot != null && dec_slot.first_dispatch >= 0) fire = 1;
         if (system_idle() && now - idle_since > 200) fire = 1;
+      end else if (wait_last) begin
+        // Strobe while the last job of the slot is offered and not taken
+        if (job_valid && dec_slot != null && !dec_slot.turn_hit && dec_slot.first_dispatch >= 0
+            && dec_slot.order.size() - dec_slot.next_dispatch == 1
+            && !(dec_slot.fair && job_wait_q >= JobWait)) begin
+          cut_offer = 1;
+          fire = 1;
+        end
+        if (system_idle() && now - idle_since > 200) fire = 1;
       end else if (wait_walk) begin
         if (walking && chance(5)) fire = 1;
         if (system_idle() && now - idle_since > 200) fire = 1;
@@ -1468,6 +1583,7 @@ module tb_sched;
       if (fire) begin
         slot_strobe = 1'b1;
         if (cut_offer) job_ready = 1'b0;
+        if (cut_offer && wait_last) n_last_cuts++;
         if (chance(4)) enable = 1'b0;
         // Static thresholds change only while nothing is outstanding
         if (system_idle() && chance(50)) random_screen_config();
@@ -1510,10 +1626,10 @@ module tb_sched;
       dec_slot.model();
       if (dec_slot.num == 1 && n_resets == 0 && first_lat < 0)
         first_lat = now - dec_slot.turn_cycle;
-      if (dec_slot.quiet && dec_slot.count == 64) begin
+      if (dec_slot.quiet && dec_slot.count == TableDepth) begin
         longint lat;
         lat = now - dec_slot.turn_cycle;
-        if (dec_slot.requests == 256) begin
+        if (dec_slot.requests == NumSizes * TableDepth) begin
           if (lat_full_n == 0 || lat < lat_full_min) lat_full_min = lat;
           if (lat_full_n == 0 || lat > lat_full_max) lat_full_max = lat;
           lat_full_n++;
@@ -1570,10 +1686,30 @@ module tb_sched;
     prev_job_hold = job_valid && !job_ready && !(slot_strobe && enable && !tb_turn_active);
     prev_job = job;
 
-    // Completion bound inside a fair window
-    if (fair_window && head_age_q > SlotBound) begin
-      $fatal(1, "slot at the head for %0d cycles in a fair window, bound %0d", head_age_q,
-             SlotBound);
+    // Completion bound inside a fair window: the proof's own for its table size, and the
+    // slot's own from its table. The slot's energies and valid map are drawn at the swap, so
+    // its bound is known from then on. Only an empty slot can end before the swap of its turn.
+    if (fair_window) begin
+      if (dec_slot == null) $fatal(1, "fair window without a decoding slot");
+      if (fair_count <= 1 && fair_sizes <= 1 && head_age_q > SlotBound) begin
+        $fatal(1, "slot at the head for %0d cycles in a fair window, bound %0d", head_age_q,
+               SlotBound);
+      end
+      if (!dec_slot.swapped && dec_slot.count > 0 && end_token) begin
+        $fatal(1, "slot %0d ended before its swap", dec_slot.num);
+      end
+      if (dec_slot.swapped || dec_slot.count == 0) begin
+        int limit;
+        limit = dec_slot.bound(IdleWait, JobWait, RetireWait, StatWait);
+        if (head_age_q > limit) begin
+          $fatal(1,
+                 "slot %0d at the head for %0d cycles in a fair window, bound %0d (%0d entries, %0d walk requests, %0d jobs, %0d dispatched, screen %0b, strobe %0b)",
+                 dec_slot.num, head_age_q, limit, dec_slot.count, dec_slot.walk_cycles,
+                 dec_slot.job_keys.size(), dec_slot.order.size(), dec_slot.screen,
+                 dec_slot.turn_hit);
+        end
+        if (end_token) bound_coverage(dec_slot, limit);
+      end
     end
     if (fair_window && end_token) begin
       if (n_fair_ends == 0 || head_age_q < fair_age_min) fair_age_min = head_age_q;
@@ -1607,7 +1743,7 @@ module tb_sched;
       end else begin
         slot_exp s;
         if (evt_slot_lost) $fatal(1, "slot %0d lost with room in the queue", tb_slot_count);
-        s = new(tb_slot_count, (bank.count > 64) ? 64 : int'(bank.count), bank);
+        s = new(tb_slot_count, (bank.count > TableDepth) ? TableDepth : int'(bank.count), bank);
         s.turn_cycle = turn_cycle;
         s.screen = turn_screen;
         if (s.num == 1 && n_resets == 0) first_on = turn_screen;
@@ -1616,8 +1752,9 @@ module tb_sched;
         if (s.screen) n_screen_slots++;
         s.quiet = dec_slot == null && waiting.size() == 0;
         s.fair  = turn_fair;
+        if (s.fair && fair_worst_pct > 0) s.worst = chance(fair_worst_pct);
         if (s.fair) n_fair_pushed++;
-        if (s.count == 64 && s.tbl.entry[0].size_mask == 4'hF && s.tbl.carrier[0].size_a[0] == 12) begin
+        if (s.count == TableDepth && s.tbl.entry[0].size_mask == 4'hF && s.tbl.carrier[0].size_a[0] == 12) begin
           n_full_slots++;
         end
         waiting.push_back(s);
@@ -1672,6 +1809,7 @@ module tb_sched;
         map_due = 1;
         if (last_pushed != null) begin
           last_pushed.map = map_next;
+          last_pushed.swapped = 1;
           random_energy(last_pushed);
           if (last_pushed.num == 1 && first_screen != "") begin
             for (int i = 0; i < 256; i++) begin
@@ -1717,7 +1855,7 @@ module tb_sched;
       foreach (waiting[i]) waiting[i].turn_hit = 1;
       last_pushed = null;
       turn_fair   = next_fair;
-      // The first turn commits a full table: 64 entries, four distinct sizes each
+      // The first turn commits a full table, every entry with four distinct sizes
       if (turn_fair) begin
         bank_next = fair_bank();
         bank_due  = 1;
@@ -1734,6 +1872,7 @@ module tb_sched;
         wait_idle = 1;
         wait_walk = 0;
         wait_pass = 0;
+        wait_last = 0;
         wait_dispatch = 0;
         wait_offer = 0;
         strobe_at = -1;
@@ -1825,7 +1964,7 @@ module tb_sched;
       exp = '0;
       exp.kind = StatRecord;
       exp.rec.slot = 16'(s.num);
-      exp.rec.entry = 6'(s.next_rec);
+      exp.rec.entry = EntryW'(s.next_rec);
       exp.rec.outcome = OutDropped;
       exp.rec.not_walked = 1'b1;
       if (stat != exp) $fatal(1, "slot %0d not-walked record %h, expected %h", s.num, stat, exp);
@@ -1862,6 +2001,44 @@ module tb_sched;
     end
     s.next_rec++;
     n_records++;
+  endtask
+
+  // Slots that ended in a fair window, by the parts of their bound
+  task automatic bound_coverage(slot_exp s, int limit);
+    int slack;
+    bit merged;
+    bit pbch;
+    bit screened;
+    slack = limit - int'(head_age_q);
+    if (n_bound_ends == 0 || slack < bound_slack_min) begin
+      bound_slack_min = slack;
+      bound_tight_age = head_age_q;
+      bound_tight_limit = limit;
+      bound_tight_slot = s.num;
+    end
+    if (n_bound_ends == 0 || slack > bound_slack_max) bound_slack_max = slack;
+    n_bound_ends++;
+    merged = 0;
+    pbch = 0;
+    screened = 0;
+    foreach (s.job_keys[i]) begin
+      if (s.job_pbch[s.job_keys[i]]) pbch = 1;
+      if (s.job_screened[s.job_keys[i]]) screened = 1;
+    end
+    if (s.merged_upto[s.count] > 0) merged = 1;
+    if (s.count > 1) n_bound_tables++;
+    if (merged) n_bound_merged++;
+    if (pbch) n_bound_pbch++;
+    if (screened) n_bound_screened++;
+    if (s.turn_hit && s.job_keys.size() > 0) begin
+      n_bound_hit++;
+      if (bound_hit_slack_min < 0 || slack < bound_hit_slack_min) bound_hit_slack_min = slack;
+    end
+    if (s.job_keys.size() == NumJobs) n_bound_full++;
+    if (s.worst) begin
+      n_bound_worst++;
+      if (bound_worst_slack_min < 0 || slack < bound_worst_slack_min) bound_worst_slack_min = slack;
+    end
   endtask
 
   // Screen cases seen in a slot that ended, from the model
@@ -1930,14 +2107,15 @@ module tb_sched;
         n_kept, n_withdrawn, n_retire_at_abort, n_empty, n_closed);
     if (lat_n > 0)
       $display(
-          "strobe to first job offer, 64 entries: %0d to %0d cycles over %0d slots",
+          "strobe to first job offer, %0d entries: %0d to %0d cycles over %0d slots",
+          TableDepth,
           lat_min,
           lat_max,
           lat_n
       );
     if (lat_full_n > 0) begin
-      $display("strobe to first job offer, 64 entries x 4 sizes: %0d to %0d cycles over %0d slots",
-               lat_full_min, lat_full_max, lat_full_n);
+      $display("strobe to first job offer, %0d entries x 4 sizes: %0d to %0d cycles over %0d slots",
+               TableDepth, lat_full_min, lat_full_max, lat_full_n);
     end
     // Budget from the strobe to the first dispatch, met by the undisturbed first slot. A first
     // slot with every job screened offers nothing, so there we take its last walked record,
@@ -1949,26 +2127,41 @@ module tb_sched;
     end
     if (first_screen == "all") begin
       $display(
-          "first slot, 64 entries x 4 sizes, screen on, all screened: %0d cycles to the last job record",
-          first_lat);
+          "first slot, %0d entries x 4 sizes, screen on, all screened: %0d cycles to the last job record",
+          TableDepth, first_lat);
     end else if (first_screen != "") begin
       $display(
-          "first slot, 64 entries x 4 sizes, screen on, %s screened: %0d cycles to the first offer",
-          first_screen, first_lat);
+          "first slot, %0d entries x 4 sizes, screen on, %s screened: %0d cycles to the first offer",
+          TableDepth, first_screen, first_lat);
     end else begin
-      $display("first slot, 64 entries x 4 sizes, screen on %0b: %0d cycles to the first offer",
-               first_on, first_lat);
+      $display("first slot, %0d entries x 4 sizes, screen on %0b: %0d cycles to the first offer",
+               TableDepth, first_on, first_lat);
     end
     if (first_lat < 0 || first_lat > 320)
       $fatal(1, "first slot latency %0d, budget 320", first_lat);
     if (n_resets != resets_wanted) $fatal(1, "%0d of %0d resets applied", n_resets, resets_wanted);
     $display(
-        "slot ends in a fair window %0d (%0d of the %0d fair slots queued, %0d with a job retired by an engine), %0d to %0d cycles at the head, bound %0d",
+        "slot ends in a fair window %0d (%0d of the %0d fair slots queued, %0d with a job retired by an engine), %0d to %0d cycles at the head%s",
         n_fair_ends, n_fair_own_ends, n_fair_pushed, n_fair_decoded, fair_age_min, fair_age_max,
-        SlotBound);
+        (fair_count <= 1 && fair_sizes <= 1) ? $sformatf(", bound %0d", SlotBound) : "");
     // Without enough fair windows the bound would be checked in name only
     if (fair_pct > 0 && n_fair_ends < FairEndsMin) begin
       $fatal(1, "%0d slot ends in a fair window, at least %0d needed", n_fair_ends, FairEndsMin);
+    end
+    $display(
+        "slot bound from the table: %0d slot ends, %0d to %0d cycles of slack, least %0d of %0d cycles in slot %0d",
+        n_bound_ends, bound_slack_min, bound_slack_max, bound_tight_age, bound_tight_limit,
+        bound_tight_slot);
+    $display(
+        "slot bound from the table: slots of several entries %0d, with merged jobs %0d, PBCH jobs %0d, screened jobs %0d, a strobe %0d (least slack %0d), a full job table %0d, every wait at its limit %0d (least slack %0d)",
+        n_bound_tables, n_bound_merged, n_bound_pbch, n_bound_screened, n_bound_hit,
+        bound_hit_slack_min, n_bound_full, n_bound_worst, bound_worst_slack_min);
+    if (last_cut_pct > 0) $display("strobes at the last job of a slot %0d", n_last_cuts);
+    if (fair_pct > 0 && (fair_count > 1 || fair_sizes > 1)) begin
+      if (n_bound_tables == 0 || n_bound_merged == 0 || n_bound_pbch == 0 || n_bound_hit == 0
+          || n_bound_full == 0 || (screen_pct > 0 && n_bound_screened == 0)
+          || (fair_worst_pct > 0 && n_bound_worst == 0))
+        $fatal(1, "slot bound cases not exercised");
     end
     if (n_records == 0 || n_ends == 0 || n_dispatch == 0 || n_retire == 0) begin
       $fatal(1, "nothing checked");
@@ -2000,6 +2193,7 @@ module tb_sched;
         "screen: S = T x AL with T > 0 %0d, S = T x AL - 1 %0d, S from 32768 %0d, T x AL from 32768 %0d, screened jobs of walks cut while walking %0d",
         n_equal_nonzero, n_one_short, n_energy_wide, n_limit_wide, n_walk_cut_screened);
     if (n_pending_delays == 0) $fatal(1, "energy_pending never held a swap");
+    if (last_cut_pct > 0 && n_last_cuts == 0) $fatal(1, "no strobe met the last job of a slot");
     if (pass_cut_pct > 0 && n_screen_pass_cut == 0)
       $fatal(1, "no strobe met screened jobs in the bucket pass");
     if (screen_pct > 0 && screen_pct < 100 && n_enable_changed == 0)

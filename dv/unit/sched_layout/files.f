@@ -1,0 +1,1 @@
+-f dv/unit/sched/files.f
