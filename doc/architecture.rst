@@ -153,9 +153,10 @@ over within SlotBound = 19 + R + S + J + N + 2M cycles:
 
 For S = 1, N = 2 and R = J = M = 1 this gives 26 cycles. The scheduler proof (``make
 formal``) shows this bound unbounded in time, with the tables cut to 2 entries and 2
-jobs. Neither the bound nor the proof covers the pre-screen. With the screen enabled
-the bucket pass also waits for the last verdict and the turn for the last energy
-write, and the bound has not been redone for that.
+jobs. It holds with the screen on as well. The turn's wait for the last energy write
+counts toward R, and the bucket pass waits for the last verdict in a cycle that the
+first term leaves spare. The bound for tables of many entries is derived in Formal
+proofs (Bound for larger tables).
 
 Internal handshakes
 -------------------

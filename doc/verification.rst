@@ -125,6 +125,11 @@ builds are reached only there. Every run is judged either way.
 adaptive list, which no shipped build combines. It is there for the one line that only
 that combination elaborates, the tied-off table request (mutant M47).
 
+``unit/sched_layout`` runs the scheduler bench at the layout sizes (16 entries and 16
+jobs), for the completion bound of larger tables (Formal proofs, Bound for larger
+tables). Its ``coverage`` file says ``off``, so the merge sees the scheduler at its
+shipped sizes alone.
+
 ``unit/csr_no_al`` runs the register bench on a block built without the adaptive
 list (``AdaptiveList = 0``). There CTRL.AL_ENABLE and every GATE_THRESH read 0 and
 keep no write, BUILD bit 6 reads 0, and a GATE_THRESH write outside CFG_IDLE still
@@ -351,7 +356,8 @@ when the proof completes, so an error, a time-out or an unproven point fails it.
 The proofs, their sizes, depths and run times are given in the formal document
 (Formal proofs). The full-size scheduler check is bounded at depth 20, and the
 completion bound of the scheduler is also checked in simulation by ``make
-formal-sva`` in the ``fair`` run of ``unit/sched``.
+formal-sva`` in the ``fair`` run of ``unit/sched``, and for larger tables by the
+``fair_`` runs of ``unit/sched`` and ``unit/sched_layout``.
 
 Live registers
 --------------

@@ -211,9 +211,10 @@ Every item is a failing test, a missed target or work not yet done.
   `top/plain:throughput` fail (Hunedoara-SCL Architecture, Measured figures).
 - No run reaches the elaboration-time function `banks_distinct` of `hnd_ratercv`, and it has
   no coverage waiver (Hunedoara-SCL Verification, Coverage).
-- The full-size scheduler proof decides in time only with a core to itself, and its simulation
-  counterpart covers only tables of one entry with one size (Formal proofs, Results and
-  Scheduler).
+- The full-size scheduler proof decides in time only with a core to itself (Formal proofs,
+  Results). Its bound is proved for one entry with one size, and for larger tables it is
+  checked in simulation only, where no slot that a strobe met came within 3 cycles of the
+  strobe term of its bound (Formal proofs, Bound for larger tables).
 - MARGIN_THRESH stays 0, because many correct decodes have a margin of 0
   (Hunedoara-SCL Decoder, Threshold reset values).
 - With the pre-screen off, an all-zero block is a valid PBCH codeword and passes
