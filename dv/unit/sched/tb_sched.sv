@@ -7,14 +7,14 @@ module tb_sched;
   localparam int unsigned NumEngines = 2;
   localparam int NoJob = -1;
 
-  // Fair environment of the completion bound, with the waits the scheduler harness is bound
-  // with in this testbench. SlotBound is the proof's bound for one entry of one size. A run may
-  // allow larger tables (fair_count and fair_sizes), and every slot also gets its own bound
-  // from its table (slot_exp::bound).
-  localparam int unsigned RetireWait = 2;
-  localparam int unsigned StatWait = 1;
-  localparam int unsigned JobWait = 1;
-  localparam int unsigned IdleWait = 1;
+  // Completion bound of the proof, for one entry of one size and the waits that the scheduler
+  // harness is bound with in this testbench (the defaults of retire_wait, stat_wait, job_wait
+  // and idle_wait). A run may allow larger tables (fair_count and fair_sizes) and other waits,
+  // and every slot also gets its own bound from its table (slot_exp::bound).
+  localparam int unsigned ProofRetireWait = 2;
+  localparam int unsigned ProofStatWait = 1;
+  localparam int unsigned ProofJobWait = 1;
+  localparam int unsigned ProofIdleWait = 1;
   localparam int unsigned SlotBound = 26;
   // Slot ends inside a fair window that a run with fair slots must reach
   localparam int FairEndsMin = 50;
@@ -410,6 +410,10 @@ module tb_sched;
   // not-walked records alone can take longer than the bound.
   int                        fair_count;
   int                        fair_sizes;
+  int                        retire_wait;
+  int                        stat_wait;
+  int                        job_wait;
+  int                        idle_wait;
   logic                      end_token;
   logic        [NumJobs-1:0] offered_now;
   logic        [NumJobs-1:0] engine_owned;
@@ -446,10 +450,10 @@ module tb_sched;
   end
 
   always_comb begin
-    fair_now = (stat_wait_q < StatWait || stat_ready) && (job_wait_q < JobWait || job_ready)
-        && (idle_wait_q < IdleWait || swap_ready) && int'(bank.count) <= fair_count;
+    fair_now = (stat_wait_q < stat_wait || stat_ready) && (job_wait_q < job_wait || job_ready)
+        && (idle_wait_q < idle_wait || swap_ready) && int'(bank.count) <= fair_count;
     for (int j = 0; j < NumJobs; j++) begin
-      if (job_age_q[j] > RetireWait) fair_now = 1'b0;
+      if (job_age_q[j] > retire_wait) fair_now = 1'b0;
     end
     for (int e = 0; e < fair_count && e < TableDepth; e++) begin
       if ($countones(bank.entry[e].size_mask) > fair_sizes) fair_now = 1'b0;
@@ -639,6 +643,7 @@ module tb_sched;
   int                pass_cut_pct;
   int                last_cut_pct;
   int                n_last_cuts;
+  int                n_fair_dispatched_drops;
   string             first_screen;
   int                pending_left;
   bit                turn_screen;
@@ -1238,6 +1243,12 @@ module tb_sched;
     if (!$value$plusargs("fair_count=%d", fair_count)) fair_count = 1;
     if (!$value$plusargs("fair_sizes=%d", fair_sizes)) fair_sizes = 1;
     if (!$value$plusargs("fair_worst=%d", fair_worst_pct)) fair_worst_pct = 0;
+    if (!$value$plusargs("retire_wait=%d", retire_wait)) retire_wait = ProofRetireWait;
+    if (!$value$plusargs("stat_wait=%d", stat_wait)) stat_wait = ProofStatWait;
+    if (!$value$plusargs("job_wait=%d", job_wait)) job_wait = ProofJobWait;
+    if (!$value$plusargs("idle_wait=%d", idle_wait)) idle_wait = ProofIdleWait;
+    if (retire_wait < 2 || stat_wait < 1 || job_wait < 1 || idle_wait < 1)
+      $fatal(1, "fair waits below what the engine model and the waits need");
     if (!$value$plusargs("screen=%d", screen_pct)) screen_pct = 50;
     if (!$value$plusargs("pass_cut=%d", pass_cut_pct)) pass_cut_pct = 0;
     if (!$value$plusargs("last_cut=%d", last_cut_pct)) last_cut_pct = 0;
@@ -1251,6 +1262,8 @@ module tb_sched;
     if (fair_pct > 0) begin
       $display("fair slots %0d%%, up to %0d entries of %0d sizes, %0d%% of them at every wait limit",
                fair_pct, fair_count, fair_sizes, fair_worst_pct);
+      $display("fair waits: retire %0d, status %0d, job %0d, swap %0d", retire_wait, stat_wait,
+               job_wait, idle_wait);
     end
     $display("screen on at %0d%% of turns", screen_pct);
     if (first_screen != "") $display("first slot screened: %s", first_screen);
@@ -1332,6 +1345,7 @@ module tb_sched;
     n_screen_inflight = 0;
     n_screen_pass_cut = 0;
     n_last_cuts = 0;
+    n_fair_dispatched_drops = 0;
     n_enable_changed = 0;
     n_pending_delays = 0;
     n_screen_slots = 0;
@@ -1511,19 +1525,19 @@ module tb_sched;
     if (chance(2)) screen_enable = chance(screen_pct);
     // A fair slot at the head gets every wait cut at its limit, also in a status stall
     if (dec_slot != null && dec_slot.fair) begin
-      if (job_wait_q >= JobWait) job_ready = 1'b1;
-      if (stat_wait_q >= StatWait) stat_ready = 1'b1;
+      if (job_wait_q >= job_wait) job_ready = 1'b1;
+      if (stat_wait_q >= stat_wait) stat_ready = 1'b1;
       else if (now < stall_until) stat_ready = chance(stat_ready_pct);
-      if (idle_wait_q >= IdleWait) begin
+      if (idle_wait_q >= idle_wait) begin
         rcv_idle = 1'b1;
         energy_pending = 1'b0;
       end
       // Or at every limit: each offer, record and swap waits as long as it may, the swap from
       // the first cycle it could come
       if (dec_slot.worst) begin
-        job_ready = job_wait_q >= JobWait;
-        stat_ready = stat_wait_q >= StatWait;
-        rcv_idle = now - turn_cycle < 3 || idle_wait_q >= IdleWait;
+        job_ready = job_wait_q >= job_wait;
+        stat_ready = stat_wait_q >= stat_wait;
+        rcv_idle = now - turn_cycle < 3 || idle_wait_q >= idle_wait;
         energy_pending = 1'b0;
       end
     end
@@ -1542,7 +1556,7 @@ module tb_sched;
       end else if (wait_offer) begin
         // Strobe while the first job of the slot is offered and not taken
         if (job_valid && dec_slot != null && dec_slot.first_dispatch < 0
-            && !(dec_slot.fair && job_wait_q >= JobWait)) begin
+            && !(dec_slot.fair && job_wait_q >= job_wait)) begin
           cut_offer = 1;
           fire = 1;
         end
@@ -1566,7 +1580,7 @@ module tb_sched;
         // Strobe while the last job of the slot is offered and not taken
         if (job_valid && dec_slot != null && !dec_slot.turn_hit && dec_slot.first_dispatch >= 0
             && dec_slot.order.size() - dec_slot.next_dispatch == 1
-            && !(dec_slot.fair && job_wait_q >= JobWait)) begin
+            && !(dec_slot.fair && job_wait_q >= job_wait)) begin
           cut_offer = 1;
           fire = 1;
         end
@@ -1652,9 +1666,10 @@ module tb_sched;
       d.state = StWait;
       d.ready_at = now + urand(1, 40);
       d.disp_cycle = now;
-      // An engine of a fair slot takes the job at once, offers for one cycle and retires it
+      // An engine of a fair slot takes the job as late as the retire wait allows, offers it for
+      // one cycle and retires it
       d.fair = dec_slot.fair;
-      if (d.fair) d.ready_at = now + 1;
+      if (d.fair) d.ready_at = now + retire_wait - 1;
       case (urand(
           0, 9
       ))
@@ -1691,7 +1706,9 @@ module tb_sched;
     // its bound is known from then on. Only an empty slot can end before the swap of its turn.
     if (fair_window) begin
       if (dec_slot == null) $fatal(1, "fair window without a decoding slot");
-      if (fair_count <= 1 && fair_sizes <= 1 && head_age_q > SlotBound) begin
+      if (fair_count <= 1 && fair_sizes <= 1 && retire_wait == ProofRetireWait
+          && stat_wait == ProofStatWait && job_wait == ProofJobWait && idle_wait == ProofIdleWait
+          && head_age_q > SlotBound) begin
         $fatal(1, "slot at the head for %0d cycles in a fair window, bound %0d", head_age_q,
                SlotBound);
       end
@@ -1700,7 +1717,7 @@ module tb_sched;
       end
       if (dec_slot.swapped || dec_slot.count == 0) begin
         int limit;
-        limit = dec_slot.bound(IdleWait, JobWait, RetireWait, StatWait);
+        limit = dec_slot.bound(idle_wait, job_wait, retire_wait, stat_wait);
         if (head_age_q > limit) begin
           $fatal(1,
                  "slot %0d at the head for %0d cycles in a fair window, bound %0d (%0d entries, %0d walk requests, %0d jobs, %0d dispatched, screen %0b, strobe %0b)",
@@ -1776,6 +1793,7 @@ module tb_sched;
         foreach (jobs[i]) begin
           // Offered or handed-off results are kept, every other job is dropped
           if (jobs[i].state == StWait) begin
+            if (jobs[i].fair) n_fair_dispatched_drops++;
             jobs[i].state = StDropped;
             jobs[i].slot.key_state[jobs[i].key] = StDropped;
           end
@@ -2143,7 +2161,9 @@ module tb_sched;
     $display(
         "slot ends in a fair window %0d (%0d of the %0d fair slots queued, %0d with a job retired by an engine), %0d to %0d cycles at the head%s",
         n_fair_ends, n_fair_own_ends, n_fair_pushed, n_fair_decoded, fair_age_min, fair_age_max,
-        (fair_count <= 1 && fair_sizes <= 1) ? $sformatf(", bound %0d", SlotBound) : "");
+        (fair_count <= 1 && fair_sizes <= 1 && retire_wait == ProofRetireWait
+         && stat_wait == ProofStatWait && job_wait == ProofJobWait && idle_wait == ProofIdleWait)
+            ? $sformatf(", bound %0d", SlotBound) : "");
     // Without enough fair windows the bound would be checked in name only
     if (fair_pct > 0 && n_fair_ends < FairEndsMin) begin
       $fatal(1, "%0d slot ends in a fair window, at least %0d needed", n_fair_ends, FairEndsMin);
@@ -2153,10 +2173,14 @@ module tb_sched;
         n_bound_ends, bound_slack_min, bound_slack_max, bound_tight_age, bound_tight_limit,
         bound_tight_slot);
     $display(
-        "slot bound from the table: slots of several entries %0d, with merged jobs %0d, PBCH jobs %0d, screened jobs %0d, a strobe %0d (least slack %0d), a full job table %0d, every wait at its limit %0d (least slack %0d)",
+        "slot bound from the table: slots of several entries %0d, with merged jobs %0d, PBCH jobs %0d, screened jobs %0d, a strobe %0d%s, a full job table %0d, every wait at its limit %0d%s",
         n_bound_tables, n_bound_merged, n_bound_pbch, n_bound_screened, n_bound_hit,
-        bound_hit_slack_min, n_bound_full, n_bound_worst, bound_worst_slack_min);
+        (n_bound_hit > 0) ? $sformatf(" (least slack %0d)", bound_hit_slack_min) : "",
+        n_bound_full, n_bound_worst,
+        (n_bound_worst > 0) ? $sformatf(" (least slack %0d)", bound_worst_slack_min) : "");
     if (last_cut_pct > 0) $display("strobes at the last job of a slot %0d", n_last_cuts);
+    $display("dispatched jobs of fair slots that the engines dropped at an abort %0d",
+             n_fair_dispatched_drops);
     if (fair_pct > 0 && (fair_count > 1 || fair_sizes > 1)) begin
       if (n_bound_tables == 0 || n_bound_merged == 0 || n_bound_pbch == 0 || n_bound_hit == 0
           || n_bound_full == 0 || (screen_pct > 0 && n_bound_screened == 0)
