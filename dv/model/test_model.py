@@ -267,6 +267,17 @@ def test_metric_stop_reset_copies():
     assert len(rows) == len(MSTOP_TABLES_RESET) and not differ, f"hnd_pkg reset tables {differ} differ from the model's"
 
 
+def test_register_header():
+    """The register header against the register tables of the interface specification."""
+    import importlib.util
+    path = pathlib.Path(__file__).resolve().parents[2] / "scripts" / "check_regs.py"
+    spec = importlib.util.spec_from_file_location("check_regs", path)
+    check_regs = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(check_regs)
+    errors, checked = check_regs.check()
+    assert checked > 500 and not errors, "\n".join(errors[:20])
+
+
 def test_trace_replay():
     """Replays the CRC events with a plain serial CRC and checks the final check."""
     jobs = plain_jobs(seed=41, corrections=False)[::4] + et_jobs(seed=42, fast=True)[::3]
