@@ -374,11 +374,18 @@ def write(path, blocks, title):
 
 
 def write_reset(path):
-    """Reset values of the metric-stop boundaries and tables, for the register testbench."""
+    """Reset values of the metric-stop boundaries and tables, and of the other configuration
+    registers of the default build, for the register testbench."""
+    from .top_model import TopModel
+    model = TopModel()
     lines = [f"{HEADER} (metric-stop reset values of the model)",
              "BOUNDS " + " ".join(str(b) for b in MSTOP_BOUNDS_RESET)]
     for t, table in enumerate(MSTOP_TABLES_RESET):
         lines.append(f"TABLE {t} " + " ".join(f"{v:03x}" for v in table))
+    lines.append(f"CTRL {model.ctrl_value():x}")
+    lines.append(f"MARGIN {model.margin:03x}")
+    lines.append("GATE " + " ".join(f"{v:03x}" for v in model.gate))
+    lines.append("SCREEN " + " ".join(f"{v:03x}" for v in model.screen))
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 

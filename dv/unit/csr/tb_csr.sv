@@ -202,7 +202,7 @@ module tb_csr
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("transfers=%d", num_random)) num_random = 4000;
     void'($urandom(seed));
-    max_cycles = 64'(num_random) * 12 + 40000;
+    max_cycles = 64'(num_random) * 12 + 120000;
   end
 
   // Tallies
@@ -240,6 +240,11 @@ module tb_csr
   int unsigned n_screen_partial = 0;
   int unsigned n_screen_reads = 0;
   int unsigned n_screened_reads = 0;
+  int unsigned n_lane_writes = 0;
+  int unsigned n_lane_refused = 0;
+  int unsigned n_lane_ro = 0;
+  int unsigned n_lane_w1 = 0;
+  int unsigned n_counter_resets = 0;
 
   // ------------------------------------------------------------------
   // Register model
@@ -284,7 +289,8 @@ module tb_csr
     return (old & ~strb_mask(strb)) | (data & strb_mask(strb));
   endfunction
 
-  // Reset values as the model writes them down
+  // Reset values as the model writes them down. CTRL, MARGIN_THRESH and the gate entries
+  // are also given by the register map, so the two must agree.
   task automatic read_reset_file();
     int fd;
     string tok;
@@ -292,8 +298,10 @@ module tb_csr
     int unsigned t;
     int unsigned b[3];
     int unsigned e[MstopSteps];
+    int unsigned word;
     bit seen[Tables];
     bit bounds_seen = 0;
+    bit others_seen[4] = '{default: 1'b0};
     seen = '{default: 1'b0};
     fd = $fopen(ResetFile, "r");
     if (fd == 0) $fatal(1, "cannot open %s", ResetFile);
@@ -311,20 +319,40 @@ module tb_csr
         end
         for (int i = 0; i < TableRegs; i++) r_mstop[t][i] = (32'(e[2*i+1]) << 16) | 32'(e[2*i]);
         seen[t] = 1;
+      end else if (tok == "CTRL") begin
+        if ($fscanf(fd, "%h", word) != 1 || word != CtrlReset) begin
+          $fatal(1, "%s: CTRL reset %h, the register map gives %h", ResetFile, word, CtrlReset);
+        end
+        others_seen[0] = 1;
+      end else if (tok == "MARGIN") begin
+        if ($fscanf(fd, "%h", word) != 1 || word != MarginReset) begin
+          $fatal(1, "%s: MARGIN_THRESH reset %h, expected %h", ResetFile, word, MarginReset);
+        end
+        others_seen[1] = 1;
+      end else if (tok == "GATE") begin
+        for (int g = 0; g < Tables; g++) begin
+          if ($fscanf(fd, "%h", word) != 1 || word != 32'hFFF) begin
+            $fatal(1, "%s: GATE_THRESH[%0d] reset %h, the register map gives fff", ResetFile, g, word);
+          end
+        end
+        others_seen[2] = 1;
+      end else if (tok == "SCREEN") begin
+        for (int g = 0; g < Tables; g++) begin
+          if ($fscanf(fd, "%h", word) != 1) $fatal(1, "%s: short SCREEN", ResetFile);
+          r_screen[g] = word & ScreenMask;
+        end
+        others_seen[3] = 1;
       end else begin
         $fatal(1, "%s: unexpected token %s", ResetFile, tok);
       end
     end
     $fclose(fd);
-    if (!bounds_seen || seen != '{default: 1'b1}) $fatal(1, "%s is incomplete", ResetFile);
+    if (!bounds_seen || seen != '{default: 1'b1} || others_seen != '{default: 1'b1}) begin
+      $fatal(1, "%s is incomplete", ResetFile);
+    end
   endtask
 
   initial read_reset_file();
-
-  // The screen thresholds at reset are the package's list, table 4 x level + class
-  initial begin
-    foreach (r_screen[t]) r_screen[t] = 32'(ScreenResetEntries[t]) & ScreenMask;
-  end
 
   // Class and table of a request, written out from the register specification
   function automatic int unsigned class_of(logic [7:0] k, logic [31:0] bounds);
@@ -1699,6 +1727,219 @@ module tb_csr
     wr(RegIrqPending, 32'h3F);
   endtask
 
+  // Every byte-lane pattern on the registers of releases 1.2 and 1.3, expected from the field
+  // masks of the register map and the value read before the write
+  task automatic lane_write(logic [11:0] addr, logic [31:0] mask, logic [3:0] strb);
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] data;
+    logic [31:0] value;
+    logic err;
+    data = $urandom();
+    // ENABLE stays clear, so that CFG_IDLE holds for the static writes
+    if (addr == RegCtrl) data &= ~32'h1;
+    rd(addr, old_value);
+    apb(1'b1, addr, data, strb, value, err);
+    if (err !== 1'b0) $fatal(1, "PSLVERR on a write of %h to %h, PSTRB %b", data, addr, strb);
+    rd(addr, new_value);
+    expect_value($sformatf("%h new_value a write of %h under PSTRB %b", addr, data, strb), new_value,
+                 merged(old_value, data, strb) & mask);
+    n_lane_writes++;
+  endtask
+
+  // A write that must end with PSLVERR and change nothing, under one byte-lane pattern
+  task automatic refused_write(logic [11:0] addr, logic [3:0] strb);
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] value;
+    logic err;
+    rd(addr, old_value);
+    apb(1'b1, addr, ~old_value, strb, value, err);
+    if (err !== 1'b1) $fatal(1, "no PSLVERR on a refused write to %h, PSTRB %b", addr, strb);
+    rd(addr, new_value);
+    expect_value($sformatf("%h new_value a refused write under PSTRB %b", addr, strb), new_value, old_value);
+  endtask
+
+  task automatic lane_sequences();
+    logic [11:0] addrs[$];
+    logic [31:0] masks[$];
+    logic [11:0] statics[$];
+    logic [31:0] value;
+
+    addrs = '{RegCtrl, RegMarginThresh, BoundsAddr};
+    masks = '{CtrlMask, MarginMask, BoundsMask};
+    for (int t = 0; t < Tables; t++) begin
+      for (int i = 0; i < TableRegs; i++) begin
+        addrs.push_back(table_addr(t, i));
+        masks.push_back(MstopMask);
+      end
+      addrs.push_back(gate_addr(t));
+      masks.push_back(GateMask);
+      addrs.push_back(screen_addr(t));
+      masks.push_back(ScreenMask);
+    end
+    foreach (addrs[n]) begin
+      for (int strb = 0; strb < 16; strb++) lane_write(addrs[n], masks[n], 4'(strb));
+    end
+
+    // Static configuration with CFG_IDLE clear, first by ENABLE and then by work left over
+    foreach (addrs[n]) if (kind_of(addrs[n]) == KStatic) statics.push_back(addrs[n]);
+    wr(RegCtrl, 32'h3);
+    foreach (statics[n]) begin
+      for (int strb = 0; strb < 16; strb++) begin
+        refused_write(statics[n], 4'(strb));
+        n_lane_refused++;
+      end
+    end
+    @(negedge clk);
+    sched_idle = 1'b0;
+    wr(RegCtrl, 32'h2);
+    rd(RegStatus, value);
+    expect_value("CFG_IDLE with work left", value & (32'h1 << StatusCfgIdle), 0);
+    foreach (statics[n]) begin
+      if (n % 9 == 0 || statics[n] == BoundsAddr) begin
+        for (int strb = 0; strb < 16; strb++) refused_write(statics[n], 4'(strb));
+      end
+    end
+    @(negedge clk);
+    sched_idle = 1'b1;
+    idle(1);
+
+    // Read-only registers under every pattern, the counters of releases 1.2 and 1.3 among them
+    foreach (mapped_addrs[n]) begin
+      if (kind_of(mapped_addrs[n]) == KRo) begin
+        for (int strb = 0; strb < 16; strb++) begin
+          refused_write(mapped_addrs[n], 4'(strb));
+          n_lane_ro++;
+        end
+      end
+    end
+
+    // W1C and W1S bits act only through lane 0
+    for (int strb = 0; strb < 16; strb++) begin
+      @(negedge clk);
+      evt = '1;
+      @(negedge clk);
+      evt = '0;
+      rd(RegIrqPending, value);
+      expect_value("IRQ_PENDING with every cause", value, IrqMask);
+      wr(RegIrqPending, 32'hFFFF_FFFF, 4'(strb));
+      rd(RegIrqPending, value);
+      expect_value($sformatf("IRQ_PENDING after W1C under PSTRB %b", strb), value,
+                   strb[0] ? 32'h0 : IrqMask);
+      rd(RegBusErrStatus, value);
+      expect_value("BUS_ERR_STATUS set", value, 1);
+      wr(RegBusErrStatus, 32'hFFFF_FFFF, 4'(strb));
+      rd(RegBusErrStatus, value);
+      expect_value($sformatf("BUS_ERR_STATUS after W1C under PSTRB %b", strb), value,
+                   32'(!strb[0]));
+      wr(RegCommit, 32'hFFFF_FFFF, 4'(strb));
+      rd(RegCommit, value);
+      expect_value($sformatf("COMMIT after W1S under PSTRB %b", strb), value, 32'(strb[0]));
+      pulse_turn();
+      n_lane_w1++;
+    end
+    wr(RegIrqPending, 32'h3F);
+    wr(RegBusErrStatus, 1);
+  endtask
+
+  // The error counters stay saturated through writes and W1C, and only a reset clears them and
+  // the latched per-slot counters. The reset comes while events, turns, slot counters and
+  // engine requests are in flight, and the first access after it reads the counters.
+  task automatic counter_reset(logic [11:0] first_addr);
+    logic [31:0] value;
+    logic err;
+
+    @(negedge clk);
+    stats = random_stats();
+    stats.escalated = 16'd41;
+    stats.screened = 16'd23;
+    stats_valid = 1'b1;
+    @(negedge clk);
+    stats_valid = 1'b0;
+    // The counters only ever rise, so they are loaded near the top only when below it
+    if (m_err.or() != '1 || m_err.and() != '1) begin
+      @(negedge clk);
+      force u_dut.err_cnt_q = {6{32'hFFFF_FFFE}};
+      foreach (m_err[i]) m_err[i] = 32'hFFFF_FFFE;
+      @(negedge clk);
+      release u_dut.err_cnt_q;
+    end
+    repeat (3) begin
+      @(negedge clk);
+      evt = '1;
+      @(negedge clk);
+      evt = '0;
+    end
+    for (int r = 0; r < 6; r++) begin
+      apb(1'b1, RegErrFraming + 12'(4 * r), 32'h0, 4'hF, value, err);
+      if (err !== 1'b1) $fatal(1, "no PSLVERR on a write of 0 to an error counter");
+    end
+    wr(RegIrqPending, 32'h3F);
+    wr(RegBusErrStatus, 1);
+    for (int r = 0; r < 6; r++) begin
+      rd(RegErrFraming + 12'(4 * r), value);
+      expect_value("error counter after writes and W1C", value, 32'hFFFF_FFFF);
+    end
+    rd(CntEscalatedAddr, value);
+    expect_value("CNT_ESCALATED before the reset", value, 41);
+    rd(CntScreenedAddr, value);
+    expect_value("CNT_SCREENED before the reset", value, 23);
+
+    // Reset in mid-traffic
+    bg_on = 1'b1;
+    wr(RegCtrl, 32'hF);
+    idle($urandom_range(20, 60));
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    n_resets++;
+    n_counter_resets++;
+    bg_on = 1'b0;
+    repeat (ResetHold) @(posedge clk);
+    #3;
+    rst_n = 1'b1;
+
+    // First access after the reset, then the counters and the configuration of 1.2 and 1.3
+    if (first_addr == CntScreenedAddr) begin
+      rd(first_addr, value);
+      expect_value("CNT_SCREENED in the first access after reset", value, 0);
+    end else begin
+      apb(1'b1, first_addr, 32'h0000_0ABC, 4'hF, value, err);
+      if (err !== 1'b0) $fatal(1, "PSLVERR on a write to %h in the first access after reset", first_addr);
+      rd(first_addr, value);
+      expect_value("write in the first access after reset", value, 32'h0000_0ABC & ScreenMask);
+    end
+    for (int r = 0; r < 6; r++) begin
+      rd(RegErrFraming + 12'(4 * r), value);
+      expect_value("error counter after reset", value, 0);
+    end
+    for (int r = 0; r < 8; r++) begin
+      rd(RegCntSlot + 12'(4 * r), value);
+      expect_value("per-slot counter after reset", value, 0);
+    end
+    rd(CntEscalatedAddr, value);
+    expect_value("CNT_ESCALATED after reset", value, 0);
+    rd(CntScreenedAddr, value);
+    expect_value("CNT_SCREENED after reset", value, 0);
+    rd(RegCtrl, value);
+    expect_value("CTRL after reset", value, CtrlReset);
+    rd(RegMarginThresh, value);
+    expect_value("MARGIN_THRESH after reset", value, MarginReset);
+    rd(RegIrqPending, value);
+    expect_value("IRQ_PENDING after reset", value, 0);
+    for (int t = 0; t < Tables; t++) begin
+      rd(gate_addr(t), value);
+      expect_value($sformatf("GATE_THRESH[%0d] after reset", t), value, GateReset);
+      rd(screen_addr(t), value);
+      if (screen_addr(t) != first_addr) begin
+        expect_value($sformatf("SCREEN_THRESH[%0d] after reset", t), value, r_screen[t]);
+      end
+    end
+    rd(BoundsAddr, value);
+    expect_value("MSTOP_BOUNDS after reset", value, r_bounds);
+  endtask
+
   // Reset while a transfer is under way, then a transfer in the first cycle after it
   task automatic reset_mid_transfer(bit in_setup);
     logic [31:0] value;
@@ -1765,6 +2006,9 @@ module tb_csr
     mstop_sequences();
     irq_sequences();
     counter_sequences();
+    lane_sequences();
+    counter_reset(CntScreenedAddr);
+    counter_reset(screen_addr(11));
 
     bg_on = 1'b1;
     random_traffic(num_random);
@@ -1800,17 +2044,22 @@ module tb_csr
     $display("SCREEN_THRESH writes %0d, refused %0d, partial PSTRB %0d, reads %0d",
              n_screen_writes, n_screen_refused, n_screen_partial, n_screen_reads);
     $display("CNT_SCREENED reads %0d", n_screened_reads);
+    $display("byte-lane writes %0d, refused static %0d, refused read-only %0d, W1C and W1S %0d",
+             n_lane_writes, n_lane_refused, n_lane_ro, n_lane_w1);
+    $display("counter resets %0d", n_counter_resets);
     if (n_reads < 500 || n_writes < 500 || n_err_unmapped == 0 || n_err_ro == 0 ||
         n_partial_strb == 0 || n_copies < 5 || n_write_in_turn == 0 || n_commit_in_turn < 2 ||
         n_set_clear_meet < 2 || n_irq_high == 0 || n_saturated == 0 || n_stats < 3 ||
-        n_resets != 2 || n_first_cycle < 3 || n_header_items == 0 || n_table_writes < 200 ||
+        n_resets != 4 || n_first_cycle < 3 || n_header_items == 0 || n_table_writes < 200 ||
         n_bounds_writes < 5 || n_static_refused < 20 || n_static_partial == 0 ||
         n_grants < 200 || (Engines > 1 && n_both_ask < 50) || (Engines > 1 && n_waits < 50) ||
         n_class[0] == 0 || n_class[1] == 0 || n_class[2] == 0 || n_class[3] == 0 ||
         n_on_bound < 30 || n_gate_writes < 40 || n_gate_refused < 3 || n_gate_partial < 3 ||
         n_gate_reads < 60 || n_escalated_reads < 6 || n_screen_writes < 80 ||
         n_screen_refused < 40 || n_screen_partial < 3 || n_screen_reads < 60 ||
-        n_screened_reads < 8) begin
+        n_screened_reads < 8 || n_lane_writes < 16 * (3 + Tables * (TableRegs + 2)) ||
+        n_lane_refused < 16 * (1 + Tables * (TableRegs + 2)) || n_lane_ro < 16 * 22 ||
+        n_lane_w1 != 16 || n_counter_resets != 2) begin
       $fatal(1, "a case was never reached");
     end
     $display("TEST PASSED");
