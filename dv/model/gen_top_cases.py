@@ -3961,10 +3961,66 @@ def case_screen_counters():
     return case
 
 
+def case_reset_screen_al():
+    """Resets with the pre-screen and the adaptive list on: while the walk and the screen handle
+    a slot, once a descriptor burst is part-way out, and in a stream packet with a SCREEN_THRESH
+    write held across the reset. After each reset CTRL, MARGIN_THRESH, the gate and screen
+    thresholds and the per-slot counters read their reset values, and a slot with both features
+    on again decodes as the model says. Its first CCE is the packet offered in the first cycle
+    after the reset."""
+    case = Case("reset_screen_al", 171)
+    case.bus(aw=30, w=30, b=8, gap=10, apb=3)
+    sizes = [40, 60, 24, 100]
+    cfg = four_carriers(case, sizes)
+    table = slot_table(10)
+    base_setup(case, cfg, al=True, screen=True)
+    case.table(table)
+
+    def reset_values():
+        for reg in ("CTRL", "MARGIN_THRESH", "STATUS", "SLOT_COUNT", "CNT_SLOT", "CNT_JOBS", "CNT_ESCALATED",
+                    "CNT_SCREENED", "ERR_FRAMING", "ERR_STROBE", "DESC_WR_IDX", "STAT_WR_IDX", "TABLE_COUNT",
+                    "IRQ_PENDING", "MSTOP_BOUNDS"):
+            case.r(reg, readable(case, reg))
+        for t in range(MSTOP_TABLE_COUNT):
+            case.r("GATE_THRESH", readable(case, "GATE_THRESH", t), t)
+            case.r("SCREEN_THRESH", readable(case, "SCREEN_THRESH", t), t)
+
+    for n, (when, tail, hold, wait) in enumerate((("NOW", False, None, 40), ("BURST", False, None, 0),
+                                                  ("PACKET", True, ("SCREEN_THRESH", 0x123), 300))):
+        mixed_slot_data(case, table, cfg, sizes, quiet=True)
+        case.strobe()
+        if wait:
+            case.idle(wait)
+        if when == "PACKET":
+            for addr in used_addrs(table, cfg)[:3]:
+                case.cce(addr, case.noise())
+        c = n % 2
+        first = cfg[c][3] + 48
+        dci = case.dci(sizes[c], cfg[c][0][c], 4)
+        case.reset(first, dci[0], when=when, tail=tail, hold=hold)
+        assert case.model.ctrl_value() == CTRL_ET_ENABLE | CTRL_SCREEN_ENABLE
+        reset_values()
+
+        # a slot with the screen and the list on again, whose first entry is the DCI begun at the reset
+        base_setup(case, cfg, al=True, screen=True)
+        entries = [entry_word(48, AL_CODE[4], c, 1 << c)] + table[1:8]
+        case.table(entries)
+        for i in range(1, 4):
+            case.cce(first + i, dci[i])
+        mixed_slot_data(case, entries[1:], cfg, sizes, quiet=True)
+        case.strobe()
+        (res,) = last_results(case)
+        assert (res.records[0].alts[0][2] >> 24) & 3 == OUT_DETECTED, "the DCI begun at the reset is not found"
+        case.check()
+        case.r("SLOT_COUNT", 1)
+        case.table(table)
+    return case
+
+
 CASES_SCREEN = [case_screen_mix, case_screen_pbch_empty, case_screen_enable_switch, case_screen_static,
                 case_screen_shared, case_screen_strobe, case_screen_equal_metrics, case_screen_occupied,
                 case_screen_strobe_walk, case_screen_thresh_limits, case_screen_enable_strobe, case_screen_store,
-                case_screen_al, case_screen_counters, case_write_before_strobe]
+                case_screen_al, case_screen_counters, case_write_before_strobe, case_reset_screen_al]
 
 
 CASES_ADAPTIVE = [case_al_mix, case_al_pbch, case_al_switch, case_al_margin_switch, case_et_pair, case_gate_static,
