@@ -201,6 +201,49 @@ def offsets(expr, ranges):
     return [(tuple(c[v] for v in names), eval(expr, {"__builtins__": {}}, c)) for c in combos]
 
 
+def parse_map(tables):
+    """Registers of the map by name: offset (a number or an expression of its indices), index
+    ranges, access, reset value (None where the text gives it) and contents."""
+    rows = find_table(tables, ["Offset", "Name", "Access", "Reset", "Contents"], section="Map")
+    found = {}
+    for offset, name, access, reset, contents in rows:
+        if " to " in offset and "," in name:
+            # a block laid out like the descriptor ring registers
+            first = int(offset.split()[0], 16)
+            for k, n in enumerate(n.strip() for n in name.split(",")):
+                like = found[n.replace("STAT_", "DESC_")]
+                found[n] = dict(offset=first + 4 * k, ranges={}, access=like["access"], reset=int(reset, 0),
+                                contents=like["contents"])
+            continue
+        base, ranges = index_ranges(name)
+        if base == "carrier":
+            base = "CARRIER"
+        found[base] = dict(offset=offset if ranges else int(offset, 16), ranges=ranges, access=access,
+                           reset=None if reset == "see text" else int(reset, 0), contents=contents)
+    return found
+
+
+def register_map(spec_text=None):
+    """Access and offsets of every register of the map, keyed by the register header's names
+    (carrier registers as CAR_<name>): name -> (access, {indices: offset})."""
+    tables = list_tables(spec_text if spec_text is not None else SPEC.read_text())
+    found = {}
+    for name, reg in parse_map(tables).items():
+        if name == "CARRIER":
+            continue
+        spots = dict(offsets(reg["offset"], reg["ranges"])) if reg["ranges"] else {(): reg["offset"]}
+        found[name] = (reg["access"], spots)
+    carrier = parse_map(tables)["CARRIER"]
+    for offset, name, _ in find_table(tables, ["Offset", "Name", "Fields"], section="Fields"):
+        base, ranges = index_ranges(name)
+        spots = {}
+        for (c,), car in offsets(carrier["offset"], carrier["ranges"]):
+            for idx, off in offsets(offset, ranges):
+                spots[(c,) + idx] = car + off
+        found["CAR_" + base] = (carrier["access"], spots)
+    return found
+
+
 # ----------------------------------------------------------------------------
 # Checks
 # ----------------------------------------------------------------------------
@@ -243,37 +286,19 @@ class Checker:
 
     # register map
     def check_map(self):
-        rows = find_table(self.tables, ["Offset", "Name", "Access", "Reset", "Contents"], section="Map")
-        self.map = {}
-        for offset, name, access, reset, contents in rows:
-            if " to " in offset and "," in name:
-                # a block laid out like the descriptor ring registers
-                first = int(offset.split()[0], 16)
-                names = [n.strip() for n in name.split(",")]
-                for k, n in enumerate(names):
-                    like = self.map[n.replace("STAT_", "DESC_")]
-                    self.map[n] = dict(offset=first + 4 * k, access=like["access"], reset=int(reset, 0),
-                                       contents=like["contents"])
-                continue
-            base, ranges = index_ranges(name)
-            if base == "carrier":
-                base = "CARRIER"
-            self.map[base] = dict(offset=offset, ranges=ranges, access=access,
-                                  reset=None if reset == "see text" else int(reset, 0), contents=contents)
+        self.map = parse_map(self.tables)
         for name, reg in self.map.items():
             what = f"{name} offset"
-            if "ranges" in reg and reg["ranges"]:
+            if reg["ranges"]:
                 for idx, off in offsets(reg["offset"], reg["ranges"]):
                     got = self.call("HND_REG_" + name, idx, what)
                     if got is None:
                         break
                     self.expect(f"{what} {list(idx)}", got, off)
             else:
-                off = reg["offset"] if isinstance(reg["offset"], int) else int(reg["offset"], 16)
-                reg["offset"] = off
                 got = self.macro("HND_REG_" + name, what)
                 if got is not None:
-                    self.expect(what, got, off)
+                    self.expect(what, got, reg["offset"])
             if reg["access"] not in ("RO", "RW", "RW, static", "W1C", "W1S"):
                 self.errors.append(f"{name}: access type {reg['access']!r} is not one of the access rules")
 

@@ -267,15 +267,46 @@ def test_metric_stop_reset_copies():
     assert len(rows) == len(MSTOP_TABLES_RESET) and not differ, f"hnd_pkg reset tables {differ} differ from the model's"
 
 
-def test_register_header():
-    """The register header against the register tables of the interface specification."""
+def _check_regs():
     import importlib.util
     path = pathlib.Path(__file__).resolve().parents[2] / "scripts" / "check_regs.py"
     spec = importlib.util.spec_from_file_location("check_regs", path)
-    check_regs = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(check_regs)
-    errors, checked = check_regs.check()
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def test_register_header():
+    """The register header against the register tables of the interface specification."""
+    errors, checked = _check_regs().check()
     assert checked > 500 and not errors, "\n".join(errors[:20])
+
+
+def test_model_register_map():
+    """The model's register map, offsets and access types, against the map of the interface
+    specification, and every other word offset unmapped in both."""
+    from .top_model import APB_ADDR_MASK, INDEXED_REGS, PLAIN_REGS, register_access, register_at
+    spec = _check_regs().register_map()
+    model = {name: (access, {(): offset}) for name, (offset, access) in PLAIN_REGS.items()}
+    for name, (base, stride_i, count_i, stride_j, count_j, access) in INDEXED_REGS.items():
+        spots = {}
+        for i in range(count_i):
+            for j in range(count_j):
+                spots[(i, j) if count_j > 1 else (i,)] = base + stride_i * i + stride_j * j
+        model[name] = (access, spots)
+    assert sorted(model) == sorted(spec), sorted(set(model) ^ set(spec))
+    for name, (access, spots) in spec.items():
+        assert model[name] == (access, spots), name
+        assert register_access(name) == access, name
+    mapped = {offset: (name, idx) for name, (_, spots) in spec.items() for idx, offset in spots.items()}
+    for offset in range(0, APB_ADDR_MASK + 1, 4):
+        found = register_at(offset)
+        if offset not in mapped:
+            assert found is None, hex(offset)
+            continue
+        name, idx = mapped[offset]
+        assert found is not None and found[0] == name, hex(offset)
+        assert (found[1:] if len(idx) == 2 else found[1:2]) == (idx if idx else (0,)), hex(offset)
 
 
 def test_trace_replay():
