@@ -416,6 +416,42 @@ A slot whose carrier and entries were written through byte lanes must then decod
 as the model does. ``top/no_al:regs`` runs the same case on the build without the
 adaptive list, where AL_ENABLE and every GATE_THRESH read 0.
 
+``make model-test`` compares the register header with this map. It reads the
+register map, the field table, the carrier record, the interrupt causes and the
+descriptor and status record tables of the Interface specification and checks every
+offset, field position and width and every named constant of
+``sw/include/hnd_regs.h`` against them, together with ID 0x484E0103 and the reset
+values of BUILD, CTRL and STATUS built from their fields. A header value that no
+check compares fails as well, so a new macro needs its place in the specification
+first. The header holds no reset values beyond ID and the gate's no-limit entry, and
+no access types, so the reset values and access types of the other registers are
+checked only by the benches. The same self-test compares the model's own register
+map and access types with the specification.
+
+``unit/csr`` writes each of the sixteen PSTRB patterns to CTRL, MARGIN_THRESH,
+MSTOP_BOUNDS and every MSTOP_TABLE, GATE_THRESH and SCREEN_THRESH register and
+expects the merged value under the field masks. With CFG_IDLE clear, first through
+ENABLE and then through work left over, every pattern to the static registers must
+end with PSLVERR and change nothing, and every read-only register refuses every
+pattern. IRQ_PENDING, BUS_ERR_STATUS and COMMIT act only through lane 0. The error
+counters stay saturated through writes and W1C, and a reset asserted while events,
+turns, slot counters and table requests are in flight clears them and the latched
+per-slot counters. The first access after that reset reads CNT_SCREENED in one
+case and writes a SCREEN_THRESH in the other. The reset values of CTRL,
+MARGIN_THRESH, the gate entries and the screen thresholds are read from the model's
+``mstop_reset.txt``.
+
+``top:reset_screen_al`` and ``top/no_al:reset_screen_al`` reset three times with the
+pre-screen and the adaptive list on: 40 cycles after a turn, once a descriptor burst
+is part-way out, and in a stream packet with a SCREEN_THRESH write held across the
+reset. After each reset CTRL reads 0xA, and MARGIN_THRESH, the gate and screen
+thresholds, the per-slot counters (CNT_ESCALATED and CNT_SCREENED among them) and
+the error counters read their reset values, the held write and the framing error of
+the cut packet aside. The next slot, with both features on again, must decode as the
+model says, and its first entry is a DCI whose first CCE is the packet offered in
+the first cycle after the reset. In ``top/no_al`` the AL_ENABLE writes have no
+effect.
+
 The testbench also fails a case file that ends without its END line, so a file cut
 short cannot pass on the checks that it reached.
 

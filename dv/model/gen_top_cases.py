@@ -4060,7 +4060,7 @@ BUILD_CASES = {
     "no_al": ["throughput", "strobe_pending", "reset", "et_switch", "margin_switch", "random1", "pbch_mix",
               "pbch_shared", "mstop_static", "regs", "al_mix", "al_pbch", "al_switch", "al_margin_switch", "et_pair",
               "gate_static", "al_throughput", "al_found_throughput", "al_strobe", "screen_mix", "screen_static",
-              "screen_thresh_limits", "screen_al"],
+              "screen_thresh_limits", "screen_al", "reset_screen_al"],
     "reduced": ["gate", "gate_levels", "gate_pending", "gate_ring"],
 }
 
