@@ -471,6 +471,8 @@ module tb_engine;
   bit print_cycles = 0;
   int unsigned abort_pass_per_mille = 0;
   int unsigned resets_second_pass = 0;
+  int unsigned resets_first_pass = 0;
+  int unsigned aborts_gate_wanted = 0;
   longint unsigned pass_abort_cycle = 0;
 
   // Counters
@@ -517,6 +519,8 @@ module tb_engine;
   int unsigned aborts_short = 0;
   int unsigned aborts_second = 0;
   int unsigned resets_second = 0;
+  int unsigned resets_first = 0;
+  int unsigned aborts_gate = 0;
   int unsigned short_passes = 0;
   int unsigned short_over = 0;
   int unsigned short_worst = 0;
@@ -793,6 +797,12 @@ module tb_engine;
         reset_cycle = cycle;
         reset_after.push_front(0);
       end
+      if (resets_first < resets_first_pass && dut.decoding_q && dut.u_ctrl.list_q == ListShort &&
+          chance(5)) begin
+        resets_first++;
+        reset_cycle = cycle;
+        reset_after.push_front(0);
+      end
       if (reset_cycle != 0 && cycle >= reset_cycle) begin
         void'(reset_after.pop_front());
         reset_cycle = 0;
@@ -875,6 +885,13 @@ module tb_engine;
           if (dut.u_ctrl.escalated_q) aborts_second++;
           else if (dut.u_ctrl.list_q == ListShort) aborts_short++;
         end
+      end
+
+      // Aborts between the passes: while the gate decides, and in the restart cycles
+      if (aborts_gate < aborts_gate_wanted && (dut.u_ctrl.state_q.name() == "StGate" ||
+          dut.u_ctrl.state_q.name() == "StRestart") && chance(300)) begin
+        abort = 1'b1;
+        aborts_gate++;
       end
 
       if ((abort_per_100k != 0 && rare(
@@ -1079,6 +1096,8 @@ module tb_engine;
     void'($value$plusargs("port_wait=%d", port_wait_pct));
     void'($value$plusargs("abort_pass=%d", abort_pass_per_mille));
     void'($value$plusargs("resets_second=%d", resets_second_pass));
+    void'($value$plusargs("resets_first=%d", resets_first_pass));
+    void'($value$plusargs("abort_gate=%d", aborts_gate_wanted));
     serial = $test$plusargs("serial");
     print_cycles = $test$plusargs("print_cycles");
 
@@ -1102,8 +1121,9 @@ module tb_engine;
 
     if (res_valid) $fatal(1, "result offered after the last job");
     if (checked_jobs == 0) $fatal(1, "nothing checked");
-    if (resets_done != resets + resets_second_pass) begin
-      $fatal(1, "%0d of %0d resets applied", resets_done, resets + resets_second_pass);
+    if (resets_done != resets + resets_second_pass + resets_first_pass) begin
+      $fatal(1, "%0d of %0d resets applied", resets_done,
+             resets + resets_second_pass + resets_first_pass);
     end
     if (abort_offer_per_mille != 0 && aborts_with_offer == 0)
       $fatal(1, "no abort met a result on offer");
@@ -1130,6 +1150,12 @@ module tb_engine;
     if (resets_second != resets_second_pass) begin
       $fatal(1, "%0d of %0d resets in a second pass", resets_second, resets_second_pass);
     end
+    if (resets_first != resets_first_pass) begin
+      $fatal(1, "%0d of %0d resets in a first pass", resets_first, resets_first_pass);
+    end
+    if (aborts_gate != aborts_gate_wanted) begin
+      $fatal(1, "%0d of %0d aborts between the passes", aborts_gate, aborts_gate_wanted);
+    end
     if ($test$plusargs("al_overlap") && second_pass_loads == 0) begin
       $fatal(1, "no load while a second pass decoded");
     end
@@ -1148,8 +1174,8 @@ module tb_engine;
         al_jobs, escalated_jobs, short_results, accepted_matches, refused_matches,
         settings_changed);
     $display(
-        "engine: %0d cycles loading behind a second pass, aborts %0d in a first pass and %0d in a second, %0d resets in a second pass",
-        second_pass_loads, aborts_short, aborts_second, resets_second);
+        "engine: %0d cycles loading behind a second pass, aborts %0d in a first pass, %0d between the passes and %0d in a second, resets %0d in a first pass and %0d in a second",
+        second_pass_loads, aborts_short, aborts_gate, aborts_second, resets_first, resets_second);
     if (TableCopy && (port_requests == 0 || (port_wait_pct != 0 && port_waits == 0))) begin
       $fatal(1, "%0d table requests, %0d held a cycle", port_requests, port_waits);
     end
