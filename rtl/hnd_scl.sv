@@ -654,7 +654,7 @@ module hnd_scl
     assign gate_escalate = 1'b0;
 
     logic unused_gate;
-    assign unused_gate = ^{gate_start, gate_entry, ch_mean};
+    assign unused_gate = ^{gate_start, gate_entry, ch_mean, list_normsum};
   end
 
   // Result beats
@@ -677,8 +677,8 @@ module hnd_scl
       .res_o      (res_o)
   );
 
-  logic unused_state;
-  assign unused_state = ^{list_normsum, crc_failed};
+  logic unused_failed;
+  assign unused_failed = ^crc_failed;
 
   // Buffer ownership
   `HND_ASSERT(a_load_to_free, load_done_i |-> (!full_q[load_buf_i] && (load_buf_i == load_buf_o)))
