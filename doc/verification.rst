@@ -244,9 +244,18 @@ were still changing. Each is a slip that a designer could make on its line, and 
 was run alone (``python3 scripts/mutants.py run --only M51`` and so on), and all fifteen
 were killed. Rows M66 to M76 were drawn from the lines of the pre-screen, the registered
 energy read, the escalation gate and the masked sorter inputs. M75 survived its run
-alone: its line keeps an active candidate's metric off the sorter's input register while
-nothing is loaded, which only a four-state run can see, between passes when the
-node's costs are unknown.
+alone. With ``||`` in place of ``&&`` on its line, the sorter takes an active
+candidate's metric in cycles without a load, and an inactive candidate's metric in a
+load. The sorter ranks inactive candidates without their metric and the placement reads
+only survivors, so ``hnd_scl_list`` differs only at ``place_now_src_o`` and
+``place_now_bit_o`` in cycles without a placement, where every reader gates them with
+``place_now_o``. We ran the list as Yosys elaborates it in Icarus, before and after a
+generic ``synth``, with the costs unknown between passes and in idle slots. The mutant
+left unknown values on those two ports in 1,649 of 1,892 cycles (1,208 after
+``synth``), never in one of the 240 placements and nowhere else, and the design left
+none. The two-state benches cannot see the difference, and
+``dv/mutants/equiv.tcl`` cannot prove the row, because those ports and the sorter's
+inputs differ in reachable states. M75 therefore stays pending.
 
 .. list-table::
    :header-rows: 1

@@ -204,8 +204,9 @@ Every item is a failing test, a missed target or work not yet done.
   (Hunedoara-SCL Architecture, Layout runs).
 - The gate-level runs cover only the reduced build, without timing, PBCH, the adaptive
   list or byte strobes (Hunedoara-SCL Verification, Gate-level runs).
-- Mutant M75 survives the two-state unit benches. Its line matters only for an unknown
-  value reaching the sorter's input register, so it stays pending
+- Mutant M75 survives the two-state unit benches and cannot be proved equivalent by
+  `make mutants`. It changes only placement outputs of `hnd_scl_list` in cycles without a
+  placement, which no reader uses, so it stays pending
   (Hunedoara-SCL Verification, Mutants and proofs).
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles` and
   `top/plain:throughput` fail (Hunedoara-SCL Architecture, Measured figures).
