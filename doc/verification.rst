@@ -251,9 +251,8 @@ only survivors, so ``hnd_scl_list`` differs only at ``place_now_src_o`` and
 ``place_now_bit_o`` in cycles without a placement, where every reader gates them with
 ``place_now_o``. We ran the list as Yosys elaborates it in Icarus, before and after a
 generic ``synth``, with the costs unknown between passes and in idle slots. The mutant
-left unknown values on those two ports in 1,649 of 1,892 cycles (1,208 after
-``synth``), never in one of the 240 placements and nowhere else, and the design left
-none. The two-state benches cannot see the difference, and
+left unknown values on those two ports between placements, never in a placement and
+nowhere else, and the design left none. The two-state benches cannot see the difference, and
 ``dv/mutants/equiv.tcl`` cannot prove the row, because those ports and the sorter's
 inputs differ in reachable states. M75 therefore stays pending.
 
