@@ -252,9 +252,9 @@ only survivors, so ``hnd_scl_list`` differs only at ``place_now_src_o`` and
 ``place_now_o``. We ran the list as Yosys elaborates it in Icarus, before and after a
 generic ``synth``, with the costs unknown between passes and in idle slots. The mutant
 left unknown values on those two ports between placements, never in a placement and
-nowhere else, and the design left none. The two-state benches cannot see the difference, and
-``dv/mutants/equiv.tcl`` cannot prove the row, because those ports and the sorter's
-inputs differ in reachable states. M75 therefore stays pending.
+nowhere else, and the design left none. The two-state benches cannot see the difference.
+``dv/mutants/equiv.tcl`` fails on the row and leaves the 192 bits of the sorter's input
+metrics unproven, and these do differ in reachable states. M75 therefore stays pending.
 
 .. list-table::
    :header-rows: 1
