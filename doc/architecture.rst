@@ -494,12 +494,17 @@ gate and the restart. The L = 2 pass meets its limit only because its two paths 
 the PEs. With each path on the eight PEs of its own slot the same run measured 561
 cycles.
 
-=======  ============  ====  =====
-Pass     Worst cycles  K     Limit
-=======  ============  ====  =====
-L = 2    408           164   450
-L = 8    791           164   800
-=======  ============  ====  =====
+The ``al_cycles_et`` run repeats it with early termination on, so every list pass of
+the short pass waits for ``hnd_crc`` as above. Its metric-stop tables set no limit and
+every job still escalates, so each pass runs until the CRC marks stop it or to its end.
+The table gives the worst pass of each run and its K.
+
+=======  ==============  ==========================  =====
+Pass     ``al_cycles``   ``al_cycles_et``            Limit
+=======  ==============  ==========================  =====
+L = 2    408 (K = 164)   391 (K = 153)               450
+L = 8    791 (K = 164)   791 (K = 164)               800
+=======  ==============  ==========================  =====
 
 Reliability order
 ~~~~~~~~~~~~~~~~~

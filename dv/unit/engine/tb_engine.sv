@@ -356,7 +356,7 @@ module tb_engine;
       j.dci = 1;
       j.pbch = 0;
       for (int r = 0; r < NumRntis; r++) j.rnti[r] = 16'($urandom);
-      j.et = 0;
+      j.et = $test$plusargs("grid_et");
       j.al = grid_al;
       j.thresh = 0;
       j.gate = GateNoLimit;
