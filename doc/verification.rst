@@ -764,6 +764,159 @@ S <= T x AL, ``top:screen_enable_strobe`` with the new enable taken at the strob
 ``top:screen_store`` with the first packet of an address deciding its energy, and
 ``top:screen_strobe_walk`` with every cut taken as a cut during the walk. Each failed.
 
+Feature interplay
+-----------------
+
+The features of releases 1.1 to 1.3 were each tested mostly on their own. The table
+below pairs the three that add jobs of a new kind (PBCH, the adaptive list and the
+pre-screen) with the others and with each other, and names the default-build runs
+that have both in one slot or one event. It was read from the run list and the test
+plan, and the soak, which runs outside CI, is left out. Runs in parentheses are the
+interplay runs of this section, which fill the pairs that had none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 27 27 27
+
+   * - Feature
+     - PBCH
+     - Adaptive list
+     - Pre-screen
+   * - Early termination
+     - ``pbch_mix``, ``pbch_et_switch``
+     - ``al_mix``, ``et_pair``
+     - ``screen_mix``, ``screen_al``
+   * - MARGIN_THRESH
+     - none (``mix_carriers``)
+     - ``al_mix``, ``al_margin_switch``
+     - ``screen_occupied`` (``mix_live``)
+   * - Live writes
+     - ``pbch_et_switch``
+     - ``al_switch``, ``al_margin_switch``
+     - ``screen_enable_switch``, none with AL_ENABLE (``mix_live``)
+   * - Strobe with work left
+     - ``pbch_strobe_pending``
+     - ``al_strobe``
+     - ``screen_strobe``, none with escalations (``mix_strobe``)
+   * - Full descriptor ring
+     - ``pbch_lost_desc``
+     - none (``mix_full_ring``)
+     - none (``mix_full_ring``)
+   * - Bus errors
+     - none (``mix_random1`` to ``mix_random4``)
+     - none (``mix_random``)
+     - none (``mix_random``)
+   * - Reset
+     - ``pbch_reset``
+     - ``al_strobe``
+     - ``screen_counters``, none with the list (``mix_reset``)
+   * - PBCH
+     -
+     - ``al_pbch``
+     - ``screen_pbch_empty``, ``screen_shared``
+   * - Adaptive list
+     -
+     -
+     - ``screen_al``, without PBCH (``mix_carriers``)
+
+The interplay runs share one slot layout. Each of the four carriers has eleven
+entries over 64 CCEs with the sizes 40, 32, 24 and 100, and the screen thresholds of
+the other pre-screen cases. On every carrier an AL4 set holds a DCI that only the
+second pass finds, others a clean DCI, quiet CCEs or a weak DCI that escalates and
+stays undetected, an AL4 entry with two sizes is screened on one and decoded on the
+other, and an AL4 set is named again with a second size. The PBCH region at CCE 24
+is shared by a PBCH entry and an A = 32 PDCCH entry. It holds a PBCH that only the
+second pass finds on carrier 0, quiet CCEs that the screen retires on carrier 1, an
+A = 32 DCI that only the second pass finds on carrier 2 and a clean PBCH on carrier
+3. The generator checks on the model's results that every carrier has screened,
+first-pass, escalated and missed jobs, and that the PBCH regions come out as
+placed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Run
+     - Checks
+   * - ``top:mix_carriers``
+     - The layout above with early termination on, off, and on with a
+       MARGIN_THRESH of 0x40. CNT_SCREENED and CNT_ESCALATED are compared with the
+       other counters, and each slot is held to the 41,600-cycle budget.
+   * - ``top:mix_strobe``
+     - Slots of the layout cut by a strobe 130, 700, 1,600 and 3,200 cycles after
+       their turn, as the bucket pass ends and while escalated jobs are in their
+       first or second pass. Each cut is followed by a whole slot of the layout,
+       and the counters of the cut slot are read with ``CNTWAIT``.
+   * - ``top:mix_live``
+     - CTRL writes 1,400 and 2,400 cycles after the turn and in the third cycle
+       that switch ET_ENABLE, AL_ENABLE and SCREEN_ENABLE together, each in a slot
+       that also meets refused SCREEN_THRESH and GATE_THRESH writes. Each job keeps
+       the ET and AL values it latched and each slot screens as its turn found the
+       enable. Then a MARGIN_THRESH write in mid-slot with every feature on, and new
+       screen thresholds and gate entries of 0x400 written after STATUS.CFG_IDLE,
+       which the next slot must use.
+   * - ``top:mix_full_ring``
+     - A descriptor ring of four entries that the finds of the layout overflow,
+       with early termination on and then off. The lost_desc bit of every record
+       must match the descriptors that the ring lacks, and ERR_DESC_OVF their count.
+   * - ``top:mix_reset``
+     - Resets with every feature on: 1,500 cycles into a slot, in its first
+       descriptor burst, and in a stream packet with a CTRL write (ET_ENABLE and
+       AL_ENABLE, screen off) held across it. In the first cycle after each reset
+       a packet with the first CCE of a DCI (after the tail of the cut packet),
+       an APB read of ID (after the held write) and a strobe are offered. CTRL, MARGIN_THRESH, the counters, the ring indices and all twenty
+       SCREEN_THRESH and GATE_THRESH entries (one gate entry was 0x400) must read
+       their reset values, or the held write. The next slot must find that DCI.
+   * - ``top:mix_random1`` to ``top:mix_random4``
+     - Eight random slots each, in which ET_ENABLE, AL_ENABLE, SCREEN_ENABLE and
+       MARGIN_THRESH are drawn again for every slot. Before about a third of the
+       slots the block is disabled and, once idle, gets new screen thresholds, gate
+       entries (0, 1, 0x400 or 4095) and stop-table writes. The tables and soft bits
+       are those of the soak with the pre-screen, so they hold PBCH and shared
+       entries, invalid entries and empty sets. Some slots meet a live write in
+       mid-slot, write responses with SLVERR or a strobe that cuts them.
+
+``top/one_engine``, ``top/no_et`` and ``top/no_al`` run ``mix_carriers``,
+``mix_strobe``, ``mix_reset`` and ``mix_random1`` with the screen and the adaptive
+list enabled. In ``top/no_al`` every job is one pass and the generator checks only
+the screened and first-pass kinds.
+
+The port monitor has six interplay cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Hit by
+     - Run
+   * - ``MixScreenedEscalated_C``
+     - a slot with a screened size and an escalated descriptor
+     - ``mix_carriers``
+   * - ``MixPbchScreenedEscalated_C``
+     - a slot with a screened PBCH record and an escalated PBCH descriptor
+     - ``mix_carriers``
+   * - ``MixEscalatedCut_C``
+     - a slot with an escalated descriptor and a dropped record
+     - ``mix_strobe``
+   * - ``MixLostDescEscalated_C``
+     - a record with lost_desc set in a slot with an escalated descriptor
+     - ``mix_full_ring``
+   * - ``MixLiveAlScreen_C``
+     - a CTRL write that changes AL_ENABLE and SCREEN_ENABLE while a slot has
+       records to come
+     - ``mix_live``
+   * - ``MixResetEscalating_C``
+     - a reset while a slot has records to come, with AL_ENABLE set and the
+       screen on at its turn
+     - ``mix_reset``
+
+In a cut slot, an entry whose one size was detected and whose other size was
+dropped keeps the outcome detected and shows the drop only in size_dropped. The
+testbench therefore expects IRQ_PENDING.OVERRUN from any record with a dropped size,
+not only from a dropped outcome. ``mix_random2`` found this, where the testbench
+had expected OVERRUN clear after such a cut.
+
 Saturation of g
 ---------------
 

@@ -3961,6 +3961,407 @@ def case_screen_counters():
     return case
 
 
+# ----------------------------------------------------------------------------
+# Feature interplay
+# ----------------------------------------------------------------------------
+
+# Carrier sizes with the PBCH payload among them, so that an AL8 PDCCH entry can share a PBCH
+# job. At the reset boundaries they are K = 64, 56, 48 and 124, classes 1, 1, 0 and 2.
+MIX_SIZES = [40, 32, 24, 100]
+MIX_CCE_COUNT = 64
+# Entries of every carrier as (AL, first CCE, size positions, PBCH entry, contents). The set at
+# CCE 4 is named again with two sizes and the PBCH region at CCE 24 by an A = 32 PDCCH entry,
+# so jobs are shared, and the two-size entry at CCE 16 is screened on one size only.
+MIX_LAYOUT = [
+    (4, 0, (0,), False, "second"),
+    (4, 4, (1,), False, "first"),
+    (4, 8, (2,), False, "quiet"),
+    (4, 12, (3,), False, "weak"),
+    (4, 16, (0, 2), False, "between"),
+    (2, 20, (2,), False, "first"),
+    (1, 22, (0,), False, "quiet"),
+    (8, 24, (), True, "region"),
+    (8, 24, (1,), False, "region"),
+    (16, 32, (0, 3), False, "noise"),
+    (4, 4, (1, 3), False, "first"),
+]
+# What the PBCH region of each carrier holds: a PBCH or an A = 32 DCI that only the second pass
+# of the shared job finds, quiet CCEs that the screen retires, and a clean PBCH
+MIX_REGIONS = ("pbch_second", "quiet", "dci_second", "pbch")
+# Cycles after the turn of the cutting strobes: past the walk of the 44-entry slot, about where
+# the bucket pass ends, and in the first and second passes of the decodes
+MIX_STROBE_AT = (130, 700, 1600, 3200)
+# Mid-slot CTRL writes that switch ET_ENABLE, AL_ENABLE and SCREEN_ENABLE together, and the
+# MARGIN_THRESH write of mix_live
+MIX_LIVE_MID = (1400, 2400)
+MIX_MARGIN_MID = 1800
+# Offsets of the refused SCREEN_THRESH and GATE_THRESH writes in the same slots
+MIX_STATIC_AT = (40, 60)
+# Thresholds that mix_live writes once idle, 100 units a CCE above those of the other cases
+MIX_SCREEN_LATER = [t + 100 for t in SCREEN_WRITTEN]
+MIX_RANDOM_SEEDS = (1, 2, 3, 4)
+MIX_RANDOM_SEED_BASE = 70_000
+
+
+def mix_table():
+    """The entries of MIX_LAYOUT on every carrier, carriers interleaved, with priorities that
+    put PBCH, screened and escalating jobs in every bucket."""
+    rows = []
+    for n, (al, first, sizes, pbch, _) in enumerate(MIX_LAYOUT):
+        for c in range(NUM_CARRIERS):
+            prio = (n + c) % 4
+            if pbch:
+                rows.append(pbch_word(first, c, prio=prio))
+            else:
+                rows.append(entry_word(first, AL_CODE[al], c, sum(1 << p for p in sizes), prio=prio))
+    return rows
+
+
+def mix_setup(case, cfg, al=True, screen=True, et=True, desc_log=8, margin=None, gate=None):
+    """Rings, carriers and settings, with the thresholds of the screen cases written while idle."""
+    case.rings(desc_log)
+    for c, setting in cfg.items():
+        case.carrier(c, *setting)
+    case.start(et=et, margin=margin, al=al, gate=gate, screen=screen, screen_thresh=SCREEN_WRITTEN)
+
+
+def mix_carriers(case):
+    return {c: (case.random_rntis(), 0xFF, list(MIX_SIZES), 64 * c, MIX_CCE_COUNT) for c in range(NUM_CARRIERS)}
+
+
+def mix_cces(case, kind, c, word, cfg, et):
+    """The CCEs of one set of MIX_LAYOUT, or None for noise."""
+    first, mask = word & 0xFF, (word >> 16) & 0xF
+    al = 1 << ((word >> 8) & 7)
+    rntis, valid = cfg[c][0], cfg[c][1]
+    tx = (first // 4 + c) % 8
+    et = et and BUILD["early"]
+    if kind == "region":
+        kind = MIX_REGIONS[c]
+    if kind == "second":
+        return escalated_dci(case, MIX_SIZES[mask.bit_length() - 1], rntis, valid, tx, al, et=et)
+    if kind == "first":
+        return case.dci(MIX_SIZES[mask.bit_length() - 1], rntis[tx], al)
+    if kind == "weak":
+        return case.dci(MIX_SIZES[mask.bit_length() - 1], rntis[tx], al, WEAK_DCI_ESN0[al][-1])
+    if kind == "quiet":
+        return [quiet_cce(case) for _ in range(al)]
+    if kind == "between":
+        thresholds = case.model.screen
+        limits = sorted(thresholds[4 * AL_CODE[al] + mstop_code_class(MIX_SIZES[p] + 24, case.model.bounds)] * al
+                        for p in range(4) if (mask >> p) & 1)
+        assert limits[-1] - limits[0] >= 2
+        return crafted_set(case.rng, (limits[0] + limits[-1]) // 2, al)
+    if kind == "pbch_second":
+        return escalated_pbch(case, rntis, valid, et=et, dci=True)
+    if kind == "dci_second":
+        return escalated_dci(case, PBCH_A, rntis, valid, tx, 8, et=et, pbch=True)
+    if kind == "pbch":
+        return case.pbch()
+    return None
+
+
+def mix_slot_data(case, table, cfg, et=True, skip=(), placed=None):
+    """Soft bits of a slot of mix_table, for the ET_ENABLE that its jobs will run with. Addresses
+    in skip are not sent and placed gives the CCEs of some sets instead."""
+    data = {addr: case.noise() for addr in used_addrs(table, cfg)}
+    done = set()
+    for n, word in enumerate(table):
+        c, first = (word >> 12) & 3, word & 0xFF
+        if (c, first) in done:
+            continue
+        done.add((c, first))
+        cces = mix_cces(case, MIX_LAYOUT[n // NUM_CARRIERS][4], c, word, cfg, et)
+        for i, llrs in enumerate(cces or ()):
+            data[cfg[c][3] + first + i] = llrs
+    data.update(placed or {})
+    for addr in skip:
+        data.pop(addr, None)
+    case.deliver(data)
+
+
+def mix_kinds(case):
+    """Kinds of the jobs of the pending slots by carrier: screened, first (found by the first
+    pass), second (found after escalating), missed, kept, and pbch_<kind> for PBCH matches."""
+    kinds = {c: set() for c in range(NUM_CARRIERS)}
+    for res in last_results(case):
+        for job in res.jobs:
+            r = job.result
+            if r is None:
+                continue
+            if r.screened:
+                kinds[job.carrier].add("screened")
+                continue
+            if r.passed:
+                kind = "second" if r.escalated else "first"
+            else:
+                kind = "missed" if r.escalated else "kept"
+            kinds[job.carrier].add(kind)
+            if any(m.pbch for m in r.passed):
+                kinds[job.carrier].add("pbch_" + kind)
+    return kinds
+
+
+def assert_mix_kinds(case):
+    """Every carrier of the pending slots has screened jobs beside first-pass and, in a build
+    with the adaptive list, escalated ones, and the PBCH regions hold what MIX_REGIONS says."""
+    kinds = mix_kinds(case)
+    want = {"screened", "first"} | ({"second", "missed"} if adaptive_built() else set())
+    for c in range(NUM_CARRIERS):
+        missing = want - kinds[c]
+        assert not missing, f"case {case.name}: carrier {c} has no job of kind {', '.join(sorted(missing))}"
+    regions = {(job.carrier, job.result.screened) for res in last_results(case) for job in res.jobs
+               if job.first_cce == 24 and job.al == AL_CODE[8] and job.result is not None}
+    assert (1, True) in regions and (1, False) not in regions, f"case {case.name}: the quiet region is decoded"
+    if adaptive_built():
+        assert "pbch_second" in kinds[0], f"case {case.name}: no PBCH found after escalating on carrier 0"
+    assert "pbch_first" in kinds[3], f"case {case.name}: the clean PBCH of carrier 3 is not found"
+
+
+def case_mix_carriers():
+    """The pre-screen, the adaptive list and PBCH jobs together on all four carriers: screened,
+    first-pass, escalated and missed jobs, shared PDCCH and PBCH jobs found after escalating, and
+    a screened PBCH region, with early termination on, off, and on with a MARGIN_THRESH."""
+    case = Case("mix_carriers", 170)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    cfg = mix_carriers(case)
+    mix_setup(case, cfg)
+    table = mix_table()
+    case.table(table)
+    for et, margin in ((True, None), (False, None), (True, AL_MIX_MARGIN)):
+        if not et or margin is not None:
+            case.w("CTRL", value=case.ctrl_word(et=et, screen=True))
+        if margin is not None:
+            case.w("MARGIN_THRESH", value=margin)
+        mix_slot_data(case, table, cfg, et=et)
+        case.strobe()
+        if margin is None:
+            assert_mix_kinds(case)
+        case.check(measure=True)
+    case.r("CNT_SLOT", 3)
+    return case
+
+
+def case_mix_strobe():
+    """Strobes that cut a slot of mix_table while its screened jobs retire and its escalated
+    jobs are in either pass, each followed by a whole slot of the same kind."""
+    case = Case("mix_strobe", 171)
+    case.bus(aw=10, w=10, b=4, gap=0, apb=1)
+    cfg = mix_carriers(case)
+    mix_setup(case, cfg)
+    table = mix_table()
+    case.table(table)
+    for offset in MIX_STROBE_AT:
+        mix_slot_data(case, table, cfg)
+        case.strobe()
+        cut = case.model.slot_count
+        assert_mix_kinds(case)
+        case.idle(offset)
+        mix_slot_data(case, table, cfg)
+        case.strobe("cut")
+        case.cnt_wait(cut)
+        case.check()
+    return case
+
+
+def case_mix_live():
+    """CTRL writes in mid-slot that switch ET_ENABLE, AL_ENABLE and SCREEN_ENABLE at once, with
+    refused SCREEN_THRESH and GATE_THRESH writes in the same slots, then a MARGIN_THRESH write
+    with everything on. Each job keeps the ET and AL setting that it latched and each slot
+    screens as its turn found the enable. Thresholds written once idle act from the next slot."""
+    case = Case("mix_live", 172)
+    case.bus(aw=10, w=10, b=4, gap=10, apb=2)
+    cfg = mix_carriers(case)
+    mix_setup(case, cfg, al=False, screen=False)
+    table = mix_table()
+    case.table(table)
+    used = screen_tables_used_by(table)
+    plan = ((dict(et=False, al=True, screen=True), MIX_LIVE_MID[0]),
+            (dict(et=True, al=False, screen=False), SWITCH_EARLY_DECODE),
+            (dict(et=False, al=True, screen=True), MIX_LIVE_MID[1]),
+            (dict(et=True, al=True, screen=True), SWITCH_EARLY_DECODE))
+    for n, (change, offset) in enumerate(plan):
+        mix_slot_data(case, table, cfg, et=case.model.et_enable)
+        case.strobe()
+        writes = [(offset, "CTRL", 0, case.ctrl_word(**change)),
+                  (MIX_STATIC_AT[0], "SCREEN_THRESH", used[n % len(used)], 0),
+                  (MIX_STATIC_AT[1], "GATE_THRESH", used[n % len(used)], GATE_MIDDLE)]
+        for at, reg, i, value in sorted(writes):
+            case.timed_write(reg, i, value, at)
+        case.check()
+
+    # a MARGIN_THRESH write with every feature on, then a slot alone
+    mix_slot_data(case, table, cfg)
+    case.strobe()
+    case.timed_write("MARGIN_THRESH", 0, AL_MIX_MARGIN, MIX_MARGIN_MID)
+    case.check()
+    for t in used:
+        case.r("SCREEN_THRESH", SCREEN_WRITTEN[t], t)
+        case.r("GATE_THRESH", case.model.static_value("GATE_THRESH", t), t)
+
+    # new thresholds and gate entries once idle
+    case.w("CTRL", value=case.ctrl_word(enable=False, screen=True))
+    case.wait_idle()
+    case.tables(screen=MIX_SCREEN_LATER, gate=[GATE_MIDDLE] * MSTOP_TABLE_COUNT)
+    case.w("CTRL", value=case.ctrl_word(enable=True, screen=True))
+    mix_slot_data(case, table, cfg)
+    case.strobe()
+    case.check()
+    return case
+
+
+def screen_tables_used_by(table):
+    """Threshold entries of the jobs of a table of MIX_SIZES carriers."""
+    tables = set()
+    for word in table:
+        al_code, mask, kind = (word >> 8) & 7, (word >> 16) & 0xF, (word >> 28) & 1
+        ks = [PBCH_A + 24] if kind else [MIX_SIZES[p] + 24 for p in range(4) if (mask >> p) & 1]
+        tables |= {4 * al_code + mstop_code_class(k, MSTOP_BOUNDS_RESET) for k in ks}
+    return sorted(tables)
+
+
+def case_mix_full_ring():
+    """A descriptor ring of four entries that the found jobs of a screened and escalating slot
+    overflow, with early termination on and then off. The lost descriptors are counted and each
+    record's lost_desc bit must match what the ring lacks."""
+    case = Case("mix_full_ring", 173)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    cfg = mix_carriers(case)
+    mix_setup(case, cfg, desc_log=2)
+    table = mix_table()
+    case.table(table)
+    for et in (True, False):
+        if not et:
+            case.w("CTRL", value=case.ctrl_word(et=False, screen=True))
+        mix_slot_data(case, table, cfg, et=et)
+        case.strobe()
+        assert_mix_kinds(case)
+        (res,) = last_results(case)
+        assert len(res.descs) > 4, f"case {case.name}: {len(res.descs)} descriptors do not fill the ring"
+        case.check()
+        case.r("ERR_DESC_OVF", case.model.errors["desc_ovf"])
+    return case
+
+
+def mix_reset_reads(case):
+    """Registers that a reset must restore, read in the cycles after it."""
+    for reg, value in (("CTRL", case.model.ctrl_value()), ("MARGIN_THRESH", 0), ("SLOT_COUNT", 0),
+                       ("CNT_SLOT", 0), ("CNT_JOBS", 0), ("CNT_ESCALATED", 0), ("CNT_SCREENED", 0),
+                       ("DESC_WR_IDX", 0), ("STAT_WR_IDX", 0), ("TABLE_COUNT", 0)):
+        case.r(reg, value)
+    for t in range(MSTOP_TABLE_COUNT):
+        case.r("SCREEN_THRESH", SCREEN_THRESH_RESET[t], t)
+        case.r("GATE_THRESH", case.model.static_value("GATE_THRESH", t), t)
+
+
+def case_mix_reset():
+    """Resets with every feature on: in mid-slot while escalated and screened jobs are under way,
+    in a descriptor burst, and in a stream packet with a CTRL write held across it. The first
+    cycle after each reset carries a stream packet, an APB read and a strobe. Every register
+    must read its reset value, and the next slot, whose first CCE came in that first cycle,
+    must decode as the model says with all features on again."""
+    case = Case("mix_reset", 174)
+    case.bus(aw=20, w=20, b=6, gap=10, apb=3)
+    cfg = mix_carriers(case)
+    table = mix_table()
+    # a gate entry off its reset value in a table that no job uses, for the reset to restore
+    gate = list(GATE_ENTRIES_RESET)
+    gate[min(set(range(MSTOP_TABLE_COUNT)) - set(screen_tables_used_by(table)))] = GATE_MIDDLE
+    mix_setup(case, cfg, gate=gate)
+    case.table(table)
+    first = cfg[0][3] + 4
+    held = CTRL_ET_ENABLE | CTRL_AL_ENABLE
+
+    for when, idle, tail, hold in (("NOW", 1500, False, None), ("BURST", 0, False, None),
+                                   ("PACKET", 600, True, ("CTRL", held))):
+        mix_slot_data(case, table, cfg)
+        case.strobe()
+        assert_mix_kinds(case)
+        if idle:
+            case.idle(idle)
+        if when == "PACKET":
+            for addr in used_addrs(table, cfg)[:3]:
+                case.cce(addr, case.noise())
+        dci = case.dci(MIX_SIZES[1], cfg[0][0][(first - cfg[0][3]) // 4 % 8], 4)
+        case.reset(first, dci[0], when=when, tail=tail, hold=hold)
+        if tail:
+            case.sync()
+            case.r("ERR_FRAMING", 1)
+        mix_reset_reads(case)
+        mix_setup(case, cfg, gate=gate)
+        case.table(table)
+        placed = {first + i: dci[i] for i in range(1, 4)}
+        mix_slot_data(case, table, cfg, skip=(first,), placed=placed)
+        case.strobe()
+        results = last_results(case)
+        assert any(job.carrier == 0 and job.first_cce == 4 and job.result.passed
+                   for res in results for job in res.jobs if job.result is not None), \
+            f"case {case.name}: the DCI whose first CCE came after the reset is not found"
+        case.check()
+    case.r("SLOT_COUNT", 1)
+    return case
+
+
+def mix_random_case(seed):
+    """Random slots in which every feature is drawn again for each slot: ET_ENABLE, AL_ENABLE,
+    SCREEN_ENABLE and MARGIN_THRESH between slots, now and then new screen thresholds, gate
+    entries and stop tables once idle, PBCH, shared and invalid entries, empty sets, write
+    responses with SLVERR, a strobe that cuts the slot or a live write in mid-slot."""
+    case = Case(f"mix_random{seed}", MIX_RANDOM_SEED_BASE + seed)
+    case.screen_counted = True
+    rng = case.rng
+    case.bus(aw=int(rng.integers(0, 50)), w=int(rng.integers(0, 50)), b=int(rng.integers(0, 16)),
+             gap=int(rng.integers(0, 50)), apb=int(rng.integers(1, 8)))
+    cfg = {c: soak_carrier(case, c) for c in range(NUM_CARRIERS)}
+    case.rings()
+    for c, setting in cfg.items():
+        case.carrier(c, *setting)
+
+    def draw():
+        return dict(et=rng.random() < 0.6, al=rng.random() < 0.6, screen=rng.random() < 0.7,
+                    margin=int(rng.choice(SOAK_MARGINS)))
+
+    live = draw()
+    case.start(et=live["et"], margin=live["margin"], al=live["al"], screen=live["screen"],
+               screen_thresh=soak_screen_thresholds(rng))
+    slots = 8
+    cut_next = False
+    for slot in range(slots):
+        last = slot == slots - 1
+        cutting, cut_next = cut_next, False
+        if not cutting:
+            # static settings once idle, then the live ones
+            if slot and rng.random() < 0.35:
+                case.w("CTRL", value=case.ctrl_word(enable=False, screen=live["screen"]))
+                case.wait_idle()
+                gate = [int(rng.choice([0, 1, GATE_MIDDLE, MSTOP_ENTRY_MAX])) for _ in range(MSTOP_TABLE_COUNT)]
+                case.tables(screen=soak_screen_thresholds(rng), gate=gate)
+                for write in soak_static_writes(rng, int(rng.integers(0, 3))):
+                    case.w(*write)
+            live = draw()
+            case.w("MARGIN_THRESH", value=live["margin"])
+            case.w("CTRL", value=case.ctrl_word(enable=True, et=live["et"], al=live["al"], screen=live["screen"]))
+        if rng.random() < 0.1:
+            c = int(rng.integers(0, NUM_CARRIERS))
+            cfg[c] = soak_carrier(case, c)
+            case.carrier(c, *cfg[c])
+        case.table(soak_entries(case, cfg))
+        soak_deliver(case, case.model.shadow, screen=True)
+        if rng.random() < 0.15:
+            case.slverr(int(rng.integers(1, 4)))
+        case.strobe("cut" if cutting else "idle")
+        event = str(rng.choice(["none", "live", "cut"], p=[0.55, 0.25, 0.2]))
+        if event == "live" and not cutting:
+            soak_live_write(case, live, screen=True)
+        elif event == "cut" and not (last or cutting):
+            case.idle(int(rng.integers(100, 4000)))
+            cut_next = True
+            continue
+        case.check()
+    case.r("SLOT_COUNT", case.model.slot_count)
+    return case
+
+
 CASES_SCREEN = [case_screen_mix, case_screen_pbch_empty, case_screen_enable_switch, case_screen_static,
                 case_screen_shared, case_screen_strobe, case_screen_equal_metrics, case_screen_occupied,
                 case_screen_strobe_walk, case_screen_thresh_limits, case_screen_enable_strobe, case_screen_store,
@@ -3974,6 +4375,8 @@ CASES_ADAPTIVE = [case_al_mix, case_al_pbch, case_al_switch, case_al_margin_swit
 CASES_PBCH = [case_pbch_mix, case_pbch_four_sizes, case_pbch_shared, case_pbch_region_end, case_pbch_invalid,
               case_pbch_strobe_pending, case_pbch_reset, case_pbch_et_switch, case_pbch_lost_desc]
 
+CASES_MIX = [case_mix_carriers, case_mix_strobe, case_mix_live, case_mix_full_ring, case_mix_reset]
+
 CASES_REDUCED = [case_gate, case_gate_levels, case_gate_pending, case_gate_ring]
 
 CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set_prio, case_equal_sizes,
@@ -3981,7 +4384,7 @@ CASES_DIRECTED = [case_carriers, case_al_levels, case_rm_boundary, case_same_set
                   case_stall_queue, case_straddle, case_commit_strobe, case_empty_table, case_full_ring,
                   case_bus_error, case_reset, case_throughput, case_lost_desc, case_framing, case_et_switch,
                   case_lost_part, case_mstop_switch, case_margin_switch, case_mstop_level_switch, case_mstop_classes,
-                  case_mstop_static, case_regs] + CASES_PBCH + CASES_ADAPTIVE + CASES_SCREEN
+                  case_mstop_static, case_regs] + CASES_PBCH + CASES_ADAPTIVE + CASES_SCREEN + CASES_MIX
 RANDOM_SEEDS = (1, 2, 3)
 # Soak seeds kept as cases of each build, because they failed there, without and with the pre-screen
 SOAK_KEPT = {}
@@ -3996,15 +4399,16 @@ BUILD_CASES = {
     "one_engine": ["throughput", "strobe_pending", "reset", "random1", "pbch_mix", "pbch_reset", "mstop_classes",
                    "mstop_static", "al_mix", "al_pbch", "et_pair", "gate_static", "al_throughput",
                    "al_found_throughput", "al_strobe", "screen_mix", "screen_static", "screen_thresh_limits",
-                   "screen_al"],
+                   "screen_al", "mix_carriers", "mix_strobe", "mix_reset", "mix_random1"],
     "no_et": ["throughput", "strobe_pending", "et_switch", "random1", "pbch_mix", "pbch_shared", "pbch_et_switch",
               "mstop_classes", "mstop_static", "al_mix", "al_pbch", "al_switch", "al_margin_switch", "et_pair",
               "gate_static", "al_throughput", "al_found_throughput", "al_strobe", "screen_mix", "screen_static",
-              "screen_occupied", "screen_thresh_limits", "screen_al"],
+              "screen_occupied", "screen_thresh_limits", "screen_al", "mix_carriers", "mix_strobe", "mix_reset",
+              "mix_random1"],
     "no_al": ["throughput", "strobe_pending", "reset", "et_switch", "margin_switch", "random1", "pbch_mix",
               "pbch_shared", "mstop_static", "regs", "al_mix", "al_pbch", "al_switch", "al_margin_switch", "et_pair",
               "gate_static", "al_throughput", "al_found_throughput", "al_strobe", "screen_mix", "screen_static",
-              "screen_thresh_limits", "screen_al"],
+              "screen_thresh_limits", "screen_al", "mix_carriers", "mix_strobe", "mix_reset", "mix_random1"],
     "reduced": ["gate", "gate_levels", "gate_pending", "gate_ring"],
 }
 
@@ -4028,6 +4432,8 @@ def all_cases():
         yield make.__name__[len("case_"):], make
     for seed in RANDOM_SEEDS:
         yield f"random{seed}", lambda seed=seed: random_case(seed)
+    for seed in MIX_RANDOM_SEEDS:
+        yield f"mix_random{seed}", lambda seed=seed: mix_random_case(seed)
     for seed in SOAK_KEPT.get(BUILD["name"], ()):
         yield f"soak{seed}", lambda seed=seed: soak_case(seed)
     for seed in SOAK_SCREEN_KEPT.get(BUILD["name"], ()):

@@ -1252,7 +1252,9 @@ module tb_top
             rec.seen = seen;
           end
           slot.count_record(seen);
-          if (seen[25:24] == OutDropped || seen[29]) drop_seen = 1'b1;
+          // A job dropped beside a detected size leaves the outcome detected, so the
+          // size_dropped bits count as well
+          if (seen[25:24] == OutDropped || seen[29] || seen[47:44] != '0) drop_seen = 1'b1;
           idx++;
           checks++;
         end

@@ -1,5 +1,5 @@
-// PBCH, static-register, adaptive-list and pre-screen cover points of the top-level testbench,
-// seen at the ports of hnd_top
+// PBCH, static-register, adaptive-list, pre-screen and interplay cover points of the top-level
+// testbench, seen at the ports of hnd_top
 `include "hnd_assert.svh"
 
 module tb_top_cover
@@ -112,6 +112,12 @@ module tb_top_cover
     CovScreenThreshRejected,
     CovScreenThreshAccepted,
     CovCntScreened,
+    CovMixScreenedEscalated,
+    CovMixPbchScreenedEscalated,
+    CovMixEscalatedCut,
+    CovMixLostDescEscalated,
+    CovMixLiveAlScreen,
+    CovMixResetEscalating,
     CovCount
   } cover_e;
 
@@ -288,6 +294,10 @@ module tb_top_cover
   // Slots with a screened size, and slots with a dropped record, seen so far
   bit     slot_screened  [int];
   bit     slot_dropped   [int];
+  // Slots with an escalated descriptor, and with a screened or escalated PBCH
+  bit     slot_escalated [int];
+  bit     slot_pbch_screened[int];
+  bit     slot_pbch_escalated[int];
 
   function automatic int entry_key(int slot, int entry);
     return slot * EntryCount + entry;
@@ -316,6 +326,9 @@ module tb_top_cover
     records_left.delete();
     slot_screened.delete();
     slot_dropped.delete();
+    slot_escalated.delete();
+    slot_pbch_screened.delete();
+    slot_pbch_escalated.delete();
   endfunction
 
   bit hit_turn_screen;
@@ -368,6 +381,17 @@ module tb_top_cover
 
   logic [AxiDataW-1:0] beats[$];
 
+  // Features that meet in one slot: screened beside escalated jobs, also as PBCH, and escalated
+  // jobs in a slot that a strobe cut
+  function automatic logic [CovCount-1:0] slot_mix(int slot);
+    logic [CovCount-1:0] hit = '0;
+    hit[CovMixScreenedEscalated] = slot_screened.exists(slot) && slot_escalated.exists(slot);
+    hit[CovMixPbchScreenedEscalated] = slot_pbch_screened.exists(slot) &&
+        slot_pbch_escalated.exists(slot);
+    hit[CovMixEscalatedCut] = slot_escalated.exists(slot) && slot_dropped.exists(slot);
+    return hit;
+  endfunction
+
   function automatic logic [CovCount-1:0] take_descriptor(logic [AxiDataW-1:0] beat0,
                                                           logic [AxiDataW-1:0] beat3);
     logic [CovCount-1:0] hit = '0;
@@ -387,7 +411,10 @@ module tb_top_cover
       hit[CovAlEscalatedEtOff]  = !beat3[DescEtEnabledBit];
       hit[CovAlPbchEscalated]   = kind;
       hit[CovAlSharedEscalated] = shared_partner.exists(key);
+      slot_escalated[slot] = 1'b1;
+      if (kind) slot_pbch_escalated[slot] = 1'b1;
     end
+    hit |= slot_mix(slot);
     if (kind) begin
       hit[CovDescEtOn]      = beat3[DescEarlyBuildBit] && beat3[DescEtEnabledBit];
       hit[CovDescEtOff]     = !beat3[DescEtEnabledBit];
@@ -453,7 +480,10 @@ module tb_top_cover
       slot_screened[slot] = 1'b1;
     end
     if (walked && outcome == OutDropped) slot_dropped[slot] = 1'b1;
+    if (walked && kind && word[RecScreenedLsb+:NumSizes] != '0) slot_pbch_screened[slot] = 1'b1;
     hit[CovScreenedInCutSlot] = slot_screened.exists(slot) && slot_dropped.exists(slot);
+    hit[CovMixLostDescEscalated] = word[RecLostDescBit] && slot_escalated.exists(slot);
+    hit |= slot_mix(slot);
     if (walked && desc_kind_seen.exists(kind_key(key, !kind))) begin
       if (kind) hit[CovRntiDescOnPbchEntry] = 1'b1;
       else hit[CovDescOnPdcchEntry] = 1'b1;
@@ -493,6 +523,7 @@ module tb_top_cover
         hit[CovResetPending] = pbch_waiting.num() != 0;
         hit[CovResetInDescriptor] = beats.size() != 0 && beats.size() < DescBeats &&
             beats[0][DescKindBit];
+        hit[CovMixResetEscalating] = records_left.num() != 0 && al_enable && turn_screen == 1;
       end
       was_reset = 1'b1;
       beats.delete();
@@ -536,6 +567,7 @@ module tb_top_cover
           hit[CovAlMarginMidSlot] = word == margin_offset && al_enable;
           hit[CovScreenEnableMidSlot] = word == ctrl_offset &&
               apb_pwdata_i[CtrlScreenEnableBit] != screen_enable;
+          hit[CovMixLiveAlScreen] = hit[CovAlEnableMidSlot] && hit[CovScreenEnableMidSlot];
         end
         if (apb_pwrite_i && is_screen_thresh(word)) begin
           hit[CovScreenThreshRejected] = apb_pslverr_i;
@@ -644,6 +676,8 @@ module tb_top_cover
   final begin
     $display("%s", hit_line("cover: adaptive-list points", CovAlDescFirstPass, CovAlCntEscalated));
     $display("%s", hit_line("cover: pre-screen points", CovScreenedEntry, CovCntScreened));
+    $display("%s", hit_line("cover: interplay points", CovMixScreenedEscalated,
+                            CovMixResetEscalating));
   end
 
   // Adaptive-list descriptors by pass, early termination and kind
@@ -676,5 +710,13 @@ module tb_top_cover
   `HND_COVER(ScreenThreshRejected_C, hit_q[CovScreenThreshRejected], clk_i, armed_q)
   `HND_COVER(ScreenThreshAccepted_C, hit_q[CovScreenThreshAccepted], clk_i, armed_q)
   `HND_COVER(CntScreened_C, hit_q[CovCntScreened], clk_i, armed_q)
+
+  // Features that meet: in one slot, in one write and at a reset
+  `HND_COVER(MixScreenedEscalated_C, hit_q[CovMixScreenedEscalated], clk_i, armed_q)
+  `HND_COVER(MixPbchScreenedEscalated_C, hit_q[CovMixPbchScreenedEscalated], clk_i, armed_q)
+  `HND_COVER(MixEscalatedCut_C, hit_q[CovMixEscalatedCut], clk_i, armed_q)
+  `HND_COVER(MixLostDescEscalated_C, hit_q[CovMixLostDescEscalated], clk_i, armed_q)
+  `HND_COVER(MixLiveAlScreen_C, hit_q[CovMixLiveAlScreen], clk_i, armed_q)
+  `HND_COVER(MixResetEscalating_C, hit_q[CovMixResetEscalating], clk_i, armed_q)
 
 endmodule
