@@ -881,7 +881,8 @@ placed.
 list enabled. In ``top/no_al`` every job is one pass and the generator checks only
 the screened and first-pass kinds.
 
-The port monitor has six interplay cover points.
+The port monitor has six interplay cover points, printed at the end of every run with
+the others. The random runs hit none of them, so each is held up by its directed run.
 
 .. list-table::
    :header-rows: 1
@@ -916,6 +917,14 @@ dropped keeps the outcome detected and shows the drop only in size_dropped. The
 testbench therefore expects IRQ_PENDING.OVERRUN from any record with a dropped size,
 not only from a dropped outcome. ``mix_random2`` found this, where the testbench
 had expected OVERRUN clear after such a cut.
+
+Every run of ``top`` (the 64 earlier ones and the nine of this section) passed on the
+RTL of commit c02b6cc with this testbench, as did the interplay runs of
+``top/one_engine``, ``top/no_et`` and ``top/no_al``. The benches were built by
+``python3 scripts/run_tests.py --jobs 2`` and the other runs started from their run
+lists with the same seeds. Each interplay case was checked against a slip of its own
+expected values (a CNT_SCREENED or CNT_ESCALATED one off in ``mix_carriers``, one
+descriptor bit in a walked slot of each of the others), and each failed.
 
 Saturation of g
 ---------------
