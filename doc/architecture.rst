@@ -742,10 +742,9 @@ timed together. A build passes when every net is routed, the router reports no D
 violation, and neither corner has negative setup or hold slack.
 ``scripts/pnr_report.py`` prints these figures with the cell count, area, utilization
 and run time, and fails on a missing report or a line it cannot read. Each build starts
-from an empty folder under ``build/pnr``. Three builds set flow options of their own
+from an empty folder under ``build/pnr``. Two builds set flow options of their own
 in ``syn/pnr.mk``, each with its reason there: ``crcfinal`` places its 3,168 pins one
-track apart, ``sclresult`` takes 25% core utilization for its 2,170 ports and their
-hold buffers, and ``ingest`` repairs hold to 60 ps on the write data of its macros.
+track apart, and ``ingest`` repairs hold to 60 ps on the write data of its macros.
 
 The SDC gives 50 ps of clock uncertainty on setup and 20 ps on hold, with its reason
 in the SDC. With 20 ps on hold the ``psum`` run needed no hold buffer after clock tree
@@ -776,42 +775,44 @@ detailed routing.
 Layout runs
 ~~~~~~~~~~~
 
-22 of the 27 builds of ``make pnr`` have a layout that passes every check. The table
+24 of the 27 builds of ``make pnr`` have a layout that passes every check. The table
 gives the latest passing run of each, with the cells after layout, the worst slack of
 each corner and the peak memory of detailed routing. Every build in it routed all its
 nets with no DRC violation. The runs marked SDC 50/20 used the present SDC, and every
 other run used 50 ps of uncertainty on both setup and hold (SDC 50/50). The engine
-units are at N_MAX = 128. ``ctrl``, ``nodecap``, ``sclresult`` and ``mstop`` ran with
-the reference-pin hook and the others with its fixed-value form. A dash marks a figure
-that was not recorded.
+units are at N_MAX = 128 and ``llrslice`` at 64. The runs on commit c02b6cc and those of
+``ctrl``, ``nodecap`` and ``mstop`` used the reference-pin hook, and the others its
+fixed-value form. A dash marks a figure that was not recorded.
 
-==============  =============================  ======  =====  ==================  ================  =========  =======
-Build           RTL                            Cells   Util.  Setup WC, BC (ps)   Hold WC, BC (ps)  Run time   Memory
-==============  =============================  ======  =====  ==================  ================  =========  =======
-``csr``         release 1.0                    44,716  57.9%  +1,075.2, +1,744.8  +79.5, +12.1      53 min     \-
-``result``      release 1.0                    15,918  60.5%  +794.8, +1,373.5    +99.4, +17.4      25 min     \-
-``ingest``      \-                             12,570  41.1%  +1,583.3, +1,863.9  +108.4, +21.1     33 min     12.3 GB
-``sched``       release 1.1                    37,279  51.1%  +1,397.0, +1,587.5  +69.4, +6.5       150 min    10.2 GB
-``ctrl``        8e23fbe                        11,211  57.3%  +957.8, +1,368.4    +66.0, +14.3      41.1 min   3.3 GB
-``list``        release 1.1                    23,784  44.1%  +624.4, +1,403.0    +45.8, +16.9      78 min     7.1 GB
-``pe``          release 1.1                    16,551  41.5%  +889.6, +1,362.8    +110.9, +45.5     27 min     2.5 GB
-``rank``        release 1.1                    13,314  41.8%  +49.3, +1,281.6     +51.1, +18.0      77 min     4.2 GB
-``nodecap``     b94f6e8                        7,415   47.7%  +1,076.3, +1,639.8  +53.5, +18.6      31.8 min   2.8 GB
-``fork``        node split, after release 1.1  29,123  43.3%  +504.1, +1,294.2    +46.6, +18.1      109 min    8.4 GB
-``nodeseq``     \-                             1,608   48.9%  +1,911.6, +2,149.5  +22.6, +16.9      7 min      1.3 GB
-``mstop``       release 1.2                    3,648   52.5%  +1,106.0, +1,573.2  +65.4, +17.5      15 min     1.8 GB
-``pathmem``     \-                             2,933   40.9%  +1,165.6, +1,499.0  +36.0, +16.8      15 min     1.8 GB
-``beta``        31253c8, SDC 50/20             21,254  40.4%  +42.1, +932.7       +89.3, +33.8      45 min     7.0 GB
-``chbuf``       31253c8, SDC 50/20             21,780  42.1%  +391.0, +1,092.6    +52.4, +25.9      45 min     7.2 GB
-``psum``        c62b725, SDC 50/20             20,702  39.3%  +1,318.0, +1,831.9  +81.3, +29.9      75 min     6.3 GB
-``sclresult``   33e74ab                        20,565  42.5%  +1,310.5, +1,805.5  +49.8, +12.7      118.4 min  5.6 GB
-``crcpos``      release 1.1                    15,448  41.4%  +1,083.9, +1,774.5  +50.2, +18.5      131 min    5.1 GB
-``crcfetch``    release 1.1                    16,983  51.7%  +1,023.2, +1,512.3  +46.1, +17.2      54 min     7.5 GB
-``crcapply``    release 1.2                    14,495  42.3%  +943.9, +1,705.4    +83.6, +17.9      77 min     4.8 GB
-``crcpayload``  31253c8, SDC 50/20             28,055  39.7%  +1,256.5, +1,824.6  +90.5, +33.8      77 min     9.6 GB
-``crcfinal``    release 1.1                    19,150  44.4%  +1,461.0, +1,614.4  +40.0, +18.2      80 min     7.8 GB
-``csrmstop``    31253c8, SDC 50/20             34,188  43.2%  +607.6, +1,456.5    +62.2, +20.4      54.8 min   10.4 GB
-==============  =============================  ======  =====  ==================  ================  =========  =======
+===============  =============================  ======  =====  ==================  ================  =========  =======
+Build            RTL                            Cells   Util.  Setup WC, BC (ps)   Hold WC, BC (ps)  Run time   Memory
+===============  =============================  ======  =====  ==================  ================  =========  =======
+``csr``          release 1.0                    44,716  57.9%  +1,075.2, +1,744.8  +79.5, +12.1      53 min     \-
+``result``       release 1.0                    15,918  60.5%  +794.8, +1,373.5    +99.4, +17.4      25 min     \-
+``ingest``       \-                             12,570  41.1%  +1,583.3, +1,863.9  +108.4, +21.1     33 min     12.3 GB
+``energyslice``  c02b6cc, SDC 50/20             23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      36.2 min   7.6 GB
+``sched``        release 1.1                    37,279  51.1%  +1,397.0, +1,587.5  +69.4, +6.5       150 min    10.2 GB
+``ctrl``         8e23fbe                        11,211  57.3%  +957.8, +1,368.4    +66.0, +14.3      41.1 min   3.3 GB
+``list``         release 1.1                    23,784  44.1%  +624.4, +1,403.0    +45.8, +16.9      78 min     7.1 GB
+``pe``           release 1.1                    16,551  41.5%  +889.6, +1,362.8    +110.9, +45.5     27 min     2.5 GB
+``rank``         release 1.1                    13,314  41.8%  +49.3, +1,281.6     +51.1, +18.0      77 min     4.2 GB
+``nodecap``      b94f6e8                        7,415   47.7%  +1,076.3, +1,639.8  +53.5, +18.6      31.8 min   2.8 GB
+``fork``         node split, after release 1.1  29,123  43.3%  +504.1, +1,294.2    +46.6, +18.1      109 min    8.4 GB
+``nodeseq``      \-                             1,608   48.9%  +1,911.6, +2,149.5  +22.6, +16.9      7 min      1.3 GB
+``mstop``        release 1.2                    3,648   52.5%  +1,106.0, +1,573.2  +65.4, +17.5      15 min     1.8 GB
+``pathmem``      \-                             2,933   40.9%  +1,165.6, +1,499.0  +36.0, +16.8      15 min     1.8 GB
+``beta``         31253c8, SDC 50/20             21,254  40.4%  +42.1, +932.7       +89.3, +33.8      45 min     7.0 GB
+``chbuf``        31253c8, SDC 50/20             21,780  42.1%  +391.0, +1,092.6    +52.4, +25.9      45 min     7.2 GB
+``llrslice``     c02b6cc, SDC 50/20             24,161  42.2%  +1,153.3, +1,746.9  +78.7, +28.8      51.0 min   9.2 GB
+``psum``         c62b725, SDC 50/20             20,702  39.3%  +1,318.0, +1,831.9  +81.3, +29.9      75 min     6.3 GB
+``sclresult``    c02b6cc, SDC 50/20             12,645  50.8%  +1,356.5, +1,867.8  +34.3, +18.9      17.0 min   4.2 GB
+``crcpos``       release 1.1                    15,448  41.4%  +1,083.9, +1,774.5  +50.2, +18.5      131 min    5.1 GB
+``crcfetch``     release 1.1                    16,983  51.7%  +1,023.2, +1,512.3  +46.1, +17.2      54 min     7.5 GB
+``crcapply``     release 1.2                    14,495  42.3%  +943.9, +1,705.4    +83.6, +17.9      77 min     4.8 GB
+``crcpayload``   31253c8, SDC 50/20             28,055  39.7%  +1,256.5, +1,824.6  +90.5, +33.8      77 min     9.6 GB
+``crcfinal``     release 1.1                    19,150  44.4%  +1,461.0, +1,614.4  +40.0, +18.2      80 min     7.8 GB
+``csrmstop``     31253c8, SDC 50/20             34,188  43.2%  +607.6, +1,456.5    +62.2, +20.4      54.8 min   10.4 GB
+===============  =============================  ======  =====  ==================  ================  =========  =======
 
 The worst setup slack of these layouts is that of ``beta`` (+42.1 ps at WC), whose
 path report was not kept, then ``rank`` (+49.3 ps), on a path from ``half_q`` through
@@ -820,19 +821,21 @@ the merge to ``order_o``. The worst hold slack is that of ``sched`` (+6.5 ps at 
 Several rows are older than the present RTL. ``csr`` passed only before the stop-table
 file moved out of it, and it has not been laid out in its present form. Of the engine
 units that the adaptive list changed, ``nodecap``, ``ctrl`` and ``psum`` pass on its
-RTL, and ``sclresult`` passes on the RTL before its margin flags moved into
-``hnd_scl``. ``sclresult`` now takes the nine margin flags of the final check instead
-of MARGIN_THRESH, and that RTL has not been laid out. ``chbuf`` passes on the RTL of
-commit 31253c8 with one hold buffer.
+RTL, and ``sclresult`` and ``llrslice`` pass on the present RTL. ``chbuf`` passes on the
+RTL of commit 31253c8 with one hold buffer.
+
+``sclresult`` now passes at the default 40% core. Under SDC 50/50 its inputs took 7,697
+hold buffers, which needed a 25% core. Under 50/20 the run at 40% took 639 and a run at
+25% on the same commit took 1,721 (13,911 cells, 33.6%, +1,332.5 and +35.3 ps at WC,
+16.9 min, 5.4 GB), so the build no longer sets its own utilization.
 
 The ``ingest`` row is that of the whole soft-bit store before the pre-screen. The
-present ``ingest`` build (``hnd_ingest_store``) and ``energyslice`` have not been laid
-out. ``csrmstop`` passes on the RTL of commit 31253c8, which is the present RTL of
+present ``ingest`` build (``hnd_ingest_store``) has not been laid out. ``csrmstop`` passes on the RTL of commit 31253c8, which is the present RTL of
 ``hnd_csr_mstop``. Its run was stopped in detailed routing and taken up again from its
 clock-tree result with the same make variables, so global and detailed routing and
 everything after them ran again (46.7 min of the 54.8).
 
-The three builds below have never finished.
+The two builds below have never finished.
 
 * ``ratercv``: every run ended on memory in the second detailed-routing pass (13.1 GB
   on commit 33e74ab, stopped at 12.8 GB on commit c62b725, both at 30% core), never on
@@ -846,10 +849,6 @@ The three builds below have never finished.
 * ``code``: at 40% it gets through global routing with no overflow at 38,873 cells and
   46.5% utilization, with +934.6 ps of setup slack at WC and +20.1 ps of hold slack
   after it, and its detailed routing was stopped before it finished.
-* ``llrslice``: both runs (SDC 50/20) were ended by the out-of-memory killer beside
-  full syntheses, so neither is a full attempt. The second, on commit 9beb38e, took
-  detailed routing to 0 violations in 38.5 min at a peak of 9.2 GB and was killed at
-  8.8 GB after it, before the routed database was written.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~

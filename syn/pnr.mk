@@ -84,11 +84,9 @@ pnr_defines_llrmem := -DHND_NMAX=64
 pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 
 # The result beats of an engine have 2,170 ports, which fill 2,170 of the 2,304 pin places
-# at 40% utilization, and their inputs take about 6,700 hold buffers, which raise the
-# core to 66%. Those buffers came from a hold uncertainty of 50 ps, which a port path
-# cannot get back as reconvergence pessimism; the hold uncertainty is now 20 ps, and the
-# larger die stays until a run at 40% shows the buffers gone.
-pnr_flow_sclresult := CORE_UTILIZATION=25
+# at 40% utilization. Under a hold uncertainty of 50 ps their inputs took about 6,700 hold
+# buffers and the build needed a 25% core. Under 20 ps it takes about 640 and passes at
+# the default 40%, so it sets no flow option of its own.
 
 # Rate recovery is laid out at the default 40% again. Its 30% core was room for about
 # 12,000 hold buffers, which it needed under a hold uncertainty of 50 ps, and under
