@@ -53,12 +53,19 @@ module tb_sched;
     bit                    enable_changed;
     bit                    cut_in_walk;
 
+    // Bucket pass as seen at the ports: the first cycle STATUS.WALKING is low after the walk,
+    // and the strobe that hit the slot
+    bit                    walk_seen;
+    longint                walk_end;
+    longint                cut_cycle;
+
     // Walk model
     int                    reason                [ 64];
     bit                    missing               [ 64];
     int                    size_key              [ 64] [4];
     bit                    size_full             [ 64] [4];
     int                    job_keys              [  $];
+    int                    job_index[int];
     int                    job_prio[int];
     int                    job_owner[int];
     int                    job_store[int];
@@ -123,6 +130,9 @@ module tb_sched;
       n_screened = 0;
       enable_changed = 0;
       cut_in_walk = 0;
+      walk_seen = 0;
+      walk_end = -1;
+      cut_cycle = -1;
     endfunction
 
     // Payload-size class: the number of class bounds at or below K
@@ -232,6 +242,7 @@ module tb_sched;
                 else job_dci[key] = 1;
               end else if (made < NumJobs) begin
                 keymap[key] = made;
+                job_index[key] = made;
                 made++;
                 job_keys.push_back(key);
                 job_prio[key]  = en.prio;
@@ -265,6 +276,16 @@ module tb_sched;
           end
         end
       end
+    endfunction
+
+    // The bucket pass starts in the first cycle with STATUS.WALKING low and takes two jobs a
+    // cycle in creation order, and a screened job enters the retire register a cycle after
+    // its step. So job i is retired as screened only if the strobe comes after cycle
+    // walk_end + i/2 + 1, and otherwise the drop scan takes it.
+    function bit screen_retires(int key);
+      if (walk_end < 0) return 0;
+      if (!turn_hit) return 1;
+      return cut_cycle > walk_end + longint'(job_index[key] / 2) + 1;
     endfunction
 
     // Completion bound in a fair window with the given waits: the turn and the walk start, one
@@ -677,6 +698,13 @@ module tb_sched;
   int                n_energy_wide;
   int                n_limit_wide;
   int                n_walk_cut_screened;
+  longint            pass_aim;
+  int                n_pass_strobes;
+  int                n_pass_split;
+  bit                strobe_in_pass;
+
+  c_strobe_in_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) strobe_in_pass);
 
   function automatic int urand(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -1012,14 +1040,12 @@ module tb_sched;
       end else if (s.job_screened[s.size_key[e][p]]) begin
         int key;
         key = s.size_key[e][p];
-        // A strobe before the bucket pass reached the job drops it instead. A strobe while
-        // STATUS.WALKING is high comes before the bucket pass, so there every job is dropped.
-        // After the walk and before the first dispatch the ports do not tell which, so the
-        // first record that names the job decides, and every later one must agree.
         if (!s.key_screen.exists(key)) begin
-          if (!s.turn_hit || s.first_dispatch >= 0) s.key_screen[key] = StRetired;
-          else if (s.cut_in_walk) s.key_screen[key] = StDropped;
-          else s.key_screen[key] = stat.rec.size_screened[p] ? StRetired : StDropped;
+          if (!s.turn_hit && s.walk_end < 0) begin
+            $fatal(1, "slot %0d entry %0d: record before the bucket pass reached job %h", s.num,
+                   e, key);
+          end
+          s.key_screen[key] = s.screen_retires(key) ? StRetired : StDropped;
           if (s.key_screen[key] == StRetired) s.n_screened++;
           if (s.cut_in_walk) n_walk_cut_screened++;
         end
@@ -1362,6 +1388,8 @@ module tb_sched;
     n_energy_wide = 0;
     n_limit_wide = 0;
     n_walk_cut_screened = 0;
+    n_pass_strobes = 0;
+    n_pass_split = 0;
     bank_due = 0;
     map_due = 0;
     reset_left = 0;
@@ -1570,10 +1598,18 @@ module tb_sched;
           fire = 1;
         if (system_idle() && now - idle_since > 200) fire = 1;
       end else if (wait_pass) begin
-        // Strobe while the bucket pass holds screened jobs that have not retired, aimed
-        // from inside the scheduler because the pass shows at no port. A slot without
-        // them gets its strobe after the first dispatch.
-        if ((dut.u_jobs.b_valid_q & dut.u_jobs.b_screened_q) != '0) fire = 1;
+        // Strobe in a cycle of the bucket pass drawn when the walk ends, from its first cycle
+        // to the one after the last screened retire. A slot without screened jobs gets its
+        // strobe after the first dispatch.
+        if (dec_slot != null && !dec_slot.turn_hit && dec_slot.walk_seen) begin
+          longint pass_cycle;
+          pass_cycle = (dec_slot.walk_end >= 0) ? now - dec_slot.walk_end : (walking ? -1 : 0);
+          if (pass_cycle == 0) begin
+            dec_slot.model();
+            pass_aim = urand(0, (dec_slot.job_keys.size() + 1) / 2 + 1);
+          end
+          if (dec_slot.screen && pass_cycle >= 0 && pass_cycle == pass_aim) fire = 1;
+        end
         if (dec_slot != null && dec_slot.first_dispatch >= 0) fire = 1;
         if (system_idle() && now - idle_since > 200) fire = 1;
       end else if (wait_last) begin
@@ -1845,6 +1881,13 @@ module tb_sched;
       $fatal(1, "swap outside a turn");
     end
 
+    // End of the walk, for the bucket pass timing
+    strobe_in_pass = 0;
+    if (dec_slot != null && !dec_slot.turn_hit && dec_slot.walk_end < 0) begin
+      if (walking) dec_slot.walk_seen = 1;
+      else if (dec_slot.walk_seen) dec_slot.walk_end = now;
+    end
+
     if (exp_turn) begin
       bit armed;
       turn_screen = screen_enable;
@@ -1868,8 +1911,21 @@ module tb_sched;
           n_cut_walks++;
           dec_slot.cut_in_walk = 1;
         end
+        if (!dec_slot.turn_hit) begin
+          dec_slot.cut_cycle = now;
+          if (dec_slot.screen && dec_slot.walk_end >= 0) begin
+            dec_slot.model();
+            foreach (dec_slot.job_keys[i]) begin
+              if (dec_slot.job_screened[dec_slot.job_keys[i]]
+                  && now <= dec_slot.walk_end + longint'(i / 2) + 1)
+                strobe_in_pass = 1;
+            end
+            if (strobe_in_pass) n_pass_strobes++;
+          end
+        end
         dec_slot.turn_hit = 1;
       end
+      foreach (waiting[i]) if (!waiting[i].turn_hit) waiting[i].cut_cycle = now;
       foreach (waiting[i]) waiting[i].turn_hit = 1;
       last_pushed = null;
       turn_fair   = next_fair;
@@ -2061,8 +2117,18 @@ module tb_sched;
 
   // Screen cases seen in a slot that ended, from the model
   task automatic screen_coverage(slot_exp s);
+    bit pass_retired;
+    bit pass_dropped;
     if (s.enable_changed) n_enable_changed++;
     if (!s.screen) return;
+    // A strobe that split the screened jobs of the pass into retired and dropped
+    pass_retired = 0;
+    pass_dropped = 0;
+    foreach (s.key_screen[key]) begin
+      if (s.key_screen[key] == StRetired) pass_retired = 1;
+      else if (s.walk_end >= 0) pass_dropped = 1;
+    end
+    if (s.turn_hit && pass_retired && pass_dropped) n_pass_split++;
     foreach (s.job_keys[i]) begin
       int key;
       int named;
@@ -2216,9 +2282,11 @@ module tb_sched;
     $display(
         "screen: S = T x AL with T > 0 %0d, S = T x AL - 1 %0d, S from 32768 %0d, T x AL from 32768 %0d, screened jobs of walks cut while walking %0d",
         n_equal_nonzero, n_one_short, n_energy_wide, n_limit_wide, n_walk_cut_screened);
+    $display("screen: strobes before a screened retire of the pass %0d, slots split by them %0d",
+             n_pass_strobes, n_pass_split);
     if (n_pending_delays == 0) $fatal(1, "energy_pending never held a swap");
     if (last_cut_pct > 0 && n_last_cuts == 0) $fatal(1, "no strobe met the last job of a slot");
-    if (pass_cut_pct > 0 && n_screen_pass_cut == 0)
+    if (pass_cut_pct > 0 && (n_screen_pass_cut == 0 || n_pass_strobes == 0 || n_pass_split == 0))
       $fatal(1, "no strobe met screened jobs in the bucket pass");
     if (screen_pct > 0 && screen_pct < 100 && n_enable_changed == 0)
       $fatal(1, "enable never changed during a slot");
