@@ -305,12 +305,14 @@ A screened job is never put in a bucket. It retires during the bucket pass, with
 ``retire.screened`` set, through the scheduler's one retire port. The bucket pass
 waits for the verdict of the last job before it starts, and nothing of the slot has
 been dispatched yet, so the retire port sees only the screen and, after a strobe, the
-drops. The screen pipeline is part of the walk's idle condition. A strobe discards the
-verdicts in flight, no screened job enters the retire register from the strobe cycle
-on, and drop mode then drops every job not yet retired. How screened jobs count in an
-entry's outcome, its record bits and the counters is given in Hunedoara-SCL Interface
-(CCE-energy pre-screen, Entry outcome). The screen has no build option and leaves the
-BUILD register unchanged.
+drops. The screen pipeline is part of the walk's idle condition, so the pass starts
+in the first cycle with STATUS.WALKING low. It takes two jobs a cycle in creation
+order, and a screened job enters the retire register in the cycle after its step. A
+strobe discards the verdicts in flight, no screened job enters the retire register
+from the strobe cycle on, and drop mode then drops every job not yet retired. How
+screened jobs count in an entry's outcome, its record bits and the counters is given
+in Hunedoara-SCL Interface (CCE-energy pre-screen, Entry outcome). The screen has no
+build option and leaves the BUILD register unchanged.
 
 The slot budget and the per-decode budget are unchanged, because the screen only
 removes work. The 320-cycle budget from the strobe to the first job offer also holds
