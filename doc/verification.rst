@@ -801,7 +801,8 @@ cycle 2 of the pass leaves jobs 0 and 1 screened and drops job 2 onward. The
 ``pass_cut``, ``pass_split`` and ``pass_split_full`` runs draw the strobe cycle
 within the pass, and each must reach a slot whose screened jobs the strobe splits
 into retired and dropped ones (cover point ``c_strobe_in_pass`` marks a strobe that
-comes before a screened retire). The check failed, as it should, in two slips of the
+comes before a screened retire). ``unit/sched_layout`` runs ``pass_split`` as well,
+at 16 jobs. The check failed, as it should, in two slips of the
 prediction made on a copy: with the outcome of job 3 of a struck slot inverted
 (``pass_cut`` and ``pass_split``), and with every screened retire expected one cycle
 earlier (``pass_split`` and ``pass_split_full``). Its thresholds include
