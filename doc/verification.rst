@@ -793,19 +793,19 @@ dispatch order without the screened jobs and the screened count of the slot
 statistics. A strobe while STATUS.WALKING is high comes before the bucket pass, so
 there every job of the slot must be dropped, screened or not. For a strobe after the
 walk the testbench follows the pass timing of Hunedoara-SCL Architecture (Screened
-jobs). The pass starts in the first cycle with STATUS.WALKING low, and a screened job
-enters the retire register one cycle after its step. Counting jobs in creation order
-and the cycles of the pass from 0, job i must therefore read screened if the strobe
-comes after cycle floor(i/2) + 1, and dropped otherwise. For example, a strobe in
-cycle 2 of the pass leaves jobs 0 and 1 screened and drops job 2 onward. The
-``pass_cut``, ``pass_split`` and ``pass_split_full`` runs draw the strobe cycle
-within the pass, and each must reach a slot whose screened jobs the strobe splits
-into retired and dropped ones (cover point ``c_strobe_in_pass`` marks a strobe that
-comes before a screened retire). ``unit/sched_layout`` runs ``pass_split`` as well,
-at 16 jobs. The check failed, as it should, in two slips of the
-prediction made on a copy: with the outcome of job 3 of a struck slot inverted
+jobs). The pass starts in the first cycle with STATUS.WALKING low and takes two jobs a
+cycle, and a screened job enters the retire register one cycle after its step.
+Counting jobs in creation order and the cycles of the pass from 0, job i must
+therefore read screened if the strobe comes after cycle floor(i/2) + 1, and dropped
+otherwise. For example, a strobe in cycle 2 of the pass leaves jobs 0 and 1 screened
+and drops job 2 onward. The ``pass_cut``, ``pass_split`` and ``pass_split_full`` runs
+draw the strobe cycle within the pass, and each must reach a slot whose screened jobs
+the strobe splits into retired and dropped ones (cover point ``c_strobe_in_pass``
+marks a strobe that comes before a screened retire). ``unit/sched_layout`` runs
+``pass_split`` as well, at 16 jobs. The check failed, as it should, in two slips of
+the prediction made on a copy: with the outcome of job 3 of a struck slot inverted
 (``pass_cut`` and ``pass_split``), and with every screened retire expected one cycle
-earlier (``pass_split`` and ``pass_split_full``). Its thresholds include
+earlier (``pass_split`` and ``pass_split_full``). The thresholds of the bench include
 0, 1 and 2, 3347 to 3349 and 4095, and some halves hold every CCE at 0 or at 3348.
 Each run of 150 turns or more must reach, with the screen on, a screened and a kept
 job at every level and among the sets that cross a row of 16 energies, a verdict that
