@@ -805,7 +805,9 @@ marks a strobe that comes before a screened retire). ``unit/sched_layout`` runs
 ``pass_split`` as well, at 16 jobs. The check failed, as it should, in two slips of
 the prediction made on a copy: with the outcome of job 3 of a struck slot inverted
 (``pass_cut`` and ``pass_split``), and with every screened retire expected one cycle
-earlier (``pass_split`` and ``pass_split_full``). The thresholds of the bench include
+earlier (``pass_split`` and ``pass_split_full``). On a copy with the design's
+assertions compiled out, a screened retire let through in the strobe cycle failed
+``pass_cut`` and ``pass_split`` at a record. The thresholds of the bench include
 0, 1 and 2, 3347 to 3349 and 4095, and some halves hold every CCE at 0 or at 3348.
 Each run of 150 turns or more must reach, with the screen on, a screened and a kept
 job at every level and among the sets that cross a row of 16 energies, a verdict that
