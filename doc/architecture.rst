@@ -590,8 +590,9 @@ Measured figures
 A 125 us slot at 333 MHz is 41,625 cycles, and the target is 41,600. The throughput
 case is 64 decodes of N = 512 with early termination off on the default build, counted
 from the strobe. Its budget adds up the slot turn, walk and bucket pass (64 entries x 4
-sizes at one request a cycle, and the bucket pass at one job a cycle), the first code
-miss (1,024 ROM entries at 8 a cycle, and set-up), the first load at AL16, 32 decodes
+sizes at one request a cycle, and the bucket pass at one job a cycle, where the RTL
+takes two), the first code miss (1,024 ROM entries at 8 a cycle, and set-up), the
+first load at AL16, 32 decodes
 of 800 cycles on the engine that starts one load later (25,600 cycles), and about 100
 cycles for up to 64 one-beat records after the last retire. The step budgets are those
 of the table below. They are set for the default build, and the one-engine build has
