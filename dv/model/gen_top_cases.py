@@ -3015,24 +3015,24 @@ def case_gate_static():
     return case
 
 
-def al_throughput_slot(case):
+def al_throughput_slot(case, et=False):
     """Configuration and table of the throughput slots of the adaptive list: K = 164 and 163 at
-    AL8 on every carrier, early termination off, eight entries a carrier."""
+    AL8 on every carrier, eight entries a carrier."""
     case.bus()
     sizes = [140, 139, 140, 139]
     cfg = {c: (case.random_rntis(), 0xFF, list(sizes), 64 * c, 64) for c in range(NUM_CARRIERS)}
-    base_setup(case, cfg, et=False, al=True)
+    base_setup(case, cfg, et=et, al=True)
     entries = [entry_word(8 * n, AL_CODE[8], c, 0b0011, prio=(n + c) % 4) for c in range(NUM_CARRIERS)
                for n in range(8)]
     case.table(entries)
     return sizes, cfg, entries
 
 
-def case_al_throughput():
-    """64 decodes at N = 512 with K = 164 and 163 at AL8, noise only and early termination off, so
-    every job runs both passes (design review, A2). The slot must end within 41,600 cycles."""
-    case = Case("al_throughput", 146)
-    al_throughput_slot(case)
+def al_noise_slot(name, seed, et):
+    """64 decodes at N = 512 with K = 164 and 163 at AL8 on noise alone, so that every job runs
+    both passes. The slot must end within 41,600 cycles."""
+    case = Case(name, seed)
+    al_throughput_slot(case, et)
     case.fill(range(256))
     case.strobe()
     jobs = last_results(case)[0].jobs
@@ -3043,16 +3043,16 @@ def case_al_throughput():
     return case
 
 
-def case_al_found_throughput():
-    """The slot of al_throughput with a weak DCI at A = 140 on every CCE set, which only the second
-    pass finds. Every job escalates and half of them report a match, so the slot must end within
+def al_found_slot(name, seed, et):
+    """The noise slot with a weak DCI at A = 140 on every CCE set, which only the second pass
+    finds. Every job escalates and half of them report a match, so the slot must end within
     41,600 cycles and every descriptor's cycles field must stay within the limit of its passes."""
-    case = Case("al_found_throughput", 148)
-    sizes, cfg, entries = al_throughput_slot(case)
+    case = Case(name, seed)
+    sizes, cfg, entries = al_throughput_slot(case, et)
     data = {addr: case.noise() for addr in range(256)}
     for n, word in enumerate(entries):
         first, c = word & 0xFF, (word >> 12) & 3
-        for i, llrs in enumerate(escalated_dci(case, sizes[0], cfg[c][0], cfg[c][1], n % 8, 8, et=False)):
+        for i, llrs in enumerate(escalated_dci(case, sizes[0], cfg[c][0], cfg[c][1], n % 8, 8, et=et)):
             data[cfg[c][3] + first + i] = llrs
     case.deliver(data)
     case.strobe()
@@ -3063,6 +3063,23 @@ def case_al_found_throughput():
         assert all(job.result.escalated for job in jobs), "a job of the slot did not escalate"
     case.check(measure=True)
     return case
+
+
+def case_al_throughput():
+    return al_noise_slot("al_throughput", 146, et=False)
+
+
+def case_al_found_throughput():
+    return al_found_slot("al_found_throughput", 148, et=False)
+
+
+# Early termination on as well, so the list passes of the short pass wait for the CRC
+def case_al_et_throughput():
+    return al_noise_slot("al_et_throughput", 164, et=True)
+
+
+def case_al_et_found_throughput():
+    return al_found_slot("al_et_found_throughput", 165, et=True)
 
 
 # Idle cycles after the turn before al_strobe sends the next slot's data and then cuts the slot or
@@ -4024,7 +4041,8 @@ CASES_SCREEN = [case_screen_mix, case_screen_pbch_empty, case_screen_enable_swit
 
 
 CASES_ADAPTIVE = [case_al_mix, case_al_pbch, case_al_switch, case_al_margin_switch, case_et_pair, case_gate_static,
-                  case_al_throughput, case_al_found_throughput, case_al_strobe]
+                  case_al_throughput, case_al_found_throughput, case_al_et_throughput,
+                  case_al_et_found_throughput, case_al_strobe]
 
 
 CASES_PBCH = [case_pbch_mix, case_pbch_four_sizes, case_pbch_shared, case_pbch_region_end, case_pbch_invalid,
