@@ -688,6 +688,15 @@ the per-pass limit of 800 is checked in the engine bench.
        which noise alone cannot show. On commit 12cfcf1 the slot ended 38,617 cycles
        after its strobe and the largest descriptor gave 1,199 cycles against the
        limit of 1,250 (``python3 scripts/run_tests.py top``).
+   * - ``top:al_et_throughput``
+     - The slot of ``al_throughput`` with early termination on. Every job still
+       escalates, and the slot must end within 41,600 cycles. It ended 27,338
+       cycles after its strobe (``python3 scripts/run_tests.py top``).
+   * - ``top:al_et_found_throughput``
+     - The slot of ``al_found_throughput`` with early termination on, held to the
+       same slot and pass limits. On the RTL of commit 8db8245 the slot ended 32,605
+       cycles after its strobe and the largest descriptor gave 1,201 cycles against
+       1,250.
    * - ``top:al_strobe``
      - Two slots in which every job escalates are cut by a strobe about 2,500
        cycles in, one with weak DCIs that only the second pass finds and one with

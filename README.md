@@ -143,6 +143,8 @@ Verification and Formal proofs.
 | The same, plain build | at most 41,600 | 94,402 (misses) | `make test`, `top/plain:throughput` |
 | 64 noise-only decodes of N = 512, adaptive list enabled, every job escalating, early termination off | at most 41,600 | 38,612 | `make test`, `top:al_throughput` |
 | The same with a DCI on each of the 32 CCE sets: slot, and the longest escalated job | at most 41,600 and 1,250 | 38,617 and 1,199 (commit 12cfcf1) | `make test`, `top:al_found_throughput` |
+| 64 noise-only decodes of N = 512, adaptive list enabled, every job escalating, early termination on | at most 41,600 | 27,338 | `make test`, `top:al_et_throughput` |
+| The same with a DCI on each of the 32 CCE sets: slot, and the longest escalated job | at most 41,600 and 1,250 | 32,605 and 1,201 (commit 8db8245) | `make test`, `top:al_et_found_throughput` |
 | Strobe to first job offer, 64 entries x 4 sizes, pre-screen on | at most 320 | 303 to 306 | `make test`, `unit/sched` |
 | Code descriptor miss | at most 140 | 45 to 138 | `make test`, `unit/code` |
 | Rate recovery per job, AL 1, 2, 4, 8, 16 | 7 x AL + N/16 + 30 | 25, 41, 70, 98, 154 | `make test`, `unit/ratercv` |
