@@ -778,7 +778,7 @@ detailed routing.
 Layout runs
 ~~~~~~~~~~~
 
-24 of the 27 builds of ``make pnr`` have a layout that passes every check. The table
+25 of the 27 builds of ``make pnr`` have a layout that passes every check. The table
 gives the latest passing run of each, with the cells after layout, the worst slack of
 each corner and the peak memory of detailed routing. Every build in it routed all its
 nets with no DRC violation. The runs marked SDC 50/20 used the present SDC, and every
@@ -792,7 +792,7 @@ Build            RTL                            Cells   Util.  Setup WC, BC (ps)
 ===============  =============================  ======  =====  ==================  ================  =========  =======
 ``csr``          release 1.0                    44,716  57.9%  +1,075.2, +1,744.8  +79.5, +12.1      53 min     \-
 ``result``       release 1.0                    15,918  60.5%  +794.8, +1,373.5    +99.4, +17.4      25 min     \-
-``ingest``       \-                             12,570  41.1%  +1,583.3, +1,863.9  +108.4, +21.1     33 min     12.3 GB
+``ingest``       c02b6cc, SDC 50/20             11,170  40.8%  +1,049.1, +1,689.2  +115.0, +26.8     75.0 min   12.3 GB
 ``energyslice``  c02b6cc, SDC 50/20             23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      36.2 min   7.6 GB
 ``sched``        release 1.1                    37,279  51.1%  +1,397.0, +1,587.5  +69.4, +6.5       150 min    10.2 GB
 ``ctrl``         8e23fbe                        11,211  57.3%  +957.8, +1,368.4    +66.0, +14.3      41.1 min   3.3 GB
@@ -832,8 +832,10 @@ hold buffers, which needed a 25% core. Under 50/20 the run at 40% took 639 and a
 25% on the same commit took 1,721 (13,911 cells, 33.6%, +1,332.5 and +35.3 ps at WC,
 16.9 min, 5.4 GB), so the build no longer sets its own utilization.
 
-The ``ingest`` row is that of the whole soft-bit store before the pre-screen. The
-present ``ingest`` build (``hnd_ingest_store``) has not been laid out. ``csrmstop`` passes on the RTL of commit 31253c8, which is the present RTL of
+``ingest`` is the present ``hnd_ingest_store`` with its six macros. Its run was stopped
+in detailed routing to free memory and taken up again from its global-routing result
+with the same make variables, so detailed routing and everything after it ran again,
+and its run time adds the steps of the two parts. ``csrmstop`` passes on the RTL of commit 31253c8, which is the present RTL of
 ``hnd_csr_mstop``. Its run was stopped in detailed routing and taken up again from its
 clock-tree result with the same make variables, so global and detailed routing and
 everything after them ran again (46.7 min of the 54.8).

@@ -164,7 +164,7 @@ Verification and Formal proofs.
 | The same, no-adaptive-list and no-early-termination builds | at least 0 | +461.1 ps and +391.8 ps (commit 670741b) | `make synth SYNTH_BUILDS="no_al no_et"` |
 | The same, engine with the adaptive list (`HND_NMAX` = 128) | at least 0 | +386.6 ps | `make synth SYNTH_BUILDS=engine` |
 | The same, scheduler and soft-bit store alone | at least 0 | +1,494.2 ps and +1,880.9 ps | `make synth SYNTH_BUILDS="sched ingest"` |
-| Layout builds that pass every check | all | 24 of 27 (misses) | `make pnr` |
+| Layout builds that pass every check | all | 25 of 27 (misses) | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +42.1 ps (`beta`) | `make pnr` |
 | Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
@@ -198,9 +198,9 @@ Every item is a failing test, a missed target or work not yet done.
   with or without the metric stop (Hunedoara-SCL Decoder, Metric-stop tables, Results).
 - The plain build, which misses the slot budget in simulation, has not been synthesized at
   full size (Hunedoara-SCL Architecture, Synthesis).
-- Three of the 27 layout builds have no passing layout. Every run of `ratercv` and `code`
-  ended on memory or was stopped before the end of detailed routing, and the present
-  `ingest` build has not finished (Hunedoara-SCL Architecture, Layout runs).
+- Two of the 27 layout builds have no passing layout. Every run of `ratercv` and `code`
+  ended on memory or was stopped before the end of detailed routing
+  (Hunedoara-SCL Architecture, Layout runs).
 - `csr` and `sched` pass only on RTL older than their present form. Layouts before the
   20 ps hold uncertainty keep their SDC 50/50 results
   (Hunedoara-SCL Architecture, Layout runs).
