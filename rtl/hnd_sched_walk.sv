@@ -189,7 +189,7 @@ module hnd_sched_walk
   entry_t                 s3_entry_q;
   invalid_t               s3_reason_q;
   logic     [2*WordW-1:0] s3_window_q;
-  logic     [   CceW-1:0] s3_start_q;
+  logic     [OffsetW-1:0] s3_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,7 +205,7 @@ module hnd_sched_walk
       s3_entry_q  <= s2_entry_q;
       s3_reason_q <= s2_reason_q;
       s3_window_q <= {s2_window_hi, s2_window_lo};
-      s3_start_q  <= s2_start_q;
+      s3_offset_q <= s2_start_q[OffsetW-1:0];
     end
   end
 
@@ -214,7 +214,7 @@ module hnd_sched_walk
   logic [WordW-1:0] s3_need;
   logic             s3_missing;
 
-  assign s3_shifted = WordW'(s3_window_q >> s3_start_q[OffsetW-1:0]);
+  assign s3_shifted = WordW'(s3_window_q >> s3_offset_q);
 
   always_comb begin
     for (int i = 0; i < WordW; i++) begin
@@ -237,7 +237,7 @@ module hnd_sched_walk
   logic     [NumSizes-1:0]            r_rest;
   logic                               r_last;
   logic     [NumSizes-1:0][SizeW-1:0] r_size_a;
-  logic     [    CceW-1:0]            r_start_q;
+  logic     [    CceW-1:0]            r_cce_base;
 
   assign r_job = (r_reason_q == '0) && !r_missing_q;
 
@@ -253,7 +253,8 @@ module hnd_sched_walk
   assign r_rest    = r_rem_q & ~(NumSizes'(1) << r_pos);
   assign r_last    = !r_job || (r_rest == '0);
   assign advance   = !r_valid_q || r_last;
-  assign r_size_a  = carrier_q[r_entry_q.carrier].size_a;
+  assign r_size_a   = carrier_q[r_entry_q.carrier].size_a;
+  assign r_cce_base = carrier_q[r_entry_q.carrier].cce_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,7 +277,6 @@ module hnd_sched_walk
       r_entry_q   <= s3_entry_q;
       r_reason_q  <= s3_reason_q;
       r_missing_q <= s3_missing;
-      r_start_q   <= s3_start_q;
     end
   end
 
@@ -302,7 +302,7 @@ module hnd_sched_walk
   assign req_a_o         = (r_entry_q.kind == KindPbch) ? SizeW'(PbchA) : r_size_a[r_pos];
   assign req_kind_o      = r_entry_q.kind;
   assign req_prio_o      = r_entry_q.prio;
-  assign req_store_cce_o = r_start_q;
+  assign req_store_cce_o = r_cce_base + r_entry_q.first_cce;
 
   // Assertions
   `HND_ASSERT(walk_fetch_in_table, fetch |-> fetch_idx_q < count_i)
