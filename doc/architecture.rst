@@ -794,7 +794,7 @@ Build            RTL                            Cells   Util.  Setup WC, BC (ps)
 ``result``       release 1.0                    15,918  60.5%  +794.8, +1,373.5    +99.4, +17.4      25 min     \-
 ``ingest``       c02b6cc, SDC 50/20             11,170  40.8%  +1,049.1, +1,689.2  +115.0, +26.8     75.0 min   12.3 GB
 ``energyslice``  c02b6cc, SDC 50/20             23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      36.2 min   7.6 GB
-``sched``        release 1.1                    37,279  51.1%  +1,397.0, +1,587.5  +69.4, +6.5       150 min    10.2 GB
+``sched``        c02b6cc, SDC 50/20             35,990  43.7%  +1,171.0, +1,483.3  +40.2, +18.2      51.1 min   10.4 GB
 ``ctrl``         8e23fbe                        11,211  57.3%  +957.8, +1,368.4    +66.0, +14.3      41.1 min   3.3 GB
 ``list``         release 1.1                    23,784  44.1%  +624.4, +1,403.0    +45.8, +16.9      78 min     7.1 GB
 ``pe``           release 1.1                    16,551  41.5%  +889.6, +1,362.8    +110.9, +45.5     27 min     2.5 GB
@@ -819,13 +819,15 @@ Build            RTL                            Cells   Util.  Setup WC, BC (ps)
 
 The worst setup slack of these layouts is that of ``beta`` (+42.1 ps at WC), whose
 path report was not kept, then ``rank`` (+49.3 ps), on a path from ``half_q`` through
-the merge to ``order_o``. The worst hold slack is that of ``sched`` (+6.5 ps at BC).
+the merge to ``order_o``. The worst hold slack is that of ``csr`` (+12.1 ps at BC).
 
 Several rows are older than the present RTL. ``csr`` passed only before the stop-table
-file moved out of it, and it has not been laid out in its present form. Of the engine
-units that the adaptive list changed, ``nodecap``, ``ctrl`` and ``psum`` pass on its
-RTL, and ``sclresult`` and ``llrslice`` pass on the present RTL. ``chbuf`` passes on the
-RTL of commit 31253c8 with one hold buffer.
+file moved out of it, and ``result`` before PBCH, the adaptive list and the pre-screen
+added their descriptor fields and counters to it. Neither has been laid out in its
+present form. Of the engine units that the adaptive list changed, ``nodecap``, ``ctrl``,
+``psum``, ``sclresult`` and ``llrslice`` pass on its RTL, and ``list`` (with
+``hnd_pmsort``) and ``fork`` only on the RTL before it. ``chbuf`` passes on the RTL of
+commit 31253c8 with one hold buffer.
 
 ``sclresult`` now passes at the default 40% core. Under SDC 50/50 its inputs took 7,697
 hold buffers, which needed a 25% core. Under 50/20 the run at 40% took 639 and a run at

@@ -166,11 +166,12 @@ Verification and Formal proofs.
 | The same, scheduler and soft-bit store alone | at least 0 | +1,494.2 ps and +1,880.9 ps | `make synth SYNTH_BUILDS="sched ingest"` |
 | Layout builds that pass every check | all | 25 of 27 (misses) | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +42.1 ps (`beta`) | `make pnr` |
-| Worst hold slack of the passing layouts, BC | at least 0 | +6.5 ps (`sched`) | `make pnr` |
+| Worst hold slack of the passing layouts, BC | at least 0 | +12.1 ps (`csr`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
 | Register reset values and read-back, reduced netlist of commit 8761cf3 | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level cases on the reduced netlist of commit 8761cf3, same outputs as the RTL run | four | four | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots (commit 33e74ab) | `make formal-sva`, `unit/sched:fair` |
+| The same for tables of up to 64 entries x 4 sizes, at 64 and at 16 entries and jobs | the per-slot bound of Formal proofs, Bound for larger tables | met in every fair slot, with 0 cycles to spare in `fair_worst` | `make test`, `unit/sched:fair_*`, `unit/sched_layout` |
 | Line and branch coverage | at least 90% | 99.3% and 99.7% (commit 0fd2dc3) | `make coverage` |
 | Cover points hit | all | 110 of 110 (commit 0fd2dc3) | `make coverage` |
 | Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 pending, of 67 (commit 323e5ef) | `make mutants` |
@@ -201,8 +202,8 @@ Every item is a failing test, a missed target or work not yet done.
 - Two of the 27 layout builds have no passing layout. Every run of `ratercv` and `code`
   ended on memory or was stopped before the end of detailed routing
   (Hunedoara-SCL Architecture, Layout runs).
-- `csr` and `sched` pass only on RTL older than their present form. Layouts before the
-  20 ps hold uncertainty keep their SDC 50/50 results
+- `csr`, `result`, `list` and `fork` pass only on RTL older than their present form.
+  Layouts before the 20 ps hold uncertainty keep their SDC 50/50 results
   (Hunedoara-SCL Architecture, Layout runs).
 - The gate-level runs cover only the reduced build, without timing, PBCH, the adaptive
   list or byte strobes (Hunedoara-SCL Verification, Gate-level runs).
