@@ -109,6 +109,13 @@ machine shared with layouts. The aim is half an hour.
        and coverage 942 s (237 passed, 2 known failures, 99.3% of lines, 99.7% of
        branches, 110 of 110 cover points), mutants 365 s (64 rows passed),
        formal-sva 119 s, formal 89 s
+   * - 37a943e
+     - five (``taskset``, ``JOBS=5``, ``ELAB_JOBS=1``), 4 to 9, beside one layout
+     - 2,317 s
+     - tables-check 2 s, model-test 43 s (62 passed), lint 52 s, elab 507 s, test
+       and coverage 1,074 s (278 passed, 2 known failures, 99.3% of lines, 99.7% of
+       branches, 116 of 116 cover points), mutants 480 s (64 rows passed),
+       formal-sva 144 s, formal 112 s, about 115 minutes of processor time in all
 
 Coverage
 --------
@@ -237,9 +244,9 @@ list), and those of the pre-screen in CCE-energy pre-screen.
 Mutants and proofs
 ------------------
 
-``dv/mutants/table.tsv`` holds 67 mutants. In the ``.ci/run`` of commit 323e5ef,
-``make mutants`` killed 59 and proved 5 equivalent. Two rows are waived and M75 is
-pending, each with its reason in the table. Rows drawn from lines that later changes
+``dv/mutants/table.tsv`` holds 68 mutants. In the ``.ci/run`` of commit 37a943e,
+``make mutants`` killed 59 and proved 5 equivalent. Two rows are waived and M75 and M77
+are pending, each with its reason in the table. Rows drawn from lines that later changes
 removed have left the table, and the table's header says why for each.
 
 Rows M51 to M65 were written by hand on the RTL lines that the adaptive list added or

@@ -172,10 +172,10 @@ Verification and Formal proofs.
 | Top-level cases on the reduced netlist of commit 8761cf3, same outputs as the RTL run | four | four | `make gate-top` |
 | Scheduler completion bound in simulation | 26 cycles | 1 to 25 cycles over 119 slots (commit 33e74ab) | `make formal-sva`, `unit/sched:fair` |
 | The same for tables of up to 64 entries x 4 sizes, at 64 and at 16 entries and jobs | the per-slot bound of Formal proofs, Bound for larger tables | met in every fair slot, with 0 cycles to spare in `fair_worst` | `make test`, `unit/sched:fair_*`, `unit/sched_layout` |
-| Line and branch coverage | at least 90% | 99.3% and 99.7% (commit 0fd2dc3) | `make coverage` |
-| Cover points hit | all | 110 of 110 (commit 0fd2dc3) | `make coverage` |
-| Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 pending, of 67 (commit 323e5ef) | `make mutants` |
-| `.ci/run` on a clean clone | half an hour (aim) | 3,187 s on two cores beside two full syntheses (commit 094615a, misses), 1,780 s on four (commit 0fd2dc3) | `.ci/run` under `taskset` |
+| Line and branch coverage | at least 90% | 99.3% and 99.7% (commit 37a943e) | `make coverage` |
+| Cover points hit | all | 116 of 116 (commit 37a943e) | `make coverage` |
+| Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 and M77 pending, of 68 (commit 37a943e) | `make mutants` |
+| `.ci/run` on a clean clone | half an hour (aim) | 3,187 s on two cores beside two full syntheses (commit 094615a, misses), 2,317 s on five beside a layout (commit 37a943e, misses) | `.ci/run` under `taskset` |
 | Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
 | Soak cases passed with the pre-screen, commit 670741b, four builds | all | 1,225 of 1,225 (1,200 with the pre-screen) | `scripts/soak.py` as `make soak` runs it, benches built beforehand |
 
@@ -211,6 +211,8 @@ Every item is a failing test, a missed target or work not yet done.
   `make mutants`. It changes only placement outputs of `hnd_scl_list` in cycles without a
   placement, which no reader uses, so it stays pending
   (Hunedoara-SCL Verification, Mutants and proofs).
+- Mutant M77 changes a line that feeds only a lint sink of `hnd_scl`, so no test can see
+  it, and its equivalence proof on the whole engine has not been run. It stays pending.
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles` and
   `top/plain:throughput` fail (Hunedoara-SCL Architecture, Measured figures).
 - No run reaches the elaboration-time function `banks_distinct` of `hnd_ratercv`, and it has
@@ -224,7 +226,10 @@ Every item is a failing test, a missed target or work not yet done.
 - With the pre-screen off, an all-zero block is a valid PBCH codeword and passes
   MARGIN_THRESH. At reset the screen retires such an empty region
   (Hunedoara-SCL Interface, PBCH soft bits).
-- The mid-slot write cycles of the live-register runs, the engine timing of
-  `top:mstop_classes` and the walk-strobe windows of `top:screen_strobe_walk` and
-  `top:screen_store` hold only while the design's timing stays as it is
-  (Hunedoara-SCL Verification, Live registers).
+- The mid-slot write cycles of the live-register runs and of `top:mix_live`, the engine
+  timing of `top:mstop_classes`, the strobe cycles of `top:mix_strobe` and the
+  walk-strobe windows of `top:screen_strobe_walk` and `top:screen_store` hold only while
+  the design's timing stays as it is (Hunedoara-SCL Verification, Live registers).
+- `.ci/run` misses its half-hour aim on a shared machine (3,187 s on two cores, 2,317 s
+  on five beside a layout), and meets it on four free cores (1,780 s)
+  (Hunedoara-SCL Verification, Run times).
