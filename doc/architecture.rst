@@ -791,7 +791,7 @@ fixed-value form. A dash marks a figure that was not recorded.
 Build            RTL                            Cells   Util.  Setup WC, BC (ps)   Hold WC, BC (ps)  Run time   Memory
 ===============  =============================  ======  =====  ==================  ================  =========  =======
 ``csr``          release 1.0                    44,716  57.9%  +1,075.2, +1,744.8  +79.5, +12.1      53 min     \-
-``result``       release 1.0                    15,918  60.5%  +794.8, +1,373.5    +99.4, +17.4      25 min     \-
+``result``       37a943e, SDC 50/20             9,911   43.6%  +1,191.2, +1,479.2  +43.8, +18.2      21.2 min   3.4 GB
 ``ingest``       c02b6cc, SDC 50/20             11,170  40.8%  +1,049.1, +1,689.2  +115.0, +26.8     75.0 min   12.3 GB
 ``energyslice``  c02b6cc, SDC 50/20             23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      36.2 min   7.6 GB
 ``sched``        c02b6cc, SDC 50/20             35,990  43.7%  +1,171.0, +1,483.3  +40.2, +18.2      51.1 min   10.4 GB
@@ -800,7 +800,7 @@ Build            RTL                            Cells   Util.  Setup WC, BC (ps)
 ``pe``           release 1.1                    16,551  41.5%  +889.6, +1,362.8    +110.9, +45.5     27 min     2.5 GB
 ``rank``         release 1.1                    13,314  41.8%  +49.3, +1,281.6     +51.1, +18.0      77 min     4.2 GB
 ``nodecap``      b94f6e8                        7,415   47.7%  +1,076.3, +1,639.8  +53.5, +18.6      31.8 min   2.8 GB
-``fork``         node split, after release 1.1  29,123  43.3%  +504.1, +1,294.2    +46.6, +18.1      109 min    8.4 GB
+``fork``         37a943e, SDC 50/20             25,893  40.9%  +590.3, +1,210.8    +63.5, +30.0      54.1 min   8.1 GB
 ``nodeseq``      \-                             1,608   48.9%  +1,911.6, +2,149.5  +22.6, +16.9      7 min      1.3 GB
 ``mstop``        release 1.2                    3,648   52.5%  +1,106.0, +1,573.2  +65.4, +17.5      15 min     1.8 GB
 ``pathmem``      \-                             2,933   40.9%  +1,165.6, +1,499.0  +36.0, +16.8      15 min     1.8 GB
@@ -822,11 +822,10 @@ path report was not kept, then ``rank`` (+49.3 ps), on a path from ``half_q`` th
 the merge to ``order_o``. The worst hold slack is that of ``csr`` (+12.1 ps at BC).
 
 Several rows are older than the present RTL. ``csr`` passed only before the stop-table
-file moved out of it, and ``result`` before PBCH, the adaptive list and the pre-screen
-added their descriptor fields and counters to it. Neither has been laid out in its
-present form. Of the engine units that the adaptive list changed, ``nodecap``, ``ctrl``,
-``psum``, ``sclresult`` and ``llrslice`` pass on its RTL, and ``list`` (with
-``hnd_pmsort``) and ``fork`` only on the RTL before it. ``chbuf`` passes on the RTL of
+file moved out of it, and it has not been laid out in its present form. Of the engine
+units that the adaptive list changed, ``nodecap``, ``ctrl``, ``psum``, ``fork``,
+``sclresult`` and ``llrslice`` pass on its RTL, and ``list`` (with ``hnd_pmsort``) only
+on the RTL before it. ``chbuf`` passes on the RTL of
 commit 31253c8 with one hold buffer.
 
 ``sclresult`` now passes at the default 40% core. Under SDC 50/50 its inputs took 7,697
