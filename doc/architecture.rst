@@ -796,7 +796,7 @@ Build            RTL                            Cells   Util.  Setup WC, BC (ps)
 ``energyslice``  c02b6cc, SDC 50/20             23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      36.2 min   7.6 GB
 ``sched``        c02b6cc, SDC 50/20             35,990  43.7%  +1,171.0, +1,483.3  +40.2, +18.2      51.1 min   10.4 GB
 ``ctrl``         8e23fbe                        11,211  57.3%  +957.8, +1,368.4    +66.0, +14.3      41.1 min   3.3 GB
-``list``         release 1.1                    23,784  44.1%  +624.4, +1,403.0    +45.8, +16.9      78 min     7.1 GB
+``list``         37a943e, SDC 50/20             21,881  42.0%  +647.0, +1,249.9    +51.5, +19.4      42.2 min   7.3 GB
 ``pe``           release 1.1                    16,551  41.5%  +889.6, +1,362.8    +110.9, +45.5     27 min     2.5 GB
 ``rank``         release 1.1                    13,314  41.8%  +49.3, +1,281.6     +51.1, +18.0      77 min     4.2 GB
 ``nodecap``      b94f6e8                        7,415   47.7%  +1,076.3, +1,639.8  +53.5, +18.6      31.8 min   2.8 GB
@@ -822,10 +822,9 @@ path report was not kept, then ``rank`` (+49.3 ps), on a path from ``half_q`` th
 the merge to ``order_o``. The worst hold slack is that of ``csr`` (+12.1 ps at BC).
 
 Several rows are older than the present RTL. ``csr`` passed only before the stop-table
-file moved out of it, and it has not been laid out in its present form. Of the engine
-units that the adaptive list changed, ``nodecap``, ``ctrl``, ``psum``, ``fork``,
-``sclresult`` and ``llrslice`` pass on its RTL, and ``list`` (with ``hnd_pmsort``) only
-on the RTL before it. ``chbuf`` passes on the RTL of
+file moved out of it, and it has not been laid out in its present form. Every engine
+unit that the adaptive list changed (``nodecap``, ``ctrl``, ``psum``, ``list`` with
+``hnd_pmsort``, ``fork``, ``sclresult`` and ``llrslice``) passes on its RTL. ``chbuf`` passes on the RTL of
 commit 31253c8 with one hold buffer.
 
 ``sclresult`` now passes at the default 40% core. Under SDC 50/50 its inputs took 7,697

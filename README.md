@@ -202,9 +202,8 @@ Every item is a failing test, a missed target or work not yet done.
 - Two of the 27 layout builds have no passing layout. Every run of `ratercv` and `code`
   ended on memory or was stopped before the end of detailed routing
   (Hunedoara-SCL Architecture, Layout runs).
-- `csr` and `list` pass only on RTL older than their present form.
-  Layouts before the 20 ps hold uncertainty keep their SDC 50/50 results
-  (Hunedoara-SCL Architecture, Layout runs).
+- `csr` passes only on RTL older than its present form. Layouts before the 20 ps hold
+  uncertainty keep their SDC 50/50 results (Hunedoara-SCL Architecture, Layout runs).
 - The gate-level runs cover only the reduced build, without timing, PBCH, the adaptive
   list or byte strobes (Hunedoara-SCL Verification, Gate-level runs).
 - Mutant M75 survives the two-state unit benches and cannot be proved equivalent by
