@@ -790,7 +790,7 @@ fixed-value form. A dash marks a figure that was not recorded.
 ===============  =============================  ======  =====  ==================  ================  =========  =======
 Build            RTL                            Cells   Util.  Setup WC, BC (ps)   Hold WC, BC (ps)  Run time   Memory
 ===============  =============================  ======  =====  ==================  ================  =========  =======
-``csr``          release 1.0                    44,716  57.9%  +1,075.2, +1,744.8  +79.5, +12.1      53 min     \-
+``csr``          37a943e, SDC 50/20             31,119  46.6%  +1,072.6, +1,411.2  +53.7, +16.5      36.5 min   8.9 GB
 ``result``       37a943e, SDC 50/20             9,911   43.6%  +1,191.2, +1,479.2  +43.8, +18.2      21.2 min   3.4 GB
 ``ingest``       c02b6cc, SDC 50/20             11,170  40.8%  +1,049.1, +1,689.2  +115.0, +26.8     75.0 min   12.3 GB
 ``energyslice``  c02b6cc, SDC 50/20             23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      36.2 min   7.6 GB
@@ -819,13 +819,11 @@ Build            RTL                            Cells   Util.  Setup WC, BC (ps)
 
 The worst setup slack of these layouts is that of ``beta`` (+42.1 ps at WC), whose
 path report was not kept, then ``rank`` (+49.3 ps), on a path from ``half_q`` through
-the merge to ``order_o``. The worst hold slack is that of ``csr`` (+12.1 ps at BC).
+the merge to ``order_o``. The worst hold slack is that of ``ctrl`` (+14.3 ps at BC).
 
-Several rows are older than the present RTL. ``csr`` passed only before the stop-table
-file moved out of it, and it has not been laid out in its present form. Every engine
-unit that the adaptive list changed (``nodecap``, ``ctrl``, ``psum``, ``list`` with
-``hnd_pmsort``, ``fork``, ``sclresult`` and ``llrslice``) passes on its RTL. ``chbuf`` passes on the RTL of
-commit 31253c8 with one hold buffer.
+Every engine unit that the adaptive list changed (``nodecap``, ``ctrl``, ``psum``,
+``list`` with ``hnd_pmsort``, ``fork``, ``sclresult`` and ``llrslice``) passes on its
+RTL. ``chbuf`` passes on the RTL of commit 31253c8 with one hold buffer.
 
 ``sclresult`` now passes at the default 40% core. Under SDC 50/50 its inputs took 7,697
 hold buffers, which needed a 25% core. Under 50/20 the run at 40% took 639 and a run at

@@ -166,7 +166,7 @@ Verification and Formal proofs.
 | The same, scheduler and soft-bit store alone | at least 0 | +1,494.2 ps and +1,880.9 ps | `make synth SYNTH_BUILDS="sched ingest"` |
 | Layout builds that pass every check | all | 25 of 27 (misses) | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +42.1 ps (`beta`) | `make pnr` |
-| Worst hold slack of the passing layouts, BC | at least 0 | +12.1 ps (`csr`) | `make pnr` |
+| Worst hold slack of the passing layouts, BC | at least 0 | +14.3 ps (`ctrl`) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
 | Register reset values and read-back, reduced netlist of commit 8761cf3 | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level cases on the reduced netlist of commit 8761cf3, same outputs as the RTL run | four | four | `make gate-top` |
@@ -202,8 +202,8 @@ Every item is a failing test, a missed target or work not yet done.
 - Two of the 27 layout builds have no passing layout. Every run of `ratercv` and `code`
   ended on memory or was stopped before the end of detailed routing
   (Hunedoara-SCL Architecture, Layout runs).
-- `csr` passes only on RTL older than its present form. Layouts before the 20 ps hold
-  uncertainty keep their SDC 50/50 results (Hunedoara-SCL Architecture, Layout runs).
+- Layouts run before the 20 ps hold uncertainty keep their SDC 50/50 results
+  (Hunedoara-SCL Architecture, Layout runs).
 - The gate-level runs cover only the reduced build, without timing, PBCH, the adaptive
   list or byte strobes (Hunedoara-SCL Verification, Gate-level runs).
 - Mutant M75 survives the two-state unit benches and cannot be proved equivalent by
