@@ -1198,8 +1198,8 @@ module tb_sched;
     return 0;
   endfunction
 
-  task automatic plan_next_strobe();
-    strobe_mode = urand(0, 10);
+  // No strobe planned yet
+  task automatic clear_strobe_plan();
     wait_idle = 0;
     wait_walk = 0;
     wait_pass = 0;
@@ -1207,6 +1207,11 @@ module tb_sched;
     wait_dispatch = 0;
     wait_offer = 0;
     strobe_at = -1;
+  endtask
+
+  task automatic plan_next_strobe();
+    strobe_mode = urand(0, 10);
+    clear_strobe_plan();
     case (strobe_mode)
       0, 1: wait_idle = 1;
       2, 8: wait_dispatch = 1;
@@ -1224,34 +1229,20 @@ module tb_sched;
     // A run that asks for it aims some strobes at the bucket pass
     if (pass_cut_pct > 0) begin
       if (chance(pass_cut_pct)) begin
-        wait_idle = 0;
-        wait_walk = 0;
-        wait_dispatch = 0;
-        wait_offer = 0;
-        strobe_at = -1;
+        clear_strobe_plan();
         wait_pass = 1;
       end
     end
     // And some at the last job of a slot, which then leaves no time to the drop scan
     if (last_cut_pct > 0) begin
       if (chance(last_cut_pct)) begin
-        wait_idle = 0;
-        wait_walk = 0;
-        wait_pass = 0;
-        wait_dispatch = 0;
-        wait_offer = 0;
-        strobe_at = -1;
+        clear_strobe_plan();
         wait_last = 1;
       end
     end
     // Keep strobing while the status channel is stalled, to fill the waiting-slot queue
     if (now < stall_until && strobe_mode != 3) begin
-      wait_idle = 0;
-      wait_walk = 0;
-      wait_pass = 0;
-      wait_last = 0;
-      wait_dispatch = 0;
-      wait_offer = 0;
+      clear_strobe_plan();
       strobe_at = now + urand(200, 600);
     end
   endtask
@@ -1943,13 +1934,8 @@ module tb_sched;
       else plan_next_strobe();
       // The first slot runs undisturbed, for the dispatch latency of a full table
       if (turns_done == 1) begin
+        clear_strobe_plan();
         wait_idle = 1;
-        wait_walk = 0;
-        wait_pass = 0;
-        wait_last = 0;
-        wait_dispatch = 0;
-        wait_offer = 0;
-        strobe_at = -1;
         stall_until = 0;
       end
     end
