@@ -716,8 +716,10 @@ A carrier record holds the following registers, at offsets from 0x200 + 0x40 x c
      - CCE_COUNT
      - [8:0] number of CCEs in the region (0 to 256).
 
-A write that would store more than 64 in TABLE_COUNT stores 64, and one that
-would store more than 256 in CCE_COUNT stores 256 (after the byte-lane merge).
+A write to TABLE_COUNT whose whole 32-bit word, after the byte-lane merge, is
+above 64 stores 64, and a write to CCE_COUNT whose word is above 256 stores 256.
+For example, writing 0x80 stores 64 in TABLE_COUNT and writing 0x10000 stores
+256 in CCE_COUNT, although their field bits are 0.
 Entry and size fields are stored as written, and the walk checks them.
 
 Configuration banks
@@ -924,9 +926,10 @@ turn is in progress. S is the swap cycle, with T+3 <= S <= T+16.
        makes its CCE valid in the sealed half. The commit bit is sampled and the
        bank is copied at the end of T. SLOT_COUNT increments and reads k from
        T+1. The walk, if one is running, still reads the old active bank in T.
+       STATUS.TURN reads 1 from T.
    * - T+1
-     - TREADY is low. STATUS.TURN reads 1. The scheduler aborts every job of
-       the decoding slot that is dispatched and not handed off (see below).
+     - TREADY is low. The scheduler aborts every job of the decoding slot that
+       is dispatched and not handed off (see below).
    * - T+2 to S
      - Rate recovery finishes its store reads. TREADY stays low.
    * - S
@@ -972,10 +975,12 @@ result writer and the swap of its turn has happened.
 A turn also changes the slots already there:
 
 - If the decoding slot is still being walked, the walk finishes in drop mode.
-  An entry that the walk had started reading by cycle T is finished from its
-  latched fields, and every job created so far is dropped without dispatch. The
-  entries after it get records without reading the bank (see Not-walked
-  records).
+  The walk reads entries ahead of their requests, at most one a cycle from the
+  swap of the slot's turn, and which entries a strobe during the walk finds read
+  is free within that limit. An entry that the walk had started reading by cycle
+  T is finished from its latched fields, and every job created so far is dropped
+  without dispatch. The entries after it get records without reading the bank
+  (see Not-walked records).
 - If the decoding slot has finished its walk, its jobs are dropped at the cut
   point above, and its records follow the entry outcome rules.
 - Every waiting slot that has not started its walk is closed. It gets a
@@ -1061,10 +1066,11 @@ entry with a 32-bit size over the same CCEs also share one job, and the merge is
 counted as any other. A job carries two flags, DCI and PBCH, which are set when
 at least one PDCCH entry or PBCH entry names it. The DCI flag enables the RNTI
 checks of the decode and the PBCH flag its PBCH check (see Result descriptor).
-The slot has room for 64 jobs. A request that finds the job table full gets
-outcome dropped for its size position and sets ``IRQ_PENDING.OVERRUN``. When the
-table fills in the middle of an entry, the entry's higher size positions are the
-ones dropped.
+The slot has room for 64 jobs. A request that matches no job and finds the job
+table full gets outcome dropped for its size position and sets
+``IRQ_PENDING.OVERRUN``. A matching request merges also when the table is full.
+When the table fills in the middle of an entry, the entry's higher size
+positions are the ones dropped.
 
 Each entry keeps, per size position, the index of its job and a pending bit. A
 retire clears every pending bit that holds the retired job index, including
@@ -1220,8 +1226,8 @@ is done (see Slot end), so software reads a slot's records after
 ``IRQ_PENDING.SLOT_DONE`` rather than on a change of WR_IDX.
 
 Within a ring, records are written in index order. Between the rings the order
-is free, except that a status record is never issued before the write responses
-of every descriptor of its entry's jobs.
+is free, except that the AW of a status record is offered only after the write
+responses of every descriptor of its entry's jobs.
 
 Result descriptor
 ~~~~~~~~~~~~~~~~~
@@ -1319,7 +1325,8 @@ of 32-bit word 4b + floor(j/32). Reserved bits are written as 0.
    * - [117:112]
      - 3, [21:16]
      - job
-     - Job index (0 to 63) inside the slot.
+     - Job index (0 to 63) inside the slot. Jobs are counted from 0 in the
+       order in which the walk creates them, screened jobs included.
    * - [127:118]
      - 3, [31:22]
      - reserved
