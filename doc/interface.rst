@@ -577,7 +577,9 @@ boundaries, the gate thresholds and the screen thresholds are static
 configuration, and none of them is banked.
 
 The error counters count from reset, saturate at 2^32 - 1 and are cleared only
-by reset.
+by reset. A counter and BUS_ERR_STATUS take their event in the same cycle as its
+pending bit, so a read whose setup cycle is four cycles after the event sees
+them (Interrupt).
 
 Fields
 ~~~~~~
@@ -1548,8 +1550,14 @@ Interrupt
      - A job is dropped (at a strobe, or because the job table is full), an
        entry gets a not-walked record, or a slot is lost.
 
-A pending bit is set by its cause whether or not it is enabled, within four
-cycles of the event. ``irq_o`` is high in exactly the cycles in which some bit
+A pending bit is set by its cause whether or not it is enabled. A read whose
+setup cycle is four cycles after the cycle of the event sees the bit, and an
+earlier read often does. The event is the handshake, strobe or write response
+that causes the bit, except for three causes whose event is internal. A job
+dropped at a strobe is dropped when the scan after the walk's drop pass reaches
+it, one job a cycle. A full job table is found at the walk's request. A slot is
+done when the result writer reaches its slot end, behind the records queued
+before it. ``irq_o`` is high in exactly the cycles in which some bit
 of IRQ_PENDING & IRQ_ENABLE is 1. Each pending bit can stand for many events, so
 software finds the details in the rings and the counters.
 
