@@ -607,8 +607,9 @@ after its first load.
 
 The unit, engine and top-level testbenches measure the figures below in ``make test``,
 over every seed in their run lists. A ``cycles`` run fails if a decode exceeds its
-budget, and a ``throughput`` case if its slot or one of its decodes does. The plain
-build misses both, so its two runs are listed as known failures.
+budget, and a ``throughput`` case if its slot or one of its decodes does. Either
+verdict comes after every other check of the run. The plain build misses both, so its
+two runs are listed as known failures (Hunedoara-SCL Verification, Known failures).
 
 =============================  ===========  ==============  ========================================
 Run                            Budget       Measured        Figure

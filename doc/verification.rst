@@ -15,10 +15,11 @@ Test command
 
 ``make ci`` runs the steps below in groups sized for the memory of a 24 GB machine.
 Each group prints its wall time, processor time and the machine's load. Tests that
-fail on the design as it stands are listed in ``dv/known_failures.txt`` and reported
-as known failures, and every other failure fails the run. A listed test that passes
-fails the run as well (``UNEXPECTED PASS``), so the list and the README's known issues
-are brought up to date with the fix.
+fail on the design as it stands are listed in ``dv/known_failures.txt``. A listed test
+is reported as a known failure only when it fails as described under Known failures,
+and every other failure fails the run. A listed test that passes fails the
+run as well (``UNEXPECTED PASS``), so the list and the README's known issues are
+brought up to date with the fix.
 
 .. list-table::
    :header-rows: 1
@@ -49,6 +50,30 @@ are brought up to date with the fix.
    * - ``make formal-sva``, ``make formal``
      - The proof properties as concurrent assertions in the unit testbenches, and
        the SymbiYosys proofs.
+
+Known failures
+~~~~~~~~~~~~~~
+
+A listed run may fail on its budget verdict and nothing else. Every testbench that holds
+a run to a cycle budget (the engine, scheduler, code and CRC unit benches and the
+top-level bench, each with its build variants) prints its measure lines as soon as it
+has them, but judges the budget only after every other check of the run has passed. A
+miss then ends the run with one ``$fatal`` whose message starts with ``budget miss:``.
+``scripts/run_tests.py`` reports a failed listed run as ``KNOWN FAILURE`` only if the
+simulator exited with 1 and the log holds no pass mark, no time-out and exactly two
+error lines, which are that ``$fatal`` and the ``$stop`` line that Verilator prints
+for it on the same source line. Any other failure is a ``FAIL``, listed or not. A
+coverage check listed in the file is a known failure when its figure alone falls short.
+
+We checked the rule with a fault planted in a copy of the RTL. The line
+``.final_i    (crc_final),`` of the result stage instance in ``hnd_scl`` became
+``.final_i    (crc_final ^ crc_final_t'(!FastNodes)),``, which flips payload bit 0 of
+every RNTI index 0 match of the plain engine and leaves the match count alone. With the
+testbenches and runner described here, ``unit/engine:cycles`` and
+``top/plain:throughput`` both give ``FAIL`` on the payload (job 0 match 0, and
+descriptor 0 not expected), while on those of commit 6624901 both gave
+``KNOWN FAILURE``, because the top-level run ended on the slot budget before it compared
+any descriptor.
 
 Run times
 ~~~~~~~~~

@@ -17,6 +17,7 @@ FILE_LIST = ROOT / "rtl" / "hnd_top.f"
 BENCH_LIST = ROOT / "dv" / "top" / "files.f"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 KNOWN = ROOT / "dv" / "known_failures.txt"
+FIGURE_CHECKS = ("coverage:lines", "coverage:branches", "coverage:cover_points")
 # Generated constant tables, checked against their generator instead
 NOT_SHIPPED_BY_HAND = {"rtl/hnd_tables.sv"}
 THRESHOLD = 90.0
@@ -212,7 +213,9 @@ def report(checks, known):
     passed = failed = known_failed = 0
     for name, (ok, details) in checks.items():
         detail = "; ".join(details)
-        status = run_tests.outcome(ok, name in known)
+        # A figure check fails on its figure alone, while missing data or a stale waiver is
+        # never a known failure
+        status = run_tests.outcome(ok, name in known, name in FIGURE_CHECKS)
         passed += status == "PASS"
         known_failed += status == "KNOWN FAILURE"
         failed += status in ("FAIL", "UNEXPECTED PASS")

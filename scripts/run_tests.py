@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures as cf
 import os
 import pathlib
+import re
 import subprocess
 import sys
 import threading
@@ -12,6 +13,14 @@ import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
+
+# A bench that misses a cycle budget ends with one $fatal whose message starts with the
+# marker, after every other check has passed. Verilator prints the $fatal and then its own
+# $stop line on the same source line, and exits with 1.
+BUDGET_MARK = "budget miss:"
+FATAL_RE = re.compile(r"^\[\d+\] %Fatal: (?:\S*/)?([^/\s]+:\d+): Assertion failed in \S+: (.*)$")
+STOP_RE = re.compile(r"^%Error: (?:\S*/)?([^/\s]+:\d+): Verilog \$stop$")
+EXIT_RE = re.compile(r"^simulator exit code (-?\d+)$")
 
 # A coverage build of a top-level bench takes up to about 5 GB while it compiles, so never
 # more than three builds run at once, to stay within 24 GB. Above four cores one build runs
@@ -45,12 +54,28 @@ def limit_builds(jobs):
     BUILD_SLOTS = threading.BoundedSemaphore(build_slot_count)
 
 
-def outcome(ok, listed):
-    """Status of a test or check against dv/known_failures.txt. A listed one that passes
-    fails the run, so that the list and the known issues are brought up to date with the fix."""
+def outcome(ok, listed, known_cause):
+    """Status of a test or check against dv/known_failures.txt. A listed one is a known
+    failure only when known_cause says that it failed for its listed reason alone, and it
+    fails the run when it passes, so that the list and the known issues are brought up to
+    date with the fix."""
     if ok:
         return "UNEXPECTED PASS" if listed else "PASS"
-    return "KNOWN FAILURE" if listed else "FAIL"
+    return "KNOWN FAILURE" if listed and known_cause else "FAIL"
+
+
+def budget_miss_only(log):
+    """Whether a failed run ended on a budget miss and nothing else: its log holds no pass
+    mark and no time-out, exactly two error lines (the $fatal with the marker and the $stop
+    that Verilator prints for it), and the simulator's exit code 1."""
+    text = log.read_text(errors="replace") if log.exists() else ""
+    lines = text.splitlines()
+    errors = [line for line in lines if "%Error" in line or "%Fatal" in line]
+    codes = [match[1] for match in map(EXIT_RE.match, lines) if match]
+    if PASS_MARK in text or "wall-clock time-out" in text or codes != ["1"] or len(errors) != 2:
+        return False
+    fatal, stop = FATAL_RE.match(errors[0]), STOP_RE.match(errors[1])
+    return bool(fatal and stop and fatal[2].startswith(BUDGET_MARK) and fatal[1] == stop[1])
 
 
 def read_list(path):
@@ -142,6 +167,8 @@ def run_one(bench, out, label, plusargs, timeout, name=None):
             result = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT, timeout=timeout)
         text = log.read_text(errors="replace")
         ok = result.returncode == 0 and PASS_MARK in text and "%Error" not in text
+        with open(log, "a") as fh:
+            fh.write(f"\nsimulator exit code {result.returncode}\n")
     except subprocess.TimeoutExpired:
         ok = False
         with open(log, "a") as fh:
@@ -234,7 +261,7 @@ def main():
 
     passed = failed = known_failed = 0
     for test, ok, log in sorted(results):
-        status = outcome(ok, test in known)
+        status = outcome(ok, test in known, not ok and budget_miss_only(log))
         passed += status == "PASS"
         known_failed += status == "KNOWN FAILURE"
         failed += status in ("FAIL", "UNEXPECTED PASS")

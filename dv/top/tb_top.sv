@@ -732,6 +732,17 @@ module tb_top
   localparam int unsigned DecodeCycleLimit = 800;
   localparam int unsigned ShortPassCycleLimit = 450;
 
+  // Budget misses of the measured slots. They fail the case only at its end, once every other
+  // check has passed, because the test runner takes a listed run as a known failure only when
+  // this verdict is all that failed.
+  int    budget_misses = 0;
+  string budget_first;
+
+  function automatic void note_budget_miss(string what);
+    if (budget_misses == 0) budget_first = what;
+    budget_misses++;
+  endfunction
+
   localparam logic [127:0] Beat0Mask = ~(128'h3F << 112);
   localparam logic [127:0] Beat3Mask = ~128'hFFFF;
 
@@ -1110,12 +1121,16 @@ module tb_top
           ShortListSize);
       if (last_write == 0) $fatal(1, "no status record written in the measured slot");
       if (NumEngines == 2 && last_write - last_strobe_cycle > longint'(SlotCycleLimit)) begin
-        $fatal(1, "slot took %0d cycles from the strobe, over the limit of %0d",
-               last_write - last_strobe_cycle, SlotCycleLimit);
+        note_budget_miss($sformatf(
+                         "slot %0d took %0d cycles from the strobe, over the limit of %0d",
+                         chk.slots[chk.slots.size()-1].number, last_write - last_strobe_cycle,
+                         SlotCycleLimit));
       end
       if (over_limit) begin
-        $fatal(1, "descriptor %0d: a job with list %0d, escalated %0b, took %0d cycles, over the limit of %0d",
-               over_idx, over_beat3[25:21], over_beat3[27], over_beat3[15:0], decode_limit(over_beat3));
+        note_budget_miss($sformatf(
+                         "descriptor %0d: a job with list %0d, escalated %0b, took %0d cycles, over the limit of %0d",
+                         over_idx, over_beat3[25:21], over_beat3[27], over_beat3[15:0],
+                         decode_limit(over_beat3)));
       end
     end
 
@@ -1780,6 +1795,11 @@ module tb_top
     end
     $display("measure: largest decode cycles seen in the case %0d", max_decode_cycles);
     $display("%0d checks in %0d cycles", checks, cycle);
+
+    // Budget verdict
+    if (budget_misses != 0) begin
+      $fatal(1, "budget miss: %s (%0d misses in the case)", budget_first, budget_misses);
+    end
     $display("TEST PASSED");
     $finish;
   end

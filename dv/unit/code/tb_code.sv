@@ -232,7 +232,6 @@ module tb_code;
       if (latency < miss_min) miss_min = latency;
       if (latency > miss_max) miss_max = latency;
     end
-    if (miss_max > MissBound) $fatal(1, "a miss took %0d cycles", miss_max);
     $display("code miss cycles: min %0d max %0d over %0d cases", miss_min, miss_max, num_cases);
 
     // Eight keys fill the cache and hit afterwards
@@ -294,6 +293,11 @@ module tb_code;
     if (aborts == 0) $fatal(1, "no abort met a job in hand");
     $display("%0d descriptors checked, %0d aborts with jobs in hand, %0d cycles", checked, aborts,
              cycle);
+
+    // Miss budget, judged after every other check
+    if (miss_max > MissBound) begin
+      $fatal(1, "budget miss: a miss took %0d cycles, limit %0d", miss_max, MissBound);
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -9,7 +9,7 @@ module tb_crc;
   localparam int unsigned WaitCycles = 20_000;
   localparam int unsigned PatternLen = 164;
 
-  // Measured limits, checked in the timing phase
+  // Measured limits of the timing phase, judged at the end of the test
   localparam real MaxCyclesPerEvent = 1.05;
   localparam int unsigned MaxFinalLatency = 5;
 
@@ -964,6 +964,7 @@ module tb_crc;
 
   longint unsigned final_rise_at = 0;
   logic final_valid_seen = 1'b0;
+  string budget_miss = "";
 
   always @(posedge clk) begin
     final_valid_seen <= final_valid;
@@ -1001,8 +1002,14 @@ module tb_crc;
     $display(
         "timing %s: %0d events in %0d cycles (%.3f cycles/event), final valid %0d cycles after EvtEnd",
         use_bits ? "BITS" : "FORK", job.evts.size(), last_at - first_at, per_event, latency);
-    if (per_event > MaxCyclesPerEvent) $fatal(1, "event rate below one a cycle");
-    if (latency > MaxFinalLatency) $fatal(1, "final check slower than %0d cycles", MaxFinalLatency);
+    if (per_event > MaxCyclesPerEvent && budget_miss == "") begin
+      budget_miss = $sformatf("%s event rate below one a cycle (%.3f cycles/event)",
+                              use_bits ? "BITS" : "FORK", per_event);
+    end
+    if (latency > MaxFinalLatency && budget_miss == "") begin
+      budget_miss = $sformatf("%s final check took %0d cycles, limit %0d",
+                              use_bits ? "BITS" : "FORK", latency, MaxFinalLatency);
+    end
     checks++;
     gap_pct = saved_gap;
   endtask
@@ -1094,6 +1101,9 @@ module tb_crc;
     if ($test$plusargs("pbch") && (pbch_jobs == 0 || pbch_matches == 0)) begin
       $fatal(1, "no PBCH hypothesis was checked");
     end
+
+    // Timing verdict
+    if (budget_miss != "") $fatal(1, "budget miss: %s", budget_miss);
     $display("TEST PASSED");
     $finish;
   end

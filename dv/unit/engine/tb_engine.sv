@@ -557,12 +557,13 @@ module tb_engine;
             r.rnti !== j.m_rnti[m] ||
             r.metric !== PmW'(j.m_metric[m]) || r.margin !== PmW'(j.m_margin[m]) ||
             r.path !== SlotW'(j.m_path[m]) || r.payload !== j.m_payload[m]) begin
+          // One format literal, because Verilator prints a concatenated format as a number
           $fatal(
-              1, {
-              "job %0d match %0d: got kind %0d index %0d RNTI %h metric %0d margin %0d path %0d payload %h, ",
-              "expected hypothesis %0d %h %0d %0d %0d %h"}, j.id, m, r.match_kind, r.rnti_idx,
-              r.rnti, r.metric, r.margin, r.path, r.payload, j.m_idx[m], j.m_rnti[m],
-              j.m_metric[m], j.m_margin[m], j.m_path[m], j.m_payload[m]);
+              1,
+              "job %0d match %0d: got kind %0d index %0d RNTI %h metric %0d margin %0d path %0d payload %h, expected hypothesis %0d %h %0d %0d %0d %h",
+              j.id, m, r.match_kind, r.rnti_idx, r.rnti, r.metric, r.margin, r.path, r.payload,
+              j.m_idx[m], j.m_rnti[m], j.m_metric[m], j.m_margin[m], j.m_path[m],
+              j.m_payload[m]);
         end
         if (r.accept !== (j.m_margin[m] >= j.thresh)) begin
           $fatal(1, "job %0d match %0d: accept %0b with margin %0d and threshold %0d", j.id, m,
@@ -1163,11 +1164,11 @@ module tb_engine;
             "al_mix"
         ) && (escalated_jobs == 0 || short_results == 0 || al_jobs == checked_jobs ||
               refused_matches == 0 || accepted_matches == 0 || settings_changed == 0)) begin
-      $fatal(1, {
-             "adaptive-list mix not reached: %0d escalated, %0d first passes standing, %0d of %0d ",
-             "jobs with the adaptive list, %0d matches refused, %0d accepted, %0d setting changes"
-             }, escalated_jobs, short_results, al_jobs, checked_jobs, refused_matches,
-             accepted_matches, settings_changed);
+      $fatal(
+          1,
+          "adaptive-list mix not reached: %0d escalated, %0d first passes standing, %0d of %0d jobs with the adaptive list, %0d matches refused, %0d accepted, %0d setting changes",
+          escalated_jobs, short_results, al_jobs, checked_jobs, refused_matches, accepted_matches,
+          settings_changed);
     end
     $display(
         "engine: adaptive list on %0d jobs, %0d escalated, %0d first passes standing, matches %0d accepted %0d refused, %0d setting changes in mid-decode",
@@ -1210,7 +1211,8 @@ module tb_engine;
       $fatal(1, "the shared PEs were not exercised");
     end
 
-    // Decode budget
+    // Decode budget, judged after every other check. The test runner takes a listed run as a
+    // known failure only when it ends on a budget miss.
     if (grid != "") begin
       if (budget_jobs == 0) $fatal(1, "no N = 512 decode measured");
       $display("measure: %0d decodes of N = 512, worst %0d cycles (K = %0d, E = %0d), limit %0d",
@@ -1222,13 +1224,13 @@ module tb_engine;
       $display("measure: %0d L = %0d passes of N = 512, worst %0d cycles (K = %0d), limit %0d",
                full_passes, ListSize, full_worst, full_worst_k, FullPassLimit);
       if (budget_over != 0 && short_passes == 0) begin
-        $fatal(1, "%0d decodes of N = 512 over the limit of %0d cycles", budget_over,
-               DecodeCycleLimit);
+        $fatal(1, "budget miss: %0d decodes of N = 512 over the limit of %0d cycles",
+               budget_over, DecodeCycleLimit);
       end
       if (short_over != 0 || full_over != 0) begin
         $fatal(
             1,
-            "passes of N = 512 over their limit: %0d of L = %0d over %0d, %0d of L = %0d over %0d",
+            "budget miss: passes of N = 512 over their limit: %0d of L = %0d over %0d, %0d of L = %0d over %0d",
             short_over, ShortListSize, ShortPassLimit, full_over, ListSize, FullPassLimit);
       end
     end

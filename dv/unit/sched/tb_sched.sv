@@ -2187,14 +2187,10 @@ module tb_sched;
       $display("strobe to first job offer, %0d entries x 4 sizes: %0d to %0d cycles over %0d slots",
                TableDepth, lat_full_min, lat_full_max, lat_full_n);
     end
-    // Budget from the strobe to the first dispatch, met by the undisturbed first slot. A first
+    // Latency from the strobe to the first dispatch, met by the undisturbed first slot. A first
     // slot with every job screened offers nothing, so there we take its last walked record,
     // which leaves after the bucket pass has retired every job.
-    if (first_screen != "all") begin
-      if (lat_full_n == 0) $fatal(1, "no full-table offer latency measured");
-      if (lat_full_max > 320)
-        $fatal(1, "full-table offer latency %0d cycles, budget 320", lat_full_max);
-    end
+    if (first_screen != "all" && lat_full_n == 0) $fatal(1, "no full-table offer latency measured");
     if (first_screen == "all") begin
       $display(
           "first slot, %0d entries x 4 sizes, screen on, all screened: %0d cycles to the last job record",
@@ -2207,8 +2203,7 @@ module tb_sched;
       $display("first slot, %0d entries x 4 sizes, screen on %0b: %0d cycles to the first offer",
                TableDepth, first_on, first_lat);
     end
-    if (first_lat < 0 || first_lat > 320)
-      $fatal(1, "first slot latency %0d, budget 320", first_lat);
+    if (first_lat < 0) $fatal(1, "first slot latency not measured");
     if (n_resets != resets_wanted) $fatal(1, "%0d of %0d resets applied", n_resets, resets_wanted);
     $display(
         "slot ends in a fair window %0d (%0d of the %0d fair slots queued, %0d with a job retired by an engine), %0d to %0d cycles at the head%s",
@@ -2291,6 +2286,12 @@ module tb_sched;
           || n_energy_wide == 0 || n_limit_wide == 0 || n_walk_cut_screened == 0)
         $fatal(1, "screen boundary cases not exercised");
     end
+
+    // Latency budget, judged after every other check
+    if (first_screen != "all" && lat_full_max > 320) begin
+      $fatal(1, "budget miss: full-table offer latency %0d cycles, budget 320", lat_full_max);
+    end
+    if (first_lat > 320) $fatal(1, "budget miss: first slot latency %0d, budget 320", first_lat);
     $display("TEST PASSED");
     $finish;
   endtask

@@ -89,7 +89,8 @@ which runs `make tables-check`, `make lint`, `make elab`, `make model-test`, `ma
 24 GB machine (Hunedoara-SCL Verification, Test command). `.ci/run` installs the Python
 packages and calls it. Lint and elaboration cover the five shipped builds (`default`,
 `one_engine`, `no_fast`, `no_et` and `no_al`). Tests that fail on the design as it stands
-are listed in `dv/known_failures.txt` and reported as known failures.
+are listed in `dv/known_failures.txt` and reported as known failures when their budget
+verdict is all that failed (Hunedoara-SCL Verification, Known failures).
 
 One bench or run can be selected, for example
 `python3 scripts/run_tests.py --jobs 2 --run fair unit/sched`. `JOBS` sets the number
