@@ -8,8 +8,11 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+RESET_CHECKS = ("recovery", "removal")
 
 SLACK_LINE = re.compile(r"slack (\w+) (setup|hold) worst (-?[\d.]+(?:e[+-]?\d+)?) total_negative (-?[\d.]+(?:e[+-]?\d+)?)$")
+RESET_LINE = re.compile(r"slack (\w+) (recovery|removal) (?:worst (-?[\d.]+(?:e[+-]?\d+)?)|none)$")
+PINS_LINE = re.compile(r"reset pins (\d+) untimed (\d+)$")
 NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 
@@ -34,11 +37,11 @@ def one_dir(root):
 
 
 def read_corners(path, report):
-    """Slack per corner and routed nets from the final report's post step."""
+    """Slack per corner, reset checks and routed nets from the final report's post step."""
     slack = {}
-    nets = None
+    nets = pins = None
     if not path.is_file():
-        return slack, nets
+        return slack, pins, nets
     for text in path.read_text().splitlines():
         if not text.strip():
             continue
@@ -46,12 +49,20 @@ def read_corners(path, report):
         if match:
             slack[(match[1], match[2])] = (float(match[3]), float(match[4]))
             continue
+        match = RESET_LINE.match(text)
+        if match:
+            slack[(match[1], match[2])] = None if match[3] is None else float(match[3])
+            continue
+        match = PINS_LINE.match(text)
+        if match:
+            pins = (int(match[1]), int(match[2]))
+            continue
         match = NETS_LINE.match(text)
         if match:
             nets = (int(match[1]), int(match[2]))
             continue
         report.missing("unparsed line", repr(text[:40]))
-    return slack, nets
+    return slack, pins, nets
 
 
 def read_metrics(path):
@@ -92,7 +103,7 @@ def main():
         return 1
 
     # Routing
-    slack, nets = read_corners(reports / "6_corners.rpt", report)
+    slack, pins, nets = read_corners(reports / "6_corners.rpt", report)
     if nets is None:
         report.missing("routed nets", "6_corners.rpt: no net line")
     else:
@@ -114,6 +125,23 @@ def main():
                 continue
             worst, tns = slack[(corner, check)]
             report.line(label, f"{worst:.1f} ps (tns {tns:.1f})", worst >= 0.0)
+
+    # Reset pins, each with a recovery and a removal check at both corners. Only a build
+    # with no resettable flop (the PE array) may have no such check.
+    if pins is None:
+        report.missing("reset pins", "6_corners.rpt: no reset line")
+    else:
+        report.line("reset pins", f"{pins[0]}, {pins[1]} untimed", pins[1] == 0)
+    for corner in CORNERS:
+        for check in RESET_CHECKS:
+            label = f"{check} slack {corner}"
+            if (corner, check) not in slack:
+                report.missing(label, "6_corners.rpt: no line")
+            elif slack[(corner, check)] is None:
+                report.line(label, "no check", pins is not None and pins[0] == 0)
+            else:
+                worst = slack[(corner, check)]
+                report.line(label, f"{worst:.1f} ps", worst >= 0.0)
 
     # Size
     final = read_metrics(logs / "6_report.json")

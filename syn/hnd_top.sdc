@@ -34,14 +34,18 @@ if {[llength [get_ports -quiet $clk_port_name]] > 0} {
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
-# OpenSTA has no remove_from_collection, so the reset port is filtered by name
+# Only hnd_top (and the synchronizer alone) has the raw reset as its rst_ni. In every
+# unit that the layout takes alone, rst_ni is the synchronizer's flop output, which drives
+# the reset pins of the unit's flops, so there it is timed like any data input and its
+# recovery and removal checks are met at both corners. OpenSTA has no
+# remove_from_collection, so the raw reset is filtered by name.
+set reset_async [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in {hnd_top hnd_rst_sync}}]
 set data_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[get_full_name $port] ne "rst_ni"} {
+  if {!$reset_async || [get_full_name $port] ne "rst_ni"} {
     lappend data_inputs $port
   }
 }
-set reset_port [get_ports -quiet rst_ni]
 
 set_input_delay -max $io_max -clock core_clock $data_inputs
 set_input_delay -min $io_min -clock core_clock $data_inputs
@@ -51,13 +55,13 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
-# The external reset is asserted asynchronously and released through the two-flop
-# synchronizer, so only the synchronizer sees rst_ni and no timing path starts there.
-if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port
+# The raw reset is asserted asynchronously and released through the two-flop
+# synchronizer, so no timing path starts there.
+if {$reset_async && [llength [get_ports -quiet rst_ni]] > 0} {
+  set_false_path -from [get_ports rst_ni]
 }
 
-# Before placement the synchronized reset is one unbuffered net to every flop, and
-# its recovery and removal checks mean nothing until the flow has buffered it. The
-# synthesis timing run therefore reports data pins only (it turns off the recovery
-# and removal checks itself), and the layout times the reset pins after placement.
+# Before placement the synchronized reset is one unbuffered net to every flop, so the
+# synthesis timing run turns recovery and removal checks off itself. The layout times
+# them from placement on, and its final report fails a build whose resettable flops
+# have no recovery or removal check.

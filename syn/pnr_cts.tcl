@@ -55,9 +55,11 @@ proc hnd_launch_delay {} {
 }
 
 proc hnd_set_input_hold {} {
+  # The same inputs as in the SDC, the reset port among them in every unit build
+  set reset_async [expr {$::env(DESIGN_NAME) in {hnd_top hnd_rst_sync}}]
   set data_inputs {}
   foreach port [all_inputs -no_clocks] {
-    if { [get_full_name $port] ne "rst_ni" } {
+    if { !$reset_async || [get_full_name $port] ne "rst_ni" } {
       lappend data_inputs $port
     }
   }
