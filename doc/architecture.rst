@@ -742,7 +742,8 @@ pnr-synth-<build>``).
 Every layout uses the one flow configuration (``syn/config.mk``) and the one SDC
 (``syn/hnd_top.sdc``) at 333 MHz, with the slow corner (WC) and the fast corner (BC)
 timed together. A build passes when every net is routed, the router reports no DRC
-violation, and neither corner has negative setup or hold slack.
+violation, neither corner has negative setup, hold, recovery or removal slack, and
+every reset pin of a flop has a recovery and a removal check.
 ``scripts/pnr_report.py`` prints these figures with the cell count, area, utilization
 and run time, and fails on a missing report or a line it cannot read. Each build starts
 from an empty folder under ``build/pnr``. Two builds set flow options of their own
@@ -767,6 +768,17 @@ runs under Layout runs used the older fixed-value form of the hook, which added 
 earliest insertion delay plus clock-to-Q at the fast corner to every input. On the
 clock tree of ``sclresult`` that form left 1,742 end points below zero hold slack at
 WC, where the reference pin leaves 106.
+
+The reset needs the same care. In ``hnd_top`` the raw ``rst_ni`` only reaches the
+two-flop synchronizer, so it has a false path there. In every layout build, though,
+``rst_ni`` is that synchronizer's output, a flop on the same clock that drives the
+reset pin of every resettable flop of the unit. So the SDC gives it the input delays
+of a data input, the hook above gives it the same minimum delay after clock tree
+synthesis, and the resizer buffers its tree and repairs its recovery and removal
+checks along with setup and hold. The final report (``6_corners.rpt``) gives the
+worst recovery and removal slack of each corner and counts the asynchronous pins
+that no tie cell holds and that have no recovery or removal slack, and a build with
+such a pin fails.
 
 A port shares no clock path with its capture flop, so unit inputs still take hold
 buffers at BC. Hold is repaired to a 20 ps margin, because the last repair runs after

@@ -36,9 +36,9 @@ set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
 # Only hnd_top (and the synchronizer alone) has the raw reset as its rst_ni. In every
 # unit that the layout takes alone, rst_ni is the synchronizer's flop output, which drives
-# the reset pins of the unit's flops, so there it is timed like any data input and its
-# recovery and removal checks are met at both corners. OpenSTA has no
-# remove_from_collection, so the raw reset is filtered by name.
+# the reset pins of the unit's flops, so there it is timed like any data input and
+# its recovery and removal checks are real. OpenSTA has no remove_from_collection, so
+# the raw reset is filtered by name.
 set reset_async [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) in {hnd_top hnd_rst_sync}}]
 set data_inputs {}
 foreach port [all_inputs -no_clocks] {
