@@ -774,8 +774,8 @@ two-flop synchronizer, so it has a false path there. In every layout build, thou
 ``rst_ni`` is that synchronizer's output, a flop on the same clock that drives the
 reset pin of every resettable flop of the unit. So the SDC gives it the input delays
 of a data input, the hook above gives it the same minimum delay after clock tree
-synthesis, and the resizer buffers its tree and repairs its recovery and removal
-checks along with setup and hold. The final report (``6_corners.rpt``) gives the
+synthesis, and its recovery and removal checks are timed at both corners from
+placement on. The final report (``6_corners.rpt``) gives the
 worst recovery and removal slack of each corner and counts the asynchronous pins
 that no tie cell holds and that have no recovery or removal slack, and a build with
 such a pin fails.
