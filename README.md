@@ -215,6 +215,9 @@ Every item is a failing test, a missed target or work not yet done.
   it, and its equivalence proof on the whole engine has not been run. It stays pending.
 - The plain build (`FastNodes = 0`) cannot meet the slot budget, so `unit/engine:cycles` and
   `top/plain:throughput` fail (Hunedoara-SCL Architecture, Measured figures).
+- The measurement jobs of `unit/engine:cycles` (the code masks of the DCI grid, decoded on
+  noise) are timed but their results are not compared with the model. Only the vector
+  jobs of that run are.
 - No run reaches the elaboration-time function `banks_distinct` of `hnd_ratercv`, and it has
   no coverage waiver (Hunedoara-SCL Verification, Coverage).
 - The full-size scheduler proof decides in time only with a core to itself (Formal proofs,
