@@ -791,63 +791,73 @@ detailed routing.
 Layout runs
 ~~~~~~~~~~~
 
-25 of the 27 builds of ``make pnr`` have a layout that passes every check. The table
-gives the latest passing run of each, with the cells after layout, the worst slack of
-each corner and the peak memory of detailed routing. Every build in it routed all its
-nets with no DRC violation. The runs marked SDC 50/20 used the present SDC, and every
-other run used 50 ps of uncertainty on both setup and hold (SDC 50/50). The engine
-units are at N_MAX = 128 and ``llrslice`` at 64. The runs on commit c02b6cc and those of
-``ctrl``, ``nodecap`` and ``mstop`` used the reference-pin hook, and the others its
-fixed-value form. A dash marks a figure that was not recorded.
+20 of the 27 builds of ``make pnr`` have a layout that passes every check of the
+present flow. The table gives the latest run of each build, with the cells after
+layout, the worst slack of each corner and the peak memory of detailed routing. Every
+build in it routed all its nets with no DRC violation. The runs on commit 4826901 used
+the present flow, in which the reset of a unit is timed as described above. Seven
+builds have no resettable flop in their synthesized netlists (``energyslice``,
+``nodecap``, ``pe``, ``beta``, ``llrslice``, ``crcpayload`` and ``psum``), so timing the
+reset changes nothing in their layout, and ``beta``, ``llrslice``, ``crcpayload`` and
+``psum`` keep their earlier runs (``energyslice`` came out of the present flow with the
+same cells and slacks as its earlier run). The rows marked untimed are runs from before
+the reset was timed, so those builds do not pass until they are laid out again. The runs
+marked SDC 50/20 used the present SDC, and every other run used 50 ps of uncertainty on
+both setup and hold (SDC 50/50). The engine units are at N_MAX = 128 and ``llrslice`` at
+64. The runs on commits 4826901 and c02b6cc used the reference-pin hook, and the others
+its fixed-value form. A dash marks a figure that was not recorded.
 
-===============  =============================  ======  =====  ==================  ================  =========  =======
-Build            RTL                            Cells   Util.  Setup WC, BC (ps)   Hold WC, BC (ps)  Run time   Memory
-===============  =============================  ======  =====  ==================  ================  =========  =======
-``csr``          37a943e, SDC 50/20             31,119  46.6%  +1,072.6, +1,411.2  +53.7, +16.5      36.5 min   8.9 GB
-``result``       37a943e, SDC 50/20             9,911   43.6%  +1,191.2, +1,479.2  +43.8, +18.2      21.2 min   3.4 GB
-``ingest``       c02b6cc, SDC 50/20             11,170  40.8%  +1,049.1, +1,689.2  +115.0, +26.8     75.0 min   12.3 GB
-``energyslice``  c02b6cc, SDC 50/20             23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      36.2 min   7.6 GB
-``sched``        c02b6cc, SDC 50/20             35,990  43.7%  +1,171.0, +1,483.3  +40.2, +18.2      51.1 min   10.4 GB
-``ctrl``         8e23fbe                        11,211  57.3%  +957.8, +1,368.4    +66.0, +14.3      41.1 min   3.3 GB
-``list``         37a943e, SDC 50/20             21,881  42.0%  +647.0, +1,249.9    +51.5, +19.4      42.2 min   7.3 GB
-``pe``           release 1.1                    16,551  41.5%  +889.6, +1,362.8    +110.9, +45.5     27 min     2.5 GB
-``rank``         release 1.1                    13,314  41.8%  +49.3, +1,281.6     +51.1, +18.0      77 min     4.2 GB
-``nodecap``      b94f6e8                        7,415   47.7%  +1,076.3, +1,639.8  +53.5, +18.6      31.8 min   2.8 GB
-``fork``         37a943e, SDC 50/20             25,893  40.9%  +590.3, +1,210.8    +63.5, +30.0      54.1 min   8.1 GB
-``nodeseq``      \-                             1,608   48.9%  +1,911.6, +2,149.5  +22.6, +16.9      7 min      1.3 GB
-``mstop``        release 1.2                    3,648   52.5%  +1,106.0, +1,573.2  +65.4, +17.5      15 min     1.8 GB
-``pathmem``      \-                             2,933   40.9%  +1,165.6, +1,499.0  +36.0, +16.8      15 min     1.8 GB
-``beta``         31253c8, SDC 50/20             21,254  40.4%  +42.1, +932.7       +89.3, +33.8      45 min     7.0 GB
-``chbuf``        31253c8, SDC 50/20             21,780  42.1%  +391.0, +1,092.6    +52.4, +25.9      45 min     7.2 GB
-``llrslice``     c02b6cc, SDC 50/20             24,161  42.2%  +1,153.3, +1,746.9  +78.7, +28.8      51.0 min   9.2 GB
-``psum``         c62b725, SDC 50/20             20,702  39.3%  +1,318.0, +1,831.9  +81.3, +29.9      75 min     6.3 GB
-``sclresult``    c02b6cc, SDC 50/20             12,645  50.8%  +1,356.5, +1,867.8  +34.3, +18.9      17.0 min   4.2 GB
-``crcpos``       release 1.1                    15,448  41.4%  +1,083.9, +1,774.5  +50.2, +18.5      131 min    5.1 GB
-``crcfetch``     release 1.1                    16,983  51.7%  +1,023.2, +1,512.3  +46.1, +17.2      54 min     7.5 GB
-``crcapply``     release 1.2                    14,495  42.3%  +943.9, +1,705.4    +83.6, +17.9      77 min     4.8 GB
-``crcpayload``   31253c8, SDC 50/20             28,055  39.7%  +1,256.5, +1,824.6  +90.5, +33.8      77 min     9.6 GB
-``crcfinal``     release 1.1                    19,150  44.4%  +1,461.0, +1,614.4  +40.0, +18.2      80 min     7.8 GB
-``csrmstop``     31253c8, SDC 50/20             34,188  43.2%  +607.6, +1,456.5    +62.2, +20.4      54.8 min   10.4 GB
-===============  =============================  ======  =====  ==================  ================  =========  =======
+===============  =============================  ======  =====  ==================  ================  ===================  =========  =======
+Build            Run                            Cells   Util.  Setup WC, BC (ps)   Hold WC, BC (ps)  Removal WC, BC (ps)  Run time   Memory
+===============  =============================  ======  =====  ==================  ================  ===================  =========  =======
+``csr``          4826901, SDC 50/20             31,154  46.6%  +1,068.3, +1,410.1  +46.4, +19.2      +56.2, +31.7         34.2 min   9.1 GB
+``result``       4826901, SDC 50/20             9,919   43.7%  +1,142.2, +1,477.6  +51.5, +18.3      +51.7, +27.7         13.3 min   3.8 GB
+``ingest``       c02b6cc, SDC 50/20             11,170  40.8%  +1,049.1, +1,689.2  +115.0, +26.8     untimed              75.0 min   12.3 GB
+``energyslice``  4826901, SDC 50/20             23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      no reset pin         33.8 min   7.8 GB
+``sched``        4826901, SDC 50/20             35,985  43.6%  +1,211.4, +1,474.8  +41.8, +17.5      +55.1, +36.6         46.6 min   10.7 GB
+``ctrl``         4826901, SDC 50/20             8,798   48.8%  +946.0, +1,367.5    +32.5, +18.2      +36.6, +23.3         11.8 min   6.5 GB
+``list``         4826901, SDC 50/20             21,814  41.9%  +576.6, +1,187.6    +55.1, +18.9      +68.9, +38.0         33.5 min   7.6 GB
+``pe``           4826901, SDC 50/20             16,552  41.5%  +894.2, +1,362.6    +141.3, +76.2     no reset pin         9.9 min    2.6 GB
+``rank``         4826901, SDC 50/20             13,080  41.4%  +45.9, +1,282.2     +41.0, +24.3      +55.0, +26.0         15.0 min   4.6 GB
+``nodecap``      4826901, SDC 50/20             6,465   43.9%  +1,015.0, +1,640.5  +69.8, +31.6      no reset pin         10.9 min   3.0 GB
+``fork``         37a943e, SDC 50/20             25,893  40.9%  +590.3, +1,210.8    +63.5, +30.0      untimed              54.1 min   8.1 GB
+``nodeseq``      4826901, SDC 50/20             1,423   44.9%  +1,834.2, +2,112.3  +37.6, +18.5      +39.7, +28.4         2.1 min    1.6 GB
+``mstop``        4826901, SDC 50/20             3,074   45.6%  +1,204.1, +1,576.0  +32.1, +20.3      +45.0, +31.0         2.8 min    2.1 GB
+``pathmem``      4826901, SDC 50/20             2,887   40.4%  +1,063.0, +1,443.0  +22.5, +25.1      +22.5, +25.1         6.4 min    2.2 GB
+``beta``         31253c8, SDC 50/20             21,254  40.4%  +42.1, +932.7       +89.3, +33.8      no reset pin         45 min     7.0 GB
+``chbuf``        4826901, SDC 50/20             21,783  42.2%  +393.8, +1,075.3    +46.8, +23.6      +46.8, +23.6         32.7 min   7.4 GB
+``llrslice``     c02b6cc, SDC 50/20             24,161  42.2%  +1,153.3, +1,746.9  +78.7, +28.8      no reset pin         51.0 min   9.2 GB
+``psum``         c62b725, SDC 50/20             20,702  39.3%  +1,318.0, +1,831.9  +81.3, +29.9      no reset pin         75 min     6.3 GB
+``sclresult``    4826901, SDC 50/20             12,803  51.1%  +1,355.8, +1,858.6  +35.0, +18.7      +36.2, +23.2         15.6 min   4.3 GB
+``crcpos``       4826901, SDC 50/20             14,226  39.3%  +1,220.5, +1,809.0  +38.6, +22.1      +41.7, +22.8         33.5 min   5.4 GB
+``crcfetch``     release 1.1                    16,983  51.7%  +1,023.2, +1,512.3  +46.1, +17.2      untimed              54 min     7.5 GB
+``crcapply``     4826901, SDC 50/20             13,882  41.2%  +980.6, +1,714.9    +61.6, +30.8      +73.2, +36.7         23.4 min   5.3 GB
+``crcpayload``   31253c8, SDC 50/20             28,055  39.7%  +1,256.5, +1,824.6  +90.5, +33.8      no reset pin         77 min     9.6 GB
+``crcfinal``     release 1.1                    19,150  44.4%  +1,461.0, +1,614.4  +40.0, +18.2      untimed              80 min     7.8 GB
+``csrmstop``     31253c8, SDC 50/20             34,188  43.2%  +607.6, +1,456.5    +62.2, +20.4      untimed              54.8 min   10.4 GB
+===============  =============================  ======  =====  ==================  ================  ===================  =========  =======
 
-The worst setup slack of these layouts is that of ``beta`` (+42.1 ps at WC), whose
-path report was not kept, then ``rank`` (+49.3 ps), on a path from ``half_q`` through
-the merge to ``order_o``. The worst hold slack is that of ``ctrl`` (+14.3 ps at BC).
+The worst setup slack of the passing layouts is that of ``beta`` (+42.1 ps at WC),
+whose path report was not kept, then ``rank`` (+45.9 ps), on a path from the
+``llr_i`` port to ``half_q``. The worst hold slack is that of ``sched`` (+17.5 ps
+at BC). Recovery has at least +1,449.4 ps (``csr`` at WC) in every run on 4826901, and
+the worst removal slack is +22.5 ps (``pathmem`` at WC).
 
-Every engine unit that the adaptive list changed (``nodecap``, ``ctrl``, ``psum``,
-``list`` with ``hnd_pmsort``, ``fork``, ``sclresult`` and ``llrslice``) passes on its
-RTL. ``chbuf`` passes on the RTL of commit 31253c8 with one hold buffer.
+Every engine unit that the adaptive list changed passes on its RTL, except ``fork``,
+whose run is untimed (``nodecap``, ``ctrl``, ``psum``, ``list`` with ``hnd_pmsort``,
+``sclresult`` and ``llrslice`` pass).
 
 ``sclresult`` now passes at the default 40% core. Under SDC 50/50 its inputs took 7,697
 hold buffers, which needed a 25% core. Under 50/20 the run at 40% took 639 and a run at
 25% on the same commit took 1,721 (13,911 cells, 33.6%, +1,332.5 and +35.3 ps at WC,
 16.9 min, 5.4 GB), so the build no longer sets its own utilization.
 
-``ingest`` is the present ``hnd_ingest_store`` with its six macros. Its run was stopped
-in detailed routing to free memory and taken up again from its global-routing result
-with the same make variables, so detailed routing and everything after it ran again,
-and its run time adds the steps of the two parts. ``csrmstop`` passes on the RTL of commit 31253c8, which is the present RTL of
-``hnd_csr_mstop``. Its run was stopped in detailed routing and taken up again from its
+``ingest`` is the present ``hnd_ingest_store`` with its six macros. Its last run was
+stopped in detailed routing to free memory and taken up again from its global-routing
+result with the same make variables, so detailed routing and everything after it ran
+again, and its run time adds the steps of the two parts. The last run of ``csrmstop``
+is on the RTL of commit 31253c8, which is the present RTL of ``hnd_csr_mstop``. It was
+stopped in detailed routing and taken up again from its
 clock-tree result with the same make variables, so global and detailed routing and
 everything after them ran again (46.7 min of the 54.8).
 

@@ -141,6 +141,13 @@ machine shared with layouts. The aim is half an hour.
        and coverage 1,074 s (278 passed, 2 known failures, 99.3% of lines, 99.7% of
        branches, 116 of 116 cover points), mutants 480 s (64 rows passed),
        formal-sva 144 s, formal 112 s, about 115 minutes of processor time in all
+   * - cae5fb3
+     - five (``taskset``), 3 to 7, beside one layout
+     - 1,689 s
+     - tables-check 1 s, model-test 28 s (62 passed), lint 42 s, elab 263 s, test
+       and coverage 1,009 s (278 passed, 2 known failures, 99.3% of lines, 99.7% of
+       branches, 116 of 116 cover points), mutants 229 s (64 rows passed),
+       formal-sva 99 s, formal 89 s, about 86 minutes of processor time in all
 
 Coverage
 --------

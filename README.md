@@ -165,9 +165,10 @@ Verification and Formal proofs.
 | The same, no-adaptive-list and no-early-termination builds | at least 0 | +461.1 ps and +391.8 ps (commit 670741b) | `make synth SYNTH_BUILDS="no_al no_et"` |
 | The same, engine with the adaptive list (`HND_NMAX` = 128) | at least 0 | +386.6 ps | `make synth SYNTH_BUILDS=engine` |
 | The same, scheduler and soft-bit store alone | at least 0 | +1,494.2 ps and +1,880.9 ps | `make synth SYNTH_BUILDS="sched ingest"` |
-| Layout builds that pass every check | all | 25 of 27 (misses) | `make pnr` |
+| Layout builds that pass every check, the reset timed | all | 20 of 27 (misses) | `make pnr` |
 | Worst setup slack of the passing layouts, WC | at least 0 | +42.1 ps (`beta`) | `make pnr` |
-| Worst hold slack of the passing layouts, BC | at least 0 | +14.3 ps (`ctrl`) | `make pnr` |
+| Worst hold slack of the passing layouts, BC | at least 0 | +17.5 ps (`sched`) | `make pnr` |
+| Worst recovery and removal slack of the passing layouts | at least 0 | +1,449.4 ps (`csr`, WC) and +22.5 ps (`pathmem`, WC) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
 | Register reset values and read-back, reduced netlist of commit 8761cf3 | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level cases on the reduced netlist of commit 8761cf3, same outputs as the RTL run | four | four | `make gate-top` |
@@ -176,7 +177,7 @@ Verification and Formal proofs.
 | Line and branch coverage | at least 90% | 99.3% and 99.7% (commit 37a943e) | `make coverage` |
 | Cover points hit | all | 116 of 116 (commit 37a943e) | `make coverage` |
 | Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 and M77 pending, of 68 (commit 37a943e) | `make mutants` |
-| `.ci/run` on a clean clone | half an hour (aim) | 3,187 s on two cores beside two full syntheses (commit 094615a, misses), 2,317 s on five beside a layout (commit 37a943e, misses) | `.ci/run` under `taskset` |
+| `.ci/run` on a clean clone | half an hour (aim) | 3,187 s on two cores beside two full syntheses (commit 094615a, misses), 2,317 s on five beside a layout (commit 37a943e, misses), 1,689 s on five beside a layout (commit cae5fb3) | `.ci/run` under `taskset` |
 | Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
 | Soak cases passed with the pre-screen, commit 670741b, four builds | all | 1,225 of 1,225 (1,200 with the pre-screen) | `scripts/soak.py` as `make soak` runs it, benches built beforehand |
 
@@ -200,11 +201,11 @@ Every item is a failing test, a missed target or work not yet done.
   with or without the metric stop (Hunedoara-SCL Decoder, Metric-stop tables, Results).
 - The plain build, which misses the slot budget in simulation, has not been synthesized at
   full size (Hunedoara-SCL Architecture, Synthesis).
-- Two of the 27 layout builds have no passing layout. Every run of `ratercv` and `code`
-  ended on memory or was stopped before the end of detailed routing
-  (Hunedoara-SCL Architecture, Layout runs).
-- Layouts run before the 20 ps hold uncertainty keep their SDC 50/50 results
-  (Hunedoara-SCL Architecture, Layout runs).
+- Seven of the 27 layout builds have no layout that passes with the reset timed. Every run
+  of `ratercv` and `code` ended on memory or was stopped before the end of detailed
+  routing, and the last runs of `ingest`, `fork`, `crcfetch`, `crcfinal` and `csrmstop`
+  were made before the reset was timed, so their recovery and removal checks have never
+  run (Hunedoara-SCL Architecture, Layout runs).
 - The gate-level runs cover only the reduced build, without timing, PBCH, the adaptive
   list or byte strobes (Hunedoara-SCL Verification, Gate-level runs).
 - Mutant M75 survives the two-state unit benches and cannot be proved equivalent by
@@ -233,6 +234,5 @@ Every item is a failing test, a missed target or work not yet done.
   timing of `top:mstop_classes`, the strobe cycles of `top:mix_strobe` and the
   walk-strobe windows of `top:screen_strobe_walk` and `top:screen_store` hold only while
   the design's timing stays as it is (Hunedoara-SCL Verification, Live registers).
-- `.ci/run` misses its half-hour aim on a shared machine (3,187 s on two cores, 2,317 s
-  on five beside a layout), and meets it on four free cores (1,780 s)
-  (Hunedoara-SCL Verification, Run times).
+- `.ci/run` misses its half-hour aim on two cores (3,187 s), and took 1,689 s to 2,317 s
+  on five cores beside a layout (Hunedoara-SCL Verification, Run times).
