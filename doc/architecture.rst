@@ -791,7 +791,7 @@ detailed routing.
 Layout runs
 ~~~~~~~~~~~
 
-20 of the 27 builds of ``make pnr`` have a layout that passes every check of the
+22 of the 27 builds of ``make pnr`` have a layout that passes every check of the
 present flow. The table gives the latest run of each build, with the cells after
 layout, the worst slack of each corner and the peak memory of detailed routing. Every
 build in it routed all its nets with no DRC violation. The runs on commit 4826901 used
@@ -820,7 +820,7 @@ Build            Run                            Cells   Util.  Setup WC, BC (ps)
 ``pe``           4826901, SDC 50/20             16,552  41.5%  +894.2, +1,362.6    +141.3, +76.2     no reset pin         9.9 min    2.6 GB
 ``rank``         4826901, SDC 50/20             13,080  41.4%  +45.9, +1,282.2     +41.0, +24.3      +55.0, +26.0         15.0 min   4.6 GB
 ``nodecap``      4826901, SDC 50/20             6,465   43.9%  +1,015.0, +1,640.5  +69.8, +31.6      no reset pin         10.9 min   3.0 GB
-``fork``         37a943e, SDC 50/20             25,893  40.9%  +590.3, +1,210.8    +63.5, +30.0      untimed              54.1 min   8.1 GB
+``fork``         4826901, SDC 50/20             25,895  40.9%  +591.6, +1,212.6    +42.2, +30.0      +42.2, +33.8         34.3 min   8.8 GB
 ``nodeseq``      4826901, SDC 50/20             1,423   44.9%  +1,834.2, +2,112.3  +37.6, +18.5      +39.7, +28.4         2.1 min    1.6 GB
 ``mstop``        4826901, SDC 50/20             3,074   45.6%  +1,204.1, +1,576.0  +32.1, +20.3      +45.0, +31.0         2.8 min    2.1 GB
 ``pathmem``      4826901, SDC 50/20             2,887   40.4%  +1,063.0, +1,443.0  +22.5, +25.1      +22.5, +25.1         6.4 min    2.2 GB
@@ -830,7 +830,7 @@ Build            Run                            Cells   Util.  Setup WC, BC (ps)
 ``psum``         c62b725, SDC 50/20             20,702  39.3%  +1,318.0, +1,831.9  +81.3, +29.9      no reset pin         75 min     6.3 GB
 ``sclresult``    4826901, SDC 50/20             12,803  51.1%  +1,355.8, +1,858.6  +35.0, +18.7      +36.2, +23.2         15.6 min   4.3 GB
 ``crcpos``       4826901, SDC 50/20             14,226  39.3%  +1,220.5, +1,809.0  +38.6, +22.1      +41.7, +22.8         33.5 min   5.4 GB
-``crcfetch``     release 1.1                    16,983  51.7%  +1,023.2, +1,512.3  +46.1, +17.2      untimed              54 min     7.5 GB
+``crcfetch``     4826901, SDC 50/20             12,280  43.3%  +1,014.4, +1,389.6  +51.0, +29.5      +51.0, +29.5         18.1 min   4.9 GB
 ``crcapply``     4826901, SDC 50/20             13,882  41.2%  +980.6, +1,714.9    +61.6, +30.8      +73.2, +36.7         23.4 min   5.3 GB
 ``crcpayload``   31253c8, SDC 50/20             28,055  39.7%  +1,256.5, +1,824.6  +90.5, +33.8      no reset pin         77 min     9.6 GB
 ``crcfinal``     release 1.1                    19,150  44.4%  +1,461.0, +1,614.4  +40.0, +18.2      untimed              80 min     7.8 GB
@@ -843,9 +843,9 @@ whose path report was not kept, then ``rank`` (+45.9 ps), on a path from the
 at BC). Recovery has at least +1,449.4 ps (``csr`` at WC) in every run on 4826901, and
 the worst removal slack is +22.5 ps (``pathmem`` at WC).
 
-Every engine unit that the adaptive list changed passes on its RTL, except ``fork``,
-whose run is untimed (``nodecap``, ``ctrl``, ``psum``, ``list`` with ``hnd_pmsort``,
-``sclresult`` and ``llrslice`` pass).
+Every engine unit that the adaptive list changed (``nodecap``, ``ctrl``, ``psum``,
+``list`` with ``hnd_pmsort``, ``fork``, ``sclresult`` and ``llrslice``) passes on its
+RTL.
 
 ``sclresult`` now passes at the default 40% core. Under SDC 50/50 its inputs took 7,697
 hold buffers, which needed a 25% core. Under 50/20 the run at 40% took 639 and a run at
