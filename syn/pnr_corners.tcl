@@ -15,7 +15,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Recovery and removal per corner. A build without any is reported as such and fails.
+# Recovery and removal per corner, or none where no reset pin is timed
 foreach corner $::env(CORNERS) {
   foreach {check flag} {recovery max removal min} {
     set ends [find_timing_paths -path_group asynchronous -scenes $corner -path_delay $flag \
