@@ -746,7 +746,8 @@ timed together. A build passes when every net is routed, the router reports no D
 violation, neither corner has negative setup, hold, recovery or removal slack, and
 every reset pin of a flop has a recovery and a removal check.
 ``scripts/pnr_report.py`` prints these figures with the cell count, area, utilization
-and run time, and fails on a missing report or a line it cannot read. Each build starts
+and run time, and fails on a missing report, a line it cannot read or a line that
+repeats. Each build starts
 from an empty folder under ``build/pnr``. Two builds set flow options of their own
 in ``syn/pnr.mk``, each with its reason there: ``crcfinal`` places its 3,168 pins one
 track apart, and ``ingest`` repairs hold to 60 ps on the write data of its macros.

@@ -14,6 +14,7 @@ SLACK_LINE = re.compile(r"slack (\w+) (setup|hold) worst (-?[\d.]+(?:e[+-]?\d+)?
 RESET_LINE = re.compile(r"slack (\w+) (recovery|removal) (?:worst (-?[\d.]+(?:e[+-]?\d+)?)|none)$")
 PINS_LINE = re.compile(r"reset pins (\d+) untimed (\d+)$")
 NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
+LINE_KINDS = (SLACK_LINE, RESET_LINE, PINS_LINE, NETS_LINE)
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 
 
@@ -42,26 +43,56 @@ def read_corners(path, report):
     nets = pins = None
     if not path.is_file():
         return slack, pins, nets
+    seen = set()
     for text in path.read_text().splitlines():
         if not text.strip():
             continue
-        match = SLACK_LINE.match(text)
-        if match:
-            slack[(match[1], match[2])] = (float(match[3]), float(match[4]))
+        match = next(filter(None, (kind.match(text) for kind in LINE_KINDS)), None)
+        if match is None:
+            report.missing("unparsed line", repr(text[:40]))
             continue
-        match = RESET_LINE.match(text)
-        if match:
-            slack[(match[1], match[2])] = None if match[3] is None else float(match[3])
+
+        # A second line of one kind would hide the first, so it fails
+        key = (match[1], match[2]) if text.startswith("slack ") else match.re
+        if key in seen:
+            report.missing("repeated line", repr(text[:40]))
             continue
-        match = PINS_LINE.match(text)
-        if match:
+        seen.add(key)
+        if match.re is SLACK_LINE:
+            slack[key] = (float(match[3]), float(match[4]))
+        elif match.re is RESET_LINE:
+            slack[key] = None if match[3] is None else float(match[3])
+        elif match.re is PINS_LINE:
             pins = (int(match[1]), int(match[2]))
-            continue
-        match = NETS_LINE.match(text)
-        if match:
+        else:
             nets = (int(match[1]), int(match[2]))
+    return slack, pins, nets
+    seen = set()
+    for text in path.read_text().splitlines():
+        if not text.strip():
             continue
-        report.missing("unparsed line", repr(text[:40]))
+        match = SLACK_LINE.match(text) or RESET_LINE.match(text)
+        key = (match[1], match[2]) if match else None
+        if match is None:
+            match = PINS_LINE.match(text) or NETS_LINE.match(text)
+            key = text.split()[0] if match else None
+        if match is None:
+            report.missing("unparsed line", repr(text[:40]))
+            continue
+
+        # A second line of one kind would hide the first, so it fails
+        if key in seen:
+            report.missing("repeated line", repr(text[:40]))
+            continue
+        seen.add(key)
+        if key == "reset":
+            pins = (int(match[1]), int(match[2]))
+        elif key == "nets":
+            nets = (int(match[1]), int(match[2]))
+        elif match.re is SLACK_LINE:
+            slack[key] = (float(match[3]), float(match[4]))
+        else:
+            slack[key] = None if match[3] is None else float(match[3])
     return slack, pins, nets
 
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Self-tests of the layout report and of the runner's known-failure rule (python3 scripts/test_scripts.py)."""
+"""Self-tests of the layout report and of the known-failure rule of the test runner."""
 import importlib.util
 import json
 import pathlib
@@ -48,8 +48,8 @@ STEP_LOGS = {
     "5_2_route.log": "Elapsed time: 1:02:13.40[h:]min:sec. CPU time: user 9012.11 sys 40.02 (241%). Peak memory: 8412096KB.\n",
 }
 
-FIGURES = ["routed nets", "router DRC", "reset pins", "unparsed line", "cells", "macros", "area um^2",
-           "utilization %", "flow run time"]
+FIGURES = ["routed nets", "router DRC", "reset pins", "unparsed line", "repeated line", "cells", "macros",
+           "area um^2", "utilization %", "flow run time"]
 FIGURES += [f"{check} slack {corner}" for corner in ("WC", "BC")
             for check in ("setup", "hold", "recovery", "removal")]
 
@@ -106,7 +106,8 @@ class LayoutReport(unittest.TestCase):
         self.assertEqual(result.returncode, 0, result.stdout)
         self.assertEqual(result.stdout.splitlines()[-1], f"pnr {BUILD}: PASSED")
         status = figure_lines(result)
-        self.assertEqual(sorted(status), sorted(f for f in FIGURES if f != "unparsed line"), result.stdout)
+        expected = [f for f in FIGURES if f not in ("unparsed line", "repeated line")]
+        self.assertEqual(sorted(status), sorted(expected), result.stdout)
         self.assertTrue(all(s == ["pass"] for s in status.values()), result.stdout)
 
     def assert_fails(self, result, *figures):
@@ -133,6 +134,15 @@ class LayoutReport(unittest.TestCase):
     def test_negative_removal_at_bc(self):
         lines = corners({"slack BC removal": "slack BC removal worst -4.10"})
         self.assert_fails(layout_report(lines), "removal slack BC")
+
+    def test_repeated_slack_line(self):
+        lines = corners({"slack BC hold": "slack BC hold worst -9.00 total_negative -9.00"},
+                        extra=["slack BC hold worst 2.00 total_negative 0.00"])
+        self.assert_fails(layout_report(lines), "hold slack BC", "repeated line")
+
+    def test_repeated_reset_pins_line(self):
+        lines = corners({"reset pins": "reset pins 12 untimed 4"}, extra=["reset pins 12 untimed 0"])
+        self.assert_fails(layout_report(lines), "reset pins", "repeated line")
 
     def test_negative_recovery_at_wc(self):
         lines = corners({"slack WC recovery": "slack WC recovery worst -31.62"})
