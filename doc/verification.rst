@@ -59,10 +59,10 @@ Known failures
 ~~~~~~~~~~~~~~
 
 A listed run may fail on its budget verdict and nothing else. Every testbench that holds
-a run to a cycle budget (the engine, scheduler, code and CRC unit benches and the
-top-level bench, each with its build variants) prints its measure lines as soon as it
-has them, but judges the budget only after every other check of the run has passed. A
-miss then ends the run with one ``$fatal`` whose message starts with ``budget miss:``.
+a run to a cycle budget (the engine, scheduler, code, CRC and rate-recovery unit benches
+and the top-level bench, each with its build variants) keeps its measured figures and
+judges the budget only after every other check of the run has passed. A miss then ends
+the run with one ``$fatal`` whose message starts with ``budget miss:``.
 ``scripts/run_tests.py`` reports a failed listed run as ``KNOWN FAILURE`` only if the
 simulator exited with 1 and the log holds no pass mark, no time-out and exactly two
 error lines, which are that ``$fatal`` and the ``$stop`` line that Verilator prints

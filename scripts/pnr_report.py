@@ -158,7 +158,7 @@ def main():
             report.line(label, f"{worst:.1f} ps (tns {tns:.1f})", worst >= 0.0)
 
     # Reset pins, each with a recovery and a removal check at both corners. Only a build
-    # with no resettable flop (the PE array) may have no such check.
+    # with no resettable flop may have no such check.
     if pins is None:
         report.missing("reset pins", "6_corners.rpt: no reset line")
     else:

@@ -65,9 +65,7 @@ def outcome(ok, listed, known_cause):
 
 
 def budget_miss_only(log):
-    """Whether a failed run ended on a budget miss and nothing else: its log holds no pass
-    mark and no time-out, exactly two error lines (the $fatal with the marker and the $stop
-    that Verilator prints for it), and the simulator's exit code 1."""
+    """Whether a failed run ended on its budget verdict and nothing else."""
     text = log.read_text(errors="replace") if log.exists() else ""
     lines = text.splitlines()
     errors = [line for line in lines if "%Error" in line or "%Fatal" in line]
@@ -266,10 +264,9 @@ def main():
         known_failed += status == "KNOWN FAILURE"
         failed += status in ("FAIL", "UNEXPECTED PASS")
         print(f"{status:15s} {test}  ({os.path.relpath(log, ROOT)})")
-    # The coverage checks and gate-level runs are listed beside the tests and reported by
-    # scripts/coverage.py and make gate
+    # The coverage checks are listed beside the tests and reported by scripts/coverage.py
     for test in sorted(known) if not args.benches else []:
-        if not test.startswith(("coverage:", "gate:")) and test not in {r[0] for r in results}:
+        if not test.startswith("coverage:") and test not in {r[0] for r in results}:
             print(f"{'FAIL':15s} {test}  (listed as a known failure but not run)")
             failed += 1
     print(f"known failures (listed in dv/known_failures.txt): {known_failed}")

@@ -732,9 +732,8 @@ module tb_top
   localparam int unsigned DecodeCycleLimit = 800;
   localparam int unsigned ShortPassCycleLimit = 450;
 
-  // Budget misses of the measured slots. They fail the case only at its end, once every other
-  // check has passed, because the test runner takes a listed run as a known failure only when
-  // this verdict is all that failed.
+  // Budget misses of the measured slots, failed only at the end of the case after every other
+  // check
   int    budget_misses = 0;
   string budget_first;
 

@@ -1211,8 +1211,7 @@ module tb_engine;
       $fatal(1, "the shared PEs were not exercised");
     end
 
-    // Decode budget, judged after every other check. The test runner takes a listed run as a
-    // known failure only when it ends on a budget miss.
+    // Decode budget, judged after every other check
     if (grid != "") begin
       if (budget_jobs == 0) $fatal(1, "no N = 512 decode measured");
       $display("measure: %0d decodes of N = 512, worst %0d cycles (K = %0d, E = %0d), limit %0d",

@@ -139,6 +139,8 @@ module tb_ratercv;
   int        ties;
   int        picks         [NumEngines];
   int        max_cycles    [         5] [NMaxLog+1];
+  int        budget_misses;
+  string     budget_first;
   longint    abort_at;
 
   function automatic int expected_engine();
@@ -242,7 +244,11 @@ module tb_ratercv;
         cycles = int'(cycle - cur_fire);
         if (!cur_stalled) begin
           if (cycles > (CceBeats << al) + big_n / Lanes + 30) begin
-            $fatal(1, "AL %0d N %0d took %0d cycles", 1 << al, big_n, cycles);
+            if (budget_misses == 0) begin
+              budget_first = $sformatf("AL %0d N %0d took %0d cycles, limit %0d", 1 << al, big_n,
+                                       cycles, (CceBeats << al) + big_n / Lanes + 30);
+            end
+            budget_misses++;
           end
           if (cycles > max_cycles[al][cur_job.n_log]) max_cycles[al][cur_job.n_log] = cycles;
         end
@@ -414,6 +420,7 @@ module tb_ratercv;
     region        = 0;
     gap_percent   = 0;
     abort_per_10k = 0;
+    budget_misses = 0;
     foreach (picks[e]) picks[e] = 0;
     foreach (max_cycles[a, n]) max_cycles[a][n] = 0;
     foreach (buf_free_at[e, b]) buf_free_at[e][b] = 0;
@@ -501,6 +508,9 @@ module tb_ratercv;
              aborts, ties, picks[0], picks[1]);
     $display("%0d saturating loads, combining clipped %0d times high and %0d times low", sat_loads,
              clip_high, clip_low);
+    if (budget_misses != 0) begin
+      $fatal(1, "budget miss: %s (%0d loads over the limit)", budget_first, budget_misses);
+    end
     $display("TEST PASSED");
     $finish;
   end
