@@ -135,15 +135,6 @@ class LayoutReport(unittest.TestCase):
         lines = corners({"slack BC removal": "slack BC removal worst -4.10"})
         self.assert_fails(layout_report(lines), "removal slack BC")
 
-    def test_repeated_slack_line(self):
-        lines = corners({"slack BC hold": "slack BC hold worst -9.00 total_negative -9.00"},
-                        extra=["slack BC hold worst 2.00 total_negative 0.00"])
-        self.assert_fails(layout_report(lines), "hold slack BC", "repeated line")
-
-    def test_repeated_reset_pins_line(self):
-        lines = corners({"reset pins": "reset pins 12 untimed 4"}, extra=["reset pins 12 untimed 0"])
-        self.assert_fails(layout_report(lines), "reset pins", "repeated line")
-
     def test_negative_recovery_at_wc(self):
         lines = corners({"slack WC recovery": "slack WC recovery worst -31.62"})
         self.assert_fails(layout_report(lines), "recovery slack WC")
@@ -171,6 +162,15 @@ class LayoutReport(unittest.TestCase):
         self.assert_fails(layout_report(corners(drop=["slack BC removal"])), "removal slack BC")
 
     # report format
+
+    def test_repeated_slack_line(self):
+        lines = corners({"slack BC hold": "slack BC hold worst -9.00 total_negative -9.00"},
+                        extra=["slack BC hold worst 2.00 total_negative 0.00"])
+        self.assert_fails(layout_report(lines), "hold slack BC", "repeated line")
+
+    def test_repeated_reset_pins_line(self):
+        lines = corners({"reset pins": "reset pins 12 untimed 4"}, extra=["reset pins 12 untimed 0"])
+        self.assert_fails(layout_report(lines), "reset pins", "repeated line")
 
     def test_unparsed_line(self):
         lines = corners(extra=["Warning: no clock reaches pin rst_ni"])
