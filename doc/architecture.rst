@@ -747,14 +747,13 @@ violation, neither corner has negative setup, hold, recovery or removal slack, a
 every reset pin of a flop has a recovery and a removal check.
 ``scripts/pnr_report.py`` prints these figures with the cell count, area, utilization
 and run time, and fails on a missing report, a line it cannot read or a line that
-repeats. Each build starts
-from an empty folder under ``build/pnr``. Two builds set flow options of their own
+repeats. Each build starts from an empty folder under ``build/pnr``. Two builds set flow options of their own
 in ``syn/pnr.mk``, each with its reason there: ``crcfinal`` places its 3,168 pins one
 track apart, and ``ingest`` repairs hold to 60 ps on the write data of its macros.
 
 The SDC gives 50 ps of clock uncertainty on setup and 20 ps on hold, with its reason
-in the SDC. With 20 ps on hold the ``psum`` run needed no hold buffer after clock tree
-synthesis (1,069 at 50 ps), and ``ratercv`` needed 248 (about 12,000 at 50 ps).
+in the SDC. With 20 ps on hold the ``psum`` run needs no hold buffer after clock tree
+synthesis and ``ratercv`` 667, where earlier runs at 50 ps took 1,069 and about 12,000.
 
 Hold at the unit ports needs the most care. The SDC gives every input a 20 ps minimum
 delay, which is right against an ideal clock, but once the tree is built our capture
@@ -765,11 +764,10 @@ unit's earliest flop (``set_input_delay -reference_pin``, in ``syn/pnr_cts.tcl``
 writes its values to ``4_input_hold.rpt``. A neighbour on the same tree launches no
 earlier than that, and the maximum input delays also count from that pin, which is
 stricter. Note that this holds at the top only while no
-neighbour's flop sees a shorter insertion delay than the unit's own smallest. Most
-runs under Layout runs used the older fixed-value form of the hook, which added the
-earliest insertion delay plus clock-to-Q at the fast corner to every input. On the
-clock tree of ``sclresult`` that form left 1,742 end points below zero hold slack at
-WC, where the reference pin leaves 106.
+neighbour's flop sees a shorter insertion delay than the unit's own smallest. An
+earlier form of the hook added the earliest insertion delay plus clock-to-Q at the
+fast corner to every input. On the clock tree of ``sclresult`` that form left 1,742
+end points below zero hold slack at WC, where the reference pin leaves 106.
 
 The reset needs the same care. In ``hnd_top`` the raw ``rst_ni`` only reaches the
 two-flop synchronizer, so it has a false path there. In every layout build, though,
@@ -780,7 +778,10 @@ synthesis, and its recovery and removal checks are timed at both corners from
 placement on. The final report (``6_corners.rpt``) gives the
 worst recovery and removal slack of each corner and counts the asynchronous pins
 that no tie cell holds and that have no recovery or removal slack, and a build with
-such a pin fails.
+such a pin fails. The resizer takes these checks as it takes the others, so the hold
+repair after clock tree synthesis and after global routing also repairs removal, and
+the setup repair recovery. In ``fork``, for example, clock tree synthesis found its
+three reset pins below the 20 ps margin and put two hold buffers on the reset net.
 
 A port shares no clock path with its capture flop, so unit inputs still take hold
 buffers at BC. Hold is repaired to a 20 ps margin, because the last repair runs after
@@ -792,90 +793,67 @@ detailed routing.
 Layout runs
 ~~~~~~~~~~~
 
-22 of the 27 builds of ``make pnr`` have a layout that passes every check of the
-present flow. The table gives the latest run of each build, with the cells after
-layout, the worst slack of each corner and the peak memory of detailed routing. Every
-build in it routed all its nets with no DRC violation. The runs on commit 4826901 used
-the present flow, in which the reset of a unit is timed as described above. Seven
-builds have no resettable flop in their synthesized netlists (``energyslice``,
-``nodecap``, ``pe``, ``beta``, ``llrslice``, ``crcpayload`` and ``psum``), so timing the
-reset changes nothing in their layout, and ``beta``, ``llrslice``, ``crcpayload`` and
-``psum`` keep their earlier runs (``energyslice`` came out of the present flow with the
-same cells and slacks as its earlier run). The rows marked untimed are runs from before
-the reset was timed, so those builds do not pass until they are laid out again. The runs
-marked SDC 50/20 used the present SDC, and every other run used 50 ps of uncertainty on
-both setup and hold (SDC 50/50). The engine units are at N_MAX = 128 and ``llrslice`` at
-64. The runs on commits 4826901 and c02b6cc used the reference-pin hook, and the others
-its fixed-value form. A dash marks a figure that was not recorded.
+Every one of the 27 builds of ``make pnr`` has a layout that passes every check of
+the present flow. The table gives the latest run of each build, with the cells after
+layout, the worst slack of each corner and the peak memory of the run, which is that
+of detailed routing. The runs were made on commits 4826901, 8287cb9 and b3d980b, which
+differ only in comments of the flow and in the report script, and the present
+``scripts/pnr_report.py`` passes every one of them. Seven builds have no resettable
+flop in their synthesized netlists (``energyslice``, ``nodecap``, ``pe``, ``beta``,
+``llrslice``, ``crcpayload`` and ``psum``), so their reports have no reset pin and no
+recovery or removal check. The engine units are at N_MAX = 128 and ``llrslice`` at 64.
+Each run had three or four cores and shared the machine with one or two other runs,
+so the run times are a guide only.
 
-===============  =============================  ======  =====  ==================  ================  ===================  =========  =======
-Build            Run                            Cells   Util.  Setup WC, BC (ps)   Hold WC, BC (ps)  Removal WC, BC (ps)  Run time   Memory
-===============  =============================  ======  =====  ==================  ================  ===================  =========  =======
-``csr``          4826901, SDC 50/20             31,154  46.6%  +1,068.3, +1,410.1  +46.4, +19.2      +56.2, +31.7         34.2 min   9.1 GB
-``result``       4826901, SDC 50/20             9,919   43.7%  +1,142.2, +1,477.6  +51.5, +18.3      +51.7, +27.7         13.3 min   3.8 GB
-``ingest``       c02b6cc, SDC 50/20             11,170  40.8%  +1,049.1, +1,689.2  +115.0, +26.8     untimed              75.0 min   12.3 GB
-``energyslice``  4826901, SDC 50/20             23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      no reset pin         33.8 min   7.8 GB
-``sched``        4826901, SDC 50/20             35,985  43.6%  +1,211.4, +1,474.8  +41.8, +17.5      +55.1, +36.6         46.6 min   10.7 GB
-``ctrl``         4826901, SDC 50/20             8,798   48.8%  +946.0, +1,367.5    +32.5, +18.2      +36.6, +23.3         11.8 min   6.5 GB
-``list``         4826901, SDC 50/20             21,814  41.9%  +576.6, +1,187.6    +55.1, +18.9      +68.9, +38.0         33.5 min   7.6 GB
-``pe``           4826901, SDC 50/20             16,552  41.5%  +894.2, +1,362.6    +141.3, +76.2     no reset pin         9.9 min    2.6 GB
-``rank``         4826901, SDC 50/20             13,080  41.4%  +45.9, +1,282.2     +41.0, +24.3      +55.0, +26.0         15.0 min   4.6 GB
-``nodecap``      4826901, SDC 50/20             6,465   43.9%  +1,015.0, +1,640.5  +69.8, +31.6      no reset pin         10.9 min   3.0 GB
-``fork``         4826901, SDC 50/20             25,895  40.9%  +591.6, +1,212.6    +42.2, +30.0      +42.2, +33.8         34.3 min   8.8 GB
-``nodeseq``      4826901, SDC 50/20             1,423   44.9%  +1,834.2, +2,112.3  +37.6, +18.5      +39.7, +28.4         2.1 min    1.6 GB
-``mstop``        4826901, SDC 50/20             3,074   45.6%  +1,204.1, +1,576.0  +32.1, +20.3      +45.0, +31.0         2.8 min    2.1 GB
-``pathmem``      4826901, SDC 50/20             2,887   40.4%  +1,063.0, +1,443.0  +22.5, +25.1      +22.5, +25.1         6.4 min    2.2 GB
-``beta``         31253c8, SDC 50/20             21,254  40.4%  +42.1, +932.7       +89.3, +33.8      no reset pin         45 min     7.0 GB
-``chbuf``        4826901, SDC 50/20             21,783  42.2%  +393.8, +1,075.3    +46.8, +23.6      +46.8, +23.6         32.7 min   7.4 GB
-``llrslice``     c02b6cc, SDC 50/20             24,161  42.2%  +1,153.3, +1,746.9  +78.7, +28.8      no reset pin         51.0 min   9.2 GB
-``psum``         c62b725, SDC 50/20             20,702  39.3%  +1,318.0, +1,831.9  +81.3, +29.9      no reset pin         75 min     6.3 GB
-``sclresult``    4826901, SDC 50/20             12,803  51.1%  +1,355.8, +1,858.6  +35.0, +18.7      +36.2, +23.2         15.6 min   4.3 GB
-``crcpos``       4826901, SDC 50/20             14,226  39.3%  +1,220.5, +1,809.0  +38.6, +22.1      +41.7, +22.8         33.5 min   5.4 GB
-``crcfetch``     4826901, SDC 50/20             12,280  43.3%  +1,014.4, +1,389.6  +51.0, +29.5      +51.0, +29.5         18.1 min   4.9 GB
-``crcapply``     4826901, SDC 50/20             13,882  41.2%  +980.6, +1,714.9    +61.6, +30.8      +73.2, +36.7         23.4 min   5.3 GB
-``crcpayload``   31253c8, SDC 50/20             28,055  39.7%  +1,256.5, +1,824.6  +90.5, +33.8      no reset pin         77 min     9.6 GB
-``crcfinal``     release 1.1                    19,150  44.4%  +1,461.0, +1,614.4  +40.0, +18.2      untimed              80 min     7.8 GB
-``csrmstop``     31253c8, SDC 50/20             34,188  43.2%  +607.6, +1,456.5    +62.2, +20.4      untimed              54.8 min   10.4 GB
-===============  =============================  ======  =====  ==================  ================  ===================  =========  =======
+===============  =======  ======  =====  ==================  ================  ===================  ========  =======
+Build            Run      Cells   Util.  Setup WC, BC (ps)   Hold WC, BC (ps)  Removal WC, BC (ps)  Run time  Memory
+===============  =======  ======  =====  ==================  ================  ===================  ========  =======
+``csr``          4826901  31,154  46.6%  +1,068.3, +1,410.1  +46.4, +19.2      +56.2, +31.7         34.2 min  9.1 GB
+``csrmstop``     b3d980b  34,205  43.2%  +697.6, +1,503.7    +66.9, +20.2      +73.0, +43.4         26.0 min  10.9 GB
+``result``       4826901  9,919   43.7%  +1,142.2, +1,477.6  +51.5, +18.3      +51.7, +27.7         13.3 min  3.8 GB
+``ratercv``      b3d980b  35,281  41.8%  +1,115.2, +1,474.1  +51.0, +18.3      +51.0, +29.2         41.1 min  12.5 GB
+``code``         b3d980b  31,527  41.9%  +853.3, +1,544.6    +53.2, +23.3      +61.9, +37.5         20.8 min  10.4 GB
+``ingest``       8287cb9  11,406  40.8%  +1,044.4, +1,707.4  +84.3, +39.1      +294.4, +134.7       11.5 min  12.3 GB
+``energyslice``  4826901  23,275  40.6%  +1,147.6, +1,706.4  +84.3, +31.6      no reset pin         33.8 min  7.8 GB
+``sched``        4826901  35,985  43.6%  +1,211.4, +1,474.8  +41.8, +17.5      +55.1, +36.6         46.6 min  10.7 GB
+``ctrl``         4826901  8,798   48.8%  +946.0, +1,367.5    +32.5, +18.2      +36.6, +23.3         11.8 min  6.5 GB
+``list``         4826901  21,814  41.9%  +576.6, +1,187.6    +55.1, +18.9      +68.9, +38.0         33.5 min  7.6 GB
+``pe``           4826901  16,552  41.5%  +894.2, +1,362.6    +141.3, +76.2     no reset pin         9.9 min   2.6 GB
+``llrslice``     b3d980b  24,167  42.2%  +1,144.1, +1,737.9  +71.2, +28.7      no reset pin         24.2 min  8.7 GB
+``crcpos``       4826901  14,226  39.3%  +1,220.5, +1,809.0  +38.6, +22.1      +41.7, +22.8         33.5 min  5.4 GB
+``crcfetch``     4826901  12,280  43.3%  +1,014.4, +1,389.6  +51.0, +29.5      +51.0, +29.5         18.1 min  4.9 GB
+``crcapply``     4826901  13,882  41.2%  +980.6, +1,714.9    +61.6, +30.8      +73.2, +36.7         23.4 min  5.3 GB
+``crcpayload``   b3d980b  28,026  39.6%  +1,305.8, +1,789.7  +90.4, +33.8      no reset pin         34.9 min  10.0 GB
+``crcfinal``     8287cb9  18,145  42.9%  +1,336.3, +1,544.9  +38.9, +24.3      +38.9, +24.3         19.0 min  10.2 GB
+``rank``         4826901  13,080  41.4%  +45.9, +1,282.2     +41.0, +24.3      +55.0, +26.0         15.0 min  4.6 GB
+``nodecap``      4826901  6,465   43.9%  +1,015.0, +1,640.5  +69.8, +31.6      no reset pin         10.9 min  3.0 GB
+``beta``         b3d980b  21,245  40.4%  +28.3, +923.4       +89.2, +33.8      no reset pin         20.1 min  7.3 GB
+``fork``         4826901  25,895  40.9%  +591.6, +1,212.6    +42.2, +30.0      +42.2, +33.8         34.3 min  8.8 GB
+``chbuf``        4826901  21,783  42.2%  +393.8, +1,075.3    +46.8, +23.6      +46.8, +23.6         32.7 min  7.4 GB
+``mstop``        4826901  3,074   45.6%  +1,204.1, +1,576.0  +32.1, +20.3      +45.0, +31.0         2.8 min   2.1 GB
+``pathmem``      4826901  2,887   40.4%  +1,063.0, +1,443.0  +22.5, +25.1      +22.5, +25.1         6.4 min   2.2 GB
+``psum``         b3d980b  20,706  39.3%  +1,256.1, +1,837.4  +80.5, +29.7      no reset pin         18.2 min  7.2 GB
+``nodeseq``      4826901  1,423   44.9%  +1,834.2, +2,112.3  +37.6, +18.5      +39.7, +28.4         2.1 min   1.6 GB
+``sclresult``    4826901  12,803  51.1%  +1,355.8, +1,858.6  +35.0, +18.7      +36.2, +23.2         15.6 min  4.3 GB
+===============  =======  ======  =====  ==================  ================  ===================  ========  =======
 
-The worst setup slack of the passing layouts is that of ``beta`` (+42.1 ps at WC),
-whose path report was not kept, then ``rank`` (+45.9 ps), on a path from the
-``llr_i`` port to ``half_q``. The worst hold slack is that of ``sched`` (+17.5 ps
-at BC). Recovery has at least +1,449.4 ps (``csr`` at WC) in every run on 4826901, and
-the worst removal slack is +22.5 ps (``pathmem`` at WC).
+The worst setup slack is that of ``beta`` (+28.3 ps at WC), on a path from the
+``place_now_src_i`` port straight through to the ``info_o`` port, then ``rank``
+(+45.9 ps), on a path from the ``llr_i`` port to ``half_q``. The worst hold slack is
+that of ``sched`` (+17.5 ps at BC). Recovery has at least +1,393.6 ps (``csrmstop`` at
+WC), and the worst removal slack is +22.5 ps (``pathmem`` at WC).
 
 Every engine unit that the adaptive list changed (``nodecap``, ``ctrl``, ``psum``,
 ``list`` with ``hnd_pmsort``, ``fork``, ``sclresult`` and ``llrslice``) passes on its
 RTL.
 
-``sclresult`` now passes at the default 40% core. Under SDC 50/50 its inputs took 7,697
-hold buffers, which needed a 25% core. Under 50/20 the run at 40% took 639 and a run at
-25% on the same commit took 1,721 (13,911 cells, 33.6%, +1,332.5 and +35.3 ps at WC,
-16.9 min, 5.4 GB), so the build no longer sets its own utilization.
+``sclresult`` passes at the default 40% core with 794 hold buffers after clock tree
+synthesis. Under 50 ps of hold uncertainty its inputs took 7,697, which needed a 25%
+core.
 
-``ingest`` is the present ``hnd_ingest_store`` with its six macros. Its last run was
-stopped in detailed routing to free memory and taken up again from its global-routing
-result with the same make variables, so detailed routing and everything after it ran
-again, and its run time adds the steps of the two parts. The last run of ``csrmstop``
-is on the RTL of commit 31253c8, which is the present RTL of ``hnd_csr_mstop``. It was
-stopped in detailed routing and taken up again from its
-clock-tree result with the same make variables, so global and detailed routing and
-everything after them ran again (46.7 min of the 54.8).
-
-The two builds below have never finished.
-
-* ``ratercv``: every run ended on memory in the second detailed-routing pass (13.1 GB
-  on commit 33e74ab, stopped at 12.8 GB on commit c62b725, both at 30% core), never on
-  a routing fault. Its first pass leaves about 15,700 violations, most of them
-  end-of-line faults on M2, of the same kind as the 19,927 of ``crcpayload``, which then
-  routes clean. Up to global routing on commit 670741b its densest cells (the lane
-  crossbar after the bank reads) carry 16.6 signal pins per um\ :sup:`2` over 20 um,
-  against 21.7 in ``crcpayload`` and 16.4 in ``chbuf``, so no congested region sets it
-  apart. The build is back at the default 40% core (679 hold buffers, M2 at 40.9%, no
-  overflow) and still needs one detailed route with about 13 GB to itself.
-* ``code``: at 40% it gets through global routing with no overflow at 38,873 cells and
-  46.5% utilization, with +934.6 ps of setup slack at WC and +20.1 ps of hold slack
-  after it, and its detailed routing was stopped before it finished.
+``ratercv`` is the largest router load. Its first detailed-routing pass leaves 15,765
+violations, most of them end-of-line faults on M2, which the later passes bring to 117,
+8 and 0. At 12.5 GB it needs the most memory of any build.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~

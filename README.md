@@ -165,10 +165,10 @@ Verification and Formal proofs.
 | The same, no-adaptive-list and no-early-termination builds | at least 0 | +461.1 ps and +391.8 ps (commit 670741b) | `make synth SYNTH_BUILDS="no_al no_et"` |
 | The same, engine with the adaptive list (`HND_NMAX` = 128) | at least 0 | +386.6 ps | `make synth SYNTH_BUILDS=engine` |
 | The same, scheduler and soft-bit store alone | at least 0 | +1,494.2 ps and +1,880.9 ps | `make synth SYNTH_BUILDS="sched ingest"` |
-| Layout builds that pass every check, the reset timed | all | 22 of 27 (misses) | `make pnr` |
-| Worst setup slack of the passing layouts, WC | at least 0 | +42.1 ps (`beta`) | `make pnr` |
-| Worst hold slack of the passing layouts, BC | at least 0 | +17.5 ps (`sched`) | `make pnr` |
-| Worst recovery and removal slack of the passing layouts | at least 0 | +1,449.4 ps (`csr`, WC) and +22.5 ps (`pathmem`, WC) | `make pnr` |
+| Layout builds that pass every check, the reset timed | all | 27 of 27 (commits 4826901, 8287cb9 and b3d980b) | `make pnr` |
+| Worst setup slack of the layouts, WC | at least 0 | +28.3 ps (`beta`) | `make pnr` |
+| Worst hold slack of the layouts, BC | at least 0 | +17.5 ps (`sched`) | `make pnr` |
+| Worst recovery and removal slack of the layouts | at least 0 | +1,393.6 ps (`csrmstop`, WC) and +22.5 ps (`pathmem`, WC) | `make pnr` |
 | Control outputs known after reset from X, reduced netlist of commit 8761cf3 | all six | all six | `make gate-reset` |
 | Register reset values and read-back, reduced netlist of commit 8761cf3 | nine registers | nine, and ten read back | `make gate-regs` |
 | Top-level cases on the reduced netlist of commit 8761cf3, same outputs as the RTL run | four | four | `make gate-top` |
@@ -201,11 +201,6 @@ Every item is a failing test, a missed target or work not yet done.
   with or without the metric stop (Hunedoara-SCL Decoder, Metric-stop tables, Results).
 - The plain build, which misses the slot budget in simulation, has not been synthesized at
   full size (Hunedoara-SCL Architecture, Synthesis).
-- Five of the 27 layout builds have no layout that passes with the reset timed. Every run
-  of `ratercv` and `code` ended on memory or was stopped before the end of detailed
-  routing, and the last runs of `ingest`, `crcfinal` and `csrmstop` were made before the
-  reset was timed, so their recovery and removal checks have never run
-  (Hunedoara-SCL Architecture, Layout runs).
 - The gate-level runs cover only the reduced build, without timing, PBCH, the adaptive
   list or byte strobes (Hunedoara-SCL Verification, Gate-level runs).
 - Mutant M75 survives the two-state unit benches and cannot be proved equivalent by
