@@ -747,9 +747,10 @@ violation, neither corner has negative setup, hold, recovery or removal slack, a
 every reset pin of a flop has a recovery and a removal check.
 ``scripts/pnr_report.py`` prints these figures with the cell count, area, utilization
 and run time, and fails on a missing report, a line it cannot read or a line that
-repeats. Each build starts from an empty folder under ``build/pnr``. Two builds set flow options of their own
-in ``syn/pnr.mk``, each with its reason there: ``crcfinal`` places its 3,168 pins one
-track apart, and ``ingest`` repairs hold to 60 ps on the write data of its macros.
+repeats. Each build starts from an empty folder under ``build/pnr``. Two builds set
+flow options of their own in ``syn/pnr.mk``, each with its reason there: ``crcfinal``
+places its 3,168 pins one track apart, and ``ingest`` repairs hold to 60 ps on the
+write data of its macros.
 
 The SDC gives 50 ps of clock uncertainty on setup and 20 ps on hold, with its reason
 in the SDC. With 20 ps on hold the ``psum`` run needs no hold buffer after clock tree
