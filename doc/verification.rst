@@ -152,6 +152,14 @@ machine shared with layouts. The aim is half an hour.
        and coverage 1,009 s (278 passed, 2 known failures, 99.3% of lines, 99.7% of
        branches, 116 of 116 cover points), mutants 229 s (64 rows passed),
        formal-sva 99 s, formal 89 s, about 86 minutes of processor time in all
+   * - 714c082
+     - five (``taskset``), 2 to 7, beside one layout for the first 8 minutes
+     - 1,030 s
+     - tables-check 1 s, script-test 2 s (35 passed), model-test 22 s (62 passed),
+       lint 32 s, elab 156 s, test and coverage 526 s (278 passed, 2 known failures,
+       99.3% of lines, 99.7% of branches, 116 of 116 cover points), mutants 235 s
+       (64 rows passed), formal-sva 62 s, formal 51 s, about 56 minutes of
+       processor time in all
 
 Coverage
 --------

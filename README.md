@@ -177,7 +177,7 @@ Verification and Formal proofs.
 | Line and branch coverage | at least 90% | 99.3% and 99.7% (commit 37a943e) | `make coverage` |
 | Cover points hit | all | 116 of 116 (commit 37a943e) | `make coverage` |
 | Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 and M77 pending, of 68 (commit 37a943e) | `make mutants` |
-| `.ci/run` on a clean clone | half an hour (aim) | 3,187 s on two cores beside two full syntheses (commit 094615a, misses), 2,317 s on five beside a layout (commit 37a943e, misses), 1,689 s on five beside a layout (commit cae5fb3) | `.ci/run` under `taskset` |
+| `.ci/run` on a clean clone | half an hour (aim) | 3,187 s on two cores beside two full syntheses (commit 094615a, misses), 2,317 s on five beside a layout (commit 37a943e, misses), 1,689 s on five beside a layout (commit cae5fb3), 1,030 s on five (commit 714c082) | `.ci/run` under `taskset` |
 | Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
 | Soak cases passed with the pre-screen, commit 670741b, four builds | all | 1,225 of 1,225 (1,200 with the pre-screen) | `scripts/soak.py` as `make soak` runs it, benches built beforehand |
 
