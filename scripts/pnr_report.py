@@ -67,33 +67,6 @@ def read_corners(path, report):
         else:
             nets = (int(match[1]), int(match[2]))
     return slack, pins, nets
-    seen = set()
-    for text in path.read_text().splitlines():
-        if not text.strip():
-            continue
-        match = SLACK_LINE.match(text) or RESET_LINE.match(text)
-        key = (match[1], match[2]) if match else None
-        if match is None:
-            match = PINS_LINE.match(text) or NETS_LINE.match(text)
-            key = text.split()[0] if match else None
-        if match is None:
-            report.missing("unparsed line", repr(text[:40]))
-            continue
-
-        # A second line of one kind would hide the first, so it fails
-        if key in seen:
-            report.missing("repeated line", repr(text[:40]))
-            continue
-        seen.add(key)
-        if key == "reset":
-            pins = (int(match[1]), int(match[2]))
-        elif key == "nets":
-            nets = (int(match[1]), int(match[2]))
-        elif match.re is SLACK_LINE:
-            slack[key] = (float(match[3]), float(match[4]))
-        else:
-            slack[key] = None if match[3] is None else float(match[3])
-    return slack, pins, nets
 
 
 def read_metrics(path):
