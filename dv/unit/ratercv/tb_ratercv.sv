@@ -222,6 +222,7 @@ module tb_ratercv;
       // Load done
       if (load_done != '0) begin
         int cycles;
+        int limit;
         int al;
         int big_n;
         if (!$onehot(load_done)) $fatal(1, "load done to two engines");
@@ -242,11 +243,12 @@ module tb_ratercv;
           end
         end
         cycles = int'(cycle - cur_fire);
+        limit  = (CceBeats << al) + big_n / Lanes + 30;
         if (!cur_stalled) begin
-          if (cycles > (CceBeats << al) + big_n / Lanes + 30) begin
+          if (cycles > limit) begin
             if (budget_misses == 0) begin
               budget_first = $sformatf("AL %0d N %0d took %0d cycles, limit %0d", 1 << al, big_n,
-                                       cycles, (CceBeats << al) + big_n / Lanes + 30);
+                                       cycles, limit);
             end
             budget_misses++;
           end
