@@ -143,6 +143,11 @@ module tb_ratercv;
   string     budget_first;
   longint    abort_at;
 
+  // Load budget, 7 x AL + N/16 + 30 cycles
+  function automatic int load_limit(int al, int big_n);
+    return (CceBeats << al) + big_n / Lanes + 30;
+  endfunction
+
   function automatic int expected_engine();
     int best;
     int pick;
@@ -243,7 +248,7 @@ module tb_ratercv;
           end
         end
         cycles = int'(cycle - cur_fire);
-        limit  = (CceBeats << al) + big_n / Lanes + 30;
+        limit  = load_limit(al, big_n);
         if (!cur_stalled) begin
           if (cycles > limit) begin
             if (budget_misses == 0) begin
@@ -503,7 +508,7 @@ module tb_ratercv;
       for (int n = NMinLog; n <= NMaxLog; n++) begin
         if (max_cycles[a][n] == 0) $fatal(1, "AL %0d N %0d never measured", 1 << a, 1 << n);
         $display("ratercv cycles AL%0d N %0d: max %0d, bound %0d", 1 << a, 1 << n,
-                 max_cycles[a][n], (CceBeats << a) + (1 << n) / Lanes + 30);
+                 max_cycles[a][n], load_limit(a, 1 << n));
       end
     end
     $display("%0d loads checked, %0d aborts with a job in hand, %0d ties, picks %0d/%0d", loads,
