@@ -1553,13 +1553,16 @@ Interrupt
 A pending bit is set by its cause whether or not it is enabled. A read whose
 setup cycle is four cycles after the cycle of the event sees the bit, and an
 earlier read often does. The event is the handshake, strobe or write response
-that causes the bit, except for three causes whose event is internal. A job
+that causes the bit, except for five causes whose event is internal. A job
 dropped at a strobe is dropped when the scan after the walk's drop pass reaches
-it, one job a cycle. A full job table is found at the walk's request. A slot is
-done when the result writer reaches its slot end, behind the records queued
-before it. ``irq_o`` is high in exactly the cycles in which some bit
-of IRQ_PENDING & IRQ_ENABLE is 1. Each pending bit can stand for many events, so
-software finds the details in the rings and the counters.
+it, one job a cycle. A full job table is found at the walk's request. An entry
+gets a not-walked record when the scheduler hands the record to the result
+writer. A record is dropped at a full ring when it reaches the head of the
+result writer's queue. A slot is done when the result writer reaches its slot
+end, behind the records queued before it. ``irq_o`` is high in exactly the
+cycles in which some bit of IRQ_PENDING & IRQ_ENABLE is 1. Each pending bit can
+stand for many events, so software finds the details in the rings and the
+counters.
 
 Counters
 --------
