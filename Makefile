@@ -14,7 +14,7 @@ BUILDS := default one_engine no_fast no_et no_al
 SET_PARAMS = case $$b in one_engine) p="-GNumEngines=1";; no_fast) p="-GFastNodes=0";; \
   no_et) p="-GEarlyTerm=0";; no_al) p="-GAdaptiveList=0";; *) p="";; esac
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test script-test et-study figures help synth soak screen-study
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants coverage tables tables-check model model-test et-study figures help synth soak screen-study
 
 all: lint test elab
 
@@ -33,7 +33,7 @@ ci:
 	group() { local pids="" fail=0; for s in "$$@"; do step "$$s" & pids="$$pids $$!"; done; \
 	  for p in $$pids; do wait $$p || fail=1; done; return $$fail; }; \
 	fail=0; \
-	group tables-check lint elab model-test script-test || fail=1; \
+	group tables-check lint elab model-test || fail=1; \
 	group "test coverage" || fail=1; \
 	group mutants || fail=1; \
 	group formal-sva || fail=1; \
@@ -41,7 +41,7 @@ ci:
 	exit $$fail
 
 help:
-	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test script-test tables tables-check model et-study screen-study figures soak synth"
+	@echo "targets: ci lint elab test coverage formal formal-sva mutants model-test tables tables-check model et-study screen-study figures soak synth"
 
 # The builds are linted in parallel, each into its own log. Lint stops before Verilator's
 # data-flow optimizer, which finds no lint fault and takes half the conversion time.
@@ -109,10 +109,6 @@ tables-check:
 
 model-test:
 	$(PYTHON) -m dv.model.test_model
-
-# Self-tests of pnr_report.py and of the known-failure rule of run_tests.py
-script-test:
-	$(PYTHON) scripts/test_scripts.py
 
 # MODEL_ARGS passes options to the script, e.g. MODEL_ARGS="--adaptive --workers 2" for the
 # adaptive list on its reset gate

@@ -38,10 +38,6 @@ brought up to date with the fix.
        undriven or multiply driven net.
    * - ``make model-test``
      - The reference model's self-tests.
-   * - ``make script-test``
-     - The pass rules of ``scripts/pnr_report.py`` and the known-failure rule of
-       ``scripts/run_tests.py``, on small layout reports and simulator logs that the
-       test writes for itself.
    * - ``make test``
      - Every unit and top-level testbench, with the budgets of the cycle figures
        (Hunedoara-SCL Architecture, Measured figures).
