@@ -83,20 +83,6 @@ pnr_defines_llrmem := -DHND_NMAX=64
 # this build places its pins one track apart.
 pnr_flow_crcfinal := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 
-# The result beats of an engine have 2,170 ports, which fill 2,170 of the 2,304 pin places
-# at 40% utilization. Under a hold uncertainty of 50 ps their inputs took about 6,700 hold
-# buffers and the build needed a 25% core. Under 20 ps it takes about 640 and passes at
-# the default 40%, so it sets no flow option of its own.
-
-# Rate recovery is laid out at the default 40% again. Its 30% core was room for about
-# 12,000 hold buffers, which it needed under a hold uncertainty of 50 ps, and under
-# 20 ps it needs 248. Placement keeps the same local density at either size, because
-# PLACE_DENSITY is 0.60 for every build, so the larger die only added empty rows. The
-# first detailed-routing pass leaves about 15,700 violations, most of them end-of-line
-# faults on M2, but crcpayload leaves 19,927 of the same kind and then routes clean.
-# The runs at 30% were ended by memory (12.8 to 13.1 GB) in the second pass, not by
-# the router.
-
 # The write data into the CCE store macros ended at -17.5 ps of hold slack at BC after
 # detailed routing, although the repair after global routing had left every end point
 # at 20 ps or more, so this build repairs hold to 60 ps.
