@@ -86,8 +86,8 @@ make ci
 
 which runs `make tables-check`, `make lint`, `make elab`, `make model-test`,
 `make test`, `make coverage`, `make mutants`, `make formal-sva` and `make formal` in
-groups sized for a 24 GB machine (Hunedoara-SCL Verification, Test
-command). `.ci/run` installs the Python packages and calls it. Lint and elaboration cover
+groups sized for a 24 GB machine (Hunedoara-SCL Verification, Test command).
+`.ci/run` installs the Python packages and calls it. Lint and elaboration cover
 the five shipped builds (`default`, `one_engine`, `no_fast`, `no_et` and `no_al`). Tests that fail on the design as it stands
 are listed in `dv/known_failures.txt` and reported as known failures when their budget
 verdict is all that failed (Hunedoara-SCL Verification, Known failures).
