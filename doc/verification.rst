@@ -156,6 +156,13 @@ machine shared with layouts. The aim is half an hour.
        99.3% of lines, 99.7% of branches, 116 of 116 cover points), mutants 235 s
        (64 rows passed), formal-sva 62 s, formal 51 s, about 56 minutes of
        processor time in all
+   * - 5c50002
+     - five (``taskset``), 1 to 6, alone
+     - 2,669 s
+     - tables-check 1 s, model-test 67 s (62 passed), lint 63 s, elab 407 s, test
+       and coverage 1,412 s (278 passed, 2 known failures, 99.3% of lines, 99.7% of
+       branches, 116 of 116 cover points), mutants 562 s (64 rows passed),
+       formal-sva 169 s, formal 119 s, about 153 minutes of processor time in all
 
 Coverage
 --------
