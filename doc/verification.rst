@@ -78,8 +78,8 @@ any descriptor.
 Run times
 ~~~~~~~~~
 
-The runs below are of ``.ci/run`` on a clean clone with an empty HOME, on a
-machine shared with layouts. The aim is half an hour.
+The runs below are of ``.ci/run`` on a clean clone with an empty HOME, most of
+them on a machine shared with layouts. The aim is half an hour.
 
 .. list-table::
    :header-rows: 1

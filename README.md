@@ -177,7 +177,7 @@ Verification and Formal proofs.
 | Line and branch coverage | at least 90% | 99.3% and 99.7% (commit 37a943e) | `make coverage` |
 | Cover points hit | all | 116 of 116 (commit 37a943e) | `make coverage` |
 | Mutants killed | 30, at most two waived | 59 killed, 5 proved equivalent, 2 waived and M75 and M77 pending, of 68 (commit 37a943e) | `make mutants` |
-| `.ci/run` on a clean clone | half an hour (aim) | 3,187 s on two cores beside two full syntheses (commit 094615a, misses), 2,317 s on five beside a layout (commit 37a943e, misses), 1,689 s on five beside a layout (commit cae5fb3), 1,030 s on five (commit 714c082) | `.ci/run` under `taskset` |
+| `.ci/run` on a clean clone | half an hour (aim) | 3,187 s on two cores beside two full syntheses (commit 094615a, misses), 2,317 s on five beside a layout (commit 37a943e, misses), 1,689 s on five beside a layout (commit cae5fb3), 1,030 s on five (commit 714c082), 2,669 s on five alone (commit 5c50002, misses) | `.ci/run` under `taskset` |
 | Soak cases passed, release 1.2 RTL | all | 500 of 500, and 460 of 460 | `make soak` |
 | Soak cases passed with the pre-screen, commit 670741b, four builds | all | 1,225 of 1,225 (1,200 with the pre-screen) | `scripts/soak.py` as `make soak` runs it, benches built beforehand |
 
@@ -229,5 +229,6 @@ Every item is a failing test, a missed target or work not yet done.
   timing of `top:mstop_classes`, the strobe cycles of `top:mix_strobe` and the
   walk-strobe windows of `top:screen_strobe_walk` and `top:screen_store` hold only while
   the design's timing stays as it is (Hunedoara-SCL Verification, Live registers).
-- `.ci/run` misses its half-hour aim on two cores (3,187 s), and took 1,689 s to 2,317 s
-  on five cores beside a layout (Hunedoara-SCL Verification, Run times).
+- `.ci/run` misses its half-hour aim on two cores (3,187 s), took 1,689 s to 2,317 s
+  on five cores beside a layout and 2,669 s on five cores alone (Hunedoara-SCL
+  Verification, Run times).
