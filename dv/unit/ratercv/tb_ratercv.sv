@@ -139,8 +139,7 @@ module tb_ratercv;
   int        ties;
   int        picks         [NumEngines];
   int        max_cycles    [         5] [NMaxLog+1];
-  int        budget_misses;
-  string     budget_first;
+  string     budget_miss;
   longint    abort_at;
 
   // Load budget, 7 x AL + N/16 + 30 cycles
@@ -227,7 +226,6 @@ module tb_ratercv;
       // Load done
       if (load_done != '0) begin
         int cycles;
-        int limit;
         int al;
         int big_n;
         if (!$onehot(load_done)) $fatal(1, "load done to two engines");
@@ -248,16 +246,8 @@ module tb_ratercv;
           end
         end
         cycles = int'(cycle - cur_fire);
-        limit  = load_limit(al, big_n);
-        if (!cur_stalled) begin
-          if (cycles > limit) begin
-            if (budget_misses == 0) begin
-              budget_first = $sformatf("AL %0d N %0d took %0d cycles, limit %0d", 1 << al, big_n,
-                                       cycles, limit);
-            end
-            budget_misses++;
-          end
-          if (cycles > max_cycles[al][cur_job.n_log]) max_cycles[al][cur_job.n_log] = cycles;
+        if (!cur_stalled && cycles > max_cycles[al][cur_job.n_log]) begin
+          max_cycles[al][cur_job.n_log] = cycles;
         end
         mark_full[cur_eng][cur_buf]   = 1'b1;
         buf_free_at[cur_eng][cur_buf] = int'(cycle) + $urandom_range(10, 300);
@@ -427,7 +417,6 @@ module tb_ratercv;
     region        = 0;
     gap_percent   = 0;
     abort_per_10k = 0;
-    budget_misses = 0;
     foreach (picks[e]) picks[e] = 0;
     foreach (max_cycles[a, n]) max_cycles[a][n] = 0;
     foreach (buf_free_at[e, b]) buf_free_at[e][b] = 0;
@@ -509,15 +498,17 @@ module tb_ratercv;
         if (max_cycles[a][n] == 0) $fatal(1, "AL %0d N %0d never measured", 1 << a, 1 << n);
         $display("ratercv cycles AL%0d N %0d: max %0d, bound %0d", 1 << a, 1 << n,
                  max_cycles[a][n], load_limit(a, 1 << n));
+        if (max_cycles[a][n] > load_limit(a, 1 << n) && budget_miss == "") begin
+          budget_miss = $sformatf("AL %0d N %0d took %0d cycles, limit %0d", 1 << a, 1 << n,
+                                  max_cycles[a][n], load_limit(a, 1 << n));
+        end
       end
     end
     $display("%0d loads checked, %0d aborts with a job in hand, %0d ties, picks %0d/%0d", loads,
              aborts, ties, picks[0], picks[1]);
     $display("%0d saturating loads, combining clipped %0d times high and %0d times low", sat_loads,
              clip_high, clip_low);
-    if (budget_misses != 0) begin
-      $fatal(1, "budget miss: %s (%0d loads over the limit)", budget_first, budget_misses);
-    end
+    if (budget_miss != "") $fatal(1, "budget miss: %s", budget_miss);
     $display("TEST PASSED");
     $finish;
   end
